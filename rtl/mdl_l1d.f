@@ -1,0 +1,3 @@
++incdir+.
+mdl_pkg.sv
+mdl_l1d.sv
