@@ -706,4 +706,40 @@ package mdl_pkg;
     return entry;
   endfunction
 
+  // Tree-PLRU over 12 ways. Bit 0 picks ways 0-7 (0) or 8-11 (1). Bits 1-7 form the
+  // left 8-way tree breadth first (bit 1 root, bits 2-3, bits 4-7 over way pairs), bits 8-10
+  // the right 4-way tree (bit 8 root, bit 9 ways 8-9, bit 10 ways 10-11). A bit names the
+  // half holding the victim, and a touch points every bit on the way's path away from it.
+  function automatic plru_t plru_touch(plru_t plru, way_t way);
+    plru_t next;
+    next = plru;
+    if (way < 4'd8) begin
+      next[0] = 1'b1;
+      next[1] = ~way[2];
+      next[2 + way[2]] = ~way[1];
+      next[4 + way[2:1]] = ~way[0];
+    end else begin
+      next[0] = 1'b0;
+      next[8] = ~way[1];
+      next[9 + way[1]] = ~way[0];
+    end
+    return next;
+  endfunction
+
+  function automatic way_t plru_victim(plru_t plru);
+    way_t way;
+    if (!plru[0]) begin
+      way[3] = 1'b0;
+      way[2] = plru[1];
+      way[1] = plru[2 + plru[1]];
+      way[0] = plru[4 + {plru[1], plru[2 + plru[1]]}];
+    end else begin
+      way[3] = 1'b1;
+      way[2] = 1'b0;
+      way[1] = plru[8];
+      way[0] = plru[9 + plru[8]];
+    end
+    return way;
+  endfunction
+
 endpackage
