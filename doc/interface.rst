@@ -1,0 +1,690 @@
+=======================================
+Meadowlands-L1D interface specification
+=======================================
+
+Meadowlands-L1D is a 48 KB, 12-way set-associative data cache with 64-byte
+lines, kept coherent with MESI. The core reaches it through three load ports,
+each with its own TLB port, and two store ports. The next level is a home node
+behind a four-channel coherent link. Registers sit on APB4. This document gives
+everything that can be seen at the ports of ``mdl_l1d``. A reference model and
+its tests are written from it alone. Types and widths are those of the package
+``mdl_pkg``, and the register offsets are also given in the C header
+``include/mdl_l1d_regs.h``.
+
+Parameters and figures
+======================
+
+============================  =========================  ========================================
+Item                          Value                      Notes
+============================  =========================  ========================================
+Capacity                      48 KB                      64 sets, 12 ways, 64-byte lines
+Physical address              48 bits                    36-bit tag, 6-bit set index, 6-bit offset
+``NUM_SETS``                  64                         2 for formal proofs only
+``MSHR_ENTRIES``              16                         8 to 24
+``RQ_ENTRIES``                32                         16 to 32 (retry queue)
+Transaction IDs               64                         56 to 63 are write-back IDs
+Write-back buffer             8 lines
+Fill buffer                   8 lines
+Snoop queue                   8 entries                  granted to the home node as credits
+Clock                         ``clk_i``, 400 MHz         one clock for every port, APB included
+Reset                         ``rst_ni``                 active low, asynchronous assertion
+============================  =========================  ========================================
+
+A *line address* is the physical address without its low six bits
+(``line_t``, 42 bits). The set index is bits 11:6 of the physical address and
+lies inside the 4 KB page offset, so the index is known before translation.
+
+Cycle numbering
+---------------
+
+Cycle *t* is the cycle in which a transfer happens, that is, the clock cycle at
+whose end (rising edge) both valid and ready are high. "In cycle t+5" means that
+the response is driven during the fifth cycle after *t* and is sampled at the
+end of it.
+
+Handshakes
+----------
+
+Every channel with a ready follows the same rules. A transfer happens in a
+cycle where valid and ready are both high. Once asserted, valid stays high and
+the payload stays unchanged until the transfer. The ready outputs of the cache
+are computed from registered state and never wait for valid. Channels without a ready (load and store responses, the
+line release, credits, TLB requests and answers) are taken in the cycle they
+are valid.
+
+Load ports
+==========
+
+There are three load ports, indexed 0 to 2. Each port feeds its own load lane.
+
+==========================  ====  ================  =====================================================
+Signal                      Dir   Type              Meaning
+==========================  ====  ================  =====================================================
+``ld_req_valid_i[p]``       in    1                 load request valid
+``ld_req_ready_o[p]``       out   1                 port can take a load this cycle
+``ld_req_i[p].tag``         in    8                 returned unchanged with the response
+``ld_req_i[p].vaddr``       in    48                virtual byte address
+``ld_req_i[p].size``        in    ``size_e``        B, H, W or D (1, 2, 4, 8 bytes)
+``ld_req_i[p].sign``        in    1                 sign-extend the result
+``ld_req_i[p].pc``          in    16                load PC bits, used by the prefetcher
+``ld_resp_valid_o[p]``      out   1                 response valid (no ready)
+``ld_resp_o[p].tag``        out   8                 tag of the load answered
+``ld_resp_o[p].status``     out   ``status_e``      outcome, below
+``ld_resp_o[p].data``       out   64                loaded value when status is DONE
+``tlb_req_valid_o[p]``      out   1                 translation request
+``tlb_req_o[p].vpn``        out   36                ``vaddr[47:12]`` of the load
+``tlb_resp_i[p].hit``       in    1                 translation found
+``tlb_resp_i[p].fault``     in    1                 access not permitted
+``tlb_resp_i[p].ppn``       in    36                physical page number
+==========================  ====  ================  =====================================================
+
+A load must not cross an aligned 8-byte boundary. The core splits misaligned
+accesses. The value is taken from the aligned word at byte offset
+``vaddr[2:0]``, little-endian, and placed at the low end of ``data``. It is
+zero-extended, or sign-extended when ``sign`` is set.
+
+Every accepted load gets exactly one response, on its own port. At most one
+response appears on a port per cycle. Responses of different loads come in any
+order and are matched by ``tag``. The cache neither checks nor needs tags to be
+unique, but a testbench will want them unique per port among loads in flight.
+
+The TLB port
+------------
+
+The cache asserts ``tlb_req_valid_o[p]`` with the page number in every cycle in
+which lane *p* needs a translation. This is the cycle a load is accepted, and a
+replayed load may ask again. The TLB answers every request in the next cycle on
+``tlb_resp_i[p]``, with no valid and no back-pressure, so the testbench TLB
+answers from a register of the request. The physical address is
+``{ppn, vaddr[11:0]}``. When ``fault`` is set the load is answered TLB_FAULT.
+Otherwise, when ``hit`` is clear, it is answered TLB_MISS. Neither touches the
+cache.
+
+Load timing and status
+----------------------
+
+A load accepted in cycle *t* that hits is answered DONE in cycle t+5. A hit
+whose word has a single-bit error is corrected and answered in t+6. The t+5 and
+t+6 figures hold for a load that meets no conflict. A load that loses its data
+bank to another access, or meets one of the replay conditions of the
+architecture (a tag write to its set, a fill in progress for its line, a full
+miss slot), is answered later. Loads that miss are answered when their line
+arrives.
+
+================  ======================================================================
+Status            Given when
+================  ======================================================================
+DONE              the value is valid (hit, or returned from the line's fill)
+RETRY             the load missed and needed the retry queue, which was full. The load
+                  had no effect and the core must send it again.
+ERROR             the word is uncorrectable or carries poison, or the home node answered
+                  the line's request with an error. ``data`` is not defined.
+TLB_MISS          ``tlb_resp_i.hit`` was clear (and ``fault`` clear)
+TLB_FAULT         ``tlb_resp_i.fault`` was set
+================  ======================================================================
+
+RETRY, TLB_MISS and TLB_FAULT are given in the S5 slot of the pass that found
+them, that is, in t+5 unless the load replayed first. A load is never answered
+RETRY for ordering reasons.
+
+Store ports
+===========
+
+There are two store ports. Stores arrive from the core's store buffer at commit,
+already translated. In any one cycle port 0 is older than port 1.
+
+=========================  ====  ================  ========================================================
+Signal                     Dir   Type              Meaning
+=========================  ====  ================  ========================================================
+``st_req_valid_i[p]``      in    1                 request valid
+``st_req_ready_o[p]``      out   1                 port can take a request this cycle
+``st_req_i[p].tag``        in    8                 returned with the response
+``st_req_i[p].op``         in    ``st_op_e``       STORE, RFO, AMO, LR, SC, CBO_CLEAN, CBO_FLUSH,
+                                                   CBO_INVAL, CBO_ZERO
+``st_req_i[p].amo``        in    ``amo_op_e``      AMO operation (AMO only)
+``st_req_i[p].paddr``      in    48                physical byte address
+``st_req_i[p].data``       in    64                store data in its byte lanes of the aligned word
+``st_req_i[p].mask``       in    8                 byte enables of the aligned word
+``st_req_i[p].restart``    in    1                 first resend after a RETRY, below
+``st_resp_valid_o[p]``     out   1                 response valid (no ready)
+``st_resp_o[p].tag``       out   8                 tag of the request answered
+``st_resp_o[p].status``    out   ``status_e``      DONE, RETRY or ERROR
+``st_resp_o[p].data``      out   64                old value for AMO, LR and SC results, else not defined
+=========================  ====  ================  ========================================================
+
+A STORE writes byte *i* of ``data`` to byte *i* of the aligned word at
+``paddr[47:3]`` wherever ``mask[i]`` is set. ``paddr[2:0]`` is ignored and
+``mask`` must not be zero. A store with ``mask`` equal to ``8'hFF`` is a full
+store. Every accepted request gets exactly one response, on its own port, and
+at most one response appears on a port per cycle.
+
+Stores
+------
+
+Stores are performed in the order they were accepted (TSO). A store that hits
+a line in E or M is performed and answered DONE in t+5. A store that misses, or
+finds its line in S, becomes the *pending store miss*. It is performed when its
+line arrives with write permission and is then answered DONE, or ERROR if the
+home node answered with an error. At most one pending store miss exists.
+
+Every store-port answer is given in t+5, except the DONE or ERROR of the
+pending store miss, which comes when that miss completes. A store that cannot
+be performed in its own pass is answered RETRY and has no effect. The cases are: the pending store miss is outstanding, the store lost
+its bank or replayed on a hazard, a partial store found a correctable error in
+its word, or its miss needed the retry queue while the queue was full. Order is
+kept by the *retry state*:
+
+1. When a store is answered RETRY, the cache enters the retry state.
+2. In the retry state every STORE is answered RETRY, except one with
+   ``restart`` set, which leaves the retry state and is handled normally.
+3. While the pending store miss is outstanding, every STORE is answered RETRY
+   (and so the retry state is entered again).
+4. ``restart`` has no effect outside the retry state.
+
+The core therefore resends its stores in order, starting from the oldest store
+answered RETRY, and sets ``restart`` on that first resend only. When both ports
+present a store in one cycle, only port 0 may carry ``restart``. A store whose
+first pass is RETRY may also be answered RETRY on its resend, for example while
+the pending store miss is still outstanding. A core that waits for the pending
+store's DONE before resending avoids such repeats.
+
+Example. Stores A, B and C are sent in three consecutive cycles. A misses and
+becomes the pending store miss. B is answered RETRY. A completes and is answered
+DONE. C, accepted after A completed, is still answered RETRY, because the cache
+is in the retry state. The core resends B with ``restart`` set, then C, and
+both hit.
+
+RFO
+---
+
+An RFO asks for the line in E ahead of the stores that will need it. It is
+answered DONE in t+5 in every case, whatever the retry state, and never changes
+a value in memory. It takes no part in store order. It is a prefetch-class
+request, so whether it sends anything follows the miss mode (see Miss modes at
+the link).
+
+AMO, LR, SC and CBO
+-------------------
+
+These are not built yet. Until they are, each is answered ERROR in t+5 and has
+no effect, takes no part in store order and leaves the retry state unchanged.
+Their intended behaviour is given under Features not built yet.
+
+Line release
+============
+
+===================  ====  ==========  =====================================================
+Signal               Dir   Type        Meaning
+===================  ====  ==========  =====================================================
+``rel_valid_o``      out   1           a line was released in this cycle (a pulse)
+``rel_line_o``       out   42          its line address
+===================  ====  ==========  =====================================================
+
+A release is given for every line that is invalidated (snoop, error), evicted
+(clean or dirty), or downgraded from E or M to S, and for a load fill that
+answered its loads without being installed. The core uses the releases to order
+its speculative loads under TSO. The rule the core may rely on is this. A load
+answered in an earlier cycle than the release of its line, or in the same
+cycle, may have read the old copy. A load of that line answered in a later
+cycle never returns data older than the release. For a fill that was not
+installed, the release comes after every load served by that fill was answered
+and before its CompAck. A snoop that finds the line absent gives no release.
+
+Coherent link
+=============
+
+The link has four channels. Requests and responses use transaction IDs, and
+every response carries the line address.
+
+Request channel (cache to home)
+-------------------------------
+
+==========================  ====  ================  ====================================================
+Signal                      Dir   Type              Meaning
+==========================  ====  ================  ====================================================
+``req_valid_o``             out   1                 a flit is offered (some part is valid)
+``req_ready_i``             in    1                 home takes the flit
+``req_credit_i``            in    1                 one header credit per cycle high
+``req_o.hdr_valid``         out   1                 header part valid (uses one credit)
+``req_o.hdr_id``            out   6                 transaction ID
+``req_o.hdr_op``            out   ``req_op_e``      request opcode, below
+``req_o.hdr_line``          out   42                line address
+``req_o.ack_valid``         out   1                 CompAck part valid
+``req_o.ack_id``            out   6                 ID of the Data response acknowledged
+``req_o.wb_valid``          out   1                 write-back data part valid
+``req_o.wb_id``             out   6                 ID of the WRITE_BACK or WRITE_CLEAN
+``req_o.wb_beat``           out   1                 0: words 0 to 3, 1: words 4 to 7
+``req_o.wb_data``           out   256               four 64-bit words, word 4*beat+i in bits 64i+63:64i
+``req_o.wb_poison``         out   4                 bit i set: word i of the beat is poisoned
+==========================  ====  ================  ====================================================
+
+One flit can carry a header, a CompAck and a write-back beat at once. Only the
+header part needs a credit. The cache counts credits from zero after reset,
+adds one in every cycle ``req_credit_i`` is high and spends one per header sent.
+It holds at most 63, and the home node must never have more than 63 credits
+outstanding to it. The home node returns a credit when it frees the header's
+buffer slot.
+
+============================  ========  ===============================================================
+Opcode                        Data      Meaning
+============================  ========  ===============================================================
+``REQ_READ_SHARED``           none      read, S or E wanted. Answered by Data.
+``REQ_READ_UNIQUE``           none      read with write permission. Answered by Data granting E.
+``REQ_READ_L2``               none      L2-only: the home fetches the line into its own level and answers
+                                        L2Ack without data. No ownership changes.
+``REQ_WRITE_BACK``            2 beats   dirty line given up. Answered WbAck.
+``REQ_WRITE_CLEAN``           2 beats   dirty data written, line kept clean (used by CBO.CLEAN, not yet sent)
+``REQ_CLEAN_SHARED``          none      CMO, answered CmoAck (not yet sent)
+``REQ_CLEAN_INV``             none      CMO, answered CmoAck (not yet sent)
+``REQ_MAKE_INV``              none      CMO, answered CmoAck (not yet sent)
+============================  ========  ===============================================================
+
+IDs 0 to 55 are used for reads and CMOs, IDs 56 to 63 for write-backs only
+(ID 56 + write-back buffer slot). No ID is used by two outstanding requests. A
+read ID becomes free when the cache sends the CompAck of its Data response, or
+when its L2Ack or CmoAck arrives. A write-back ID becomes free at its WbAck.
+
+A WRITE_BACK's two data beats follow its header in order, beat 0 in the same
+flit as the header or later, beat 1 in a later flit. No other write-back's
+beat comes between the two. Poison marks words whose data were uncorrectable
+or poisoned in the cache.
+
+Every Data response, including one with error set, is acknowledged by exactly
+one CompAck. The CompAck is sent after the fill has finished its pass through
+the cache and every load served by it has been answered. It is never held back
+for another request.
+
+Response channel (home to cache)
+--------------------------------
+
+==========================  ====  ================  ====================================================
+Signal                      Dir   Type              Meaning
+==========================  ====  ================  ====================================================
+``rsp_valid_i``             in    1                 response flit valid
+``rsp_ready_o``             out   1                 cache takes the flit
+``rsp_i.id``                in    6                 ID of the request answered
+``rsp_i.op``                in    ``rsp_op_e``      DATA, WB_ACK, CMO_ACK, L2_ACK
+``rsp_i.line``              in    42                line address of the request
+``rsp_i.grant_unique``      in    1                 Data only: 0 grants S, 1 grants E
+``rsp_i.error``             in    1                 the request failed
+``rsp_i.beat``              in    1                 Data only: beat number
+``rsp_i.data``              in    256               Data only: four words of the beat
+``rsp_i.poison``            in    4                 Data only: bit i set, word i of the beat is poisoned
+==========================  ====  ================  ====================================================
+
+A Data response is two flits, beat 0 then beat 1, with no other response flit
+between them (idle cycles are allowed). A Data response with ``error`` set is a
+single flit with beat 0 and no data. WbAck, CmoAck and L2Ack are one flit each
+and may carry ``error``. The cache may hold ``rsp_ready_o`` low.
+
+A word received with its poison bit set is installed poisoned. A load of it is
+answered ERROR and the line is not fetched again. A full store to the word
+clears the poison, and a partial store keeps it.
+
+Snoop channel (home to cache)
+-----------------------------
+
+==========================  ====  ================  ====================================================
+Signal                      Dir   Type              Meaning
+==========================  ====  ================  ====================================================
+``snp_valid_i``             in    1                 snoop valid
+``snp_ready_o``             out   1                 cache takes the snoop
+``snp_i.sid``               in    3                 snoop ID, returned in the response
+``snp_i.op``                in    ``snp_op_e``      SNP_SHARED or SNP_UNIQUE
+``snp_i.line``              in    42                line address
+``snp_credit_o``            out   1                 one snoop credit per cycle high
+==========================  ====  ================  ====================================================
+
+The home node sends a snoop only while it holds a credit, and spends one per
+snoop. After reset the cache grants eight credits, one per cycle, and then one
+more each time a snoop's last response flit has been sent. The testbench must
+not rely on the cycle in which the initial credits arrive. ``snp_ready_o`` is
+high in every cycle out of reset. A snoop ID is not reused until the response
+to its snoop has been received.
+
+Snoop response channel (cache to home)
+--------------------------------------
+
+==========================  ====  ================  ====================================================
+Signal                      Dir   Type              Meaning
+==========================  ====  ================  ====================================================
+``srsp_valid_o``            out   1                 response flit valid
+``srsp_ready_i``            in    1                 home takes the flit
+``srsp_o.sid``              out   3                 snoop ID
+``srsp_o.shared``           out   1                 the cache keeps a copy in S
+``srsp_o.has_data``         out   1                 dirty data follow in this flit and the next
+``srsp_o.beat``             out   1                 beat number
+``srsp_o.data``             out   256               four words of the beat
+``srsp_o.poison``           out   4                 bit i set: word i of the beat is poisoned
+==========================  ====  ================  ====================================================
+
+A response without data is one flit with ``has_data`` clear. A response with
+dirty data is two flits, beat 0 then beat 1, with ``has_data`` set in both.
+Snoop responses may come in any order relative to the snoops.
+
+=====================  ==========================  =====================  ============  ========
+Line found             Snoop                       Result                 ``shared``    Data
+=====================  ==========================  =====================  ============  ========
+absent                 either                      I                      0             no
+S                      SNP_SHARED                  S                      1             no
+S or E                 SNP_UNIQUE                  I                      0             no
+E                      SNP_SHARED                  S                      1             no
+M                      SNP_SHARED                  S, clean               1             yes
+M                      SNP_UNIQUE                  I                      0             yes
+write-back buffer      either                      I                      0             yes
+=====================  ==========================  =====================  ============  ========
+
+A line in the write-back buffer whose WRITE_BACK has not been sent is dropped
+after the snoop takes its data, and its WRITE_BACK is never sent. One that was
+already sent stays until its WbAck. Dirty data returned by SNP_SHARED leave the
+line clean, so the home node must write them to its level.
+
+Home node obligations
+=====================
+
+The cache is correct only against a home node that keeps these rules. The
+testbench home model keeps them and checks the cache against them.
+
+1. Transactions on one line are serialized at the home node.
+2. Every request is answered exactly once with its own response type: Data for
+   READ_SHARED and READ_UNIQUE, L2Ack for READ_L2, WbAck for WRITE_BACK and
+   WRITE_CLEAN, CmoAck for the CMOs. Every response carries the request's line
+   address.
+3. The home node snoops a cache for a line only after that cache has sent the
+   CompAck of every Data response for that line that the home node sent it.
+4. It grants S or E, never M. READ_UNIQUE is granted E. E is granted only when
+   no other cache holds the line. Data pulled from an owner by a snoop are
+   written to the home level before the line is granted again.
+5. Every read is answered with data, including a READ_UNIQUE from a cache that
+   holds the line in S. There is no dataless upgrade.
+6. WRITE_BACK ends the cache's ownership. A WRITE_BACK from a cache that is no
+   longer the owner (a snoop took the line meanwhile) is acknowledged and its
+   data discarded. WRITE_CLEAN keeps the cache as owner.
+7. The home node may snoop a cache that no longer holds the line, because
+   clean lines are evicted silently.
+8. Credits start at zero after reset, and the home node returns its initial
+   header credits one per cycle.
+9. It accepts CompAcks, write-back beats and snoop responses in every cycle, or
+   at least without waiting for anything on its response or snoop channels or
+   for a header credit. It may hold ``req_ready_i`` and ``srsp_ready_i`` low for
+   a while, but it never waits on the cache to raise them.
+10. It sends a Data response's two beats in order with no other response flit
+    between them.
+11. A Data response with ``error`` set leaves the cache unrecorded as a holder.
+    Poisoned words are marked per word.
+12. The home node and the cache share one reset. Transactions in flight at
+    reset are abandoned on both sides.
+
+Miss modes at the link
+======================
+
+A miss is a *demand* (load or STORE, and later AMO, LR, SC and CBO) or
+*prefetch-class* (an RFO, and later the prefetch queue). Whatever the mode, at
+most one read request per line is outstanding from the cache. A read for a line
+is never sent while a WRITE_BACK of that line is waiting in the cache or has
+been sent and not acknowledged. A read for a line that has an outstanding
+READ_L2 waits for the L2Ack. A load asks for READ_SHARED and a store for
+READ_UNIQUE. A prefetch asks for READ_SHARED and an RFO for READ_UNIQUE.
+
+A miss whose line already has a read outstanding sends nothing and waits for
+that fill. A store that needs E while the outstanding read may be granted S
+waits for the fill. When the fill grants S, the cache installs it, sends its
+CompAck and only then sends READ_UNIQUE for the store.
+
+When a miss needs a new MSHR entry, the MODE register decides. ``W`` is the
+WATERMARK register (reset 11 with 16 entries). A prefetch-class miss may
+allocate an entry only while the number of busy entries after its allocation is
+at most ``W``. A demand may take any free entry.
+
+===============================================  ======================  =====================  ======================  ==============================
+Case                                             STANDARD (0)            HOMELESS (1)           HOMELESS_D2P (2)        RECLAIM (3, reset)
+===============================================  ======================  =====================  ======================  ==============================
+Prefetch-class, may allocate                     entry, own read         entry, own read        entry, own read         entry, own read
+Prefetch-class, may not allocate                 dropped, nothing sent   READ_L2                READ_L2                 untracked read, fills the cache
+Demand, free entry                               entry, own read         entry, own read        entry, own read         entry, own read
+Demand, no free entry, a reclaimable             retry queue, nothing    retry queue, nothing   retry queue, one        reclaims the lowest-numbered
+prefetch entry exists                            sent                    sent                   READ_L2                 such entry, own read
+Demand, no free entry, none reclaimable          retry queue, nothing    retry queue, nothing   retry queue, one        retry queue, one untracked read
+                                                 sent                    sent                   READ_L2
+===============================================  ======================  =====================  ======================  ==============================
+
+An *untracked read* is a READ_SHARED or READ_UNIQUE that has no MSHR entry. Its
+Data response is installed, merged into an MSHR entry that has since been
+allocated for the line, or dropped, and is always acknowledged. A demand in the
+retry queue issues at most one READ_L2 or untracked read in all, and its later
+retries never issue another. A demand answered RETRY because the retry queue
+was full sends nothing.
+
+A prefetch entry can be reclaimed until the first beat of its Data response is
+accepted. If its request was already sent, the request continues as an
+untracked read. If it was not sent, it never will be. The demand writes into
+the entry within two cycles of its tag result and sends its own read.
+
+A demand that finds an untracked read outstanding for its line adopts it: it
+takes an entry and sends nothing, and the untracked fill serves it. A store
+that adopts a READ_SHARED follows the upgrade rule above.
+
+ID limits. Prefetch-class entries, untracked reads and READ_L2 requests
+together hold at most ``56 - MSHR_ENTRIES`` IDs (40 with 16 entries), and
+untracked reads and READ_L2 requests together at most 32. A new prefetch-class
+allocation, untracked read or READ_L2 is made only while both limits hold after
+it. Otherwise a prefetch-class miss is dropped and a demand goes to the retry
+queue without sending anything. A reclaim moves a sent prefetch to the
+untracked count without a check, so the count of 32 can be exceeded through
+reclaims only. These limits leave an ID for every demand entry.
+
+A mode written over APB applies to decisions made after the write. Entries
+already allocated keep their class.
+
+Where requests meet
+===================
+
+This section lists every pair of operations that can meet on one word, line or
+resource, and its outcome. Where the order is free, the reference model must
+accept either.
+
+Load and store to one word
+  The cache does not order loads against stores of its own core, which
+  forwards from its store buffer. A load may return the value of store *W* if
+  *W* was accepted before the load was answered and no store that follows *W*
+  in the word's order was answered DONE before the load was accepted. The
+  word's order is the order in which stores were performed: program order for
+  one core and the home node's order of ownership between caches. A load and a
+  store accepted in the same cycle may see either value.
+
+Two stores across the ports
+  In one cycle port 0 is older. Both are performed in that order, so on one
+  word the bytes of port 1 win. If port 0 is answered RETRY, port 1 is too. If
+  only port 1 cannot be performed, port 0 is DONE and port 1 RETRY.
+
+Store and snoop to one line
+  The two are serialized in the cache and the order is free. If the store goes
+  first, a snoop to an E line finds M and returns data that include the store.
+  If the snoop goes first, the store finds S or I, misses and becomes the
+  pending store miss (or is answered RETRY).
+
+Fill and snoop to one line
+  The home node snoops a line only after the CompAck of its fill (obligation
+  3), so a snoop that meets a fill belongs to an earlier transaction. A snoop
+  still queued for the line goes first and is answered for the state before the
+  fill. A snoop that meets a store's upgrade (line in S, READ_UNIQUE
+  outstanding) invalidates the S copy, and the Data response then installs the
+  line afresh.
+
+Load and fill to one line
+  A load that misses on a line whose fill is being installed replays until the
+  line is valid, then hits. It never causes a second read. Loads merged into
+  the line's MSHR entry are answered from the fill before its CompAck.
+
+Reclaim and fill
+  A Data beat accepted in the same cycle as a reclaim decision wins: the entry
+  is not reclaimed, and the demand takes another entry or goes on as in the
+  mode table. After a reclaim, the prefetch's fill arrives as an untracked fill
+  and the demand's own fill arrives under its own ID.
+
+Write-back and miss
+  A miss to a line in the write-back buffer sends its read only after the
+  buffer entry leaves: at its WbAck, or when a snoop takes the data of an
+  unsent entry. The miss is answered after its own fill.
+
+Write-back and snoop
+  Given in the snoop response table. The home node discards a WRITE_BACK that
+  arrives after a snoop took the line.
+
+Eviction and load hit
+  A load that read the line before its eviction is answered with the old data,
+  no later than the cycle of the line's release.
+
+Error response and merged loads
+  Every load merged into the entry and the pending store, if any, are answered
+  ERROR. Nothing is installed and the CompAck is sent.
+
+AMO or LR and snoop (not built yet)
+  The sequencer locks the line in M for a bounded time and a snoop waits for
+  the lock. A snoop that invalidates or downgrades the line breaks an LR
+  reservation. Snoops to a reserved line are held off for ``LR_HOLDOFF``
+  cycles after the LR.
+
+CBO and store (not built yet)
+  CBOs are performed in store order. A CBO acts on every older store and on no
+  younger one.
+
+Errors at the ports
+===================
+
+=================================  ====================================================================
+Event                              What is seen
+=================================  ====================================================================
+single-bit data error on a load    DONE with corrected data in t+6
+uncorrectable or poisoned word     ERROR on the load. The word stays poisoned, and write-back and snoop
+                                   data carry its poison bit.
+partial store, correctable word    RETRY. The word is scrubbed, so the resent store finds it clean.
+partial store, uncorrectable word  performed, and the word stays poisoned
+full store, poisoned word          performed, and the poison is cleared
+error in a Data response           ERROR to every load and store waiting on it, nothing installed
+poisoned word in a Data response   installed poisoned, ERROR on loads of those words only
+=================================  ====================================================================
+
+Reset
+=====
+
+There is one clock domain, so reset acts on the whole block. While ``rst_ni``
+is low, every valid and ready output, ``snp_credit_o``, ``rel_valid_o`` and
+``irq_o`` are low, and no port accepts a transfer. APB is not accessed during
+reset. Reset clears every control flop, the valid bits of all tags, every queue
+and buffer, the MSHR file, the header credit count, the retry state, the
+counters and the registers (to the reset values in the register table). The
+data banks are not cleared. Transactions in flight are abandoned, and the home
+node must be reset with the cache (obligation 12). Resetting the cache alone
+while the home node keeps its state is not supported.
+
+The first cycle after reset is the cycle that begins with the first rising edge
+at which ``rst_ni`` is high. In it a load or store may already be presented,
+and it is accepted when ready is high, possibly in that cycle. Every line is
+invalid, so a load misses, and its read waits for the first header credit. The
+initial snoop credits are granted from then on. An APB access may start in the
+first cycle after reset.
+
+Registers
+=========
+
+The registers sit on APB4 with 12 address bits and 32 data bits. Every access
+completes with no wait state (``pready_o`` high). An access to an unmapped
+offset is answered with ``pslverr_o`` and reads 0. Writes to read-only
+registers are ignored without an error. ``pstrb_i`` and ``pprot_i`` are
+ignored, so every write is a full-word write. Fields not listed read 0 and
+ignore writes.
+
+=======  ================  ======  ============================  =====================================================
+Offset   Name              Access  Reset                         Fields
+=======  ================  ======  ============================  =====================================================
+0x000    ID                RO      0x4D4C3144                    block identifier
+0x004    MODE              RW      3                             [1:0] miss mode: 0 standard, 1 Homeless,
+                                                                 2 Homeless-D2P, 3 reclaim
+0x008    WATERMARK         RW      floor(0.7 x MSHR_ENTRIES)     [4:0] largest busy-entry count after a
+                                   (11 with 16 entries)          prefetch-class allocation
+0x00C    PF_CTRL           RW      1                             [0] prefetcher enable
+0x010    LR_HOLDOFF        RW      64                            [15:0] cycles snoops to a reserved line are held
+                                                                 after LR
+0x014    WD_LIMIT          RW      0xFFFF                        [15:0] cycles before a missing response is retired
+0x018    IRQ_STATUS        W1C     0                             interrupt causes, below. Writing 1 clears a bit.
+0x01C    IRQ_ENABLE        RW      0                             one enable per IRQ_STATUS bit
+0x020    INJ_CTRL          RW      0                             error injection, below
+0x024    CNT_CLEAR         WO      0                             [0] write 1 to clear every counter. Reads 0.
+0x100    counters          RO      0                             counter *n* at 0x100 + 4n, 32 bits, wrapping
+=======  ================  ======  ============================  =====================================================
+
+``irq_o`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
+cause that occurs in the same cycle as a write clearing it stays set.
+
+===  ===============  =============================================================
+Bit  IRQ_STATUS       Set when
+===  ===============  =============================================================
+0    INJ_DONE         an armed injection was applied
+1    CORRECTABLE      a single-bit data error was corrected (not built yet)
+2    UNCORRECTABLE    an uncorrectable or poisoned word was consumed (not built yet)
+3    PARITY           a tag, state, MSHR or retry-queue parity error (not built yet)
+4    FATAL            a way was marked lost (not built yet)
+5    WATCHDOG         a response was retired by the watchdog (not built yet)
+6    ERROR_RESPONSE   the home node answered with an error (not built yet)
+===  ===============  =============================================================
+
+INJ_CTRL arms one injection into the next write to the chosen target.
+
+======  ===========  ===================================================================
+Bits    Field        Meaning
+======  ===========  ===================================================================
+0       ARM          write 1 to arm. Reads 1 until the injection is applied.
+2:1     TARGET       0 a data bank, 1 any tag write, 2 any state write
+5:3     BANK         data bank for TARGET 0
+6       DOUBLE       flip two bits instead of one
+======  ===========  ===================================================================
+
+The counters count events of the cache. Several events can occur in one cycle
+and all are counted. The counters are cleared by reset and by CNT_CLEAR.
+
+=====  =====================  ===================================================================
+Index  Name (``counter_e``)   Counts
+=====  =====================  ===================================================================
+0      CNT_MSHR_FULL          cycles in which every MSHR entry is busy
+1      CNT_UNTRACKED          untracked read headers sent (prefetch-class and demand)
+2      CNT_L2_ONLY            READ_L2 headers sent
+3      CNT_RECLAIM            prefetch entries reclaimed by a demand
+4      CNT_D2P                demands that issued a READ_L2 (mode 2) or untracked read (mode 3)
+5      CNT_PF_USEFUL          first demand hits on lines installed by a prefetch
+6      CNT_PF_LATE            prefetch fills whose line a demand had already asked for
+7      CNT_RQ_RETRY           RETRY answers because the retry queue was full
+8      CNT_PF_DROP            prefetch-class misses that ended without sending a request
+9      CNT_LD_HIT             load passes answered from a hit
+10     CNT_LD_MISS            load passes that missed and went to the MSHR file
+11     CNT_ST_HIT             STORE passes performed as hits
+12     CNT_ST_MISS            STORE passes that missed and went to the MSHR file
+=====  =====================  ===================================================================
+
+Features not built yet
+======================
+
+The following are specified above and in the architecture description as
+intended, but are not in the design yet.
+
+- The prefetcher and the prefetch queue. PF_CTRL has no effect, and
+  CNT_PF_USEFUL and CNT_PF_LATE stay 0. RFOs are the only prefetch-class
+  requests meanwhile.
+- AMO, LR, SC and the CBOs. Each is answered ERROR in t+5. When built, the
+  sequencer takes one at a time in store order, obtains the line in M, locks
+  it against snoops for a bounded time, computes in its own stage and answers
+  AMO and LR with the old value, and SC with 0 for success and 1 for failure.
+  CBO.CLEAN sends WRITE_CLEAN for a dirty line, CBO.FLUSH and CBO.INVAL
+  invalidate the local copy (FLUSH writing back dirty data), each then sends
+  its CMO and completes on CmoAck, and CBO.ZERO obtains the line in M and
+  writes zeros to all eight words.
+- The error unit: error records and their counters, IRQ_STATUS bits 1 to 6,
+  the scrub of corrected words, the repair of tag and state parity errors, the
+  lost way, and the refetch of a clean line with an uncorrectable word.
+  Meanwhile a load of an uncorrectable word is answered ERROR whether its line
+  is clean or dirty, and tag and state injection are not used by tests.
+  Without the scrub, a partial store into a word with a correctable error is
+  answered RETRY on every resend, so tests do not inject single-bit errors
+  into words that partial stores will write.
+- The per-ID watchdog and the release of quarantined IDs. WD_LIMIT has no
+  effect meanwhile, and a response that never arrives hangs its requesters.
