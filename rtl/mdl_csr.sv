@@ -1,0 +1,337 @@
+// APB4 register block of the cache: configuration, interrupt, error injection
+// and the event counters. Transfers complete with no wait state. The read data
+// and the error response are decoded in the setup phase and registered, so the
+// APB outputs come straight from flops in the access phase.
+module mdl_csr
+  import mdl_pkg::*;
+#(
+    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         psel_i,
+    input  logic                         penable_i,
+    input  logic                         pwrite_i,
+    input  logic      [  APB_ADDR_W-1:0] paddr_i,
+    input  logic      [  APB_DATA_W-1:0] pwdata_i,
+    input  logic      [APB_DATA_W/8-1:0] pstrb_i,
+    input  logic      [             2:0] pprot_i,
+    output logic                         pready_o,
+    output logic      [  APB_DATA_W-1:0] prdata_o,
+    output logic                         pslverr_o,
+    output logic                         irq_o,
+    output cfg_t                         cfg_o,
+    input  perf_evt_t                    perf_i,
+    output inj_t                         inj_o,
+    input  logic                         inj_done_i
+);
+
+  `include "mdl_assert.svh"
+
+  typedef logic [APB_DATA_W-1:0] data_t;
+  typedef logic [APB_DATA_W-1:0] counter_t;
+
+  // Field widths and reset values
+  localparam int unsigned WATERMARK_W = $bits(cfg_o.watermark);
+  localparam int unsigned HOLDOFF_W = $bits(cfg_o.lr_holdoff);
+  localparam int unsigned WD_LIMIT_W = $bits(cfg_o.wd_limit);
+  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned CNT_INC_W = 2;
+  localparam int unsigned CNT_IDX_W = $clog2(NUM_COUNTERS);
+
+  localparam logic [WATERMARK_W-1:0] WATERMARK_MAX = WATERMARK_W'(MSHR_ENTRIES);
+  localparam logic [WATERMARK_W-1:0] WATERMARK_RESET = WATERMARK_W'((MSHR_ENTRIES * 7) / 10);
+  localparam logic [HOLDOFF_W-1:0] HOLDOFF_RESET = HOLDOFF_W'(64);
+  localparam logic [WD_LIMIT_W-1:0] WD_LIMIT_RESET = WD_LIMIT_W'(1024);
+  localparam logic [APB_ADDR_W-1:0] CNT_END = REG_CNT_BASE + APB_ADDR_W'(4 * NUM_COUNTERS);
+
+  // INJ_CTRL fields
+  localparam int unsigned INJ_ARM_BIT = 0;
+  localparam int unsigned INJ_DOUBLE_BIT = 1;
+  localparam int unsigned INJ_TARGET_LSB = 2;
+  localparam int unsigned INJ_BANK_LSB = 4;
+
+  // ---------------------------------------------------------------------------
+  // APB phases
+  // ---------------------------------------------------------------------------
+
+  logic  setup;
+  logic  access_write;
+  data_t write_mask;
+
+  assign setup        = psel_i && !penable_i;
+  assign access_write = psel_i && penable_i && pwrite_i;
+
+  for (genvar lane = 0; lane < APB_DATA_W / 8; lane++) begin : g_write_mask
+    assign write_mask[lane*8+:8] = {8{pstrb_i[lane]}};
+  end
+
+  function automatic data_t merge(data_t old_value, data_t new_value, data_t mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
+  function automatic data_t inj_to_data(inj_t inj);
+    data_t value;
+    value                                    = '0;
+    value[INJ_ARM_BIT]                       = inj.arm;
+    value[INJ_DOUBLE_BIT]                    = inj.double_bit;
+    value[INJ_TARGET_LSB+:$bits(inj.target)] = inj.target;
+    value[INJ_BANK_LSB+:BANK_W]              = inj.bank;
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+
+  logic                 sel_mode;
+  logic                 sel_watermark;
+  logic                 sel_pf_ctrl;
+  logic                 sel_holdoff;
+  logic                 sel_wd_limit;
+  logic                 sel_irq_status;
+  logic                 sel_irq_enable;
+  logic                 sel_inj_ctrl;
+  logic                 sel_cnt_clear;
+  logic                 sel_counter;
+  logic                 mapped;
+  logic [CNT_IDX_W-1:0] cnt_index;
+
+  assign cnt_index = CNT_IDX_W'((paddr_i - REG_CNT_BASE) >> 2);
+
+  assign sel_mode = (paddr_i == REG_MODE);
+  assign sel_watermark = (paddr_i == REG_WATERMARK);
+  assign sel_pf_ctrl = (paddr_i == REG_PF_CTRL);
+  assign sel_holdoff = (paddr_i == REG_LR_HOLDOFF);
+  assign sel_wd_limit = (paddr_i == REG_WD_LIMIT);
+  assign sel_irq_status = (paddr_i == REG_IRQ_STATUS);
+  assign sel_irq_enable = (paddr_i == REG_IRQ_ENABLE);
+  assign sel_inj_ctrl = (paddr_i == REG_INJ_CTRL);
+  assign sel_cnt_clear = (paddr_i == REG_CNT_CLEAR);
+  assign sel_counter = (paddr_i >= REG_CNT_BASE) && (paddr_i < CNT_END) && (paddr_i[1:0] == 2'b00);
+
+  assign mapped = (paddr_i == REG_ID) || sel_mode || sel_watermark || sel_pf_ctrl ||
+      sel_holdoff || sel_wd_limit || sel_irq_status || sel_irq_enable || sel_inj_ctrl ||
+      sel_cnt_clear || sel_counter;
+
+  // ---------------------------------------------------------------------------
+  // Register values
+  // ---------------------------------------------------------------------------
+
+  miss_mode_e                                   mode_q;
+  logic       [ WATERMARK_W-1:0]                watermark_q;
+  logic       [ WATERMARK_W-1:0]                watermark_d;
+  logic                                         pf_enable_q;
+  logic       [   HOLDOFF_W-1:0]                holdoff_q;
+  logic       [  WD_LIMIT_W-1:0]                wd_limit_q;
+  logic       [       IRQ_W-1:0]                irq_status_q;
+  logic       [       IRQ_W-1:0]                irq_enable_q;
+  inj_t                                         inj_q;
+  inj_t                                         inj_d;
+  logic       [NUM_COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
+  counter_t   [NUM_COUNTERS-1:0]                counter_q;
+  logic                                         cnt_clear;
+  data_t                                        read_data;
+  data_t                                        written;
+  logic       [       IRQ_W-1:0]                irq_clear;
+  data_t                                        prdata_q;
+  logic                                         pslverr_q;
+  logic                                         pready_q;
+
+  // A write merges its enabled bytes into the value that a read would return,
+  // and each register takes its field from the result.
+  assign written   = merge(read_data, pwdata_i, write_mask);
+  assign irq_clear = IRQ_W'(pwdata_i & write_mask);
+
+  always_comb begin
+    read_data = '0;
+    case (1'b1)
+      (paddr_i == REG_ID): read_data = BLOCK_ID;
+      sel_mode:            read_data = data_t'(mode_q);
+      sel_watermark:       read_data = data_t'(watermark_q);
+      sel_pf_ctrl:         read_data = data_t'(pf_enable_q);
+      sel_holdoff:         read_data = data_t'(holdoff_q);
+      sel_wd_limit:        read_data = data_t'(wd_limit_q);
+      sel_irq_status:      read_data = data_t'(irq_status_q);
+      sel_irq_enable:      read_data = data_t'(irq_enable_q);
+      sel_inj_ctrl:        read_data = inj_to_data(inj_q);
+      sel_counter:         read_data = counter_q[cnt_index];
+      default:             read_data = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration registers
+  // ---------------------------------------------------------------------------
+
+  // Written values above the number of MSHR entries are stored as that number
+  always_comb begin
+    watermark_d = written[WATERMARK_W-1:0];
+    if (watermark_d > WATERMARK_MAX) begin
+      watermark_d = WATERMARK_MAX;
+    end
+  end
+
+  // No source drives the status bits yet, so they stay clear and only the
+  // W1C path exists until the error unit connects its events here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q       <= MODE_RECLAIM;
+      watermark_q  <= WATERMARK_RESET;
+      pf_enable_q  <= 1'b1;
+      holdoff_q    <= HOLDOFF_RESET;
+      wd_limit_q   <= WD_LIMIT_RESET;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+    end else if (access_write) begin
+      if (sel_mode) begin
+        mode_q <= miss_mode_e'(written[$bits(mode_q)-1:0]);
+      end
+      if (sel_watermark) begin
+        watermark_q <= watermark_d;
+      end
+      if (sel_pf_ctrl) begin
+        pf_enable_q <= written[0];
+      end
+      if (sel_holdoff) begin
+        holdoff_q <= written[HOLDOFF_W-1:0];
+      end
+      if (sel_wd_limit) begin
+        wd_limit_q <= written[WD_LIMIT_W-1:0];
+      end
+      if (sel_irq_status) begin
+        irq_status_q <= irq_status_q & ~irq_clear;
+      end
+      if (sel_irq_enable) begin
+        irq_enable_q <= written[IRQ_W-1:0];
+      end
+    end
+  end
+
+  assign cfg_o.mode       = mode_q;
+  assign cfg_o.watermark  = watermark_q;
+  assign cfg_o.pf_enable  = pf_enable_q;
+  assign cfg_o.lr_holdoff = holdoff_q;
+  assign cfg_o.wd_limit   = wd_limit_q;
+
+  assign irq_o            = |(irq_status_q & irq_enable_q);
+
+  // ---------------------------------------------------------------------------
+  // Error injection
+  // ---------------------------------------------------------------------------
+
+
+  // A write arms a new injection even in the cycle the previous one lands. The
+  // reserved target code is never armed.
+  always_comb begin
+    inj_d = inj_q;
+    if (access_write && sel_inj_ctrl) begin
+      inj_d.double_bit = written[INJ_DOUBLE_BIT];
+      inj_d.target = inj_target_e'(written[INJ_TARGET_LSB+:$bits(inj_d.target)]);
+      inj_d.bank = written[INJ_BANK_LSB+:BANK_W];
+      inj_d.arm = written[INJ_ARM_BIT] && (inj_d.target inside {INJ_DATA, INJ_TAG, INJ_STATE});
+    end else if (inj_done_i) begin
+      inj_d.arm = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_q <= '0;
+    end else begin
+      inj_q <= inj_d;
+    end
+  end
+
+  assign inj_o                  = inj_q;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+
+
+  assign cnt_inc[CNT_MSHR_FULL] = CNT_INC_W'(perf_i.mshr_full);
+  assign cnt_inc[CNT_UNTRACKED] = perf_i.untracked_issue;
+  assign cnt_inc[CNT_L2_ONLY]   = perf_i.l2_issue;
+  assign cnt_inc[CNT_RECLAIM]   = perf_i.reclaim;
+  assign cnt_inc[CNT_D2P]       = perf_i.d2p_issue;
+  assign cnt_inc[CNT_PF_USEFUL] = perf_i.pf_useful;
+  assign cnt_inc[CNT_PF_LATE]   = CNT_INC_W'(perf_i.pf_late);
+  assign cnt_inc[CNT_RQ_RETRY]  = perf_i.rq_retry;
+  assign cnt_inc[CNT_PF_DROP]   = perf_i.pf_drop;
+  assign cnt_inc[CNT_LD_HIT]    = perf_i.ld_hit;
+  assign cnt_inc[CNT_LD_MISS]   = perf_i.ld_miss;
+  assign cnt_inc[CNT_ST_HIT]    = perf_i.st_hit;
+  assign cnt_inc[CNT_ST_MISS]   = perf_i.st_miss;
+
+  assign cnt_clear              = access_write && sel_cnt_clear && pstrb_i[0] && pwdata_i[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        if (cnt_clear) begin
+          counter_q[index] <= '0;
+        end else begin
+          counter_q[index] <= counter_q[index] + counter_t'(cnt_inc[index]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response
+  // ---------------------------------------------------------------------------
+
+
+  // Ready is held low until the first edge after reset so that no transfer
+  // completes while the registers are in reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+      pready_q  <= 1'b0;
+    end else begin
+      pready_q <= 1'b1;
+      if (setup) begin
+        prdata_q  <= pwrite_i ? '0 : read_data;
+        pslverr_q <= !mapped;
+      end
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign prdata_o  = prdata_q;
+  assign pslverr_o = pslverr_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  // Protection type is accepted and ignored
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+`ifndef SYNTHESIS
+  // APB requester protocol
+  `MDL_ASSERT_KNOWN(psel_known, psel_i)
+  `MDL_ASSERT(enable_needs_select, penable_i |-> psel_i)
+  `MDL_ASSERT(access_after_setup, psel_i && penable_i |-> $past(psel_i && !penable_i))
+  `MDL_ASSERT(setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
+  `MDL_ASSERT(access_ends, psel_i && penable_i && pready_o |=> !penable_i)
+  `MDL_ASSERT(setup_stable, psel_i && !penable_i |=> $stable(paddr_i) && $stable(pwrite_i)
+                            && $stable(pwdata_i) && $stable(pstrb_i))
+  `MDL_ASSERT(read_strobe_zero, psel_i && !pwrite_i |-> pstrb_i == '0)
+
+  // Completer side
+  `MDL_ASSERT(ready_after_reset, $past(rst_ni) |-> pready_o)
+  `MDL_ASSERT(watermark_in_range, watermark_q <= WATERMARK_MAX)
+  `MDL_ASSERT(inj_target_valid, inj_q.arm |-> inj_q.target inside {INJ_DATA, INJ_TAG, INJ_STATE})
+  `MDL_ASSERT(inj_done_clears, inj_done_i && !(access_write && sel_inj_ctrl) |=> !inj_q.arm)
+  `MDL_ASSERT(one_register_selected, $onehot0({sel_mode, sel_watermark, sel_pf_ctrl, sel_holdoff,
+                                               sel_wd_limit, sel_irq_status, sel_irq_enable,
+                                               sel_inj_ctrl, sel_cnt_clear, sel_counter}))
+`endif
+
+endmodule
