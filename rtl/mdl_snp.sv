@@ -1,0 +1,513 @@
+// Snoop queue, MESI transitions and snoop responses.
+// Every snoop waits in one of eight entries, takes one maintenance-lane pass and answers
+// in S3 with the state change, a dirty-line read or a copy from the write-back buffer.
+// Snoops to one line pass in arrival order, and the response leaves once the pass is done,
+// with dirty data corrected word by word on the way out.
+module mdl_snp
+  import mdl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Snoop channel
+    input  logic      snp_valid_i,
+    output logic      snp_ready_o,
+    input  snp_flit_t snp_i,
+    output logic      snp_credit_o,
+
+    // Snoop response channel
+    output logic       srsp_valid_o,
+    input  logic       srsp_ready_i,
+    output srsp_flit_t srsp_o,
+
+    // Maintenance lane
+    output m_req_t                   m_req_o,
+    input  logic                     m_ready_i,
+    // The snoop answer needs only the hit way, so the set index and PLRU go unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  m_s3_t                    m_s3_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output m_act_t                   m_act_o,
+    input  m_done_t                  m_done_i,
+    input  line_rd_t [NUM_BANKS-1:0] line_rd_i,
+    output logic                     pending_o,
+
+    // Write-back buffer
+    input  logic                           wb_hit_i,
+    input  wb_idx_t                        wb_slot_i,
+    input  logic                           wb_sent_i,
+    output wb_idx_t                        wb_rd_slot_o,
+    input  code_t     [WORDS_PER_LINE-1:0] wb_rd_data_i,
+    output wb_event_t                      wb_mark_o
+);
+
+  `include "mdl_assert.svh"
+
+  localparam int unsigned COUNT_W = $clog2(SNPQ_ENTRIES + 1);
+
+  typedef enum logic [2:0] {
+    ENTRY_FREE    = 3'd0,
+    ENTRY_QUEUED  = 3'd1,
+    ENTRY_ISSUED  = 3'd2,
+    ENTRY_PASSED  = 3'd3,
+    ENTRY_RESPOND = 3'd4
+  } entry_state_e;
+
+  typedef logic [SNPQ_ENTRIES-1:0] entry_mask_t;
+  typedef logic [SNPQ_IDX_W-1:0] entry_idx_t;
+  typedef logic [WORDS_PER_LINE-1:0] word_mask_t;
+
+  entry_state_e                                        state_q       [SNPQ_ENTRIES];
+  entry_state_e                                        state_d       [SNPQ_ENTRIES];
+  snp_flit_t    [SNPQ_ENTRIES-1:0]                     snoop_q;
+  entry_mask_t  [SNPQ_ENTRIES-1:0]                     block_q;
+  entry_mask_t  [SNPQ_ENTRIES-1:0]                     block_d;
+  entry_mask_t                                         shared_q;
+  entry_mask_t                                         shared_d;
+  entry_mask_t                                         has_data_q;
+  entry_mask_t                                         has_data_d;
+  word_mask_t   [SNPQ_ENTRIES-1:0]                     words_q;
+  word_mask_t   [SNPQ_ENTRIES-1:0]                     words_d;
+  code_t        [SNPQ_ENTRIES-1:0][WORDS_PER_LINE-1:0] data_q;
+
+  entry_mask_t                                         free;
+  entry_mask_t                                         queued;
+  entry_mask_t                                         outstanding;
+  entry_mask_t                                         alloc_gnt;
+  entry_mask_t                                         arrival_match;
+  entry_mask_t                                         pending_match;
+  entry_mask_t                                         done_clear;
+  word_mask_t   [SNPQ_ENTRIES-1:0]                     word_in;
+
+  logic                                                alive_q;
+  logic                                                snp_fire;
+
+  function automatic entry_idx_t entry_index(entry_mask_t entries);
+    entry_idx_t index;
+    index = '0;
+    for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+      if (entries[entry]) begin
+        index = entry_idx_t'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic entry_mask_t entry_onehot(entry_idx_t index);
+    return entry_mask_t'(1) << index;
+  endfunction
+
+  // Entry classes
+  always_comb begin
+    for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+      free[entry] = state_q[entry] == ENTRY_FREE;
+      queued[entry] = state_q[entry] == ENTRY_QUEUED;
+      outstanding[entry]   = (state_q[entry] == ENTRY_QUEUED) ||
+        (state_q[entry] == ENTRY_ISSUED) || (state_q[entry] == ENTRY_PASSED);
+      arrival_match[entry] = outstanding[entry] && (snoop_q[entry].line == snp_i.line);
+      pending_match[entry] = outstanding[entry] && (snoop_q[entry].line == m_s3_i.line);
+      for (int unsigned word = 0; word < WORDS_PER_LINE; word++) begin
+        word_in[entry][word] = line_rd_i[word].valid && (line_rd_i[word].dest == RD_TO_SNP) &&
+          (line_rd_i[word].slot == wb_idx_t'(entry));
+      end
+    end
+  end
+
+  assign pending_o = pending_match != '0;
+
+  // Arrival
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // Credits guarantee a free entry for every snoop
+  assign snp_ready_o = alive_q;
+  assign snp_fire    = snp_valid_i && snp_ready_o;
+  assign alloc_gnt   = free & (~free + 1'b1);
+
+  // Maintenance-lane request
+  logic        req_valid_q;
+  logic        req_valid_d;
+  entry_idx_t  req_idx_q;
+  entry_idx_t  req_idx_d;
+  logic        req_fire;
+  logic        req_load;
+  entry_mask_t req_candidates;
+  entry_mask_t req_gnt;
+
+  assign req_fire = req_valid_q && m_ready_i;
+  assign req_load = !req_valid_q || req_fire;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+      req_candidates[entry] = queued[entry] && (block_q[entry] == '0) &&
+        !(req_valid_q && (req_idx_q == entry_idx_t'(entry)));
+    end
+  end
+
+  mdl_arb_rr #(
+      .N(SNPQ_ENTRIES)
+  ) u_req_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (req_candidates),
+      .take_i(req_load),
+      .gnt_o (req_gnt)
+  );
+
+  always_comb begin
+    req_valid_d = req_valid_q && !req_fire;
+    req_idx_d   = req_idx_q;
+    if (req_load && (req_gnt != '0)) begin
+      req_valid_d = 1'b1;
+      req_idx_d   = entry_index(req_gnt);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_idx_q   <= '0;
+    end else begin
+      req_valid_q <= req_valid_d;
+      req_idx_q   <= req_idx_d;
+    end
+  end
+
+  assign m_req_o.valid = req_valid_q;
+  assign m_req_o.kind  = MOP_SNOOP;
+  assign m_req_o.src   = FB_IDX_W'(req_idx_q);
+  assign m_req_o.line  = snoop_q[req_idx_q].line;
+
+  // Pass in S3
+  logic        s3_mine;
+  entry_idx_t  s3_idx;
+  logic        s3_unique;
+  tag_t        hit_tag;
+  line_state_t hit_state;
+  line_state_t next_state;
+  logic        take_array;
+  logic        take_buffer;
+  logic        change_state;
+
+  assign s3_mine      = m_s3_i.valid && (m_s3_i.kind == MOP_SNOOP);
+  assign s3_idx       = entry_idx_t'(m_s3_i.src);
+  assign s3_unique    = snoop_q[s3_idx].op == SNP_UNIQUE;
+  assign hit_tag      = m_s3_i.ways[m_s3_i.hit_way].tag;
+  assign hit_state    = m_s3_i.ways[m_s3_i.hit_way].state;
+  assign take_array   = m_s3_i.hit && hit_state.dirty;
+  assign take_buffer  = !m_s3_i.hit && wb_hit_i;
+
+  // SnpUnique drops any copy, SnpShared turns E or M into clean S
+  assign change_state = m_s3_i.hit && (s3_unique || hit_state.writable);
+
+  always_comb begin
+    next_state = '0;
+    if (!s3_unique) begin
+      next_state.valid    = 1'b1;
+      next_state.prefetch = hit_state.prefetch;
+    end
+  end
+
+  always_comb begin
+    m_act_o = '0;
+    if (s3_mine) begin
+      if (change_state) begin
+        m_act_o.tag_wr       = 1'b1;
+        m_act_o.tag_way      = m_s3_i.hit_way;
+        m_act_o.tag_val      = make_tag_entry(hit_tag, next_state);
+        m_act_o.release_line = 1'b1;
+        m_act_o.rel_line     = m_s3_i.line;
+      end
+      if (take_array) begin
+        m_act_o.rd_line = 1'b1;
+        m_act_o.rd_way  = m_s3_i.hit_way;
+        m_act_o.rd_dest = RD_TO_SNP;
+        m_act_o.rd_slot = wb_idx_t'(s3_idx);
+      end
+    end
+  end
+
+  assign wb_rd_slot_o    = wb_slot_i;
+  assign wb_mark_o.valid = s3_mine && take_buffer;
+  assign wb_mark_o.slot  = wb_slot_i;
+
+  // Pass done
+  logic       done_mine;
+  entry_idx_t done_idx;
+
+  assign done_mine  = m_done_i.valid && (m_done_i.kind == MOP_SNOOP);
+  assign done_idx   = entry_idx_t'(m_done_i.src);
+  assign done_clear = done_mine ? entry_onehot(done_idx) : '0;
+
+  // Response
+  logic                         resp_valid_q;
+  logic                         resp_valid_d;
+  entry_idx_t                   resp_idx_q;
+  entry_idx_t                   resp_idx_d;
+  logic                         beat_q;
+  logic                         beat_d;
+  logic                         resp_fire;
+  logic                         resp_last;
+  logic                         resp_done;
+  logic                         resp_load;
+  entry_mask_t                  resp_candidates;
+  entry_mask_t                  resp_gnt;
+  logic        [    BEAT_W-1:0] beat_data;
+  logic        [BEAT_WORDS-1:0] beat_poison;
+
+  assign resp_fire = resp_valid_q && srsp_ready_i;
+  assign resp_last = !has_data_q[resp_idx_q] || beat_q;
+  assign resp_done = resp_fire && resp_last;
+  assign resp_load = !resp_valid_q || resp_done;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+      resp_candidates[entry] = (state_q[entry] == ENTRY_RESPOND) &&
+        !(resp_valid_q && (resp_idx_q == entry_idx_t'(entry)));
+    end
+  end
+
+  mdl_arb_rr #(
+      .N(SNPQ_ENTRIES)
+  ) u_resp_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (resp_candidates),
+      .take_i(resp_load),
+      .gnt_o (resp_gnt)
+  );
+
+  always_comb begin
+    resp_valid_d = resp_valid_q && !resp_done;
+    resp_idx_d   = resp_idx_q;
+    beat_d       = beat_q;
+    if (resp_fire) begin
+      beat_d = !resp_last;
+    end
+    if (resp_load && (resp_gnt != '0)) begin
+      resp_valid_d = 1'b1;
+      resp_idx_d   = entry_index(resp_gnt);
+      beat_d       = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+      resp_idx_q   <= '0;
+      beat_q       <= 1'b0;
+    end else begin
+      resp_valid_q <= resp_valid_d;
+      resp_idx_q   <= resp_idx_d;
+      beat_q       <= beat_d;
+    end
+  end
+
+  for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
+    code_t code;
+    word_t corrected;
+    logic  uncorrectable;
+
+    assign code = data_q[resp_idx_q][{beat_q, 2'(word)}];
+
+    // ue_o already covers the poison code
+    /* verilator lint_off PINCONNECTEMPTY */
+    mdl_secded_dec u_dec (
+        .code_i    (code),
+        .data_o    (corrected),
+        .syndrome_o(),
+        .ce_o      (),
+        .ue_o      (uncorrectable),
+        .poison_o  ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign beat_data[word*WORD_W+:WORD_W] = uncorrectable ? code[WORD_W-1:0] : corrected;
+    assign beat_poison[word]              = uncorrectable;
+  end
+
+  assign srsp_valid_o    = resp_valid_q;
+  assign srsp_o.sid      = snoop_q[resp_idx_q].sid;
+  assign srsp_o.shared   = shared_q[resp_idx_q];
+  assign srsp_o.has_data = has_data_q[resp_idx_q];
+  assign srsp_o.beat     = beat_q;
+  assign srsp_o.data     = has_data_q[resp_idx_q] ? beat_data : '0;
+  assign srsp_o.poison   = has_data_q[resp_idx_q] ? beat_poison : '0;
+
+  // Entry state
+  always_comb begin
+    for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+      state_d[entry]    = state_q[entry];
+      block_d[entry]    = block_q[entry] & ~done_clear;
+      shared_d[entry]   = shared_q[entry];
+      has_data_d[entry] = has_data_q[entry];
+      words_d[entry]    = words_q[entry] | word_in[entry];
+
+      case (state_q[entry])
+        ENTRY_FREE: begin
+          if (snp_fire && alloc_gnt[entry]) begin
+            state_d[entry] = ENTRY_QUEUED;
+            block_d[entry] = arrival_match & ~done_clear;
+            words_d[entry] = '0;
+          end
+        end
+
+        ENTRY_QUEUED: begin
+          if (req_fire && (req_idx_q == entry_idx_t'(entry))) begin
+            state_d[entry] = ENTRY_ISSUED;
+          end
+        end
+
+        ENTRY_ISSUED: begin
+          if (s3_mine && (s3_idx == entry_idx_t'(entry))) begin
+            state_d[entry]    = ENTRY_PASSED;
+            shared_d[entry]   = m_s3_i.hit && !s3_unique;
+            has_data_d[entry] = take_array || take_buffer;
+            if (take_buffer) begin
+              words_d[entry] = '1;
+            end
+          end
+        end
+
+        ENTRY_PASSED: begin
+          if (done_clear[entry]) begin
+            state_d[entry] = ENTRY_RESPOND;
+          end
+        end
+
+        ENTRY_RESPOND: begin
+          if (resp_done && (resp_idx_q == entry_idx_t'(entry))) begin
+            state_d[entry] = ENTRY_FREE;
+          end
+        end
+
+        default: begin
+          state_d[entry] = ENTRY_FREE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+        state_q[entry] <= ENTRY_FREE;
+      end
+      snoop_q    <= '0;
+      block_q    <= '0;
+      shared_q   <= '0;
+      has_data_q <= '0;
+      words_q    <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+        state_q[entry] <= state_d[entry];
+        if (snp_fire && alloc_gnt[entry]) begin
+          snoop_q[entry] <= snp_i;
+        end
+      end
+      block_q    <= block_d;
+      shared_q   <= shared_d;
+      has_data_q <= has_data_d;
+      words_q    <= words_d;
+    end
+  end
+
+  // Line data from the line mover or the write-back buffer
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+      for (int unsigned word = 0; word < WORDS_PER_LINE; word++) begin
+        if (word_in[entry][word]) begin
+          data_q[entry][word] <= line_rd_i[word].data;
+        end else if (wb_mark_o.valid && (s3_idx == entry_idx_t'(entry))) begin
+          data_q[entry][word] <= wb_rd_data_i[word];
+        end
+      end
+    end
+  end
+
+  // Snoop credits, one a cycle, starting with a full queue's worth after reset
+  logic [COUNT_W-1:0] owed_q;
+  logic [COUNT_W-1:0] owed_d;
+  logic               credit_q;
+  logic               credit_give;
+
+  assign credit_give = owed_q != '0;
+
+  always_comb begin
+    owed_d = owed_q;
+    if (credit_give && !resp_done) begin
+      owed_d = owed_q - 1'b1;
+    end else if (!credit_give && resp_done) begin
+      owed_d = owed_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q   <= COUNT_W'(SNPQ_ENTRIES);
+      credit_q <= 1'b0;
+    end else begin
+      owed_q   <= owed_d;
+      credit_q <= credit_give;
+    end
+  end
+
+  assign snp_credit_o = credit_q;
+
+`ifndef SYNTHESIS
+  // Credits the home node holds
+  logic        [COUNT_W-1:0] held_q;
+  logic        [  COUNT_W:0] credit_total;
+  entry_mask_t               sid_match;
+  entry_mask_t               stray_words;
+  logic                      first_beat_fire;
+
+  assign first_beat_fire = resp_fire && srsp_o.has_data && !srsp_o.beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + COUNT_W'(credit_q) - COUNT_W'(snp_fire);
+    end
+  end
+
+  always_comb begin
+    credit_total = (COUNT_W + 1)'(owed_q) + (COUNT_W + 1)'(credit_q) + (COUNT_W + 1)'(held_q);
+    for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+      credit_total += (COUNT_W + 1)'(!free[entry]);
+      sid_match[entry] = !free[entry] && (snoop_q[entry].sid == snp_i.sid);
+      stray_words[entry] = (word_in[entry] != '0) && ((state_q[entry] != ENTRY_PASSED) ||
+        !has_data_q[entry] || ((word_in[entry] & words_q[entry]) != '0));
+    end
+  end
+
+  `MDL_ASSERT_HANDSHAKE(m_req_handshake, m_req_o.valid, m_ready_i, m_req_o)
+  `MDL_ASSERT_HANDSHAKE(srsp_handshake, srsp_valid_o, srsp_ready_i, srsp_o)
+  `MDL_ASSERT(snoop_has_credit, snp_valid_i |-> (held_q != '0))
+  `MDL_ASSERT(snoop_finds_free_entry, snp_valid_i |-> (free != '0))
+  `MDL_ASSERT(credits_conserved, credit_total == (COUNT_W + 1)'(SNPQ_ENTRIES))
+  `MDL_ASSERT(snoop_id_unique, snp_fire |-> (sid_match == '0))
+  `MDL_ASSERT(pass_in_line_order, req_fire |-> (block_q[req_idx_q] == '0))
+  `MDL_ASSERT(s3_for_issued_entry, s3_mine |-> (state_q[s3_idx] == ENTRY_ISSUED))
+  `MDL_ASSERT(done_for_passed_entry, done_mine |-> (state_q[done_idx] == ENTRY_PASSED))
+  `MDL_ASSERT(data_complete_at_done, (done_mine && has_data_q[done_idx]) |-> (&words_q[done_idx]))
+  `MDL_ASSERT(words_for_dirty_read, stray_words == '0)
+  `MDL_ASSERT(response_from_respond_state, srsp_valid_o |-> (state_q[resp_idx_q] == ENTRY_RESPOND))
+  `MDL_ASSERT(beats_in_order, first_beat_fire |=> (srsp_valid_o && srsp_o.beat && $stable
+                              (srsp_o.sid)))
+  `MDL_ASSERT(line_in_array_or_buffer, s3_mine |-> !(m_s3_i.hit && wb_hit_i))
+  `MDL_ASSERT(hit_way_valid, (s3_mine && m_s3_i.hit) |-> hit_state.valid)
+  `MDL_ASSERT(hit_way_not_lost, (s3_mine && m_s3_i.hit) |-> !hit_state.lost)
+  `MDL_ASSERT(dirty_line_writable,
+              (s3_mine && m_s3_i.hit && hit_state.dirty) |-> hit_state.writable)
+  `MDL_COVER(snoop_takes_unsent_writeback, wb_mark_o.valid && !wb_sent_i)
+  `MDL_COVER(snoop_takes_sent_writeback, wb_mark_o.valid && wb_sent_i)
+`endif
+
+endmodule
