@@ -1,6 +1,11 @@
 +incdir+.
 mdl_pkg.sv
+mdl_fill_pkg.sv
 mdl_victim.sv
 mdl_wb.sv
 mdl_snp.sv
+mdl_link_ids.sv
+mdl_link.sv
+mdl_fill_buffer.sv
+mdl_ufill.sv
 mdl_l1d.sv

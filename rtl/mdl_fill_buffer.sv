@@ -1,0 +1,114 @@
+// Fill buffer storage: eight lines of SECDED code words in flops.
+// Beats are encoded as they arrive, and a word the home node marked poisoned gets the poison
+// code. The pending store is merged into one word of a slot before the line mover reads it.
+// The line mover reads a whole slot and the merged-load returns read up to three words.
+module mdl_fill_buffer
+  import mdl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Beat write
+    input logic                     beat_valid_i,
+    input fb_idx_t                  beat_slot_i,
+    input logic                     beat_sel_i,
+    input logic    [    BEAT_W-1:0] beat_data_i,
+    input logic    [BEAT_WORDS-1:0] beat_poison_i,
+
+    // Store merge
+    input logic                 merge_valid_i,
+    input fb_idx_t              merge_slot_i,
+    input logic    [BANK_W-1:0] merge_word_i,
+    input word_t                merge_data_i,
+    input logic    [       7:0] merge_mask_i,
+
+    // Line read for the line mover
+    input  fb_idx_t                      line_slot_i,
+    output code_t   [WORDS_PER_LINE-1:0] line_data_o,
+
+    // Word reads for merged loads
+    input  fb_idx_t [NUM_LD_PORTS-1:0]             word_slot_i,
+    input  logic    [NUM_LD_PORTS-1:0][BANK_W-1:0] word_idx_i,
+    output code_t   [NUM_LD_PORTS-1:0]             word_data_o
+);
+
+  `include "mdl_assert.svh"
+
+  localparam logic [CODE_W-1:0] POISON_MASK = {POISON_FLIP, {WORD_W{1'b0}}};
+
+  code_t [WORDS_PER_LINE-1:0] data_q[FB_ENTRIES];
+
+  // Beat encode
+  code_t [BEAT_WORDS-1:0] beat_code;
+
+  for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
+    code_t code;
+
+    mdl_secded_enc u_enc (
+        .data_i(beat_data_i[word*WORD_W+:WORD_W]),
+        .code_o(code)
+    );
+
+    assign beat_code[word] = beat_poison_i[word] ? (code ^ POISON_MASK) : code;
+  end
+
+  // Store merge. A partial store into an uncorrectable or poisoned word keeps the word
+  // poisoned, and a full store clears it.
+  code_t old_code;
+  word_t old_data;
+  logic  old_bad;
+  word_t merged_data;
+  code_t merged_code;
+  code_t merge_code;
+
+  assign old_code = data_q[merge_slot_i][merge_word_i];
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mdl_secded_dec u_merge_dec (
+      .code_i    (old_code),
+      .data_o    (old_data),
+      .syndrome_o(),
+      .ce_o      (),
+      .ue_o      (old_bad),
+      .poison_o  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    for (int unsigned byte_idx = 0; byte_idx < 8; byte_idx++) begin
+      merged_data[byte_idx*8+:8] = merge_mask_i[byte_idx] ? merge_data_i[byte_idx*8+:8]
+                                                          : old_data[byte_idx*8+:8];
+    end
+  end
+
+  mdl_secded_enc u_merge_enc (
+      .data_i(merged_data),
+      .code_o(merged_code)
+  );
+
+  assign merge_code = (old_bad && (merge_mask_i != 8'hff)) ? (merged_code ^ POISON_MASK)
+                                                           : merged_code;
+
+  // Storage
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) begin
+      for (int unsigned word = 0; word < BEAT_WORDS; word++) begin
+        data_q[beat_slot_i][{beat_sel_i, 2'(word)}] <= beat_code[word];
+      end
+    end
+    if (merge_valid_i) begin
+      data_q[merge_slot_i][merge_word_i] <= merge_code;
+    end
+  end
+
+  // Reads
+  assign line_data_o = data_q[line_slot_i];
+
+  for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_word
+    assign word_data_o[lane] = data_q[word_slot_i[lane]][word_idx_i[lane]];
+  end
+
+  `MDL_ASSERT(merge_and_beat_apart,
+              !(beat_valid_i && merge_valid_i && (beat_slot_i == merge_slot_i)))
+
+endmodule

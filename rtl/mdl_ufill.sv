@@ -1,0 +1,707 @@
+// Fill unit: the fill buffer and the maintenance-lane pass of every Data response.
+// A response lands in a free slot and asks for one M-lane pass. In S3 of that pass we find
+// the MSHR entry (by ID for a tracked fill, by line for an adopted untracked one) and decide
+// between install, upgrade in place, drop and replay. Merged loads are then returned from
+// the slot, the CompAck is queued once the pass is done and the loads are out, and the entry
+// is retired or sent back to request E.
+module mdl_ufill
+  import mdl_pkg::*;
+  import mdl_fill_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Responses from the link
+    input  logic       fill_valid_i,
+    output logic       fill_ready_o,
+    input  fill_beat_t fill_i,
+
+    // Maintenance lane
+    output m_req_t                     m_req_o,
+    input  logic                       m_ready_i,
+    // The pass's PLRU bits and line are not needed, the set and the tags are
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  m_s3_t                      m_s3_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output m_act_t                     m_act_o,
+    input  m_done_t                    m_done_i,
+    input  logic                       mshr_m_hit_i,
+    input  mshr_idx_t                  mshr_m_entry_i,
+    output mshr_idx_t                  view_idx_o,
+    // Only the entry's ID, class and merged loads matter here. The victim's line is rebuilt
+    // from the set's tags, because a clean way can be chosen instead.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mshr_view_t                 view_i,
+    input  logic                       snp_pending_i,
+    input  victim_t                    victim_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  fb_idx_t                    fb_rd_slot_i,
+    output code_t      [NUM_BANKS-1:0] fb_rd_data_o,
+
+    // Merged loads and the pending store
+    output fill_ret_t [NUM_LD_PORTS-1:0] fill_ret_o,
+    output st_done_t                     st_done_o,
+    input  logic                         st_done_ready_i,
+    input  pend_st_t                     pend_st_i,
+
+    // MSHR entry commands
+    output mshr_cmd_t fill_claim_o,
+    output mshr_cmd_t fill_reissue_o,
+    output mshr_cmd_t fill_retire_o,
+
+    // CompAck
+    output logic ack_valid_o,
+    output id_t  ack_id_o,
+    input  logic ack_ready_i,
+
+    output line_event_t [FB_ENTRIES-1:0] fill_busy_o
+);
+
+  `include "mdl_assert.svh"
+
+  typedef logic [FB_ENTRIES-1:0] slot_mask_t;
+  typedef logic [MAX_MERGED-1:0] load_mask_t;
+
+  function automatic fb_idx_t slot_index(slot_mask_t onehot);
+    fb_idx_t index;
+    index = '0;
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      if (onehot[slot]) begin
+        index = index | fb_idx_t'(slot);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic slot_mask_t lowest_slot(slot_mask_t slots);
+    return slots & (~slots + 1'b1);
+  endfunction
+
+  // Slot state
+  slot_state_e [FB_ENTRIES-1:0] state_q;
+  slot_state_e [FB_ENTRIES-1:0] state_d;
+  slot_meta_t  [FB_ENTRIES-1:0] meta_q;
+  finish_e     [FB_ENTRIES-1:0] finish_q;
+  finish_e     [FB_ENTRIES-1:0] finish_d;
+  mshr_idx_t   [FB_ENTRIES-1:0] entry_q;
+  mshr_idx_t   [FB_ENTRIES-1:0] entry_d;
+  slot_mask_t                   need_release_q;
+  slot_mask_t                   need_release_d;
+  slot_mask_t                   release_pass_q;
+  slot_mask_t                   release_pass_d;
+
+  slot_mask_t                   free_slots;
+  slot_mask_t                   ready_slots;
+  slot_mask_t                   ack_slots;
+  slot_mask_t                   finish_slots;
+
+  // ---------------------------------------------------------------------------
+  // Response intake
+  // ---------------------------------------------------------------------------
+
+  logic                         beat1_wait_q;
+  fb_idx_t                      beat1_slot_q;
+  logic                         beat_fire;
+  logic                         beat0_fire;
+  logic                         beat1_fire;
+  fb_idx_t                      alloc_slot;
+  fb_idx_t                      beat_slot;
+
+  assign alloc_slot   = slot_index(lowest_slot(free_slots));
+  assign fill_ready_o = beat1_wait_q || (free_slots != '0);
+  assign beat_fire    = fill_valid_i && fill_ready_o;
+  assign beat0_fire   = beat_fire && !fill_i.flit.beat;
+  assign beat1_fire   = beat_fire && fill_i.flit.beat;
+  assign beat_slot    = fill_i.flit.beat ? beat1_slot_q : alloc_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat1_wait_q <= 1'b0;
+      beat1_slot_q <= '0;
+    end else if (beat0_fire) begin
+      beat1_wait_q <= !fill_i.flit.error;
+      beat1_slot_q <= alloc_slot;
+    end else if (beat1_fire) begin
+      beat1_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat0_fire) begin
+      meta_q[alloc_slot].id           <= fill_i.flit.id;
+      meta_q[alloc_slot].owner        <= fill_i.owner;
+      meta_q[alloc_slot].entry        <= fill_i.entry;
+      meta_q[alloc_slot].demand       <= fill_i.demand;
+      meta_q[alloc_slot].line         <= fill_i.flit.line;
+      meta_q[alloc_slot].grant_unique <= fill_i.flit.grant_unique;
+      meta_q[alloc_slot].error        <= fill_i.flit.error;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+
+  logic                                   merge_valid;
+  fb_idx_t [NUM_LD_PORTS-1:0]             ret_word_slot;
+  logic    [NUM_LD_PORTS-1:0][BANK_W-1:0] ret_word_idx;
+  code_t   [NUM_LD_PORTS-1:0]             ret_word_code;
+
+  mdl_fill_buffer u_buffer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .beat_valid_i (beat_fire && !fill_i.flit.error),
+      .beat_slot_i  (beat_slot),
+      .beat_sel_i   (fill_i.flit.beat),
+      .beat_data_i  (fill_i.flit.data),
+      .beat_poison_i(fill_i.flit.poison),
+      .merge_valid_i(merge_valid),
+      .merge_slot_i (m_s3_i.src),
+      .merge_word_i (bank_of(pend_st_i.paddr)),
+      .merge_data_i (pend_st_i.data),
+      .merge_mask_i (pend_st_i.mask),
+      .line_slot_i  (fb_rd_slot_i),
+      .line_data_o  (fb_rd_data_o),
+      .word_slot_i  (ret_word_slot),
+      .word_idx_i   (ret_word_idx),
+      .word_data_o  (ret_word_code)
+  );
+
+  // ---------------------------------------------------------------------------
+  // M-lane requests
+  // ---------------------------------------------------------------------------
+
+  logic       mreq_valid_q;
+  fb_idx_t    mreq_slot_q;
+  logic       mreq_fire;
+  logic       mreq_load;
+  slot_mask_t mreq_held;
+  slot_mask_t mreq_gnt;
+
+  assign mreq_fire = mreq_valid_q && m_ready_i;
+  assign mreq_load = !mreq_valid_q || mreq_fire;
+  assign mreq_held = mreq_valid_q ? slot_mask_t'(1) << mreq_slot_q : '0;
+
+  mdl_arb_rr #(
+      .N(FB_ENTRIES)
+  ) u_mreq_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (ready_slots & ~mreq_held),
+      .take_i(mreq_load),
+      .gnt_o (mreq_gnt)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mreq_valid_q <= 1'b0;
+      mreq_slot_q  <= '0;
+    end else if (mreq_load) begin
+      mreq_valid_q <= mreq_gnt != '0;
+      mreq_slot_q  <= slot_index(mreq_gnt);
+    end
+  end
+
+  always_comb begin
+    m_req_o       = '0;
+    m_req_o.valid = mreq_valid_q;
+    m_req_o.kind  = MOP_FILL;
+    m_req_o.src   = mreq_slot_q;
+    m_req_o.line  = meta_q[mreq_slot_q].line;
+  end
+
+  // ---------------------------------------------------------------------------
+  // S3 decision
+  // ---------------------------------------------------------------------------
+
+  fb_idx_t     s3_slot;
+  slot_meta_t  s3_meta;
+  logic        s3_fill;
+  logic        s3_release;
+  logic        s3_tracked;
+  logic        s3_adopted;
+  logic        s3_entry_known;
+  mshr_idx_t   s3_entry;
+  logic        s3_store;
+  logic        s3_demand;
+  tag_t        s3_tag;
+  logic        hit_writable;
+  logic        hit_prefetch;
+  logic        present_enough;
+  logic        present_upgrade;
+  logic        use_victim;
+  logic        use_clean;
+  way_t        install_way;
+  logic        install_way_valid;
+  logic        evict_dirty;
+  logic        can_install;
+  logic        do_upgrade;
+  logic        do_install;
+  logic        merge_store;
+  logic        replay;
+  logic        decide;
+  logic        take_entry;
+  logic        no_way;
+  line_state_t new_state;
+
+  assign s3_slot = m_s3_i.src;
+  assign s3_meta = meta_q[s3_slot];
+  assign s3_fill = m_s3_i.valid && (m_s3_i.kind == MOP_FILL);
+  assign s3_release = release_pass_q[s3_slot];
+
+  // Entry lookup
+  assign s3_tracked = s3_meta.owner == OWNER_MSHR;
+  assign view_idx_o = s3_tracked ? s3_meta.entry : mshr_m_entry_i;
+  assign s3_adopted = !s3_tracked && mshr_m_hit_i && view_i.valid && (view_i.id == s3_meta.id);
+  assign s3_entry_known = s3_tracked || s3_adopted;
+  assign s3_entry = view_idx_o;
+  assign s3_store = s3_entry_known && pend_st_i.valid && (pend_st_i.entry == s3_entry);
+  assign s3_demand = s3_entry_known ? view_i.demand : s3_meta.demand;
+
+  // Line already present
+  assign s3_tag = s3_meta.line[LINE_W-1-:TAG_W];
+  assign hit_writable = m_s3_i.ways[m_s3_i.hit_way].state.writable;
+  assign hit_prefetch = m_s3_i.ways[m_s3_i.hit_way].state.prefetch;
+  assign present_enough = m_s3_i.hit && (hit_writable || !s3_meta.grant_unique);
+  assign present_upgrade = m_s3_i.hit && !hit_writable && s3_meta.grant_unique;
+
+  // Way for an install. A dirty victim needs a write-back slot, else a clean way is used.
+  assign use_victim = victim_i.found && (!victim_i.dirty || victim_i.wb_free);
+  assign use_clean = !use_victim && victim_i.clean_found;
+  assign install_way = use_victim ? victim_i.way : victim_i.clean_way;
+  assign install_way_valid = m_s3_i.ways[install_way].state.valid;
+  assign evict_dirty = use_victim && victim_i.dirty;
+  assign can_install = use_victim || use_clean;
+
+  // A pending store goes into the line only under an E grant, and such a fill waits for a
+  // way rather than drop the store.
+  assign merge_store = s3_store && s3_meta.grant_unique && !s3_meta.error && !present_enough
+                    && (present_upgrade || can_install);
+  assign replay      = !s3_release && !s3_meta.error
+                    && (snp_pending_i
+                     || (s3_store && s3_meta.grant_unique && !m_s3_i.hit && !can_install));
+  assign decide = s3_fill && !replay;
+  assign take_entry = decide && !s3_release && s3_entry_known;
+
+  assign do_upgrade = !s3_release && !s3_meta.error && present_upgrade;
+  assign do_install = !s3_release && !s3_meta.error && !m_s3_i.hit && can_install;
+  assign no_way = !s3_release && !s3_meta.error && !m_s3_i.hit && !can_install;
+
+  always_comb begin
+    new_state          = '0;
+    new_state.valid    = 1'b1;
+    new_state.writable = s3_meta.grant_unique;
+    new_state.dirty    = merge_store;
+    new_state.prefetch = !s3_demand;
+  end
+
+  always_comb begin
+    m_act_o = '0;
+    if (s3_fill) begin
+      m_act_o.replay = replay;
+      if (s3_release) begin
+        m_act_o.release_line = 1'b1;
+        m_act_o.rel_line     = s3_meta.line;
+      end else if (do_upgrade && merge_store) begin
+        // The store's word changes, so the line is rewritten in its own way as M
+        m_act_o.tag_wr     = !replay;
+        m_act_o.tag_way    = m_s3_i.hit_way;
+        m_act_o.tag_val    = make_tag_entry(m_s3_i.ways[m_s3_i.hit_way].tag, '0);
+        m_act_o.wr_line    = !replay;
+        m_act_o.wr_slot    = s3_slot;
+        m_act_o.wr_way     = m_s3_i.hit_way;
+        m_act_o.wr_tag     = make_tag_entry(s3_tag, new_state);
+        m_act_o.plru_touch = !replay;
+      end else if (do_upgrade) begin
+        m_act_o.tag_wr = !replay;
+        m_act_o.tag_way = m_s3_i.hit_way;
+        m_act_o.tag_val = make_tag_entry(
+          m_s3_i.ways[m_s3_i.hit_way].tag,
+          '{valid: 1'b1, writable: 1'b1, dirty: 1'b0, prefetch: hit_prefetch, lost: 1'b0}
+        );
+      end else if (do_install) begin
+        m_act_o.tag_wr       = !replay && install_way_valid;
+        m_act_o.tag_way      = install_way;
+        m_act_o.tag_val      = make_tag_entry(m_s3_i.ways[install_way].tag, '0);
+        m_act_o.rd_line      = !replay && evict_dirty;
+        m_act_o.rd_way       = install_way;
+        m_act_o.rd_dest      = RD_TO_WB;
+        m_act_o.rd_slot      = victim_i.wb_slot;
+        m_act_o.release_line = !replay && install_way_valid;
+        m_act_o.rel_line     = {m_s3_i.ways[install_way].tag, m_s3_i.set};
+        m_act_o.wr_line      = !replay;
+        m_act_o.wr_slot      = s3_slot;
+        m_act_o.wr_way       = install_way;
+        m_act_o.wr_tag       = make_tag_entry(s3_tag, new_state);
+        m_act_o.plru_touch   = !replay;
+      end
+    end
+  end
+
+  assign merge_valid = decide && merge_store;
+
+  always_comb begin
+    fill_claim_o       = '0;
+    fill_claim_o.valid = take_entry;
+    fill_claim_o.idx   = s3_entry;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending store answer
+  // ---------------------------------------------------------------------------
+
+  logic                   st_pending_q;
+  fb_idx_t                st_slot_q;
+  logic    [  PORT_W-1:0] st_port_q;
+  logic    [ST_TAG_W-1:0] st_tag_q;
+  status_e                st_status_q;
+  logic                   st_answer;
+  logic                   st_fire;
+
+  // The store is answered with the fill's error, or DONE once the line holds it
+  assign st_answer = take_entry && s3_store && (s3_meta.error || merge_store);
+  assign st_fire   = st_done_o.valid && st_done_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_pending_q <= 1'b0;
+      st_slot_q    <= '0;
+      st_port_q    <= '0;
+      st_tag_q     <= '0;
+      st_status_q  <= STATUS_DONE;
+    end else if (st_answer) begin
+      st_pending_q <= 1'b1;
+      st_slot_q    <= s3_slot;
+      st_port_q    <= pend_st_i.port;
+      st_tag_q     <= pend_st_i.tag;
+      st_status_q  <= s3_meta.error ? STATUS_ERROR : STATUS_DONE;
+    end else if (st_fire) begin
+      st_pending_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    st_done_o        = '0;
+    st_done_o.valid  = st_pending_q && (state_q[st_slot_q] != SLOT_MOVE);
+    st_done_o.port   = st_port_q;
+    st_done_o.tag    = st_tag_q;
+    st_done_o.status = st_status_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merged-load returns
+  // ---------------------------------------------------------------------------
+
+  load_mask_t [  FB_ENTRIES-1:0]                 ret_mask_q;
+  load_mask_t [  FB_ENTRIES-1:0]                 ret_mask_d;
+  merged_ld_t [  FB_ENTRIES-1:0][MAX_MERGED-1:0] ret_loads_q;
+  slot_mask_t                                    ret_slots;
+  slot_mask_t                                    ret_gnt;
+  fb_idx_t                                       ret_slot;
+  load_mask_t [NUM_LD_PORTS-1:0]                 ret_pick;
+  fill_ret_t  [NUM_LD_PORTS-1:0]                 fill_ret_q;
+  fill_ret_t  [NUM_LD_PORTS-1:0]                 fill_ret_d;
+  load_mask_t                                    new_loads;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      ret_slots[slot] = ret_mask_q[slot] != '0;
+    end
+    for (int unsigned load = 0; load < MAX_MERGED; load++) begin
+      new_loads[load] = MERGED_CNT_W'(load) < view_i.num_loads;
+    end
+  end
+
+  // One slot a cycle returns up to one load per lane
+  mdl_arb_rr #(
+      .N(FB_ENTRIES)
+  ) u_ret_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (ret_slots),
+      .take_i(ret_slots != '0),
+      .gnt_o (ret_gnt)
+  );
+
+  assign ret_slot = slot_index(ret_gnt);
+
+  for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret
+    load_mask_t lane_loads;
+    merged_ld_t picked;
+    word_t      corrected;
+    logic       uncorrectable;
+
+    always_comb begin
+      for (int unsigned load = 0; load < MAX_MERGED; load++) begin
+        lane_loads[load] = ret_mask_q[ret_slot][load]
+                        && (ret_loads_q[ret_slot][load].port == PORT_W'(lane));
+      end
+      ret_pick[lane] = lane_loads & (~lane_loads + 1'b1);
+      picked         = '0;
+      for (int unsigned load = 0; load < MAX_MERGED; load++) begin
+        if (ret_pick[lane][load]) begin
+          picked = picked | ret_loads_q[ret_slot][load];
+        end
+      end
+    end
+
+    assign ret_word_slot[lane] = ret_slot;
+    assign ret_word_idx[lane]  = picked.word;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    mdl_secded_dec u_dec (
+        .code_i    (ret_word_code[lane]),
+        .data_o    (corrected),
+        .syndrome_o(),
+        .ce_o      (),
+        .ue_o      (uncorrectable),
+        .poison_o  ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    always_comb begin
+      fill_ret_d[lane]       = '0;
+      fill_ret_d[lane].valid = ret_pick[lane] != '0;
+      fill_ret_d[lane].ld    = picked;
+      fill_ret_d[lane].error = meta_q[ret_slot].error || uncorrectable;
+      fill_ret_d[lane].data  = meta_q[ret_slot].error ? '0 : corrected;
+    end
+  end
+
+  always_comb begin
+    ret_mask_d = ret_mask_q;
+    if (ret_slots != '0) begin
+      ret_mask_d[ret_slot] = ret_mask_q[ret_slot] & ~(ret_pick[0] | ret_pick[1] | ret_pick[2]);
+    end
+    if (take_entry) begin
+      ret_mask_d[s3_slot] = new_loads;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_mask_q <= '0;
+      fill_ret_q <= '0;
+    end else begin
+      ret_mask_q <= ret_mask_d;
+      fill_ret_q <= fill_ret_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_entry) begin
+      ret_loads_q[s3_slot] <= view_i.loads;
+    end
+  end
+
+  assign fill_ret_o = fill_ret_q;
+
+  // ---------------------------------------------------------------------------
+  // CompAck
+  // ---------------------------------------------------------------------------
+
+  logic       ack_valid_q;
+  fb_idx_t    ack_slot_q;
+  logic       ack_fire;
+  logic       ack_load;
+  slot_mask_t ack_held;
+  slot_mask_t ack_gnt;
+
+  assign ack_fire = ack_valid_q && ack_ready_i;
+  assign ack_load = !ack_valid_q || ack_fire;
+  assign ack_held = ack_valid_q ? slot_mask_t'(1) << ack_slot_q : '0;
+
+  mdl_arb_rr #(
+      .N(FB_ENTRIES)
+  ) u_ack_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (ack_slots & ~ack_held),
+      .take_i(ack_load),
+      .gnt_o (ack_gnt)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+      ack_slot_q  <= '0;
+    end else if (ack_load) begin
+      ack_valid_q <= ack_gnt != '0;
+      ack_slot_q  <= slot_index(ack_gnt);
+    end
+  end
+
+  assign ack_valid_o = ack_valid_q;
+  assign ack_id_o    = meta_q[ack_slot_q].id;
+
+  // ---------------------------------------------------------------------------
+  // Entry retire or reissue, then the slot frees
+  // ---------------------------------------------------------------------------
+
+  slot_mask_t finish_gnt;
+  fb_idx_t    finish_slot;
+  mshr_cmd_t  retire_q;
+  mshr_cmd_t  reissue_q;
+
+  assign finish_gnt  = lowest_slot(finish_slots);
+  assign finish_slot = slot_index(finish_gnt);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q  <= '0;
+      reissue_q <= '0;
+    end else begin
+      retire_q.valid  <= (finish_gnt != '0) && (finish_q[finish_slot] == FINISH_RETIRE);
+      retire_q.idx    <= entry_q[finish_slot];
+      reissue_q.valid <= (finish_gnt != '0) && (finish_q[finish_slot] == FINISH_REISSUE);
+      reissue_q.idx   <= entry_q[finish_slot];
+    end
+  end
+
+  assign fill_retire_o  = retire_q;
+  assign fill_reissue_o = reissue_q;
+
+  // ---------------------------------------------------------------------------
+  // Slot state machine
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      free_slots[slot] = state_q[slot] == SLOT_FREE;
+      ready_slots[slot] = state_q[slot] == SLOT_READY;
+      ack_slots[slot] = state_q[slot] == SLOT_ACK;
+      finish_slots[slot] = (state_q[slot] == SLOT_FINISH)
+                        && !(st_pending_q && (st_slot_q == fb_idx_t'(slot)));
+    end
+  end
+
+  always_comb begin
+    state_d        = state_q;
+    finish_d       = finish_q;
+    entry_d        = entry_q;
+    need_release_d = need_release_q;
+    release_pass_d = release_pass_q;
+
+    // Intake
+    if (beat0_fire) begin
+      state_d[alloc_slot]        = fill_i.flit.error ? SLOT_READY : SLOT_BEAT1;
+      finish_d[alloc_slot]       = FINISH_NONE;
+      need_release_d[alloc_slot] = 1'b0;
+      release_pass_d[alloc_slot] = 1'b0;
+    end
+    if (beat1_fire) begin
+      state_d[beat1_slot_q] = SLOT_READY;
+    end
+
+    // M lane
+    if (mreq_fire) begin
+      state_d[mreq_slot_q] = SLOT_PASS;
+    end
+    if (s3_fill) begin
+      state_d[s3_slot] = replay ? SLOT_READY : SLOT_MOVE;
+    end
+    if (take_entry) begin
+      entry_d[s3_slot] = s3_entry;
+      finish_d[s3_slot]       = (s3_store && !s3_meta.error && !merge_store) ? FINISH_REISSUE
+                                                                             : FINISH_RETIRE;
+      // Loads served without an install still need a release, after the loads
+      need_release_d[s3_slot] = no_way && (new_loads != '0);
+    end
+    if (m_done_i.valid && (m_done_i.kind == MOP_FILL)) begin
+      state_d[m_done_i.src] = SLOT_LOADS;
+    end
+
+    // Loads out, then the release pass if one is owed, then the CompAck. The release pass
+    // enters S0 at least two cycles after the last load return, so the release is reported
+    // after the load's response.
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      if ((state_q[slot] == SLOT_LOADS) && (ret_mask_q[slot] == '0)) begin
+        if (need_release_q[slot] && !release_pass_q[slot]) begin
+          state_d[slot]        = SLOT_READY;
+          release_pass_d[slot] = 1'b1;
+        end else begin
+          state_d[slot] = SLOT_ACK;
+        end
+      end
+    end
+
+    if (ack_fire) begin
+      state_d[ack_slot_q] = SLOT_FINISH;
+    end
+    if (finish_gnt != '0) begin
+      state_d[finish_slot] = SLOT_FREE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+        state_q[slot]  <= SLOT_FREE;
+        finish_q[slot] <= FINISH_NONE;
+      end
+      entry_q        <= '0;
+      need_release_q <= '0;
+      release_pass_q <= '0;
+    end else begin
+      state_q        <= state_d;
+      finish_q       <= finish_d;
+      entry_q        <= entry_d;
+      need_release_q <= need_release_d;
+      release_pass_q <= release_pass_d;
+    end
+  end
+
+  // Lane ops on a slot's line replay from the pass's S0 until its CompAck is queued, so no
+  // load can adopt the request after the pass has looked for an entry.
+  always_comb begin
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      fill_busy_o[slot].valid = (state_q[slot] == SLOT_PASS) || (state_q[slot] == SLOT_MOVE)
+                             || (state_q[slot] == SLOT_LOADS) || (state_q[slot] == SLOT_ACK)
+                             || ((state_q[slot] == SLOT_READY) && release_pass_q[slot]);
+      fill_busy_o[slot].line = meta_q[slot].line;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  logic ports_in_range;
+
+  always_comb begin
+    ports_in_range = 1'b1;
+    for (int unsigned load = 0; load < MAX_MERGED; load++) begin
+      if (new_loads[load] && (view_i.loads[load].port >= PORT_W'(NUM_LD_PORTS))) begin
+        ports_in_range = 1'b0;
+      end
+    end
+  end
+
+  `MDL_ASSERT_HANDSHAKE(m_req_held, m_req_o.valid, m_ready_i, m_req_o)
+  `MDL_ASSERT_HANDSHAKE(ack_held_stable, ack_valid_o, ack_ready_i, ack_id_o)
+  `MDL_ASSERT_HANDSHAKE(st_done_held, st_done_o.valid, st_done_ready_i, st_done_o)
+  `MDL_ASSERT(beat0_into_free_slot, beat0_fire |-> (state_q[alloc_slot] == SLOT_FREE))
+  `MDL_ASSERT(beat1_into_waiting_slot,
+              beat1_fire |-> (beat1_wait_q && (state_q[beat1_slot_q] == SLOT_BEAT1)))
+  `MDL_ASSERT(beat0_not_while_beat1_due, beat_fire |-> (beat1_wait_q == fill_i.flit.beat))
+  `MDL_ASSERT(pass_for_slot_in_lane, s3_fill |-> (state_q[s3_slot] == SLOT_PASS))
+  `MDL_ASSERT(
+      done_for_slot_moving,
+      (m_done_i.valid && (m_done_i.kind == MOP_FILL)) |-> (state_q[m_done_i.src] == SLOT_MOVE))
+  `MDL_ASSERT(ack_from_ack_state, ack_valid_o |-> (state_q[ack_slot_q] == SLOT_ACK))
+  `MDL_ASSERT(slot_freed_after_ack, (finish_gnt != '0) |-> (state_q[finish_slot] == SLOT_FINISH))
+  `MDL_ASSERT(tracked_fill_not_writable,
+              (decide && s3_tracked && !s3_meta.error && m_s3_i.hit) |-> !hit_writable)
+  `MDL_ASSERT(
+      tracked_entry_matches,
+      (s3_fill && s3_tracked && !s3_release) |-> (view_i.valid && (view_i.id == s3_meta.id)))
+  `MDL_ASSERT(live_entry_adopted_fill,
+              (s3_fill && !s3_tracked && !s3_release && mshr_m_hit_i) |-> s3_adopted)
+  `MDL_ASSERT(merged_loads_to_load_lanes, take_entry |-> ports_in_range)
+  `MDL_ASSERT(one_pending_store, st_answer |-> !st_pending_q)
+  for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret_check
+    `MDL_ASSERT(fill_ret_own_lane,
+                fill_ret_q[lane].valid |-> (fill_ret_q[lane].ld.port == PORT_W'(lane)))
+  end
+
+endmodule
