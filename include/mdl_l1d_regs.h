@@ -45,20 +45,27 @@
 #define MDL_L1D_WD_LIMIT_RESET        1024u
 
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
-#define MDL_L1D_IRQ_MASK              0xFu
+#define MDL_L1D_IRQ_MASK              0x7Fu
 #define MDL_L1D_IRQ_RESET             0x0u
+#define MDL_L1D_IRQ_INJ_DONE          0x01u
+#define MDL_L1D_IRQ_CORRECTABLE       0x02u
+#define MDL_L1D_IRQ_UNCORRECTABLE     0x04u
+#define MDL_L1D_IRQ_PARITY            0x08u
+#define MDL_L1D_IRQ_FATAL             0x10u
+#define MDL_L1D_IRQ_WATCHDOG          0x20u
+#define MDL_L1D_IRQ_ERROR_RESPONSE    0x40u
 
 /* INJ_CTRL: ARM clears itself once the flip has been applied */
-#define MDL_L1D_INJ_ARM               0x1u
-#define MDL_L1D_INJ_DOUBLE            0x2u
-#define MDL_L1D_INJ_TARGET_SHIFT      2u
+#define MDL_L1D_INJ_ARM               0x01u
+#define MDL_L1D_INJ_TARGET_SHIFT      1u
 #define MDL_L1D_INJ_TARGET_MASK       (0x3u << MDL_L1D_INJ_TARGET_SHIFT)
 #define MDL_L1D_INJ_TARGET_DATA       (0x0u << MDL_L1D_INJ_TARGET_SHIFT)
 #define MDL_L1D_INJ_TARGET_TAG        (0x1u << MDL_L1D_INJ_TARGET_SHIFT)
 #define MDL_L1D_INJ_TARGET_STATE      (0x2u << MDL_L1D_INJ_TARGET_SHIFT)
-#define MDL_L1D_INJ_BANK_SHIFT        4u
+#define MDL_L1D_INJ_BANK_SHIFT        3u
 #define MDL_L1D_INJ_BANK_MASK         (0x7u << MDL_L1D_INJ_BANK_SHIFT)
 #define MDL_L1D_INJ_BANK(bank)        (((bank) & 0x7u) << MDL_L1D_INJ_BANK_SHIFT)
+#define MDL_L1D_INJ_DOUBLE            0x40u
 
 /* CNT_CLEAR */
 #define MDL_L1D_CNT_CLEAR_ALL         0x1u

@@ -35,7 +35,7 @@ module mdl_csr
   localparam int unsigned WATERMARK_W = $bits(cfg_o.watermark);
   localparam int unsigned HOLDOFF_W = $bits(cfg_o.lr_holdoff);
   localparam int unsigned WD_LIMIT_W = $bits(cfg_o.wd_limit);
-  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned IRQ_W = 7;
   localparam int unsigned CNT_INC_W = 2;
   localparam int unsigned CNT_IDX_W = $clog2(NUM_COUNTERS);
 
@@ -47,9 +47,13 @@ module mdl_csr
 
   // INJ_CTRL fields
   localparam int unsigned INJ_ARM_BIT = 0;
-  localparam int unsigned INJ_DOUBLE_BIT = 1;
-  localparam int unsigned INJ_TARGET_LSB = 2;
-  localparam int unsigned INJ_BANK_LSB = 4;
+  localparam int unsigned INJ_TARGET_LSB = 1;
+  localparam int unsigned INJ_BANK_LSB = 3;
+  localparam int unsigned INJ_DOUBLE_BIT = 6;
+
+  // IRQ_STATUS causes. Bits 1 to 6 belong to the error unit and have no
+  // source yet.
+  localparam int unsigned IRQ_INJ_DONE = 0;
 
   // ---------------------------------------------------------------------------
   // APB phases
@@ -125,6 +129,8 @@ module mdl_csr
   logic       [   HOLDOFF_W-1:0]                holdoff_q;
   logic       [  WD_LIMIT_W-1:0]                wd_limit_q;
   logic       [       IRQ_W-1:0]                irq_status_q;
+  logic       [       IRQ_W-1:0]                irq_status_d;
+  logic       [       IRQ_W-1:0]                irq_set;
   logic       [       IRQ_W-1:0]                irq_enable_q;
   inj_t                                         inj_q;
   inj_t                                         inj_d;
@@ -172,8 +178,6 @@ module mdl_csr
     end
   end
 
-  // No source drives the status bits yet, so they stay clear and only the
-  // W1C path exists until the error unit connects its events here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q       <= MODE_RECLAIM;
@@ -181,7 +185,6 @@ module mdl_csr
       pf_enable_q  <= 1'b1;
       holdoff_q    <= HOLDOFF_RESET;
       wd_limit_q   <= WD_LIMIT_RESET;
-      irq_status_q <= '0;
       irq_enable_q <= '0;
     end else if (access_write) begin
       if (sel_mode) begin
@@ -199,9 +202,6 @@ module mdl_csr
       if (sel_wd_limit) begin
         wd_limit_q <= written[WD_LIMIT_W-1:0];
       end
-      if (sel_irq_status) begin
-        irq_status_q <= irq_status_q & ~irq_clear;
-      end
       if (sel_irq_enable) begin
         irq_enable_q <= written[IRQ_W-1:0];
       end
@@ -214,18 +214,37 @@ module mdl_csr
   assign cfg_o.lr_holdoff = holdoff_q;
   assign cfg_o.wd_limit   = wd_limit_q;
 
-  assign irq_o            = |(irq_status_q & irq_enable_q);
+  // Interrupt causes, a cause that coincides with its clear stays set
+  always_comb begin
+    irq_set               = '0;
+    irq_set[IRQ_INJ_DONE] = inj_done_i;
+    irq_status_d          = irq_status_q;
+    if (access_write && sel_irq_status) begin
+      irq_status_d = irq_status_d & ~irq_clear;
+    end
+    irq_status_d = irq_status_d | irq_set;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= irq_status_d;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
 
   // ---------------------------------------------------------------------------
   // Error injection
   // ---------------------------------------------------------------------------
 
 
-  // A write arms a new injection even in the cycle the previous one lands. The
-  // reserved target code is never armed.
+  // Every field sits in byte 0. A write arms a new injection even in the cycle
+  // the previous one lands, and the reserved target code is never armed.
   always_comb begin
     inj_d = inj_q;
-    if (access_write && sel_inj_ctrl) begin
+    if (access_write && sel_inj_ctrl && pstrb_i[0]) begin
       inj_d.double_bit = written[INJ_DOUBLE_BIT];
       inj_d.target = inj_target_e'(written[INJ_TARGET_LSB+:$bits(inj_d.target)]);
       inj_d.bank = written[INJ_BANK_LSB+:BANK_W];
@@ -328,7 +347,8 @@ module mdl_csr
   `MDL_ASSERT(ready_after_reset, $past(rst_ni) |-> pready_o)
   `MDL_ASSERT(watermark_in_range, watermark_q <= WATERMARK_MAX)
   `MDL_ASSERT(inj_target_valid, inj_q.arm |-> inj_q.target inside {INJ_DATA, INJ_TAG, INJ_STATE})
-  `MDL_ASSERT(inj_done_clears, inj_done_i && !(access_write && sel_inj_ctrl) |=> !inj_q.arm)
+  `MDL_ASSERT(inj_done_clears,
+              inj_done_i && !(access_write && sel_inj_ctrl && pstrb_i[0]) |=> !inj_q.arm)
   `MDL_ASSERT(one_register_selected, $onehot0({sel_mode, sel_watermark, sel_pf_ctrl, sel_holdoff,
                                                sel_wd_limit, sel_irq_status, sel_irq_enable,
                                                sel_inj_ctrl, sel_cnt_clear, sel_counter}))

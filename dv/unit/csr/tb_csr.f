@@ -1,0 +1,4 @@
++incdir+../../../rtl
+../../../rtl/mdl_pkg.sv
+../../../rtl/mdl_csr.sv
+tb_csr.sv
