@@ -1,0 +1,76 @@
+# Meadowlands-L1D
+
+TOP       := mdl_l1d
+RTL_LIST  := rtl/mdl_l1d.f
+TB_LIST   := dv/tb/tb.f
+TB_TOP    := tb
+TESTS     := dv/tests.list
+KNOWN     := dv/known_issues.list
+MUTANTS   := dv/mutants.tsv
+SDC       := syn/constraints.sdc
+BUILD     := build
+SYNTH_DIR := $(BUILD)/synth
+PYTHON    ?= python3
+MACROS    := $(basename $(notdir $(wildcard rtl/macros/*.sv)))
+
+export TOP RTL_LIST TB_LIST TB_TOP
+
+include tools/flow.mk
+
+# Shipped build configurations and their top parameters
+CONFIGS        := default mshr8 mshr24 rq16 sets2
+PARAMS_default :=
+PARAMS_mshr8   := MSHR_ENTRIES=8
+PARAMS_mshr24  := MSHR_ENTRIES=24
+PARAMS_rq16    := RQ_ENTRIES=16
+PARAMS_sets2   := NUM_SETS=2
+
+# A check prints one line with its verdict and, on a failure, its log
+check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \
+  { echo "FAILED   $(1), see $(BUILD)/log/$(1).log"; tail -n 20 $(BUILD)/log/$(1).log; exit 1; }
+
+.PHONY: all lint test elab model synth mutants clean
+
+all: lint test elab
+
+$(BUILD)/log:
+	@mkdir -p $@
+
+# Lint
+lint: $(foreach config,$(CONFIGS),lint-verilator-$(config) lint-slang-$(config))
+
+lint-verilator-%: | $(BUILD)/log
+	@$(call check,$@,verilator --lint-only -Wall --top-module $(TOP) \
+	  $(addprefix -G,$(PARAMS_$*)) lint/verilator.vlt -F $(RTL_LIST))
+
+lint-slang-%: | $(BUILD)/log
+	@$(call check,$@,slang --top $(TOP) -Wextra -Werror \
+	  $(addprefix -G ,$(PARAMS_$*)) -f lint/slang.f -F $(RTL_LIST))
+
+# Elaboration by synthesis
+elab: $(foreach config,$(CONFIGS),elab-$(config))
+
+elab-%: | $(BUILD)/log
+	@$(call check,$@,$(ELAB) $(addprefix -G ,$(PARAMS_$*)) -F $(RTL_LIST))
+
+# Simulation
+test:
+	@$(PYTHON) scripts/run_tests.py --list $(TESTS) --known $(KNOWN) \
+	  --out $(BUILD)/test --jobs $(JOBS)
+
+mutants:
+	@$(PYTHON) scripts/run_mutants.py --table $(MUTANTS) --out $(BUILD)/mutants \
+	  --jobs $(JOBS) $(if $(MUTANTS_ALL),--all)
+
+# Protocol models, outside CI
+model:
+	$(MAKE) -C dv/model
+
+# Full-size synthesis at the slow corner
+synth:
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
+	@cat $(SYNTH_DIR)/results.txt $(SYNTH_DIR)/stages.txt
+
+clean:
+	rm -rf $(BUILD) obj_dir

@@ -1,0 +1,1 @@
+// slang waivers, one a line with its reason

@@ -1,0 +1,228 @@
+#!/usr/bin/env python3
+"""Draws RTL lines with shuf and gives each one fault from a fixed list."""
+
+import argparse
+import hashlib
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+HEADER = """\
+# Deliberate test bugs. Each row is one fault that is applied to a copy of
+# rtl/ under build/ and never to the design, to show that its test fails.
+# status: pending until the unit's own tests pass, then joined (run in CI).
+# A waived or equivalent row gives its reason after a colon.
+"""
+COLUMNS = ["file", "line", "old", "new", "test", "status"]
+OPERATORS = ["invert", "equality", "constant", "and_or", "drop_term", "stuck_bit"]
+SEED = b"meadowlands-l1d mutants"
+
+IF_LINE = re.compile(r"^(?:end\s+else\s+if|else\s+if|if)\s*\(")
+ASSIGN_LINE = re.compile(r"^(assign\s+)?([A-Za-z_][\w.\[\]:+\-' ]*?)\s*(<=|=)\s*(.+);$")
+BOOLEAN = re.compile(r"==|!=|&&|\|\||(?<![<>=!])[<>](?!=)|<=|>=|!(?!=)")
+DECLARATION = re.compile(r"^(logic|bit|int|integer|wire|reg|localparam|parameter|genvar|typedef|for)\b")
+CONSTANT = re.compile(r"\b(\d+)'([bdh])([0-9a-fA-F_]+)\b|(?<!['\w])(\d+)(?!['\w])")
+
+
+def matching_paren(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return index
+    return -1
+
+
+def split_line(code):
+    """Returns (prefix, expression, suffix, kind) of an if or assignment."""
+    if IF_LINE.match(code):
+        start = code.index("(")
+        end = matching_paren(code, start)
+        if end > 0:
+            return code[: start + 1], code[start + 1 : end], code[end:], "condition"
+    match = ASSIGN_LINE.match(code)
+    if match and not DECLARATION.match(code):
+        start = match.start(4)
+        return code[:start], match.group(4), ";", "assignment"
+    return None
+
+
+def top_level_split(expression, operator):
+    parts, depth, last, index = [], 0, 0, 0
+    while index < len(expression):
+        char = expression[index]
+        depth += {"(": 1, ")": -1, "{": 1, "}": -1, "[": 1, "]": -1}.get(char, 0)
+        if depth == 0 and expression.startswith(operator, index):
+            before = expression[index - 1] if index else ""
+            after = expression[index + len(operator) : index + len(operator) + 1]
+            single = len(operator) == 1 and (before in "&|^~" or after in "&|=")
+            if index and not single:
+                parts.append(expression[last:index])
+                last = index + len(operator)
+                index = last
+                continue
+        index += 1
+    parts.append(expression[last:])
+    return parts
+
+
+def bumped(match):
+    if match.group(4):
+        return str(int(match.group(4)) + 1)
+    width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
+    radix = {"b": 2, "d": 10, "h": 16}[base]
+    value = int(digits, radix) + 1
+    if value >= 1 << width:
+        value -= 2
+    text = {"b": format(value, "b"), "d": str(value), "h": format(value, "x")}[base]
+    return f"{width}'{base}{text}"
+
+
+def mutate(operator, expression, kind, uses):
+    """Returns the faulty expression, or None where the operator does not apply."""
+    if operator == "invert":
+        choice = top_level_split(expression, "?")
+        if len(choice) > 1:
+            return f"!({choice[0].strip()}) ? " + "?".join(choice[1:]).lstrip()
+        if kind == "condition" or BOOLEAN.search(expression):
+            return f"!({expression})"
+    elif operator == "equality":
+        match = re.search(r"(?<![=!<>])(==|!=)(?!=)", expression)
+        if match:
+            swap = "!=" if match.group(1) == "==" else "=="
+            return expression[: match.start()] + swap + expression[match.end() :]
+    elif operator == "constant":
+        for match in CONSTANT.finditer(expression):
+            depth = expression.count("[", 0, match.start()) - expression.count("]", 0, match.start())
+            if depth == 0:
+                return expression[: match.start()] + bumped(match) + expression[match.end() :]
+    elif operator == "and_or":
+        for old, new in (("&&", "||"), ("||", "&&")):
+            if old in expression:
+                return expression.replace(old, new, 1)
+    elif operator == "drop_term":
+        if "?" in expression:
+            return None
+        for symbol in ("||", "&&", "|", "^", "&", "+"):
+            parts = top_level_split(expression, symbol)
+            if len(parts) > 1 and all(part.strip() for part in parts):
+                return symbol.join(parts[:-1]).rstrip()
+    elif operator == "stuck_bit":
+        if kind == "condition":
+            return "1'b1" if uses % 2 else "1'b0"
+        return f"({expression}) | 1'b1"
+    return None
+
+
+def candidates(files):
+    """Lines that carry a whole if condition or assignment, outside assertions."""
+    control, data = [], []
+    for path in files:
+        skip_depth = 0
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            code = line.split("//", 1)[0].strip()
+            if re.match(r"`ifn?def\s+SYNTHESIS", code) or (skip_depth and code.startswith("`if")):
+                skip_depth += 1
+            elif skip_depth and code.startswith("`endif"):
+                skip_depth -= 1
+                continue
+            if skip_depth or not code or "`" in code or "$" in code:
+                continue
+            parts = split_line(code)
+            if not parts:
+                continue
+            # Conditions on parameters alone choose generate branches
+            if parts[3] == "condition" and not re.search(r"\b[a-z]\w*", parts[1]):
+                continue
+            target = control if parts[3] == "condition" or BOOLEAN.search(parts[1]) else data
+            target.append(f"{path}:{number}")
+    return control, data
+
+
+def shuffled(items, count, workdir):
+    source = workdir / "random_source"
+    source.write_bytes(b"".join(hashlib.sha256(SEED + bytes([i % 256, i // 256])).digest() for i in range(32768)))
+    listing = workdir / "lines.txt"
+    listing.write_text("".join(item + "\n" for item in items))
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}", str(listing)],
+                            check=True, capture_output=True, text=True)
+    return result.stdout.split()
+
+
+def pick_test(path, tests):
+    unit = path.stem.removeprefix("mdl_")
+    for key in (unit, unit.split("_")[0]):
+        for name, words in tests:
+            if key in name or any(f"/{key}/" in word for word in words):
+                return name
+    top_level = [name for name, words in tests if "-F" not in words and "-f" not in words]
+    return top_level[0] if top_level else tests[0][0]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants.tsv")
+    parser.add_argument("--tests", default="dv/tests.list")
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--workdir", default="build/mutants/draw")
+    args = parser.parse_args()
+
+    table = Path(args.table)
+    if table.exists() and not args.add:
+        sys.exit(f"{table} exists: the draw is made once, and later draws only add rows (--add)")
+    old_rows = []
+    if table.exists():
+        old_rows = [line.split("\t") for line in table.read_text().splitlines()
+                    if line and not line.startswith("#")][1:]
+    taken = {(row[0], row[2]) for row in old_rows}
+
+    tests = []
+    for line in Path(args.tests).read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if words:
+            tests.append((words[0], words[1:]))
+
+    files = sorted(path for path in Path(args.rtl).glob("mdl_*.sv")
+                   if not path.stem.endswith("_pkg") and path.stem != "mdl_l1d")
+    control, data = candidates(files)
+    lines = {}
+    for item in control + data:
+        path, number = item.rsplit(":", 1)
+        lines[item] = Path(path).read_text().splitlines()[int(number) - 1]
+    control = [item for item in control if (item.rsplit(":", 1)[0], lines[item].strip()) not in taken]
+    data = [item for item in data if (item.rsplit(":", 1)[0], lines[item].strip()) not in taken]
+
+    workdir = Path(args.workdir)
+    workdir.mkdir(parents=True, exist_ok=True)
+    half = min(args.count // 2, len(control))
+    drawn = shuffled(control, half, workdir) + shuffled(data, args.count - half, workdir)
+
+    uses = {operator: 0 for operator in OPERATORS}
+    rows = []
+    for item in drawn:
+        path, number = item.rsplit(":", 1)
+        text = lines[item]
+        code, _, comment = text.partition("//")
+        prefix, expression, suffix, kind = split_line(code.strip())
+        for operator in sorted(OPERATORS, key=lambda name: (uses[name], OPERATORS.index(name))):
+            faulty = mutate(operator, expression, kind, uses[operator])
+            if faulty is not None and faulty != expression:
+                uses[operator] += 1
+                new = prefix + faulty + suffix
+                rows.append([path, number, text.strip(), new, pick_test(Path(path), tests), "pending"])
+                break
+
+    body = "".join("\t".join(row) + "\n" for row in rows)
+    if old_rows:
+        table.write_text(table.read_text() + body)
+    else:
+        table.write_text(HEADER + "\t".join(COLUMNS) + "\n" + body)
+    print(f"{len(rows)} rows written to {table}: " + ", ".join(f"{name} {count}" for name, count in uses.items()))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,122 @@
+#!/usr/bin/env python3
+"""Applies each mutant to a copy of the design and runs the test that should catch it."""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+from run_tests import read_tests, run_batch, simulator_words
+
+COPIED = ("rtl", "dv")
+
+
+def read_table(path):
+    lines = [line for line in Path(path).read_text().splitlines() if line and not line.startswith("#")]
+    columns = lines[0].split("\t")
+    return [dict(zip(columns, line.split("\t"))) for line in lines[1:]]
+
+
+def run_mutant(index, row, words, out):
+    """Returns killed, survived, timeout, does not build or line gone."""
+    copy = out / f"m{index:02d}"
+    shutil.rmtree(copy, ignore_errors=True)
+    for folder in COPIED:
+        shutil.copytree(folder, copy / folder)
+
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return "line gone"
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    env = dict(os.environ, WORDS=" ".join(words))
+    build = subprocess.run(os.environ["SIM_CHECK"], shell=True, cwd=copy, env=env,
+                           capture_output=True, text=True, check=False)
+    (copy / "build.log").write_text(build.stdout + build.stderr)
+    if build.returncode != 0:
+        return "does not build"
+
+    # The bench's own cycle watchdog fails the run; a wall-clock time-out does not count
+    verdict = run_batch([words], copy / "run", 1, root=copy)[0]
+    return {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants.tsv")
+    parser.add_argument("--tests", default="dv/tests.list")
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--all", action="store_true", help="also run rows that have not joined")
+    args = parser.parse_args()
+
+    for needed in (args.table, args.tests):
+        if not Path(needed).exists():
+            print(f"{needed} is missing")
+            print("0 passed, 1 failed")
+            return 1
+
+    rows = read_table(args.table)
+    tests = dict(read_tests(args.tests))
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+
+    chosen, reasons = [], {}
+    for index, row in enumerate(rows, 1):
+        status = row["status"]
+        if status.startswith(("waived", "equivalent")):
+            reasons[index] = status
+        elif status == "joined" or args.all:
+            chosen.append(index)
+
+    # Each test must pass on the unchanged design first
+    names = sorted({rows[index - 1]["test"] for index in chosen})
+    missing = [name for name in names if name not in tests]
+    names = [name for name in names if name in tests]
+    clean = dict(zip(names, run_batch([simulator_words(tests[name]) for name in names],
+                                      out / "clean", args.jobs)))
+    for name in missing:
+        clean[name] = "not in the test list"
+
+    def verdict(index):
+        row = rows[index - 1]
+        if clean[row["test"]] != "pass":
+            return f"test {row['test']} fails on the unchanged design ({clean[row['test']]})"
+        return run_mutant(index, row, simulator_words(tests[row["test"]]), out)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = dict(zip(chosen, pool.map(verdict, chosen)))
+
+    passed = failed = 0
+    report = ["id\tfile\tline\ttest\tresult"]
+    for index, row in enumerate(rows, 1):
+        place = f"m{index:02d} {row['file']}:{row['line']} ({row['test']})"
+        if index in reasons:
+            print(f"waived   {place}: {reasons[index]}")
+            result = reasons[index]
+        elif index in results:
+            result = results[index]
+            if result == "killed":
+                passed += 1
+                print(f"killed   {place}")
+            else:
+                failed += 1
+                print(f"FAILED   {place}: {result}")
+        else:
+            result = "not run, " + row["status"]
+        report.append(f"m{index:02d}\t{row['file']}\t{row['line']}\t{row['test']}\t{result}")
+    (out / "results.tsv").write_text("\n".join(report) + "\n")
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

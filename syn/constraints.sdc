@@ -1,0 +1,25 @@
+# Meadowlands-L1D timing at 400 MHz on ASAP7 (times in ps, loads in fF)
+
+set clock_period 2500
+set clock_port   clk_i
+set reset_port   rst_ni
+
+# Port budgets
+set input_max  [expr {0.30 * $clock_period}]
+set input_min  50
+set output_max [expr {0.30 * $clock_period}]
+set output_min 0
+set port_load  4.0
+
+create_clock -name clk_i -period $clock_period [get_ports $clock_port]
+set_clock_uncertainty 50 [get_clocks clk_i]
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
+
+set_input_delay -max $input_max -clock clk_i $data_inputs
+set_input_delay -min $input_min -clock clk_i $data_inputs
+set_output_delay -max $output_max -clock clk_i [all_outputs]
+set_output_delay -min $output_min -clock clk_i [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load $port_load [all_outputs]
