@@ -14,9 +14,8 @@ LIB_DIR      := $(PLATFORM_DIR)/lib/NLDM
 SIM_TIMEOUT         ?= 1200
 SIM_COMPILE_TIMEOUT ?= 600
 
-# Test list words that differ between simulators, with {} for the value
-export SIM_SEED_WORDS          = --seed {}
-export SIM_RANDOM_START_WORDS  = --two-state=random:{} --two-state-module $(TOP)
+# Words for random_start=N in the test list: a random initial state of the design
+export SIM_RANDOM_START_WORDS = --two-state=random:{} --two-state-module $(TOP)
 
 # $ROWS holds the rows, $OUT gets rows/N for each and results.txt with
 # "N pass|fail|timeout"; $SIM_JOBS rows run at once
