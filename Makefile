@@ -2,8 +2,8 @@
 
 TOP       := mdl_l1d
 RTL_LIST  := rtl/mdl_l1d.f
-TB_LIST   := dv/tb/tb.f
-TB_TOP    := tb
+TB_LIST   := dv/tb/mdl_tb.f
+TB_TOP    := mdl_tb
 TESTS     := dv/tests.list
 KNOWN     := dv/known_issues.list
 MUTANTS   := dv/mutants.tsv
@@ -13,7 +13,7 @@ SYNTH_DIR := $(BUILD)/synth
 PYTHON    ?= python3
 MACROS    := $(basename $(notdir $(wildcard rtl/macros/*.sv)))
 
-export TOP RTL_LIST TB_LIST TB_TOP
+export TOP TB_LIST TB_TOP
 
 include tools/flow.mk
 

@@ -35,14 +35,12 @@ def simulator_words(words):
     row = []
     for word in words:
         key, _, value = word.partition("=")
-        if key == "seed" and value:
-            row += os.environ["SIM_SEED_WORDS"].replace("{}", value).split()
-        elif key == "random_start" and value:
+        if key == "random_start" and value:
             row += os.environ["SIM_RANDOM_START_WORDS"].replace("{}", value).split()
         else:
             row.append(word)
     if "-F" not in row and "-f" not in row:
-        row = ["-F", os.environ["RTL_LIST"], "-F", os.environ["TB_LIST"]] + row
+        row = ["-F", os.environ["TB_LIST"]] + row
     if "--top" not in row:
         row += ["--top", os.environ["TB_TOP"]]
     return row

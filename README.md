@@ -51,11 +51,13 @@ make test
 
 runs every line of `dv/tests.list` in the simulator, each in its own folder
 under `build/test`, and ends with a line such as `42 passed, 0 failed`. A line
-of the list names a test and then its words: plusargs, top parameters
-(`-GMSHR_ENTRIES=8`), `seed=N`, `random_start=N` for a random initial state,
-and for a unit bench its own file list and top (`-F dv/unit/secded/tb_secded.f
---top tb_secded`). Lines without a file list run the top-level bench in
-`dv/tb/tb.f`.
+of the list names a test and then its words: plusargs (the bench test and its
+seed, as in `+TEST=hit_latency +SEED=3`), top parameters (`-GMSHR_ENTRIES=8`),
+`random_start=N` for a random initial state of the design, and for a unit
+bench its own file list and top (`-F dv/unit/secded/tb_secded.f --top
+tb_secded`). Lines without a file list run the top-level bench of
+`dv/tb/mdl_tb.f`. A simulation compiles once for all lines that share their
+parameters and file lists.
 
 The other targets are `make lint` (Verilator and slang on each shipped
 parameter set, with the waivers in `lint/`), `make elab` (synthesis reads the
