@@ -53,4 +53,5 @@ SYNTH = SYNTH_TOP=$(TOP) \
   SYNTH_RESET=rst_ni \
   SYNTH_UNTIMED_INPUTS=rst_ni \
   SYNTH_THREADS=$(JOBS) \
+  SYNTH_STAGE_GROUPS="$(SYNTH_STAGES)" \
   gatesyn tools/synth.tcl

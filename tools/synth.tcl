@@ -111,8 +111,13 @@ foreach {name pattern} [setting SYNTH_STAGE_GROUPS] {
 }
 set summary [open $out/stages.txt w]
 dict for {name pattern} $stages {
+  set ends [get_cells -quiet $pattern]
+  if {[llength $ends] == 0} {
+    puts $summary [format "%-16s no cells match %s" $name $pattern]
+    continue
+  }
   set report $out/paths_$name.txt
-  report_checks -to [get_cells $pattern] -path_count 5 > $report
+  report_checks -to $ends -path_count 5 > $report
   set channel [open $report r]
   set slack "no timed path"
   foreach line [split [read $channel] "\n"] {
