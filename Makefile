@@ -66,7 +66,10 @@ mutants:
 model:
 	$(MAKE) -C dv/model
 
-# Full-size synthesis at the slow corner
+# Full-size synthesis at the slow corner, with the worst paths into each unit
+# and into each stage of the load pipeline
+SYNTH_STAGES := stage1 u_pipe.*s1_q* stage2 u_pipe.*s2_q* stage3 u_pipe.*s3_q* \
+  stage4 u_pipe.*s4_q* response u_pipe.*resp_q*
 synth:
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
