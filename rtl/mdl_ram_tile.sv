@@ -28,18 +28,29 @@ module mdl_ram_tile
   logic [    PADDED_W-1:0]                                   padded_wdata;
   logic [    NUM_ROWS-1:0][NUM_COLUMNS-1:0][MACRO_WIDTH-1:0] macro_rdata;
   logic [   ROW_SEL_W-1:0]                                   read_row_q;
+
+  // Columns past WIDTH in the last macro are written as zero and never read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [    PADDED_W-1:0]                                   padded_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Row select and address split
   if (NUM_ROWS > 1) begin : g_rows
     assign macro_addr = addr_i[MACRO_ADDR_W-1:0];
     assign row_sel    = addr_i[ADDR_W-1:MACRO_ADDR_W];
-  end else begin : g_one_row
-    assign macro_addr = MACRO_ADDR_W'(addr_i);
+  end else if (ADDR_W < MACRO_ADDR_W) begin : g_short_addr
+    assign macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, addr_i};
+    assign row_sel    = '0;
+  end else begin : g_full_addr
+    assign macro_addr = addr_i;
     assign row_sel    = '0;
   end
 
-  assign padded_wdata = PADDED_W'(wdata_i);
+  if (PADDED_W > WIDTH) begin : g_pad
+    assign padded_wdata = {{(PADDED_W - WIDTH) {1'b0}}, wdata_i};
+  end else begin : g_no_pad
+    assign padded_wdata = wdata_i;
+  end
 
   // Macro array
   for (genvar row = 0; row < NUM_ROWS; row++) begin : g_row
