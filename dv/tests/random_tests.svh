@@ -1,0 +1,1 @@
+// Random traffic against the reference model

@@ -1,0 +1,1 @@
+// Snoops on every state and their races
