@@ -8,4 +8,8 @@ mdl_link_ids.sv
 mdl_link.sv
 mdl_fill_buffer.sv
 mdl_ufill.sv
+mdl_rq.sv
+mdl_mshr_issue.sv
+mdl_mshr_decide.sv
+mdl_mshr.sv
 mdl_l1d.sv

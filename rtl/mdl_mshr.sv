@@ -1,0 +1,571 @@
+// MSHR file: the entries of outstanding line misses, their merged loads and the pending store.
+// The misses of a cycle are decided in their S3 by mdl_mshr_decide and written at the end of
+// that cycle, so the next cycle's searches already see them, while the answer to the pipe is
+// registered into S4. Requests leave through mdl_mshr_issue. A freed entry is held for the
+// oldest demand in the retry queue until a retried miss takes it or the hold times out.
+module mdl_mshr
+  import mdl_pkg::*;
+#(
+    parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
+    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
+    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Misses follow only the mode and the watermark
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Misses from the lanes
+    input  miss_req_t  [NUM_MISS_PORTS-1:0] miss_req_i,
+    output miss_rsp_t  [NUM_MISS_PORTS-1:0] miss_rsp_o,
+    input  id_search_t [NUM_MISS_PORTS-1:0] id_search_i,
+    input  logic       [NUM_MISS_PORTS-1:0] wb_hit_i,
+    input  logic       [NUM_CORE_LANES-1:0] rq_hit_i,
+
+    // Retry queue
+    output rq_push_t  [NUM_MISS_PORTS-1:0] rq_push_o,
+    input  logic      [        RQ_IDX_W:0] rq_free_cnt_i,
+    input  logic                           rq_waiters_i,
+    output mshr_cmd_t                      entry_freed_o,
+
+    // Maintenance lane and fill unit
+    // Only the kind, line and set of the maintenance-lane operation are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  m_s3_t      m_s3_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       m_hit_o,
+    output mshr_idx_t  m_entry_o,
+    output way_mask_t  busy_ways_o,
+    input  mshr_idx_t  view_idx_i,
+    output mshr_view_t view_o,
+    input  mshr_cmd_t  fill_claim_i,
+    input  mshr_cmd_t  fill_reissue_i,
+    input  mshr_cmd_t  fill_retire_i,
+    input  req_sent_t  beat_arrive_i,
+    output pend_st_t   pend_st_o,
+
+    // Link
+    output mshr_req_t                       mshr_req_o,
+    input  logic                            mshr_req_ready_i,
+    input  req_sent_t                       req_sent_i,
+    output id_update_t [NUM_MISS_PORTS-1:0] id_update_o,
+    input  logic       [            ID_W:0] untracked_cnt_i,
+    input  logic       [            ID_W:0] free_ids_i,
+
+    output perf_evt_t perf_o
+);
+
+  `include "mdl_assert.svh"
+
+  localparam int unsigned ONESHOT_ENTRIES = 4;
+  localparam int unsigned ONESHOT_CNT_W = $clog2(ONESHOT_ENTRIES + 1);
+  localparam int unsigned BUSY_W = $clog2(MSHR_ENTRIES + 1);
+
+  // A reserved entry whose retried demand has not come back after this many cycles is passed
+  // on to the next waiter. The injection path of the retry queue is far shorter.
+  localparam int unsigned HOLD_CYCLES = 64;
+  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
+
+  // Entries
+  mshr_view_t [  MSHR_ENTRIES-1:0]             entry_q;
+  mshr_view_t [  MSHR_ENTRIES-1:0]             entry_d;
+  logic       [  MSHR_ENTRIES-1:0]             parity_q;
+  logic       [  MSHR_ENTRIES-1:0]             parity_d;
+  logic       [  MSHR_ENTRIES-1:0]             reserved_q;
+  logic       [  MSHR_ENTRIES-1:0]             reserved_d;
+  logic       [  MSHR_ENTRIES-1:0]             notify_q;
+  logic       [  MSHR_ENTRIES-1:0]             notify_d;
+  logic       [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_q;
+  logic       [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_d;
+
+  // Registered outputs
+  miss_rsp_t  [NUM_MISS_PORTS-1:0]             rsp_q;
+  rq_push_t   [NUM_MISS_PORTS-1:0]             push_q;
+  pend_st_t                                    pend_q;
+  pend_st_t                                    pend_d;
+  perf_evt_t                                   perf_q;
+  perf_evt_t                                   perf_d;
+
+  localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
+
+  function automatic logic [MSHR_ENTRIES-1:0] onehot_of(logic enable, mshr_idx_t idx);
+    logic [MSHR_ENTRIES-1:0] mask;
+    mask = '0;
+    if (enable && (32'(idx) < MSHR_ENTRIES)) begin
+      mask[int'(idx)] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Entry summaries
+  logic  [MSHR_ENTRIES-1:0] valid;
+  logic  [MSHR_ENTRIES-1:0] demand;
+  logic  [MSHR_ENTRIES-1:0] unsent;
+  logic  [MSHR_ENTRIES-1:0] write;
+  line_t [MSHR_ENTRIES-1:0] line;
+  logic  [MSHR_ENTRIES-1:0] claim_now;
+  logic  [MSHR_ENTRIES-1:0] reissue_now;
+  logic  [MSHR_ENTRIES-1:0] retire_now;
+  logic  [MSHR_ENTRIES-1:0] arrive_now;
+  logic  [MSHR_ENTRIES-1:0] issue_busy;
+  logic  [MSHR_ENTRIES-1:0] no_merge;
+  logic  [MSHR_ENTRIES-1:0] reclaimable;
+  logic  [MSHR_ENTRIES-1:0] free_open;
+  logic  [MSHR_ENTRIES-1:0] free_reserved;
+  logic  [      BUSY_W-1:0] busy;
+  logic  [          ID_W:0] prefetch_entries;
+
+  always_comb begin
+    claim_now        = onehot_of(fill_claim_i.valid, fill_claim_i.idx);
+    reissue_now      = onehot_of(fill_reissue_i.valid, fill_reissue_i.idx);
+    retire_now       = onehot_of(fill_retire_i.valid, fill_retire_i.idx);
+    arrive_now       = onehot_of(beat_arrive_i.valid, beat_arrive_i.entry);
+    busy             = '0;
+    prefetch_entries = '0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      valid[idx] = entry_q[idx].valid;
+      demand[idx] = entry_q[idx].demand;
+      unsent[idx] = entry_q[idx].valid && (entry_q[idx].phase == PHASE_UNSENT);
+      write[idx] = entry_q[idx].write;
+      line[idx] = entry_q[idx].line;
+      no_merge[idx] = (entry_q[idx].phase == PHASE_FILL) || claim_now[idx] || reissue_now[idx]
+                   || retire_now[idx];
+      free_open[idx] = !valid[idx] && !reserved_q[idx] && !notify_q[idx];
+      free_reserved[idx] = !valid[idx] && reserved_q[idx] && !notify_q[idx];
+      busy = busy + BUSY_W'(valid[idx]);
+      prefetch_entries = prefetch_entries + (ID_W + 1)'(valid[idx] && !demand[idx]);
+    end
+  end
+
+  // A prefetch entry can be reclaimed until its first beat arrives, but not while its header
+  // is in the issue register
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      reclaimable[idx] = valid[idx] && !demand[idx]
+                      && (entry_q[idx].phase inside {PHASE_UNSENT, PHASE_SENT})
+                      && !arrive_now[idx] && !claim_now[idx] && !issue_busy[idx];
+    end
+  end
+
+  // Request issue
+  mshr_req_t [ NUM_MISS_PORTS-1:0] oneshot_push;
+  logic      [ONESHOT_ENTRIES-1:0] oneshot_cancel;
+  logic      [ONESHOT_ENTRIES-1:0] oneshot_valid;
+  logic      [ONESHOT_ENTRIES-1:0] oneshot_busy;
+  line_t     [ONESHOT_ENTRIES-1:0] oneshot_line;
+  logic      [  ONESHOT_CNT_W-1:0] oneshot_free;
+  req_sent_t                       sent;
+  logic                            untracked_sent;
+  logic                            l2_sent;
+  logic                            d2p_sent;
+
+  mdl_mshr_issue #(
+      .MSHR_ENTRIES   (MSHR_ENTRIES),
+      .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
+  ) u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .unsent_i        (unsent),
+      .demand_i        (demand),
+      .write_i         (write),
+      .line_i          (line),
+      .entry_busy_o    (issue_busy),
+      .sent_o          (sent),
+      .oneshot_push_i  (oneshot_push),
+      .oneshot_cancel_i(oneshot_cancel),
+      .oneshot_valid_o (oneshot_valid),
+      .oneshot_busy_o  (oneshot_busy),
+      .oneshot_line_o  (oneshot_line),
+      .oneshot_free_o  (oneshot_free),
+      .mshr_req_o      (mshr_req_o),
+      .mshr_req_ready_i(mshr_req_ready_i),
+      .req_sent_i      (req_sent_i),
+      .free_ids_i      (free_ids_i),
+      .untracked_sent_o(untracked_sent),
+      .l2_sent_o       (l2_sent),
+      .d2p_sent_o      (d2p_sent)
+  );
+
+  // IDs held outside demand entries, counting one-shots still in the queue
+  logic [    ID_W:0] oneshot_count;
+  logic [    ID_W:0] prefetch_ids;
+  logic [    ID_W:0] untracked_ids;
+  logic [RQ_IDX_W:0] rq_room;
+
+  always_comb begin
+    oneshot_count = '0;
+    for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+      oneshot_count = oneshot_count + (ID_W + 1)'(oneshot_valid[slot]);
+    end
+    untracked_ids = untracked_cnt_i + oneshot_count;
+    prefetch_ids = untracked_ids + prefetch_entries;
+
+    // The retry queue's count does not yet hold the pushes of the previous decision
+    rq_room = rq_free_cnt_i;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      rq_room = rq_room - (RQ_IDX_W + 1)'(push_q[port].valid);
+    end
+  end
+
+  // Decision
+  miss_rsp_t [NUM_MISS_PORTS-1:0]      decide_rsp;
+  logic      [NUM_MISS_PORTS-1:0]      take;
+  logic      [NUM_MISS_PORTS-1:0]      adopt;
+  logic      [NUM_MISS_PORTS-1:0]      reclaim;
+  logic      [NUM_MISS_PORTS-1:0]      add_load;
+  logic      [NUM_MISS_PORTS-1:0][2:0] load_slot;
+  logic      [NUM_MISS_PORTS-1:0]      add_store;
+  rq_push_t  [NUM_MISS_PORTS-1:0]      decide_push;
+  logic                                release_request;
+  logic      [               1:0]      reclaim_cnt;
+  logic      [               1:0]      pf_drop_cnt;
+  logic      [               1:0]      rq_retry_cnt;
+
+  mdl_mshr_decide #(
+      .MSHR_ENTRIES   (MSHR_ENTRIES),
+      .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
+  ) u_decide (
+      .mode_i           (cfg_i.mode),
+      .watermark_i      (cfg_i.watermark),
+      .miss_req_i       (miss_req_i),
+      .id_search_i      (id_search_i),
+      .wb_hit_i         (wb_hit_i),
+      .fill_line_valid_i(m_s3_i.valid && (m_s3_i.kind == MOP_FILL)),
+      .fill_line_i      (m_s3_i.line),
+      .entry_i          (entry_q),
+      .no_merge_i       (no_merge),
+      .reclaimable_i    (reclaimable),
+      .free_open_i      (free_open),
+      .free_reserved_i  (free_reserved),
+      .busy_i           (busy),
+      .prefetch_ids_i   (prefetch_ids),
+      .untracked_ids_i  (untracked_ids),
+      .oneshot_valid_i  (oneshot_valid),
+      .oneshot_busy_i   (oneshot_busy),
+      .oneshot_line_i   (oneshot_line),
+      .oneshot_free_i   (oneshot_free),
+      .rq_room_i        (rq_room),
+      .rsp_o            (decide_rsp),
+      .take_o           (take),
+      .adopt_o          (adopt),
+      .reclaim_o        (reclaim),
+      .add_load_o       (add_load),
+      .load_slot_o      (load_slot),
+      .add_store_o      (add_store),
+      .id_update_o      (id_update_o),
+      .rq_push_o        (decide_push),
+      .oneshot_push_o   (oneshot_push),
+      .oneshot_cancel_o (oneshot_cancel),
+      .release_o        (release_request),
+      .reclaim_cnt_o    (reclaim_cnt),
+      .pf_drop_cnt_o    (pf_drop_cnt),
+      .rq_retry_cnt_o   (rq_retry_cnt)
+  );
+
+  // Entry updates: link and fill events first, then the misses of this cycle
+  logic [MSHR_ENTRIES-1:0] taken;
+
+  always_comb begin
+    taken = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      taken = taken | onehot_of(take[port], decide_rsp[port].entry);
+    end
+  end
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      logic [MERGED_CNT_W-1:0] added;
+      entry_d[idx] = entry_q[idx];
+      added        = '0;
+
+      if (sent.valid && (32'(sent.entry) == idx)) begin
+        entry_d[idx].phase = PHASE_SENT;
+        entry_d[idx].id    = sent.id;
+      end
+      if (arrive_now[idx] && entry_q[idx].valid) begin
+        entry_d[idx].phase = PHASE_ARRIVE;
+      end
+      if (claim_now[idx]) begin
+        entry_d[idx].phase = PHASE_FILL;
+      end
+      if (reissue_now[idx]) begin
+        entry_d[idx].phase     = PHASE_UNSENT;
+        entry_d[idx].num_loads = '0;
+        entry_d[idx].loads     = '0;
+      end
+      if (retire_now[idx]) begin
+        entry_d[idx] = '0;
+      end
+
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if (take[port] && (32'(decide_rsp[port].entry) == idx)) begin
+          entry_d[idx]             = '0;
+          entry_d[idx].valid       = 1'b1;
+          entry_d[idx].line        = line_of(miss_req_i[port].op.paddr);
+          entry_d[idx].demand      = miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE};
+          entry_d[idx].write       = miss_req_i[port].write;
+          entry_d[idx].upgrade     = miss_req_i[port].upgrade;
+          entry_d[idx].upgrade_way = miss_req_i[port].upgrade_way;
+          entry_d[idx].phase       = PHASE_UNSENT;
+          if (adopt[port]) begin
+            entry_d[idx].id = id_search_i[port].id;
+            entry_d[idx].phase = (beat_arrive_i.valid && (beat_arrive_i.id == id_search_i[port].id))
+                               ? PHASE_ARRIVE : PHASE_SENT;
+          end
+        end
+      end
+
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if ((add_load[port] || add_store[port]) && (32'(decide_rsp[port].entry) == idx)) begin
+          entry_d[idx].demand = 1'b1;
+          if (add_load[port]) begin
+            entry_d[idx].loads[load_slot[port]].port = miss_req_i[port].op.port;
+            entry_d[idx].loads[load_slot[port]].tag = miss_req_i[port].op.tag;
+            entry_d[idx].loads[load_slot[port]].word   =
+                miss_req_i[port].op.paddr[LINE_OFF_W-1:WORD_OFF_W];
+            entry_d[idx].loads[load_slot[port]].offset = miss_req_i[port].op.paddr[WORD_OFF_W-1:0];
+            entry_d[idx].loads[load_slot[port]].size = miss_req_i[port].op.size;
+            entry_d[idx].loads[load_slot[port]].sign = miss_req_i[port].op.sign;
+            added = added + 1'b1;
+          end
+          if (add_store[port]) begin
+            entry_d[idx].has_store = 1'b1;
+            entry_d[idx].write     = 1'b1;
+          end
+          if (miss_req_i[port].upgrade && !entry_d[idx].upgrade) begin
+            entry_d[idx].upgrade     = 1'b1;
+            entry_d[idx].upgrade_way = miss_req_i[port].upgrade_way;
+          end
+        end
+      end
+      entry_d[idx].num_loads = entry_d[idx].num_loads + added;
+
+      parity_d[idx] = ^entry_d[idx];
+    end
+  end
+
+  // Reservation of freed entries for the retry queue. A freed or released entry first
+  // raises entry_freed, one a cycle, and is held for the oldest waiter if there is one.
+  logic                         waiters;
+  logic                         notify_found;
+  mshr_idx_t                    notify_idx;
+  logic                         release_found;
+  mshr_idx_t                    release_idx;
+  logic      [MSHR_ENTRIES-1:0] notify_now;
+  logic      [MSHR_ENTRIES-1:0] release_now;
+
+  always_comb begin
+    waiters = rq_waiters_i;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      waiters = waiters || (push_q[port].valid && (push_q[port].entry.wait_kind == WAIT_ENTRY));
+    end
+
+    notify_found  = 1'b0;
+    notify_idx    = '0;
+    release_found = 1'b0;
+    release_idx   = '0;
+    for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
+      if (notify_q[idx]) begin
+        notify_found = 1'b1;
+        notify_idx   = mshr_idx_t'(idx);
+      end
+      if (free_reserved[idx] && !taken[idx]) begin
+        release_found = 1'b1;
+        release_idx   = mshr_idx_t'(idx);
+      end
+    end
+    notify_now  = onehot_of(notify_found, notify_idx);
+    release_now = onehot_of(release_found && (release_request || (rq_hit_i != '0)), release_idx);
+
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      reserved_d[idx] = reserved_q[idx];
+      notify_d[idx]   = notify_q[idx];
+      hold_d[idx]     = hold_q[idx];
+      if (reserved_q[idx]) begin
+        hold_d[idx] = hold_q[idx] + 1'b1;
+      end
+      if (notify_now[idx]) begin
+        notify_d[idx]   = 1'b0;
+        reserved_d[idx] = waiters;
+        hold_d[idx]     = '0;
+      end
+      if (free_reserved[idx] && !taken[idx]
+          && (release_now[idx] || (hold_q[idx] == HOLD_W'(HOLD_CYCLES - 1)))) begin
+        reserved_d[idx] = 1'b0;
+        notify_d[idx]   = 1'b1;
+      end
+      if (taken[idx]) begin
+        reserved_d[idx] = 1'b0;
+      end
+      if (retire_now[idx]) begin
+        notify_d[idx] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    entry_freed_o       = '0;
+    entry_freed_o.valid = notify_found;
+    entry_freed_o.idx   = notify_idx;
+  end
+
+  // Pending store miss
+  always_comb begin
+    pend_d = pend_q;
+    if (fill_retire_i.valid && (fill_retire_i.idx == pend_q.entry)) begin
+      pend_d.valid = 1'b0;
+    end
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (add_store[port]) begin
+        pend_d.valid = 1'b1;
+        pend_d.entry = decide_rsp[port].entry;
+        pend_d.port  = miss_req_i[port].op.port;
+        pend_d.tag   = miss_req_i[port].op.tag;
+        pend_d.paddr = miss_req_i[port].op.paddr;
+        pend_d.data  = miss_req_i[port].op.data;
+        pend_d.mask  = miss_req_i[port].op.mask;
+      end
+    end
+  end
+
+  // Events
+  always_comb begin
+    perf_d                 = '0;
+    perf_d.mshr_full       = busy == BUSY_W'(MSHR_ENTRIES);
+    perf_d.untracked_issue = 2'(untracked_sent);
+    perf_d.l2_issue        = 2'(l2_sent);
+    perf_d.d2p_issue       = 2'(d2p_sent);
+    perf_d.reclaim         = reclaim_cnt;
+    perf_d.rq_retry        = rq_retry_cnt;
+    perf_d.pf_drop         = pf_drop_cnt;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        entry_q[idx] <= '0;
+      end
+      parity_q   <= '0;
+      reserved_q <= '0;
+      notify_q   <= '0;
+      hold_q     <= '0;
+      rsp_q      <= '0;
+      push_q     <= '0;
+      pend_q     <= '0;
+      perf_q     <= '0;
+    end else begin
+      entry_q    <= entry_d;
+      parity_q   <= parity_d;
+      reserved_q <= reserved_d;
+      notify_q   <= notify_d;
+      hold_q     <= hold_d;
+      rsp_q      <= decide_rsp;
+      push_q     <= decide_push;
+      pend_q     <= pend_d;
+      perf_q     <= perf_d;
+    end
+  end
+
+  assign miss_rsp_o = rsp_q;
+  assign rq_push_o  = push_q;
+  assign pend_st_o  = pend_q;
+  assign perf_o     = perf_q;
+
+  // Maintenance-lane search and the fill unit's view
+  always_comb begin
+    m_hit_o     = 1'b0;
+    m_entry_o   = '0;
+    busy_ways_o = '0;
+    for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
+      if (m_s3_i.valid && valid[idx] && (line[idx] == m_s3_i.line)) begin
+        m_hit_o   = 1'b1;
+        m_entry_o = mshr_idx_t'(idx);
+      end
+      if (valid[idx] && entry_q[idx].upgrade && ((line[idx][SET_W-1:0] & SET_MASK) == m_s3_i.set)) begin
+        busy_ways_o[entry_q[idx].upgrade_way] = 1'b1;
+      end
+    end
+  end
+
+  assign view_o = entry_q[int'(view_idx_i)];
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [MSHR_ENTRIES-1:0] parity_error;
+  logic                    duplicate_line;
+  logic                    duplicate_oneshot;
+
+  always_comb begin
+    duplicate_line    = 1'b0;
+    duplicate_oneshot = 1'b0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      parity_error[idx] = ^{entry_q[idx], parity_q[idx]};
+      for (int other = idx + 1; other < MSHR_ENTRIES; other++) begin
+        if (valid[idx] && valid[other] && (line[idx] == line[other])) begin
+          duplicate_line = 1'b1;
+        end
+      end
+      for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+        if (valid[idx] && oneshot_valid[slot] && (line[idx] == oneshot_line[slot])) begin
+          duplicate_oneshot = 1'b1;
+        end
+      end
+    end
+    for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+      for (int other = slot + 1; other < ONESHOT_ENTRIES; other++) begin
+        if (oneshot_valid[slot] && oneshot_valid[other] && (oneshot_line[slot] == oneshot_line[other])) begin
+          duplicate_oneshot = 1'b1;
+        end
+      end
+    end
+  end
+
+  `MDL_ASSERT(one_entry_per_line, !duplicate_line)
+  `MDL_ASSERT(one_request_per_line, !duplicate_oneshot)
+  `MDL_ASSERT(view_parity, view_o.valid |-> !parity_error[int'(view_idx_i)])
+  `MDL_ASSERT(sent_parity, sent.valid |-> !parity_error[int'(sent.entry)])
+  `MDL_ASSERT(view_in_range, 32'(view_idx_i) < MSHR_ENTRIES)
+  `MDL_ASSERT(rq_count_in_range, 32'(rq_free_cnt_i) <= RQ_ENTRIES)
+  `MDL_ASSERT(
+      claim_of_live_entry,
+      fill_claim_i.valid |-> ((claim_now & valid) != '0) && (entry_q[int'(fill_claim_i.idx)].phase != PHASE_UNSENT))
+  `MDL_ASSERT(
+      reissue_of_filling_entry,
+      fill_reissue_i.valid |-> ((reissue_now & valid) != '0) && entry_q[int'(fill_reissue_i.idx)].has_store)
+  `MDL_ASSERT(retire_of_live_entry, fill_retire_i.valid |-> ((retire_now & valid) != '0))
+  `MDL_ASSERT(
+      arrival_matches_entry,
+      beat_arrive_i.valid && ((arrive_now & valid) != '0) |-> (entry_q[int'(beat_arrive_i.entry)].id == beat_arrive_i.id) && (entry_q[int'(beat_arrive_i.entry)].phase == PHASE_SENT))
+  `MDL_ASSERT(sent_entry_unsent, sent.valid |-> ((unsent & onehot_of(1'b1, sent.entry)) != '0))
+  `MDL_ASSERT(taken_not_busy_elsewhere, (taken & (claim_now | arrive_now | retire_now)) == '0)
+  `MDL_ASSERT(single_store_miss, (add_store != '0) |-> !pend_q.valid)
+  `MDL_ASSERT(one_store_a_cycle, $onehot0(add_store))
+
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_port_checks
+    `MDL_ASSERT(one_response_per_miss, miss_rsp_o[port].valid == $past(miss_req_i[port].valid))
+    `MDL_ASSERT(take_free_or_victim,
+                take[port] |-> (reclaim[port]
+                                ? (valid[int'(decide_rsp[port].entry)] && !demand[int'(decide_rsp[port].entry)]
+                                   && (entry_q[int'(decide_rsp[port].entry)].phase
+                                       inside {PHASE_UNSENT, PHASE_SENT}))
+                                : !valid[int'(decide_rsp[port].entry)]))
+    `MDL_ASSERT(reclaim_not_arriving,
+                reclaim[port] |-> !arrive_now[int'(decide_rsp[port].entry)] && !issue_busy[int'(decide_rsp[port].entry)])
+    `MDL_ASSERT(merge_before_fill,
+                (add_load[port] || add_store[port]) && !take[port]
+                |-> !no_merge[int'(decide_rsp[port].entry)])
+    `MDL_ASSERT(merged_loads_bounded, add_load[port] |-> (32'(load_slot[port]) < MAX_MERGED))
+    for (genvar other = port + 1; other < NUM_MISS_PORTS; other++) begin : g_pairs
+      `MDL_ASSERT(distinct_id_updates,
+                  id_update_o[port].valid && id_update_o[other].valid
+                  |-> (id_update_o[port].id != id_update_o[other].id))
+      `MDL_ASSERT(distinct_takes,
+                  take[port] && take[other] |-> (decide_rsp[port].entry != decide_rsp[other].entry))
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,237 @@
+// Retry queue of demands waiting for an MSHR entry, a transaction ID or a write-back release.
+// Entries are flops kept in age order, oldest at index 0, and the queue closes up behind the
+// one entry that leaves each cycle. An entry wakes on its event and is then moved to a
+// registered output slot, oldest awake first, and injected into its lane with retried set.
+module mdl_rq
+  import mdl_pkg::*;
+#(
+    parameter int unsigned RQ_ENTRIES = RQ_ENTRIES_DEF
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  rq_push_t [NUM_MISS_PORTS-1:0] push_i,
+    output logic     [        RQ_IDX_W:0] free_cnt_o,
+    output logic                          waiters_o,
+
+    // Wake-up events
+    // The queue wakes its oldest waiter and has no use for the entry number
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mshr_cmd_t   entry_freed_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input id_event_t   id_done_i,
+    input line_event_t line_release_i,
+
+    // Injection into the lanes
+    output rq_inj_t inj_o,
+    input  logic    inj_ready_i
+);
+
+  `include "mdl_assert.svh"
+
+  localparam int unsigned CNT_W = RQ_IDX_W + 1;
+  localparam int unsigned POS_W = $clog2(RQ_ENTRIES);
+  localparam logic [LANE_W-1:0] STORE_LANE = LANE_W'(NUM_LD_PORTS);
+
+  rq_entry_t   [RQ_ENTRIES-1:0] entry_q;
+  rq_entry_t   [RQ_ENTRIES-1:0] entry_d;
+  logic        [RQ_ENTRIES-1:0] awake_q;
+  logic        [RQ_ENTRIES-1:0] awake_d;
+  logic        [     CNT_W-1:0] count_q;
+  logic        [     CNT_W-1:0] count_d;
+  logic        [     CNT_W-1:0] free_q;
+  logic        [     CNT_W-1:0] free_d;
+  rq_inj_t                      out_q;
+  rq_inj_t                      out_d;
+  id_event_t                    id_done_q;
+  line_event_t                  release_q;
+
+  // Occupancy
+  logic        [RQ_ENTRIES-1:0] valid;
+  logic        [RQ_ENTRIES-1:0] waiting_entry;
+
+  always_comb begin
+    for (int i = 0; i < RQ_ENTRIES; i++) begin
+      valid[i]         = CNT_W'(i) < count_q;
+      waiting_entry[i] = valid[i] && !awake_q[i] && (entry_q[i].wait_kind == WAIT_ENTRY);
+    end
+  end
+
+  // Oldest entry waiting for a freed MSHR entry
+  logic             oldest_waiter_found;
+  logic [POS_W-1:0] oldest_waiter;
+
+  always_comb begin
+    oldest_waiter_found = 1'b0;
+    oldest_waiter       = '0;
+    for (int i = RQ_ENTRIES - 1; i >= 0; i--) begin
+      if (waiting_entry[i]) begin
+        oldest_waiter_found = 1'b1;
+        oldest_waiter       = POS_W'(i);
+      end
+    end
+  end
+
+  // Wake-up of queued entries
+  logic [RQ_ENTRIES-1:0] wake;
+
+  always_comb begin
+    for (int i = 0; i < RQ_ENTRIES; i++) begin
+      wake[i] = 1'b0;
+      if (valid[i] && !awake_q[i]) begin
+        unique case (entry_q[i].wait_kind)
+          WAIT_ENTRY:
+          wake[i] = entry_freed_i.valid && oldest_waiter_found && (oldest_waiter == POS_W'(i));
+          WAIT_ID: wake[i] = id_done_i.valid && (id_done_i.id == entry_q[i].wait_id);
+          WAIT_LINE:
+          wake[i] = line_release_i.valid && (line_release_i.line == line_of(entry_q[i].op.paddr));
+          WAIT_NONE: wake[i] = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  // Pushes, packed in port order behind the queue
+  logic [NUM_MISS_PORTS-1:0]            push_valid;
+  logic [NUM_MISS_PORTS-1:0][CNT_W-1:0] push_rank;
+  logic [NUM_MISS_PORTS-1:0]            push_awake;
+  logic [         CNT_W-1:0]            push_count;
+
+  // An event in this or the previous cycle may already be the one a new entry waits for,
+  // because the miss was decided against the state of the previous cycle.
+  always_comb begin
+    logic entry_taken;
+    entry_taken = oldest_waiter_found;
+    push_count  = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      push_valid[port] = push_i[port].valid;
+      push_rank[port]  = push_count;
+      push_awake[port] = 1'b0;
+      if (push_valid[port]) begin
+        push_count = push_count + 1'b1;
+        unique case (push_i[port].entry.wait_kind)
+          WAIT_ENTRY: begin
+            push_awake[port] = entry_freed_i.valid && !entry_taken;
+            entry_taken      = entry_taken || entry_freed_i.valid;
+          end
+          WAIT_ID: begin
+            push_awake[port] = (id_done_i.valid && (id_done_i.id == push_i[port].entry.wait_id))
+                            || (id_done_q.valid && (id_done_q.id == push_i[port].entry.wait_id));
+          end
+          WAIT_LINE: begin
+            push_awake[port] = (line_release_i.valid &&
+                                (line_release_i.line == line_of(push_i[port].entry.op.paddr))) ||
+                (release_q.valid && (release_q.line == line_of(push_i[port].entry.op.paddr)));
+          end
+          WAIT_NONE: push_awake[port] = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  // Oldest awake entry to the output slot
+  logic             take_found;
+  logic [POS_W-1:0] take_pos;
+  logic             out_accept;
+  logic             out_load;
+
+  always_comb begin
+    take_found = 1'b0;
+    take_pos   = '0;
+    for (int i = RQ_ENTRIES - 1; i >= 0; i--) begin
+      if (valid[i] && awake_q[i]) begin
+        take_found = 1'b1;
+        take_pos   = POS_W'(i);
+      end
+    end
+  end
+
+  assign out_accept = out_q.valid && inj_ready_i;
+  assign out_load   = take_found && (!out_q.valid || out_accept);
+
+  always_comb begin
+    out_d = out_q;
+    if (out_accept) begin
+      out_d.valid = 1'b0;
+    end
+    if (out_load) begin
+      out_d.valid = 1'b1;
+      out_d.op = entry_q[take_pos].op;
+      out_d.op.retried = 1'b1;
+      out_d.lane       = (entry_q[take_pos].op.kind == OP_STORE)
+                       ? STORE_LANE : LANE_W'(entry_q[take_pos].op.port);
+    end
+  end
+
+  // Close up behind the entry taken, then append the pushes
+  logic [CNT_W-1:0] base;
+
+  assign base = count_q - CNT_W'(out_load);
+
+  always_comb begin
+    for (int i = 0; i < RQ_ENTRIES; i++) begin
+      if (out_load && (i >= int'(take_pos)) && (i + 1 < RQ_ENTRIES)) begin
+        entry_d[i] = entry_q[i+1];
+        awake_d[i] = awake_q[i+1] || wake[i+1];
+      end else begin
+        entry_d[i] = entry_q[i];
+        awake_d[i] = awake_q[i] || wake[i];
+      end
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if (push_valid[port] && (CNT_W'(i) == base + push_rank[port])) begin
+          entry_d[i] = push_i[port].entry;
+          awake_d[i] = push_awake[port];
+        end
+      end
+    end
+    count_d = base + push_count;
+    free_d  = CNT_W'(RQ_ENTRIES) - count_d - CNT_W'(out_d.valid);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q   <= '0;
+      count_q   <= '0;
+      free_q    <= CNT_W'(RQ_ENTRIES);
+      out_q     <= '0;
+      id_done_q <= '0;
+      release_q <= '0;
+    end else begin
+      awake_q   <= awake_d;
+      count_q   <= count_d;
+      free_q    <= free_d;
+      out_q     <= out_d;
+      id_done_q <= id_done_i;
+      release_q <= line_release_i;
+    end
+  end
+
+  // Queue payload is not reset
+  always_ff @(posedge clk_i) begin
+    entry_q <= entry_d;
+  end
+
+  assign free_cnt_o = free_q;
+  assign waiters_o  = |waiting_entry;
+  assign inj_o      = out_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  rq_entry_t taken_entry;
+
+  assign taken_entry = entry_q[take_pos];
+
+  `MDL_ASSERT_HANDSHAKE(inj_handshake, inj_o.valid, inj_ready_i, inj_o)
+  `MDL_ASSERT(push_fits, push_count <= free_q)
+  `MDL_ASSERT(count_in_range, (count_q + CNT_W'(out_q.valid)) <= CNT_W'(RQ_ENTRIES))
+  `MDL_ASSERT(free_matches, free_q == (CNT_W'(RQ_ENTRIES) - count_q - CNT_W'(out_q.valid)))
+  `MDL_ASSERT(entry_parity, out_load |-> (^taken_entry == 1'b0))
+  `MDL_ASSERT(pushes_packed, (!push_valid[1] || push_valid[0]) && (!push_valid[2] || push_valid[1]))
+
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_push_checks
+    `MDL_ASSERT(only_demands,
+                push_valid[port] |-> (push_i[port].entry.op.kind inside {OP_LOAD, OP_STORE}))
+  end
+`endif
+
+endmodule
