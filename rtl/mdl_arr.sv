@@ -154,15 +154,27 @@ module mdl_arr
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      plru_t       plru;
-      line_state_t old_state;
-      line_state_t new_state;
-      line_state_t flip;
-      logic        make_dirty;
-      logic        clear_prefetch;
+      plru_t                       plru;
+      state_field_t [NUM_WAYS-1:0] set_states;
+      line_state_t                 old_state;
+      logic                        old_par;
+      line_state_t                 new_state;
+      line_state_t                 flip;
+      logic                        make_dirty;
+      logic                        clear_prefetch;
 
-      plru           = plru_q[set_idx(lane_hit_i[lane].set)];
-      old_state      = state_q[set_idx(lane_hit_i[lane].set)][lane_hit_i[lane].way].state;
+      // The way is picked by compare so that no read runs past way 11
+      plru       = plru_q[set_idx(lane_hit_i[lane].set)];
+      set_states = state_q[set_idx(lane_hit_i[lane].set)];
+      old_state  = '0;
+      old_par    = 1'b0;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (lane_hit_i[lane].way == way_t'(way)) begin
+          old_state = set_states[way].state;
+          old_par   = set_states[way].par;
+        end
+      end
+
       make_dirty     = 1'b0;
       clear_prefetch = 1'b0;
       flip           = '0;
@@ -191,8 +203,7 @@ module mdl_arr
       // Parity is updated by the change alone, so a bad state stays detectable
       lane_plru[lane] = plru;
       lane_state[lane].state = new_state ^ flip;
-      lane_state[lane].par = state_q[set_idx(lane_hit_i[lane].set)][lane_hit_i[lane].way].par ^
-          (^(old_state ^ new_state));
+      lane_state[lane].par = old_par ^ (^(old_state ^ new_state));
     end
   end
 

@@ -138,6 +138,7 @@ module mdl_csr
   counter_t   [NUM_COUNTERS-1:0]                counter_q;
   logic                                         cnt_clear;
   data_t                                        read_data;
+  counter_t                                     counter_read;
   data_t                                        written;
   logic       [       IRQ_W-1:0]                irq_clear;
   data_t                                        prdata_q;
@@ -148,6 +149,16 @@ module mdl_csr
   // and each register takes its field from the result.
   assign written   = merge(read_data, pwdata_i, write_mask);
   assign irq_clear = IRQ_W'(pwdata_i & write_mask);
+
+  // Counter pick by compare, since NUM_COUNTERS is not a power of two
+  always_comb begin
+    counter_read = '0;
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      if (cnt_index == CNT_IDX_W'(index)) begin
+        counter_read = counter_q[index];
+      end
+    end
+  end
 
   always_comb begin
     read_data = '0;
@@ -161,7 +172,7 @@ module mdl_csr
       sel_irq_status:      read_data = data_t'(irq_status_q);
       sel_irq_enable:      read_data = data_t'(irq_enable_q);
       sel_inj_ctrl:        read_data = inj_to_data(inj_q);
-      sel_counter:         read_data = counter_q[cnt_index];
+      sel_counter:         read_data = counter_read;
       default:             read_data = '0;
     endcase
   end

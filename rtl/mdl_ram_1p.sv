@@ -20,14 +20,26 @@ module mdl_ram_1p
   localparam int unsigned REMAINDER_W = WIDTH - WIDE_W;
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
-    logic [WIDTH-1:0] memory_q[DEPTH];
+    logic [WIDTH-1:0] memory_q  [DEPTH];
     logic [WIDTH-1:0] rdata_q;
+
+    logic [WIDTH-1:0] read_word;
+
+    // Read by compare, since DEPTH need not be a power of two
+    always_comb begin
+      read_word = '0;
+      for (int row = 0; row < DEPTH; row++) begin
+        if (addr_i == ADDR_W'(row)) begin
+          read_word = memory_q[row];
+        end
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (en_i && we_i) begin
         memory_q[addr_i] <= wdata_i;
       end else if (en_i) begin
-        rdata_q <= memory_q[addr_i];
+        rdata_q <= read_word;
       end
     end
 

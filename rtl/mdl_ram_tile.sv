@@ -97,7 +97,16 @@ module mdl_ram_tile
     end
   end
 
-  assign padded_rdata = macro_rdata[read_row_q];
-  assign rdata_o      = padded_rdata[WIDTH-1:0];
+  // Row pick by compare, since a three-row tile leaves one select code unused
+  always_comb begin
+    padded_rdata = '0;
+    for (int row = 0; row < NUM_ROWS; row++) begin
+      if (read_row_q == ROW_SEL_W'(row)) begin
+        padded_rdata = macro_rdata[row];
+      end
+    end
+  end
+
+  assign rdata_o = padded_rdata[WIDTH-1:0];
 
 endmodule
