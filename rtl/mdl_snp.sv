@@ -50,7 +50,8 @@ module mdl_snp
     ENTRY_QUEUED  = 3'd1,
     ENTRY_ISSUED  = 3'd2,
     ENTRY_PASSED  = 3'd3,
-    ENTRY_RESPOND = 3'd4
+    ENTRY_RESPOND = 3'd4,
+    ENTRY_SENDING = 3'd5
   } entry_state_e;
 
   typedef logic [SNPQ_ENTRIES-1:0] entry_mask_t;
@@ -194,11 +195,22 @@ module mdl_snp
   logic        take_buffer;
   logic        change_state;
 
-  assign s3_mine      = m_s3_i.valid && (m_s3_i.kind == MOP_SNOOP);
-  assign s3_idx       = entry_idx_t'(m_s3_i.src);
-  assign s3_unique    = snoop_q[s3_idx].op == SNP_UNIQUE;
-  assign hit_tag      = m_s3_i.ways[m_s3_i.hit_way].tag;
-  assign hit_state    = m_s3_i.ways[m_s3_i.hit_way].state;
+  assign s3_mine   = m_s3_i.valid && (m_s3_i.kind == MOP_SNOOP);
+  assign s3_idx    = entry_idx_t'(m_s3_i.src);
+  assign s3_unique = snoop_q[s3_idx].op == SNP_UNIQUE;
+
+  // Way numbers 12 to 15 select nothing
+  always_comb begin
+    hit_tag   = '0;
+    hit_state = '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      if (m_s3_i.hit_way == way_t'(way)) begin
+        hit_tag   = m_s3_i.ways[way].tag;
+        hit_state = m_s3_i.ways[way].state;
+      end
+    end
+  end
+
   assign take_array   = m_s3_i.hit && hit_state.dirty;
   assign take_buffer  = !m_s3_i.hit && wb_hit_i;
 
@@ -244,31 +256,34 @@ module mdl_snp
   assign done_idx   = entry_idx_t'(m_done_i.src);
   assign done_clear = done_mine ? entry_onehot(done_idx) : '0;
 
-  // Response
-  logic                         resp_valid_q;
-  logic                         resp_valid_d;
-  entry_idx_t                   resp_idx_q;
-  entry_idx_t                   resp_idx_d;
-  logic                         beat_q;
-  logic                         beat_d;
-  logic                         resp_fire;
-  logic                         resp_last;
+  // Response, decoded into a registered flit so srsp_o leaves straight from flops
+  logic                         out_valid_q;
+  logic                         out_valid_d;
+  srsp_flit_t                   out_q;
+  srsp_flit_t                   out_d;
+  entry_idx_t                   out_idx_q;
+  entry_idx_t                   out_idx_d;
+  logic                         out_last_q;
+  logic                         out_last_d;
+  logic                         beat1_pending_q;
+  logic                         beat1_pending_d;
+  logic                         out_load;
   logic                         resp_done;
-  logic                         resp_load;
+  logic                         resp_take;
+  entry_idx_t                   next_idx;
+  logic                         next_beat;
   entry_mask_t                  resp_candidates;
   entry_mask_t                  resp_gnt;
   logic        [    BEAT_W-1:0] beat_data;
   logic        [BEAT_WORDS-1:0] beat_poison;
 
-  assign resp_fire = resp_valid_q && srsp_ready_i;
-  assign resp_last = !has_data_q[resp_idx_q] || beat_q;
-  assign resp_done = resp_fire && resp_last;
-  assign resp_load = !resp_valid_q || resp_done;
+  assign out_load  = !out_valid_q || srsp_ready_i;
+  assign resp_done = out_valid_q && srsp_ready_i && out_last_q;
+  assign resp_take = out_load && !beat1_pending_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
-      resp_candidates[entry] = (state_q[entry] == ENTRY_RESPOND) &&
-        !(resp_valid_q && (resp_idx_q == entry_idx_t'(entry)));
+      resp_candidates[entry] = state_q[entry] == ENTRY_RESPOND;
     end
   end
 
@@ -278,42 +293,20 @@ module mdl_snp
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .req_i (resp_candidates),
-      .take_i(resp_load),
+      .take_i(resp_take),
       .gnt_o (resp_gnt)
   );
 
-  always_comb begin
-    resp_valid_d = resp_valid_q && !resp_done;
-    resp_idx_d   = resp_idx_q;
-    beat_d       = beat_q;
-    if (resp_fire) begin
-      beat_d = !resp_last;
-    end
-    if (resp_load && (resp_gnt != '0)) begin
-      resp_valid_d = 1'b1;
-      resp_idx_d   = entry_index(resp_gnt);
-      beat_d       = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resp_valid_q <= 1'b0;
-      resp_idx_q   <= '0;
-      beat_q       <= 1'b0;
-    end else begin
-      resp_valid_q <= resp_valid_d;
-      resp_idx_q   <= resp_idx_d;
-      beat_q       <= beat_d;
-    end
-  end
+  // Beat 1 of the line in flight goes ahead of any new response
+  assign next_idx  = beat1_pending_q ? out_idx_q : entry_index(resp_gnt);
+  assign next_beat = beat1_pending_q;
 
   for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
     code_t code;
     word_t corrected;
     logic  uncorrectable;
 
-    assign code = data_q[resp_idx_q][{beat_q, 2'(word)}];
+    assign code = data_q[next_idx][{next_beat, 2'(word)}];
 
     // ue_o already covers the poison code
     /* verilator lint_off PINCONNECTEMPTY */
@@ -331,13 +324,44 @@ module mdl_snp
     assign beat_poison[word]              = uncorrectable;
   end
 
-  assign srsp_valid_o    = resp_valid_q;
-  assign srsp_o.sid      = snoop_q[resp_idx_q].sid;
-  assign srsp_o.shared   = shared_q[resp_idx_q];
-  assign srsp_o.has_data = has_data_q[resp_idx_q];
-  assign srsp_o.beat     = beat_q;
-  assign srsp_o.data     = has_data_q[resp_idx_q] ? beat_data : '0;
-  assign srsp_o.poison   = has_data_q[resp_idx_q] ? beat_poison : '0;
+  always_comb begin
+    out_valid_d     = out_valid_q && !srsp_ready_i;
+    out_d           = out_q;
+    out_idx_d       = out_idx_q;
+    out_last_d      = out_last_q;
+    beat1_pending_d = beat1_pending_q;
+    if (out_load && (beat1_pending_q || (resp_gnt != '0))) begin
+      out_valid_d     = 1'b1;
+      out_idx_d       = next_idx;
+      out_last_d      = next_beat || !has_data_q[next_idx];
+      beat1_pending_d = !next_beat && has_data_q[next_idx];
+      out_d.sid       = snoop_q[next_idx].sid;
+      out_d.shared    = shared_q[next_idx];
+      out_d.has_data  = has_data_q[next_idx];
+      out_d.beat      = next_beat;
+      out_d.data      = has_data_q[next_idx] ? beat_data : '0;
+      out_d.poison    = has_data_q[next_idx] ? beat_poison : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q     <= 1'b0;
+      out_q           <= '0;
+      out_idx_q       <= '0;
+      out_last_q      <= 1'b0;
+      beat1_pending_q <= 1'b0;
+    end else begin
+      out_valid_q     <= out_valid_d;
+      out_q           <= out_d;
+      out_idx_q       <= out_idx_d;
+      out_last_q      <= out_last_d;
+      beat1_pending_q <= beat1_pending_d;
+    end
+  end
+
+  assign srsp_valid_o = out_valid_q;
+  assign srsp_o       = out_q;
 
   // Entry state
   always_comb begin
@@ -381,7 +405,13 @@ module mdl_snp
         end
 
         ENTRY_RESPOND: begin
-          if (resp_done && (resp_idx_q == entry_idx_t'(entry))) begin
+          if (resp_take && resp_gnt[entry]) begin
+            state_d[entry] = ENTRY_SENDING;
+          end
+        end
+
+        ENTRY_SENDING: begin
+          if (resp_done && (out_idx_q == entry_idx_t'(entry))) begin
             state_d[entry] = ENTRY_FREE;
           end
         end
@@ -467,7 +497,7 @@ module mdl_snp
   entry_mask_t               stray_words;
   logic                      first_beat_fire;
 
-  assign first_beat_fire = resp_fire && srsp_o.has_data && !srsp_o.beat;
+  assign first_beat_fire = srsp_valid_o && srsp_ready_i && srsp_o.has_data && !srsp_o.beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -498,7 +528,7 @@ module mdl_snp
   `MDL_ASSERT(done_for_passed_entry, done_mine |-> (state_q[done_idx] == ENTRY_PASSED))
   `MDL_ASSERT(data_complete_at_done, (done_mine && has_data_q[done_idx]) |-> (&words_q[done_idx]))
   `MDL_ASSERT(words_for_dirty_read, stray_words == '0)
-  `MDL_ASSERT(response_from_respond_state, srsp_valid_o |-> (state_q[resp_idx_q] == ENTRY_RESPOND))
+  `MDL_ASSERT(response_from_sending_entry, srsp_valid_o |-> (state_q[out_idx_q] == ENTRY_SENDING))
   `MDL_ASSERT(beats_in_order, first_beat_fire |=> (srsp_valid_o && srsp_o.beat && $stable
                               (srsp_o.sid)))
   `MDL_ASSERT(line_in_array_or_buffer, s3_mine |-> !(m_s3_i.hit && wb_hit_i))

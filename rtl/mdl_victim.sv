@@ -76,6 +76,8 @@ module mdl_victim
   way_mask_t clean;
   way_t      plru_way;
   way_t      plru_clean_way;
+  tag_t      victim_tag;
+  logic      victim_dirty;
 
   // Candidate classes
   always_comb begin
@@ -89,14 +91,26 @@ module mdl_victim
   assign plru_way       = plru_victim(plru_steer(plru_i, eligible));
   assign plru_clean_way = plru_victim(plru_steer(plru_i, clean));
 
+  // Way numbers 12 to 15 select nothing
+  always_comb begin
+    victim_tag   = '0;
+    victim_dirty = 1'b0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      if (way_o == way_t'(way)) begin
+        victim_tag   = ways_i[way].tag;
+        victim_dirty = ways_i[way].state.valid && ways_i[way].state.dirty;
+      end
+    end
+  end
+
   // Any victim
-  assign found_o        = eligible != '0;
-  assign way_o          = (invalid != '0) ? first_way(invalid) : plru_way;
-  assign dirty_o        = ways_i[way_o].state.valid && ways_i[way_o].state.dirty;
-  assign line_o         = {ways_i[way_o].tag, set_i};
+  assign found_o       = eligible != '0;
+  assign way_o         = (invalid != '0) ? first_way(invalid) : plru_way;
+  assign dirty_o       = victim_dirty;
+  assign line_o        = {victim_tag, set_i};
 
   // Victim that needs no write-back
-  assign clean_found_o  = (invalid | clean) != '0;
-  assign clean_way_o    = (invalid != '0) ? first_way(invalid) : plru_clean_way;
+  assign clean_found_o = (invalid | clean) != '0;
+  assign clean_way_o   = (invalid != '0) ? first_way(invalid) : plru_clean_way;
 
 endmodule

@@ -2,7 +2,7 @@
 // A dirty victim's eight code words are copied in by the line mover, and once the line is
 // complete we offer a WriteBack header to the link, which then reads the two beats through
 // the SECDED decoders. A slot leaves on its WbAck, or at once when a snoop takes the data
-// before the header was offered, and every leave is broadcast on release_o.
+// before the link took the header, and every leave is broadcast on release_o.
 module mdl_wb
   import mdl_pkg::*;
 (
