@@ -526,7 +526,9 @@ module mdl_snp
   `MDL_ASSERT(pass_in_line_order, req_fire |-> (block_q[req_idx_q] == '0))
   `MDL_ASSERT(s3_for_issued_entry, s3_mine |-> (state_q[s3_idx] == ENTRY_ISSUED))
   `MDL_ASSERT(done_for_passed_entry, done_mine |-> (state_q[done_idx] == ENTRY_PASSED))
-  `MDL_ASSERT(data_complete_at_done, (done_mine && has_data_q[done_idx]) |-> (&words_q[done_idx]))
+  // The last word may arrive in the cycle of m_done
+  `MDL_ASSERT(data_complete_at_done,
+              (done_mine && has_data_q[done_idx]) |-> (&(words_q[done_idx] | word_in[done_idx])))
   `MDL_ASSERT(words_for_dirty_read, stray_words == '0)
   `MDL_ASSERT(response_from_sending_entry, srsp_valid_o |-> (state_q[out_idx_q] == ENTRY_SENDING))
   `MDL_ASSERT(beats_in_order, first_beat_fire |=> (srsp_valid_o && srsp_o.beat && $stable
