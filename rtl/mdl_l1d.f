@@ -1,6 +1,7 @@
 +incdir+.
 mdl_pkg.sv
 mdl_fill_pkg.sv
+mdl_pipe_pkg.sv
 mdl_victim.sv
 mdl_wb.sv
 mdl_snp.sv
@@ -12,4 +13,11 @@ mdl_rq.sv
 mdl_mshr_issue.sv
 mdl_mshr_decide.sv
 mdl_mshr.sv
+mdl_pipe_replay_q.sv
+mdl_bank_arb.sv
+mdl_line_mover.sv
+mdl_pipe_mlane.sv
+mdl_pipe_load_lane.sv
+mdl_pipe_store_lane.sv
+mdl_pipe.sv
 mdl_l1d.sv

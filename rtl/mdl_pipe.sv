@@ -1,0 +1,532 @@
+// Load, store and maintenance pipeline of the cache.
+// Three load lanes and two store lanes run S0 to S5 side by side with the
+// maintenance lane and its line mover. Here we join them: bank slots, the three
+// miss ports, store order across the two store lanes, and the bank and tag
+// buses to the arrays.
+module mdl_pipe
+  import mdl_pkg::*;
+  import mdl_pipe_pkg::*;
+#(
+    parameter int unsigned NUM_SETS = NUM_SETS_DEF
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Load ports and TLB
+    input  logic      [NUM_LD_PORTS-1:0] ld_req_valid_i,
+    output logic      [NUM_LD_PORTS-1:0] ld_req_ready_o,
+    input  ld_req_t   [NUM_LD_PORTS-1:0] ld_req_i,
+    output logic      [NUM_LD_PORTS-1:0] ld_resp_valid_o,
+    output ld_resp_t  [NUM_LD_PORTS-1:0] ld_resp_o,
+    output logic      [NUM_LD_PORTS-1:0] tlb_req_valid_o,
+    output tlb_req_t  [NUM_LD_PORTS-1:0] tlb_req_o,
+    input  tlb_resp_t [NUM_LD_PORTS-1:0] tlb_resp_i,
+
+    // Store ports
+    input  logic     [NUM_ST_PORTS-1:0] st_req_valid_i,
+    output logic     [NUM_ST_PORTS-1:0] st_req_ready_o,
+    input  st_req_t  [NUM_ST_PORTS-1:0] st_req_i,
+    output logic     [NUM_ST_PORTS-1:0] st_resp_valid_o,
+    output st_resp_t [NUM_ST_PORTS-1:0] st_resp_o,
+
+    // Line release
+    output logic  rel_valid_o,
+    output line_t rel_line_o,
+
+    // Arrays
+    output set_t       [NUM_LANES-1:0]               tag_rd_set_o,
+    input  tag_entry_t [NUM_LANES-1:0][NUM_WAYS-1:0] tag_rd_ways_i,
+    output set_t                                     plru_rd_set_o,
+    input  plru_t                                    plru_rd_i,
+    output lane_hit_t  [NUM_LANES-1:0]               lane_hit_o,
+    output tag_wr_t    [          1:0]               tag_wr_o,
+    output bank_req_t  [NUM_BANKS-1:0]               bank_req_o,
+    input  code_t      [NUM_BANKS-1:0]               bank_rdata_i,
+
+    // Misses and the retry queue
+    output miss_req_t   [NUM_MISS_PORTS-1:0] miss_req_o,
+    input  miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp_i,
+    output logic        [NUM_CORE_LANES-1:0] rq_hit_o,
+    input  line_event_t [    FB_ENTRIES-1:0] fill_busy_i,
+    input  rq_inj_t                          rq_inj_i,
+    output logic                             rq_inj_ready_o,
+
+    // Fills
+    input  fill_ret_t [NUM_LD_PORTS-1:0] fill_ret_i,
+    input  st_done_t                     st_done_i,
+    output logic                         st_done_ready_o,
+
+    // Maintenance lane
+    input  m_req_t                    m_fill_req_i,
+    output logic                      m_fill_ready_o,
+    input  m_req_t                    m_snp_req_i,
+    output logic                      m_snp_ready_o,
+    output m_s3_t                     m_s3_o,
+    input  m_act_t                    m_fill_act_i,
+    input  m_act_t                    m_snp_act_i,
+    output m_done_t                   m_done_o,
+    output wb_alloc_t                 wb_alloc_o,
+    output fb_idx_t                   fb_rd_slot_o,
+    input  code_t     [NUM_BANKS-1:0] fb_rd_data_i,
+    output line_rd_t  [NUM_BANKS-1:0] line_rd_o,
+
+    output perf_evt_t perf_o
+);
+
+  `include "mdl_assert.svh"
+
+  localparam int unsigned NUM_STAGES = 4;
+
+  // Miss ports are offered to demands first, stores ahead of loads
+  localparam int unsigned MISS_ORDER[NUM_CORE_LANES] = '{3, 4, 0, 1, 2};
+
+  // ---------------------------------------------------------------------------
+  // Lane signals
+  // ---------------------------------------------------------------------------
+
+  bank_rd_req_t [NUM_CORE_LANES-1:0]                 rd_req;
+  logic         [NUM_CORE_LANES-1:0]                 rd_gnt;
+  bank_acc_t    [NUM_CORE_LANES-1:0]                 rd_acc;
+  bank_wr_req_t [  NUM_ST_PORTS-1:0]                 wr_req;
+  logic         [  NUM_ST_PORTS-1:0]                 wr_gnt;
+  bank_acc_t    [  NUM_ST_PORTS-1:0]                 wr_acc;
+  st_slot_t     [  NUM_ST_PORTS-1:0]                 st_s4;
+  st_write_t    [  NUM_ST_PORTS-1:0]                 st_s5;
+  miss_cand_t   [NUM_CORE_LANES-1:0]                 miss_cand;
+  logic         [NUM_CORE_LANES-1:0]                 miss_gnt;
+  logic         [NUM_CORE_LANES-1:0][    PORT_W-1:0] miss_port;
+  logic         [NUM_CORE_LANES-1:0]                 hit_evt;
+  logic         [NUM_CORE_LANES-1:0]                 miss_evt;
+  logic         [  NUM_LD_PORTS-1:0]                 ld_rq_valid;
+  logic         [  NUM_LD_PORTS-1:0]                 ld_rq_ready;
+  logic         [  NUM_ST_PORTS-1:0]                 st_rq_ready;
+  logic         [  NUM_ST_PORTS-1:0]                 st_done_ready;
+
+  // Store order
+  logic         [  NUM_ST_PORTS-1:0]                 s0_store;
+  logic         [  NUM_ST_PORTS-1:0]                 s0_restart;
+  logic         [  NUM_ST_PORTS-1:0]                 s0_retried;
+  logic         [  NUM_ST_PORTS-1:0][NUM_STAGES-1:0] blocker;
+  // Port 1 is the youngest in its stage, so its S3 state holds back no store
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [  NUM_ST_PORTS-1:0]                 risky_s3;
+  logic         [  NUM_ST_PORTS-1:0]                 miss_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [  NUM_ST_PORTS-1:0]                 risky_s4;
+  logic         [  NUM_ST_PORTS-1:0]                 miss_s4;
+  logic         [  NUM_ST_PORTS-1:0]                 miss_block;
+  logic         [  NUM_ST_PORTS-1:0][  NUM_STAGES:0] doom;
+  logic         [  NUM_ST_PORTS-1:0]                 new_retry;
+  logic         [  NUM_ST_PORTS-1:0]                 pend_set;
+  logic         [  NUM_ST_PORTS-1:0]                 pend_clear;
+
+  // Set exclusion between the store lanes and the maintenance lane
+  logic         [  NUM_ST_PORTS-1:0][NUM_STAGES-1:0] st_busy_valid;
+  set_t         [  NUM_ST_PORTS-1:0][NUM_STAGES-1:0] st_busy_set;
+  logic         [    NUM_STAGES-1:0]                 m_busy_valid;
+  set_t         [    NUM_STAGES-1:0]                 m_busy_set;
+
+  // Line mover
+  logic                                              move_valid;
+  move_t                                             move;
+  logic         [  MOVE_COUNT_W-1:0]                 move_inflight;
+  logic         [    MOVE_DEPTH-1:0]                 move_busy_valid;
+  set_t         [    MOVE_DEPTH-1:0]                 move_busy_set;
+  logic         [     NUM_BANKS-1:0]                 mover_rd_want;
+  logic         [     NUM_BANKS-1:0]                 mover_wr_want;
+  logic         [     NUM_BANKS-1:0]                 mover_rd_gnt;
+  logic         [     NUM_BANKS-1:0]                 mover_wr_gnt;
+  bank_acc_t    [     NUM_BANKS-1:0]                 mover_acc;
+  m_done_t                                           move_done;
+
+  // ---------------------------------------------------------------------------
+  // Load lanes
+  // ---------------------------------------------------------------------------
+
+  for (genvar port = 0; port < NUM_LD_PORTS; port++) begin : g_load
+    assign ld_rq_valid[port] = rq_inj_i.valid && (rq_inj_i.lane == LANE_W'(port));
+
+    mdl_pipe_load_lane #(
+        .NUM_SETS(NUM_SETS),
+        .PORT    (port)
+    ) u_lane (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .req_valid_i    (ld_req_valid_i[port]),
+        .req_ready_o    (ld_req_ready_o[port]),
+        .req_i          (ld_req_i[port]),
+        .resp_valid_o   (ld_resp_valid_o[port]),
+        .resp_o         (ld_resp_o[port]),
+        .tlb_req_valid_o(tlb_req_valid_o[port]),
+        .tlb_req_o      (tlb_req_o[port]),
+        .tlb_resp_i     (tlb_resp_i[port]),
+        .fill_ret_i     (fill_ret_i[port]),
+        .rq_valid_i     (ld_rq_valid[port]),
+        .rq_op_i        (rq_inj_i.op),
+        .rq_ready_o     (ld_rq_ready[port]),
+        .tag_rd_set_o   (tag_rd_set_o[port]),
+        .tag_rd_ways_i  (tag_rd_ways_i[port]),
+        .tag_wr_i       (tag_wr_o),
+        .rd_req_o       (rd_req[port]),
+        .rd_gnt_i       (rd_gnt[port]),
+        .rd_acc_o       (rd_acc[port]),
+        .bank_rdata_i   (bank_rdata_i),
+        .st_s4_i        (st_s4),
+        .st_s5_i        (st_s5),
+        .fill_busy_i    (fill_busy_i),
+        .miss_cand_o    (miss_cand[port]),
+        .miss_gnt_i     (miss_gnt[port]),
+        .miss_port_i    (miss_port[port]),
+        .miss_rsp_i     (miss_rsp_i),
+        .lane_hit_o     (lane_hit_o[port]),
+        .rq_hit_o       (rq_hit_o[port]),
+        .hit_evt_o      (hit_evt[port]),
+        .miss_evt_o     (miss_evt[port])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store lanes
+  // ---------------------------------------------------------------------------
+
+  for (genvar port = 0; port < NUM_ST_PORTS; port++) begin : g_store
+    localparam int unsigned LANE = NUM_LD_PORTS + port;
+
+    logic st_rq_valid;
+
+    assign st_rq_valid = (port == 0) && rq_inj_i.valid && (rq_inj_i.lane == LANE_W'(LANE));
+
+    mdl_pipe_store_lane #(
+        .NUM_SETS(NUM_SETS),
+        .PORT    (port),
+        .HAS_RQ  (port == 0)
+    ) u_lane (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .req_valid_i   (st_req_valid_i[port]),
+        .req_ready_o   (st_req_ready_o[port]),
+        .req_i         (st_req_i[port]),
+        .resp_valid_o  (st_resp_valid_o[port]),
+        .resp_o        (st_resp_o[port]),
+        .rq_valid_i    (st_rq_valid),
+        .rq_op_i       (rq_inj_i.op),
+        .rq_ready_o    (st_rq_ready[port]),
+        .done_i        (st_done_i),
+        .done_ready_o  (st_done_ready[port]),
+        .tag_rd_set_o  (tag_rd_set_o[LANE]),
+        .tag_rd_ways_i (tag_rd_ways_i[LANE]),
+        .tag_wr_i      (tag_wr_o),
+        .m_busy_valid_i(m_busy_valid),
+        .m_busy_set_i  (m_busy_set),
+        .busy_valid_o  (st_busy_valid[port]),
+        .busy_set_o    (st_busy_set[port]),
+        .rd_req_o      (rd_req[LANE]),
+        .rd_gnt_i      (rd_gnt[LANE]),
+        .rd_acc_o      (rd_acc[LANE]),
+        .wr_req_o      (wr_req[port]),
+        .wr_gnt_i      (wr_gnt[port]),
+        .wr_acc_o      (wr_acc[port]),
+        .bank_rdata_i  (bank_rdata_i),
+        .st_s4_i       (st_s4),
+        .st_s5_i       (st_s5),
+        .st_s4_o       (st_s4[port]),
+        .st_s5_o       (st_s5[port]),
+        .fill_busy_i   (fill_busy_i),
+        .miss_cand_o   (miss_cand[LANE]),
+        .miss_gnt_i    (miss_gnt[LANE]),
+        .miss_port_i   (miss_port[LANE]),
+        .miss_rsp_i    (miss_rsp_i),
+        .s0_store_o    (s0_store[port]),
+        .s0_restart_o  (s0_restart[port]),
+        .s0_retried_o  (s0_retried[port]),
+        .blocker_o     (blocker[port]),
+        .risky_s3_o    (risky_s3[port]),
+        .risky_s4_o    (risky_s4[port]),
+        .miss_s3_o     (miss_s3[port]),
+        .miss_s4_o     (miss_s4[port]),
+        .miss_block_i  (miss_block[port]),
+        .doom_i        (doom[port]),
+        .new_retry_o   (new_retry[port]),
+        .pend_set_o    (pend_set[port]),
+        .pend_clear_o  (pend_clear[port]),
+        .lane_hit_o    (lane_hit_o[LANE]),
+        .rq_hit_o      (rq_hit_o[LANE]),
+        .hit_evt_o     (hit_evt[LANE]),
+        .miss_evt_o    (miss_evt[LANE])
+    );
+  end
+
+  always_comb begin
+    rq_inj_ready_o = |st_rq_ready;
+    for (int port = 0; port < NUM_LD_PORTS; port++) begin
+      if (rq_inj_i.lane == LANE_W'(port)) begin
+        rq_inj_ready_o = ld_rq_ready[port];
+      end
+    end
+  end
+
+  always_comb begin
+    st_done_ready_o = 1'b0;
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      if (st_done_i.port == PORT_W'(port)) begin
+        st_done_ready_o = st_done_ready[port];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store order
+  // ---------------------------------------------------------------------------
+
+  // A store that cannot be performed, or that waits for its miss, kills every
+  // younger store: earlier stages, and port 1 behind port 0 in its own stage.
+  // Outside that, the pending store miss and the retry state kill new stores.
+  logic retry_q;
+  logic retry_d;
+  logic pending_q;
+  logic pending_d;
+  logic any_blocker;
+  logic [NUM_ST_PORTS-1:0] restart_clear;
+
+  always_comb begin
+    any_blocker = 1'b0;
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      any_blocker = any_blocker || (|blocker[port]);
+    end
+
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      for (int stage = 1; stage <= NUM_STAGES; stage++) begin
+        doom[port][stage] = 1'b0;
+        for (int older = stage + 1; older <= NUM_STAGES; older++) begin
+          doom[port][stage] = doom[port][stage] || blocker[0][older-1] || blocker[1][older-1];
+        end
+        if (port == 1) begin
+          doom[port][stage] = doom[port][stage] || blocker[0][stage-1];
+        end
+      end
+    end
+
+    doom[0][0] = any_blocker || (!s0_retried[0] && (pending_q || (retry_q && !s0_restart[0])));
+    restart_clear[0] = s0_store[0] && s0_restart[0] && retry_q && !doom[0][0];
+    doom[1][0] = any_blocker || (s0_store[0] && doom[0][0]) ||
+        (!s0_retried[1] && (pending_q || (retry_q && !restart_clear[0] && !s0_restart[1])));
+    restart_clear[1] = s0_store[1] && s0_restart[1] && retry_q && !doom[1][0];
+  end
+
+  assign retry_d = (retry_q && !(|restart_clear)) || (|new_retry);
+  assign pending_d = (|pend_set) ||
+      (pending_q && !(|pend_clear) && !(st_done_i.valid && st_done_ready_o));
+
+  // Older stores that could still fail keep a younger store miss from being sent
+  assign miss_block[0] = (|risky_s4) || (|miss_s4);
+  assign miss_block[1] = miss_block[0] || risky_s3[0] || miss_s3[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_q   <= 1'b0;
+      pending_q <= 1'b0;
+    end else begin
+      retry_q   <= retry_d;
+      pending_q <= pending_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Miss ports
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    int unsigned used;
+    used       = 0;
+    miss_gnt   = '0;
+    miss_port  = '0;
+    miss_req_o = '0;
+    for (int demand_pass = 1; demand_pass >= 0; demand_pass--) begin
+      for (int index = 0; index < NUM_CORE_LANES; index++) begin
+        int unsigned lane;
+        lane = MISS_ORDER[index];
+        if (miss_cand[lane].valid && (miss_cand[lane].demand == demand_pass[0]) &&
+            (used < NUM_MISS_PORTS)) begin
+          miss_gnt[lane]   = 1'b1;
+          miss_port[lane]  = PORT_W'(used);
+          miss_req_o[used] = miss_cand[lane].req;
+          used             = used + 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Maintenance lane and line mover
+  // ---------------------------------------------------------------------------
+
+  mdl_pipe_mlane #(
+      .NUM_SETS(NUM_SETS)
+  ) u_mlane (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .m_fill_req_i     (m_fill_req_i),
+      .m_fill_ready_o   (m_fill_ready_o),
+      .m_snp_req_i      (m_snp_req_i),
+      .m_snp_ready_o    (m_snp_ready_o),
+      .st_busy_valid_i  (st_busy_valid),
+      .st_busy_set_i    (st_busy_set),
+      .move_busy_valid_i(move_busy_valid),
+      .move_busy_set_i  (move_busy_set),
+      .move_inflight_i  (move_inflight),
+      .busy_valid_o     (m_busy_valid),
+      .busy_set_o       (m_busy_set),
+      .tag_rd_set_o     (tag_rd_set_o[LANE_M]),
+      .tag_rd_ways_i    (tag_rd_ways_i[LANE_M]),
+      .plru_rd_set_o    (plru_rd_set_o),
+      .plru_rd_i        (plru_rd_i),
+      .tag_wr_o         (tag_wr_o[0]),
+      .m_s3_o           (m_s3_o),
+      .m_fill_act_i     (m_fill_act_i),
+      .m_snp_act_i      (m_snp_act_i),
+      .wb_alloc_o       (wb_alloc_o),
+      .rel_valid_o      (rel_valid_o),
+      .rel_line_o       (rel_line_o),
+      .move_valid_o     (move_valid),
+      .move_o           (move),
+      .move_done_i      (move_done),
+      .m_done_o         (m_done_o)
+  );
+
+  mdl_line_mover #(
+      .NUM_SETS(NUM_SETS)
+  ) u_mover (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(move_valid),
+      .push_i      (move),
+      .inflight_o  (move_inflight),
+      .busy_valid_o(move_busy_valid),
+      .busy_set_o  (move_busy_set),
+      .rd_want_o   (mover_rd_want),
+      .wr_want_o   (mover_wr_want),
+      .rd_gnt_i    (mover_rd_gnt),
+      .wr_gnt_i    (mover_wr_gnt),
+      .acc_o       (mover_acc),
+      .bank_rdata_i(bank_rdata_i),
+      .fb_rd_slot_o(fb_rd_slot_o),
+      .fb_rd_data_i(fb_rd_data_i),
+      .line_rd_o   (line_rd_o),
+      .tag_wr_o    (tag_wr_o[1]),
+      .plru_touch_o(lane_hit_o[LANE_M]),
+      .done_o      (move_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+
+  mdl_bank_arb u_bank_arb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_req_i      (rd_req),
+      .rd_gnt_o      (rd_gnt),
+      .wr_req_i      (wr_req),
+      .wr_gnt_o      (wr_gnt),
+      .mover_rd_i    (mover_rd_want),
+      .mover_wr_i    (mover_wr_want),
+      .mover_rd_gnt_o(mover_rd_gnt),
+      .mover_wr_gnt_o(mover_wr_gnt)
+  );
+
+  // Each bank has at most one access a cycle, by the slots granted a cycle ahead
+  logic [NUM_BANKS-1:0][NUM_CORE_LANES+NUM_ST_PORTS:0] bank_users;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_req_o[bank] = '0;
+      bank_users[bank] = '0;
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        if (rd_acc[lane].en && (rd_acc[lane].bank == BANK_W'(bank))) begin
+          bank_req_o[bank].en = 1'b1;
+          bank_req_o[bank].row = rd_acc[lane].row;
+          bank_users[bank][lane] = 1'b1;
+        end
+      end
+      for (int port = 0; port < NUM_ST_PORTS; port++) begin
+        if (wr_acc[port].en && (wr_acc[port].bank == BANK_W'(bank))) begin
+          bank_req_o[bank].en    = 1'b1;
+          bank_req_o[bank].we    = 1'b1;
+          bank_req_o[bank].row   = wr_acc[port].row;
+          bank_req_o[bank].wdata = wr_acc[port].wdata;
+          bank_users[bank][NUM_CORE_LANES+port] = 1'b1;
+        end
+      end
+      if (mover_acc[bank].en) begin
+        bank_req_o[bank].en    = 1'b1;
+        bank_req_o[bank].we    = mover_acc[bank].we;
+        bank_req_o[bank].row   = mover_acc[bank].row;
+        bank_req_o[bank].wdata = mover_acc[bank].wdata;
+        bank_users[bank][NUM_CORE_LANES+NUM_ST_PORTS] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [1:0] count_events(logic [NUM_CORE_LANES-1:0] events,
+                                              logic [NUM_CORE_LANES-1:0] select);
+    int unsigned total;
+    total = 0;
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      total = total + ((events[lane] && select[lane]) ? 1 : 0);
+    end
+    return (total > 3) ? 2'd3 : 2'(total);
+  endfunction
+
+  localparam logic [NUM_CORE_LANES-1:0] LOAD_LANES = 5'b00111;
+  localparam logic [NUM_CORE_LANES-1:0] STORE_LANES = 5'b11000;
+
+  always_comb begin
+    perf_o         = '0;
+    perf_o.ld_hit  = count_events(hit_evt, LOAD_LANES);
+    perf_o.ld_miss = count_events(miss_evt, LOAD_LANES);
+    perf_o.st_hit  = count_events(hit_evt, STORE_LANES);
+    perf_o.st_miss = count_events(miss_evt, STORE_LANES);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
+    `MDL_ASSERT(one_access_per_bank, $onehot0(bank_users[bank]))
+  end
+
+  for (genvar port = 0; port < NUM_ST_PORTS; port++) begin : g_st_check
+    `MDL_ASSERT(st_resp_known, !$isunknown(st_resp_valid_o[port]))
+  end
+
+  `MDL_ASSERT_HANDSHAKE(rq_inj_hs, rq_inj_i.valid, rq_inj_ready_o, rq_inj_i)
+  `MDL_ASSERT_HANDSHAKE(st_done_hs, st_done_i.valid, st_done_ready_o, st_done_i)
+  `MDL_ASSERT(rq_inj_lane, rq_inj_i.valid |-> rq_inj_i.lane <= LANE_W'(NUM_LD_PORTS))
+  `MDL_ASSERT(st_done_port, st_done_i.valid |-> st_done_i.port < PORT_W'(NUM_ST_PORTS))
+  `MDL_ASSERT(st_done_for_pending, st_done_i.valid |-> pending_q)
+  `MDL_ASSERT(single_pending_store, $onehot0(pend_set)
+              && !(pending_q && (|pend_set) && !(|pend_clear)))
+  `MDL_ASSERT(restart_port0_only, st_req_valid_i[0] && st_req_valid_i[1] |-> !st_req_i[1].restart)
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_check
+    `MDL_ASSERT(miss_rsp_follows_req, miss_rsp_i[port].valid |-> $past(miss_req_o[port].valid))
+  end
+  `MDL_ASSERT(tag_writes_apart,
+              tag_wr_o[0].valid && tag_wr_o[1].valid |-> tag_wr_o[0].set != tag_wr_o[1].set)
+  for (genvar port = 0; port < 2; port++) begin : g_tag_wr_check
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+      `MDL_ASSERT(tag_write_beats_hit,
+                  !(tag_wr_o[port].valid && lane_hit_o[lane].valid &&
+                    tag_wr_o[port].set == lane_hit_o[lane].set &&
+                    tag_wr_o[port].way == lane_hit_o[lane].way &&
+                    (lane_hit_o[lane].set_dirty || lane_hit_o[lane].clear_prefetch)))
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,577 @@
+// One load lane of the pipeline, S0 to S5.
+// S0 picks a merged-load return, the replay queue, the retry queue or the core
+// port, in that order, and a core request that loses S0 waits in the replay
+// queue. We translate in S0/S1, read tags in S1, compare in S2, read the bank in
+// S3 and answer from S4. A word with a single-bit error is corrected in S5 and
+// answered one cycle late, in the slot of the next op, which replays.
+module mdl_pipe_load_lane
+  import mdl_pkg::*;
+  import mdl_pipe_pkg::*;
+#(
+    parameter int unsigned NUM_SETS = NUM_SETS_DEF,
+    parameter int unsigned PORT     = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core port
+    input  logic     req_valid_i,
+    output logic     req_ready_o,
+    // The PC is for the prefetcher, which is not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ld_req_t  req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     resp_valid_o,
+    output ld_resp_t resp_o,
+
+    // TLB
+    output logic      tlb_req_valid_o,
+    output tlb_req_t  tlb_req_o,
+    input  tlb_resp_t tlb_resp_i,
+
+    // Internal sources
+    input  fill_ret_t fill_ret_i,
+    input  logic      rq_valid_i,
+    input  mem_op_t   rq_op_i,
+    output logic      rq_ready_o,
+
+    // Tags
+    output set_t                      tag_rd_set_o,
+    input  tag_entry_t [NUM_WAYS-1:0] tag_rd_ways_i,
+    input  tag_wr_t    [         1:0] tag_wr_i,
+
+    // Banks
+    output bank_rd_req_t                 rd_req_o,
+    input  logic                         rd_gnt_i,
+    output bank_acc_t                    rd_acc_o,
+    input  code_t        [NUM_BANKS-1:0] bank_rdata_i,
+
+    // Store forwarding
+    input st_slot_t  [NUM_ST_PORTS-1:0] st_s4_i,
+    input st_write_t [NUM_ST_PORTS-1:0] st_s5_i,
+
+    // Misses
+    input  line_event_t [    FB_ENTRIES-1:0] fill_busy_i,
+    output miss_cand_t                       miss_cand_o,
+    input  logic                             miss_gnt_i,
+    input  logic        [        PORT_W-1:0] miss_port_i,
+    input  miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp_i,
+
+    // Results
+    output lane_hit_t lane_hit_o,
+    output logic      rq_hit_o,
+    output logic      hit_evt_o,
+    output logic      miss_evt_o
+);
+
+  `include "mdl_assert.svh"
+
+  localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
+  localparam logic [LANE_W-1:0] LANE = LANE_W'(PORT);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t set_of(paddr_t addr);
+    return addr[LINE_OFF_W+:SET_W] & SET_MASK;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic row_t row_of(way_t way, set_t set);
+    return row_t'(way) * row_t'(NUM_SETS) + row_t'(set);
+  endfunction
+
+  function automatic logic tag_write_hits(tag_wr_t [1:0] writes, set_t set);
+    return (writes[0].valid && (writes[0].set == set)) || (writes[1].valid && (writes[1].set == set));
+  endfunction
+
+  function automatic logic fill_busy_hits(line_event_t [FB_ENTRIES-1:0] busy, line_t line);
+    logic found;
+    found = 1'b0;
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      found = found || (busy[slot].valid && (busy[slot].line == line));
+    end
+    return found;
+  endfunction
+
+  typedef struct packed {
+    logic     valid;
+    lane_op_t op;
+  } s1_t;
+
+  typedef struct packed {
+    logic                      valid;
+    lane_op_t                  op;
+    status_e                   status;
+    logic                      granted;
+    logic                      tag_written;
+    tag_entry_t [NUM_WAYS-1:0] ways;
+  } s2_t;
+
+  typedef struct packed {
+    logic     valid;
+    lane_op_t op;
+    status_e  status;
+    logic     read;
+    logic     hit;
+    way_t     hit_way;
+    logic     hit_prefetch;
+    row_t     row;
+    logic     tag_written;
+  } s3_t;
+
+  typedef struct packed {
+    logic                    valid;
+    lane_op_t                op;
+    status_e                 status;
+    way_t                    hit_way;
+    logic                    hit_prefetch;
+    code_t                   code;
+    logic [NUM_ST_PORTS-1:0] forward;
+    logic                    miss_sent;
+    logic [PORT_W-1:0]       miss_port;
+  } s4_t;
+
+  // A corrected word waiting in S5
+  typedef struct packed {
+    logic                  valid;
+    logic [LD_TAG_W-1:0]   tag;
+    logic [WORD_OFF_W-1:0] offset;
+    size_e                 size;
+    logic                  sign;
+    code_t                 code;
+  } held_t;
+
+  s1_t s1_q, s1_d;
+  s2_t s2_q, s2_d;
+  s3_t s3_q, s3_d;
+  s4_t s4_q, s4_d;
+  held_t held_q, held_d;
+  logic resp_valid_q, resp_valid_d;
+  ld_resp_t resp_q, resp_d;
+  logic                             active_q;
+
+  // ---------------------------------------------------------------------------
+  // Replay queue and occupancy
+  // ---------------------------------------------------------------------------
+
+  // Push ports: 0 core skid, 1 to 4 replays from S1 to S4
+  logic     [REPLAY_PUSH_PORTS-1:0] push_valid;
+  lane_op_t [REPLAY_PUSH_PORTS-1:0] push_op;
+  logic                             head_valid;
+  logic                             head_pop;
+  lane_op_t                         head_op;
+  logic     [   REPLAY_COUNT_W-1:0] queue_count;
+  logic     [   REPLAY_COUNT_W+1:0] occupancy;
+
+  mdl_pipe_replay_q #(
+      .WIDTH     ($bits(lane_op_t)),
+      .DEPTH     (REPLAY_DEPTH),
+      .PUSH_PORTS(REPLAY_PUSH_PORTS)
+  ) u_replay_q (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push_valid),
+      .push_data_i (push_op),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_pop),
+      .pop_data_o  (head_op),
+      .count_o     (queue_count)
+  );
+
+  // Every op that could still need a queue entry is counted
+  assign occupancy = (REPLAY_COUNT_W + 2)'(queue_count) + (REPLAY_COUNT_W + 2)'(s1_q.valid) +
+      (REPLAY_COUNT_W + 2)'(s2_q.valid) + (REPLAY_COUNT_W + 2)'(s3_q.valid) +
+      (REPLAY_COUNT_W + 2)'(s4_q.valid) + (REPLAY_COUNT_W + 2)'(held_q.valid);
+
+  assign req_ready_o = active_q && (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 2));
+
+  // ---------------------------------------------------------------------------
+  // S0: source select
+  // ---------------------------------------------------------------------------
+
+  lane_op_t fill_op;
+  lane_op_t rq_op;
+  lane_op_t core_op;
+  lane_op_t s0_op;
+  logic     s0_valid;
+  logic     core_take;
+  logic     core_skid;
+
+  always_comb begin
+    fill_op            = '0;
+    fill_op.op.kind    = OP_LOAD;
+    fill_op.op.port    = fill_ret_i.ld.port;
+    fill_op.op.tag     = fill_ret_i.ld.tag;
+    fill_op.op.paddr   = paddr_t'({fill_ret_i.ld.word, fill_ret_i.ld.offset});
+    fill_op.op.size    = fill_ret_i.ld.size;
+    fill_op.op.sign    = fill_ret_i.ld.sign;
+    fill_op.op.data    = fill_ret_i.data;
+    fill_op.translated = 1'b1;
+    fill_op.from_fill  = 1'b1;
+    fill_op.fill_error = fill_ret_i.error;
+
+    rq_op              = '0;
+    rq_op.op           = rq_op_i;
+    rq_op.op.retried   = 1'b1;
+    rq_op.translated   = 1'b1;
+
+    core_op            = '0;
+    core_op.op.kind    = OP_LOAD;
+    core_op.op.port    = PORT_W'(PORT);
+    core_op.op.tag     = req_i.tag;
+    core_op.op.paddr   = paddr_t'(req_i.vaddr);
+    core_op.op.size    = req_i.size;
+    core_op.op.sign    = req_i.sign;
+  end
+
+  assign core_take = req_valid_i && req_ready_o;
+  assign rq_ready_o = active_q && !fill_ret_i.valid && !head_valid &&
+      (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 1));
+  assign head_pop = head_valid && !fill_ret_i.valid;
+
+  always_comb begin
+    s0_valid = 1'b1;
+    if (fill_ret_i.valid) begin
+      s0_op = fill_op;
+    end else if (head_valid) begin
+      s0_op = head_op;
+    end else if (rq_valid_i && rq_ready_o) begin
+      s0_op = rq_op;
+    end else begin
+      s0_op    = core_op;
+      s0_valid = core_take;
+    end
+  end
+
+  assign core_skid = core_take && (fill_ret_i.valid || head_valid || (rq_valid_i && rq_ready_o));
+
+  assign tlb_req_valid_o = s0_valid && !s0_op.translated;
+  assign tlb_req_o.vpn = s0_op.op.paddr[PA_W-1:PAGE_OFF_W];
+
+  always_comb begin
+    s1_d.valid = s0_valid;
+    s1_d.op    = s0_op;
+  end
+
+  // ---------------------------------------------------------------------------
+  // S1: translation, tag read, bank request
+  // ---------------------------------------------------------------------------
+
+  paddr_t  s1_paddr;
+  status_e s1_status;
+  logic    s1_needs_bank;
+  logic    s1_replay;
+
+  always_comb begin
+    s1_paddr  = s1_q.op.op.paddr;
+    s1_status = STATUS_DONE;
+    if (!s1_q.op.translated) begin
+      s1_paddr = {tlb_resp_i.ppn, s1_q.op.op.paddr[PAGE_OFF_W-1:0]};
+      if (tlb_resp_i.fault) begin
+        s1_status = STATUS_TLB_FAULT;
+      end else if (!tlb_resp_i.hit) begin
+        s1_status = STATUS_TLB_MISS;
+      end
+    end
+  end
+
+  assign tag_rd_set_o = set_of(s1_q.op.op.paddr);
+
+  assign s1_needs_bank = s1_q.valid && !s1_q.op.from_fill;
+  assign rd_req_o.valid = s1_needs_bank;
+  assign rd_req_o.bank = bank_of(s1_q.op.op.paddr);
+  assign rd_req_o.aged = (s1_q.op.replays >= AGED_REPLAYS);
+
+  assign s1_replay = s1_needs_bank && (s1_status == STATUS_DONE) && !rd_gnt_i;
+
+  always_comb begin
+    s2_d.valid         = s1_q.valid && !s1_replay;
+    s2_d.op            = s1_q.op;
+    s2_d.op.op.paddr   = s1_paddr;
+    s2_d.op.translated = 1'b1;
+    s2_d.status        = s1_status;
+    s2_d.granted       = rd_gnt_i;
+    s2_d.tag_written   = tag_write_hits(tag_wr_i, set_of(s1_q.op.op.paddr));
+    s2_d.ways          = tag_rd_ways_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // S2: tag compare, bank read
+  // ---------------------------------------------------------------------------
+
+  tag_cmp_t s2_cmp;
+  logic     s2_lookup;
+  logic     s2_replay;
+  set_t     s2_set;
+
+  assign s2_set    = set_of(s2_q.op.op.paddr);
+  assign s2_cmp    = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
+  assign s2_lookup = s2_q.valid && !s2_q.op.from_fill && (s2_q.status == STATUS_DONE);
+
+  // Parity errors replay until the error unit repairs the way
+  assign s2_replay = s2_lookup && s2_cmp.parity_error;
+
+  always_comb begin
+    rd_acc_o      = '0;
+    rd_acc_o.en   = s2_lookup && s2_q.granted && s2_cmp.hit;
+    rd_acc_o.bank = bank_of(s2_q.op.op.paddr);
+    rd_acc_o.row  = row_of(s2_cmp.way, s2_set);
+  end
+
+  always_comb begin
+    s3_d.valid        = s2_q.valid && !s2_replay;
+    s3_d.op           = s2_q.op;
+    s3_d.status       = s2_q.status;
+    s3_d.read         = rd_acc_o.en;
+    s3_d.hit          = s2_cmp.hit;
+    s3_d.hit_way      = s2_cmp.way;
+    s3_d.hit_prefetch = s2_q.ways[s2_cmp.way].state.prefetch;
+    s3_d.row          = rd_acc_o.row;
+    s3_d.tag_written  = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
+  end
+
+  // ---------------------------------------------------------------------------
+  // S3: bank data, miss request
+  // ---------------------------------------------------------------------------
+
+  logic s3_miss;
+  logic s3_blocked;
+  logic s3_replay;
+
+  assign s3_miss = s3_q.valid && !s3_q.op.from_fill && (s3_q.status == STATUS_DONE) && !s3_q.hit;
+
+  // A miss whose tag read may predate an install, or whose line is being
+  // installed, must not reach the MSHR file, or the line could be asked twice
+  assign s3_blocked = s3_q.tag_written || tag_write_hits(
+      tag_wr_i, set_of(s3_q.op.op.paddr)
+  ) || fill_busy_hits(
+      fill_busy_i, line_of(s3_q.op.op.paddr)
+  );
+
+  always_comb begin
+    miss_cand_o           = '0;
+    miss_cand_o.valid     = s3_miss && !s3_blocked;
+    miss_cand_o.demand    = 1'b1;
+    miss_cand_o.req.valid = miss_cand_o.valid;
+    miss_cand_o.req.lane  = LANE;
+    miss_cand_o.req.op    = s3_q.op.op;
+  end
+
+  assign s3_replay  = s3_miss && (s3_blocked || !miss_gnt_i);
+  assign miss_evt_o = miss_cand_o.valid && miss_gnt_i;
+
+  always_comb begin
+    s4_d.valid        = s3_q.valid && !s3_replay;
+    s4_d.op           = s3_q.op;
+    s4_d.status       = s3_q.status;
+    s4_d.hit_way      = s3_q.hit_way;
+    s4_d.hit_prefetch = s3_q.hit_prefetch;
+    s4_d.code         = bank_rdata_i[bank_of(s3_q.op.op.paddr)];
+    s4_d.miss_sent    = s3_miss && !s3_replay;
+    s4_d.miss_port    = miss_port_i;
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      s4_d.forward[port] = s3_q.read && st_s4_i[port].valid &&
+          (st_s4_i[port].bank == bank_of(s3_q.op.op.paddr)) && (st_s4_i[port].row == s3_q.row);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S4: syndrome, alignment, response
+  // ---------------------------------------------------------------------------
+
+  code_t     s4_code;
+  logic      s4_ce;
+  logic      s4_ue;
+  miss_act_e s4_act;
+  logic      s4_respond;
+  status_e   s4_status;
+  word_t     s4_data;
+  logic      s4_hold;
+  logic      s4_stolen;
+  logic      s4_replay;
+  logic      s4_hit_done;
+
+  // The younger store wins when both wrote the word
+  always_comb begin
+    s4_code = s4_q.code;
+    if (s4_q.forward[0] && st_s5_i[0].valid) begin
+      s4_code = st_s5_i[0].code;
+    end
+    if (s4_q.forward[1] && st_s5_i[1].valid) begin
+      s4_code = st_s5_i[1].code;
+    end
+  end
+
+  // Only the syndrome is used here. The word is corrected in S5.
+  /* verilator lint_off PINCONNECTEMPTY */
+  mdl_secded_dec u_dec (
+      .code_i    (s4_code),
+      .data_o    (),
+      .syndrome_o(),
+      .ce_o      (s4_ce),
+      .ue_o      (s4_ue),
+      .poison_o  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign s4_act = miss_rsp_i[s4_q.miss_port].act;
+
+  always_comb begin
+    s4_respond = 1'b0;
+    s4_hold    = 1'b0;
+    s4_status  = STATUS_DONE;
+    s4_data    = '0;
+    if (s4_q.valid) begin
+      if (s4_q.status != STATUS_DONE) begin
+        s4_respond = 1'b1;
+        s4_status  = s4_q.status;
+      end else if (s4_q.op.from_fill) begin
+        s4_respond = 1'b1;
+        s4_status = s4_q.op.fill_error ? STATUS_ERROR : STATUS_DONE;
+        s4_data = align_load(s4_q.op.op.data, s4_q.op.op.paddr[WORD_OFF_W-1:0], s4_q.op.op.size,
+                             s4_q.op.op.sign);
+      end else if (s4_q.miss_sent) begin
+        s4_respond = (s4_act == MISS_RETRY);
+        s4_status  = STATUS_RETRY;
+      end else if (s4_ue) begin
+        s4_respond = 1'b1;
+        s4_status  = STATUS_ERROR;
+      end else if (s4_ce) begin
+        s4_hold = 1'b1;
+      end else begin
+        s4_respond = 1'b1;
+        s4_data = align_load(s4_code[WORD_W-1:0], s4_q.op.op.paddr[WORD_OFF_W-1:0], s4_q.op.op.size,
+                             s4_q.op.op.sign);
+      end
+    end
+  end
+
+  // A corrected word in S5 takes this cycle's response slot
+  assign s4_stolen = s4_respond && held_q.valid;
+  assign s4_replay = s4_stolen || (s4_q.valid && s4_q.miss_sent && (s4_act == MISS_REPLAY));
+  assign s4_hit_done = s4_q.valid && (s4_q.status == STATUS_DONE) && !s4_q.op.from_fill &&
+      !s4_q.miss_sent && !s4_stolen;
+
+  always_comb begin
+    lane_hit_o                = '0;
+    lane_hit_o.valid          = s4_hit_done;
+    lane_hit_o.set            = set_of(s4_q.op.op.paddr);
+    lane_hit_o.way            = s4_q.hit_way;
+    lane_hit_o.clear_prefetch = s4_q.hit_prefetch;
+  end
+
+  assign rq_hit_o  = s4_hit_done && s4_q.op.op.retried;
+  assign hit_evt_o = s4_hit_done;
+
+  always_comb begin
+    held_d        = '0;
+    held_d.valid  = s4_hold;
+    held_d.tag    = s4_q.op.op.tag;
+    held_d.offset = s4_q.op.op.paddr[WORD_OFF_W-1:0];
+    held_d.size   = s4_q.op.op.size;
+    held_d.sign   = s4_q.op.op.sign;
+    held_d.code   = s4_code;
+  end
+
+  // ---------------------------------------------------------------------------
+  // S5: response and late correction
+  // ---------------------------------------------------------------------------
+
+  word_t held_word;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mdl_secded_dec u_held_dec (
+      .code_i    (held_q.code),
+      .data_o    (held_word),
+      .syndrome_o(),
+      .ce_o      (),
+      .ue_o      (),
+      .poison_o  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    resp_valid_d = 1'b0;
+    resp_d       = '0;
+    if (held_q.valid) begin
+      resp_valid_d  = 1'b1;
+      resp_d.tag    = held_q.tag;
+      resp_d.status = STATUS_DONE;
+      resp_d.data   = align_load(held_word, held_q.offset, held_q.size, held_q.sign);
+    end else if (s4_respond) begin
+      resp_valid_d  = 1'b1;
+      resp_d.tag    = s4_q.op.op.tag;
+      resp_d.status = s4_status;
+      resp_d.data   = s4_data;
+    end
+  end
+
+  assign resp_valid_o = resp_valid_q;
+  assign resp_o       = resp_q;
+
+  // ---------------------------------------------------------------------------
+  // Replays
+  // ---------------------------------------------------------------------------
+
+  function automatic lane_op_t replayed(lane_op_t op);
+    lane_op_t result;
+    result = op;
+    if (op.replays != '1) begin
+      result.replays = op.replays + REPLAYS_W'(1);
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    push_valid = {s4_replay, s3_replay, s2_replay, s1_replay, core_skid};
+    push_op[0] = core_op;
+    push_op[1] = replayed(s2_d.op);
+    push_op[2] = replayed(s2_q.op);
+    push_op[3] = replayed(s3_q.op);
+    push_op[4] = replayed(s4_q.op);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flops
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      s1_q         <= '0;
+      s2_q         <= '0;
+      s3_q         <= '0;
+      s4_q         <= '0;
+      held_q       <= '0;
+      resp_valid_q <= 1'b0;
+      resp_q       <= '0;
+    end else begin
+      active_q     <= 1'b1;
+      s1_q         <= s1_d;
+      s2_q         <= s2_d;
+      s3_q         <= s3_d;
+      s4_q         <= s4_d;
+      held_q       <= held_d;
+      resp_valid_q <= resp_valid_d;
+      resp_q       <= resp_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  `MDL_ASSERT(fill_ret_own_port, fill_ret_i.valid |-> fill_ret_i.ld.port == PORT_W'(PORT))
+  `MDL_ASSERT(rq_op_is_load, rq_valid_i |-> rq_op_i.kind == OP_LOAD)
+  `MDL_ASSERT(no_accept_in_reset_exit, req_ready_o |-> active_q)
+  `MDL_ASSERT(miss_rsp_valid, s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].valid)
+  `MDL_ASSERT(load_never_dropped,
+              s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].act != MISS_DROPPED)
+  `MDL_ASSERT(one_s0_source, $onehot0({fill_ret_i.valid, head_pop,
+                                       rq_valid_i && rq_ready_o && !head_valid && !fill_ret_i.valid
+                                        }))
+  `MDL_ASSERT(forward_single, $onehot0(s4_q.forward & {st_s5_i[1].valid, st_s5_i[0].valid}))
+  `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)
+`endif
+
+endmodule

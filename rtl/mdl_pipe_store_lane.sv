@@ -1,0 +1,597 @@
+// One store lane of the pipeline, S0 to S5.
+// A store that hits in E or M is written in S4 and answered DONE. A partial
+// store reads its word in S2/S3 and writes the merged word only over a clean or
+// poisoned one. A store that cannot be performed in its pass is answered RETRY,
+// and the order logic in mdl_pipe answers every younger store RETRY with it.
+module mdl_pipe_store_lane
+  import mdl_pkg::*;
+  import mdl_pipe_pkg::*;
+#(
+    parameter int unsigned NUM_SETS = NUM_SETS_DEF,
+    parameter int unsigned PORT     = 0,
+    parameter bit          HAS_RQ   = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core port
+    input  logic     req_valid_i,
+    output logic     req_ready_o,
+    // The AMO operation is for the AMO sequencer, which is not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  st_req_t  req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     resp_valid_o,
+    output st_resp_t resp_o,
+
+    // Retry queue and completion of the pending store miss
+    input  logic     rq_valid_i,
+    input  mem_op_t  rq_op_i,
+    output logic     rq_ready_o,
+    input  st_done_t done_i,
+    output logic     done_ready_o,
+
+    // Tags and maintenance-lane sets in S1 to S4
+    output set_t                      tag_rd_set_o,
+    input  tag_entry_t [NUM_WAYS-1:0] tag_rd_ways_i,
+    input  tag_wr_t    [         1:0] tag_wr_i,
+    input  logic       [         3:0] m_busy_valid_i,
+    input  set_t       [         3:0] m_busy_set_i,
+
+    // Store sets in S0 to S3, for the maintenance lane
+    output logic [3:0] busy_valid_o,
+    output set_t [3:0] busy_set_o,
+
+    // Banks
+    output bank_rd_req_t                 rd_req_o,
+    input  logic                         rd_gnt_i,
+    output bank_acc_t                    rd_acc_o,
+    output bank_wr_req_t                 wr_req_o,
+    input  logic                         wr_gnt_i,
+    output bank_acc_t                    wr_acc_o,
+    input  code_t        [NUM_BANKS-1:0] bank_rdata_i,
+
+    // Forwarding between the store lanes
+    input  st_slot_t  [NUM_ST_PORTS-1:0] st_s4_i,
+    input  st_write_t [NUM_ST_PORTS-1:0] st_s5_i,
+    output st_slot_t                     st_s4_o,
+    output st_write_t                    st_s5_o,
+
+    // Misses
+    input  line_event_t [    FB_ENTRIES-1:0] fill_busy_i,
+    output miss_cand_t                       miss_cand_o,
+    input  logic                             miss_gnt_i,
+    input  logic        [        PORT_W-1:0] miss_port_i,
+    input  miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp_i,
+
+    // Store order: S0 request, failures per stage S1 to S4, kills per stage S0 to S4
+    output logic       s0_store_o,
+    output logic       s0_restart_o,
+    output logic       s0_retried_o,
+    output logic [3:0] blocker_o,
+    output logic       risky_s3_o,
+    output logic       risky_s4_o,
+    output logic       miss_s3_o,
+    output logic       miss_s4_o,
+    input  logic       miss_block_i,
+    input  logic [4:0] doom_i,
+    output logic       new_retry_o,
+    output logic       pend_set_o,
+    output logic       pend_clear_o,
+
+    // Results
+    output lane_hit_t lane_hit_o,
+    output logic      rq_hit_o,
+    output logic      hit_evt_o,
+    output logic      miss_evt_o
+);
+
+  `include "mdl_assert.svh"
+
+  localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
+  localparam logic [LANE_W-1:0] LANE = LANE_W'(NUM_LD_PORTS + PORT);
+
+  // The helpers take a whole address or op and look at one field
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t set_of(paddr_t addr);
+    return addr[LINE_OFF_W+:SET_W] & SET_MASK;
+  endfunction
+
+  function automatic row_t row_of(way_t way, set_t set);
+    return row_t'(way) * row_t'(NUM_SETS) + row_t'(set);
+  endfunction
+
+  function automatic logic tag_write_hits(tag_wr_t [1:0] writes, set_t set);
+    return (writes[0].valid && (writes[0].set == set)) || (writes[1].valid && (writes[1].set == set));
+  endfunction
+
+  function automatic logic fill_busy_hits(line_event_t [FB_ENTRIES-1:0] busy, line_t line);
+    logic found;
+    found = 1'b0;
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      found = found || (busy[slot].valid && (busy[slot].line == line));
+    end
+    return found;
+  endfunction
+
+  function automatic logic is_store(lane_op_t op);
+    return (op.op.kind == OP_STORE) && !op.unsupported;
+  endfunction
+
+  function automatic logic is_rfo(lane_op_t op);
+    return (op.op.kind == OP_RFO) && !op.unsupported;
+  endfunction
+
+  function automatic logic is_partial(lane_op_t op);
+    return op.op.mask != FULL_MASK;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  typedef struct packed {
+    logic     valid;
+    lane_op_t op;
+    logic     retry;
+  } s1_t;
+
+  typedef struct packed {
+    logic                      valid;
+    lane_op_t                  op;
+    logic                      retry;
+    logic                      granted;
+    logic                      tag_written;
+    tag_entry_t [NUM_WAYS-1:0] ways;
+  } s2_t;
+
+  typedef struct packed {
+    logic     valid;
+    lane_op_t op;
+    logic     retry;
+    logic     perform;
+    logic     miss_path;
+    logic     read;
+    logic     hit;
+    way_t     hit_way;
+    row_t     row;
+    logic     tag_written;
+  } s3_t;
+
+  typedef struct packed {
+    logic                    valid;
+    lane_op_t                op;
+    logic                    retry;
+    logic                    perform;
+    logic                    written;
+    logic                    miss_sent;
+    logic [PORT_W-1:0]       miss_port;
+    way_t                    hit_way;
+    row_t                    row;
+    code_t                   code;
+    logic [NUM_ST_PORTS-1:0] forward;
+  } s4_t;
+
+  logic done_valid;
+
+  assign done_valid = done_i.valid && (done_i.port == PORT_W'(PORT));
+
+  s1_t s1_q, s1_d;
+  s2_t s2_q, s2_d;
+  s3_t s3_q, s3_d;
+  s4_t s4_q, s4_d;
+  st_write_t st_s5_q, st_s5_d;
+  logic resp_valid_q, resp_valid_d;
+  st_resp_t resp_q, resp_d;
+  logic     active_q;
+  logic     rq_wait_q;
+  logic     done_wait_q;
+
+  // ---------------------------------------------------------------------------
+  // S0: source select
+  // ---------------------------------------------------------------------------
+
+  lane_op_t core_op;
+  lane_op_t rq_op;
+  lane_op_t s0_op;
+  logic     s0_valid;
+  logic     core_take;
+  logic     rq_take;
+
+  always_comb begin
+    core_op             = '0;
+    core_op.op.kind     = (req_i.op == ST_OP_RFO) ? OP_RFO : OP_STORE;
+    core_op.op.port     = PORT_W'(PORT);
+    core_op.op.tag      = req_i.tag;
+    core_op.op.paddr    = req_i.paddr;
+    core_op.op.size     = SIZE_D;
+    core_op.op.data     = req_i.data;
+    core_op.op.mask     = req_i.mask;
+    core_op.translated  = 1'b1;
+    core_op.unsupported = !((req_i.op == ST_OP_STORE) || (req_i.op == ST_OP_RFO));
+
+    rq_op               = '0;
+    rq_op.op            = rq_op_i;
+    rq_op.op.retried    = 1'b1;
+    rq_op.translated    = 1'b1;
+  end
+
+  // The retry queue yields to a store the port has already taken, and the port
+  // then pauses for a cycle, since its ready must come from flops
+  assign req_ready_o = active_q && !rq_wait_q && !done_wait_q;
+  assign core_take   = req_valid_i && req_ready_o;
+
+  if (HAS_RQ) begin : g_rq
+    assign rq_ready_o = active_q && !core_take;
+  end else begin : g_no_rq
+    assign rq_ready_o = 1'b0;
+  end
+
+  assign rq_take  = rq_valid_i && rq_ready_o;
+  assign s0_valid = rq_take || core_take;
+  assign s0_op    = rq_take ? rq_op : core_op;
+
+  assign s0_store_o   = s0_valid && is_store(s0_op);
+  assign s0_restart_o = core_take && req_i.restart;
+  assign s0_retried_o = rq_take;
+
+  always_comb begin
+    s1_d.valid = s0_valid;
+    s1_d.op    = s0_op;
+    s1_d.retry = is_store(s0_op) && doom_i[0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // S1: tag read, read slot, maintenance-lane exclusion
+  // ---------------------------------------------------------------------------
+
+  logic s1_live;
+  logic s1_m_conflict;
+  logic s1_fail;
+  set_t s1_set;
+
+  assign s1_set       = set_of(s1_q.op.op.paddr);
+  assign tag_rd_set_o = s1_set;
+  assign s1_live      = s1_q.valid && is_store(s1_q.op) && !s1_q.retry;
+
+  always_comb begin
+    s1_m_conflict = 1'b0;
+    for (int stage = 0; stage < 4; stage++) begin
+      s1_m_conflict = s1_m_conflict || (m_busy_valid_i[stage] && (m_busy_set_i[stage] == s1_set));
+    end
+  end
+
+  assign rd_req_o.valid = s1_live && is_partial(s1_q.op);
+  assign rd_req_o.bank = bank_of(s1_q.op.op.paddr);
+  assign rd_req_o.aged = 1'b0;
+
+  assign s1_fail = s1_live && (s1_m_conflict || (is_partial(s1_q.op) && !rd_gnt_i));
+
+  always_comb begin
+    s2_d.valid       = s1_q.valid;
+    s2_d.op          = s1_q.op;
+    s2_d.retry       = s1_q.retry || (is_store(s1_q.op) && (s1_fail || doom_i[1]));
+    s2_d.granted     = rd_gnt_i;
+    s2_d.tag_written = tag_write_hits(tag_wr_i, s1_set);
+    s2_d.ways        = tag_rd_ways_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // S2: tag compare, partial read
+  // ---------------------------------------------------------------------------
+
+  tag_cmp_t s2_cmp;
+  logic     s2_live;
+  logic     s2_writable;
+  logic     s2_fail;
+  logic     s2_miss_path;
+  logic     s2_rfo_miss;
+  set_t     s2_set;
+
+  assign s2_set       = set_of(s2_q.op.op.paddr);
+  assign s2_cmp       = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
+  assign s2_live      = s2_q.valid && is_store(s2_q.op) && !s2_q.retry;
+  assign s2_writable  = s2_cmp.hit && s2_q.ways[s2_cmp.way].state.writable;
+  assign s2_fail      = s2_live && s2_cmp.parity_error;
+  assign s2_miss_path = s2_live && !s2_cmp.parity_error && !s2_writable;
+  assign s2_rfo_miss  = s2_q.valid && is_rfo(s2_q.op) && !s2_cmp.parity_error && !s2_writable;
+
+  always_comb begin
+    rd_acc_o = '0;
+    rd_acc_o.en = s2_live && !s2_cmp.parity_error && s2_writable && is_partial(s2_q.op) &&
+        s2_q.granted;
+    rd_acc_o.bank = bank_of(s2_q.op.op.paddr);
+    rd_acc_o.row = row_of(s2_cmp.way, s2_set);
+  end
+
+  always_comb begin
+    s3_d.valid       = s2_q.valid;
+    s3_d.op          = s2_q.op;
+    s3_d.retry       = s2_q.retry || (is_store(s2_q.op) && (s2_fail || doom_i[2]));
+    s3_d.perform     = s2_live && !s2_cmp.parity_error && s2_writable;
+    s3_d.miss_path   = s2_miss_path || s2_rfo_miss;
+    s3_d.read        = rd_acc_o.en;
+    s3_d.hit         = s2_cmp.hit;
+    s3_d.hit_way     = s2_cmp.way;
+    s3_d.row         = rd_acc_o.row;
+    s3_d.tag_written = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
+  end
+
+  // ---------------------------------------------------------------------------
+  // S3: write slot, miss request, forwarding match
+  // ---------------------------------------------------------------------------
+
+  logic s3_live;
+  logic s3_blocked;
+  logic s3_offer;
+  logic s3_fail;
+
+  assign s3_live = s3_q.valid && is_store(s3_q.op) && !s3_q.retry;
+
+  assign wr_req_o.valid = s3_live && s3_q.perform;
+  assign wr_req_o.bank = bank_of(s3_q.op.op.paddr);
+
+  // A store miss also waits for every older store that may still fail, because
+  // once sent it cannot be answered RETRY
+  assign s3_blocked = s3_q.tag_written || tag_write_hits(
+      tag_wr_i, set_of(s3_q.op.op.paddr)
+  ) || fill_busy_hits(
+      fill_busy_i, line_of(s3_q.op.op.paddr)
+  ) || (is_store(
+      s3_q.op
+  ) && miss_block_i);
+
+  assign s3_offer = s3_q.valid && s3_q.miss_path && (s3_live || is_rfo(s3_q.op)) && !s3_blocked;
+
+  always_comb begin
+    miss_cand_o                 = '0;
+    miss_cand_o.valid           = s3_offer;
+    miss_cand_o.demand          = is_store(s3_q.op);
+    miss_cand_o.req.valid       = s3_offer;
+    miss_cand_o.req.lane        = LANE;
+    miss_cand_o.req.write       = 1'b1;
+    miss_cand_o.req.upgrade     = s3_q.hit;
+    miss_cand_o.req.upgrade_way = s3_q.hit_way;
+    miss_cand_o.req.op          = s3_q.op.op;
+  end
+
+  assign s3_fail = s3_live && ((s3_q.perform && !wr_gnt_i) ||
+                               (s3_q.miss_path && (s3_blocked || !miss_gnt_i)));
+  assign miss_evt_o = s3_offer && miss_gnt_i && is_store(s3_q.op);
+
+  always_comb begin
+    s4_d.valid     = s3_q.valid;
+    s4_d.op        = s3_q.op;
+    s4_d.retry     = s3_q.retry || (is_store(s3_q.op) && (s3_fail || doom_i[3]));
+    s4_d.perform   = s3_q.perform;
+    s4_d.written   = s3_q.perform && wr_gnt_i;
+    s4_d.miss_sent = s3_offer && miss_gnt_i;
+    s4_d.miss_port = miss_port_i;
+    s4_d.hit_way   = s3_q.hit_way;
+    s4_d.row       = row_of(s3_q.hit_way, set_of(s3_q.op.op.paddr));
+    s4_d.code      = bank_rdata_i[bank_of(s3_q.op.op.paddr)];
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      s4_d.forward[port] = s3_q.read && st_s4_i[port].valid &&
+          (st_s4_i[port].bank == bank_of(s3_q.op.op.paddr)) && (st_s4_i[port].row == s3_q.row);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S4: merge, encode, write, response
+  // ---------------------------------------------------------------------------
+
+  code_t     s4_code;
+  word_t     s4_merged;
+  code_t     s4_encoded;
+  code_t     s4_wdata;
+  logic      s4_ce;
+  logic      s4_ue;
+  logic      s4_live;
+  logic      s4_partial;
+  logic      s4_fail;
+  logic      s4_write;
+  logic      s4_pending;
+  miss_act_e s4_act;
+  logic      s4_respond;
+  status_e   s4_status;
+
+  always_comb begin
+    s4_code = s4_q.code;
+    if (s4_q.forward[0] && st_s5_i[0].valid) begin
+      s4_code = st_s5_i[0].code;
+    end
+    if (s4_q.forward[1] && st_s5_i[1].valid) begin
+      s4_code = st_s5_i[1].code;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mdl_secded_dec u_dec (
+      .code_i    (s4_code),
+      .data_o    (),
+      .syndrome_o(),
+      .ce_o      (s4_ce),
+      .ue_o      (s4_ue),
+      .poison_o  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The merge uses the raw word, which is written only when it was clean or
+  // poisoned, and a poisoned word keeps its poison
+  assign s4_partial = is_partial(s4_q.op);
+  assign s4_merged  = merge_bytes(s4_code[WORD_W-1:0], s4_q.op.op.data, s4_q.op.op.mask);
+
+  mdl_secded_enc u_enc (
+      .data_i(s4_merged),
+      .code_o(s4_encoded)
+  );
+
+  always_comb begin
+    s4_wdata = s4_encoded;
+    if (s4_partial && s4_ue) begin
+      s4_wdata[CODE_W-1:WORD_W] = s4_encoded[CODE_W-1:WORD_W] ^ POISON_FLIP;
+    end
+  end
+
+  assign s4_act = miss_rsp_i[s4_q.miss_port].act;
+  assign s4_live = s4_q.valid && is_store(s4_q.op) && !s4_q.retry;
+  assign s4_fail = s4_live && ((s4_q.perform && s4_partial && s4_ce) ||
+                               (s4_q.miss_sent && ((s4_act == MISS_RETRY) ||
+                                                   (s4_act == MISS_REPLAY))));
+  assign s4_write = s4_live && s4_q.written && !s4_fail && !doom_i[4];
+  assign s4_pending = s4_live && s4_q.miss_sent && !s4_fail;
+
+  always_comb begin
+    wr_acc_o       = '0;
+    wr_acc_o.en    = s4_write;
+    wr_acc_o.we    = 1'b1;
+    wr_acc_o.bank  = bank_of(s4_q.op.op.paddr);
+    wr_acc_o.row   = s4_q.row;
+    wr_acc_o.wdata = s4_wdata;
+  end
+
+  always_comb begin
+    s4_respond = 1'b0;
+    s4_status  = STATUS_DONE;
+    if (s4_q.valid) begin
+      if (s4_q.op.unsupported) begin
+        s4_respond = 1'b1;
+        s4_status  = STATUS_ERROR;
+      end else if (is_rfo(s4_q.op)) begin
+        s4_respond = 1'b1;
+      end else if (s4_q.retry || s4_fail || doom_i[4]) begin
+        s4_respond = 1'b1;
+        s4_status  = STATUS_RETRY;
+      end else if (s4_write) begin
+        s4_respond = 1'b1;
+      end
+    end
+  end
+
+  assign pend_set_o   = s4_pending && !doom_i[4];
+  assign pend_clear_o = s4_respond && is_store(s4_q.op) && s4_q.op.op.retried;
+  assign rq_hit_o     = s4_respond && s4_q.op.op.retried;
+  assign hit_evt_o    = s4_write;
+
+  always_comb begin
+    lane_hit_o           = '0;
+    lane_hit_o.valid     = s4_write;
+    lane_hit_o.set       = set_of(s4_q.op.op.paddr);
+    lane_hit_o.way       = s4_q.hit_way;
+    lane_hit_o.set_dirty = 1'b1;
+  end
+
+  always_comb begin
+    st_s5_d       = '0;
+    st_s5_d.valid = s4_write;
+    st_s5_d.bank  = wr_acc_o.bank;
+    st_s5_d.row   = wr_acc_o.row;
+    st_s5_d.code  = s4_wdata;
+  end
+
+  assign st_s4_o.valid = s4_q.valid && s4_q.written && !s4_q.retry;
+  assign st_s4_o.bank = bank_of(s4_q.op.op.paddr);
+  assign st_s4_o.row = s4_q.row;
+  assign st_s5_o = st_s5_q;
+
+  // ---------------------------------------------------------------------------
+  // Store order
+  // ---------------------------------------------------------------------------
+
+  assign blocker_o[0] = s1_fail;
+  assign blocker_o[1] = s2_fail || s2_miss_path;
+  assign blocker_o[2] = s3_fail || (s3_live && s3_q.miss_path);
+  assign blocker_o[3] = s4_fail || (s4_live && s4_q.miss_sent);
+
+  // Older stores that may still fail after a younger miss was sent
+  assign risky_s3_o = s3_live && (s3_q.miss_path || (s3_q.perform && is_partial(s3_q.op)));
+  assign risky_s4_o = s4_live && s4_q.perform && s4_partial;
+  assign miss_s3_o = s3_live && s3_q.miss_path;
+  assign miss_s4_o = s4_live && s4_q.miss_sent;
+
+  assign new_retry_o = (s0_store_o && doom_i[0]) ||
+      (s1_live && (s1_fail || doom_i[1])) ||
+      (s2_live && (s2_fail || doom_i[2])) ||
+      (s3_live && (s3_fail || doom_i[3])) ||
+      (s4_live && (s4_fail || doom_i[4]));
+
+  // Sets a store may touch before the maintenance lane could see its write
+  assign busy_valid_o[0] = s0_store_o;
+  assign busy_set_o[0] = set_of(s0_op.op.paddr);
+  assign busy_valid_o[1] = s1_live;
+  assign busy_set_o[1] = s1_set;
+  assign busy_valid_o[2] = s2_live;
+  assign busy_set_o[2] = s2_set;
+  assign busy_valid_o[3] = s3_live;
+  assign busy_set_o[3] = set_of(s3_q.op.op.paddr);
+
+  // ---------------------------------------------------------------------------
+  // S5: response, or the completion of the pending store miss
+  // ---------------------------------------------------------------------------
+
+  assign done_ready_o = active_q && !s4_q.valid;
+
+  always_comb begin
+    resp_valid_d = 1'b0;
+    resp_d       = '0;
+    if (s4_respond) begin
+      resp_valid_d  = 1'b1;
+      resp_d.tag    = s4_q.op.op.tag;
+      resp_d.status = s4_status;
+    end else if (done_valid && done_ready_o) begin
+      resp_valid_d  = 1'b1;
+      resp_d.tag    = done_i.tag;
+      resp_d.status = done_i.status;
+    end
+  end
+
+  assign resp_valid_o = resp_valid_q;
+  assign resp_o       = resp_q;
+
+  // ---------------------------------------------------------------------------
+  // Flops
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      rq_wait_q    <= 1'b0;
+      done_wait_q  <= 1'b0;
+      s1_q         <= '0;
+      s2_q         <= '0;
+      s3_q         <= '0;
+      s4_q         <= '0;
+      st_s5_q      <= '0;
+      resp_valid_q <= 1'b0;
+      resp_q       <= '0;
+    end else begin
+      active_q     <= 1'b1;
+      rq_wait_q    <= rq_valid_i && !rq_ready_o;
+      done_wait_q  <= done_valid && !done_ready_o;
+      s1_q         <= s1_d;
+      s2_q         <= s2_d;
+      s3_q         <= s3_d;
+      s4_q         <= s4_d;
+      st_s5_q      <= st_s5_d;
+      resp_valid_q <= resp_valid_d;
+      resp_q       <= resp_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  `MDL_ASSERT(rq_op_is_store, rq_valid_i |-> rq_op_i.kind == OP_STORE)
+  if (!HAS_RQ) begin : g_no_rq_check
+    `MDL_ASSERT(rq_only_on_port0, !rq_valid_i)
+  end
+  `MDL_ASSERT(store_mask_nonzero, req_valid_i && req_i.op == ST_OP_STORE |-> req_i.mask != '0)
+  `MDL_ASSERT(response_not_twice, !(s4_respond && done_valid && done_ready_o))
+  `MDL_ASSERT(miss_rsp_valid, s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].valid)
+  `MDL_ASSERT(store_not_dropped, s4_live && s4_q.miss_sent |-> s4_act != MISS_DROPPED)
+  // A live store in S4 either writes, fails or waits for its miss
+  `MDL_ASSERT(store_has_outcome, s4_live && !doom_i[4] |-> s4_write || s4_fail || s4_pending)
+  `MDL_ASSERT(write_reserved, wr_acc_o.en |-> s4_q.written)
+  `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)
+`endif
+
+endmodule
