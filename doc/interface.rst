@@ -400,19 +400,24 @@ testbench home model keeps them and checks the cache against them.
 6. WRITE_BACK ends the cache's ownership. A WRITE_BACK from a cache that is no
    longer the owner (a snoop took the line meanwhile) is acknowledged and its
    data discarded. WRITE_CLEAN keeps the cache as owner.
-7. The home node may snoop a cache that no longer holds the line, because
+7. Data in a snoop response are taken only from the cache recorded as the
+   line's owner and are discarded otherwise. A cache keeps a sent WRITE_BACK
+   until its WbAck and answers snoops with the buffered data until then, so a
+   snoop that reaches it after the home node took the WRITE_BACK returns
+   stale data.
+8. The home node may snoop a cache that no longer holds the line, because
    clean lines are evicted silently.
-8. Credits start at zero after reset, and the home node returns its initial
+9. Credits start at zero after reset, and the home node returns its initial
    header credits one per cycle.
-9. It accepts CompAcks, write-back beats and snoop responses in every cycle, or
-   at least without waiting for anything on its response or snoop channels or
-   for a header credit. It may hold ``req_ready_i`` and ``srsp_ready_i`` low for
-   a while, but it never waits on the cache to raise them.
-10. It sends a Data response's two beats in order with no other response flit
+10. It accepts CompAcks, write-back beats and snoop responses without waiting
+    for anything on its response or snoop channels or for a header credit. It
+    may hold ``req_ready_i`` and ``srsp_ready_i`` low for a while, but it never
+    waits on the cache to raise them.
+11. It sends a Data response's two beats in order with no other response flit
     between them.
-11. A Data response with ``error`` set leaves the cache unrecorded as a holder.
+12. A Data response with ``error`` set leaves the cache unrecorded as a holder.
     Poisoned words are marked per word.
-12. The home node and the cache share one reset. Transactions in flight at
+13. The home node and the cache share one reset. Transactions in flight at
     reset are abandoned on both sides.
 
 Miss modes at the link
@@ -575,7 +580,7 @@ reset. Reset clears every control flop, the valid bits of all tags, every queue
 and buffer, the MSHR file, the header credit count, the retry state, the
 counters and the registers (to the reset values in the register table). The
 data banks are not cleared. Transactions in flight are abandoned, and the home
-node must be reset with the cache (obligation 12). Resetting the cache alone
+node must be reset with the cache (obligation 13). Resetting the cache alone
 while the home node keeps its state is not supported.
 
 The first cycle after reset is the cycle that begins with the first rising edge
@@ -591,9 +596,9 @@ Registers
 The registers sit on APB4 with 12 address bits and 32 data bits. Every access
 completes with no wait state (``pready_o`` high). An access to an unmapped
 offset is answered with ``pslverr_o`` and reads 0. Writes to read-only
-registers are ignored without an error. ``pstrb_i`` and ``pprot_i`` are
-ignored, so every write is a full-word write. Fields not listed read 0 and
-ignore writes.
+registers are ignored without an error. A write changes only the bytes
+whose ``pstrb_i`` bit is set, and ``pprot_i`` is ignored. Fields not listed
+read 0 and ignore writes.
 
 =======  ================  ======  ============================  =====================================================
 Offset   Name              Access  Reset                         Fields
@@ -602,11 +607,12 @@ Offset   Name              Access  Reset                         Fields
 0x004    MODE              RW      3                             [1:0] miss mode: 0 standard, 1 Homeless,
                                                                  2 Homeless-D2P, 3 reclaim
 0x008    WATERMARK         RW      floor(0.7 x MSHR_ENTRIES)     [4:0] largest busy-entry count after a
-                                   (11 with 16 entries)          prefetch-class allocation
+                                   (11 with 16 entries)          prefetch-class allocation. A larger value
+                                                                 is stored as MSHR_ENTRIES.
 0x00C    PF_CTRL           RW      1                             [0] prefetcher enable
 0x010    LR_HOLDOFF        RW      64                            [15:0] cycles snoops to a reserved line are held
                                                                  after LR
-0x014    WD_LIMIT          RW      0xFFFF                        [15:0] cycles before a missing response is retired
+0x014    WD_LIMIT          RW      1024                          [15:0] cycles before a missing response is retired
 0x018    IRQ_STATUS        W1C     0                             interrupt causes, below. Writing 1 clears a bit.
 0x01C    IRQ_ENABLE        RW      0                             one enable per IRQ_STATUS bit
 0x020    INJ_CTRL          RW      0                             error injection, below
@@ -635,7 +641,8 @@ INJ_CTRL arms one injection into the next write to the chosen target.
 Bits    Field        Meaning
 ======  ===========  ===================================================================
 0       ARM          write 1 to arm. Reads 1 until the injection is applied.
-2:1     TARGET       0 a data bank, 1 any tag write, 2 any state write
+2:1     TARGET       0 a data bank, 1 any tag write, 2 any state write. A write with
+                     TARGET 3 does not arm.
 5:3     BANK         data bank for TARGET 0
 6       DOUBLE       flip two bits instead of one
 ======  ===========  ===================================================================
