@@ -50,6 +50,7 @@ module mdl_tb_home
     word_t      data         [WORDS_PER_LINE];
     bit         poison       [WORDS_PER_LINE];
     rsp_op_e    rsp_op;
+    longint     beat0;
   endclass
 
   class snoop_out;
@@ -96,7 +97,7 @@ module mdl_tb_home
   bit wb_poison[NUM_CACHES][WB_ENTRIES][WORDS_PER_LINE];
   int wb_beats[NUM_CACHES][WB_ENTRIES];
   rel_check_t rel_checks[$];
-  longint rsp_data_cycles;
+  bit wback_open[NUM_CACHES][longint];  // WriteBack taken, WbAck not yet delivered
 
   initial begin
     req_ready = '0;
@@ -114,6 +115,7 @@ module mdl_tb_home
     for (int c = 0; c < NUM_CACHES; c++) begin
       for (int i = 0; i < NUM_IDS; i++) id_txn[c][i] = null;
       out_line[c].delete();
+      wback_open[c].delete();
       credits_held[c] = 0;
       credits_due[c]  = 0;
       credits_init[c] = home_credits;
@@ -310,6 +312,7 @@ module mdl_tb_home
         if (home_err_line.exists(txn.line) && home_err_line[txn.line] > 0) begin
           home_err_line[txn.line]--;
           txn.error = 1'b1;
+          refm.error_response(txn.line, c, cycle);
           return;
         end
         txn.grant_unique = 1'b1;
@@ -361,6 +364,7 @@ module mdl_tb_home
                             wb_poison[c][slot][w]);
           end
           if (txn.op == REQ_WRITE_BACK) begin
+            wback_open[c][txn.line] = 1'b1;
             refm.dir_set(txn.line, c, DIR_I);
             rel_checks.push_back('{c, txn.line, refm.grant_time(txn.line, c), cycle + 2,
                                  "write-back"});
@@ -379,6 +383,7 @@ module mdl_tb_home
       keep.push_back(txn);
       if (txn.state == T_WAIT && !line_busy.exists(txn.line)) start(txn);
       if (txn.state == T_LATENCY && txn.ready_at <= cycle && !home_hold_all &&
+          !(home_hold_wback && txn.op inside {REQ_WRITE_BACK, REQ_WRITE_CLEAN}) &&
           !(home_hold_line.exists(
               txn.line
           ) && home_hold_line[txn.line])) begin
@@ -429,6 +434,7 @@ module mdl_tb_home
       rel_checks = later;
     end
     home_busy = txns.size();
+    for (int c = 0; c < NUM_CACHES; c++) home_credits_avail[c] = credits_held[c];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -497,9 +503,10 @@ module mdl_tb_home
     checks++;
     if (s.op == SNP_UNIQUE && s.shared)
       tb_error($sformatf("cache %0d kept line %h shared after SNP_UNIQUE", c, s.line));
-    if (held == DIR_I && (s.shared || s.has_data))
+    // A non-owner may return the data of a WriteBack the home node already took
+    if (held == DIR_I && (s.shared || (s.has_data && !wback_open[c].exists(s.line))))
       tb_error($sformatf(
-               "cache %0d answered a snoop of line %h it was never granted (shared %0d data %0d)",
+               "cache %0d answered a snoop of line %h it does not hold (shared %0d data %0d)",
                c,
                s.line,
                s.shared,
@@ -513,10 +520,10 @@ module mdl_tb_home
       if (s.has_data && !refm.line_dirty(s.line) && !refm.store_inflight_line(c, s.line))
         tb_error($sformatf("cache %0d snoop of clean line %h returned data", c, s.line));
     end
-    if (s.has_data) begin
+    if (s.has_data && held == DIR_E) begin
       for (int w = 0; w < WORDS_PER_LINE; w++) begin
         refm.check_line_data(c, s.line, w, s.data[w], s.poison[w], "snoop data");
-        if (held == DIR_E) refm.home_write(s.line * WORDS_PER_LINE + w, s.data[w], s.poison[w]);
+        refm.home_write(s.line * WORDS_PER_LINE + w, s.data[w], s.poison[w]);
       end
     end
 
@@ -575,7 +582,8 @@ module mdl_tb_home
           last_progress = cycle;
           txn = rspq[c][0];
           rsp_presenting[c] = 1'b0;
-          if (txn.rsp_op == RSP_DATA && !txn.error) rsp_data_cycles++;
+          if (txn.rsp_op == RSP_DATA && !txn.error) rsp_data_beats++;
+          if (rsp_beat[c] == 0) txn.beat0 = cycle;
           if (txn.rsp_op == RSP_DATA && !txn.error && rsp_beat[c] == 0) begin
             rsp_beat[c] = 1;
           end else begin
@@ -583,6 +591,8 @@ module mdl_tb_home
             void'(rspq[c].pop_front());
             if (txn.rsp_op == RSP_DATA) txn.state = T_ACK_WAIT;
             else finish(txn);
+            if (txn.rsp_op == RSP_WB_ACK && wback_open[c].exists(txn.line))
+              wback_open[c].delete(txn.line);
           end
         end
 

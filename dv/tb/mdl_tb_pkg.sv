@@ -144,7 +144,21 @@ package mdl_tb_pkg;
     longint  done;
   } snp_rec_t;
 
+  typedef struct {
+    int     cache;
+    id_t    id;
+    longint line;
+    longint beat0;
+    longint at;
+  } ack_rec_t;
+
   ext_snoop_t ext_snoop_q[$];
+  ack_rec_t ack_log[$];
+  int home_credits_avail[MAX_CACHES];
+  bit home_hold_wback;
+  longint fill_residency_sum;
+  int fill_residency_count;
+  longint rsp_data_beats;
   snp_rec_t snp_log[$];
   longint rel_log[MAX_CACHES][longint];  // last release cycle per line
   int rel_count[MAX_CACHES][longint];
@@ -316,6 +330,9 @@ package mdl_tb_pkg;
     int              dir[longint];  // two bits per cache
     longint          granted[longint];  // key: line * MAX_CACHES + cache
     longint          store_seq                                           [MAX_CACHES];
+    longint          error_line                                          [         $];
+    int              error_cache                                         [         $];
+    longint          error_at                                            [         $];
 
     function new(longint unsigned seed);
       data_seed = seed;
@@ -395,6 +412,12 @@ package mdl_tb_pkg;
       value = (value & ~(3 << (2 * cache))) | (int'(state) << (2 * cache));
       if (value == 0) dir.delete(line);
       else dir[line] = value;
+    endfunction
+
+    function automatic void error_response(longint line, int cache, longint at);
+      error_line.push_back(line);
+      error_cache.push_back(cache);
+      error_at.push_back(at);
     endfunction
 
     function automatic longint grant_time(longint line, int cache);
@@ -507,6 +530,14 @@ package mdl_tb_pkg;
             ) == chk.data)
           return 1'b1;
         if (chk.status == STATUS_ERROR && h.v[i].poison) return 1'b1;
+      end
+      // An error response for the line while the load waited
+      if (chk.status == STATUS_ERROR) begin
+        foreach (error_line[e]) begin
+          if (error_line[e] == line && error_cache[e] == chk.cache && error_at[e] >= chk.accept - 1 &&
+              error_at[e] <= chk.resp)
+            return 1'b1;
+        end
       end
       return 1'b0;
     endfunction

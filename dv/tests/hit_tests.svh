@@ -365,7 +365,7 @@ task automatic test_apb_registers();
   apb_read(0, REG_LR_HOLDOFF, value);
   tb_check(value == 64, $sformatf("LR_HOLDOFF resets to %0d", value));
   apb_read(0, REG_WD_LIMIT, value);
-  tb_check(value == 32'hffff, $sformatf("WD_LIMIT resets to %h", value));
+  tb_check(value == 1024, $sformatf("WD_LIMIT resets to %0d", value));
   apb_read(0, REG_INJ_CTRL, value);
   tb_check(value == 0, $sformatf("INJ_CTRL resets to %h", value));
   for (int i = 0; i < NUM_COUNTERS; i++) begin

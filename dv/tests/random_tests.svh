@@ -1,1 +1,157 @@
 // Random traffic against the reference model
+
+paddr_t pool[$];
+
+// Lines spread over a few sets, so that sets overflow and lines are evicted
+function automatic void make_pool(int lines, int sets);
+  int first;
+  pool.delete();
+  first = urand(64);
+  for (int i = 0; i < lines; i++) pool.push_back(make_addr(fresh_tag(), (first + i % sets) % 64, 0));
+endfunction
+
+function automatic int queued(int c);
+  int n;
+  n = st_q[c].size() + rfo_q[c].size() + ld_outstanding[c] + st_outstanding[c];
+  for (int p = 0; p < NUM_LD_PORTS; p++) n += ld_q[c][p].size();
+  return n;
+endfunction
+
+function automatic logic [7:0] random_mask();
+  case (urand(4))
+    0, 1: return 8'hff;
+    2: return 8'h0f << (4 * urand(2));
+    default: return 8'(1 + urand(255));
+  endcase
+endfunction
+
+task automatic random_traffic(int ops, int store_pct, int rfo_pct, int caches = 1,
+                              int depth = 24);
+  for (int i = 0; i < ops; i++) begin
+    int c;
+    int kind;
+    paddr_t addr;
+    c = urand(caches);
+    addr = pool[urand(pool.size())] | paddr_t'(8 * urand(8));
+    kind = urand(100);
+    if (kind < store_pct) begin
+      void'(st(c, addr, rand64(), random_mask()));
+    end else if (kind < store_pct + rfo_pct) begin
+      void'(rfo(c, addr));
+    end else begin
+      int s;
+      s = urand(4);
+      void'(ld(c, urand(3), addr | paddr_t'(urand(8) & ~((1 << s) - 1)), size_e'(s), urand(2)));
+    end
+    if (i % 6 == 5) begin
+      while (queued(c) > depth && !test_over) tick();
+      tick(urand(3));
+    end
+  end
+endtask
+
+task automatic test_random(int ops, int lines, int sets, int store_pct, int rfo_pct);
+  make_pool(lines, sets);
+  random_traffic(ops, store_pct, rfo_pct, NUM_CACHES);
+  wait_quiet();
+  // Read every word back
+  foreach (pool[i]) begin
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(i % NUM_CACHES, w % 3, pool[i] | paddr_t'(8 * w)));
+    if (i % 8 == 7) wait_quiet();
+  end
+endtask
+
+task automatic set_backpressure(int pct);
+  ld_gap_pct = pct / 2;
+  st_gap_pct = pct / 2;
+  home_req_bp_pct = pct;
+  home_rsp_gap_pct = pct;
+  home_beat_gap_pct = pct;
+  home_snp_gap_pct = pct;
+  home_srsp_bp_pct = pct;
+endtask
+
+// Header credits come and go while traffic runs
+task automatic credit_toggler(int period);
+  while (!test_over) begin
+    tick(period / 2 + urand(period));
+    home_credit_hold = !home_credit_hold;
+  end
+endtask
+
+// The miss mode changes under traffic
+task automatic mode_changer(int period);
+  while (!test_over) begin
+    tick(period / 2 + urand(period));
+    apb_write(0, REG_MODE, urand(4));
+    if (chance(30)) apb_write(0, REG_WATERMARK, 2 + urand(MSHR_ENTRIES - 1));
+  end
+endtask
+
+// Reset arrives between clock edges while misses and write-backs are in flight,
+// and a load and a store wait to be presented in the first cycle after it
+task automatic test_reset_mid_traffic();
+  make_pool(48, 4);
+  home_lat_mode = 1;
+  for (int n = 0; n < 6; n++) begin
+    int id_ld;
+    int id_st;
+    longint reset_end;
+    random_traffic(150 + urand(200), 40, 10, 1, 48);
+    tick(urand(40));
+    @(posedge clk);
+    #3 rst_n = 1'b0;
+    id_ld = ld(0, urand(3), pool[urand(pool.size())]);
+    id_st = st(0, pool[urand(pool.size())] | 8, rand64());
+    tick(3 + urand(4));
+    #1 rst_n = 1'b1;
+    reset_end = cycle;
+    wait_load(id_ld);
+    wait_store(id_st);
+    tb_check(ld_log[id_ld].accept >= reset_end && st_log[id_st].accept >= reset_end,
+             "a request was accepted in reset");
+  end
+  wait_quiet();
+  test_random(600, 32, 4, 40, 10);
+endtask
+
+task automatic run_random_test(string name);
+  case (name)
+    "random_llc": begin
+      home_lat_mode = 1;
+      test_random(4000, 96, 6, 35, 10);
+    end
+    "random_l2": begin
+      home_lat_mode = 2;
+      test_random(4000, 200, 12, 30, 10);
+    end
+    "random_hot": begin
+      home_lat_mode = 0;
+      test_random(3000, 6, 2, 45, 10);
+    end
+    "random_backpressure": begin
+      home_lat_mode = 2;
+      set_backpressure(35);
+      test_random(3000, 96, 6, 35, 10);
+    end
+    "random_credit_starve": begin
+      home_credits = 2;
+      home_lat_mode = 0;
+      restart();
+      fork
+        credit_toggler(300);
+      join_none
+      test_random(3000, 96, 6, 35, 10);
+      home_credit_hold = 1'b0;
+    end
+    "random_modes": begin
+      home_lat_mode = 2;
+      fork
+        mode_changer(400);
+      join_none
+      test_random(4000, 96, 6, 30, 25);
+    end
+    "reset_mid_traffic": test_reset_mid_traffic();
+    default: tb_error($sformatf("no test named %s", name));
+  endcase
+endtask
