@@ -90,6 +90,9 @@ module mdl_pipe
   bank_wr_req_t [  NUM_ST_PORTS-1:0]                 wr_req;
   logic         [  NUM_ST_PORTS-1:0]                 wr_gnt;
   bank_acc_t    [  NUM_ST_PORTS-1:0]                 wr_acc;
+  bank_wr_req_t [  NUM_ST_PORTS-1:0]                 scrub_req;
+  logic         [  NUM_ST_PORTS-1:0]                 scrub_gnt;
+  bank_acc_t    [  NUM_ST_PORTS-1:0]                 scrub_acc;
   st_slot_t     [  NUM_ST_PORTS-1:0]                 st_s4;
   st_write_t    [  NUM_ST_PORTS-1:0]                 st_s5;
   miss_cand_t   [NUM_CORE_LANES-1:0]                 miss_cand;
@@ -116,7 +119,8 @@ module mdl_pipe
   logic         [  NUM_ST_PORTS-1:0]                 miss_s4;
   logic         [  NUM_ST_PORTS-1:0]                 miss_block;
   logic         [  NUM_ST_PORTS-1:0][  NUM_STAGES:0] doom;
-  logic         [  NUM_ST_PORTS-1:0]                 new_retry;
+  logic         [  NUM_ST_PORTS-1:0]                 retry_pending;
+  logic                                              pause;
   logic         [  NUM_ST_PORTS-1:0]                 pend_set;
   logic         [  NUM_ST_PORTS-1:0]                 pend_clear;
 
@@ -201,58 +205,62 @@ module mdl_pipe
         .PORT    (port),
         .HAS_RQ  (port == 0)
     ) u_lane (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .req_valid_i   (st_req_valid_i[port]),
-        .req_ready_o   (st_req_ready_o[port]),
-        .req_i         (st_req_i[port]),
-        .resp_valid_o  (st_resp_valid_o[port]),
-        .resp_o        (st_resp_o[port]),
-        .rq_valid_i    (st_rq_valid),
-        .rq_op_i       (rq_inj_i.op),
-        .rq_ready_o    (st_rq_ready[port]),
-        .done_i        (st_done_i),
-        .done_ready_o  (st_done_ready[port]),
-        .tag_rd_set_o  (tag_rd_set_o[LANE]),
-        .tag_rd_ways_i (tag_rd_ways_i[LANE]),
-        .tag_wr_i      (tag_wr_o),
-        .m_busy_valid_i(m_busy_valid),
-        .m_busy_set_i  (m_busy_set),
-        .busy_valid_o  (st_busy_valid[port]),
-        .busy_set_o    (st_busy_set[port]),
-        .rd_req_o      (rd_req[LANE]),
-        .rd_gnt_i      (rd_gnt[LANE]),
-        .rd_acc_o      (rd_acc[LANE]),
-        .wr_req_o      (wr_req[port]),
-        .wr_gnt_i      (wr_gnt[port]),
-        .wr_acc_o      (wr_acc[port]),
-        .bank_rdata_i  (bank_rdata_i),
-        .st_s4_i       (st_s4),
-        .st_s5_i       (st_s5),
-        .st_s4_o       (st_s4[port]),
-        .st_s5_o       (st_s5[port]),
-        .fill_busy_i   (fill_busy_i),
-        .miss_cand_o   (miss_cand[LANE]),
-        .miss_gnt_i    (miss_gnt[LANE]),
-        .miss_port_i   (miss_port[LANE]),
-        .miss_rsp_i    (miss_rsp_i),
-        .s0_store_o    (s0_store[port]),
-        .s0_restart_o  (s0_restart[port]),
-        .s0_retried_o  (s0_retried[port]),
-        .blocker_o     (blocker[port]),
-        .risky_s3_o    (risky_s3[port]),
-        .risky_s4_o    (risky_s4[port]),
-        .miss_s3_o     (miss_s3[port]),
-        .miss_s4_o     (miss_s4[port]),
-        .miss_block_i  (miss_block[port]),
-        .doom_i        (doom[port]),
-        .new_retry_o   (new_retry[port]),
-        .pend_set_o    (pend_set[port]),
-        .pend_clear_o  (pend_clear[port]),
-        .lane_hit_o    (lane_hit_o[LANE]),
-        .rq_hit_o      (rq_hit_o[LANE]),
-        .hit_evt_o     (hit_evt[LANE]),
-        .miss_evt_o    (miss_evt[LANE])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .req_valid_i    (st_req_valid_i[port]),
+        .req_ready_o    (st_req_ready_o[port]),
+        .req_i          (st_req_i[port]),
+        .resp_valid_o   (st_resp_valid_o[port]),
+        .resp_o         (st_resp_o[port]),
+        .rq_valid_i     (st_rq_valid),
+        .rq_op_i        (rq_inj_i.op),
+        .rq_ready_o     (st_rq_ready[port]),
+        .done_i         (st_done_i),
+        .done_ready_o   (st_done_ready[port]),
+        .tag_rd_set_o   (tag_rd_set_o[LANE]),
+        .tag_rd_ways_i  (tag_rd_ways_i[LANE]),
+        .tag_wr_i       (tag_wr_o),
+        .m_busy_valid_i (m_busy_valid),
+        .m_busy_set_i   (m_busy_set),
+        .busy_valid_o   (st_busy_valid[port]),
+        .busy_set_o     (st_busy_set[port]),
+        .rd_req_o       (rd_req[LANE]),
+        .rd_gnt_i       (rd_gnt[LANE]),
+        .rd_acc_o       (rd_acc[LANE]),
+        .wr_req_o       (wr_req[port]),
+        .wr_gnt_i       (wr_gnt[port]),
+        .wr_acc_o       (wr_acc[port]),
+        .scrub_req_o    (scrub_req[port]),
+        .scrub_gnt_i    (scrub_gnt[port]),
+        .scrub_acc_o    (scrub_acc[port]),
+        .bank_rdata_i   (bank_rdata_i),
+        .st_s4_i        (st_s4),
+        .st_s5_i        (st_s5),
+        .st_s4_o        (st_s4[port]),
+        .st_s5_o        (st_s5[port]),
+        .fill_busy_i    (fill_busy_i),
+        .miss_cand_o    (miss_cand[LANE]),
+        .miss_gnt_i     (miss_gnt[LANE]),
+        .miss_port_i    (miss_port[LANE]),
+        .miss_rsp_i     (miss_rsp_i),
+        .s0_store_o     (s0_store[port]),
+        .s0_restart_o   (s0_restart[port]),
+        .s0_retried_o   (s0_retried[port]),
+        .blocker_o      (blocker[port]),
+        .risky_s3_o     (risky_s3[port]),
+        .risky_s4_o     (risky_s4[port]),
+        .miss_s3_o      (miss_s3[port]),
+        .miss_s4_o      (miss_s4[port]),
+        .miss_block_i   (miss_block[port]),
+        .doom_i         (doom[port]),
+        .retry_pending_o(retry_pending[port]),
+        .pause_i        (pause),
+        .pend_set_o     (pend_set[port]),
+        .pend_clear_o   (pend_clear[port]),
+        .lane_hit_o     (lane_hit_o[LANE]),
+        .rq_hit_o       (rq_hit_o[LANE]),
+        .hit_evt_o      (hit_evt[LANE]),
+        .miss_evt_o     (miss_evt[LANE])
     );
   end
 
@@ -278,15 +286,30 @@ module mdl_pipe
   // Store order
   // ---------------------------------------------------------------------------
 
+  // The store ports pause while a killed store is still to be answered, so a
+  // restart never arrives ahead of the RETRY of an older store
+  assign pause = |retry_pending;
+
   // A store that cannot be performed, or that waits for its miss, kills every
   // younger store: earlier stages, and port 1 behind port 0 in its own stage.
-  // Outside that, the pending store miss and the retry state kill new stores.
-  logic retry_q;
-  logic retry_d;
-  logic pending_q;
-  logic pending_d;
-  logic any_blocker;
+  // New stores are also killed while the pending store miss is outstanding and
+  // in the retry state. The retry state starts in the cycle a RETRY is seen at
+  // a port, and a restart accepted in that same cycle does not end it, because
+  // the core sent that restart before it saw the answer.
+  logic                    retry_q;
+  logic                    retry_d;
+  logic                    retry_seen;
+  logic                    pending_q;
+  logic                    pending_d;
+  logic                    any_blocker;
   logic [NUM_ST_PORTS-1:0] restart_clear;
+
+  always_comb begin
+    retry_seen = 1'b0;
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      retry_seen = retry_seen || (st_resp_valid_o[port] && (st_resp_o[port].status == STATUS_RETRY));
+    end
+  end
 
   always_comb begin
     any_blocker = 1'b0;
@@ -306,14 +329,16 @@ module mdl_pipe
       end
     end
 
-    doom[0][0] = any_blocker || (!s0_retried[0] && (pending_q || (retry_q && !s0_restart[0])));
+    doom[0][0] = any_blocker ||
+        (!s0_retried[0] && (pending_q || ((retry_q || retry_seen) && !s0_restart[0])));
     restart_clear[0] = s0_store[0] && s0_restart[0] && retry_q && !doom[0][0];
     doom[1][0] = any_blocker || (s0_store[0] && doom[0][0]) ||
-        (!s0_retried[1] && (pending_q || (retry_q && !restart_clear[0] && !s0_restart[1])));
+        (!s0_retried[1] && (pending_q ||
+                            ((retry_seen || (retry_q && !restart_clear[0])) && !s0_restart[1])));
     restart_clear[1] = s0_store[1] && s0_restart[1] && retry_q && !doom[1][0];
   end
 
-  assign retry_d = (retry_q && !(|restart_clear)) || (|new_retry);
+  assign retry_d = (retry_q && !(|restart_clear)) || retry_seen;
   assign pending_d = (|pend_set) ||
       (pending_q && !(|pend_clear) && !(st_done_i.valid && st_done_ready_o));
 
@@ -428,6 +453,8 @@ module mdl_pipe
       .rd_gnt_o      (rd_gnt),
       .wr_req_i      (wr_req),
       .wr_gnt_o      (wr_gnt),
+      .scrub_req_i   (scrub_req),
+      .scrub_gnt_o   (scrub_gnt),
       .mover_rd_i    (mover_rd_want),
       .mover_wr_i    (mover_wr_want),
       .mover_rd_gnt_o(mover_rd_gnt),
@@ -435,7 +462,7 @@ module mdl_pipe
   );
 
   // Each bank has at most one access a cycle, by the slots granted a cycle ahead
-  logic [NUM_BANKS-1:0][NUM_CORE_LANES+NUM_ST_PORTS:0] bank_users;
+  logic [NUM_BANKS-1:0][NUM_CORE_LANES+2*NUM_ST_PORTS:0] bank_users;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -455,6 +482,13 @@ module mdl_pipe
           bank_req_o[bank].row   = wr_acc[port].row;
           bank_req_o[bank].wdata = wr_acc[port].wdata;
           bank_users[bank][NUM_CORE_LANES+port] = 1'b1;
+        end
+        if (scrub_acc[port].en && (scrub_acc[port].bank == BANK_W'(bank))) begin
+          bank_req_o[bank].en    = 1'b1;
+          bank_req_o[bank].we    = 1'b1;
+          bank_req_o[bank].row   = scrub_acc[port].row;
+          bank_req_o[bank].wdata = scrub_acc[port].wdata;
+          bank_users[bank][NUM_CORE_LANES+NUM_ST_PORTS+1+port] = 1'b1;
         end
       end
       if (mover_acc[bank].en) begin

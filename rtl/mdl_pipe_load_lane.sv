@@ -148,12 +148,13 @@ module mdl_pipe_load_lane
   logic resp_valid_q, resp_valid_d;
   ld_resp_t resp_q, resp_d;
   logic                             active_q;
+  logic                             rq_wait_q;
 
   // ---------------------------------------------------------------------------
   // Replay queue and occupancy
   // ---------------------------------------------------------------------------
 
-  // Push ports: 0 core skid, 1 to 4 replays from S1 to S4
+  // Push ports: replays from S1 to S4
   logic     [REPLAY_PUSH_PORTS-1:0] push_valid;
   lane_op_t [REPLAY_PUSH_PORTS-1:0] push_op;
   logic                             head_valid;
@@ -182,7 +183,11 @@ module mdl_pipe_load_lane
       (REPLAY_COUNT_W + 2)'(s2_q.valid) + (REPLAY_COUNT_W + 2)'(s3_q.valid) +
       (REPLAY_COUNT_W + 2)'(s4_q.valid) + (REPLAY_COUNT_W + 2)'(held_q.valid);
 
-  assign req_ready_o = active_q && (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 2));
+  // The port is ready only when the core request will win S0. The merged-load
+  // return comes straight from a flop in the fill unit, and the retry queue
+  // yields to a request the port has taken and then gets the next cycle.
+  assign req_ready_o = active_q && !head_valid && !fill_ret_i.valid && !rq_wait_q &&
+      (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 2));
 
   // ---------------------------------------------------------------------------
   // S0: source select
@@ -194,7 +199,6 @@ module mdl_pipe_load_lane
   lane_op_t s0_op;
   logic     s0_valid;
   logic     core_take;
-  logic     core_skid;
 
   always_comb begin
     fill_op            = '0;
@@ -224,7 +228,7 @@ module mdl_pipe_load_lane
   end
 
   assign core_take = req_valid_i && req_ready_o;
-  assign rq_ready_o = active_q && !fill_ret_i.valid && !head_valid &&
+  assign rq_ready_o = active_q && !fill_ret_i.valid && !head_valid && !core_take &&
       (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 1));
   assign head_pop = head_valid && !fill_ret_i.valid;
 
@@ -234,18 +238,16 @@ module mdl_pipe_load_lane
       s0_op = fill_op;
     end else if (head_valid) begin
       s0_op = head_op;
-    end else if (rq_valid_i && rq_ready_o) begin
-      s0_op = rq_op;
+    end else if (core_take) begin
+      s0_op = core_op;
     end else begin
-      s0_op    = core_op;
-      s0_valid = core_take;
+      s0_op    = rq_op;
+      s0_valid = rq_valid_i && rq_ready_o;
     end
   end
 
-  assign core_skid = core_take && (fill_ret_i.valid || head_valid || (rq_valid_i && rq_ready_o));
-
   assign tlb_req_valid_o = s0_valid && !s0_op.translated;
-  assign tlb_req_o.vpn = s0_op.op.paddr[PA_W-1:PAGE_OFF_W];
+  assign tlb_req_o.vpn   = s0_op.op.paddr[PA_W-1:PAGE_OFF_W];
 
   always_comb begin
     s1_d.valid = s0_valid;
@@ -522,12 +524,11 @@ module mdl_pipe_load_lane
   endfunction
 
   always_comb begin
-    push_valid = {s4_replay, s3_replay, s2_replay, s1_replay, core_skid};
-    push_op[0] = core_op;
-    push_op[1] = replayed(s2_d.op);
-    push_op[2] = replayed(s2_q.op);
-    push_op[3] = replayed(s3_q.op);
-    push_op[4] = replayed(s4_q.op);
+    push_valid = {s4_replay, s3_replay, s2_replay, s1_replay};
+    push_op[0] = replayed(s2_d.op);
+    push_op[1] = replayed(s2_q.op);
+    push_op[2] = replayed(s3_q.op);
+    push_op[3] = replayed(s4_q.op);
   end
 
   // ---------------------------------------------------------------------------
@@ -537,6 +538,7 @@ module mdl_pipe_load_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
+      rq_wait_q    <= 1'b0;
       s1_q         <= '0;
       s2_q         <= '0;
       s3_q         <= '0;
@@ -546,6 +548,7 @@ module mdl_pipe_load_lane
       resp_q       <= '0;
     end else begin
       active_q     <= 1'b1;
+      rq_wait_q    <= rq_valid_i && !rq_ready_o;
       s1_q         <= s1_d;
       s2_q         <= s2_d;
       s3_q         <= s3_d;
@@ -567,9 +570,9 @@ module mdl_pipe_load_lane
   `MDL_ASSERT(miss_rsp_valid, s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].valid)
   `MDL_ASSERT(load_never_dropped,
               s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].act != MISS_DROPPED)
-  `MDL_ASSERT(one_s0_source, $onehot0({fill_ret_i.valid, head_pop,
-                                       rq_valid_i && rq_ready_o && !head_valid && !fill_ret_i.valid
-                                        }))
+  `MDL_ASSERT(one_s0_source, $onehot0({fill_ret_i.valid, head_pop, core_take,
+                                       rq_valid_i && rq_ready_o}))
+  `MDL_ASSERT_HANDSHAKE(rq_hs, rq_valid_i, rq_ready_o, rq_op_i)
   `MDL_ASSERT(forward_single, $onehot0(s4_q.forward & {st_s5_i[1].valid, st_s5_i[0].valid}))
   `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)
 `endif

@@ -4,12 +4,12 @@ package mdl_pipe_pkg;
   import mdl_pkg::*;
 
   // Replay storage of a load lane. Ops in S1 to S4, a corrected word waiting in
-  // S5 and a skidded core request all fit, so an op is never dropped.
+  // S5 and the op entering S0 all fit, so an op is never dropped.
   localparam int unsigned REPLAY_DEPTH = 6;
   localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
   localparam int unsigned REPLAYS_W = 3;
   localparam logic [REPLAYS_W-1:0] AGED_REPLAYS = 3'd4;
-  localparam int unsigned REPLAY_PUSH_PORTS = 5;
+  localparam int unsigned REPLAY_PUSH_PORTS = 4;
 
   // Line moves and completions held behind the maintenance lane
   localparam int unsigned MOVE_DEPTH = 8;

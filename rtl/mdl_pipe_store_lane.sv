@@ -49,6 +49,9 @@ module mdl_pipe_store_lane
     output bank_wr_req_t                 wr_req_o,
     input  logic                         wr_gnt_i,
     output bank_acc_t                    wr_acc_o,
+    output bank_wr_req_t                 scrub_req_o,
+    input  logic                         scrub_gnt_i,
+    output bank_acc_t                    scrub_acc_o,
     input  code_t        [NUM_BANKS-1:0] bank_rdata_i,
 
     // Forwarding between the store lanes
@@ -75,7 +78,8 @@ module mdl_pipe_store_lane
     output logic       miss_s4_o,
     input  logic       miss_block_i,
     input  logic [4:0] doom_i,
-    output logic       new_retry_o,
+    output logic       retry_pending_o,
+    input  logic       pause_i,
     output logic       pend_set_o,
     output logic       pend_clear_o,
 
@@ -215,7 +219,7 @@ module mdl_pipe_store_lane
 
   // The retry queue yields to a store the port has already taken, and the port
   // then pauses for a cycle, since its ready must come from flops
-  assign req_ready_o = active_q && !rq_wait_q && !done_wait_q;
+  assign req_ready_o = active_q && !rq_wait_q && !done_wait_q && !pause_i;
   assign core_take   = req_valid_i && req_ready_o;
 
   if (HAS_RQ) begin : g_rq
@@ -224,13 +228,25 @@ module mdl_pipe_store_lane
     assign rq_ready_o = 1'b0;
   end
 
-  assign rq_take  = rq_valid_i && rq_ready_o;
+  assign rq_take = rq_valid_i && rq_ready_o;
   assign s0_valid = rq_take || core_take;
-  assign s0_op    = rq_take ? rq_op : core_op;
+  assign s0_op = rq_take ? rq_op : core_op;
 
-  assign s0_store_o   = s0_valid && is_store(s0_op);
+  assign s0_store_o = s0_valid && is_store(s0_op);
   assign s0_restart_o = core_take && req_i.restart;
   assign s0_retried_o = rq_take;
+
+
+  // Stores already killed and not yet answered
+  assign retry_pending_o = (s1_q.valid && is_store(
+      s1_q.op
+  ) && s1_q.retry) || (s2_q.valid && is_store(
+      s2_q.op
+  ) && s2_q.retry) || (s3_q.valid && is_store(
+      s3_q.op
+  ) && s3_q.retry) || (s4_q.valid && is_store(
+      s4_q.op
+  ) && s4_q.retry) || (resp_valid_q && (resp_q.status == STATUS_RETRY));
 
   always_comb begin
     s1_d.valid = s0_valid;
@@ -492,6 +508,78 @@ module mdl_pipe_store_lane
   assign st_s5_o = st_s5_q;
 
   // ---------------------------------------------------------------------------
+  // Scrub of a correctable word under a partial store
+  // ---------------------------------------------------------------------------
+
+  // The store is answered RETRY and its word is written back corrected: found
+  // in S4, corrected in S5 with a write slot reserved, encoded and written in S6.
+  // Every younger store is killed with it, so nothing writes the word meanwhile.
+  typedef struct packed {
+    logic              valid;
+    logic [BANK_W-1:0] bank;
+    row_t              row;
+    code_t             code;
+  } scrub_hold_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [BANK_W-1:0] bank;
+    row_t              row;
+    word_t             data;
+  } scrub_write_t;
+
+  scrub_hold_t  scrub_hold_q;
+  scrub_hold_t  scrub_hold_d;
+  scrub_write_t scrub_write_q;
+  scrub_write_t scrub_write_d;
+  word_t        scrub_corrected;
+  code_t        scrub_code;
+
+  always_comb begin
+    scrub_hold_d       = '0;
+    scrub_hold_d.valid = s4_live && !doom_i[4] && s4_q.perform && s4_partial && s4_ce;
+    scrub_hold_d.bank  = bank_of(s4_q.op.op.paddr);
+    scrub_hold_d.row   = s4_q.row;
+    scrub_hold_d.code  = s4_code;
+  end
+
+  assign scrub_req_o.valid = scrub_hold_q.valid;
+  assign scrub_req_o.bank  = scrub_hold_q.bank;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mdl_secded_dec u_scrub_dec (
+      .code_i    (scrub_hold_q.code),
+      .data_o    (scrub_corrected),
+      .syndrome_o(),
+      .ce_o      (),
+      .ue_o      (),
+      .poison_o  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    scrub_write_d       = '0;
+    scrub_write_d.valid = scrub_hold_q.valid && scrub_gnt_i;
+    scrub_write_d.bank  = scrub_hold_q.bank;
+    scrub_write_d.row   = scrub_hold_q.row;
+    scrub_write_d.data  = scrub_corrected;
+  end
+
+  mdl_secded_enc u_scrub_enc (
+      .data_i(scrub_write_q.data),
+      .code_o(scrub_code)
+  );
+
+  always_comb begin
+    scrub_acc_o       = '0;
+    scrub_acc_o.en    = scrub_write_q.valid;
+    scrub_acc_o.we    = 1'b1;
+    scrub_acc_o.bank  = scrub_write_q.bank;
+    scrub_acc_o.row   = scrub_write_q.row;
+    scrub_acc_o.wdata = scrub_code;
+  end
+
+  // ---------------------------------------------------------------------------
   // Store order
   // ---------------------------------------------------------------------------
 
@@ -505,12 +593,6 @@ module mdl_pipe_store_lane
   assign risky_s4_o = s4_live && s4_q.perform && s4_partial;
   assign miss_s3_o = s3_live && s3_q.miss_path;
   assign miss_s4_o = s4_live && s4_q.miss_sent;
-
-  assign new_retry_o = (s0_store_o && doom_i[0]) ||
-      (s1_live && (s1_fail || doom_i[1])) ||
-      (s2_live && (s2_fail || doom_i[2])) ||
-      (s3_live && (s3_fail || doom_i[3])) ||
-      (s4_live && (s4_fail || doom_i[4]));
 
   // Sets a store may touch before the maintenance lane could see its write
   assign busy_valid_o[0] = s0_store_o;
@@ -551,27 +633,31 @@ module mdl_pipe_store_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
-      rq_wait_q    <= 1'b0;
-      done_wait_q  <= 1'b0;
-      s1_q         <= '0;
-      s2_q         <= '0;
-      s3_q         <= '0;
-      s4_q         <= '0;
-      st_s5_q      <= '0;
-      resp_valid_q <= 1'b0;
-      resp_q       <= '0;
+      active_q      <= 1'b0;
+      rq_wait_q     <= 1'b0;
+      done_wait_q   <= 1'b0;
+      s1_q          <= '0;
+      s2_q          <= '0;
+      s3_q          <= '0;
+      s4_q          <= '0;
+      st_s5_q       <= '0;
+      scrub_hold_q  <= '0;
+      scrub_write_q <= '0;
+      resp_valid_q  <= 1'b0;
+      resp_q        <= '0;
     end else begin
-      active_q     <= 1'b1;
-      rq_wait_q    <= rq_valid_i && !rq_ready_o;
-      done_wait_q  <= done_valid && !done_ready_o;
-      s1_q         <= s1_d;
-      s2_q         <= s2_d;
-      s3_q         <= s3_d;
-      s4_q         <= s4_d;
-      st_s5_q      <= st_s5_d;
-      resp_valid_q <= resp_valid_d;
-      resp_q       <= resp_d;
+      active_q      <= 1'b1;
+      rq_wait_q     <= rq_valid_i && !rq_ready_o;
+      done_wait_q   <= done_valid && !done_ready_o;
+      s1_q          <= s1_d;
+      s2_q          <= s2_d;
+      s3_q          <= s3_d;
+      s4_q          <= s4_d;
+      st_s5_q       <= st_s5_d;
+      scrub_hold_q  <= scrub_hold_d;
+      scrub_write_q <= scrub_write_d;
+      resp_valid_q  <= resp_valid_d;
+      resp_q        <= resp_d;
     end
   end
 
@@ -591,6 +677,7 @@ module mdl_pipe_store_lane
   // A live store in S4 either writes, fails or waits for its miss
   `MDL_ASSERT(store_has_outcome, s4_live && !doom_i[4] |-> s4_write || s4_fail || s4_pending)
   `MDL_ASSERT(write_reserved, wr_acc_o.en |-> s4_q.written)
+  `MDL_ASSERT(scrub_word_correctable, scrub_hold_q.valid |-> $past(s4_ce))
   `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)
 `endif
 
