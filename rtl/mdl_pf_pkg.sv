@@ -1,0 +1,74 @@
+// Types and table geometry of the IP-stride prefetcher
+package mdl_pf_pkg;
+
+  import mdl_pkg::*;
+
+  // Stride table, indexed by a hash of the load PC. PC bit 0 is always zero,
+  // so the index and the partial tag together hold every other PC bit and two
+  // PCs never share an entry.
+  localparam int unsigned PF_TABLE_ENTRIES = 1024;
+  localparam int unsigned PF_INDEX_W = 10;
+  localparam int unsigned PF_TAG_W = PC_W - 1 - PF_INDEX_W;
+  localparam int unsigned PF_CONF_W = 2;
+  localparam logic [PF_CONF_W-1:0] PF_CONF_MAX = '1;
+  localparam logic [PF_CONF_W-1:0] PF_CONF_TRIGGER = 2'd2;
+
+  // Prefetch degree
+  localparam int unsigned PF_DEGREE = 3;
+
+  // Strides are byte distances within a page, kept modulo the page size
+  localparam int unsigned PF_STRIDE_W = PAGE_OFF_W;
+
+  // Prefetch history table
+  localparam int unsigned PF_PHT_ENTRIES = 16;
+  localparam int unsigned PF_PHT_IDX_W = 4;
+
+  typedef logic [PF_INDEX_W-1:0] pf_index_t;
+  typedef logic [PF_TAG_W-1:0] pf_tag_t;
+  typedef logic [PAGE_OFF_W-1:0] pf_offset_t;
+  typedef logic signed [PF_STRIDE_W-1:0] pf_stride_t;
+  typedef logic [PF_CONF_W-1:0] pf_conf_t;
+
+  // One load lane in S2, offered for training
+  typedef struct packed {
+    logic            valid;
+    logic [PC_W-1:0] pc;
+    paddr_t          paddr;
+  } pf_train_t;
+
+  // One fill pass, from the fill unit. prefetch is set when the request
+  // that the fill answers was sent for a prefetch-class op.
+  typedef struct packed {
+    logic  valid;
+    line_t line;
+    logic  prefetch;
+  } pf_fill_t;
+
+  // Stride table entry, held in the register-file macros
+  typedef struct packed {
+    pf_tag_t    tag;
+    pf_offset_t last;
+    pf_stride_t stride;
+    pf_conf_t   conf;
+  } pf_entry_t;
+
+  localparam int unsigned PF_ENTRY_W = $bits(pf_entry_t);
+
+  // Up to PF_DEGREE line addresses from one trigger, nearest first
+  typedef struct packed {
+    logic [PF_DEGREE-1:0]  valid;
+    line_t [PF_DEGREE-1:0] line;
+  } pf_push_t;
+
+  // Each helper takes the whole PC and uses only its own bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pf_index_t pf_index_of(logic [PC_W-1:0] pc);
+    return pc[PF_INDEX_W:1] ^ PF_INDEX_W'(pc[PC_W-1:PF_INDEX_W+1]);
+  endfunction
+
+  function automatic pf_tag_t pf_tag_of(logic [PC_W-1:0] pc);
+    return pc[PC_W-1:PF_INDEX_W+1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
