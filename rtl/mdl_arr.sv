@@ -143,71 +143,6 @@ module mdl_arr
   assign inj_done_o = (|tag_wr_tag_inj) || (|tag_wr_state_inj) || (|lane_state_inj) || (|bank_inj);
 
   // ---------------------------------------------------------------------------
-  // Lane updates
-  // ---------------------------------------------------------------------------
-
-  // Every lane computes the value its set and way will hold after all lanes up to
-  // it have been applied. The lanes are then written in order, so the last lane
-  // on a set or way leaves the combined result.
-  plru_t        [NUM_LANES-1:0] lane_plru;
-  state_field_t [NUM_LANES-1:0] lane_state;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      plru_t                       plru;
-      state_field_t [NUM_WAYS-1:0] set_states;
-      line_state_t                 old_state;
-      logic                        old_par;
-      line_state_t                 new_state;
-      line_state_t                 flip;
-      logic                        make_dirty;
-      logic                        clear_prefetch;
-
-      // The way is picked by compare so that no read runs past way 11
-      plru       = plru_q[set_idx(lane_hit_i[lane].set)];
-      set_states = state_q[set_idx(lane_hit_i[lane].set)];
-      old_state  = '0;
-      old_par    = 1'b0;
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        if (lane_hit_i[lane].way == way_t'(way)) begin
-          old_state = set_states[way].state;
-          old_par   = set_states[way].par;
-        end
-      end
-
-      make_dirty     = 1'b0;
-      clear_prefetch = 1'b0;
-      flip           = '0;
-      for (int earlier = 0; earlier <= lane; earlier++) begin
-        if (lane_hit_i[earlier].valid && (lane_hit_i[earlier].set == lane_hit_i[lane].set)) begin
-          plru = plru_touch(plru, lane_hit_i[earlier].way);
-          if (lane_hit_i[earlier].way == lane_hit_i[lane].way) begin
-            make_dirty     = make_dirty || lane_hit_i[earlier].set_dirty;
-            clear_prefetch = clear_prefetch || lane_hit_i[earlier].clear_prefetch;
-            if (lane_state_inj[earlier]) begin
-              flip = state_flip;
-            end
-          end
-        end
-      end
-
-      new_state = old_state;
-      if (make_dirty) begin
-        new_state.writable = 1'b1;
-        new_state.dirty    = 1'b1;
-      end
-      if (clear_prefetch) begin
-        new_state.prefetch = 1'b0;
-      end
-
-      // Parity is updated by the change alone, so a bad state stays detectable
-      lane_plru[lane] = plru;
-      lane_state[lane].state = new_state ^ flip;
-      lane_state[lane].par = old_par ^ (^(old_state ^ new_state));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Tag write values
   // ---------------------------------------------------------------------------
 
@@ -220,6 +155,95 @@ module mdl_arr
     assign wr_state[port].state = tag_wr_i[port].entry.state ^
         (tag_wr_state_inj[port] ? state_flip : '0);
     assign wr_state[port].par = tag_wr_i[port].entry.state_par;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane updates
+  // ---------------------------------------------------------------------------
+
+  // Each set and each entry works out its own next value from the lane hits that
+  // name it, so no 64-to-1 read sits between a lane hit and the flops. The PLRU
+  // touches chain in lane order. Dirty and prefetch updates commute, so their
+  // order does not matter.
+  logic         [NUM_LANES-1:0][NUM_SETS-1:0] lane_on_set;
+  plru_t        [ NUM_SETS-1:0]               plru_d;
+  state_field_t [ NUM_SETS-1:0][NUM_WAYS-1:0] state_d;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        lane_on_set[lane][set] = lane_hit_i[lane].valid &&
+            (set_idx(lane_hit_i[lane].set) == set_idx_t'(set));
+      end
+    end
+  end
+
+  // Per lane, the ways it marks dirty, clears the prefetch bit of or flips
+  way_mask_t [NUM_LANES-1:0] lane_dirty_ways;
+  way_mask_t [NUM_LANES-1:0] lane_clear_ways;
+  way_mask_t [NUM_LANES-1:0] lane_flip_ways;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      way_mask_t way_onehot;
+      way_onehot = '0;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        way_onehot[way] = (lane_hit_i[lane].way == way_t'(way));
+      end
+      lane_dirty_ways[lane] = lane_hit_i[lane].set_dirty ? way_onehot : '0;
+      lane_clear_ways[lane] = lane_hit_i[lane].clear_prefetch ? way_onehot : '0;
+      lane_flip_ways[lane]  = lane_state_inj[lane] ? way_onehot : '0;
+    end
+  end
+
+  for (genvar set = 0; set < NUM_SETS; set++) begin : g_set_update
+    way_mask_t dirty_ways;
+    way_mask_t clear_ways;
+    way_mask_t flip_ways;
+
+    always_comb begin
+      plru_d[set] = plru_q[set];
+      dirty_ways  = '0;
+      clear_ways  = '0;
+      flip_ways   = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_on_set[lane][set]) begin
+          plru_d[set] = plru_touch(plru_d[set], lane_hit_i[lane].way);
+          dirty_ways  = dirty_ways | lane_dirty_ways[lane];
+          clear_ways  = clear_ways | lane_clear_ways[lane];
+          flip_ways   = flip_ways | lane_flip_ways[lane];
+        end
+      end
+
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        line_state_t old_state;
+        line_state_t new_state;
+        old_state = state_q[set][way].state;
+        new_state = old_state;
+        if (dirty_ways[way]) begin
+          new_state.writable = 1'b1;
+          new_state.dirty    = 1'b1;
+        end
+        if (clear_ways[way]) begin
+          new_state.prefetch = 1'b0;
+        end
+
+        // Parity follows the change alone, so a bad state stays detectable
+        state_d[set][way].state = new_state ^ (flip_ways[way] ? state_flip : '0);
+        state_d[set][way].par   = state_q[set][way].par ^ (^(old_state ^ new_state));
+      end
+
+      // Tag writes last, port 1 winning
+      for (int port = 0; port < 2; port++) begin
+        if (tag_wr_i[port].valid && (set_idx(tag_wr_i[port].set) == set_idx_t'(set))) begin
+          for (int way = 0; way < NUM_WAYS; way++) begin
+            if (tag_wr_i[port].way == way_t'(way)) begin
+              state_d[set][way] = wr_state[port];
+            end
+          end
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -240,19 +264,8 @@ module mdl_arr
       state_q <= '0;
       plru_q  <= '0;
     end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (lane_hit_i[lane].valid) begin
-          plru_q[set_idx(lane_hit_i[lane].set)] <= lane_plru[lane];
-        end
-        if (lane_state_wr[lane]) begin
-          state_q[set_idx(lane_hit_i[lane].set)][lane_hit_i[lane].way] <= lane_state[lane];
-        end
-      end
-      for (int port = 0; port < 2; port++) begin
-        if (tag_wr_i[port].valid) begin
-          state_q[set_idx(tag_wr_i[port].set)][tag_wr_i[port].way] <= wr_state[port];
-        end
-      end
+      state_q <= state_d;
+      plru_q  <= plru_d;
     end
   end
 
@@ -348,8 +361,10 @@ module mdl_arr
                     lane_hit_i[lane].set
                 )][lane_hit_i[lane].way].par == state_parity(
                     state_q[set_idx(lane_hit_i[lane].set)][lane_hit_i[lane].way].state
-                ) |-> lane_state[lane].par == state_parity(
-                    lane_state[lane].state
+                ) |-> state_d[set_idx(
+                    lane_hit_i[lane].set
+                )][lane_hit_i[lane].way].par == state_parity(
+                    state_d[set_idx(lane_hit_i[lane].set)][lane_hit_i[lane].way].state
                 ))
   end
 

@@ -271,6 +271,12 @@ module tb_arr #(
       tag_wr[port].entry = make_tag_entry(tag_t'({$urandom(), $urandom()}), random_state());
     end
 
+    // Both ports on one way now and then, so that port 1 must win
+    if ($urandom_range(7) == 0) begin
+      tag_wr[0].set = tag_wr[1].set;
+      tag_wr[0].way = tag_wr[1].way;
+    end
+
     // Lane hits, never updating the state of a way under a tag write
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       int set;
@@ -283,6 +289,7 @@ module tb_arr #(
       way                  = int'(lane_hit[lane].way);
       if ($urandom_range(3) == 0) begin
         lane_hit[lane].set = tag_rd_set[0];
+        lane_hit[lane].way = way_t'($urandom_range(1));
       end
       lane_hit[lane].set_dirty = $urandom_range(3) == 0 &&
           model_state[sidx(lane_hit[lane].set)][lane_hit[lane].way][4];
