@@ -1,0 +1,673 @@
+// Prefetcher and two-port RAM wrapper against behavioural models
+module tb_pf
+  import mdl_pkg::*;
+  import mdl_pf_pkg::*;
+#(
+    parameter int unsigned PFQ_ENTRIES = PFQ_ENTRIES_DEF,
+    parameter int unsigned NUM_CYCLES  = 30000
+);
+
+  localparam time CLK_PERIOD = 10ns;
+  localparam int unsigned NUM_PCS = 12;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned HISTORY = 16;
+  localparam int unsigned RECENT = 32;
+
+  logic clk;
+  logic rst_n;
+
+  int unsigned errors;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) begin
+      $error("%s", what);
+    end
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  cfg_t                           cfg;
+  pf_train_t [  NUM_LD_PORTS-1:0] train;
+  logic                           pf_valid;
+  logic                           pf_ready;
+  mem_op_t                        pf_op;
+  miss_req_t [NUM_MISS_PORTS-1:0] miss_req;
+  pf_fill_t                       fill;
+  perf_evt_t                      perf;
+
+  mdl_pf #(
+      .PFQ_ENTRIES(PFQ_ENTRIES)
+  ) u_pf (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .cfg_i     (cfg),
+      .train_i   (train),
+      .pf_valid_o(pf_valid),
+      .pf_ready_i(pf_ready),
+      .pf_op_o   (pf_op),
+      .miss_req_i(miss_req),
+      .fill_i    (fill),
+      .perf_o    (perf)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned tag;
+    int          last;
+    int          stride;
+    int          conf;
+  } model_entry_t;
+
+  typedef struct {
+    int unsigned due;
+    line_t       lines[$];
+  } model_push_t;
+
+  typedef struct {
+    bit    valid;
+    bit    touched;
+    line_t line;
+  } model_pht_t;
+
+  int unsigned  cycle;
+  model_entry_t stride_table     [int unsigned];
+  int unsigned  last_lane;
+  model_push_t  pending          [      $];
+  line_t        queue            [      $];
+  model_pht_t   history          [HISTORY];
+  int unsigned  history_next;
+  int unsigned  drop_expected;
+  bit           late_expected    [      2];
+
+  // Coverage of the model's own cases
+  int unsigned  num_picks;
+  int unsigned  num_triggers;
+  int unsigned  num_pushes;
+  int unsigned  num_duplicates;
+  int unsigned  num_drops;
+  int unsigned  num_issues;
+  int unsigned  num_late;
+  int unsigned  num_replaced;
+  int unsigned  num_back_to_back;
+  int unsigned  num_one_apart;
+  int unsigned  num_off_cycles;
+  int unsigned  index_history    [      2];
+
+  function automatic int unsigned model_index(logic [PC_W-1:0] pc);
+    return int'(pc[10:1]) ^ int'(pc[15:11]);
+  endfunction
+
+  function automatic int unsigned model_tag(logic [PC_W-1:0] pc);
+    return int'(pc[15:11]);
+  endfunction
+
+  function automatic int wrap_stride(int difference);
+    int value;
+    value = difference % int'(PAGE_BYTES);
+    if (value < 0) begin
+      value += int'(PAGE_BYTES);
+    end
+    if (value >= int'(PAGE_BYTES / 2)) begin
+      value -= int'(PAGE_BYTES);
+    end
+    return value;
+  endfunction
+
+  task automatic model_reset();
+    stride_table.delete();
+    last_lane = NUM_LD_PORTS - 1;
+    pending.delete();
+    queue.delete();
+    for (int entry = 0; entry < HISTORY; entry++) begin
+      history[entry] = '{valid: 1'b0, touched: 1'b0, line: '0};
+    end
+    history_next     = 0;
+    drop_expected    = 0;
+    late_expected    = '{1'b0, 1'b0};
+    index_history[0] = 32'hffff_ffff;
+    index_history[1] = 32'hffff_ffff;
+  endtask
+
+  // One load trains the table and may schedule its targets
+  task automatic model_train(pf_train_t load);
+    int unsigned  index;
+    int unsigned  tag;
+    int           offset;
+    int           delta;
+    int           step;
+    model_entry_t entry;
+    model_push_t  push;
+    bit           trigger;
+
+    index  = model_index(load.pc);
+    tag    = model_tag(load.pc);
+    offset = int'(load.paddr[PAGE_OFF_W-1:0]);
+    num_picks++;
+    if (index == index_history[0]) begin
+      num_back_to_back++;
+    end else if (index == index_history[1]) begin
+      num_one_apart++;
+    end
+    index_history[1] = index_history[0];
+    index_history[0] = index;
+
+    trigger = 1'b0;
+    if (!stride_table.exists(index) || stride_table[index].tag != tag) begin
+      if (stride_table.exists(index)) begin
+        num_replaced++;
+      end
+      entry = '{tag: tag, last: offset, stride: 0, conf: 0};
+    end else begin
+      entry = stride_table[index];
+      delta = wrap_stride(offset - entry.last);
+      if (delta != 0) begin
+        entry.last = offset;
+        if (delta == entry.stride) begin
+          entry.conf = (entry.conf < 3) ? entry.conf + 1 : 3;
+          trigger    = (entry.conf >= 2);
+        end else if (entry.conf > 0) begin
+          entry.conf--;
+        end else begin
+          entry.stride = delta;
+        end
+      end
+    end
+    stride_table[index] = entry;
+
+    push.due = cycle + 4;
+    push.lines.delete();
+    if (trigger) begin
+      num_triggers++;
+      if (entry.stride >= int'(LINE_BYTES) || entry.stride <= -int'(LINE_BYTES)) begin
+        step = entry.stride;
+      end else begin
+        step = (entry.stride > 0) ? int'(LINE_BYTES) : -int'(LINE_BYTES);
+      end
+      for (int k = 1; k <= 3; k++) begin
+        int target;
+        target = offset + k * step;
+        if (target >= 0 && target < int'(PAGE_BYTES)) begin
+          push.lines.push_back({load.paddr[PA_W-1:PAGE_OFF_W], 6'(target / int'(LINE_BYTES))});
+        end
+      end
+    end
+    pending.push_back(push);
+  endtask
+
+  // Queue pop, then the pushes due in this cycle
+  task automatic model_queue(bit enable, bit issued);
+    line_t       start [$];
+    int unsigned free;
+    int unsigned drops;
+
+    start = queue;
+    free  = PFQ_ENTRIES - queue.size();
+    drops = 0;
+    if (issued) begin
+      void'(queue.pop_front());
+      num_issues++;
+    end
+    while (pending.size() > 0 && pending[0].due == cycle) begin
+      model_push_t push;
+      push = pending.pop_front();
+      if (enable) begin
+        foreach (push.lines[k]) begin
+          bit duplicate;
+          duplicate = 1'b0;
+          foreach (start[slot]) begin
+            if (start[slot] == push.lines[k]) begin
+              duplicate = 1'b1;
+            end
+          end
+          if (duplicate) begin
+            num_duplicates++;
+          end else if (free > 0) begin
+            queue.push_back(push.lines[k]);
+            free--;
+            num_pushes++;
+          end else begin
+            drops++;
+          end
+        end
+      end
+    end
+    if (!enable) begin
+      queue.delete();
+    end
+    num_drops += drops;
+    drop_expected = drops;
+  endtask
+
+  // History table: fill, then demands, then the issued line
+  task automatic model_history(bit issued, line_t issued_line);
+    bit late;
+    bit demand_valid[NUM_MISS_PORTS];
+    line_t demand_line[NUM_MISS_PORTS];
+
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      demand_valid[port] = miss_req[port].valid
+          && (miss_req[port].op.kind == OP_LOAD || miss_req[port].op.kind == OP_STORE);
+      demand_line[port] = miss_req[port].op.paddr[PA_W-1:LINE_OFF_W];
+    end
+
+    late = 1'b0;
+    if (fill.valid) begin
+      for (int entry = 0; entry < HISTORY; entry++) begin
+        if (history[entry].valid && history[entry].line == fill.line) begin
+          if (history[entry].touched && fill.prefetch) begin
+            late = 1'b1;
+          end
+          history[entry].valid = 1'b0;
+        end
+      end
+    end
+
+    for (int entry = 0; entry < HISTORY; entry++) begin
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if (history[entry].valid && demand_valid[port] && history[entry].line == demand_line[port])
+        begin
+          history[entry].touched = 1'b1;
+        end
+      end
+    end
+
+    if (issued) begin
+      history[history_next].valid   = 1'b1;
+      history[history_next].line    = issued_line;
+      history[history_next].touched = 1'b0;
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if (demand_valid[port] && demand_line[port] == issued_line) begin
+          history[history_next].touched = 1'b1;
+        end
+      end
+      history_next = (history_next + 1) % HISTORY;
+    end
+
+    if (late) begin
+      num_late++;
+    end
+    late_expected[1] = late_expected[0];
+    late_expected[0] = late;
+  endtask
+
+  task automatic model_step();
+    bit          issued;
+    line_t       issued_line;
+    int unsigned picked;
+
+    issued      = pf_valid && pf_ready;
+    issued_line = queue.size() > 0 ? queue[0] : '0;
+
+    // Round-robin pick of one training lane
+    picked      = NUM_LD_PORTS;
+    if (cfg.pf_enable) begin
+      for (int offset = 1; offset <= NUM_LD_PORTS; offset++) begin
+        int unsigned lane;
+        lane = (last_lane + offset) % NUM_LD_PORTS;
+        if (picked == NUM_LD_PORTS && train[lane].valid) begin
+          picked = lane;
+        end
+      end
+    end
+    if (picked != NUM_LD_PORTS) begin
+      last_lane = picked;
+      model_train(train[picked]);
+    end else begin
+      num_off_cycles += cfg.pf_enable ? 0 : 1;
+    end
+
+    model_queue(cfg.pf_enable, issued);
+    model_history(issued, issued_line);
+    cycle++;
+  endtask
+
+  task automatic check_outputs();
+    mem_op_t   op_expected;
+    perf_evt_t perf_expected;
+    bit        valid_expected;
+
+    valid_expected = cfg.pf_enable && (queue.size() > 0);
+    if (pf_valid !== valid_expected) begin
+      fail($sformatf(
+           "cycle %0d: pf_valid %b, model %b (queue %0d)",
+           cycle,
+           pf_valid,
+           valid_expected,
+           queue.size()
+           ));
+    end else if (valid_expected) begin
+      op_expected       = '0;
+      op_expected.kind  = OP_PREFETCH;
+      op_expected.paddr = {queue[0], 6'b0};
+      op_expected.size  = SIZE_D;
+      if (pf_op !== op_expected) begin
+        fail($sformatf(
+             "cycle %0d: prefetch of line %h, model %h",
+             cycle,
+             pf_op.paddr[PA_W-1:LINE_OFF_W],
+             queue[0]
+             ));
+      end
+    end
+
+    perf_expected         = '0;
+    perf_expected.pf_drop = 2'(drop_expected);
+    perf_expected.pf_late = late_expected[1];
+    if (perf !== perf_expected) begin
+      fail($sformatf(
+           "cycle %0d: pf_drop %0d pf_late %b, model %0d %b",
+           cycle,
+           perf.pf_drop,
+           perf.pf_late,
+           drop_expected,
+           late_expected[1]
+           ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [PC_W-1:0]          pc;
+    logic [PA_W-1:PAGE_OFF_W] page;
+    int                       offset;
+    int                       stride;
+  } stream_t;
+
+  localparam int NUM_STRIDES = 12;
+  localparam int STRIDES[NUM_STRIDES] = '{8, 64, 128, -64, -192, 24, 1000, 2047, -2048, 200, 0, -8};
+
+  stream_t     streams        [NUM_PCS];
+  line_t       recent         [ RECENT];
+  int unsigned recent_next;
+  int unsigned train_percent;
+  int unsigned ready_percent;
+  int unsigned demand_percent;
+  bit          hot_pc;
+  int unsigned hot_stream;
+  int unsigned off_cycles;
+
+  function automatic logic [PA_W-1:PAGE_OFF_W] random_page();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  // Stream pairs 2k and 2k+1 share a table index with different tags
+  task automatic make_streams();
+    for (int stream = 0; stream < NUM_PCS; stream++) begin
+      logic [PC_W-1:0] pc;
+      if (stream % 2 == 1 && stream < 6) begin
+        logic [4:0] tag;
+        logic [9:0] index;
+        index = streams[stream-1].pc[10:1] ^ {5'b0, streams[stream-1].pc[15:11]};
+        tag   = streams[stream-1].pc[15:11] + 5'($urandom_range(1, 31));
+        pc    = {tag, index ^ {5'b0, tag}, 1'b0};
+      end else begin
+        pc = {15'($urandom()), 1'b0};
+      end
+      streams[stream].pc     = pc;
+      streams[stream].page   = random_page();
+      streams[stream].offset = int'($urandom_range(0, PAGE_BYTES - 1));
+      streams[stream].stride = STRIDES[$urandom_range(0, NUM_STRIDES-1)];
+    end
+  endtask
+
+  task automatic next_phase();
+    train_percent  = $urandom_range(0, 3) == 0 ? 30 : 90;
+    ready_percent  = $urandom_range(0, 3) == 0 ? 5 : $urandom_range(40, 100);
+    demand_percent = $urandom_range(5, 30);
+    hot_pc         = ($urandom_range(0, 2) == 0);
+    hot_stream     = $urandom_range(0, NUM_PCS - 1);
+    if ($urandom_range(0, 3) == 0) begin
+      streams[$urandom_range(0, NUM_PCS-1)].stride = STRIDES[$urandom_range(0, NUM_STRIDES-1)];
+    end
+  endtask
+
+  function automatic paddr_t stream_address(int unsigned stream);
+    return {streams[stream].page, 12'(streams[stream].offset)};
+  endfunction
+
+  task automatic advance_stream(int unsigned stream);
+    int offset;
+    offset = streams[stream].offset + streams[stream].stride;
+    if (offset < 0 || offset >= int'(PAGE_BYTES)) begin
+      offset = (offset + int'(PAGE_BYTES)) % int'(PAGE_BYTES);
+      if ($urandom_range(0, 1) == 0) begin
+        streams[stream].page = random_page();
+      end
+    end
+    streams[stream].offset = offset;
+  endtask
+
+  function automatic line_t some_line();
+    if ($urandom_range(0, 3) != 0) begin
+      return recent[$urandom_range(0, RECENT-1)];
+    end
+    return {streams[$urandom_range(0, NUM_PCS-1)].page, 6'($urandom())};
+  endfunction
+
+  task automatic drive();
+    // Prefetcher on, with short off periods
+    if (off_cycles > 0) begin
+      off_cycles--;
+    end else if ($urandom_range(0, 499) == 0) begin
+      off_cycles = $urandom_range(1, 12);
+    end
+    cfg           = '0;
+    cfg.pf_enable = (off_cycles == 0);
+    cfg.mode      = miss_mode_e'($urandom());
+    cfg.watermark = 5'($urandom());
+
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
+      int unsigned stream;
+      train[lane] = '0;
+      if ($urandom_range(0, 99) < train_percent) begin
+        stream = hot_pc ? hot_stream : $urandom_range(0, NUM_PCS - 1);
+        train[lane].valid = 1'b1;
+        train[lane].pc    = streams[stream].pc;
+        if ($urandom_range(0, 31) == 0) begin
+          train[lane].paddr = {streams[stream].page, 12'($urandom())};
+        end else begin
+          train[lane].paddr = stream_address(stream);
+          advance_stream(stream);
+        end
+      end else begin
+        train[lane].pc    = 16'($urandom());
+        train[lane].paddr = {$urandom(), $urandom()};
+      end
+    end
+
+    pf_ready = ($urandom_range(0, 99) < ready_percent);
+
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      miss_req[port]          = '0;
+      miss_req[port].valid    = ($urandom_range(0, 99) < demand_percent);
+      miss_req[port].lane     = 3'(port);
+      miss_req[port].op.kind  = op_kind_e'($urandom_range(0, 3));
+      miss_req[port].op.paddr = {some_line(), 6'($urandom())};
+    end
+
+    fill          = '0;
+    fill.valid    = ($urandom_range(0, 99) < 20);
+    fill.line     = some_line();
+    fill.prefetch = ($urandom_range(0, 9) < 7);
+  endtask
+
+  // Issued lines feed the demand and fill picks
+  task automatic note_issue();
+    if (pf_valid && pf_ready) begin
+      recent[recent_next] = pf_op.paddr[PA_W-1:LINE_OFF_W];
+      recent_next         = (recent_next + 1) % RECENT;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Two-port RAM wrapper in its three shapes: flops, folded and wide macros
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned NUM_RAMS = 3;
+  localparam int unsigned RAM_DEPTHS[NUM_RAMS] = '{32, 1000, 300};
+  localparam int unsigned RAM_WIDTHS[NUM_RAMS] = '{16, 12, 70};
+  localparam int unsigned RAM_ADDR_W = 10;
+  localparam int unsigned RAM_DATA_W = 70;
+
+  logic        [  NUM_RAMS-1:0]                 ram_ren;
+  logic        [  NUM_RAMS-1:0][RAM_ADDR_W-1:0] ram_raddr;
+  logic        [  NUM_RAMS-1:0][RAM_DATA_W-1:0] ram_rdata;
+  logic        [  NUM_RAMS-1:0]                 ram_wen;
+  logic        [  NUM_RAMS-1:0][RAM_ADDR_W-1:0] ram_waddr;
+  logic        [  NUM_RAMS-1:0][RAM_DATA_W-1:0] ram_wdata;
+  logic        [RAM_DATA_W-1:0]                 ram_model   [NUM_RAMS] [int unsigned];
+  logic        [RAM_DATA_W-1:0]                 ram_expected[NUM_RAMS];
+  bit                                           ram_known   [NUM_RAMS];
+  int unsigned                                  ram_reads;
+
+  for (genvar ram = 0; ram < NUM_RAMS; ram++) begin : g_ram
+    localparam int unsigned DEPTH = RAM_DEPTHS[ram];
+    localparam int unsigned WIDTH = RAM_WIDTHS[ram];
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+    logic [WIDTH-1:0] rdata;
+
+    mdl_ram_2p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .clk_i  (clk),
+        .ren_i  (ram_ren[ram]),
+        .raddr_i(ram_raddr[ram][ADDR_W-1:0]),
+        .rdata_o(rdata),
+        .wen_i  (ram_wen[ram]),
+        .waddr_i(ram_waddr[ram][ADDR_W-1:0]),
+        .wdata_i(ram_wdata[ram][WIDTH-1:0])
+    );
+
+    assign ram_rdata[ram] = RAM_DATA_W'(rdata);
+  end
+
+  // Reads never meet a write to the same address, whose data are undefined
+  task automatic drive_rams();
+    for (int ram = 0; ram < NUM_RAMS; ram++) begin
+      ram_ren[ram]   = ($urandom_range(0, 1) == 0);
+      ram_raddr[ram] = RAM_ADDR_W'($urandom_range(0, RAM_DEPTHS[ram] - 1));
+      ram_wen[ram]   = ($urandom_range(0, 1) == 0);
+      ram_waddr[ram] = RAM_ADDR_W'($urandom_range(0, RAM_DEPTHS[ram] - 1));
+      ram_wdata[ram] = {$urandom(), $urandom(), $urandom()};
+      ram_wdata[ram] &= (RAM_DATA_W'(1) << RAM_WIDTHS[ram]) - 1'b1;
+      if (ram_ren[ram] && ram_wen[ram] && ram_raddr[ram] == ram_waddr[ram]) begin
+        ram_wen[ram] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic check_rams();
+    for (int ram = 0; ram < NUM_RAMS; ram++) begin
+      if (ram_known[ram] && ram_rdata[ram] !== ram_expected[ram]) begin
+        fail($sformatf("ram %0d: read %h, model %h", ram, ram_rdata[ram], ram_expected[ram]));
+      end
+    end
+  endtask
+
+  task automatic update_rams();
+    for (int ram = 0; ram < NUM_RAMS; ram++) begin
+      if (ram_ren[ram]) begin
+        ram_known[ram] = ram_model[ram].exists(ram_raddr[ram]);
+        if (ram_known[ram]) begin
+          ram_expected[ram] = ram_model[ram][ram_raddr[ram]];
+          ram_reads++;
+        end
+      end
+      if (ram_wen[ram]) begin
+        ram_model[ram][ram_waddr[ram]] = ram_wdata[ram];
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+
+  // Reset from this negedge for a few cycles, with the RAMs idle. The caller
+  // drives the first cycle after it.
+  task automatic hold_reset(int unsigned cycles);
+    rst_n   = 1'b0;
+    ram_ren = '0;
+    ram_wen = '0;
+    repeat (cycles) begin
+      drive();
+      @(negedge clk);
+    end
+    model_reset();
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    errors      = 0;
+    cycle       = 0;
+    recent_next = 0;
+    off_cycles  = 0;
+    ram_reads   = 0;
+    for (int ram = 0; ram < NUM_RAMS; ram++) begin
+      ram_known[ram] = 1'b0;
+    end
+    make_streams();
+    for (int entry = 0; entry < RECENT; entry++) begin
+      recent[entry] = {streams[0].page, 6'(entry)};
+    end
+    next_phase();
+    hold_reset(2);
+
+    for (int step = 0; step < NUM_CYCLES; step++) begin
+      @(negedge clk);
+
+      // Reset in mid-traffic, then traffic in the first cycle after it
+      if (step == NUM_CYCLES / 3 || step == 2 * NUM_CYCLES / 3) begin
+        hold_reset($urandom_range(1, 3));
+      end
+
+      drive();
+      drive_rams();
+      #1;
+      check_outputs();
+      check_rams();
+      @(posedge clk);
+      note_issue();
+      model_step();
+      update_rams();
+
+      if (step % 400 == 399) begin
+        next_phase();
+      end
+    end
+
+    if (num_triggers == 0 || num_pushes == 0 || num_duplicates == 0 || num_drops == 0
+        || num_issues == 0 || num_late == 0 || num_replaced == 0 || num_back_to_back == 0
+        || num_one_apart == 0 || num_off_cycles == 0 || ram_reads == 0) begin
+      fail("a case was never reached");
+    end
+    $display("tb_pf: %0d picks, %0d triggers, %0d pushes, %0d duplicates, %0d drops", num_picks,
+             num_triggers, num_pushes, num_duplicates, num_drops);
+    $display("tb_pf: %0d issues, %0d late, %0d replaced, %0d/%0d index repeats, %0d ram reads",
+             num_issues, num_late, num_replaced, num_back_to_back, num_one_apart, ram_reads);
+    if (errors == 0) begin
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("tb_pf: %0d failures", errors);
+      $display("0 passed, 1 failed");
+    end
+    $finish;
+  end
+
+endmodule
