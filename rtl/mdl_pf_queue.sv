@@ -58,7 +58,7 @@ module mdl_pf_queue
           duplicate[k] = 1'b1;
         end
       end
-      keep[k] = enable_i && push_i.valid[k] && !duplicate[k];
+      keep[k] = push_i.valid[k] && !duplicate[k];
     end
   end
 
@@ -73,9 +73,13 @@ module mdl_pf_queue
   assign free = FULL - count_q;
   assign pop  = pop_valid_o && pop_ready_i;
 
+  // Lines are written even while the prefetcher is off, when the valid bits
+  // are cleared anyway. This keeps the enable off the slot write path.
+  logic [1:0] num_drop;
+
   always_comb begin
     num_accept = '0;
-    drop_o     = '0;
+    num_drop   = '0;
     for (int k = 0; k < PF_DEGREE; k++) begin
       position[k] = num_accept;
       accept[k]   = keep[k] && (COUNT_W'(position[k]) < free);
@@ -83,10 +87,12 @@ module mdl_pf_queue
       if (accept[k]) begin
         num_accept = num_accept + 1'b1;
       end else if (keep[k]) begin
-        drop_o = drop_o + 1'b1;
+        num_drop = num_drop + 1'b1;
       end
     end
   end
+
+  assign drop_o = enable_i ? num_drop : '0;
 
   // Pointers, count and occupancy
   always_comb begin
@@ -159,7 +165,7 @@ module mdl_pf_queue
   `MDL_ASSERT(head_held, (count_q != '0) |-> valid_q[head_q])
   `MDL_ASSERT(tail_free, (count_q != FULL) |-> !valid_q[tail_q])
   `MDL_ASSERT(no_repeated_line, !repeated_line)
-  `MDL_ASSERT(drop_only_when_full, (drop_o != '0) |-> (count_q + COUNT_W'(num_accept) == FULL))
+  `MDL_ASSERT(drop_only_when_full, (num_drop != '0) |-> (count_q + COUNT_W'(num_accept) == FULL))
   `MDL_ASSERT(pop_held, (pop_valid_o && !pop_ready_i) |=> (!enable_i || (pop_valid_o && $stable
                         (pop_line_o))))
   if (2 ** PTR_W != ENTRIES) begin : g_pointer_range

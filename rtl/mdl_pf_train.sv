@@ -110,20 +110,37 @@ module mdl_pf_train
     end
   end
 
-  // Entry bypass
-  logic      bypass_write;
-  logic      bypass_last_write;
+  // Entry bypass. The sources are chosen while the read is in flight, so
+  // the lookup cycle has only the macro read, a mux and the stride update.
+  logic      bypass_write_d;
+  logic      bypass_write_q;
+  logic      bypass_last_write_d;
+  logic      bypass_last_write_q;
+  logic      stored_valid_q;
   logic      entry_valid;
   pf_entry_t entry;
 
-  assign bypass_write      = write_q.valid && (write_q.index == lookup_q.index);
-  assign bypass_last_write = last_write_q.valid && (last_write_q.index == lookup_q.index);
-  assign entry_valid       = bypass_write || bypass_last_write || table_valid_q[lookup_q.index];
+  assign bypass_write_d      = lookup_q.valid && (lookup_q.index == pick_q.index);
+  assign bypass_last_write_d = write_q.valid && (write_q.index == pick_q.index);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_write_q      <= 1'b0;
+      bypass_last_write_q <= 1'b0;
+      stored_valid_q      <= 1'b0;
+    end else begin
+      bypass_write_q      <= bypass_write_d;
+      bypass_last_write_q <= bypass_last_write_d;
+      stored_valid_q      <= table_valid_q[pick_q.index];
+    end
+  end
+
+  assign entry_valid = bypass_write_q || bypass_last_write_q || stored_valid_q;
 
   always_comb begin
-    if (bypass_write) begin
+    if (bypass_write_q) begin
       entry = write_q.entry;
-    end else if (bypass_last_write) begin
+    end else if (bypass_last_write_q) begin
       entry = last_write_q.entry;
     end else begin
       entry = table_rdata;
@@ -232,10 +249,17 @@ module mdl_pf_train
   // Bypass and push invariants
   `MDL_ASSERT(
       read_write_race_bypassed,
-      (pick_q.valid && write_q.valid && (pick_q.index == write_q.index)) |=> (lookup_q.valid && bypass_last_write))
-  `MDL_ASSERT(macro_read_known,
-              (lookup_q.valid && entry_valid && !bypass_write && !bypass_last_write) |-> !$isunknown
-              (table_rdata))
+      (pick_q.valid && write_q.valid && (pick_q.index == write_q.index)) |=> (lookup_q.valid && bypass_last_write_q))
+  `MDL_ASSERT(
+      bypass_write_matches,
+      lookup_q.valid |-> (bypass_write_q == (write_q.valid && (write_q.index == lookup_q.index))))
+  `MDL_ASSERT(
+      bypass_last_write_matches,
+      lookup_q.valid |-> (bypass_last_write_q == (last_write_q.valid && (last_write_q.index == lookup_q.index))))
+  `MDL_ASSERT(
+      macro_read_known,
+      (lookup_q.valid && entry_valid && !bypass_write_q && !bypass_last_write_q) |-> !$isunknown
+      (table_rdata))
   `MDL_ASSERT(push_nearest_first,
               (!push_q.valid[2] || push_q.valid[1]) && (!push_q.valid[1] || push_q.valid[0]))
   `MDL_ASSERT(

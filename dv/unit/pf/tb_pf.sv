@@ -627,13 +627,19 @@ module tb_pf
       recent[entry] = {streams[0].page, 6'(entry)};
     end
     next_phase();
-    hold_reset(2);
+    rst_n   = 1'b0;
+    ram_ren = '0;
+    ram_wen = '0;
+    drive();
 
     for (int step = 0; step < NUM_CYCLES; step++) begin
       @(negedge clk);
 
-      // Reset in mid-traffic, then traffic in the first cycle after it
-      if (step == NUM_CYCLES / 3 || step == 2 * NUM_CYCLES / 3) begin
+      // Reset at the start and in mid-traffic, then traffic in the first
+      // cycle after it
+      if (step == 0) begin
+        hold_reset(2);
+      end else if (step == NUM_CYCLES / 3 || step == 2 * NUM_CYCLES / 3) begin
         hold_reset($urandom_range(1, 3));
       end
 
