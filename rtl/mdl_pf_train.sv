@@ -177,7 +177,7 @@ module mdl_pf_train
         end
         write_d.trigger = (write_d.entry.conf >= PF_CONF_TRIGGER);
       end else if (entry.conf != '0) begin
-        // A confident stride survives one stray access
+        // A stray access costs confidence before it replaces the stride
         write_d.entry.conf = entry.conf - 1'b1;
       end else begin
         write_d.entry.stride = delta;
