@@ -198,12 +198,13 @@ module mdl_pipe
 
     logic st_rq_valid;
 
-    assign st_rq_valid = (port == 0) && rq_inj_i.valid && (rq_inj_i.lane == LANE_W'(LANE));
+    // A retried store comes back on the lane of its own port, where it is answered
+    assign st_rq_valid = rq_inj_i.valid && (rq_inj_i.lane == LANE_W'(NUM_LD_PORTS)) &&
+        (rq_inj_i.op.port == PORT_W'(port));
 
     mdl_pipe_store_lane #(
         .NUM_SETS(NUM_SETS),
-        .PORT    (port),
-        .HAS_RQ  (port == 0)
+        .PORT    (port)
     ) u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -265,7 +266,12 @@ module mdl_pipe
   end
 
   always_comb begin
-    rq_inj_ready_o = |st_rq_ready;
+    rq_inj_ready_o = 1'b0;
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      if (rq_inj_i.op.port == PORT_W'(port)) begin
+        rq_inj_ready_o = st_rq_ready[port];
+      end
+    end
     for (int port = 0; port < NUM_LD_PORTS; port++) begin
       if (rq_inj_i.lane == LANE_W'(port)) begin
         rq_inj_ready_o = ld_rq_ready[port];

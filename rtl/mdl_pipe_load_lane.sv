@@ -83,6 +83,11 @@ module mdl_pipe_load_lane
     return (writes[0].valid && (writes[0].set == set)) || (writes[1].valid && (writes[1].set == set));
   endfunction
 
+  function automatic logic tag_write_hits_way(tag_wr_t [1:0] writes, set_t set, way_t way);
+    return (writes[0].valid && (writes[0].set == set) && (writes[0].way == way)) ||
+        (writes[1].valid && (writes[1].set == set) && (writes[1].way == way));
+  endfunction
+
   function automatic logic fill_busy_hits(line_event_t [FB_ENTRIES-1:0] busy, line_t line);
     logic found;
     found = 1'b0;
@@ -454,11 +459,13 @@ module mdl_pipe_load_lane
       !s4_q.miss_sent && !s4_stolen;
 
   always_comb begin
-    lane_hit_o                = '0;
-    lane_hit_o.valid          = s4_hit_done;
-    lane_hit_o.set            = set_of(s4_q.op.op.paddr);
-    lane_hit_o.way            = s4_q.hit_way;
-    lane_hit_o.clear_prefetch = s4_q.hit_prefetch;
+    lane_hit_o = '0;
+    lane_hit_o.valid = s4_hit_done;
+    lane_hit_o.set = set_of(s4_q.op.op.paddr);
+    lane_hit_o.way = s4_q.hit_way;
+    // The prefetch bit is left alone under a tag write to the same way
+    lane_hit_o.clear_prefetch = s4_q.hit_prefetch &&
+        !tag_write_hits_way(tag_wr_i, set_of(s4_q.op.op.paddr), s4_q.hit_way);
   end
 
   assign rq_hit_o  = s4_hit_done && s4_q.op.op.retried;

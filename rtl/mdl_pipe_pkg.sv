@@ -95,15 +95,16 @@ package mdl_pipe_pkg;
   } tag_cmp_t;
 
   // Lost ways never hit. A parity error anywhere in the set withholds the hit.
+  // Tags are not reset, so the tag parity of an invalid way means nothing.
   function automatic tag_cmp_t compare_tags(tag_entry_t [NUM_WAYS-1:0] ways, tag_t tag);
     tag_cmp_t  result;
     way_mask_t match;
     result = '0;
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       match[way] = ways[way].state.valid && !ways[way].state.lost && (ways[way].tag == tag);
-      if ((ways[way].tag_par != tag_parity(
+      if ((ways[way].state.valid && (ways[way].tag_par != tag_parity(
               ways[way].tag
-          )) || (ways[way].state_par != state_parity(
+          ))) || (ways[way].state_par != state_parity(
               ways[way].state
           ))) begin
         result.parity_error = 1'b1;

@@ -8,8 +8,7 @@ module mdl_pipe_store_lane
   import mdl_pipe_pkg::*;
 #(
     parameter int unsigned NUM_SETS = NUM_SETS_DEF,
-    parameter int unsigned PORT     = 0,
-    parameter bit          HAS_RQ   = 1'b0
+    parameter int unsigned PORT     = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -220,13 +219,9 @@ module mdl_pipe_store_lane
   // The retry queue yields to a store the port has already taken, and the port
   // then pauses for a cycle, since its ready must come from flops
   assign req_ready_o = active_q && !rq_wait_q && !done_wait_q && !pause_i;
-  assign core_take   = req_valid_i && req_ready_o;
+  assign core_take = req_valid_i && req_ready_o;
 
-  if (HAS_RQ) begin : g_rq
-    assign rq_ready_o = active_q && !core_take;
-  end else begin : g_no_rq
-    assign rq_ready_o = 1'b0;
-  end
+  assign rq_ready_o = active_q && !core_take;
 
   assign rq_take = rq_valid_i && rq_ready_o;
   assign s0_valid = rq_take || core_take;
@@ -482,7 +477,8 @@ module mdl_pipe_store_lane
   end
 
   assign pend_set_o   = s4_pending && !doom_i[4];
-  assign pend_clear_o = s4_respond && is_store(s4_q.op) && s4_q.op.op.retried;
+  // A retried store leaves its old pending state, whether answered or pending again
+  assign pend_clear_o = (s4_respond || s4_pending) && is_store(s4_q.op) && s4_q.op.op.retried;
   assign rq_hit_o     = s4_respond && s4_q.op.op.retried;
   assign hit_evt_o    = s4_write;
 
@@ -667,9 +663,7 @@ module mdl_pipe_store_lane
 
 `ifndef SYNTHESIS
   `MDL_ASSERT(rq_op_is_store, rq_valid_i |-> rq_op_i.kind == OP_STORE)
-  if (!HAS_RQ) begin : g_no_rq_check
-    `MDL_ASSERT(rq_only_on_port0, !rq_valid_i)
-  end
+  `MDL_ASSERT(rq_own_port, rq_valid_i |-> rq_op_i.port == PORT_W'(PORT))
   `MDL_ASSERT(store_mask_nonzero, req_valid_i && req_i.op == ST_OP_STORE |-> req_i.mask != '0)
   `MDL_ASSERT(response_not_twice, !(s4_respond && done_valid && done_ready_o))
   `MDL_ASSERT(miss_rsp_valid, s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].valid)
