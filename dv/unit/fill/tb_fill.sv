@@ -1,0 +1,1198 @@
+// Link and fill unit against behavioural MSHR file, maintenance lane, home node and write-back buffer
+module tb_fill;
+
+  import mdl_pkg::*;
+
+  // Test size and the rates of the random stand-ins, in percent
+  int unsigned num_txn = 3000;
+  bit          trace = 0;
+  int unsigned reset_at = 0;
+  int unsigned seed = 1;
+  int unsigned rate_new = 40;
+  int unsigned rate_m_ready = 70;
+  int unsigned rate_req_ready = 75;
+  int unsigned rate_hit = 20;
+  int unsigned rate_snoop = 5;
+  int unsigned rate_error = 4;
+  int unsigned rate_poison = 6;
+  int unsigned rate_adopt = 10;
+  int unsigned rate_wb = 3;
+
+  localparam int unsigned LINE_POOL = 24;
+  localparam int unsigned MAX_CYCLES = 400000;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Units under test
+  // ---------------------------------------------------------------------------
+
+  logic                             req_valid;
+  logic                             req_ready;
+  req_flit_t                        req_flit;
+  logic                             req_credit;
+  logic                             rsp_valid;
+  logic                             rsp_ready;
+  rsp_flit_t                        rsp_flit;
+  mshr_req_t                        mshr_req;
+  logic                             mshr_req_ready;
+  req_sent_t                        req_sent;
+  req_sent_t                        beat_arrive;
+  id_update_t                       id_update;
+  line_t       [NUM_MISS_PORTS-1:0] search_line;
+  id_search_t  [NUM_MISS_PORTS-1:0] search;
+  logic        [            ID_W:0] untracked_cnt;
+  logic        [            ID_W:0] free_ids;
+  id_event_t                        id_done;
+  logic                             fill_valid;
+  logic                             fill_ready;
+  fill_beat_t                       fill_beat;
+  logic                             ack_valid;
+  id_t                              ack_id;
+  logic                             ack_ready;
+  wb_hdr_req_t                      wb_hdr;
+  logic                             wb_hdr_ready;
+  wb_idx_t                          wb_beat_slot;
+  logic                             wb_beat_sel;
+  logic        [        BEAT_W-1:0] wb_beat_data;
+  logic        [    BEAT_WORDS-1:0] wb_beat_poison;
+  wb_event_t                        wb_ack;
+  m_req_t                           m_req;
+  logic                             m_ready;
+  m_s3_t                            m_s3;
+  m_act_t                           m_act;
+  m_done_t                          m_done;
+  logic                             mshr_m_hit;
+  mshr_idx_t                        mshr_m_entry;
+  mshr_idx_t                        view_idx;
+  mshr_view_t                       view;
+  logic                             snp_pending;
+  victim_t                          victim;
+  fb_idx_t                          fb_rd_slot;
+  code_t       [     NUM_BANKS-1:0] fb_rd_data;
+  fill_ret_t   [  NUM_LD_PORTS-1:0] fill_ret;
+  st_done_t                         st_done;
+  logic                             st_done_ready;
+  pend_st_t                         pend_st;
+  mshr_cmd_t                        fill_claim;
+  mshr_cmd_t                        fill_reissue;
+  mshr_cmd_t                        fill_retire;
+  line_event_t [    FB_ENTRIES-1:0] fill_busy;
+
+  mdl_link u_link (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .req_valid_o     (req_valid),
+      .req_ready_i     (req_ready),
+      .req_o           (req_flit),
+      .req_credit_i    (req_credit),
+      .rsp_valid_i     (rsp_valid),
+      .rsp_ready_o     (rsp_ready),
+      .rsp_i           (rsp_flit),
+      .mshr_req_i      (mshr_req),
+      .mshr_req_ready_o(mshr_req_ready),
+      .req_sent_o      (req_sent),
+      .beat_arrive_o   (beat_arrive),
+      .id_update_i     (id_update),
+      .search_line_i   (search_line),
+      .search_o        (search),
+      .untracked_cnt_o (untracked_cnt),
+      .free_ids_o      (free_ids),
+      .id_done_o       (id_done),
+      .fill_valid_o    (fill_valid),
+      .fill_ready_i    (fill_ready),
+      .fill_o          (fill_beat),
+      .ack_valid_i     (ack_valid),
+      .ack_id_i        (ack_id),
+      .ack_ready_o     (ack_ready),
+      .wb_hdr_i        (wb_hdr),
+      .wb_hdr_ready_o  (wb_hdr_ready),
+      .wb_beat_slot_o  (wb_beat_slot),
+      .wb_beat_sel_o   (wb_beat_sel),
+      .wb_beat_data_i  (wb_beat_data),
+      .wb_beat_poison_i(wb_beat_poison),
+      .wb_ack_o        (wb_ack)
+  );
+
+  mdl_ufill u_ufill (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .fill_valid_i   (fill_valid),
+      .fill_ready_o   (fill_ready),
+      .fill_i         (fill_beat),
+      .m_req_o        (m_req),
+      .m_ready_i      (m_ready),
+      .m_s3_i         (m_s3),
+      .m_act_o        (m_act),
+      .m_done_i       (m_done),
+      .mshr_m_hit_i   (mshr_m_hit),
+      .mshr_m_entry_i (mshr_m_entry),
+      .view_idx_o     (view_idx),
+      .view_i         (view),
+      .snp_pending_i  (snp_pending),
+      .victim_i       (victim),
+      .fb_rd_slot_i   (fb_rd_slot),
+      .fb_rd_data_o   (fb_rd_data),
+      .fill_ret_o     (fill_ret),
+      .st_done_o      (st_done),
+      .st_done_ready_i(st_done_ready),
+      .pend_st_i      (pend_st),
+      .fill_claim_o   (fill_claim),
+      .fill_reissue_o (fill_reissue),
+      .fill_retire_o  (fill_retire),
+      .ack_valid_o    (ack_valid),
+      .ack_id_o       (ack_id),
+      .ack_ready_i    (ack_ready),
+      .fill_busy_o    (fill_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference data
+  // ---------------------------------------------------------------------------
+
+  int unsigned errors;
+  int unsigned cycle;
+
+  task automatic fail(string what);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors >= 10) $fatal(1, "too many errors");
+  endtask
+
+  function automatic word_t home_word(line_t line, int unsigned word);
+    return {line[31:0] ^ 32'h5a5a_0000, 16'(word), 16'hc0de} ^ {16'h0, line[41:0], 6'h0};
+  endfunction
+
+  function automatic word_t wb_word(int unsigned slot, int unsigned word);
+    return {32'hb0b0_0000 | 32'(slot), 32'(word) * 32'h0101_0101};
+  endfunction
+
+  function automatic word_t merge_bytes(word_t old, word_t data, logic [7:0] mask);
+    word_t merged;
+    for (int unsigned byte_idx = 0; byte_idx < 8; byte_idx++) begin
+      merged[byte_idx*8+:8] = mask[byte_idx] ? data[byte_idx*8+:8] : old[byte_idx*8+:8];
+    end
+    return merged;
+  endfunction
+
+  // Reference SECDED check of a code word: the decoder under test is a common module
+  word_t check_data  [NUM_BANKS];
+  logic  check_ue    [NUM_BANKS];
+  logic  check_poison[NUM_BANKS];
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_check
+    /* verilator lint_off PINCONNECTEMPTY */
+    mdl_secded_dec u_dec (
+        .code_i    (fb_rd_data[bank]),
+        .data_o    (check_data[bank]),
+        .syndrome_o(),
+        .ce_o      (),
+        .ue_o      (check_ue[bank]),
+        .poison_o  (check_poison[bank])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line pool. A line is busy from its request until its transaction is complete.
+  // ---------------------------------------------------------------------------
+
+  line_t pool     [LINE_POOL];
+  bit    line_busy[LINE_POOL];
+
+  function automatic int pool_index(line_t line);
+    for (int index = 0; index < LINE_POOL; index++) begin
+      if (pool[index] == line) return index;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MSHR stand-in
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit          valid;
+    line_t       line;
+    bit          demand;
+    bit          write;
+    bit          sent;
+    id_t         id;
+    bit          claimed;
+    int unsigned num_loads;
+    merged_ld_t  loads[MAX_MERGED];
+    bit          returned[MAX_MERGED];
+    bit          has_store;
+    bit          store_answered;
+    bit          acked;
+    int unsigned st_word;
+    word_t       st_data;
+    logic [7:0]  st_mask;
+  } entry_t;
+
+  entry_t                     entries  [MSHR_ENTRIES_DEF];
+
+  mshr_req_t                  req_queue[               $];
+
+  // Pending store
+  bit                         st_valid;
+  int unsigned                st_entry;
+  word_t                      st_data;
+  logic        [         7:0] st_mask;
+  int unsigned                st_word;
+  logic        [ST_TAG_W-1:0] st_tag;
+
+  always_comb begin
+    pend_st       = '0;
+    pend_st.valid = st_valid;
+    pend_st.entry = mshr_idx_t'(st_entry);
+    pend_st.port  = '0;
+    pend_st.tag   = st_tag;
+    pend_st.paddr = {entries[st_entry].line, 3'(st_word), 3'b000};
+    pend_st.data  = st_data;
+    pend_st.mask  = st_mask;
+  end
+
+  always_comb begin
+    view           = '0;
+    view.valid     = entries[view_idx].valid;
+    view.line      = entries[view_idx].line;
+    view.demand    = entries[view_idx].demand;
+    view.write     = entries[view_idx].write;
+    view.phase     = entries[view_idx].sent ? PHASE_SENT : PHASE_UNSENT;
+    view.id        = entries[view_idx].id;
+    view.num_loads = MERGED_CNT_W'(entries[view_idx].num_loads);
+    view.has_store = entries[view_idx].has_store;
+    for (int load = 0; load < MAX_MERGED; load++) begin
+      view.loads[load] = entries[view_idx].loads[load];
+    end
+  end
+
+  always_comb begin
+    mshr_m_hit   = 1'b0;
+    mshr_m_entry = '0;
+    for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
+      if (m_s3.valid && entries[entry].valid && (entries[entry].line == m_s3.line)) begin
+        mshr_m_hit   = 1'b1;
+        mshr_m_entry = mshr_idx_t'(entry);
+      end
+    end
+  end
+
+
+  // Untracked IDs the stand-in knows about, for adoption
+  bit    untracked_live[NUM_IDS];
+  line_t untracked_line[NUM_IDS];
+  bit    untracked_unique[NUM_IDS];
+
+  // ---------------------------------------------------------------------------
+  // Home node stand-in
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    id_t                       id;
+    rsp_op_e                   op;
+    line_t                     line;
+    bit                        grant_e;
+    bit                        error;
+    logic [WORDS_PER_LINE-1:0] poison;
+    int unsigned               ready_at;
+  } home_rsp_t;
+
+  home_rsp_t                        home_queue        [         $];
+  bit                               home_id_live      [   NUM_IDS];
+  bit                               home_id_data      [   NUM_IDS];
+  line_t                            home_id_line      [   NUM_IDS];
+  bit                               home_id_unique    [   NUM_IDS];
+  bit                               home_id_error     [   NUM_IDS];
+  logic        [WORDS_PER_LINE-1:0] home_id_poison    [   NUM_IDS];
+  int unsigned                      credits_owed = 16;
+  int unsigned                      credits_seen;
+  int unsigned                      credits_used;
+  bit                               rsp_busy;
+  home_rsp_t                        rsp_cur;
+  bit                               rsp_second;
+  int                               wb_expect_beat    [WB_ENTRIES];
+
+  // Write-back buffer stand-in
+  bit                               wb_used           [WB_ENTRIES];
+  bit                               wb_sent           [WB_ENTRIES];
+
+  always_comb begin
+    for (int word = 0; word < BEAT_WORDS; word++) begin
+      wb_beat_data[word*WORD_W+:WORD_W] = wb_word(wb_beat_slot, 4 * wb_beat_sel + word);
+    end
+    wb_beat_poison = BEAT_WORDS'(wb_beat_slot) ^ {3'b000, wb_beat_sel};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Maintenance-lane stand-in
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit    valid;
+    fb_idx_t slot;
+    line_t line;
+  } m_stage_t;
+
+  m_stage_t m_s1;
+  m_stage_t m_s2;
+
+  typedef struct {
+    int unsigned at;
+    fb_idx_t     slot;
+    bit          move;
+    line_t       line;
+    int          entry;
+    bit          dirty;
+    int          id;
+  } m_move_t;
+
+  m_move_t done_queue[$];
+
+  // Counters
+  int unsigned txn_made;
+  int unsigned txn_done;
+  int unsigned fills_seen;
+  int unsigned acks_seen;
+  int unsigned loads_returned;
+  int unsigned installs;
+  int unsigned upgrades;
+  int unsigned drops;
+  int unsigned noway;
+  int unsigned replays;
+  int unsigned releases;
+  int unsigned reissues;
+  int unsigned adoptions;
+  int unsigned stores_done;
+  int unsigned wbacks;
+  int unsigned error_fills;
+  int unsigned l2_done;
+  int unsigned resets;
+
+  function automatic int free_entry();
+    for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
+      if (!entries[entry].valid) return entry;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit entry_on_line(line_t line);
+    for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
+      if (entries[entry].valid && (entries[entry].line == line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit line_filling(line_t line);
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      if (fill_busy[slot].valid && (fill_busy[slot].line == line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The data a load or a line move must see for one word of an entry's fill
+  function automatic word_t expect_word(line_t line, int unsigned word, int entry, bit merged);
+    word_t value = home_word(line, word);
+    if (merged && (word == entries[entry].st_word)) begin
+      value = merge_bytes(value, entries[entry].st_data, entries[entry].st_mask);
+    end
+    return value;
+  endfunction
+
+  // A full store clears a poisoned word and a partial one keeps it poisoned
+  function automatic bit expect_poison(logic [WORDS_PER_LINE-1:0] poison, int unsigned word,
+                                       int entry, bit merged);
+    return poison[word] && !(merged && (word == entries[entry].st_word)
+                             && (entries[entry].st_mask == 8'hff));
+  endfunction
+
+  function automatic int id_of_line(line_t line);
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (home_id_live[id] && home_id_data[id] && (home_id_line[id] == line)) return id;
+    end
+    return 0;
+  endfunction
+
+  function automatic int entry_of_id(int id);
+    for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
+      if (entries[entry].valid && entries[entry].sent && (entries[entry].id == id_t'(id)))
+        return entry;
+    end
+    return -1;
+  endfunction
+
+  task automatic fill_loads(int entry, int unsigned count);
+    entries[entry].num_loads = count;
+    for (int load = 0; load < MAX_MERGED; load++) begin
+      entries[entry].loads[load]        = '0;
+      entries[entry].loads[load].port   = PORT_W'($urandom_range(0, NUM_LD_PORTS - 1));
+      entries[entry].loads[load].tag    = LD_TAG_W'(entry * MAX_MERGED + load);
+      entries[entry].loads[load].word   = WORD_OFF_W'($urandom_range(0, WORDS_PER_LINE - 1));
+      entries[entry].loads[load].offset = 3'($urandom);
+      entries[entry].loads[load].size   = size_e'($urandom_range(0, 3));
+      entries[entry].returned[load]     = 1'b0;
+    end
+  endtask
+
+  task automatic make_store(int entry);
+    st_valid = 1'b1;
+    st_entry = entry;
+    st_word = $urandom_range(0, WORDS_PER_LINE - 1);
+    st_data = {$urandom, $urandom};
+    st_mask = ($urandom_range(0, 3) == 0) ? 8'hff : 8'($urandom_range(1, 255));
+    st_tag = ST_TAG_W'(entry);
+    entries[entry].st_word = st_word;
+    entries[entry].st_data = st_data;
+    entries[entry].st_mask = st_mask;
+    entries[entry].has_store = 1'b1;
+    entries[entry].store_answered = 1'b0;
+    entries[entry].write = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and checks, all on the rising edge
+  // ---------------------------------------------------------------------------
+
+  bit                        merged_of_entry[MSHR_ENTRIES_DEF];
+  bit                        grant_of_entry [MSHR_ENTRIES_DEF];
+  bit                        error_of_entry [MSHR_ENTRIES_DEF];
+  logic [WORDS_PER_LINE-1:0] poison_of_entry[MSHR_ENTRIES_DEF];
+  bit                        release_owed   [      FB_ENTRIES];
+  bit                        acked_id       [         NUM_IDS];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      step();
+    end else if (cycle > 1) begin
+      if (rsp_ready) fail("response taken in reset");
+      if (req_valid) fail("request offered in reset");
+    end
+  end
+
+  // Reset in mid-traffic abandons every transaction on both sides
+  task automatic tb_reset();
+    for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) entries[entry].valid = 1'b0;
+    for (int id = 0; id < NUM_IDS; id++) begin
+      untracked_live[id] = 1'b0;
+      home_id_live[id]   = 1'b0;
+      home_id_data[id]   = 1'b0;
+      acked_id[id]       = 1'b0;
+    end
+    for (int index = 0; index < LINE_POOL; index++) line_busy[index] = 1'b0;
+    for (int slot = 0; slot < WB_ENTRIES; slot++) begin
+      wb_used[slot]        = 1'b0;
+      wb_sent[slot]        = 1'b0;
+      wb_expect_beat[slot] = 0;
+    end
+    for (int slot = 0; slot < FB_ENTRIES; slot++) release_owed[slot] = 1'b0;
+    req_queue.delete();
+    home_queue.delete();
+    done_queue.delete();
+    st_valid     = 1'b0;
+    rsp_busy     = 1'b0;
+    rsp_second   = 1'b0;
+    credits_owed = 16;
+    credits_seen = 0;
+    credits_used = 0;
+    txn_done     = txn_made;
+    rsp_valid    = 1'b0;
+    req_credit   = 1'b0;
+    mshr_req     = '0;
+    wb_hdr       = '0;
+    id_update    = '0;
+    m_s1         = '{default: '0};
+    m_s2         = '{default: '0};
+    m_s3         = '0;
+    m_done       = '0;
+  endtask
+
+  task automatic step();
+    // -------------------------------------------------------------- home: flits
+    if (req_valid && req_ready) begin
+      if (req_flit.ack_valid) begin
+        id_t id = req_flit.ack_id;
+        if (!home_id_live[id] || !home_id_data[id])
+          fail($sformatf("CompAck for ID %0d without data", id));
+        home_id_live[id] = 1'b0;
+        home_id_data[id] = 1'b0;
+        acks_seen++;
+      end
+      if (req_flit.hdr_valid) begin
+        id_t id = req_flit.hdr_id;
+        if (trace)
+          $display("%0d hdr id %0d op %0d line %h", cycle, id, req_flit.hdr_op, req_flit.hdr_line);
+        if (credits_used >= credits_seen) fail("header without a credit");
+        credits_used++;
+        credits_owed++;
+        if (home_id_live[id]) fail($sformatf("header reuses live ID %0d", id));
+        if (req_flit.hdr_op == REQ_WRITE_BACK) begin
+          int slot = int'(id) - int'(WB_ID_BASE);
+          if (id < id_t'(WB_ID_BASE)) fail("write-back on a read ID");
+          if (!req_flit.wb_valid || req_flit.wb_beat || (req_flit.wb_id != id))
+            fail("WriteBack header without its beat 0");
+          wb_expect_beat[slot] = 1;
+          if (wb_used[slot] == 1'b0) fail("WriteBack of an idle slot");
+          home_id_live[id] = 1'b1;
+          home_id_line[id] = req_flit.hdr_line;
+        end else begin
+          home_rsp_t rsp;
+          for (int other = 0; other < NUM_IDS; other++) begin
+            if (home_id_live[other] && (home_id_line[other] == req_flit.hdr_line))
+              fail($sformatf(
+                   "second request for line %h (IDs %0d and %0d)", req_flit.hdr_line, other, id));
+          end
+          if (id >= id_t'(WB_ID_BASE)) fail("read on a write-back ID");
+          home_id_live[id] = 1'b1;
+          home_id_data[id] = 1'b0;
+          home_id_line[id] = req_flit.hdr_line;
+          acked_id[id] = 1'b0;
+          rsp.id = id;
+          rsp.line = req_flit.hdr_line;
+          rsp.ready_at = cycle + $urandom_range(4, 40);
+          rsp.error = ($urandom_range(0, 99) < rate_error);
+          rsp.poison = ($urandom_range(0, 99) < rate_poison) ? 8'(1 << $urandom_range(0, 7)) : '0;
+          if (req_flit.hdr_op == REQ_READ_L2) begin
+            rsp.op      = RSP_L2_ACK;
+            rsp.grant_e = 1'b0;
+            rsp.error   = 1'b0;
+          end else begin
+            rsp.op      = RSP_DATA;
+            rsp.grant_e = (req_flit.hdr_op == REQ_READ_UNIQUE) || ($urandom_range(0, 1) == 1);
+          end
+          home_queue.push_back(rsp);
+        end
+      end
+      if (req_flit.wb_valid) begin
+        int slot = int'(req_flit.wb_id) - int'(WB_ID_BASE);
+        if (slot < 0) fail("write-back beat on a read ID");
+        else begin
+          if (wb_expect_beat[slot] != (req_flit.wb_beat ? 2 : 1))
+            fail("write-back beat out of order");
+          if (req_flit.wb_poison != (BEAT_WORDS'(slot) ^ {3'b000, req_flit.wb_beat}))
+            fail("write-back poison");
+          for (int word = 0; word < BEAT_WORDS; word++) begin
+            if (req_flit.wb_data[word*WORD_W+:WORD_W] != wb_word(slot, 4 * req_flit.wb_beat + word))
+              fail("write-back data");
+          end
+          if (req_flit.wb_beat) begin
+            home_rsp_t rsp;
+            wb_expect_beat[slot] = 0;
+            rsp.line             = '0;
+            rsp.grant_e          = 1'b0;
+            rsp.error            = 1'b0;
+            rsp.poison           = '0;
+            rsp.id               = req_flit.wb_id;
+            rsp.op               = RSP_WB_ACK;
+            rsp.ready_at         = cycle + $urandom_range(2, 20);
+            home_queue.push_back(rsp);
+          end else begin
+            wb_expect_beat[slot] = 2;
+          end
+        end
+      end
+    end
+
+    // -------------------------------------------------------------- home: credits
+    // Credits are returned late and held back now and then, so the link starves
+    if (req_credit) credits_seen++;
+    req_credit <= 1'b0;
+    if ((credits_owed != 0) && ((cycle % 600) < 450) && ($urandom_range(0, 2) == 0)) begin
+      req_credit <= 1'b1;
+      credits_owed--;
+    end
+    req_ready <= ($urandom_range(0, 99) < rate_req_ready);
+
+    // -------------------------------------------------------------- home: responses
+    if (rsp_valid && rsp_ready) begin
+      if (rsp_flit.op == RSP_DATA) begin
+        home_id_data[rsp_flit.id] = 1'b1;
+        if (rsp_flit.beat || rsp_flit.error) rsp_busy = 1'b0;
+        else rsp_second = 1'b1;
+      end else begin
+        home_id_live[rsp_flit.id] = 1'b0;
+        rsp_busy = 1'b0;
+        if (rsp_flit.op == RSP_L2_ACK) l2_done++;
+      end
+    end
+    if (!rsp_busy) begin
+      for (int index = 0; index < home_queue.size(); index++) begin
+        if (home_queue[index].ready_at <= cycle) begin
+          rsp_cur = home_queue[index];
+          home_queue.delete(index);
+          rsp_busy   = 1'b1;
+          rsp_second = 1'b0;
+          break;
+        end
+      end
+    end
+    rsp_valid <= rsp_busy;
+    if (rsp_busy) begin
+      rsp_flit_t flit;
+      flit              = '0;
+      flit.id           = rsp_cur.id;
+      flit.op           = rsp_cur.op;
+      flit.line         = rsp_cur.line;
+      flit.grant_unique = rsp_cur.grant_e;
+      flit.error        = rsp_cur.error;
+      flit.beat         = rsp_second;
+      for (int word = 0; word < BEAT_WORDS; word++) begin
+        flit.data[word*WORD_W+:WORD_W] = home_word(rsp_cur.line, 4 * rsp_second + word);
+        flit.poison[word] = rsp_cur.poison[4*rsp_second+word];
+      end
+      home_id_unique[rsp_cur.id] = rsp_cur.grant_e;
+      home_id_error[rsp_cur.id]  = rsp_cur.error;
+      home_id_poison[rsp_cur.id] = rsp_cur.poison;
+      rsp_flit <= flit;
+    end
+
+    // -------------------------------------------------------------- write-back buffer
+    if (wb_hdr.valid && wb_hdr_ready) begin
+      wb_sent[wb_hdr.slot] = 1'b1;
+    end
+    if (wb_ack.valid) begin
+      if (!wb_used[wb_ack.slot] || !wb_sent[wb_ack.slot]) fail("WbAck for an idle slot");
+      wb_used[wb_ack.slot] = 1'b0;
+      wb_sent[wb_ack.slot] = 1'b0;
+      wbacks++;
+    end
+    if (!(wb_hdr.valid && !wb_hdr_ready)) begin
+      wb_hdr_req_t next;
+      next = '0;
+      if ((txn_made < num_txn) && ($urandom_range(0, 99) < rate_wb)) begin
+        for (int slot = 0; slot < WB_ENTRIES; slot++) begin
+          if (!wb_used[slot]) begin
+            wb_used[slot] = 1'b1;
+            next.valid    = 1'b1;
+            next.slot     = wb_idx_t'(slot);
+            next.line     = {10'h3ff, 32'($urandom)};
+            break;
+          end
+        end
+      end
+      wb_hdr <= next;
+    end
+
+    // -------------------------------------------------------------- MSHR: link side
+    // An untracked or L2-only request is over when the link frees its ID
+    if (id_done.valid && untracked_live[id_done.id]) begin
+      untracked_live[id_done.id] = 1'b0;
+      line_busy[pool_index(untracked_line[id_done.id])] = 1'b0;
+      txn_done++;
+    end
+
+    if (trace && id_done.valid) $display("%0d id_done %0d", cycle, id_done.id);
+    if (trace && mshr_req.valid && mshr_req_ready)
+      $display(
+          "%0d mshr req id %0d line %h owner %0d entry %0d",
+          cycle,
+          req_sent.id,
+          mshr_req.line,
+          mshr_req.owner,
+          mshr_req.entry
+      );
+    if (trace && fill_retire.valid) $display("%0d retire %0d", cycle, fill_retire.idx);
+    if (mshr_req.valid && mshr_req_ready) begin
+      if (!req_sent.valid || (req_sent.entry != mshr_req.entry)) fail("req_sent missing");
+      if (mshr_req.owner == OWNER_MSHR) begin
+        entries[mshr_req.entry].sent = 1'b1;
+        entries[mshr_req.entry].id   = req_sent.id;
+      end else begin
+        untracked_live[req_sent.id]   = 1'b1;
+        untracked_line[req_sent.id]   = mshr_req.line;
+        untracked_unique[req_sent.id] = mshr_req.op == REQ_READ_UNIQUE;
+      end
+      void'(req_queue.pop_front());
+    end else if (req_sent.valid) begin
+      fail("req_sent without a handshake");
+    end
+
+    if (beat_arrive.valid) begin
+      if (!entries[beat_arrive.entry].valid || (entries[beat_arrive.entry].id != beat_arrive.id))
+        fail("beat_arrive for the wrong entry");
+    end
+
+    if (fill_claim.valid) begin
+      if (!entries[fill_claim.idx].valid) fail("claim of a free entry");
+      entries[fill_claim.idx].claimed = 1'b1;
+    end
+
+    if (fill_retire.valid) begin
+      int entry = fill_retire.idx;
+      if (!entries[entry].valid || !entries[entry].claimed) fail("retire of an unclaimed entry");
+      for (int load = 0; load < entries[entry].num_loads; load++) begin
+        if (!entries[entry].returned[load])
+          fail($sformatf("entry %0d retired before load %0d", entry, load));
+      end
+      if (entries[entry].has_store && !entries[entry].store_answered)
+        fail("entry retired before its store");
+      if (!entries[entry].acked) fail("entry retired before its CompAck");
+      entries[entry].valid = 1'b0;
+      line_busy[pool_index(entries[entry].line)] = 1'b0;
+      txn_done++;
+    end
+
+    if (fill_reissue.valid) begin
+      int entry = fill_reissue.idx;
+      mshr_req_t req;
+      if (!entries[entry].valid || !entries[entry].has_store || entries[entry].store_answered)
+        fail("reissue without a waiting store");
+      if (grant_of_entry[entry] && !error_of_entry[entry]) fail("reissue after an E grant");
+      for (int load = 0; load < entries[entry].num_loads; load++) begin
+        if (!entries[entry].returned[load]) fail("reissue before the loads");
+      end
+      entries[entry].num_loads = 0;
+      entries[entry].claimed   = 1'b0;
+      entries[entry].sent      = 1'b0;
+      entries[entry].acked     = 1'b0;
+      req                      = '0;
+      req.valid                = 1'b1;
+      req.op                   = REQ_READ_UNIQUE;
+      req.line                 = entries[entry].line;
+      req.demand               = 1'b1;
+      req.owner                = OWNER_MSHR;
+      req.entry                = mshr_idx_t'(entry);
+      req_queue.push_back(req);
+      reissues++;
+    end
+
+    if (st_done.valid && st_done_ready) begin
+      int entry = int'(st_entry);
+      if (!st_valid) fail("store answered without a pending store");
+      if (st_done.tag != st_tag) fail("store answer tag");
+      if (error_of_entry[entry] != (st_done.status == STATUS_ERROR)) fail("store answer status");
+      entries[entry].store_answered = 1'b1;
+      st_valid = 1'b0;
+      stores_done++;
+    end
+    st_done_ready <= ($urandom_range(0, 3) != 0);
+
+    // -------------------------------------------------------------- merged-load returns
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
+      if (fill_ret[lane].valid) begin
+        int entry = int'(fill_ret[lane].ld.tag) / MAX_MERGED;
+        int load = int'(fill_ret[lane].ld.tag) % MAX_MERGED;
+        int unsigned word = fill_ret[lane].ld.word;
+        bit expect_error;
+        if (!entries[entry].valid || !entries[entry].claimed) fail("load return for an idle entry");
+        else if (load >= int'(entries[entry].num_loads) || entries[entry].returned[load])
+          fail("load returned twice");
+        else begin
+          entries[entry].returned[load] = 1'b1;
+          loads_returned++;
+          if (fill_ret[lane].ld != entries[entry].loads[load]) fail("load fields changed");
+          if (int'(fill_ret[lane].ld.port) != lane) fail("load on the wrong lane");
+          expect_error = error_of_entry[entry] ||
+              expect_poison(poison_of_entry[entry], word, entry, merged_of_entry[entry]);
+          if (fill_ret[lane].error != expect_error)
+            fail($sformatf("load error %0d, expected %0d", fill_ret[lane].error, expect_error));
+          else if (!expect_error && (fill_ret[lane].data != expect_word(
+                  entries[entry].line, word, entry, merged_of_entry[entry]
+              )))
+            fail($sformatf(
+                 "load data %h, expected %h",
+                 fill_ret[lane].data,
+                 expect_word(
+                     entries[entry].line, word, entry, merged_of_entry[entry]
+                 )
+                 ));
+        end
+      end
+    end
+
+    // -------------------------------------------------------------- CompAck from the fill unit
+    if (ack_valid && ack_ready) begin
+      if (acked_id[ack_id]) fail($sformatf("second CompAck for ID %0d", ack_id));
+      acked_id[ack_id] = 1'b1;
+      for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
+        if (entries[entry].valid && entries[entry].claimed && (entries[entry].id == ack_id)) begin
+          entries[entry].acked = 1'b1;
+          for (int load = 0; load < entries[entry].num_loads; load++) begin
+            if (!entries[entry].returned[load]) fail("CompAck before a merged load");
+          end
+        end
+      end
+    end
+
+    // -------------------------------------------------------------- maintenance lane
+    m_step();
+
+    // -------------------------------------------------------------- new transactions
+    if ((txn_made < num_txn) && (req_queue.size() < 4) && ($urandom_range(0, 99) < rate_new)) begin
+      int index = $urandom_range(0, LINE_POOL - 1);
+      int entry = free_entry();
+      int kind = $urandom_range(0, 9);
+      if (!line_busy[index]) begin
+        mshr_req_t req;
+        req       = '0;
+        req.valid = 1'b1;
+        req.line  = pool[index];
+        if ((kind < 6) && (entry >= 0)) begin
+          entries[entry]        = '{default: '0};
+          entries[entry].valid  = 1'b1;
+          entries[entry].line   = pool[index];
+          entries[entry].demand = ($urandom_range(0, 3) != 0);
+          fill_loads(entry, $urandom_range(0, MAX_MERGED));
+          if ((kind >= 4) && !st_valid) begin
+            make_store(entry);
+            entries[entry].demand = 1'b1;
+          end
+          req.op     = entries[entry].write ? REQ_READ_UNIQUE : REQ_READ_SHARED;
+          req.demand = entries[entry].demand;
+          req.owner  = OWNER_MSHR;
+          req.entry  = mshr_idx_t'(entry);
+          req_queue.push_back(req);
+          line_busy[index] = 1'b1;
+          txn_made++;
+        end else if (kind >= 6) begin
+          req.op     = (kind == 9) ? REQ_READ_L2 : (kind == 8) ? REQ_READ_UNIQUE : REQ_READ_SHARED;
+          req.owner  = (kind == 9) ? OWNER_L2 : OWNER_UNTRACKED;
+          req.demand = 1'b0;
+          req_queue.push_back(req);
+          line_busy[index] = 1'b1;
+          txn_made++;
+        end
+      end
+    end
+
+    mshr_req <= (req_queue.size() != 0) ? req_queue[0] : '0;
+
+    // -------------------------------------------------------------- adoption
+    id_update <= '0;
+    search_line[0] <= pool[$urandom_range(0, LINE_POOL-1)];
+    if (search[0].hit && (search[0].owner == OWNER_UNTRACKED) && !line_filling(
+            search_line[0]
+        ) && !entry_on_line(
+            search_line[0]
+        ) && ($urandom_range(
+            0, 99
+        ) < rate_adopt)) begin
+      int entry = free_entry();
+      if (entry >= 0) begin
+        id_update_t update;
+        entries[entry]        = '{default: '0};
+        entries[entry].valid  = 1'b1;
+        entries[entry].line   = search_line[0];
+        entries[entry].demand = 1'b1;
+        entries[entry].sent   = 1'b1;
+        entries[entry].id     = search[0].id;
+        fill_loads(entry, $urandom_range(1, MAX_MERGED));
+        if (!st_valid && ($urandom_range(0, 2) == 0)) make_store(entry);
+        untracked_live[search[0].id] = 1'b0;
+        update                       = '0;
+        update.valid                 = 1'b1;
+        update.id                    = search[0].id;
+        update.owner                 = OWNER_MSHR;
+        update.entry                 = mshr_idx_t'(entry);
+        id_update <= update;
+        adoptions++;
+      end
+    end
+  endtask
+
+  // Maintenance lane: S0 on the handshake, S3 three cycles later, m_done after the line move
+  task automatic m_step();
+    m_s3_t next;
+
+    // S3 checks against a model of the decision
+    if (m_s3.valid) begin
+      m_check();
+    end
+
+    // Done events
+    m_done <= '0;
+    if ((done_queue.size() != 0) && (done_queue[0].at <= cycle)) begin
+      m_move_t move = done_queue.pop_front();
+      m_done_t done;
+      if (move.move) check_line(move);
+      done       = '0;
+      done.valid = 1'b1;
+      done.kind  = MOP_FILL;
+      done.src   = move.slot;
+      m_done <= done;
+    end
+    fb_rd_slot <= (done_queue.size() != 0) ? done_queue[0].slot : '0;
+
+    // Pipeline
+    m_s1.valid <= m_req.valid && m_ready;
+    m_s1.slot  <= m_req.src;
+    m_s1.line  <= m_req.line;
+    m_s2       <= m_s1;
+    next = '0;
+    if (m_s2.valid) begin
+      bit any_entry = entry_on_line(m_s2.line);
+      next.valid   = 1'b1;
+      next.kind    = MOP_FILL;
+      next.src     = m_s2.slot;
+      next.line    = m_s2.line;
+      next.set     = m_s2.line[SET_W-1:0];
+      next.hit     = ($urandom_range(0, 99) < rate_hit);
+      next.hit_way = way_t'($urandom_range(0, NUM_WAYS - 1));
+      next.plru    = plru_t'($urandom);
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        line_state_t state;
+        state.valid    = ($urandom_range(0, 3) != 0);
+        state.dirty    = state.valid && ($urandom_range(0, 1) == 1);
+        state.writable = state.dirty || (state.valid && ($urandom_range(0, 1) == 1));
+        state.prefetch = 1'b0;
+        state.lost     = 1'b0;
+        next.ways[way] = make_tag_entry(tag_t'({$urandom, $urandom} | 64'h1), state);
+      end
+      if (next.hit) begin
+        line_state_t state;
+        state                   = '0;
+        state.valid             = 1'b1;
+        // Tracked fills never find their line writable
+        state.writable          = !any_entry && ($urandom_range(0, 2) == 0);
+        state.dirty             = state.writable && ($urandom_range(0, 1) == 1);
+        state.prefetch          = ($urandom_range(0, 1) == 1);
+        next.ways[next.hit_way] = make_tag_entry(m_s2.line[LINE_W-1-:TAG_W], state);
+      end
+      victim_next(next);
+    end
+    m_s3 <= next;
+    m_ready <= ($urandom_range(0, 99) < rate_m_ready);
+    snp_pending <= ($urandom_range(0, 99) < rate_snoop);
+  endtask
+
+  task automatic victim_next(ref m_s3_t next);
+    victim_t pick;
+    pick       = '0;
+    pick.found = ($urandom_range(0, 9) != 0);
+    pick.way   = way_t'($urandom_range(0, NUM_WAYS - 1));
+    if (next.hit && (pick.way == next.hit_way)) pick.way = way_t'((pick.way + 1) % NUM_WAYS);
+    pick.dirty       = next.ways[pick.way].state.valid && next.ways[pick.way].state.dirty;
+    pick.line        = {next.ways[pick.way].tag, next.set};
+    pick.wb_free     = ($urandom_range(0, 2) != 0);
+    pick.wb_slot     = wb_idx_t'($urandom_range(0, WB_ENTRIES - 1));
+    pick.clean_found = ($urandom_range(0, 2) != 0);
+    pick.clean_way   = way_t'($urandom_range(0, NUM_WAYS - 1));
+    if (next.hit && (pick.clean_way == next.hit_way))
+      pick.clean_way = way_t'((pick.clean_way + 1) % NUM_WAYS);
+    if (pick.clean_found) begin
+      next.ways[pick.clean_way].state.dirty = 1'b0;
+      next.ways[pick.clean_way].state_par   = state_parity(next.ways[pick.clean_way].state);
+    end
+    pick.dirty = next.ways[pick.way].state.valid && next.ways[pick.way].state.dirty;
+    pick.line  = {next.ways[pick.way].tag, next.set};
+    victim <= pick;
+  endtask
+
+  // Reference decision for one S3 pass, written from the fill rules
+  task automatic m_check();
+    fb_idx_t     slot = m_s3.src;
+    id_t         id = id_t'(id_of_line(m_s3.line));
+    bit          release_pass = release_owed[slot];
+    bit          error = home_id_error[id];
+    bit          grant_e = home_id_unique[id];
+    int          entry = -1;
+    bit          store;
+    bit          hit = m_s3.hit;
+    line_state_t hit_state = m_s3.ways[m_s3.hit_way].state;
+    bit          victim_ok = victim.found && (!victim.dirty || victim.wb_free);
+    way_t        way = victim_ok ? victim.way : victim.clean_way;
+    bit          can = victim_ok || victim.clean_found;
+    bit          exp_replay;
+
+    entry = entry_of_id(id);
+    store = (entry >= 0) && st_valid && (int'(st_entry) == entry);
+
+    if (release_pass) begin
+      if (!m_act.release_line || (m_act.rel_line != m_s3.line) || m_act.tag_wr || m_act.wr_line
+          || m_act.rd_line || m_act.replay)
+        fail("release_pass pass");
+      releases++;
+      release_owed[slot] = 1'b0;
+      schedule(slot, 1'b0, m_s3.line, entry, 1'b0);
+      return;
+    end
+
+    exp_replay = !error && (snp_pending || (store && grant_e && !hit && !can));
+    if (m_act.replay != exp_replay) begin
+      fail($sformatf("replay %0d, expected %0d", m_act.replay, exp_replay));
+      return;
+    end
+    if (exp_replay) begin
+      replays++;
+      return;
+    end
+
+    if ((entry >= 0) != fill_claim.valid) fail("claim");
+    if (entry >= 0) begin
+      grant_of_entry[entry]  = grant_e;
+      error_of_entry[entry]  = error;
+      poison_of_entry[entry] = home_id_poison[id];
+      merged_of_entry[entry] = 1'b0;
+    end
+
+    if (error) begin
+      error_fills++;
+      if (m_act.tag_wr || m_act.wr_line || m_act.rd_line || m_act.release_line)
+        fail("error fill acted");
+      schedule(slot, 1'b0, m_s3.line, entry, 1'b0);
+      return;
+    end
+
+    if (hit && (hit_state.writable || !grant_e)) begin
+      drops++;
+      if (m_act.tag_wr || m_act.wr_line || m_act.rd_line || m_act.release_line) fail("drop acted");
+      schedule(slot, 1'b0, m_s3.line, entry, 1'b0);
+    end else if (hit) begin
+      upgrades++;
+      if (!m_act.tag_wr || (m_act.tag_way != m_s3.hit_way)) fail("upgrade tag write");
+      if (store) begin
+        merged_of_entry[entry] = 1'b1;
+        if (!m_act.wr_line || (m_act.wr_way != m_s3.hit_way) || !m_act.wr_tag.state.dirty
+            || m_act.tag_val.state.valid)
+          fail("upgrade with the store");
+      end else if (m_act.wr_line || !m_act.tag_val.state.writable || !m_act.tag_val.state.valid
+                   || m_act.tag_val.state.dirty) begin
+        fail("upgrade in place");
+      end
+      schedule(slot, m_act.wr_line, m_s3.line, entry, store);
+    end else if (can) begin
+      bit way_valid = m_s3.ways[way].state.valid;
+      bit dirty = victim_ok && victim.dirty;
+      installs++;
+      if (store && grant_e) merged_of_entry[entry] = 1'b1;
+      if (!m_act.wr_line || (m_act.wr_way != way) || (m_act.wr_slot != slot)) fail("install way");
+      if (m_act.tag_wr != way_valid) fail("install invalidation");
+      if (m_act.rd_line != dirty) fail("install victim read");
+      if (dirty && (m_act.rd_slot != victim.wb_slot)) fail("victim write-back slot");
+      if (m_act.release_line != way_valid) fail("victim release_pass");
+      if (way_valid && (m_act.rel_line != {m_s3.ways[way].tag, m_s3.set})) fail("victim line");
+      if (m_act.wr_tag.tag != m_s3.line[LINE_W-1-:TAG_W]) fail("install tag");
+      if (!m_act.wr_tag.state.valid || (m_act.wr_tag.state.writable != grant_e)
+          || (m_act.wr_tag.state.dirty != (store && grant_e)))
+        fail("install state");
+      if (m_act.wr_tag.state.prefetch != ((entry >= 0) ? !entries[entry].demand : 1'b1))
+        fail("install prefetch bit");
+      if (!m_act.plru_touch) fail("install PLRU touch");
+      schedule(slot, 1'b1, m_s3.line, entry, store && grant_e);
+    end else begin
+      noway++;
+      if (m_act.tag_wr || m_act.wr_line || m_act.rd_line || m_act.release_line)
+        fail("no-way acted");
+      schedule(slot, 1'b0, m_s3.line, entry, 1'b0);
+      if ((entry >= 0) && (entries[entry].num_loads != 0)) release_owed[slot] = 1'b1;
+    end
+  endtask
+
+  // Line data at the done of a move, read through the line mover's port
+  task automatic check_line(m_move_t move);
+    if (fb_rd_slot != move.slot) fail("line mover port not on the slot");
+    for (int word = 0; word < WORDS_PER_LINE; word++) begin
+      bit poisoned = (move.entry >= 0) ? expect_poison(
+          home_id_poison[move.id], word, move.entry, move.dirty
+      ) : home_id_poison[move.id][word];
+      if (poisoned != check_poison[word])
+        fail($sformatf(
+             "line %h word %0d poison %0d, expected %0d",
+             move.line,
+             word,
+             check_poison[word],
+             poisoned
+             ));
+      else if (!poisoned && (check_data[word] != expect_word(
+              move.line, word, move.entry, move.dirty
+          )))
+        fail($sformatf(
+             "line %h word %0d data %h, expected %h",
+             move.line,
+             word,
+             check_data[word],
+             expect_word(
+                 move.line, word, move.entry, move.dirty
+             )
+             ));
+    end
+  endtask
+
+  task automatic schedule(fb_idx_t slot, bit move, line_t line, int entry, bit dirty);
+    m_move_t item;
+    int unsigned last = (done_queue.size() != 0) ? done_queue[$].at : 0;
+    item.slot  = slot;
+    item.move  = move;
+    item.line  = line;
+    item.entry = entry;
+    item.dirty = dirty;
+    item.id    = id_of_line(line);
+    item.at    = move ? cycle + $urandom_range(4, 12) : cycle + 1;
+    if (item.at <= last) item.at = last + 1;
+    done_queue.push_back(item);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    void'($value$plusargs("txn=%d", num_txn));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    for (int index = 0; index < LINE_POOL; index++) begin
+      // Lines share a few sets so installs and same-set passes meet
+      pool[index] = {36'(index * 7919 + 1), 6'(index % 5)};
+      line_busy[index] = 1'b0;
+    end
+    req_ready     = 1'b0;
+    req_credit    = 1'b0;
+    rsp_valid     = 1'b0;
+    rsp_flit      = '0;
+    wb_hdr        = '0;
+    mshr_req      = '0;
+    id_update     = '0;
+    search_line   = '0;
+    m_ready       = 1'b0;
+    m_s3          = '0;
+    m_done        = '0;
+    snp_pending   = 1'b0;
+    victim        = '0;
+    fb_rd_slot    = '0;
+    st_done_ready = 1'b0;
+    rst_n         = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while (((txn_done < txn_made) || (txn_made < num_txn) || (home_queue.size() != 0)
+            || rsp_busy) && (cycle < MAX_CYCLES)) begin
+      @(posedge clk);
+      if ((reset_at != 0) && (cycle == reset_at)) begin
+        rst_n <= 1'b0;
+        @(negedge clk);
+        tb_reset();
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        resets++;
+      end
+    end
+    repeat (50) @(posedge clk);
+
+    if (cycle >= MAX_CYCLES)
+      fail($sformatf("hang: %0d of %0d transactions done", txn_done, txn_made));
+    if (free_ids != (ID_W + 1)'(WB_ID_BASE))
+      fail($sformatf("%0d read IDs free at the end", free_ids));
+    if (untracked_cnt != '0) fail("untracked IDs left at the end");
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      if (fill_busy[slot].valid) fail($sformatf("slot %0d busy at the end", slot));
+    end
+
+    $display("transactions %0d, loads %0d, installs %0d, upgrades %0d, drops %0d, no-way %0d",
+             txn_done, loads_returned, installs, upgrades, drops, noway);
+    $display("replays %0d, releases %0d, reissues %0d, adoptions %0d, stores %0d, error fills %0d",
+             replays, releases, reissues, adoptions, stores_done, error_fills);
+    $display("write-backs %0d, L2-only %0d, CompAcks %0d, resets %0d", wbacks, l2_done, acks_seen,
+             resets);
+    if (errors != 0) $fatal(1, "0 passed, 1 failed");
+    $display("1 passed, 0 failed");
+    $finish;
+  end
+
+endmodule
