@@ -144,6 +144,26 @@ module mdl_pipe
   m_done_t                                           move_done;
 
   // ---------------------------------------------------------------------------
+  // Port valids and readies
+  // ---------------------------------------------------------------------------
+
+  // Held low in reset, also before the first clock edge of a reset that begins
+  // with rst_ni already low
+  logic         [  NUM_LD_PORTS-1:0]                 ld_ready;
+  logic         [  NUM_LD_PORTS-1:0]                 ld_resp_valid;
+  logic         [  NUM_LD_PORTS-1:0]                 tlb_valid;
+  logic         [  NUM_ST_PORTS-1:0]                 st_ready;
+  logic         [  NUM_ST_PORTS-1:0]                 st_resp_valid;
+  logic                                              rel_valid;
+
+  assign ld_req_ready_o  = ld_ready & {NUM_LD_PORTS{rst_ni}};
+  assign ld_resp_valid_o = ld_resp_valid & {NUM_LD_PORTS{rst_ni}};
+  assign tlb_req_valid_o = tlb_valid & {NUM_LD_PORTS{rst_ni}};
+  assign st_req_ready_o  = st_ready & {NUM_ST_PORTS{rst_ni}};
+  assign st_resp_valid_o = st_resp_valid & {NUM_ST_PORTS{rst_ni}};
+  assign rel_valid_o     = rel_valid && rst_ni;
+
+  // ---------------------------------------------------------------------------
   // Load lanes
   // ---------------------------------------------------------------------------
 
@@ -157,11 +177,11 @@ module mdl_pipe
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .req_valid_i    (ld_req_valid_i[port]),
-        .req_ready_o    (ld_req_ready_o[port]),
+        .req_ready_o    (ld_ready[port]),
         .req_i          (ld_req_i[port]),
-        .resp_valid_o   (ld_resp_valid_o[port]),
+        .resp_valid_o   (ld_resp_valid[port]),
         .resp_o         (ld_resp_o[port]),
-        .tlb_req_valid_o(tlb_req_valid_o[port]),
+        .tlb_req_valid_o(tlb_valid[port]),
         .tlb_req_o      (tlb_req_o[port]),
         .tlb_resp_i     (tlb_resp_i[port]),
         .fill_ret_i     (fill_ret_i[port]),
@@ -209,9 +229,9 @@ module mdl_pipe
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .req_valid_i    (st_req_valid_i[port]),
-        .req_ready_o    (st_req_ready_o[port]),
+        .req_ready_o    (st_ready[port]),
         .req_i          (st_req_i[port]),
-        .resp_valid_o   (st_resp_valid_o[port]),
+        .resp_valid_o   (st_resp_valid[port]),
         .resp_o         (st_resp_o[port]),
         .rq_valid_i     (st_rq_valid),
         .rq_op_i        (rq_inj_i.op),
@@ -416,7 +436,7 @@ module mdl_pipe
       .m_fill_act_i     (m_fill_act_i),
       .m_snp_act_i      (m_snp_act_i),
       .wb_alloc_o       (wb_alloc_o),
-      .rel_valid_o      (rel_valid_o),
+      .rel_valid_o      (rel_valid),
       .rel_line_o       (rel_line_o),
       .move_valid_o     (move_valid),
       .move_o           (move),
