@@ -1,0 +1,2001 @@
+// MSHR file and retry queue against link, fill, write-back, lane and retry-queue models
+module tb_mshr #(
+    parameter int unsigned MSHR_ENTRIES = 16,
+    parameter int unsigned RQ_ENTRIES   = 32
+);
+
+  import mdl_pkg::*;
+
+  localparam time CLK_PERIOD = 10ns;
+  localparam int unsigned READ_IDS = WB_ID_BASE;
+  localparam int unsigned PREFETCH_ID_CAP = WB_ID_BASE - MSHR_ENTRIES;
+  localparam int unsigned NUM_TAGS = 256;
+  localparam int unsigned LINE_POOL = 160;
+  localparam int unsigned DRAIN_CYCLES = 20000;
+
+  // Fill pipeline offsets from the first beat
+  localparam int FILL_PASS = 2;
+  localparam int FILL_CLAIM = 3;
+  localparam int FILL_VIEW = 4;
+  localparam int FILL_RETIRE = 5;
+  localparam int FILL_DONE = 6;
+
+  logic                             clk;
+  logic                             rst_n;
+
+  cfg_t                             cfg;
+  miss_req_t   [NUM_MISS_PORTS-1:0] miss_req;
+  miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp;
+  id_search_t  [NUM_MISS_PORTS-1:0] id_search;
+  logic        [NUM_MISS_PORTS-1:0] wb_hit;
+  logic        [NUM_CORE_LANES-1:0] rq_hit;
+  rq_push_t    [NUM_MISS_PORTS-1:0] rq_push;
+  logic        [        RQ_IDX_W:0] rq_free_cnt;
+  logic                             rq_waiters;
+  mshr_cmd_t                        entry_freed;
+  m_s3_t                            m_s3;
+  logic                             m_hit;
+  mshr_idx_t                        m_entry;
+  way_mask_t                        busy_ways;
+  mshr_idx_t                        view_idx;
+  mshr_view_t                       view;
+  mshr_cmd_t                        fill_claim;
+  mshr_cmd_t                        fill_reissue;
+  mshr_cmd_t                        fill_retire;
+  req_sent_t                        beat_arrive;
+  pend_st_t                         pend_st;
+  mshr_req_t                        mshr_req;
+  logic                             mshr_req_ready;
+  req_sent_t                        req_sent;
+  id_update_t  [NUM_MISS_PORTS-1:0] id_update;
+  logic        [            ID_W:0] untracked_cnt;
+  logic        [            ID_W:0] free_ids;
+  perf_evt_t                        perf;
+  id_event_t                        id_done;
+  line_event_t                      line_release;
+  rq_inj_t                          inj;
+  logic                             inj_ready;
+
+  mdl_mshr #(
+      .NUM_SETS    (NUM_SETS_DEF),
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .RQ_ENTRIES  (RQ_ENTRIES)
+  ) u_mshr (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .miss_req_i      (miss_req),
+      .miss_rsp_o      (miss_rsp),
+      .id_search_i     (id_search),
+      .wb_hit_i        (wb_hit),
+      .rq_hit_i        (rq_hit),
+      .rq_push_o       (rq_push),
+      .rq_free_cnt_i   (rq_free_cnt),
+      .rq_waiters_i    (rq_waiters),
+      .entry_freed_o   (entry_freed),
+      .m_s3_i          (m_s3),
+      .m_hit_o         (m_hit),
+      .m_entry_o       (m_entry),
+      .busy_ways_o     (busy_ways),
+      .view_idx_i      (view_idx),
+      .view_o          (view),
+      .fill_claim_i    (fill_claim),
+      .fill_reissue_i  (fill_reissue),
+      .fill_retire_i   (fill_retire),
+      .beat_arrive_i   (beat_arrive),
+      .pend_st_o       (pend_st),
+      .mshr_req_o      (mshr_req),
+      .mshr_req_ready_i(mshr_req_ready),
+      .req_sent_i      (req_sent),
+      .id_update_o     (id_update),
+      .untracked_cnt_i (untracked_cnt),
+      .free_ids_i      (free_ids),
+      .perf_o          (perf)
+  );
+
+  mdl_rq #(
+      .RQ_ENTRIES(RQ_ENTRIES)
+  ) u_rq (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .push_i        (rq_push),
+      .free_cnt_o    (rq_free_cnt),
+      .waiters_o     (rq_waiters),
+      .entry_freed_i (entry_freed),
+      .id_done_i     (id_done),
+      .line_release_i(line_release),
+      .inj_o         (inj),
+      .inj_ready_i   (inj_ready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+
+  string       test_name;
+  miss_mode_e  mode;
+  int          cycle;
+  int unsigned errors;
+  int unsigned decisions;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 30) begin
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Knobs
+  int ready_percent;
+  int inject_ready_percent;
+  int latency_min;
+  int latency_max;
+  bit responses_on;
+  bit generate_on;
+  int generate_percent;
+  int evict_percent;
+  int grant_shared_percent;
+
+  // Sums of the event outputs
+  int sum_full;
+  int sum_untracked;
+  int sum_l2;
+  int sum_reclaim;
+  int sum_d2p;
+  int sum_rq_retry;
+  int sum_pf_drop;
+
+  // ---------------------------------------------------------------------------
+  // Link model: IDs, headers and responses
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit        busy;
+    bit        started;
+    bit        oneshot;
+    line_t     line;
+    owner_e    owner;
+    mshr_idx_t entry;
+    req_op_e   op;
+    bit        demand;
+    int        due;
+  } link_id_t;
+
+  link_id_t link_ids        [READ_IDS];
+  int       header_count;
+  int       oneshot_headers;
+
+  typedef struct {
+    int        start;
+    int        id;
+    owner_e    owner;
+    mshr_idx_t entry;
+    bit        has_entry;
+    line_t     line;
+    bit        unique_grant;
+    bit        reissue;
+  } fill_t;
+
+  fill_t fills[$];
+  int    last_start;
+  int    forced_id;
+  int    forced_cycle;
+  int    sent_id;
+
+  function automatic int lowest_free_id();
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (!link_ids[id].busy) begin
+        return id;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit off_entry(owner_e owner);
+    return owner == OWNER_UNTRACKED || owner == OWNER_L2;
+  endfunction
+
+  function automatic int outstanding_off_entry(line_t line);
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (link_ids[id].busy && off_entry(link_ids[id].owner) && link_ids[id].line == line) begin
+        return id;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cache, write-back buffer and lane models
+  // ---------------------------------------------------------------------------
+
+  bit    installed [line_t];
+  int    wb_release_at [line_t];
+  line_t line_pool [LINE_POOL];
+
+  typedef struct {
+    bit      live;
+    int      state;
+    mem_op_t op;
+    bit      write;
+  } demand_t;
+
+  // Demand states
+  localparam int D_FREE = 0;
+  localparam int D_WAIT = 1;
+  localparam int D_MSHR = 2;
+  localparam int D_QUEUED = 3;
+  localparam int D_RESEND = 4;
+
+  demand_t demands      [NUM_TAGS];
+  int      demands_live;
+  int      demands_done;
+  bit      store_live;
+
+  typedef struct {
+    int        ready_at;
+    miss_req_t req;
+  } resend_t;
+
+  resend_t   resend     [             $];
+  miss_req_t staged     [NUM_MISS_PORTS];
+  bit        staged_any;
+
+  function automatic line_t line_at(int index);
+    return line_pool[index];
+  endfunction
+
+  function automatic int free_tag();
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      if (!demands[tag].live) begin
+        return tag;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic miss_req_t make_miss(op_kind_e kind, line_t line, int tag, bit retried);
+    miss_req_t req;
+    req = '0;
+    req.valid = 1'b1;
+    req.op.kind = kind;
+    req.op.tag = 8'(tag);
+    req.op.paddr = {line, 3'($urandom_range(7)), 3'($urandom_range(7))};
+    req.op.size = size_e'($urandom_range(3));
+    req.op.sign = 1'($urandom_range(1));
+    req.op.data = {$urandom(), $urandom()};
+    req.op.mask = 8'($urandom_range(1, 255));
+    req.op.retried = retried;
+    req.op.port = (kind == OP_STORE || kind == OP_RFO) ? 2'($urandom_range(1)) :
+        2'($urandom_range(2));
+    req.lane           = (kind == OP_STORE || kind == OP_RFO) ? LANE_W'(3 + req.op.port) :
+                                                                 LANE_W'(req.op.port);
+    req.write = kind == OP_STORE || kind == OP_RFO;
+    return req;
+  endfunction
+
+  // A new demand gets a tag that no other live demand holds
+  function automatic miss_req_t new_demand(op_kind_e kind, line_t line);
+    int        tag;
+    miss_req_t req;
+    tag                = free_tag();
+    req                = make_miss(kind, line, tag, 1'b0);
+    demands[tag].live  = 1'b1;
+    demands[tag].state = D_WAIT;
+    demands[tag].op    = req.op;
+    demands[tag].write = kind == OP_STORE;
+    demands_live++;
+    if (kind == OP_STORE) begin
+      store_live = 1'b1;
+    end
+    return req;
+  endfunction
+
+  function automatic void complete_demand(int tag, string how);
+    if (!demands[tag].live) begin
+      fail($sformatf("demand tag %0d completed twice (%s)", tag, how));
+      return;
+    end
+    demands[tag].live = 1'b0;
+    demands_live--;
+    demands_done++;
+    if (demands[tag].op.kind == OP_STORE) begin
+      store_live = 1'b0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model of the MSHR entries, kept from the decisions, and of the retry queue
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit    valid;
+    line_t line;
+    bit    demand;
+    int    phase;
+    id_t   id;
+    int    tags[MAX_MERGED];
+    int    num_tags;
+    bit    has_store;
+    int    store_tag;
+  } model_entry_t;
+
+  localparam int P_UNSENT = 0;
+  localparam int P_SENT = 1;
+  localparam int P_ARRIVE = 2;
+  localparam int P_FILL = 3;
+
+  model_entry_t entries[MSHR_ENTRIES];
+
+  function automatic model_entry_t no_entry();
+    model_entry_t entry;
+    entry.valid     = 1'b0;
+    entry.line      = '0;
+    entry.demand    = 1'b0;
+    entry.phase     = P_UNSENT;
+    entry.id        = '0;
+    entry.num_tags  = 0;
+    entry.has_store = 1'b0;
+    entry.store_tag = 0;
+    for (int slot = 0; slot < MAX_MERGED; slot++) begin
+      entry.tags[slot] = 0;
+    end
+    return entry;
+  endfunction
+
+  typedef struct {
+    mem_op_t  op;
+    rq_wait_e kind;
+    id_t      wait_id;
+    bit       awake;
+  } model_rq_t;
+
+  model_rq_t   rq_model      [$];
+  model_rq_t   rq_slot;
+  bit          rq_slot_valid;
+  id_event_t   last_id_done;
+  line_event_t last_release;
+
+  // What the decision of each port must satisfy, made in the decision cycle
+  typedef struct {
+    bit        valid;
+    miss_req_t req;
+    bit        entry_hit;
+    int        entry;
+    bit        bypass;
+    int        loads_before;
+    bit        leader;
+    int        leader_port;
+    bit        wb;
+    int        off_id;
+    owner_e    off_owner;
+  } expect_t;
+
+  expect_t    expect_q                 [NUM_MISS_PORTS];
+
+  // A freed entry raised while demands wait for entries is held for a retried miss, until a
+  // retried miss or a hit of one lets it go or the hold runs out
+  int         held_since               [  MSHR_ENTRIES];
+  int         last_release_event;
+  // Reclaimable entries of the previous cycle's decisions, lowest first, and the unsent
+  // prefetch entry that the issue logic may have been about to send
+  int         eligible_next            [             $];
+  int         unsent_prefetch_next;
+  id_update_t updates_q                [NUM_MISS_PORTS];
+  int         busy_at_decision;
+  int         prefetch_ids_at_decision;
+
+  // ---------------------------------------------------------------------------
+  // Drive: inputs of one cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic drive_cycle();
+    int misses;
+
+    miss_req      = '0;
+    id_search     = '0;
+    wb_hit        = '0;
+    rq_hit        = '0;
+    m_s3          = '0;
+    view_idx      = '0;
+    fill_claim    = '0;
+    fill_reissue  = '0;
+    fill_retire   = '0;
+    beat_arrive   = '0;
+    req_sent      = '0;
+    id_done       = '0;
+    line_release  = '0;
+    cfg.mode      = mode;
+
+    // Registered link counts
+    untracked_cnt = '0;
+    free_ids      = '0;
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (link_ids[id].busy && off_entry(link_ids[id].owner)) begin
+        untracked_cnt++;
+      end
+      if (!link_ids[id].busy) begin
+        free_ids++;
+      end
+    end
+
+    // Header channel
+    mshr_req_ready = ($urandom_range(99) < ready_percent) && (lowest_free_id() >= 0);
+    sent_id        = lowest_free_id();
+    if (mshr_req.valid && mshr_req_ready) begin
+      req_sent.valid = 1'b1;
+      req_sent.entry = mshr_req.entry;
+      req_sent.id    = id_t'(sent_id);
+    end
+
+    // Responses: one new Data response every two cycles at most
+    if ((forced_cycle == cycle) && (forced_id >= 0)) begin
+      start_fill(forced_id);
+    end else if (responses_on && (last_start + 2 <= cycle)) begin
+      int pick;
+      pick = -1;
+      for (int id = 0; id < READ_IDS; id++) begin
+        if (link_ids[id].busy && !link_ids[id].started && link_ids[id].op != REQ_READ_L2 &&
+            link_ids[id].due <= cycle && (pick < 0 || link_ids[id].due < link_ids[pick].due)) begin
+          pick = id;
+        end
+      end
+      if (pick >= 0) begin
+        start_fill(pick);
+      end
+    end
+
+    foreach (fills[index]) begin
+      int offset;
+      offset = cycle - fills[index].start;
+      if (offset == 0 && fills[index].owner == OWNER_MSHR) begin
+        beat_arrive.valid = 1'b1;
+        beat_arrive.entry = fills[index].entry;
+        beat_arrive.id    = id_t'(fills[index].id);
+      end
+      if (offset == FILL_PASS) begin
+        m_s3.valid = 1'b1;
+        m_s3.kind  = MOP_FILL;
+        m_s3.line  = fills[index].line;
+        m_s3.set   = fills[index].line[SET_W-1:0];
+      end
+      if (offset == FILL_CLAIM && fills[index].has_entry) begin
+        fill_claim.valid = 1'b1;
+        fill_claim.idx   = fills[index].entry;
+      end
+      if (offset == FILL_VIEW && fills[index].has_entry) begin
+        view_idx = fills[index].entry;
+      end
+      if (offset == FILL_RETIRE && fills[index].has_entry) begin
+        if (fills[index].reissue) begin
+          fill_reissue.valid = 1'b1;
+          fill_reissue.idx   = fills[index].entry;
+        end else begin
+          fill_retire.valid = 1'b1;
+          fill_retire.idx   = fills[index].entry;
+        end
+      end
+      if (offset == FILL_DONE) begin
+        id_done.valid = 1'b1;
+        id_done.id    = id_t'(fills[index].id);
+      end
+    end
+
+    // L2Ack in a cycle without a fill's CompAck
+    if (responses_on && !id_done.valid) begin
+      for (int id = 0; id < READ_IDS; id++) begin
+        if (!id_done.valid && link_ids[id].busy && link_ids[id].op == REQ_READ_L2 &&
+            link_ids[id].due <= cycle) begin
+          id_done.valid = 1'b1;
+          id_done.id    = id_t'(id);
+        end
+      end
+    end
+
+    // Write-back buffer releases, one a cycle
+    foreach (wb_release_at[line]) begin
+      if (!line_release.valid && wb_release_at[line] <= cycle) begin
+        line_release.valid = 1'b1;
+        line_release.line  = line;
+      end
+    end
+
+    inj_ready = $urandom_range(99) < inject_ready_percent;
+
+    // Misses: staged ones, else resends and new traffic
+    misses = 0;
+    if (staged_any) begin
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        miss_req[port] = staged[port];
+        staged[port]   = '0;
+      end
+      staged_any = 1'b0;
+    end else begin
+      for (int index = 0; index < resend.size() && misses < NUM_MISS_PORTS; index++) begin
+        if (resend[index].ready_at <= cycle) begin
+          miss_req_t req;
+          req = resend[index].req;
+          if (installed.exists(line_of(req.op.paddr))) begin
+            hit_demand(req);
+            resend.delete(index);
+            index--;
+          end else begin
+            miss_req[misses] = req;
+            misses++;
+            resend.delete(index);
+            index--;
+          end
+        end
+      end
+      if (generate_on) begin
+        for (int attempt = 0; attempt < NUM_MISS_PORTS; attempt++) begin
+          if (misses < NUM_MISS_PORTS && $urandom_range(99) < generate_percent) begin
+            miss_req_t req;
+            line_t     line;
+            int        pick;
+            line = line_at($urandom_range(LINE_POOL - 1));
+            pick = $urandom_range(99);
+            if (pick < 55 && demands_live < NUM_TAGS - 8) begin
+              req = new_demand(OP_LOAD, line);
+            end else if (pick < 65 && !store_live && demands_live < NUM_TAGS - 8) begin
+              req = new_demand(OP_STORE, line);
+            end else if (pick < 85) begin
+              req = make_miss(OP_PREFETCH, line, 0, 1'b0);
+            end else begin
+              req = make_miss(OP_RFO, line, 0, 1'b0);
+            end
+            if (installed.exists(line)) begin
+              if (req.op.kind inside {OP_LOAD, OP_STORE}) begin
+                hit_demand(req);
+              end
+            end else begin
+              miss_req[misses] = req;
+              misses++;
+            end
+          end
+        end
+      end
+      // Shuffle the ports so that demands and prefetches come in any order
+      for (int port = NUM_MISS_PORTS - 1; port > 0; port--) begin
+        int        other;
+        miss_req_t swap;
+        other           = $urandom_range(port);
+        swap            = miss_req[port];
+        miss_req[port]  = miss_req[other];
+        miss_req[other] = swap;
+      end
+    end
+
+    // Searches of the link and the write-back buffer
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (miss_req[port].valid) begin
+        line_t line;
+        int    id;
+        line = line_of(miss_req[port].op.paddr);
+        id   = outstanding_off_entry(line);
+        if (id >= 0) begin
+          id_search[port].hit          = 1'b1;
+          id_search[port].id           = id_t'(id);
+          id_search[port].owner        = link_ids[id].owner;
+          id_search[port].grant_unique = link_ids[id].op == REQ_READ_UNIQUE;
+        end
+        wb_hit[port] = wb_release_at.exists(line);
+      end
+    end
+  endtask
+
+  task automatic start_fill(int id);
+    fill_t fill;
+    fill.start = cycle;
+    fill.id = id;
+    fill.owner = link_ids[id].owner;
+    fill.entry = link_ids[id].entry;
+    fill.has_entry = 1'b0;
+    fill.line = link_ids[id].line;
+    fill.unique_grant = (link_ids[id].op == REQ_READ_UNIQUE) ||
+        ($urandom_range(99) >= grant_shared_percent);
+    fill.reissue = 1'b0;
+    fills.push_back(fill);
+    link_ids[id].started = 1'b1;
+    last_start           = cycle;
+  endtask
+
+  // A demand whose line is present completes in its lane
+  task automatic hit_demand(miss_req_t req);
+    int tag;
+    if (!(req.op.kind inside {OP_LOAD, OP_STORE})) begin
+      return;
+    end
+    tag = int'(req.op.tag);
+    if (req.op.retried) begin
+      rq_hit[req.lane] = 1'b1;
+    end
+    complete_demand(tag, "hit");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Observe: outputs of the cycle, checks and the model's edge
+  // ---------------------------------------------------------------------------
+
+  task automatic observe_cycle();
+    apply_decisions();
+    check_limits();
+    expect_decisions();
+    link_edge();
+    fill_edge();
+    rq_edge();
+    lane_edge();
+    sum_events();
+  endtask
+
+  // Decisions of the previous cycle, now on miss_rsp
+  task automatic apply_decisions();
+    int reclaims_seen[$];
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (miss_rsp[port].valid !== expect_q[port].valid) begin
+        fail($sformatf(
+             "port %0d: response valid %b for miss valid %b",
+             port,
+             miss_rsp[port].valid,
+             expect_q[port].valid
+             ));
+      end
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        expect_t   exp;
+        miss_rsp_t rsp;
+        bit        demand;
+        exp = expect_q[port];
+        rsp = miss_rsp[port];
+        if (!exp.valid || !rsp.valid) begin
+          continue;
+        end
+        demand = exp.req.op.kind inside {OP_LOAD, OP_STORE};
+        if (demand != (pass == 0)) begin
+          continue;
+        end
+        decisions++;
+        check_decision(port, exp, rsp, reclaims_seen);
+        take_decision(port, exp, rsp);
+      end
+    end
+  endtask
+
+  function automatic bit seen_in(int value, int list[$]);
+    foreach (list[index]) begin
+      if (list[index] == value) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_decision(int port, expect_t exp, miss_rsp_t rsp, ref int reclaims_seen[$]);
+    bit    demand;
+    bit    store;
+    string what;
+    demand = exp.req.op.kind inside {OP_LOAD, OP_STORE};
+    store = exp.req.op.kind == OP_STORE;
+    what = $sformatf(
+        "port %0d %s line %h: %s",
+        port,
+        exp.req.op.kind.name(),
+        line_of(
+            exp.req.op.paddr
+        ),
+        rsp.act.name()
+    );
+
+    if (demand && rsp.act == MISS_DROPPED) begin
+      fail({what, ", a demand is never dropped"});
+    end
+    if (!demand && !(rsp.act inside {MISS_ALLOCATED, MISS_DROPPED})) begin
+      fail({what, ", a prefetch is allocated or dropped"});
+    end
+
+    if (exp.bypass) begin
+      if (rsp.act != (demand ? MISS_REPLAY : MISS_DROPPED)) begin
+        fail({what, ", expected a replay or drop while the line's fill passes"});
+      end
+    end else if (exp.entry_hit) begin
+      if (!demand) begin
+        if (rsp.act != MISS_DROPPED) fail({what, ", expected a drop on a live entry"});
+      end else if (store || exp.loads_before < MAX_MERGED) begin
+        if (rsp.act != MISS_MERGED || int'(rsp.entry) != exp.entry) begin
+          fail($sformatf("%s, expected a merge into entry %0d", what, exp.entry));
+        end
+      end else if (entries[exp.entry].phase inside {P_SENT, P_ARRIVE}) begin
+        if (!(rsp.act inside {MISS_QUEUED, MISS_RETRY})) begin
+          fail({what, ", a ninth load goes to the retry queue"});
+        end
+      end else if (rsp.act != MISS_REPLAY) begin
+        fail({what, ", a ninth load replays while its entry is unsent"});
+      end
+    end else if (!exp.leader) begin
+      expect_t leader;
+      leader = expect_q[exp.leader_port];
+      if (!demand) begin
+        if (rsp.act != MISS_DROPPED) fail({what, ", a prefetch behind a miss to its line drops"});
+      end else if (miss_rsp[exp.leader_port].act inside {MISS_MERGED, MISS_ALLOCATED}) begin
+        if (rsp.act != MISS_MERGED || rsp.entry != miss_rsp[exp.leader_port].entry) begin
+          fail({what, ", expected to share the entry of the first miss to its line"});
+        end
+      end
+    end else if (exp.wb) begin
+      if (rsp.act != (demand ? MISS_QUEUED : MISS_DROPPED) && rsp.act != MISS_RETRY) begin
+        fail({what, ", a miss to a line in the write-back buffer waits or drops"});
+      end
+    end else if (exp.off_id >= 0) begin
+      if (!demand) begin
+        if (rsp.act != MISS_DROPPED) fail({what, ", a prefetch to an outstanding line drops"});
+      end else if (exp.off_owner == OWNER_L2) begin
+        if (!(rsp.act inside {MISS_QUEUED, MISS_RETRY})) begin
+          fail({what, ", a demand waits for the READ_L2 of its line"});
+        end
+      end else if (rsp.act == MISS_ALLOCATED) begin
+        bit found;
+        found = 1'b0;
+        for (int other = 0; other < NUM_MISS_PORTS; other++) begin
+          if (updates_q[other].valid && updates_q[other].owner == OWNER_MSHR &&
+              updates_q[other].id == id_t'(exp.off_id) && updates_q[other].entry == rsp.entry) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) fail({what, ", an adopting demand moves the ID to its entry"});
+      end else if (!(rsp.act inside {MISS_QUEUED, MISS_RETRY})) begin
+        fail({what, ", a demand to an untracked line adopts or waits"});
+      end
+    end else if (rsp.act == MISS_ALLOCATED) begin
+      int victim;
+      victim = int'(rsp.entry);
+      if (entries[victim].valid) begin
+        int skipped;
+        bit listed;
+        if (mode != MODE_RECLAIM || !demand) begin
+          fail({what, ", reclaim outside the reclaim mode or by a prefetch"});
+        end
+        listed  = 1'b0;
+        skipped = 0;
+        foreach (eligible_next[index]) begin
+          if (eligible_next[index] == victim) begin
+            listed = 1'b1;
+            break;
+          end
+          if (!seen_in(eligible_next[index], reclaims_seen)) begin
+            if (eligible_next[index] == unsent_prefetch_next) begin
+              skipped++;
+            end else begin
+              skipped += 2;
+            end
+          end
+        end
+        if (!listed || skipped > 1) begin
+          fail($sformatf(
+               "%s, entry %0d is not the lowest-numbered reclaimable prefetch entry", what, victim
+               ));
+        end
+        reclaims_seen.push_back(victim);
+        if (entries[victim].phase == P_SENT) begin
+          bit found;
+          found = 1'b0;
+          for (int other = 0; other < NUM_MISS_PORTS; other++) begin
+            if (updates_q[other].valid && updates_q[other].owner == OWNER_UNTRACKED &&
+                updates_q[other].id == entries[victim].id) begin
+              found = 1'b1;
+            end
+          end
+          if (!found) fail({what, ", a sent prefetch that is reclaimed goes on untracked"});
+        end
+      end else begin
+        if (!demand && busy_at_decision >= int'(cfg.watermark)) begin
+          fail({what, ", prefetch allocated at the watermark"});
+        end
+        if (!exp.req.op.retried && held_since[victim] >= 0 && held_since[victim] < cycle - 1 &&
+            last_release_event < held_since[victim] && cycle - 1 - held_since[victim] < 60) begin
+          fail($sformatf(
+               "%s, entry %0d held for the retry queue since cycle %0d",
+               what,
+               victim,
+               held_since[victim]
+               ));
+        end
+      end
+      held_since[victim] = -1;
+    end
+    if (exp.req.op.retried && !(rsp.act inside {MISS_ALLOCATED, MISS_REPLAY})) begin
+      last_release_event = cycle - 1;
+    end
+  endtask
+
+  // Fold a decision into the entry model and the lane model
+  task automatic take_decision(int port, expect_t exp, miss_rsp_t rsp);
+    int      tag;
+    int      idx;
+    bit      demand;
+    mem_op_t op;
+    op     = exp.req.op;
+    tag    = int'(op.tag);
+    idx    = int'(rsp.entry);
+    demand = op.kind inside {OP_LOAD, OP_STORE};
+
+    if (rsp.act == MISS_ALLOCATED) begin
+      entries[idx]        = no_entry();
+      entries[idx].valid  = 1'b1;
+      entries[idx].line   = line_of(op.paddr);
+      entries[idx].demand = demand;
+      entries[idx].phase  = P_UNSENT;
+      for (int other = 0; other < NUM_MISS_PORTS; other++) begin
+        if (updates_q[other].valid && updates_q[other].owner == OWNER_MSHR &&
+            int'(updates_q[other].entry) == idx) begin
+          entries[idx].phase = P_SENT;
+          entries[idx].id    = updates_q[other].id;
+        end
+      end
+    end
+
+    if (demand) begin
+      case (rsp.act)
+        MISS_MERGED, MISS_ALLOCATED: begin
+          demands[tag].state  = D_MSHR;
+          entries[idx].demand = 1'b1;
+          if (op.kind == OP_STORE) begin
+            entries[idx].has_store = 1'b1;
+            entries[idx].store_tag = tag;
+          end else begin
+            entries[idx].tags[entries[idx].num_tags] = tag;
+            entries[idx].num_tags++;
+          end
+        end
+        MISS_QUEUED: demands[tag].state = D_QUEUED;
+        MISS_RETRY: begin
+          resend_t again;
+          again.ready_at       = cycle + $urandom_range(4, 20);
+          again.req            = exp.req;
+          again.req.op.retried = 1'b0;
+          demands[tag].state   = D_RESEND;
+          resend.push_back(again);
+        end
+        MISS_REPLAY: begin
+          resend_t again;
+          again.ready_at     = cycle + 1;
+          again.req          = exp.req;
+          demands[tag].state = D_RESEND;
+          resend.push_back(again);
+        end
+        default:     ;
+      endcase
+    end
+  endtask
+
+  // ID limits, checked on the state the decisions of this cycle start from
+  task automatic check_limits();
+    int oneshots;
+    int off;
+    int prefetch_entries;
+    oneshots         = 0;
+    off              = 0;
+    prefetch_entries = 0;
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (link_ids[id].busy && off_entry(link_ids[id].owner)) begin
+        off++;
+        if (link_ids[id].oneshot) begin
+          oneshots++;
+        end
+      end
+    end
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (entries[idx].valid && !entries[idx].demand) begin
+        prefetch_entries++;
+      end
+    end
+    if (oneshots > UNTRACKED_MAX) begin
+      fail($sformatf("%0d untracked and READ_L2 requests issued outstanding", oneshots));
+    end
+    if (off + prefetch_entries > int'(PREFETCH_ID_CAP)) begin
+      fail($sformatf(
+           "%0d IDs held by prefetch entries, untracked reads and READ_L2", off + prefetch_entries
+           ));
+    end
+    busy_at_decision = 0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      busy_at_decision += int'(entries[idx].valid);
+    end
+    prefetch_ids_at_decision = off + prefetch_entries;
+  endtask
+
+  // What each miss of this cycle must be answered, from the model as it stands now
+  task automatic expect_decisions();
+    bit hit_now[MSHR_ENTRIES];
+
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      hit_now[idx] = 1'b0;
+    end
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (miss_req[port].valid) begin
+        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+          if (entries[idx].valid && entries[idx].line == line_of(miss_req[port].op.paddr)) begin
+            hit_now[idx] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Reclaimable entries, lowest first, and the entry the issue logic may be about to send
+    eligible_next.delete();
+    unsent_prefetch_next = -1;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      bit held;
+      held = mshr_req.valid && mshr_req.owner == OWNER_MSHR && int'(mshr_req.entry) == idx;
+      if (entries[idx].valid && !entries[idx].demand &&
+          entries[idx].phase inside {P_UNSENT, P_SENT} && !held && !hit_now[idx] &&
+          !(beat_arrive.valid && int'(beat_arrive.entry) == idx)) begin
+        eligible_next.push_back(idx);
+      end
+      if (unsent_prefetch_next < 0 && entries[idx].valid && !entries[idx].demand &&
+          entries[idx].phase == P_UNSENT && !held) begin
+        unsent_prefetch_next = idx;
+      end
+    end
+
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      expect_t exp;
+      line_t   line;
+      bit      demand;
+      exp        = no_expect();
+      exp.valid  = miss_req[port].valid;
+      exp.req    = miss_req[port];
+      exp.leader = 1'b1;
+      if (exp.valid) begin
+        line = line_of(miss_req[port].op.paddr);
+        demand = miss_req[port].op.kind inside {OP_LOAD, OP_STORE};
+        exp.entry = -1;
+        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+          if (entries[idx].valid && entries[idx].line == line) begin
+            exp.entry_hit = 1'b1;
+            exp.entry     = idx;
+          end
+        end
+        if (m_s3.valid && m_s3.line == line) begin
+          exp.bypass = 1'b1;
+        end
+        if (exp.entry_hit) begin
+          if (entries[exp.entry].phase == P_FILL ||
+              (fill_claim.valid && int'(fill_claim.idx) == exp.entry) ||
+              (fill_retire.valid && int'(fill_retire.idx) == exp.entry) ||
+              (fill_reissue.valid && int'(fill_reissue.idx) == exp.entry)) begin
+            exp.bypass = 1'b1;
+          end
+          exp.loads_before = entries[exp.entry].num_tags;
+        end
+        // Earlier misses of the cycle to the same line, demands first
+        for (int other = 0; other < NUM_MISS_PORTS; other++) begin
+          bit other_demand;
+          bit earlier;
+          if (other == port || !miss_req[other].valid || line_of(
+                  miss_req[other].op.paddr
+              ) != line) begin
+            continue;
+          end
+          other_demand = miss_req[other].op.kind inside {OP_LOAD, OP_STORE};
+          earlier = (other_demand && !demand) || (other_demand == demand && other < port);
+          if (earlier) begin
+            if (exp.leader) begin
+              exp.leader      = 1'b0;
+              exp.leader_port = other;
+            end
+            if (miss_req[other].op.kind == OP_LOAD) begin
+              exp.loads_before++;
+            end
+          end
+        end
+        exp.wb = wb_hit[port];
+        if (id_search[port].hit) begin
+          exp.off_id    = int'(id_search[port].id);
+          exp.off_owner = id_search[port].owner;
+        end
+      end
+      expect_q[port] = exp;
+    end
+  endtask
+
+  function automatic expect_t no_expect();
+    expect_t exp;
+    exp.valid        = 1'b0;
+    exp.req          = '0;
+    exp.entry_hit    = 1'b0;
+    exp.entry        = -1;
+    exp.bypass       = 1'b0;
+    exp.loads_before = 0;
+    exp.leader       = 1'b1;
+    exp.leader_port  = 0;
+    exp.wb           = 1'b0;
+    exp.off_id       = -1;
+    exp.off_owner    = OWNER_MSHR;
+    return exp;
+  endfunction
+
+  // Headers, owner updates and the link's checks
+  task automatic link_edge();
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      updates_q[port] = id_update[port];
+      if (id_update[port].valid) begin
+        int id;
+        id = int'(id_update[port].id);
+        if (id >= int'(READ_IDS) || !link_ids[id].busy) begin
+          fail($sformatf("owner update of ID %0d, which is not outstanding", id));
+        end else begin
+          if (id_update[port].owner == OWNER_UNTRACKED && mode != MODE_RECLAIM) begin
+            fail("a reclaim hand-over outside the reclaim mode");
+          end
+          if (id_update[port].owner == OWNER_MSHR && link_ids[id].owner != OWNER_UNTRACKED) begin
+            fail($sformatf("adoption of ID %0d, which is not untracked", id));
+          end
+          link_ids[id].owner = id_update[port].owner;
+          link_ids[id].entry = id_update[port].entry;
+        end
+      end
+    end
+
+    if (mshr_req.valid && mshr_req_ready) begin
+      int    id;
+      line_t line;
+      id   = sent_id;
+      line = mshr_req.line;
+      header_count++;
+      for (int other = 0; other < READ_IDS; other++) begin
+        if (link_ids[other].busy && link_ids[other].line == line) begin
+          fail($sformatf("second request for line %h (IDs %0d and %0d)", line, other, id));
+        end
+      end
+      if (wb_release_at.exists(line)) begin
+        fail($sformatf("read for line %h while it is in the write-back buffer", line));
+      end
+      case (mshr_req.owner)
+        OWNER_UNTRACKED: begin
+          if (mode != MODE_RECLAIM) fail("untracked read outside the reclaim mode");
+          if (mshr_req.op == REQ_READ_L2) fail("untracked request with READ_L2");
+        end
+        OWNER_L2: begin
+          if (!(mode inside {MODE_HOMELESS, MODE_HOMELESS_D2P})) begin
+            fail("READ_L2 outside the Homeless modes");
+          end
+          if (mshr_req.demand && mode != MODE_HOMELESS_D2P) fail("demand READ_L2 outside D2P");
+          if (mshr_req.op != REQ_READ_L2) fail("L2-only request without READ_L2");
+        end
+        OWNER_MSHR: begin
+          if (!entries[int'(mshr_req.entry)].valid ||
+              entries[int'(mshr_req.entry)].line != line ||
+              entries[int'(mshr_req.entry)].phase != P_UNSENT) begin
+            fail($sformatf(
+                 "header for entry %0d, which is not waiting to send line %h", mshr_req.entry, line
+                 ));
+          end
+          entries[int'(mshr_req.entry)].phase = P_SENT;
+          entries[int'(mshr_req.entry)].id    = id_t'(id);
+        end
+        default: fail("header with the write-back owner");
+      endcase
+      link_ids[id].busy    = 1'b1;
+      link_ids[id].started = 1'b0;
+      link_ids[id].oneshot = mshr_req.owner != OWNER_MSHR;
+      link_ids[id].line    = line;
+      link_ids[id].owner   = mshr_req.owner;
+      link_ids[id].entry   = mshr_req.entry;
+      link_ids[id].op      = mshr_req.op;
+      link_ids[id].demand  = mshr_req.demand;
+      link_ids[id].due     = cycle + $urandom_range(latency_min, latency_max);
+      if (mshr_req.owner != OWNER_MSHR) begin
+        oneshot_headers++;
+      end
+    end
+  endtask
+
+  // Fill unit model
+  task automatic fill_edge();
+    if (beat_arrive.valid) begin
+      int idx;
+      idx = int'(beat_arrive.entry);
+      if (entries[idx].valid && entries[idx].id == beat_arrive.id) begin
+        entries[idx].phase = P_ARRIVE;
+      end
+    end
+
+    foreach (fills[index]) begin
+      int offset;
+      int idx;
+      offset = cycle - fills[index].start;
+      idx    = int'(fills[index].entry);
+      if (offset == FILL_PASS) begin
+        if (fills[index].owner == OWNER_MSHR) begin
+          fills[index].has_entry = 1'b1;
+        end else if (m_hit) begin
+          fills[index].has_entry = 1'b1;
+          fills[index].entry     = m_entry;
+        end else begin
+          installed[fills[index].line] = 1'b1;
+        end
+        if (m_hit && fills[index].owner == OWNER_MSHR && m_entry != fills[index].entry) begin
+          fail("the maintenance-lane search finds another entry than the fill's owner");
+        end
+      end
+      if (offset == FILL_CLAIM && fills[index].has_entry) begin
+        if (!entries[idx].valid || entries[idx].line != fills[index].line) begin
+          fail($sformatf(
+               "fill of line %h claims entry %0d, which holds another line", fills[index].line, idx
+               ));
+        end
+        entries[idx].phase = P_FILL;
+        installed[fills[index].line] = 1'b1;
+      end
+      if (offset == FILL_VIEW && fills[index].has_entry) begin
+        fills[index].reissue = check_view(idx, fills[index]);
+      end
+      if (offset == FILL_RETIRE && fills[index].has_entry) begin
+        if (fills[index].reissue) begin
+          entries[idx].phase    = P_UNSENT;
+          entries[idx].num_tags = 0;
+          installed.delete(fills[index].line);
+        end else begin
+          if (entries[idx].has_store) begin
+            complete_demand(entries[idx].store_tag, "store fill");
+          end
+          entries[idx].valid = 1'b0;
+        end
+      end
+      if (offset == FILL_DONE) begin
+        link_ids[fills[index].id].busy = 1'b0;
+      end
+    end
+    while (fills.size() > 0 && cycle - fills[0].start >= FILL_DONE) begin
+      void'(fills.pop_front());
+    end
+
+    // READ_L2 answered
+    if (id_done.valid && link_ids[int'(id_done.id)].op == REQ_READ_L2 &&
+        link_ids[int'(id_done.id)].busy) begin
+      link_ids[int'(id_done.id)].busy = 1'b0;
+    end
+  endtask
+
+  // Merged loads seen by the fill unit against the model's list
+  function automatic bit check_view(int idx, fill_t fill);
+    bit reissue;
+    reissue = 1'b0;
+    if (!view.valid || view.line != fill.line) begin
+      fail($sformatf("view of entry %0d does not hold line %h", idx, fill.line));
+      return 1'b0;
+    end
+    if (int'(view.num_loads) != entries[idx].num_tags) begin
+      fail($sformatf(
+           "entry %0d holds %0d loads, the model %0d", idx, view.num_loads, entries[idx].num_tags));
+    end
+    for (int slot = 0; slot < entries[idx].num_tags && slot < MAX_MERGED; slot++) begin
+      int      tag;
+      mem_op_t op;
+      tag = entries[idx].tags[slot];
+      op  = demands[tag].op;
+      if (view.loads[slot].tag != op.tag || view.loads[slot].port != op.port ||
+          view.loads[slot].size != op.size || view.loads[slot].sign != op.sign ||
+          {view.loads[slot].word, view.loads[slot].offset} != op.paddr[LINE_OFF_W-1:0]) begin
+        fail($sformatf("entry %0d load %0d differs from tag %0d", idx, slot, tag));
+      end
+      complete_demand(tag, "fill");
+    end
+    entries[idx].num_tags = 0;
+    if (view.has_store != entries[idx].has_store) begin
+      fail($sformatf(
+           "entry %0d store flag %b, the model %b", idx, view.has_store, entries[idx].has_store));
+    end
+    if (entries[idx].has_store) begin
+      mem_op_t op;
+      op = demands[entries[idx].store_tag].op;
+      if (!pend_st.valid || int'(pend_st.entry) != idx || pend_st.tag != op.tag ||
+          pend_st.paddr != op.paddr || pend_st.data != op.data || pend_st.mask != op.mask) begin
+        fail($sformatf("pending store of entry %0d differs from tag %0d", idx, int'(op.tag)));
+      end
+      if (!view.write) fail($sformatf("entry %0d has a store but no write intent", idx));
+      reissue = !fill.unique_grant;
+    end
+    return reissue;
+  endfunction
+
+  // Retry queue model: wake-ups, output slot and pushes
+  task automatic rq_edge();
+    bit existing_waiter;
+    bit waiters;
+
+    // Holds for the retry queue
+    waiters = 1'b0;
+    foreach (rq_model[index]) begin
+      waiters |= !rq_model[index].awake && rq_model[index].kind == WAIT_ENTRY;
+    end
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      waiters |= rq_push[port].valid && rq_push[port].entry.wait_kind == WAIT_ENTRY;
+    end
+    if (entry_freed.valid) begin
+      if (entries[int'(entry_freed.idx)].valid) begin
+        fail($sformatf("entry %0d announced free while it is live", entry_freed.idx));
+      end
+      held_since[int'(entry_freed.idx)] = waiters ? cycle : -1;
+    end
+    if (rq_hit != '0) begin
+      last_release_event = cycle;
+    end
+
+    if (int'(rq_free_cnt) != RQ_ENTRIES - rq_model.size() - int'(rq_slot_valid)) begin
+      fail($sformatf(
+           "retry queue free count %0d, the model %0d",
+           rq_free_cnt,
+           RQ_ENTRIES - rq_model.size() - int'(rq_slot_valid)
+           ));
+    end
+
+    // Output slot against the model
+    if (inj.valid !== rq_slot_valid) begin
+      fail($sformatf("injection valid %b, the model %b", inj.valid, rq_slot_valid));
+    end else if (rq_slot_valid) begin
+      logic [LANE_W-1:0] lane;
+      lane = (rq_slot.op.kind == OP_STORE) ? LANE_W'(3) : LANE_W'(rq_slot.op.port);
+      if (inj.op.tag != rq_slot.op.tag || inj.op.paddr != rq_slot.op.paddr ||
+          !inj.op.retried || inj.lane != lane) begin
+        fail($sformatf("injection of tag %0d, the model tag %0d", inj.op.tag, rq_slot.op.tag));
+      end
+    end
+    if (rq_slot_valid && inj_ready) begin
+      int      tag;
+      resend_t again;
+      tag = int'(rq_slot.op.tag);
+      if (!demands[tag].live || demands[tag].state != D_QUEUED) begin
+        fail($sformatf("injection of tag %0d, which is not queued", tag));
+      end
+      again.ready_at       = cycle + 2;
+      again.req            = '0;
+      again.req.valid      = 1'b1;
+      again.req.op         = rq_slot.op;
+      again.req.op.retried = 1'b1;
+      again.req.lane       = inj.lane;
+      again.req.write      = rq_slot.op.kind == OP_STORE;
+      demands[tag].state   = D_RESEND;
+      resend.push_back(again);
+      rq_slot_valid = 1'b0;
+    end
+    if (!rq_slot_valid) begin
+      foreach (rq_model[index]) begin
+        if (rq_model[index].awake) begin
+          rq_slot       = rq_model[index];
+          rq_slot_valid = 1'b1;
+          rq_model.delete(index);
+          break;
+        end
+      end
+    end
+
+    // Wake-ups of queued entries
+    existing_waiter = 1'b0;
+    foreach (rq_model[index]) begin
+      if (!rq_model[index].awake) begin
+        case (rq_model[index].kind)
+          WAIT_ENTRY: begin
+            if (entry_freed.valid && !existing_waiter) begin
+              rq_model[index].awake = 1'b1;
+            end
+            existing_waiter = 1'b1;
+          end
+          WAIT_ID: begin
+            rq_model[index].awake = id_done.valid && id_done.id == rq_model[index].wait_id;
+          end
+          WAIT_LINE: begin
+            rq_model[index].awake = line_release.valid &&
+                line_release.line == line_of(rq_model[index].op.paddr);
+          end
+          default: rq_model[index].awake = 1'b1;
+        endcase
+      end
+    end
+
+    // Pushes of this cycle
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (rq_push[port].valid) begin
+        model_rq_t entry;
+        line_t     line;
+        entry.op      = rq_push[port].entry.op;
+        entry.kind    = rq_push[port].entry.wait_kind;
+        entry.wait_id = rq_push[port].entry.wait_id;
+        line          = line_of(entry.op.paddr);
+        case (entry.kind)
+          WAIT_ENTRY: begin
+            entry.awake = entry_freed.valid && !existing_waiter;
+            if (entry_freed.valid) existing_waiter = 1'b1;
+          end
+          WAIT_ID: begin
+            entry.awake = (id_done.valid && id_done.id == entry.wait_id) ||
+                          (last_id_done.valid && last_id_done.id == entry.wait_id);
+          end
+          WAIT_LINE: begin
+            entry.awake = (line_release.valid && line_release.line == line) ||
+                          (last_release.valid && last_release.line == line);
+          end
+          default: entry.awake = 1'b1;
+        endcase
+        if (^rq_push[port].entry !== 1'b0) begin
+          fail("retry-queue push with bad parity");
+        end
+        rq_model.push_back(entry);
+      end
+    end
+    last_id_done = id_done;
+    last_release = line_release;
+
+  endtask
+
+  // Lane side: evictions and write-back buffer
+  task automatic lane_edge();
+    if (line_release.valid) begin
+      wb_release_at.delete(line_release.line);
+    end
+    if ($urandom_range(99) < evict_percent && installed.num() > 0) begin
+      line_t line;
+      int    skip;
+      skip = $urandom_range(installed.num() - 1);
+      foreach (installed[candidate]) begin
+        if (skip == 0) begin
+          line = candidate;
+        end
+        skip--;
+      end
+      installed.delete(line);
+      if ($urandom_range(
+              1
+          ) == 0 && wb_release_at.num() < WB_ENTRIES && !line_outstanding(
+              line
+          )) begin
+        wb_release_at[line] = cycle + $urandom_range(5, 40);
+      end
+    end
+  endtask
+
+  function automatic bit line_outstanding(line_t line);
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (link_ids[id].busy && link_ids[id].line == line) begin
+        return 1'b1;
+      end
+    end
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (entries[idx].valid && entries[idx].line == line) begin
+        return 1'b1;
+      end
+    end
+    return mshr_req.valid && mshr_req.line == line;
+  endfunction
+
+  task automatic sum_events();
+    sum_full += int'(perf.mshr_full);
+    sum_untracked += int'(perf.untracked_issue);
+    sum_l2 += int'(perf.l2_issue);
+    sum_reclaim += int'(perf.reclaim);
+    sum_d2p += int'(perf.d2p_issue);
+    sum_rq_retry += int'(perf.rq_retry);
+    sum_pf_drop += int'(perf.pf_drop);
+    if (perf.ld_hit != 0 || perf.ld_miss != 0 || perf.st_hit != 0 || perf.st_miss != 0 ||
+        perf.pf_useful != 0 || perf.pf_late != 0) begin
+      fail("event fields of the lanes are not zero");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle, reset and test helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic run_cycle();
+    @(negedge clk);
+    drive_cycle();
+    #1;
+    observe_cycle();
+    cycle++;
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) run_cycle();
+  endtask
+
+  task automatic reset_models();
+    for (int id = 0; id < READ_IDS; id++) begin
+      link_ids[id].busy = 1'b0;
+    end
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      entries[idx] = no_entry();
+    end
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      demands[tag].live = 1'b0;
+    end
+    eligible_next.delete();
+    unsent_prefetch_next = -1;
+    last_release_event   = -1;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      held_since[idx] = -1;
+    end
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      expect_q[port]  = no_expect();
+      updates_q[port] = '0;
+      staged[port]    = '0;
+    end
+    fills.delete();
+    resend.delete();
+    rq_model.delete();
+    installed.delete();
+    wb_release_at.delete();
+    rq_slot_valid = 1'b0;
+    staged_any    = 1'b0;
+    demands_live  = 0;
+    store_live    = 1'b0;
+    last_start    = -10;
+    forced_id     = -1;
+    forced_cycle  = -1;
+    last_id_done  = '0;
+    last_release  = '0;
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n          = 1'b0;
+    miss_req       = '0;
+    mshr_req_ready = 1'b0;
+    req_sent       = '0;
+    id_search      = '0;
+    wb_hit         = '0;
+    rq_hit         = '0;
+    m_s3           = '0;
+    view_idx       = '0;
+    fill_claim     = '0;
+    fill_reissue   = '0;
+    fill_retire    = '0;
+    beat_arrive    = '0;
+    id_done        = '0;
+    line_release   = '0;
+    inj_ready      = 1'b0;
+    untracked_cnt  = '0;
+    free_ids       = '0;
+    id_update_q_clear();
+    reset_models();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic id_update_q_clear();
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      updates_q[port] = '0;
+    end
+  endtask
+
+  // Stage one miss for the next cycle
+  task automatic stage(int port, miss_req_t req);
+    staged[port] = req;
+    staged_any   = 1'b1;
+  endtask
+
+  function automatic line_t test_line(int index);
+    return line_t'({20'h5a5a5, 16'(index), 6'(index * 7)});
+  endfunction
+
+  function automatic int entry_of(line_t line);
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (entries[idx].valid && entries[idx].line == line) begin
+        return idx;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int count_entries(bit demand);
+    int count;
+    count = 0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (entries[idx].valid && entries[idx].demand == demand) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic bit all_sent();
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (entries[idx].valid && entries[idx].phase == P_UNSENT) begin
+        return 1'b0;
+      end
+    end
+    return !mshr_req.valid;
+  endfunction
+
+  task automatic wait_sent(int limit);
+    for (int wait_cycles = 0; wait_cycles < limit && !all_sent(); wait_cycles++) begin
+      run_cycle();
+    end
+    if (!all_sent()) fail("entries still unsent");
+  endtask
+
+  task automatic expect_act(int port, miss_act_e act);
+    if (!miss_rsp[port].valid || miss_rsp[port].act != act) begin
+      fail($sformatf(
+           "port %0d answered %s, expected %s", port, miss_rsp[port].act.name(), act.name()));
+    end
+  endtask
+
+  // Wait until every demand is answered and the file is empty
+  task automatic drain();
+    generate_on  = 1'b0;
+    responses_on = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < DRAIN_CYCLES; wait_cycles++) begin
+      if (demands_live == 0 && count_entries(
+              0
+          ) == 0 && count_entries(
+              1
+          ) == 0 && rq_model.size() == 0 && !rq_slot_valid && resend.size() == 0) begin
+        break;
+      end
+      run_cycle();
+    end
+    if (demands_live != 0) begin
+      fail($sformatf("%0d demands never answered", demands_live));
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (demands[tag].live && errors < 40) begin
+          $display("  tag %0d %s line %h state %0d", tag, demands[tag].op.kind.name(), line_of(
+                   demands[tag].op.paddr), demands[tag].state);
+        end
+      end
+    end
+    if (count_entries(0) + count_entries(1) != 0) fail("entries left after the drain");
+    if (rq_model.size() != 0 || rq_slot_valid) fail("retry queue not empty after the drain");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Random traffic in one mode
+  task automatic test_random(int cycles);
+    generate_on      = 1'b1;
+    generate_percent = 60;
+    evict_percent    = 25;
+    run(cycles);
+    drain();
+    if (mode == MODE_RECLAIM && sum_reclaim == 0) fail("no reclaim in random traffic");
+    if (mode != MODE_STANDARD && oneshot_headers == 0) fail("no one-shot request");
+    $display("tb_mshr: %0d decisions, %0d headers, %0d one-shots, %0d reclaims, %0d demands",
+             decisions, header_count, oneshot_headers, sum_reclaim, demands_done);
+  endtask
+
+  // A file full of sent prefetches takes three demands in one cycle
+  task automatic test_reclaim_burst(bit beat_race);
+    int        first      [$];
+    int        line_index;
+    miss_req_t req;
+    int        race_entry;
+
+    mode          = MODE_RECLAIM;
+    cfg.watermark = 5'(MSHR_ENTRIES);
+    responses_on  = 1'b0;
+    line_index    = 0;
+    for (int round = 0; round < (MSHR_ENTRIES + 2) / 3; round++) begin
+      for (int port = 0; port < NUM_MISS_PORTS && line_index < MSHR_ENTRIES; port++) begin
+        req = make_miss(OP_PREFETCH, test_line(line_index), 0, 1'b0);
+        stage(port, req);
+        line_index++;
+      end
+      run_cycle();
+    end
+    run_cycle();
+    wait_sent(200);
+    if (count_entries(0) != MSHR_ENTRIES) begin
+      fail($sformatf("%0d prefetch entries, expected a full file", count_entries(0)));
+    end
+
+    // The lowest prefetch entry's first beat arrives in the decision cycle
+    race_entry = -1;
+    if (beat_race) begin
+      race_entry   = 0;
+      forced_id    = int'(entries[0].id);
+      forced_cycle = cycle;
+    end
+
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      stage(port, new_demand(OP_LOAD, test_line(100 + port)));
+    end
+    sum_reclaim = 0;
+    run_cycle();
+    forced_id = -1;
+
+    // The answer in the next cycle is the allocation, two cycles after the tag result
+    run_cycle();
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      int expected;
+      expected = beat_race ? port + 1 : port;
+      expect_act(port, MISS_ALLOCATED);
+      if (int'(miss_rsp[port].entry) != expected) begin
+        fail($sformatf(
+             "port %0d reclaimed entry %0d, expected %0d", port, miss_rsp[port].entry, expected));
+      end
+    end
+    if (sum_reclaim != 3) fail($sformatf("%0d reclaims counted, expected 3", sum_reclaim));
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      int idx;
+      idx = beat_race ? port + 1 : port;
+      if (!entries[idx].demand || entries[idx].line != test_line(100 + port)) begin
+        fail($sformatf("entry %0d does not hold the demand of port %0d", idx, port));
+      end
+    end
+    drain();
+  endtask
+
+  // The mode table with a small watermark
+  task automatic test_mode_table();
+    int        line_index;
+    int        headers_before;
+    int        oneshots_before;
+    int        prefetch_entries;
+    miss_req_t req;
+
+    cfg.watermark = 5'd4;
+    responses_on  = 1'b0;
+    line_index    = 0;
+
+    // Prefetches up to the watermark allocate
+    for (int index = 0; index < 4; index++) begin
+      stage(0, make_miss(OP_PREFETCH, test_line(line_index), 0, 1'b0));
+      line_index++;
+      run_cycle();
+    end
+    run_cycle();
+    if (count_entries(0) != 4)
+      fail($sformatf("%0d prefetch entries, expected 4", count_entries(0)));
+
+    // Beyond it: dropped, READ_L2 or untracked
+    oneshots_before = oneshot_headers;
+    stage(0, make_miss(OP_PREFETCH, test_line(line_index), 0, 1'b0));
+    line_index++;
+    run_cycle();
+    stage(0, make_miss(OP_RFO, test_line(line_index), 0, 1'b0));
+    line_index++;
+    run_cycle();
+    expect_act(0, MISS_DROPPED);
+    run(20);
+    expect_oneshots(mode == MODE_STANDARD ? 0 : 2, oneshots_before);
+
+    // Demands fill the rest of the file
+    for (int index = 4; index < MSHR_ENTRIES; index++) begin
+      stage(0, new_demand(OP_LOAD, test_line(line_index)));
+      line_index++;
+      run_cycle();
+    end
+    run(30);
+    if (count_entries(1) != MSHR_ENTRIES - 4) fail("demands did not fill the file");
+
+    // A demand with no free entry
+    prefetch_entries = count_entries(0);
+    oneshots_before  = oneshot_headers;
+    stage(0, new_demand(OP_LOAD, test_line(line_index)));
+    line_index++;
+    run_cycle();
+    run_cycle();
+    if (mode == MODE_RECLAIM) begin
+      expect_act(0, MISS_ALLOCATED);
+      if (count_entries(0) != prefetch_entries - 1) fail("no prefetch entry was reclaimed");
+    end else begin
+      expect_act(0, MISS_QUEUED);
+    end
+    run(20);
+    expect_oneshots(mode == MODE_HOMELESS_D2P ? 1 : 0, oneshots_before);
+
+    // With every entry a demand, the reclaim mode sends one untracked read
+    if (mode == MODE_RECLAIM) begin
+      while (count_entries(
+          0
+      ) > 0) begin
+        stage(0, new_demand(OP_LOAD, test_line(line_index)));
+        line_index++;
+        run(2);
+      end
+      run(20);
+      oneshots_before = oneshot_headers;
+      stage(0, new_demand(OP_LOAD, test_line(line_index)));
+      line_index++;
+      run(2);
+      expect_act(0, MISS_QUEUED);
+      run(20);
+      expect_oneshots(1, oneshots_before);
+    end
+
+    // A retried demand sends nothing more
+    oneshots_before = oneshot_headers;
+    req = new_demand(OP_LOAD, test_line(line_index));
+    req.op.retried = 1'b1;
+    demands[int'(req.op.tag)].op.retried = 1'b1;
+    line_index++;
+    stage(0, req);
+    run(2);
+    expect_act(0, MISS_QUEUED);
+    run(20);
+    expect_oneshots(0, oneshots_before);
+
+    drain();
+    check_sums();
+  endtask
+
+  task automatic expect_oneshots(int count, int sent_before);
+    if (oneshot_headers - sent_before != count) begin
+      fail($sformatf(
+           "%0d one-shot requests in mode %s, expected %0d",
+           oneshot_headers - sent_before,
+           mode.name(),
+           count
+           ));
+    end
+  endtask
+
+  task automatic check_sums();
+    if (sum_untracked + sum_l2 != oneshot_headers) begin
+      fail($sformatf(
+           "untracked %0d and READ_L2 %0d counted, %0d sent", sum_untracked, sum_l2, oneshot_headers
+           ));
+    end
+    if (mode != MODE_RECLAIM && (sum_untracked != 0 || sum_reclaim != 0)) begin
+      fail("untracked or reclaim events outside the reclaim mode");
+    end
+  endtask
+
+  // Eight loads merge, a ninth waits for the fill and then hits
+  task automatic test_merge_limit();
+    line_t line;
+    int    idx;
+    mode         = MODE_RECLAIM;
+    responses_on = 1'b0;
+    line         = test_line(7);
+
+    // Three loads to one new line in one cycle share an entry
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      stage(port, new_demand(OP_LOAD, line));
+    end
+    run(2);
+    expect_act(0, MISS_ALLOCATED);
+    expect_act(1, MISS_MERGED);
+    expect_act(2, MISS_MERGED);
+    wait_sent(50);
+
+    for (int round = 0; round < 2; round++) begin
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        stage(port, new_demand(OP_LOAD, line));
+      end
+      run_cycle();
+    end
+    run_cycle();
+    idx = entry_of(line);
+    if (idx < 0 || entries[idx].num_tags != MAX_MERGED) begin
+      fail("eight loads did not merge into one entry");
+    end
+    if (rq_model.size() != 1 || rq_model[0].kind != WAIT_ID ||
+        rq_model[0].wait_id != entries[idx].id) begin
+      fail("the ninth load does not wait for the entry's ID");
+    end
+    drain();
+  endtask
+
+  // Demands queue for entries and come back oldest first, one per freed entry
+  task automatic test_rq_order();
+    int line_index;
+    mode         = MODE_STANDARD;
+    responses_on = 1'b0;
+    line_index   = 0;
+    for (int index = 0; index < MSHR_ENTRIES + 9; index++) begin
+      stage(index % NUM_MISS_PORTS, new_demand(OP_LOAD, test_line(line_index)));
+      line_index++;
+      if (index % NUM_MISS_PORTS == NUM_MISS_PORTS - 1) begin
+        run_cycle();
+      end
+    end
+    run(40);
+    if (rq_model.size() + int'(rq_slot_valid) != 9) begin
+      fail($sformatf("%0d demands queued, expected 9", rq_model.size()));
+    end
+    drain();
+  endtask
+
+  // A full retry queue answers RETRY
+  task automatic test_rq_full();
+    int line_index;
+    mode         = MODE_STANDARD;
+    responses_on = 1'b0;
+    line_index   = 0;
+    sum_rq_retry = 0;
+    for (int index = 0; index < 3 * (MSHR_ENTRIES + RQ_ENTRIES + 6); index++) begin
+      stage(index % NUM_MISS_PORTS, new_demand(OP_LOAD, test_line(line_index)));
+      line_index++;
+      if (index % NUM_MISS_PORTS == NUM_MISS_PORTS - 1) begin
+        run_cycle();
+      end
+      if (line_index >= MSHR_ENTRIES + RQ_ENTRIES + 6) break;
+    end
+    run(5);
+    if (rq_model.size() + int'(rq_slot_valid) != RQ_ENTRIES) begin
+      fail($sformatf("%0d queued, expected a full queue of %0d", rq_model.size(), RQ_ENTRIES));
+    end
+    if (sum_rq_retry == 0) fail("no RETRY counted with the retry queue full");
+    drain();
+  endtask
+
+  // ID limits: untracked reads stop at 32 and prefetch-class IDs at 56 - MSHR_ENTRIES
+  task automatic test_id_caps();
+    int line_index;
+    int expected_untracked;
+    expected_untracked = int'(PREFETCH_ID_CAP) - MSHR_ENTRIES;
+    if (expected_untracked > UNTRACKED_MAX) begin
+      expected_untracked = UNTRACKED_MAX;
+    end
+    mode          = MODE_RECLAIM;
+    responses_on  = 1'b0;
+    cfg.watermark = 5'(MSHR_ENTRIES);
+    line_index    = 0;
+    sum_pf_drop   = 0;
+    // One prefetch every three cycles, slower than the one-shot queue drains
+    ready_percent = 100;
+    for (int index = 0; index < 60; index++) begin
+      stage(0, make_miss(OP_PREFETCH, test_line(line_index), 0, 1'b0));
+      line_index++;
+      run(3);
+    end
+    run(60);
+    if (count_entries(0) != MSHR_ENTRIES || oneshot_headers != expected_untracked) begin
+      fail($sformatf(
+           "%0d prefetch entries and %0d untracked reads, expected %0d and %0d",
+           count_entries(
+               0
+           ),
+           oneshot_headers,
+           MSHR_ENTRIES,
+           expected_untracked
+           ));
+    end
+    if (sum_pf_drop == 0) fail("no prefetch dropped at the ID limit");
+
+    // Demands still find entries by reclaim and IDs for their reads
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      stage(port, new_demand(OP_LOAD, test_line(200 + port)));
+    end
+    run(2);
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      expect_act(port, MISS_ALLOCATED);
+    end
+    run(20);
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      int idx;
+      idx = entry_of(test_line(200 + port));
+      if (idx < 0 || entries[idx].phase != P_SENT) fail("a reclaiming demand did not send");
+    end
+    drain();
+  endtask
+
+  // A load to a line in the write-back buffer waits for its release
+  task automatic test_wb_wait();
+    line_t line;
+    mode                = MODE_RECLAIM;
+    line                = test_line(3);
+    wb_release_at[line] = cycle + 30;
+    stage(0, new_demand(OP_LOAD, line));
+    stage(1, make_miss(OP_PREFETCH, line, 0, 1'b0));
+    run(2);
+    expect_act(0, MISS_QUEUED);
+    expect_act(1, MISS_DROPPED);
+    if (rq_model.size() != 1 || rq_model[0].kind != WAIT_LINE)
+      fail("load does not wait for the line");
+    drain();
+  endtask
+
+  // A demand adopts an untracked read and a store behind a READ_SHARED reissues
+  task automatic test_adopt();
+    line_t line;
+    int    idx;
+    mode          = MODE_RECLAIM;
+    cfg.watermark = 5'd0;
+    responses_on  = 1'b0;
+    line          = test_line(9);
+    stage(0, make_miss(OP_PREFETCH, line, 0, 1'b0));
+    run(2);
+    run(10);
+    if (oneshot_headers != 1) fail("prefetch at the watermark did not go untracked");
+    stage(0, new_demand(OP_STORE, line));
+    run(2);
+    expect_act(0, MISS_ALLOCATED);
+    idx = entry_of(line);
+    if (idx < 0 || entries[idx].phase != P_SENT) fail("the store did not adopt the untracked read");
+    grant_shared_percent = 100;
+    run(10);
+    if (header_count != 1) fail("an adopting demand sent a request");
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    int cycles;
+    string mode_name;
+
+    errors               = 0;
+    decisions            = 0;
+    cycle                = 0;
+    header_count         = 0;
+    oneshot_headers      = 0;
+    ready_percent        = 80;
+    inject_ready_percent = 70;
+    latency_min          = 10;
+    latency_max          = 60;
+    responses_on         = 1'b1;
+    generate_on          = 1'b0;
+    generate_percent     = 0;
+    evict_percent        = 0;
+    grant_shared_percent = 30;
+    sum_full             = 0;
+    sum_untracked        = 0;
+    sum_l2               = 0;
+    sum_reclaim          = 0;
+    sum_d2p              = 0;
+    sum_rq_retry         = 0;
+    sum_pf_drop          = 0;
+    rst_n                = 1'b0;
+    cfg                  = '0;
+    cfg.watermark        = 5'((MSHR_ENTRIES * 7) / 10);
+    cfg.mode             = MODE_RECLAIM;
+    miss_req             = '0;
+    mshr_req_ready       = 1'b0;
+    req_sent             = '0;
+    inj_ready            = 1'b0;
+    reset_models();
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("MODE=%s", mode_name)) mode_name = "reclaim";
+    void'($urandom(seed));
+    case (mode_name)
+      "standard": mode = MODE_STANDARD;
+      "homeless": mode = MODE_HOMELESS;
+      "d2p":      mode = MODE_HOMELESS_D2P;
+      default:    mode = MODE_RECLAIM;
+    endcase
+    for (int index = 0; index < LINE_POOL; index++) begin
+      line_pool[index] = line_t'({$urandom(), $urandom()});
+      line_pool[index][SET_W-1:0] = 6'(index % 5);
+    end
+
+    reset_dut();
+    case (test_name)
+      "random":        test_random(cycles);
+      "reclaim_burst": test_reclaim_burst(1'b0);
+      "reclaim_race":  test_reclaim_burst(1'b1);
+      "mode_table":    test_mode_table();
+      "merge_limit":   test_merge_limit();
+      "rq_order":      test_rq_order();
+      "rq_full":       test_rq_full();
+      "id_caps":       test_id_caps();
+      "wb_wait":       test_wb_wait();
+      "adopt":         test_adopt();
+      default:         fail({"unknown test ", test_name});
+    endcase
+
+    if (errors == 0) begin
+      $display("tb_mshr %s %s: passed (MSHR_ENTRIES %0d, RQ_ENTRIES %0d, seed %0d)", test_name,
+               mode.name(), MSHR_ENTRIES, RQ_ENTRIES, seed);
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("tb_mshr %s %s: %0d failures", test_name, mode.name(), errors);
+      $display("0 passed, 1 failed");
+    end
+    $finish;
+  end
+
+endmodule
