@@ -29,7 +29,7 @@ module mdl_link
     output logic                            mshr_req_ready_o,
     output req_sent_t                       req_sent_o,
     output req_sent_t                       beat_arrive_o,
-    input  id_update_t                      id_update_i,
+    input  id_update_t [NUM_MISS_PORTS-1:0] id_update_i,
     input  line_t      [NUM_MISS_PORTS-1:0] search_line_i,
     output id_search_t [NUM_MISS_PORTS-1:0] search_o,
     output logic       [            ID_W:0] untracked_cnt_o,

@@ -19,9 +19,9 @@ module mdl_link_ids
     input  id_t       alloc_id_i,
     input  id_entry_t alloc_entry_i,
 
-    input id_update_t update_i,
+    input id_update_t [NUM_MISS_PORTS-1:0] update_i,
 
-    // Response lookup, with a same-cycle owner update folded in
+    // Response lookup
     input  id_t       lookup_id_i,
     output id_state_e lookup_state_o,
     output owner_e    lookup_owner_o,
@@ -83,10 +83,6 @@ module mdl_link_ids
     lookup_owner_o  = table_q[lookup_id_i].owner;
     lookup_entry_o  = table_q[lookup_id_i].entry;
     lookup_demand_o = table_q[lookup_id_i].demand;
-    if (update_i.valid && (update_i.id == lookup_id_i)) begin
-      lookup_owner_o = update_i.owner;
-      lookup_entry_o = update_i.entry;
-    end
   end
 
   // Next state
@@ -116,26 +112,25 @@ module mdl_link_ids
   end
 
   // Counters
-  logic untracked_alloc;
-  logic untracked_gain;
-  logic untracked_loss;
-  logic untracked_free_ack;
-  logic untracked_free_rsp;
-  logic read_alloc;
-  logic read_free_ack;
-  logic read_free_rsp;
+  logic                      untracked_alloc;
+  logic [NUM_MISS_PORTS-1:0] untracked_gain;
+  logic [NUM_MISS_PORTS-1:0] untracked_loss;
+  logic                      untracked_free_ack;
+  logic                      untracked_free_rsp;
+  logic                      read_alloc;
+  logic                      read_free_ack;
+  logic                      read_free_rsp;
 
   assign untracked_alloc = alloc_valid_i && off_entry(alloc_entry_i.owner);
-  assign untracked_gain = update_i.valid && off_entry(
-      update_i.owner
-  ) && !off_entry(
-      table_q[update_i.id].owner
-  );
-  assign untracked_loss = update_i.valid && !off_entry(
-      update_i.owner
-  ) && off_entry(
-      table_q[update_i.id].owner
-  );
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_update
+    logic was_off_entry;
+    logic now_off_entry;
+
+    assign was_off_entry        = off_entry(table_q[update_i[port].id].owner);
+    assign now_off_entry        = off_entry(update_i[port].owner);
+    assign untracked_gain[port] = update_i[port].valid && now_off_entry && !was_off_entry;
+    assign untracked_loss[port] = update_i[port].valid && !now_off_entry && was_off_entry;
+  end
   assign untracked_free_ack = ack_sent_frees && off_entry(table_q[ack_sent_i.id].owner);
   assign untracked_free_rsp = rsp_frees && off_entry(table_q[rsp_free_i.id].owner);
 
@@ -146,10 +141,13 @@ module mdl_link_ids
   always_comb begin
     untracked_cnt_d = untracked_cnt_q
                     + (ID_W + 1)'(untracked_alloc)
-                    + (ID_W + 1)'(untracked_gain)
-                    - (ID_W + 1)'(untracked_loss)
                     - (ID_W + 1)'(untracked_free_ack)
                     - (ID_W + 1)'(untracked_free_rsp);
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      untracked_cnt_d = untracked_cnt_d
+                      + (ID_W + 1)'(untracked_gain[port])
+                      - (ID_W + 1)'(untracked_loss[port]);
+    end
     free_ids_d      = free_ids_q
                     - (ID_W + 1)'(read_alloc)
                     + (ID_W + 1)'(read_free_ack)
@@ -189,9 +187,11 @@ module mdl_link_ids
     if (alloc_valid_i) begin
       table_q[alloc_id_i] <= alloc_entry_i;
     end
-    if (update_i.valid) begin
-      table_q[update_i.id].owner <= update_i.owner;
-      table_q[update_i.id].entry <= update_i.entry;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (update_i[port].valid) begin
+        table_q[update_i[port].id].owner <= update_i[port].owner;
+        table_q[update_i[port].id].entry <= update_i[port].entry;
+      end
     end
   end
 
@@ -256,14 +256,23 @@ module mdl_link_ids
   `MDL_ASSERT(ack_sent_after_queued, ack_sent_i.valid |-> (state_q[ack_sent_i.id] == ID_ACKQ))
   `MDL_ASSERT(response_for_sent_id, rsp_free_i.valid |-> (state_q[rsp_free_i.id] == ID_SENT))
   `MDL_ASSERT(one_free_per_cycle, !(ack_sent_frees && rsp_frees))
-  `MDL_ASSERT(update_of_outstanding_read, update_i.valid |-> (outstanding(state_q[update_i.id]
-                                          ) && (update_i.id < id_t'(READ_IDS))))
-  `MDL_ASSERT(
-      update_not_freed,
-      update_i.valid |-> !((ack_sent_frees && (ack_sent_i.id == update_i.id)) || (rsp_frees && (rsp_free_i.id == update_i.id))))
-  `MDL_ASSERT(
-      update_entry_in_range,
-      (update_i.valid && (update_i.owner == OWNER_MSHR)) |-> (32'(update_i.entry) < MSHR_ENTRIES))
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_update_check
+    `MDL_ASSERT(update_of_outstanding_read,
+                update_i[port].valid |-> (outstanding(
+                    state_q[update_i[port].id]
+                ) && (update_i[port].id < id_t'(READ_IDS))))
+    `MDL_ASSERT(update_not_freed,
+                update_i[port].valid |-> !((ack_sent_frees && (ack_sent_i.id == update_i[port].id))
+                                        || (rsp_frees && (rsp_free_i.id == update_i[port].id))))
+    `MDL_ASSERT(update_entry_in_range,
+                (update_i[port].valid && (update_i[port].owner == OWNER_MSHR))
+                |-> (32'(update_i[port].entry) < MSHR_ENTRIES))
+    for (genvar other = port + 1; other < NUM_MISS_PORTS; other++) begin : g_pair
+      `MDL_ASSERT(updates_distinct,
+                  (update_i[port].valid && update_i[other].valid)
+                  |-> (update_i[port].id != update_i[other].id))
+    end
+  end
   `MDL_ASSERT(untracked_count_matches, untracked_cnt_q == untracked_count)
   `MDL_ASSERT(free_count_matches, free_ids_q == free_count)
   `MDL_ASSERT(untracked_within_cap, untracked_cnt_q <= (ID_W + 1)'(READ_IDS))

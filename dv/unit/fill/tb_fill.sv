@@ -42,7 +42,7 @@ module tb_fill;
   logic                             mshr_req_ready;
   req_sent_t                        req_sent;
   req_sent_t                        beat_arrive;
-  id_update_t                       id_update;
+  id_update_t  [NUM_MISS_PORTS-1:0] id_update;
   line_t       [NUM_MISS_PORTS-1:0] search_line;
   id_search_t  [NUM_MISS_PORTS-1:0] search;
   logic        [            ID_W:0] untracked_cnt;
@@ -889,7 +889,7 @@ module tb_fill;
         update.id                    = search[0].id;
         update.owner                 = OWNER_MSHR;
         update.entry                 = mshr_idx_t'(entry);
-        id_update <= update;
+        id_update <= {id_update_t'(0), id_update_t'(0), update};
         adoptions++;
       end
     end
