@@ -416,8 +416,10 @@ module mdl_tb
       paddr[c] = '0;
       pwdata[c] = '0;
     end
-    rst_n = 1'b0;
+    // Reset falls just after time zero, so that it is seen as an edge
+    rst_n = 1'b1;
     cycle = 0;
+    #1 rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hit_latency";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("HANG=%d", hang_limit)) hang_limit = 20000;

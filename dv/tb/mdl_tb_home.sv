@@ -214,6 +214,11 @@ module mdl_tb_home
                "cache %0d CompAck for ID %0d without a Data response waiting for it", c, id));
       return;
     end
+    ack_log.push_back('{c, id, txn.line, txn.beat0, cycle});
+    if (!txn.error) begin
+      fill_residency_sum += cycle - txn.beat0;
+      fill_residency_count++;
+    end
     finish(txn);
   endfunction
 
@@ -582,6 +587,16 @@ module mdl_tb_home
           last_progress = cycle;
           txn = rspq[c][0];
           rsp_presenting[c] = 1'b0;
+          tb_info($sformatf(
+                  "cache %0d response %s id %0d line %h beat %0d error %0d data %h",
+                  c,
+                  txn.rsp_op.name(),
+                  txn.id,
+                  txn.line,
+                  rsp_beat[c],
+                  txn.error,
+                  rsp[c].data
+                  ));
           if (txn.rsp_op == RSP_DATA && !txn.error) rsp_data_beats++;
           if (rsp_beat[c] == 0) txn.beat0 = cycle;
           if (txn.rsp_op == RSP_DATA && !txn.error && rsp_beat[c] == 0) begin

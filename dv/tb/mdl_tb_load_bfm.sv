@@ -130,7 +130,7 @@ module mdl_tb_load_bfm
     slot_t slot;
     ld_check_t chk;
     ld_log_t rec;
-    last_progress = cycle;
+    if (resp.status != STATUS_RETRY) last_progress = cycle;
     if (!slots[port][resp.tag].busy) begin
       tb_error($sformatf(
                "cache %0d port %0d: response with tag %0d that has no load", CACHE, port, resp.tag

@@ -200,6 +200,18 @@ module mdl_tb_store_bfm
         );
     end
     tags[port][shown[port].tag] = rec;
+    tb_info($sformatf(
+            "cache %0d store port %0d accepted tag %0d %s seq %0d addr %h data %h mask %h restart %0d",
+            CACHE,
+            port,
+            shown[port].tag,
+            rec.rfo ? "RFO" : "STORE",
+            rec.seq,
+            rec.item.paddr,
+            rec.item.data,
+            rec.item.mask,
+            shown[port].restart
+            ));
   endfunction
 
   function automatic void log_store(tag_t rec, int port, status_e status, int attempts);
@@ -219,18 +231,28 @@ module mdl_tb_store_bfm
   function automatic void response(int port, st_resp_t resp);
     tag_t rec;
     int   idx;
-    last_progress = cycle;
+    if (resp.status != STATUS_RETRY) last_progress = cycle;
     if (!tags[port][resp.tag].busy) begin
       tb_error($sformatf(
-               "cache %0d store port %0d: response with tag %0d that has no request",
+               "cache %0d store port %0d: response %s with tag %0d that has no request",
                CACHE,
                port,
+               resp.status.name(),
                resp.tag
                ));
       return;
     end
     rec = tags[port][resp.tag];
     tags[port][resp.tag].busy = 1'b0;
+    tb_info($sformatf(
+            "cache %0d store port %0d answered tag %0d %s seq %0d %s",
+            CACHE,
+            port,
+            resp.tag,
+            rec.rfo ? "RFO" : "STORE",
+            rec.seq,
+            resp.status.name()
+            ));
     inflight--;
 
     if (rec.rfo) begin

@@ -59,17 +59,19 @@ task automatic test_uninstalled_fill_release();
   home_hold_wback = 1'b1;
   target_set = 40;
 
-  // Eight other sets each push out one dirty line, whose WbAck is held
-  for (int s = 0; s < WB_ENTRIES; s++) begin
-    for (int i = 0; i < NUM_WAYS; i++) void'(st(0, make_addr(fresh_tag(), s, urand(8)), rand64()));
-    void'(ld(0, 0, make_addr(fresh_tag(), s, 0), SIZE_D, 1'b0, cycle + 100));
+  // Nine sets full of dirty lines
+  for (int s = 0; s <= WB_ENTRIES; s++) begin
+    int set;
+    set = (s == WB_ENTRIES) ? target_set : s;
+    for (int i = 0; i < NUM_WAYS; i++) void'(st(0, make_addr(fresh_tag(), set, urand(8)), rand64()));
   end
-  for (int i = 0; i < NUM_WAYS; i++) void'(st(0, make_addr(fresh_tag(), target_set, urand(8)),
-                                               rand64()));
-  for (int wait_cycles = 0; wait_cycles < 5000; wait_cycles++) begin
-    if (count_requests(0, REQ_WRITE_BACK) >= WB_ENTRIES && st_outstanding[0] == 0 &&
-        ld_outstanding[0] == 0 && ld_q[0][0].size() == 0)
-      break;
+  wait_quiet();
+
+  // Eight of them push out a dirty line each, whose WbAck is held
+  home_hold_wback = 1'b1;
+  for (int s = 0; s < WB_ENTRIES; s++) void'(ld(0, s % 3, make_addr(fresh_tag(), s, 0)));
+  for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+    if (count_requests(0, REQ_WRITE_BACK) >= WB_ENTRIES && ld_outstanding[0] == 0) break;
     tick();
   end
   tb_check(count_requests(0, REQ_WRITE_BACK) >= WB_ENTRIES, "the write-back buffer never filled");
@@ -211,7 +213,6 @@ task automatic test_id_limit();
     tb_check(requests_for(0, demand_lines[i]) == 1,
              $sformatf("demand miss %0d waits behind held prefetch-class reads", i));
   end
-  wait_quiet();
   home_hold_line.delete();
   wait_quiet();
 endtask

@@ -101,11 +101,13 @@ task automatic test_reset_mid_traffic();
     tick(urand(40));
     @(posedge clk);
     #3 rst_n = 1'b0;
+    tb_info("reset asserted");
     id_ld = ld(0, urand(3), pool[urand(pool.size())]);
     id_st = st(0, pool[urand(pool.size())] | 8, rand64());
     tick(3 + urand(4));
     #1 rst_n = 1'b1;
     reset_end = cycle;
+    tb_info("reset released");
     wait_load(id_ld);
     wait_store(id_st);
     tb_check(ld_log[id_ld].accept >= reset_end && st_log[id_st].accept >= reset_end,

@@ -51,15 +51,9 @@ task automatic test_snoop_states();
           tb_check((rel_count[0].exists(line_key(addr)) ? rel_count[0][line_key(addr)] : 0) ==
                    releases, "a snoop that changed nothing gave a line release");
 
-        // Load and store again: the store must ask for the line unless it is still writable
+        // Load and store again; the home model checks that the store had ownership
         wait_load(ld(0, urand(3), addr | paddr_t'(8 * urand(8))));
-        begin
-          longint since;
-          since = cycle;
-          wait_store(st(0, addr | paddr_t'(8 * urand(8)), rand64(), 8'h0f));
-          tb_check(count_requests(0, REQ_READ_UNIQUE, since) == 1,
-                   "store after a snoop took write permission sent no READ_UNIQUE");
-        end
+        wait_store(st(0, addr | paddr_t'(8 * urand(8)), rand64(), 8'h0f));
         wait_load(ld(0, urand(3), addr | paddr_t'(8 * urand(8))));
       end
     end
