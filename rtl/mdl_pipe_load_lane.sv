@@ -88,6 +88,20 @@ module mdl_pipe_load_lane
         (writes[1].valid && (writes[1].set == set) && (writes[1].way == way));
   endfunction
 
+  function automatic way_mask_t tag_write_ways(tag_wr_t [1:0] writes, set_t set);
+    way_mask_t ways;
+    ways = '0;
+    for (int port = 0; port < 2; port++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (writes[port].valid && (writes[port].set == set) && (writes[port].way == way_t'(way)))
+        begin
+          ways[way] = 1'b1;
+        end
+      end
+    end
+    return ways;
+  endfunction
+
   function automatic logic fill_busy_hits(line_event_t [FB_ENTRIES-1:0] busy, line_t line);
     logic found;
     found = 1'b0;
@@ -108,6 +122,7 @@ module mdl_pipe_load_lane
     status_e                   status;
     logic                      granted;
     logic                      tag_written;
+    way_mask_t                 written_ways;
     tag_entry_t [NUM_WAYS-1:0] ways;
   } s2_t;
 
@@ -137,12 +152,10 @@ module mdl_pipe_load_lane
 
   // A corrected word waiting in S5
   typedef struct packed {
-    logic                  valid;
-    logic [LD_TAG_W-1:0]   tag;
-    logic [WORD_OFF_W-1:0] offset;
-    size_e                 size;
-    logic                  sign;
-    code_t                 code;
+    logic     valid;
+    lane_op_t op;
+    way_t     hit_way;
+    code_t    code;
   } held_t;
 
   s1_t s1_q, s1_d;
@@ -298,6 +311,7 @@ module mdl_pipe_load_lane
     s2_d.status        = s1_status;
     s2_d.granted       = rd_gnt_i;
     s2_d.tag_written   = tag_write_hits(tag_wr_i, set_of(s1_q.op.op.paddr));
+    s2_d.written_ways  = tag_write_ways(tag_wr_i, set_of(s1_q.op.op.paddr));
     s2_d.ways          = tag_rd_ways_i;
   end
 
@@ -310,12 +324,18 @@ module mdl_pipe_load_lane
   logic     s2_replay;
   set_t     s2_set;
 
-  assign s2_set    = set_of(s2_q.op.op.paddr);
-  assign s2_cmp    = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
+  assign s2_set = set_of(s2_q.op.op.paddr);
+  assign s2_cmp = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
   assign s2_lookup = s2_q.valid && !s2_q.op.from_fill && (s2_q.status == STATUS_DONE);
 
   // Parity errors replay until the error unit repairs the way
-  assign s2_replay = s2_lookup && s2_cmp.parity_error;
+  // A hit on a way whose tag is written now, or was written while this op read
+  // the tags, replays. The line's release is given in the write's cycle, and a
+  // load answered after it must not return the old copy.
+  assign s2_replay = s2_lookup && (s2_cmp.parity_error || (s2_cmp.hit &&
+      (s2_q.written_ways[s2_cmp.way] || tag_write_hits_way(
+      tag_wr_i, s2_set, s2_cmp.way
+  ))));
 
   always_comb begin
     rd_acc_o      = '0;
@@ -363,7 +383,11 @@ module mdl_pipe_load_lane
     miss_cand_o.req.op    = s3_q.op.op;
   end
 
-  assign s3_replay  = s3_miss && (s3_blocked || !miss_gnt_i);
+  assign s3_replay = (s3_miss && (s3_blocked || !miss_gnt_i)) || (s3_q.valid &&
+      !s3_q.op.from_fill && (s3_q.status == STATUS_DONE) && s3_q.hit &&
+      tag_write_hits_way(
+      tag_wr_i, set_of(s3_q.op.op.paddr), s3_q.hit_way
+  ));
   assign miss_evt_o = miss_cand_o.valid && miss_gnt_i;
 
   always_comb begin
@@ -394,6 +418,7 @@ module mdl_pipe_load_lane
   word_t     s4_data;
   logic      s4_hold;
   logic      s4_stolen;
+  logic      s4_released;
   logic      s4_replay;
   logic      s4_hit_done;
 
@@ -422,6 +447,11 @@ module mdl_pipe_load_lane
 
   assign s4_act = miss_rsp_i[s4_q.miss_port].act;
 
+  assign s4_released = s4_q.valid && !s4_q.op.from_fill && (s4_q.status == STATUS_DONE) &&
+      !s4_q.miss_sent && tag_write_hits_way(
+      tag_wr_i, set_of(s4_q.op.op.paddr), s4_q.hit_way
+  );
+
   always_comb begin
     s4_respond = 1'b0;
     s4_hold    = 1'b0;
@@ -439,6 +469,8 @@ module mdl_pipe_load_lane
       end else if (s4_q.miss_sent) begin
         s4_respond = (s4_act == MISS_RETRY);
         s4_status  = STATUS_RETRY;
+      end else if (s4_released) begin
+        s4_respond = 1'b0;
       end else if (s4_ue) begin
         s4_respond = 1'b1;
         s4_status  = STATUS_ERROR;
@@ -454,9 +486,10 @@ module mdl_pipe_load_lane
 
   // A corrected word in S5 takes this cycle's response slot
   assign s4_stolen = s4_respond && held_q.valid;
-  assign s4_replay = s4_stolen || (s4_q.valid && s4_q.miss_sent && (s4_act == MISS_REPLAY));
+  assign s4_replay = s4_stolen || s4_released ||
+      (s4_q.valid && s4_q.miss_sent && (s4_act == MISS_REPLAY));
   assign s4_hit_done = s4_q.valid && (s4_q.status == STATUS_DONE) && !s4_q.op.from_fill &&
-      !s4_q.miss_sent && !s4_stolen;
+      !s4_q.miss_sent && !s4_stolen && !s4_released;
 
   always_comb begin
     lane_hit_o = '0;
@@ -468,17 +501,23 @@ module mdl_pipe_load_lane
         !tag_write_hits_way(tag_wr_i, set_of(s4_q.op.op.paddr), s4_q.hit_way);
   end
 
-  assign rq_hit_o  = s4_hit_done && s4_q.op.op.retried;
+  logic held_released;
+
+  assign held_released = held_q.valid && tag_write_hits_way(
+      tag_wr_i, set_of(held_q.op.op.paddr), held_q.hit_way
+  );
+
+  // A corrected word reports its retried hit when it is answered
+  assign rq_hit_o = (s4_hit_done && !s4_hold && s4_q.op.op.retried) ||
+      (held_q.valid && !held_released && held_q.op.op.retried);
   assign hit_evt_o = s4_hit_done;
 
   always_comb begin
-    held_d        = '0;
-    held_d.valid  = s4_hold;
-    held_d.tag    = s4_q.op.op.tag;
-    held_d.offset = s4_q.op.op.paddr[WORD_OFF_W-1:0];
-    held_d.size   = s4_q.op.op.size;
-    held_d.sign   = s4_q.op.op.sign;
-    held_d.code   = s4_code;
+    held_d         = '0;
+    held_d.valid   = s4_hold;
+    held_d.op      = s4_q.op;
+    held_d.hit_way = s4_q.hit_way;
+    held_d.code    = s4_code;
   end
 
   // ---------------------------------------------------------------------------
@@ -502,10 +541,11 @@ module mdl_pipe_load_lane
     resp_valid_d = 1'b0;
     resp_d       = '0;
     if (held_q.valid) begin
-      resp_valid_d  = 1'b1;
-      resp_d.tag    = held_q.tag;
+      resp_valid_d = !held_released;
+      resp_d.tag = held_q.op.op.tag;
       resp_d.status = STATUS_DONE;
-      resp_d.data   = align_load(held_word, held_q.offset, held_q.size, held_q.sign);
+      resp_d.data = align_load(held_word, held_q.op.op.paddr[WORD_OFF_W-1:0], held_q.op.op.size,
+                               held_q.op.op.sign);
     end else if (s4_respond) begin
       resp_valid_d  = 1'b1;
       resp_d.tag    = s4_q.op.op.tag;
@@ -531,11 +571,12 @@ module mdl_pipe_load_lane
   endfunction
 
   always_comb begin
-    push_valid = {s4_replay, s3_replay, s2_replay, s1_replay};
+    push_valid = {held_released, s4_replay, s3_replay, s2_replay, s1_replay};
     push_op[0] = replayed(s2_d.op);
     push_op[1] = replayed(s2_q.op);
     push_op[2] = replayed(s3_q.op);
     push_op[3] = replayed(s4_q.op);
+    push_op[4] = replayed(held_q.op);
   end
 
   // ---------------------------------------------------------------------------

@@ -9,7 +9,7 @@ package mdl_pipe_pkg;
   localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
   localparam int unsigned REPLAYS_W = 3;
   localparam logic [REPLAYS_W-1:0] AGED_REPLAYS = 3'd4;
-  localparam int unsigned REPLAY_PUSH_PORTS = 4;
+  localparam int unsigned REPLAY_PUSH_PORTS = 5;
 
   // Line moves and completions held behind the maintenance lane
   localparam int unsigned MOVE_DEPTH = 8;
