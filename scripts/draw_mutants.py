@@ -18,6 +18,10 @@ COLUMNS = ["file", "line", "old", "new", "test", "status"]
 OPERATORS = ["invert", "equality", "constant", "and_or", "drop_term", "stuck_bit"]
 SEED = b"meadowlands-l1d mutants"
 
+# Test names that exercise a unit whose name they do not carry
+TOPICS = {"arr": "hit", "pipe": "hit", "csr": "apb", "snp": "snoop", "wb": "evict", "victim": "evict",
+          "ufill": "adopt", "link": "id_limit", "ras": "error", "secded": "ecc", "pf": "fill_stream"}
+
 IF_LINE = re.compile(r"^(?:end\s+else\s+if|else\s+if|if)\s*\(")
 ASSIGN_LINE = re.compile(r"^(assign\s+)?([A-Za-z_][\w.\[\]:+\-' ]*?)\s*(<=|=)\s*(.+);$")
 BOOLEAN = re.compile(r"==|!=|&&|\|\||(?<![<>=!])[<>](?!=)|<=|>=|!(?!=)")
@@ -135,6 +139,11 @@ def candidates(files):
             # Conditions on parameters alone choose generate branches
             if parts[3] == "condition" and not re.search(r"\b[a-z]\w*", parts[1]):
                 continue
+            if parts[3] == "condition" and "rst_ni" in parts[1]:
+                continue
+            # A lone named constant is mostly a state or enum, which no operator fits
+            if re.fullmatch(r"[A-Z][A-Z0-9_]*", parts[1].strip()):
+                continue
             target = control if parts[3] == "condition" or BOOLEAN.search(parts[1]) else data
             target.append(f"{path}:{number}")
     return control, data
@@ -151,13 +160,18 @@ def shuffled(items, count, workdir):
 
 
 def pick_test(path, tests):
+    """A unit bench of the file's unit, else a top-level test on its topic."""
     unit = path.stem.removeprefix("mdl_")
-    for key in (unit, unit.split("_")[0]):
+    keys = [unit, unit.split("_")[0]]
+    keys += [TOPICS[key] for key in keys if key in TOPICS]
+    for key in keys:
         for name, words in tests:
-            if key in name or any(f"/{key}/" in word for word in words):
+            if any(f"/{key}/" in word for word in words):
                 return name
-    top_level = [name for name, words in tests if "-F" not in words and "-f" not in words]
-    return top_level[0] if top_level else tests[0][0]
+        for name, _ in tests:
+            if key in name:
+                return name
+    return next((name for name, _ in tests if name.startswith("random")), tests[0][0])
 
 
 def main():
