@@ -140,6 +140,21 @@ module mdl_mshr
     end
   end
 
+  // Fields the decision reads
+  logic [MSHR_ENTRIES-1:0]                   entry_sent;
+  logic [MSHR_ENTRIES-1:0]                   entry_waiting;
+  id_t  [MSHR_ENTRIES-1:0]                   entry_id;
+  logic [MSHR_ENTRIES-1:0][MERGED_CNT_W-1:0] entry_loads;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      entry_sent[idx]    = entry_q[idx].phase == PHASE_SENT;
+      entry_waiting[idx] = entry_q[idx].phase inside {PHASE_SENT, PHASE_ARRIVE};
+      entry_id[idx]      = entry_q[idx].id;
+      entry_loads[idx]   = entry_q[idx].num_loads;
+    end
+  end
+
   // A prefetch entry can be reclaimed until its first beat arrives, but not while its header
   // is in the issue register
   always_comb begin
@@ -235,7 +250,12 @@ module mdl_mshr
       .wb_hit_i         (wb_hit_i),
       .fill_line_valid_i(m_s3_i.valid && (m_s3_i.kind == MOP_FILL)),
       .fill_line_i      (m_s3_i.line),
-      .entry_i          (entry_q),
+      .entry_valid_i    (valid),
+      .entry_line_i     (line),
+      .entry_sent_i     (entry_sent),
+      .entry_waiting_i  (entry_waiting),
+      .entry_id_i       (entry_id),
+      .entry_loads_i    (entry_loads),
       .no_merge_i       (no_merge),
       .reclaimable_i    (reclaimable),
       .free_open_i      (free_open),

@@ -24,12 +24,17 @@ module mdl_mshr_decide
     input line_t fill_line_i,
 
     // Entries
-    input mshr_view_t [MSHR_ENTRIES-1:0] entry_i,
-    input logic       [MSHR_ENTRIES-1:0] no_merge_i,
-    input logic       [MSHR_ENTRIES-1:0] reclaimable_i,
-    input logic       [MSHR_ENTRIES-1:0] free_open_i,
-    input logic       [MSHR_ENTRIES-1:0] free_reserved_i,
-    input logic       [      BUSY_W-1:0] busy_i,
+    input logic  [MSHR_ENTRIES-1:0]                   entry_valid_i,
+    input line_t [MSHR_ENTRIES-1:0]                   entry_line_i,
+    input logic  [MSHR_ENTRIES-1:0]                   entry_sent_i,
+    input logic  [MSHR_ENTRIES-1:0]                   entry_waiting_i,
+    input id_t   [MSHR_ENTRIES-1:0]                   entry_id_i,
+    input logic  [MSHR_ENTRIES-1:0][MERGED_CNT_W-1:0] entry_loads_i,
+    input logic  [MSHR_ENTRIES-1:0]                   no_merge_i,
+    input logic  [MSHR_ENTRIES-1:0]                   reclaimable_i,
+    input logic  [MSHR_ENTRIES-1:0]                   free_open_i,
+    input logic  [MSHR_ENTRIES-1:0]                   free_reserved_i,
+    input logic  [      BUSY_W-1:0]                   busy_i,
 
     // IDs held by prefetch-class entries, untracked reads and READ_L2, and by the last two
     input logic [ID_W:0] prefetch_ids_i,
@@ -106,6 +111,9 @@ module mdl_mshr_decide
   logic      [NUM_MISS_PORTS-1:0]                      fill_race;
   logic      [NUM_MISS_PORTS-1:0][ NUM_MISS_PORTS-1:0] same_line;
   logic      [  MSHR_ENTRIES-1:0]                      hit_any;
+  logic      [NUM_MISS_PORTS-1:0][   MERGED_CNT_W-1:0] hit_loads;
+  logic      [NUM_MISS_PORTS-1:0]                      hit_waiting;
+  id_t       [NUM_MISS_PORTS-1:0]                      hit_id;
 
   always_comb begin
     hit_any = '0;
@@ -116,14 +124,24 @@ module mdl_mshr_decide
       hit[port]     = 1'b0;
       hit_idx[port] = '0;
       for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
-        entry_hit[port][idx] = miss_req_i[port].valid && entry_i[idx].valid
-                            && (entry_i[idx].line == line[port]);
+        entry_hit[port][idx] = miss_req_i[port].valid && entry_valid_i[idx]
+                            && (entry_line_i[idx] == line[port]);
         if (entry_hit[port][idx]) begin
           hit[port]     = 1'b1;
           hit_idx[port] = mshr_idx_t'(idx);
         end
       end
-      hit_any = hit_any | entry_hit[port];
+      hit_any           = hit_any | entry_hit[port];
+      hit_loads[port]   = '0;
+      hit_waiting[port] = 1'b0;
+      hit_id[port]      = '0;
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (entry_hit[port][idx]) begin
+          hit_loads[port]   = hit_loads[port] | entry_loads_i[idx];
+          hit_waiting[port] = hit_waiting[port] | entry_waiting_i[idx];
+          hit_id[port]      = hit_id[port] | entry_id_i[idx];
+        end
+      end
       for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
         oneshot_hit[port][slot] = oneshot_valid_i[slot] && (oneshot_line_i[slot] == line[port]);
       end
@@ -146,6 +164,23 @@ module mdl_mshr_decide
   assign open_pick     = pick_lowest(free_open_i);
   assign reserved_pick = pick_lowest(free_reserved_i);
   assign victim_pick   = pick_lowest(reclaimable_i & ~hit_any);
+
+  // Whether each victim was sent, and its ID
+  logic [SLOTS-1:0] victim_sent;
+  id_t  [SLOTS-1:0] victim_id;
+
+  always_comb begin
+    victim_sent = '0;
+    victim_id   = '0;
+    for (int n = 0; n < PICKS; n++) begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (victim_pick.found[n] && (victim_pick.idx[n] == mshr_idx_t'(idx))) begin
+          victim_sent[n] = entry_sent_i[idx];
+          victim_id[n]   = entry_id_i[idx];
+        end
+      end
+    end
+  end
 
   // Decision, demands first
   miss_act_e                      act          [NUM_MISS_PORTS];
@@ -271,16 +306,16 @@ module mdl_mshr_decide
               act[port]         = MISS_MERGED;
               rsp_o[port].entry = hit_entry;
               add_store_o[port] = 1'b1;
-            end else if ((entry_i[int'(hit_entry)].num_loads + loads_before) < MERGED_CNT_W'(MAX_MERGED)) begin
+            end else if ((hit_loads[port] + loads_before) < MERGED_CNT_W'(MAX_MERGED)) begin
               act[port]         = MISS_MERGED;
               rsp_o[port].entry = hit_entry;
               add_load_o[port]  = 1'b1;
-              load_slot_o[port] = 3'(entry_i[int'(hit_entry)].num_loads + loads_before);
-            end else if (entry_i[int'(hit_entry)].phase inside {PHASE_SENT, PHASE_ARRIVE}) begin
+              load_slot_o[port] = 3'(hit_loads[port] + loads_before);
+            end else if (hit_waiting[port]) begin
               // A ninth load waits for the entry's fill in the retry queue and then hits
               queue_wanted[port] = 1'b1;
               wait_kind[port]    = WAIT_ID;
-              wait_id[port]      = entry_i[int'(hit_entry)].id;
+              wait_id[port]      = hit_id[port];
             end else begin
               act[port] = MISS_REPLAY;
             end
@@ -388,9 +423,9 @@ module mdl_mshr_decide
               add_load_o[port]  = !store[port];
               oneshot_cancel_o  = oneshot_cancel_o | oneshot_hit[port];
               reclaim_cnt_o     = reclaim_cnt_o + 1'b1;
-              if (entry_i[int'(victim_pick.idx[used_victim])].phase == PHASE_SENT) begin
+              if (victim_sent[used_victim]) begin
                 id_update_o[port].valid = 1'b1;
-                id_update_o[port].id    = entry_i[int'(victim_pick.idx[used_victim])].id;
+                id_update_o[port].id    = victim_id[used_victim];
                 id_update_o[port].owner = OWNER_UNTRACKED;
                 id_update_o[port].entry = victim_pick.idx[used_victim];
               end else begin
