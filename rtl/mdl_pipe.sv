@@ -317,11 +317,9 @@ module mdl_pipe
   assign pause = |retry_pending;
 
   // A store that cannot be performed, or that waits for its miss, kills every
-  // younger store: earlier stages, and port 1 behind port 0 in its own stage.
-  // New stores are also killed while the pending store miss is outstanding and
-  // in the retry state. The retry state starts in the cycle a RETRY is seen at
-  // a port, and a restart accepted in that same cycle does not end it, because
-  // the core sent that restart before it saw the answer.
+  // younger store, in the earlier stages and on port 1 in its own stage. New
+  // stores are also killed while the pending store miss is outstanding and in
+  // the retry state, which starts in the cycle a RETRY is seen at a port.
   logic                    retry_q;
   logic                    retry_d;
   logic                    retry_seen;

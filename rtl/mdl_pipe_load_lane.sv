@@ -328,14 +328,22 @@ module mdl_pipe_load_lane
   assign s2_cmp = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
   assign s2_lookup = s2_q.valid && !s2_q.op.from_fill && (s2_q.status == STATUS_DONE);
 
-  // Parity errors replay until the error unit repairs the way
-  // A hit on a way whose tag is written now, or was written while this op read
-  // the tags, replays. The line's release is given in the write's cycle, and a
-  // load answered after it must not return the old copy.
-  assign s2_replay = s2_lookup && (s2_cmp.parity_error || (s2_cmp.hit &&
-      (s2_q.written_ways[s2_cmp.way] || tag_write_hits_way(
-      tag_wr_i, s2_set, s2_cmp.way
-  ))));
+  // A parity error replays until the error unit repairs the way. A hit on a way
+  // whose tag is written now, or was written while this op read the tags, also
+  // replays. The line's release is given in the write's cycle, and a load
+  // answered after it must not return the old copy.
+  logic s2_hit_written;
+
+  always_comb begin
+    s2_hit_written = tag_write_hits_way(tag_wr_i, s2_set, s2_cmp.way);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (s2_q.written_ways[way] && (s2_cmp.way == way_t'(way))) begin
+        s2_hit_written = 1'b1;
+      end
+    end
+  end
+
+  assign s2_replay = s2_lookup && (s2_cmp.parity_error || (s2_cmp.hit && s2_hit_written));
 
   always_comb begin
     rd_acc_o      = '0;
@@ -351,7 +359,7 @@ module mdl_pipe_load_lane
     s3_d.read         = rd_acc_o.en;
     s3_d.hit          = s2_cmp.hit;
     s3_d.hit_way      = s2_cmp.way;
-    s3_d.hit_prefetch = s2_q.ways[s2_cmp.way].state.prefetch;
+    s3_d.hit_prefetch = s2_cmp.state.prefetch;
     s3_d.row          = rd_acc_o.row;
     s3_d.tag_written  = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
   end
@@ -445,7 +453,7 @@ module mdl_pipe_load_lane
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign s4_act = miss_rsp_i[s4_q.miss_port].act;
+  assign s4_act = pick_miss_act(miss_rsp_i, s4_q.miss_port);
 
   assign s4_released = s4_q.valid && !s4_q.op.from_fill && (s4_q.status == STATUS_DONE) &&
       !s4_q.miss_sent && tag_write_hits_way(

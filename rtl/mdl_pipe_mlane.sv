@@ -1,4 +1,4 @@
-// Maintenance lane: snoops and fills, one pass a cycle.
+// The maintenance lane carries snoops and fills, one pass a cycle.
 // A pass reads its set's tags and PLRU in S1, compares in S2 and is offered to
 // its owner in S3, whose answer we apply from S4: a tag write, a release, a
 // write-back slot, and a line move handed to the line mover. A pass enters only
@@ -229,7 +229,12 @@ module mdl_pipe_mlane
   always_comb begin
     s4_d.pass   = s3_q.pass;
     s4_d.act    = s3_act;
-    s4_d.rd_tag = s3_q.ways[s3_act.rd_way].tag;
+    s4_d.rd_tag = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (s3_act.rd_way == way_t'(way)) begin
+        s4_d.rd_tag = s3_q.ways[way].tag;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -89,9 +89,10 @@ package mdl_pipe_pkg;
 
   // Tag compare of one set against a physical tag
   typedef struct packed {
-    logic parity_error;
-    logic hit;
-    way_t way;
+    logic        parity_error;
+    logic        hit;
+    way_t        way;
+    line_state_t state;
   } tag_cmp_t;
 
   // Lost ways never hit. A parity error anywhere in the set withholds the hit.
@@ -110,11 +111,25 @@ package mdl_pipe_pkg;
         result.parity_error = 1'b1;
       end
       if (match[way]) begin
-        result.way = way_t'(way);
+        result.way   = way_t'(way);
+        result.state = ways[way].state;
       end
     end
     result.hit = (|match) && !result.parity_error;
     return result;
+  endfunction
+
+  // Indexes are compared rather than used, so none can pass the last entry
+  function automatic miss_act_e pick_miss_act(miss_rsp_t [NUM_MISS_PORTS-1:0] rsp,
+                                              logic [PORT_W-1:0] port);
+    miss_act_e act;
+    act = MISS_REPLAY;
+    for (int index = 0; index < NUM_MISS_PORTS; index++) begin
+      if (port == PORT_W'(index)) begin
+        act = rsp[index].act;
+      end
+    end
+    return act;
   endfunction
 
   // Load data from the aligned word, placed low and extended

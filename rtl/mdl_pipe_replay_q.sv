@@ -1,4 +1,4 @@
-// Replay storage of one lane: a flop queue taking several pushes a cycle
+// Replay storage of one lane, a flop queue that takes several pushes a cycle
 module mdl_pipe_replay_q #(
     parameter  int unsigned WIDTH      = 8,
     parameter  int unsigned DEPTH      = 6,
@@ -38,9 +38,16 @@ module mdl_pipe_replay_q #(
   endfunction
 
   assign pop_valid_o = (count_q != '0);
-  assign pop_data_o  = storage_q[head_q];
-  assign count_o     = count_q;
-  assign pop         = pop_valid_o && pop_ready_i;
+  always_comb begin
+    pop_data_o = storage_q[0];
+    for (int entry = 1; entry < DEPTH; entry++) begin
+      if (head_q == PTR_W'(entry)) begin
+        pop_data_o = storage_q[entry];
+      end
+    end
+  end
+  assign count_o = count_q;
+  assign pop     = pop_valid_o && pop_ready_i;
 
   // Pushes land in port order from the tail
   always_comb begin

@@ -66,7 +66,7 @@ module mdl_pipe_store_lane
     input  logic        [        PORT_W-1:0] miss_port_i,
     input  miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp_i,
 
-    // Store order: S0 request, failures per stage S1 to S4, kills per stage S0 to S4
+    // Store order (S0 request, failures in S1 to S4, kills in S0 to S4)
     output logic       s0_store_o,
     output logic       s0_restart_o,
     output logic       s0_retried_o,
@@ -299,7 +299,7 @@ module mdl_pipe_store_lane
   assign s2_set       = set_of(s2_q.op.op.paddr);
   assign s2_cmp       = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
   assign s2_live      = s2_q.valid && is_store(s2_q.op) && !s2_q.retry;
-  assign s2_writable  = s2_cmp.hit && s2_q.ways[s2_cmp.way].state.writable;
+  assign s2_writable  = s2_cmp.hit && s2_cmp.state.writable;
   assign s2_fail      = s2_live && s2_cmp.parity_error;
   assign s2_miss_path = s2_live && !s2_cmp.parity_error && !s2_writable;
   assign s2_rfo_miss  = s2_q.valid && is_rfo(s2_q.op) && !s2_cmp.parity_error && !s2_writable;
@@ -441,7 +441,7 @@ module mdl_pipe_store_lane
     end
   end
 
-  assign s4_act = miss_rsp_i[s4_q.miss_port].act;
+  assign s4_act = pick_miss_act(miss_rsp_i, s4_q.miss_port);
   assign s4_live = s4_q.valid && is_store(s4_q.op) && !s4_q.retry;
   assign s4_fail = s4_live && ((s4_q.perform && s4_partial && s4_ce) ||
                                (s4_q.miss_sent && ((s4_act == MISS_RETRY) ||
