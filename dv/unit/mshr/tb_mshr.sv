@@ -393,6 +393,12 @@ module tb_mshr #(
   // Drive: inputs of one cycle
   // ---------------------------------------------------------------------------
 
+  // A maintenance-lane operation of a test, shown when no fill passes
+  m_s3_t      probe;
+  way_mask_t  probe_busy;
+  logic       probe_hit;
+  mshr_idx_t  probe_entry;
+
   task automatic drive_cycle();
     int misses;
 
@@ -483,6 +489,10 @@ module tb_mshr #(
         id_done.valid = 1'b1;
         id_done.id    = id_t'(fills[index].id);
       end
+    end
+
+    if (probe.valid && !m_s3.valid) begin
+      m_s3 = probe;
     end
 
     // L2Ack in a cycle without a fill's CompAck
@@ -622,6 +632,9 @@ module tb_mshr #(
   // ---------------------------------------------------------------------------
 
   task automatic observe_cycle();
+    probe_busy  = busy_ways;
+    probe_hit   = m_hit;
+    probe_entry = m_entry;
     apply_decisions();
     check_limits();
     expect_decisions();
@@ -1431,6 +1444,7 @@ module tb_mshr #(
     wb_release_at.delete();
     rq_slot_valid = 1'b0;
     staged_any    = 1'b0;
+    probe         = '0;
     demands_live  = 0;
     store_live    = 1'b0;
     last_start    = -10;
@@ -1462,7 +1476,14 @@ module tb_mshr #(
     free_ids       = '0;
     id_update_q_clear();
     reset_models();
-    repeat (2) @(negedge clk);
+    repeat (2) begin
+      @(negedge clk);
+      #1;
+      if (mshr_req.valid || inj.valid || rq_push != '0 || miss_rsp != '0 || entry_freed.valid ||
+          pend_st.valid) begin
+        fail("a valid output during reset");
+      end
+    end
     rst_n = 1'b1;
   endtask
 
@@ -1567,6 +1588,58 @@ module tb_mshr #(
     if (mode != MODE_STANDARD && oneshot_headers == 0) fail("no one-shot request");
     $display("tb_mshr: %0d decisions, %0d headers, %0d one-shots, %0d reclaims, %0d demands",
              decisions, header_count, oneshot_headers, sum_reclaim, demands_done);
+  endtask
+
+  // Reset in the middle of random traffic, with a miss in the first cycle after it
+  task automatic test_random_reset(int cycles);
+    generate_on      = 1'b1;
+    generate_percent = 60;
+    evict_percent    = 25;
+    run(cycles / 2);
+    reset_dut();
+    stage(0, new_demand(OP_LOAD, line_at(0)));
+    stage(1, make_miss(OP_PREFETCH, line_at(1), 0, 1'b0));
+    run_cycle();
+    run_cycle();
+    expect_act(0, MISS_ALLOCATED);
+    run(cycles / 2);
+    drain();
+  endtask
+
+  // A store upgrade holds its way against victim choice, and the maintenance lane finds it
+  task automatic test_upgrade();
+    line_t     line;
+    miss_req_t req;
+    int        idx;
+    mode            = MODE_RECLAIM;
+    responses_on    = 1'b0;
+    line            = test_line(11);
+    req             = new_demand(OP_STORE, line);
+    req.upgrade     = 1'b1;
+    req.upgrade_way = 4'd9;
+    stage(1, req);
+    run(2);
+    expect_act(1, MISS_ALLOCATED);
+    idx         = entry_of(line);
+
+    probe       = '0;
+    probe.valid = 1'b1;
+    probe.kind  = MOP_SNOOP;
+    probe.line  = line;
+    probe.set   = line[SET_W-1:0];
+    run_cycle();
+    if (probe_busy != way_mask_t'(1 << 9))
+      fail($sformatf("busy ways %b, expected way 9", probe_busy));
+    if (!probe_hit || int'(probe_entry) != idx) fail("maintenance-lane search misses the store");
+    if (!pend_st.valid || pend_st.tag != req.op.tag || int'(pend_st.entry) != idx) begin
+      fail("the store is not the pending store miss");
+    end
+    probe.set  = line[SET_W-1:0] + 1'b1;
+    probe.line = line + 1'b1;
+    run_cycle();
+    if (probe_busy != '0 || probe_hit) fail("another set or line sees the upgrade");
+    probe = '0;
+    drain();
   endtask
 
   // A file full of sent prefetches takes three demands in one cycle
@@ -1957,10 +2030,13 @@ module tb_mshr #(
     reset_models();
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if ($value$plusargs("SEED=%d", seed)) begin
+      void'($urandom(seed));
+    end else begin
+      seed = 0;
+    end
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("MODE=%s", mode_name)) mode_name = "reclaim";
-    void'($urandom(seed));
     case (mode_name)
       "standard": mode = MODE_STANDARD;
       "homeless": mode = MODE_HOMELESS;
@@ -1975,6 +2051,8 @@ module tb_mshr #(
     reset_dut();
     case (test_name)
       "random":        test_random(cycles);
+      "random_reset":  test_random_reset(cycles);
+      "upgrade":       test_upgrade();
       "reclaim_burst": test_reclaim_burst(1'b0);
       "reclaim_race":  test_reclaim_burst(1'b1);
       "mode_table":    test_mode_table();
