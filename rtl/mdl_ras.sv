@@ -519,9 +519,11 @@ module mdl_ras
 
   always_comb begin
     count_inc = '0;
-    for (int index = 0; index < NUM_CANDIDATES; index++) begin
-      if (cand_valid[index]) begin
-        count_inc[cand[index].cls] = count_inc[cand[index].cls] + CNT_INC_W'(1);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      for (int index = 0; index < NUM_CANDIDATES; index++) begin
+        if (cand_valid[index] && (cand[index].cls == err_class_e'(cls))) begin
+          count_inc[cls] = count_inc[cls] + CNT_INC_W'(1);
+        end
       end
     end
   end

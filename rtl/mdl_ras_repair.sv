@@ -125,6 +125,8 @@ module mdl_ras_repair
   way_mask_t              state_bad;
   way_mask_t              bad;
   way_t                   bad_way;
+  logic                   bad_state_bad;
+  logic                   own_bad;
   logic                   bad_tag_ok;
   logic                   bad_in_lost;
   logic                   duplicate;
@@ -148,14 +150,18 @@ module mdl_ras_repair
 
   // Way numbers 12 to 15 select nothing
   always_comb begin
-    bad_entry = '0;
-    own_entry = '0;
+    bad_entry     = '0;
+    bad_state_bad = 1'b0;
+    own_entry     = '0;
+    own_bad       = 1'b0;
     for (int way = 0; way < NUM_WAYS; way++) begin
       if (bad_way == way_t'(way)) begin
-        bad_entry = m_s3_i.ways[way];
+        bad_entry     = m_s3_i.ways[way];
+        bad_state_bad = state_bad[way];
       end
       if (s3_entry.way == way_t'(way)) begin
         own_entry = m_s3_i.ways[way];
+        own_bad   = bad[way];
       end
     end
   end
@@ -181,7 +187,7 @@ module mdl_ras_repair
   // With a bad state any one bit may be the flipped one, so a way that reads
   // valid or dirty may hold dirty data
   assign bad_tag_ok = bad_entry.tag_par == tag_parity(bad_entry.tag);
-  assign maybe_dirty = state_bad[bad_way] ? (bad_entry.state.valid || bad_entry.state.dirty) :
+  assign maybe_dirty = bad_state_bad ? (bad_entry.state.valid || bad_entry.state.dirty) :
       bad_entry.state.dirty;
 
   always_comb begin
@@ -190,7 +196,7 @@ module mdl_ras_repair
     fix_lost       = 1'b0;
     fix_invalidate = 1'b0;
     if (s3_mine && !s3_release && (s3_entry.kind == REPAIR_PARITY) && (bad != '0)) begin
-      if (state_bad[bad_way] && bad_in_lost) begin
+      if (bad_state_bad && bad_in_lost) begin
         fix_relost = 1'b1;
       end else if (maybe_dirty && bad_tag_ok && !duplicate) begin
         fix_write_back = 1'b1;
@@ -204,7 +210,7 @@ module mdl_ras_repair
 
   assign drop_clean = s3_mine && !s3_release && (s3_entry.kind == REPAIR_INVALIDATE) &&
       own_entry.state.valid && !own_entry.state.dirty && !own_entry.state.lost &&
-      (own_entry.tag == s3_entry.tag) && !bad[s3_entry.way];
+      (own_entry.tag == s3_entry.tag) && !own_bad;
   assign free_lost = s3_release && own_entry.state.lost;
   assign s3_replay = fix_write_back && !victim_i.wb_free;
 

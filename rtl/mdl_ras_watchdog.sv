@@ -61,9 +61,28 @@ module mdl_ras_watchdog
   logic   load_offer;
   logic   take;
 
-  // The scan pointer never passes the last read ID, so the index is in range
-  assign age = now_q - stamp_q[scan_q];
-  assign expired = timing_q[scan_q] && (limit_i != '0) && (age >= stamp_t'(limit_i)) &&
+  stamp_t scan_stamp;
+  logic   scan_timing;
+  logic   release_quarantined;
+
+  // Picked by compare, since READ_IDS is not a power of two
+  always_comb begin
+    scan_stamp          = '0;
+    scan_timing         = 1'b0;
+    release_quarantined = 1'b0;
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (scan_q == id_t'(id)) begin
+        scan_stamp  = stamp_q[id];
+        scan_timing = timing_q[id];
+      end
+      if (release_i.valid && (release_i.id == id_t'(id))) begin
+        release_quarantined = quarantine_q[id];
+      end
+    end
+  end
+
+  assign age = now_q - scan_stamp;
+  assign expired = scan_timing && (limit_i != '0) && (age >= stamp_t'(limit_i)) &&
       !(answered_read && (answered_i.id == scan_q));
   assign load_offer = expired && !offer_q.valid;
   assign take = offer_q.valid && retire_ready_i;
@@ -101,7 +120,7 @@ module mdl_ras_watchdog
       quarantine_d[answered_i.id] = 1'b0;
     end
 
-    if (release_i.valid && (release_i.id < id_t'(READ_IDS)) && quarantine_q[release_i.id]) begin
+    if (release_quarantined) begin
       quarantine_d[release_i.id] = 1'b0;
       release_d                  = release_i;
     end
