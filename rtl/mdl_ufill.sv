@@ -251,7 +251,7 @@ module mdl_ufill
 
   // Entry lookup
   assign s3_tracked = s3_meta.owner == OWNER_MSHR;
-  assign view_idx_o = s3_tracked ? s3_meta.entry : mshr_m_entry_i;
+  assign view_idx_o = !s3_fill ? '0 : s3_tracked ? s3_meta.entry : mshr_m_entry_i;
   assign s3_adopted = !s3_tracked && mshr_m_hit_i && view_i.valid && (view_i.id == s3_meta.id);
   assign s3_entry_known = s3_tracked || s3_adopted;
   assign s3_entry = view_idx_o;
@@ -358,7 +358,9 @@ module mdl_ufill
   logic                   st_answer;
   logic                   st_fire;
 
-  // The store is answered with the fill's error, or DONE once the line holds it
+  // The store is answered with the fill's error, or DONE once the line holds it. The answer
+  // waits for the slot's last step, so the entry retires with it and a following store miss
+  // never finds the old one still pending in the MSHR file.
   assign st_answer = take_entry && s3_store && (s3_meta.error || merge_store);
   assign st_fire   = st_done_o.valid && st_done_ready_i;
 
@@ -382,7 +384,7 @@ module mdl_ufill
 
   always_comb begin
     st_done_o        = '0;
-    st_done_o.valid  = st_pending_q && (state_q[st_slot_q] != SLOT_MOVE);
+    st_done_o.valid  = st_pending_q && (state_q[st_slot_q] == SLOT_FINISH);
     st_done_o.port   = st_port_q;
     st_done_o.tag    = st_tag_q;
     st_done_o.status = st_status_q;
@@ -571,7 +573,7 @@ module mdl_ufill
       ready_slots[slot] = state_q[slot] == SLOT_READY;
       ack_slots[slot] = state_q[slot] == SLOT_ACK;
       finish_slots[slot] = (state_q[slot] == SLOT_FINISH)
-                        && !(st_pending_q && (st_slot_q == fb_idx_t'(slot)));
+                        && (!st_pending_q || (st_slot_q != fb_idx_t'(slot)) || st_fire);
     end
   end
 
