@@ -54,4 +54,47 @@ SYNTH = SYNTH_TOP=$(TOP) \
   SYNTH_UNTIMED_INPUTS=rst_ni \
   SYNTH_THREADS=$(JOBS) \
   SYNTH_STAGE_GROUPS="$(SYNTH_STAGES)" \
+  SYNTH_PARAMS="$(SYNTH_PARAMS)" \
+  SYNTH_HINTS=$(SYNTH_HINTS) \
   gatesyn tools/synth.tcl
+
+# Router and equivalence checker
+#
+# Layout runs the stock flow on the router from the synthesized netlist, checks
+# wiring, routing violations and both corners' slack, and proves the routed
+# netlist equal to the RTL with the stages of synthesis as hints.
+ROUTER    := $(shell command -v laypnr)
+PNR_FLOW  = $(PNR_DIR)/flow
+PNR_FINAL = $(PNR_FLOW)/results/asap7/$(TOP)/base
+PNR_LOGS  = $(PNR_FLOW)/logs/asap7/$(TOP)/base
+EQ_LIBS   = $(SYNTH_CORNER_LIBS) $(SYNTH_MACRO_LIBS)
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+define PNR_RECIPE
+rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/eq/in
+$(SYNTH) > $(PNR_DIR)/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth.log; exit 1; }
+$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(PNR_FLOW)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(JOBS) \
+  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) > $(PNR_DIR)/flow.log 2>&1 || \
+  { tail -n 20 $(PNR_DIR)/flow.log; exit 1; }
+$(PYTHON) tools/pnr_check.py $(PNR_LOGS) $(PNR_FINAL) || touch $(PNR_DIR)/failed
+gatesyn ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
+  $(addprefix -G ,$(SYNTH_PARAMS)) -o $(PNR_DIR)/eq/in/ref.v --findings $(PNR_DIR)/eq/ref.findings \
+  -F $(RTL_LIST) > $(PNR_DIR)/eq/ref.log 2>&1 || { tail -n 20 $(PNR_DIR)/eq/ref.log; exit 1; }
+cp $(PNR_FINAL)/6_final.v $(PNR_DIR)/eq/in/routed.v
+printf '%s\n' "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/routed.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(TOP)'" \
+  "verilog_design2_top: '$(TOP)'" \
+  "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]" \
+  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" "hints: ['stages']" \
+  "budget_wall_s: 3600" "report_json: report.json" "log_file: eqcheck.log" > $(PNR_DIR)/eq/job.yaml
+cd $(PNR_DIR)/eq && { eqcheck --config job.yaml > run.log 2>&1 && \
+  echo "passed   routed netlist equal to the RTL"; } || \
+  { tail -n 5 run.log; echo "FAILED   routed netlist equal to the RTL"; touch ../failed; }
+test ! -e $(PNR_DIR)/failed
+endef

@@ -86,7 +86,11 @@ foreach port [setting SYNTH_UNTIMED_INPUTS] {
   set_false_path -from [get_ports $port]
 }
 
-synthesize -effort [setting SYNTH_EFFORT medium]
+set synth_options [list -effort [setting SYNTH_EFFORT medium]]
+if {[setting SYNTH_HINTS] ne ""} {
+  lappend synth_options -stages [setting SYNTH_HINTS]
+}
+synthesize {*}$synth_options
 write_netlist $out/$top.v
 
 # Reports
