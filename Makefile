@@ -29,7 +29,7 @@ PARAMS_sets2   := NUM_SETS=2
 check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \
   { echo "FAILED   $(1), see $(BUILD)/log/$(1).log"; tail -n 20 $(BUILD)/log/$(1).log; exit 1; }
 
-.PHONY: all lint test elab model synth mutants clean
+.PHONY: all lint test elab model synth mutants pnr clean
 
 all: lint test elab
 
@@ -74,6 +74,16 @@ synth:
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
 	@cat $(SYNTH_DIR)/results.txt $(SYNTH_DIR)/stages.txt
+
+# Layout and equivalence at the parameters in PNR_PARAMS, outside CI
+PNR_DIR    := $(BUILD)/pnr
+PNR_PARAMS :=
+
+pnr: SYNTH_DIR := $(PNR_DIR)/synth
+pnr: SYNTH_PARAMS := $(PNR_PARAMS)
+pnr: SYNTH_HINTS := $(PNR_DIR)/eq/stages
+pnr:
+	$(PNR_RECIPE)
 
 clean:
 	rm -rf $(BUILD) obj_dir
