@@ -42,6 +42,8 @@ Each figure is measured by the make target in its row.
 | Mutants killed | 30 | | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | | `make synth` |
 | Cells and area | | | `make synth` |
+| Setup and hold slack after routing, both corners | 0 ps or more | | `make pnr` |
+| Routed netlist equal to the RTL | proved | | `make pnr` |
 
 ## Running the tests
 
