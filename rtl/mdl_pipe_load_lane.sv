@@ -569,22 +569,26 @@ module mdl_pipe_load_lane
   // Replays
   // ---------------------------------------------------------------------------
 
-  function automatic lane_op_t replayed(lane_op_t op);
+  // Only lost banks age a load. A load held back for another reason, such as a
+  // fill in progress for its line, starts again from zero, so it never takes
+  // bank slots from the line mover that would end its wait.
+  function automatic lane_op_t replayed(lane_op_t op, logic lost_bank);
     lane_op_t result;
-    result = op;
-    if (op.replays != '1) begin
-      result.replays = op.replays + REPLAYS_W'(1);
+    result         = op;
+    result.replays = '0;
+    if (lost_bank) begin
+      result.replays = (op.replays == '1) ? op.replays : op.replays + REPLAYS_W'(1);
     end
     return result;
   endfunction
 
   always_comb begin
     push_valid = {held_released, s4_replay, s3_replay, s2_replay, s1_replay};
-    push_op[0] = replayed(s2_d.op);
-    push_op[1] = replayed(s2_q.op);
-    push_op[2] = replayed(s3_q.op);
-    push_op[3] = replayed(s4_q.op);
-    push_op[4] = replayed(held_q.op);
+    push_op[0] = replayed(s2_d.op, 1'b1);
+    push_op[1] = replayed(s2_q.op, 1'b0);
+    push_op[2] = replayed(s3_q.op, 1'b0);
+    push_op[3] = replayed(s4_q.op, 1'b0);
+    push_op[4] = replayed(held_q.op, 1'b0);
   end
 
   // ---------------------------------------------------------------------------
