@@ -362,6 +362,11 @@ module mdl_tb
       tries++;
     end while (value[0] && tries < 200);
     tb_check(!value[0], "armed injection was never applied");
+    apb_read(c, REG_IRQ_STATUS, value);
+    tb_check(value[0], "IRQ_STATUS.INJ_DONE not set after an injection");
+    apb_write(c, REG_IRQ_STATUS, 32'h1);
+    apb_read(c, REG_IRQ_STATUS, value);
+    tb_check(!value[0], "IRQ_STATUS.INJ_DONE not cleared by writing 1");
   endtask
 
   task automatic read_counter(int c, counter_e index, output int value);
@@ -447,6 +452,7 @@ module mdl_tb
       "ecc_load_correctable": test_ecc_load_correctable();
       "ecc_full_store_correctable": test_ecc_full_store_correctable();
       "ecc_partial_store_correctable": test_ecc_partial_store_correctable();
+      "ecc_double_bit": test_ecc_double_bit();
       "tlb_miss_fault": test_tlb_miss_fault();
       "apb_registers": test_apb_registers();
       default: run_miss_test(name);

@@ -344,7 +344,7 @@ module mdl_tb_home
           txn.poison[w] = refm.home_poisoned(word);
           ver = refm.current(word);
           checks++;
-          if (ver.value != txn.data[w] || ver.poison != txn.poison[w])
+          if (ver.poison != txn.poison[w] || (!ver.poison && ver.value != txn.data[w]))
             tb_error($sformatf(
                      "home: line %h word %0d is %h at the home node but %h in the model (a store was lost)",
                      txn.line,
@@ -354,6 +354,7 @@ module mdl_tb_home
                      ));
         end
         refm.dir_set(txn.line, c, txn.grant_unique ? DIR_E : DIR_S);
+        refm.set_clean(txn.line, c);
         refm.grant_set(txn.line, c, cycle);
       end
       REQ_READ_L2: txn.rsp_op = RSP_L2_ACK;
@@ -368,6 +369,7 @@ module mdl_tb_home
             refm.home_write(txn.line * WORDS_PER_LINE + w, wb_data[c][slot][w],
                             wb_poison[c][slot][w]);
           end
+          refm.set_clean(txn.line, c);
           if (txn.op == REQ_WRITE_BACK) begin
             wback_open[c][txn.line] = 1'b1;
             refm.dir_set(txn.line, c, DIR_I);
@@ -520,9 +522,9 @@ module mdl_tb_home
     if (held == DIR_S && s.has_data)
       tb_error($sformatf("cache %0d returned data for line %h held in S", c, s.line));
     if (held == DIR_E) begin
-      if (!s.has_data && refm.line_dirty(s.line))
+      if (!s.has_data && (refm.is_dirty(s.line, c) || refm.line_dirty(s.line)))
         tb_error($sformatf("cache %0d snoop of dirty line %h returned no data", c, s.line));
-      if (s.has_data && !refm.line_dirty(s.line) && !refm.store_inflight_line(c, s.line))
+      if (s.has_data && !refm.is_dirty(s.line, c) && !refm.store_inflight_line(c, s.line))
         tb_error($sformatf("cache %0d snoop of clean line %h returned data", c, s.line));
     end
     if (s.has_data && held == DIR_E) begin
@@ -531,6 +533,8 @@ module mdl_tb_home
         refm.home_write(s.line * WORDS_PER_LINE + w, s.data[w], s.poison[w]);
       end
     end
+
+    refm.set_clean(s.line, c);
 
     // The home's view of the line after the snoop
     if (s.op == SNP_UNIQUE || !s.shared) refm.dir_set(s.line, c, DIR_I);

@@ -321,18 +321,21 @@ package mdl_tb_pkg;
 
   class mdl_tb_ref;
     longint unsigned data_seed;
-    word_hist        mem[longint];
+    word_hist mem[longint];
     longint unsigned home_mem[longint];
-    bit              home_poison[longint];
-    inflight_t       inflight[int];
-    int              next_inflight;
-    ld_check_t       deferred                                            [         $];
-    int              dir[longint];  // two bits per cache
-    longint          granted[longint];  // key: line * MAX_CACHES + cache
-    longint          store_seq                                           [MAX_CACHES];
-    longint          error_line                                          [         $];
-    int              error_cache                                         [         $];
-    longint          error_at                                            [         $];
+    bit home_poison[longint];
+    inflight_t inflight[int];
+    int next_inflight;
+    ld_check_t deferred[$];
+    int dir[longint];  // two bits per cache
+    longint granted[longint];  // key: line * MAX_CACHES + cache
+    longint store_seq[MAX_CACHES];
+    longint error_line[$];
+    int error_cache[$];
+    longint error_at[$];
+    longint seen_at[MAX_CACHES][MAX_CACHES][$];
+    bit dirty[longint];  // key: line * MAX_CACHES + cache, a store performed since the grant
+    longint seen_seq[MAX_CACHES][MAX_CACHES][$];
 
     function new(longint unsigned seed);
       data_seed = seed;
@@ -400,6 +403,26 @@ package mdl_tb_pkg;
       add_version(word, ver);
     endfunction
 
+    // An injected double-bit flip leaves the word uncorrectable, as poison does
+    function automatic void mark_poison(longint word);
+      version_t ver;
+      ver = current(word);
+      ver.poison = 1'b1;
+      ver.created = cycle;
+      ver.st_accept = cycle;
+      ver.cache = -1;
+      ver.seq = -1;
+      add_version(word, ver);
+    endfunction
+
+    function automatic bit is_dirty(longint line, int cache);
+      return dirty.exists(line * MAX_CACHES + cache);
+    endfunction
+
+    function automatic void set_clean(longint line, int cache);
+      if (dirty.exists(line * MAX_CACHES + cache)) dirty.delete(line * MAX_CACHES + cache);
+    endfunction
+
     // Directory
     function automatic dir_e dir_get(longint line, int cache);
       if (!dir.exists(line)) return DIR_I;
@@ -463,6 +486,7 @@ package mdl_tb_pkg;
                      line, rec.cache
                  )
                  ));
+      dirty[line*MAX_CACHES+rec.cache] = 1'b1;
       old_ver = current(word_index(rec.paddr));
       ver.value = merge_bytes(old_ver.value, rec.data, rec.mask);
       ver.poison = (rec.mask == 8'hff) ? 1'b0 : old_ver.poison;
@@ -496,12 +520,49 @@ package mdl_tb_pkg;
     // A load may return version i if its store was accepted before the load was
     // answered and the next version was not answered DONE before the load was
     // accepted, or before the line's last release if that came later.
+    // Stores of another cache seen by this one: every later load must see
+    // everything that cache stored before them
+    function automatic longint seen_before(int observer, int writer, longint at);
+      for (int i = seen_at[observer][writer].size() - 1; i >= 0; i--)
+      if (seen_at[observer][writer][i] < at) return seen_seq[observer][writer][i];
+      return -1;
+    endfunction
+
+    function automatic void observe(int observer, version_t ver, longint at);
+      longint prior;
+      if (ver.cache < 0 || ver.cache == observer) return;
+      prior = seen_before(observer, ver.cache, at + 1);
+      if (ver.seq <= prior) return;
+      seen_at[observer][ver.cache].push_back(at);
+      seen_seq[observer][ver.cache].push_back(ver.seq);
+    endfunction
+
+    function automatic int order_floor(ld_check_t chk, word_hist h);
+      int floor;
+      floor = 0;
+      for (int w = 0; w < MAX_CACHES; w++) begin
+        longint limit;
+        if (w == chk.cache) continue;
+        limit = seen_before(chk.cache, w, chk.accept);
+        if (limit < 0) continue;
+        for (int i = h.v.size() - 1; i >= 0; i--) begin
+          if (h.v[i].cache == w && h.v[i].seq <= limit) begin
+            if (i > floor) floor = i;
+            break;
+          end
+        end
+      end
+      return floor;
+    endfunction
+
     function automatic bit load_legal(ld_check_t chk, output string seen);
       word_hist h;
       longint start;
       longint line;
       int offset;
+      int floor;
       h = hist(word_index(chk.paddr));
+      floor = order_floor(chk, h);
       start = chk.accept;
       line = line_key(chk.paddr);
       if (rel_log[chk.cache].exists(
@@ -515,6 +576,10 @@ package mdl_tb_pkg;
         in_window = (h.v[i].cache < 0 || h.v[i].st_accept < chk.resp) &&
             (i == h.v.size() - 1 || h.v[i+1].created >= start);
         if (!in_window) continue;
+        if (i < floor) begin
+          seen = {seen, " (older than a store order already seen)"};
+          continue;
+        end
         seen = {
           seen,
           $sformatf(
@@ -527,8 +592,10 @@ package mdl_tb_pkg;
         };
         if (chk.status == STATUS_DONE && !h.v[i].poison && extract(
                 h.v[i].value, offset, chk.size, chk.sign
-            ) == chk.data)
+            ) == chk.data) begin
+          if (chk.size == SIZE_D) observe(chk.cache, h.v[i], chk.resp);
           return 1'b1;
+        end
         if (chk.status == STATUS_ERROR && h.v[i].poison) return 1'b1;
       end
       // An error response for the line while the load waited
@@ -621,7 +688,8 @@ package mdl_tb_pkg;
         version_t ver;
         word = line * WORDS_PER_LINE + w;
         ver  = current(word);
-        if (ver.value != home_value(word) || ver.poison != home_poisoned(word)) return 1'b1;
+        if (ver.poison != home_poisoned(word) || (!ver.poison && ver.value != home_value(word)))
+          return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -645,6 +713,13 @@ package mdl_tb_pkg;
       deferred.delete();
       dir.delete();
       granted.delete();
+      dirty.delete();
+      for (int o = 0; o < MAX_CACHES; o++) begin
+        for (int w = 0; w < MAX_CACHES; w++) begin
+          seen_at[o][w].delete();
+          seen_seq[o][w].delete();
+        end
+      end
     endfunction
 
     function automatic void final_checks();

@@ -315,6 +315,53 @@ task automatic test_ecc_partial_store_correctable();
   end
 endtask
 
+// Review finding 6: a double-bit flip in a dirty word. Loads are answered ERROR, a
+// partial store keeps the word poisoned, snoop and write-back data carry the
+// poison, and a full store clears it.
+task automatic test_ecc_double_bit();
+  for (int n = 0; n < 8; n++) begin
+    paddr_t addr;
+    int set;
+    int id;
+    set = urand(64);
+    addr = make_addr(fresh_tag(), set, n);
+    warm(0, addr, 1'b1);
+    inject_data(0, n, 1'b1);
+    wait_store(st(0, addr, rand64()));
+    wait_injected(0);
+    refm.mark_poison(word_index(addr));
+    id = ld(0, n % 3, addr | 4, SIZE_W);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_ERROR,
+             $sformatf("load of a double-bit word answered %s", ld_log[id].status.name()));
+    id = st(0, addr, rand64(), 8'h10);
+    wait_store(id);
+    tb_check(st_log[id].status == STATUS_DONE,
+             $sformatf("partial store into an uncorrectable word answered %s",
+                       st_log[id].status.name()));
+    id = ld(0, 0, addr);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_ERROR, "partial store cleared an uncorrectable word");
+    if (n % 2 == 0) begin
+      // The snoop's data carry the poison bit, which the home model checks
+      snoop(0, addr, SNP_SHARED);
+      wait_quiet();
+      tb_check(snp_log[snp_log.size()-1].has_data, "snoop of the poisoned dirty line has no data");
+    end else begin
+      // Evict it: the write-back carries the poison bit
+      for (int i = 0; i < NUM_WAYS; i++) void'(st(0, make_addr(fresh_tag(), set, 0), rand64()));
+      wait_quiet();
+    end
+    id = ld(0, 1, addr);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_ERROR, "poison lost on its way through the home node");
+    wait_store(st(0, addr, rand64()));
+    id = ld(0, 2, addr);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_DONE, "full store did not clear the poison");
+  end
+endtask
+
 // TLB misses and faults are answered without touching the cache
 task automatic test_tlb_miss_fault();
   tlb_entry_t entry;
