@@ -201,6 +201,8 @@ module mdl_tb
       if (cycle - last_progress > hang_limit) begin
         tb_error($sformatf("hang: no progress for %0d cycles with work outstanding", hang_limit));
         report_outstanding();
+        report_now = 1'b1;
+        @(posedge clk);
         end_test();
       end
       if (cycle > max_cycles) begin
@@ -211,10 +213,12 @@ module mdl_tb
   end
 
   function automatic void report_outstanding();
-    for (int c = 0; c < NUM_CACHES; c++)
-    $display(
-        "  cache %0d: %0d loads and %0d stores outstanding", c, ld_outstanding[c], st_outstanding[c]
-    );
+    for (int c = 0; c < NUM_CACHES; c++) begin
+      $display("  cache %0d: %0d loads and %0d stores outstanding, load ready %b, store ready %b",
+               c, ld_outstanding[c], st_outstanding[c], ld_req_ready[c], st_req_ready[c]);
+      $display("  cache %0d link: request valid %b, response ready %b, snoop ready %b", c,
+               req_valid[c], rsp_ready[c], snp_ready[c]);
+    end
     $display("  home: %0d transactions open", home_busy);
   endfunction
 

@@ -13,6 +13,7 @@ package mdl_tb_pkg;
   bit verbose;
   longint last_progress;
   bit quiet_reset;
+  bit report_now;
 
   // Counts for the summary line
   int unsigned loads_done;

@@ -157,6 +157,21 @@ module mdl_tb_store_bfm
     st_outstanding[CACHE] = inflight + sb.size() + rfo_q[CACHE].size() + st_q[CACHE].size();
   end
 
+  // Hang report
+  function automatic void report();
+    int busy[NUM_ST_PORTS];
+    for (int p = 0; p < NUM_ST_PORTS; p++) begin
+      busy[p] = 0;
+      for (int t = 0; t < NUM_TAGS; t++) if (tags[p][t].busy) busy[p]++;
+    end
+    $display(
+        "  cache %0d store buffer: %0d entries, next seq %0d, send seq %0d, restart %0d, resend at %0d, in flight %0d, tags busy %0d %0d",
+        CACHE, sb.size(), sb.size() > 0 ? sb[0].seq : -1, send_seq, restart_due, resend_at,
+        inflight, busy[0], busy[1]);
+  endfunction
+
+  always @(posedge clk) if (report_now) report();
+
   // Reset drops everything in flight, and unsent stores stay queued
   function automatic void abandon();
     sb_entry_t keep[$];
@@ -165,7 +180,9 @@ module mdl_tb_store_bfm
         keep.push_back(sb[i]);
       end
     end
+    // Renumber what is kept, so that the buffer stays contiguous in sequence
     sb = keep;
+    foreach (sb[i]) sb[i].seq = next_seq++;
     if (sb.size() > 0) send_seq = sb[0].seq;
     else send_seq = next_seq;
     for (int p = 0; p < NUM_ST_PORTS; p++) begin
