@@ -1361,13 +1361,13 @@ module tb_mshr #(
         end
         skip--;
       end
-      installed.delete(line);
-      if ($urandom_range(
-              1
-          ) == 0 && wb_release_at.num() < WB_ENTRIES && !line_outstanding(
-              line
-          )) begin
-        wb_release_at[line] = cycle + $urandom_range(5, 40);
+      // A line is evicted only once its fill has finished, because the maintenance lane
+      // serializes passes on a set
+      if (!line_outstanding(line)) begin
+        installed.delete(line);
+        if ($urandom_range(1) == 0 && wb_release_at.num() < WB_ENTRIES) begin
+          wb_release_at[line] = cycle + $urandom_range(5, 40);
+        end
       end
     end
   endtask
@@ -1404,12 +1404,44 @@ module tb_mshr #(
   // Cycle, reset and test helpers
   // ---------------------------------------------------------------------------
 
+  // The engine is the only process that drives and observes the ports, so the models are
+  // compiled once and the tests only wait for its cycles
+  event cycle_done;
+  bit   reset_wanted;
+  int   reset_cycles;
+
+  initial begin : engine
+    reset_cycles = 0;
+    forever begin
+      @(negedge clk);
+      if (reset_wanted) begin
+        reset_wanted = 1'b0;
+        reset_cycles = 2;
+        rst_n        = 1'b0;
+        clear_inputs();
+        reset_models();
+      end else if (reset_cycles > 0) begin
+        #1;
+        if (mshr_req.valid || inj.valid || rq_push != '0 || miss_rsp != '0 ||
+            entry_freed.valid || pend_st.valid) begin
+          fail("a valid output during reset");
+        end
+        reset_cycles--;
+        if (reset_cycles == 0) begin
+          rst_n = 1'b1;
+        end
+      end else if (rst_n) begin
+        drive_cycle();
+        #1;
+        observe_cycle();
+        cycle++;
+      end
+      ->cycle_done;
+    end
+  end
+
   task automatic run_cycle();
-    @(negedge clk);
-    drive_cycle();
-    #1;
-    observe_cycle();
-    cycle++;
+    @(cycle_done);
   endtask
 
   task automatic run(int cycles);
@@ -1455,8 +1487,13 @@ module tb_mshr #(
   endtask
 
   task automatic reset_dut();
-    @(negedge clk);
-    rst_n          = 1'b0;
+    reset_wanted = 1'b1;
+    do begin
+      @(cycle_done);
+    end while (reset_wanted || reset_cycles > 0);
+  endtask
+
+  function automatic void clear_inputs();
     miss_req       = '0;
     mshr_req_ready = 1'b0;
     req_sent       = '0;
@@ -1474,24 +1511,10 @@ module tb_mshr #(
     inj_ready      = 1'b0;
     untracked_cnt  = '0;
     free_ids       = '0;
-    id_update_q_clear();
-    reset_models();
-    repeat (2) begin
-      @(negedge clk);
-      #1;
-      if (mshr_req.valid || inj.valid || rq_push != '0 || miss_rsp != '0 || entry_freed.valid ||
-          pend_st.valid) begin
-        fail("a valid output during reset");
-      end
-    end
-    rst_n = 1'b1;
-  endtask
-
-  task automatic id_update_q_clear();
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       updates_q[port] = '0;
     end
-  endtask
+  endfunction
 
   // Stage one miss for the next cycle
   task automatic stage(int port, miss_req_t req);
@@ -1579,6 +1602,10 @@ module tb_mshr #(
 
   // Random traffic in one mode
   task automatic test_random(int cycles);
+    int watermark;
+    if ($value$plusargs("WATERMARK=%d", watermark)) begin
+      cfg.watermark = 5'(watermark);
+    end
     generate_on      = 1'b1;
     generate_percent = 60;
     evict_percent    = 25;
