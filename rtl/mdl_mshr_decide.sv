@@ -36,7 +36,8 @@ module mdl_mshr_decide
     input logic  [MSHR_ENTRIES-1:0]                   free_reserved_i,
     input logic  [      BUSY_W-1:0]                   busy_i,
 
-    // IDs held by prefetch-class entries, untracked reads and READ_L2, and by the last two
+    // IDs held by prefetch-class entries, untracked reads and READ_L2 together, and by the
+    // untracked reads and READ_L2 alone
     input logic [ID_W:0] prefetch_ids_i,
     input logic [ID_W:0] untracked_ids_i,
 
