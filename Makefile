@@ -58,6 +58,8 @@ test:
 	@$(PYTHON) scripts/run_tests.py --list $(TESTS) --known $(KNOWN) \
 	  --out $(BUILD)/test --jobs $(JOBS)
 
+# A mutant that hangs past the bench's own watchdog counts as not caught
+mutants: SIM_TIMEOUT := 300
 mutants:
 	@$(PYTHON) scripts/run_mutants.py --table $(MUTANTS) --out $(BUILD)/mutants \
 	  --jobs $(JOBS) $(if $(MUTANTS_ALL),--all)
@@ -67,7 +69,7 @@ model:
 	$(MAKE) -C dv/model
 
 # Full-size synthesis at the slow corner, with the worst paths into each unit
-# and into each stage of the load pipeline
+# and into each stage of the pipeline lanes
 SYNTH_STAGES := stage1 u_pipe.*s1_q* stage2 u_pipe.*s2_q* stage3 u_pipe.*s3_q* \
   stage4 u_pipe.*s4_q* response u_pipe.*resp_q*
 synth:
