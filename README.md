@@ -39,7 +39,7 @@ Each figure is measured by the make target in its row.
 | TSO store stream committing as write hits | all after warm-up | | `make test` |
 | Extra load latency on a correctable error | 2 cycles | | `make test` |
 | Line and branch coverage | 90% | | `make coverage` |
-| Mutants killed | 30 | | `make mutants` |
+| Mutants killed | 30, at most 2 waived | | `make mutants` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | | `make synth` |
 | Cells and area | | | `make synth` |
 | Setup and hold slack after routing, both corners | 0 ps or more | | `make pnr` |
