@@ -1,5 +1,8 @@
 +incdir+.
 mdl_pkg.sv
+-F mdl_common.f
+mdl_arr.sv
+mdl_csr.sv
 mdl_fill_pkg.sv
 mdl_pipe_pkg.sv
 mdl_victim.sv

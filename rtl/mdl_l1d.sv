@@ -110,7 +110,7 @@ module mdl_l1d
   logic                                      mshr_req_ready;
   req_sent_t                                 req_sent;
   req_sent_t                                 beat_arrive;
-  id_update_t                                id_update;
+  id_update_t [NUM_MISS_PORTS-1:0]           id_update;
   logic       [ID_W:0]                       untracked_cnt;
   logic       [ID_W:0]                       free_ids;
   id_event_t                                 id_done;
