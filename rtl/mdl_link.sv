@@ -75,6 +75,8 @@ module mdl_link
   id_event_t ack_queued;
   id_event_t ack_sent;
   id_event_t rsp_free;
+  id_t       ack_pop_id;
+  line_t     ack_line;
 
   mdl_link_ids #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
@@ -92,6 +94,8 @@ module mdl_link
       .lookup_owner_o (lookup_owner),
       .lookup_entry_o (lookup_entry),
       .lookup_demand_o(lookup_demand),
+      .ack_id_i       (ack_pop_id),
+      .ack_line_o     (ack_line),
       .data_i         (data_event),
       .ack_queued_i   (ack_queued),
       .ack_sent_i     (ack_sent),
@@ -201,7 +205,6 @@ module mdl_link
 
   // CompAck queue
   logic                 ack_pop_valid;
-  id_t                  ack_pop_id;
   logic [ACK_CNT_W-1:0] ack_count;
   logic                 ack_take;
 
@@ -235,6 +238,7 @@ module mdl_link
   logic      [CREDIT_W-1:0] credit_d;
   logic                     credit_ok;
   logic                     order_ok;
+  line_t                    hdr_line;
   logic                     beat1_pending_q;
   wb_idx_t                  beat1_slot_q;
   logic                     wb_wants;
@@ -249,9 +253,11 @@ module mdl_link
   // A CompAck can free an ID only when no response frees one, because id_done carries one ID
   assign ack_take = flit_load && ack_pop_valid && !rsp_frees;
 
-  // A header never overtakes a queued CompAck. It may share the flit with the last one, and
-  // the home node takes the CompAck of a flit before its header.
-  assign order_ok = (ack_count == '0) || ((ack_count == ACK_CNT_W'(1)) && ack_take);
+  // A header never overtakes a queued CompAck. It may share the flit with the last one only
+  // for another line, so the home node can take the parts of a flit in any order.
+  assign hdr_line = wb_wants ? wb_hdr_i.line : mshr_req_i.line;
+  assign order_ok = (ack_count == '0)
+                 || ((ack_count == ACK_CNT_W'(1)) && ack_take && (ack_line != hdr_line));
 
   assign wb_wants = wb_hdr_i.valid && !beat1_pending_q;
   assign wb_take = flit_load && credit_ok && order_ok && wb_wants;

@@ -28,6 +28,10 @@ module mdl_link_ids
     output mshr_idx_t lookup_entry_o,
     output logic      lookup_demand_o,
 
+    // Line of the oldest queued CompAck
+    input  id_t   ack_id_i,
+    output line_t ack_line_o,
+
     // State changes
     input id_event_t data_i,
     input id_event_t ack_queued_i,
@@ -84,6 +88,8 @@ module mdl_link_ids
     lookup_entry_o  = table_q[lookup_id_i].entry;
     lookup_demand_o = table_q[lookup_id_i].demand;
   end
+
+  assign ack_line_o = table_q[ack_id_i].line;
 
   // Next state
   logic ack_sent_frees;

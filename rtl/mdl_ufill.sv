@@ -94,6 +94,11 @@ module mdl_ufill
   slot_mask_t                   ready_slots;
   slot_mask_t                   ack_slots;
   slot_mask_t                   finish_slots;
+  slot_mask_t                   enter_ready;
+  slot_mask_t                   done_now;
+  slot_mask_t                   enter_ack;
+  slot_mask_t                   enter_release;
+  slot_mask_t                   owes_store;
 
   // ---------------------------------------------------------------------------
   // Response intake
@@ -187,7 +192,7 @@ module mdl_ufill
   ) u_mreq_arb (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .req_i (ready_slots & ~mreq_held),
+      .req_i ((ready_slots | enter_ready) & ~mreq_held),
       .take_i(mreq_load),
       .gnt_o (mreq_gnt)
   );
@@ -518,7 +523,7 @@ module mdl_ufill
   ) u_ack_arb (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .req_i (ack_slots & ~ack_held),
+      .req_i ((ack_slots | enter_ack) & ~ack_held),
       .take_i(ack_load),
       .gnt_o (ack_gnt)
   );
@@ -545,7 +550,8 @@ module mdl_ufill
   mshr_cmd_t  retire_q;
   mshr_cmd_t  reissue_q;
 
-  assign finish_gnt  = lowest_slot(finish_slots);
+  // A slot whose store was just answered goes first, so its entry retires with the answer
+  assign finish_gnt  = st_fire ? slot_mask_t'(1) << st_slot_q : lowest_slot(finish_slots);
   assign finish_slot = slot_index(finish_gnt);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,13 +573,26 @@ module mdl_ufill
   // Slot state machine
   // ---------------------------------------------------------------------------
 
+  // A slot can join the M-lane and CompAck requests in the cycle it gets there, and it frees at
+  // its CompAck when no store answer is owed. This keeps the residency per line short.
   always_comb begin
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
       free_slots[slot] = state_q[slot] == SLOT_FREE;
       ready_slots[slot] = state_q[slot] == SLOT_READY;
       ack_slots[slot] = state_q[slot] == SLOT_ACK;
-      finish_slots[slot] = (state_q[slot] == SLOT_FINISH)
-                        && (!st_pending_q || (st_slot_q != fb_idx_t'(slot)) || st_fire);
+      owes_store[slot] = st_pending_q && (st_slot_q == fb_idx_t'(slot));
+      enter_ready[slot]   = (beat1_fire && (beat1_slot_q == fb_idx_t'(slot)))
+                         || (beat0_fire && fill_i.flit.error && (alloc_slot == fb_idx_t'(slot)));
+      done_now[slot]      = m_done_i.valid && (m_done_i.kind == MOP_FILL)
+                         && (m_done_i.src == fb_idx_t'(slot));
+      enter_ack[slot]     = (done_now[slot] || (state_q[slot] == SLOT_LOADS))
+                         && (ret_mask_q[slot] == '0)
+                         && !(need_release_q[slot] && !release_pass_q[slot]);
+      enter_release[slot] = (done_now[slot] || (state_q[slot] == SLOT_LOADS))
+                         && (ret_mask_q[slot] == '0)
+                         && need_release_q[slot] && !release_pass_q[slot];
+      finish_slots[slot]  = ((state_q[slot] == SLOT_FINISH) && !owes_store[slot])
+                         || (ack_fire && (ack_slot_q == fb_idx_t'(slot)) && !owes_store[slot]);
     end
   end
 
@@ -609,21 +628,17 @@ module mdl_ufill
       // Loads served without an install still need a release, after the loads
       need_release_d[s3_slot] = no_way && (new_loads != '0);
     end
-    if (m_done_i.valid && (m_done_i.kind == MOP_FILL)) begin
-      state_d[m_done_i.src] = SLOT_LOADS;
-    end
-
     // Loads out, then the release pass if one is owed, then the CompAck. The release pass
     // enters S0 at least two cycles after the last load return, so the release is reported
     // after the load's response.
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
-      if ((state_q[slot] == SLOT_LOADS) && (ret_mask_q[slot] == '0)) begin
-        if (need_release_q[slot] && !release_pass_q[slot]) begin
-          state_d[slot]        = SLOT_READY;
-          release_pass_d[slot] = 1'b1;
-        end else begin
-          state_d[slot] = SLOT_ACK;
-        end
+      if (enter_release[slot]) begin
+        state_d[slot]        = SLOT_READY;
+        release_pass_d[slot] = 1'b1;
+      end else if (enter_ack[slot]) begin
+        state_d[slot] = SLOT_ACK;
+      end else if (done_now[slot]) begin
+        state_d[slot] = SLOT_LOADS;
       end
     end
 
@@ -691,7 +706,11 @@ module mdl_ufill
       done_for_slot_moving,
       (m_done_i.valid && (m_done_i.kind == MOP_FILL)) |-> (state_q[m_done_i.src] == SLOT_MOVE))
   `MDL_ASSERT(ack_from_ack_state, ack_valid_o |-> (state_q[ack_slot_q] == SLOT_ACK))
-  `MDL_ASSERT(slot_freed_after_ack, (finish_gnt != '0) |-> (state_q[finish_slot] == SLOT_FINISH))
+  `MDL_ASSERT(
+      slot_freed_after_ack,
+      (finish_gnt != '0) |-> ((state_q[finish_slot] == SLOT_FINISH) || (ack_fire && (ack_slot_q == finish_slot))))
+  `MDL_ASSERT(store_answered_before_free,
+              (finish_gnt != '0) |-> (!owes_store[finish_slot] || st_fire))
   `MDL_ASSERT(tracked_fill_not_writable,
               (decide && s3_tracked && !s3_meta.error && m_s3_i.hit) |-> !hit_writable)
   `MDL_ASSERT(

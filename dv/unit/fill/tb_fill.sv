@@ -515,14 +515,6 @@ module tb_fill;
   task automatic step();
     // -------------------------------------------------------------- home: flits
     if (req_valid && req_ready) begin
-      if (req_flit.ack_valid) begin
-        id_t id = req_flit.ack_id;
-        if (!home_id_live[id] || !home_id_data[id])
-          fail($sformatf("CompAck for ID %0d without data", id));
-        home_id_live[id] = 1'b0;
-        home_id_data[id] = 1'b0;
-        acks_seen++;
-      end
       if (req_flit.hdr_valid) begin
         id_t id = req_flit.hdr_id;
         if (trace)
@@ -567,6 +559,15 @@ module tb_fill;
           end
           home_queue.push_back(rsp);
         end
+      end
+      // The header of a flit is taken before its CompAck
+      if (req_flit.ack_valid) begin
+        id_t id = req_flit.ack_id;
+        if (!home_id_live[id] || !home_id_data[id])
+          fail($sformatf("CompAck for ID %0d without data", id));
+        home_id_live[id] = 1'b0;
+        home_id_data[id] = 1'b0;
+        acks_seen++;
       end
       if (req_flit.wb_valid) begin
         int slot = int'(req_flit.wb_id) - int'(WB_ID_BASE);
