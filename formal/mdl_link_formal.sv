@@ -1,0 +1,386 @@
+// Formal top of the link with models of the home node, the MSHR file, the fill unit and
+// the write-back buffer
+module mdl_link_formal
+  import mdl_pkg::*;
+#(
+    parameter  int unsigned MSHR_ENTRIES = 4,
+    parameter  int unsigned HOME_CREDITS = 4,
+    localparam int unsigned LINE_SEL_W   = 2,
+    localparam int unsigned NUM_LINES    = 2 ** LINE_SEL_W
+) (
+    input logic clk_i,
+
+    // ID under watch, sampled in the reset cycle
+    input id_t watch_id_i,
+
+    // Home node
+    input logic req_ready_i,
+    input logic credit_fire_i,
+    input logic rsp_fire_i,
+    input id_t  rsp_id_i,
+    input logic rsp_error_i,
+    input logic rsp_unique_i,
+
+    // MSHR file
+    input logic                       mshr_fire_i,
+    input owner_e                     mshr_owner_i,
+    input logic                       mshr_unique_i,
+    input logic      [LINE_SEL_W-1:0] mshr_line_i,
+    input mshr_idx_t                  mshr_entry_i,
+
+    // Fill unit
+    input logic fill_ready_i,
+    input logic ack_fire_i,
+    input id_t  ack_id_i,
+
+    // Write-back buffer
+    input logic    wb_fire_i,
+    input wb_idx_t wb_slot_i,
+    input logic    wb_hold_i
+);
+
+  // Reset in the first cycle only
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  assign rst_n = !init_q;
+
+  // Lines differ in PA[12] and the set bit PA[6]
+  function automatic line_t line_of_sel(logic [LINE_SEL_W-1:0] sel);
+    paddr_t addr;
+    addr     = '0;
+    addr[12] = sel[1];
+    addr[6]  = sel[0];
+    return line_of(addr);
+  endfunction
+
+  function automatic logic [LINE_SEL_W-1:0] sel_of_line(line_t line);
+    return {line[6], line[0]};
+  endfunction
+
+  id_t watch_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      watch_id_q <= watch_id_i;
+    end
+  end
+
+  // Device under proof
+  logic                             req_valid;
+  req_flit_t                        req;
+  logic                             req_credit;
+  logic                             rsp_valid;
+  logic                             rsp_ready;
+  rsp_flit_t                        rsp;
+  mshr_req_t                        mshr_req;
+  logic                             mshr_req_ready;
+  req_sent_t                        req_sent;
+  req_sent_t                        beat_arrive;
+  id_update_t                       id_update;
+  line_t       [NUM_MISS_PORTS-1:0] search_line;
+  id_search_t  [NUM_MISS_PORTS-1:0] search;
+  logic        [            ID_W:0] untracked_cnt;
+  logic        [            ID_W:0] free_ids;
+  id_event_t                        id_done;
+  logic                             fill_valid;
+  fill_beat_t                       fill;
+  logic                             ack_valid;
+  id_t                              ack_id;
+  logic                             ack_ready;
+  wb_hdr_req_t                      wb_hdr;
+  logic                             wb_hdr_ready;
+  wb_idx_t                          wb_beat_slot;
+  logic                             wb_beat_sel;
+  wb_event_t                        wb_ack;
+
+  mdl_link #(
+      .MSHR_ENTRIES(MSHR_ENTRIES)
+  ) u_link (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .req_valid_o     (req_valid),
+      .req_ready_i     (req_ready_i),
+      .req_o           (req),
+      .req_credit_i    (req_credit),
+      .rsp_valid_i     (rsp_valid),
+      .rsp_ready_o     (rsp_ready),
+      .rsp_i           (rsp),
+      .mshr_req_i      (mshr_req),
+      .mshr_req_ready_o(mshr_req_ready),
+      .req_sent_o      (req_sent),
+      .beat_arrive_o   (beat_arrive),
+      .id_update_i     (id_update),
+      .search_line_i   (search_line),
+      .search_o        (search),
+      .untracked_cnt_o (untracked_cnt),
+      .free_ids_o      (free_ids),
+      .id_done_o       (id_done),
+      .fill_valid_o    (fill_valid),
+      .fill_ready_i    (fill_ready_i),
+      .fill_o          (fill),
+      .ack_valid_i     (ack_valid),
+      .ack_id_i        (ack_id),
+      .ack_ready_o     (ack_ready),
+      .wb_hdr_i        (wb_hdr),
+      .wb_hdr_ready_o  (wb_hdr_ready),
+      .wb_beat_slot_o  (wb_beat_slot),
+      .wb_beat_sel_o   (wb_beat_sel),
+      .wb_beat_data_i  ('0),
+      .wb_beat_poison_i('0),
+      .wb_ack_o        (wb_ack)
+  );
+
+  // Owner changes and lane searches are left out. The searches only read the table.
+  assign id_update   = '0;
+  assign search_line = '0;
+
+  // ---------------------------------------------------------------------------
+  // Home node: requests it holds, credits it may still grant, responses
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    HOME_IDLE = 2'd0,
+    HOME_OPEN = 2'd1,
+    HOME_DATA = 2'd2
+  } home_state_e;
+
+  home_state_e [NUM_IDS-1:0] home_q;
+  req_op_e     [NUM_IDS-1:0] home_op_q;
+  logic        [        3:0] grants_left_q;
+  logic                      beat1_due_q;
+  id_t                       beat1_id_q;
+  logic                      rsp_held_q;
+  rsp_flit_t                 rsp_held_flit_q;
+  logic                      req_fire;
+
+  assign req_fire   = req_valid && req_ready_i;
+  assign req_credit = rst_n && credit_fire_i && (grants_left_q != '0);
+
+  // A response waits until it is taken. A data response sends beat 1 right after beat 0.
+  always_comb begin
+    rsp_valid = 1'b0;
+    rsp       = '0;
+    if (rsp_held_q) begin
+      rsp_valid = 1'b1;
+      rsp       = rsp_held_flit_q;
+    end else if (beat1_due_q) begin
+      rsp_valid        = 1'b1;
+      rsp.id           = beat1_id_q;
+      rsp.op           = RSP_DATA;
+      rsp.beat         = 1'b1;
+      rsp.grant_unique = rsp_unique_i;
+    end else if (rst_n && rsp_fire_i && (home_q[rsp_id_i] == HOME_OPEN)) begin
+      rsp_valid = 1'b1;
+      rsp.id    = rsp_id_i;
+      case (home_op_q[rsp_id_i])
+        REQ_WRITE_BACK, REQ_WRITE_CLEAN: rsp.op = RSP_WB_ACK;
+        REQ_READ_L2: rsp.op = RSP_L2_ACK;
+        REQ_READ_SHARED, REQ_READ_UNIQUE: rsp.op = RSP_DATA;
+        default: rsp.op = RSP_CMO_ACK;
+      endcase
+      rsp.error        = rsp_error_i;
+      rsp.grant_unique = rsp_unique_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      home_q          <= '{default: HOME_IDLE};
+      home_op_q       <= '{default: REQ_READ_SHARED};
+      grants_left_q   <= 4'(HOME_CREDITS);
+      beat1_due_q     <= 1'b0;
+      beat1_id_q      <= '0;
+      rsp_held_q      <= 1'b0;
+      rsp_held_flit_q <= '0;
+    end else begin
+      // Credits come back with each header taken
+      grants_left_q <= grants_left_q - 4'(req_credit) + 4'(req_fire && req.hdr_valid);
+
+      // CompAck first, then the header of the same flit
+      if (req_fire && req.ack_valid) begin
+        home_q[req.ack_id] <= HOME_IDLE;
+      end
+      if (req_fire && req.hdr_valid) begin
+        home_q[req.hdr_id]    <= HOME_OPEN;
+        home_op_q[req.hdr_id] <= req.hdr_op;
+      end
+
+      rsp_held_q      <= rsp_valid && !rsp_ready;
+      rsp_held_flit_q <= rsp;
+      if (rsp_valid && rsp_ready) begin
+        beat1_due_q <= (rsp.op == RSP_DATA) && !rsp.beat && !rsp.error;
+        beat1_id_q  <= rsp.id;
+        if (!rsp.beat) begin
+          home_q[rsp.id] <= (rsp.op == RSP_DATA) ? HOME_DATA : HOME_IDLE;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MSHR file: one read header at a time, never for a line with a read outstanding
+  // ---------------------------------------------------------------------------
+
+  logic                      mshr_valid_q;
+  mshr_req_t                 mshr_flit_q;
+  logic      [NUM_LINES-1:0] line_busy_q;
+  id_t       [NUM_LINES-1:0] line_id_q;
+
+  always_comb begin
+    mshr_req = '0;
+    if (mshr_valid_q) begin
+      mshr_req = mshr_flit_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_valid_q <= 1'b0;
+      mshr_flit_q  <= '0;
+      line_busy_q  <= '0;
+      line_id_q    <= '0;
+    end else begin
+      if (mshr_valid_q && mshr_req_ready) begin
+        mshr_valid_q <= 1'b0;
+        line_busy_q[sel_of_line(mshr_flit_q.line)] <= 1'b1;
+        line_id_q[sel_of_line(mshr_flit_q.line)] <= req_sent.id;
+      end
+      if (!mshr_valid_q && rst_n && mshr_fire_i && !line_busy_q[mshr_line_i]) begin
+        mshr_valid_q <= 1'b1;
+        mshr_flit_q.valid <= 1'b1;
+        mshr_flit_q.owner <= (mshr_owner_i == OWNER_WB) ? OWNER_MSHR : mshr_owner_i;
+        mshr_flit_q.op     <= (mshr_owner_i == OWNER_L2) ? REQ_READ_L2
+                            : (mshr_unique_i ? REQ_READ_UNIQUE : REQ_READ_SHARED);
+        mshr_flit_q.line <= line_of_sel(mshr_line_i);
+        mshr_flit_q.demand <= mshr_owner_i == OWNER_MSHR;
+        mshr_flit_q.entry <= mshr_idx_t'(mshr_entry_i[$clog2(MSHR_ENTRIES)-1:0]);
+      end
+      // The line is free again once its CompAck is queued or its L2Ack arrives
+      for (int sel = 0; sel < NUM_LINES; sel++) begin
+        if (line_busy_q[sel] && ack_valid && ack_ready && (ack_id == line_id_q[sel])) begin
+          line_busy_q[sel] <= 1'b0;
+        end
+        if (line_busy_q[sel] && id_done.valid && (id_done.id == line_id_q[sel])) begin
+          line_busy_q[sel] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fill unit: one CompAck for each data response, queued after its last flit
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_IDS-1:0] ack_owed_q;
+  logic               ack_valid_q;
+  id_t                ack_id_q;
+
+  assign ack_valid = ack_valid_q;
+  assign ack_id    = ack_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_owed_q  <= '0;
+      ack_valid_q <= 1'b0;
+      ack_id_q    <= '0;
+    end else begin
+      if (fill_valid && fill_ready_i && (fill.flit.beat || fill.flit.error)) begin
+        ack_owed_q[fill.flit.id] <= 1'b1;
+      end
+      if (ack_valid_q && ack_ready) begin
+        ack_valid_q <= 1'b0;
+      end
+      if ((!ack_valid_q || ack_ready) && ack_fire_i && ack_owed_q[ack_id_i]) begin
+        ack_valid_q          <= 1'b1;
+        ack_id_q             <= ack_id_i;
+        ack_owed_q[ack_id_i] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write-back buffer: a full slot offers its header until the link takes it
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    WB_IDLE = 2'd0,
+    WB_FULL = 2'd1,
+    WB_SENT = 2'd2
+  } wb_state_e;
+
+  wb_state_e [WB_ENTRIES-1:0] wb_q;
+  logic                       wb_offer_q;
+  wb_idx_t                    wb_offer_slot_q;
+
+  always_comb begin
+    wb_hdr       = '0;
+    wb_hdr.valid = wb_offer_q;
+    wb_hdr.slot  = wb_offer_slot_q;
+    wb_hdr.line  = line_of_sel(LINE_SEL_W'(wb_offer_slot_q));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_q            <= '{default: WB_IDLE};
+      wb_offer_q      <= 1'b0;
+      wb_offer_slot_q <= '0;
+    end else begin
+      if (rst_n && wb_fire_i && (wb_q[wb_slot_i] == WB_IDLE)) begin
+        wb_q[wb_slot_i] <= WB_FULL;
+      end
+      if (wb_offer_q && wb_hdr_ready) begin
+        wb_offer_q            <= 1'b0;
+        wb_q[wb_offer_slot_q] <= WB_SENT;
+      end else if (wb_offer_q && !wb_hold_i) begin
+        // A snoop that takes the data withdraws an offer the link has not taken
+        wb_offer_q            <= 1'b0;
+        wb_q[wb_offer_slot_q] <= WB_IDLE;
+      end else if (!wb_offer_q && (wb_q[wb_slot_i] == WB_FULL)) begin
+        wb_offer_q      <= 1'b1;
+        wb_offer_slot_q <= wb_slot_i;
+      end
+      if (wb_ack.valid) begin
+        wb_q[wb_ack.slot] <= WB_IDLE;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties at the ports that the models rely on
+  // ---------------------------------------------------------------------------
+
+  mdl_link_props #(
+      .ALL_IDS(1'b0)
+  ) u_props (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .watch_id_i  (watch_id_q),
+      .req_valid_o (req_valid),
+      .req_ready_i (req_ready_i),
+      .req_o       (req),
+      .req_credit_i(req_credit),
+      .rsp_valid_i (rsp_valid),
+      .rsp_ready_o (rsp_ready),
+      .rsp_i       (rsp),
+      .hdr_take    (u_link.hdr_take),
+      .alloc_id    (u_link.alloc_id),
+      .rsp_take    (u_link.rsp_take),
+      .rsp_q       (u_link.rsp_q),
+      .ack_take    (u_link.ack_take),
+      .ack_pop_id  (u_link.ack_pop_id),
+      .credit_q    (u_link.credit_q)
+  );
+
+  mdl_link_ids_props u_ids_props (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .state_q(u_link.u_ids.state_q),
+      .table_q(u_link.u_ids.table_q)
+  );
+
+endmodule

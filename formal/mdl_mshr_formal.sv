@@ -1,0 +1,421 @@
+// Formal top of the MSHR file with small models of the link and the fill unit
+module mdl_mshr_formal
+  import mdl_pkg::*;
+#(
+    parameter  int unsigned MSHR_ENTRIES    = 4,
+    parameter  int unsigned NUM_SETS        = 2,
+    parameter  int unsigned RQ_ENTRIES      = RQ_ENTRIES_MIN,
+    localparam int unsigned ENTRY_W         = $clog2(MSHR_ENTRIES),
+    localparam int unsigned ENV_IDS         = 8,
+    localparam int unsigned ENV_ID_W        = $clog2(ENV_IDS),
+    localparam int unsigned LINE_SEL_W      = 3,
+    // Depth of the one-shot queue inside the file
+    localparam int unsigned ONESHOT_ENTRIES = 4
+) (
+    input logic clk_i,
+
+    // Misses: up to three a cycle on eight lines
+    input logic     [NUM_MISS_PORTS-1:0]                 miss_valid_i,
+    input op_kind_e [NUM_MISS_PORTS-1:0]                 miss_kind_i,
+    input logic     [NUM_MISS_PORTS-1:0][LINE_SEL_W-1:0] miss_line_i,
+    input logic     [NUM_MISS_PORTS-1:0]                 miss_retried_i,
+    input logic     [NUM_MISS_PORTS-1:0]                 miss_upgrade_i,
+
+    // Configuration, write-back buffer and retry queue
+    input miss_mode_e                      mode_i,
+    input logic       [               4:0] watermark_i,
+    input logic       [NUM_MISS_PORTS-1:0] wb_hit_i,
+    input logic       [NUM_CORE_LANES-1:0] rq_hit_i,
+    input logic       [        RQ_IDX_W:0] rq_free_i,
+    input logic                            rq_waiters_i,
+
+    // Link and fill unit events
+    input logic                hdr_ready_i,
+    input logic                rsp_fire_i,
+    input logic [ENV_ID_W-1:0] rsp_id_i,
+    input logic                pass_fire_i,
+    input logic [ENV_ID_W-1:0] pass_id_i,
+    input logic                ack_fire_i,
+    input logic [ENV_ID_W-1:0] ack_id_i,
+    input logic                finish_fire_i,
+    input logic [ ENTRY_W-1:0] finish_entry_i,
+    input logic                reissue_i
+);
+
+  // Reset in the first cycle only
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  assign rst_n = !init_q;
+
+  // Lines differ in PA[13:12] and in the set bit PA[6]. PA[11:7] are zero at 2 sets.
+  function automatic line_t line_of_sel(logic [LINE_SEL_W-1:0] sel);
+    paddr_t addr;
+    addr     = '0;
+    addr[13] = sel[2];
+    addr[12] = sel[1];
+    addr[6]  = sel[0];
+    return line_of(addr);
+  endfunction
+
+  function automatic logic [LINE_SEL_W-1:0] sel_of_line(line_t line);
+    return {line[7], line[6], line[0]};
+  endfunction
+
+  // Device under proof
+  cfg_t                            cfg;
+  miss_req_t  [NUM_MISS_PORTS-1:0] miss_req;
+  miss_rsp_t  [NUM_MISS_PORTS-1:0] miss_rsp;
+  id_search_t [NUM_MISS_PORTS-1:0] id_search;
+  rq_push_t   [NUM_MISS_PORTS-1:0] rq_push;
+  logic       [        RQ_IDX_W:0] rq_free_cnt;
+  mshr_cmd_t                       entry_freed;
+  m_s3_t                           m_s3;
+  logic                            m_hit;
+  mshr_idx_t                       m_entry;
+  way_mask_t                       busy_ways;
+  mshr_idx_t                       view_idx;
+  mshr_view_t                      view;
+  mshr_cmd_t                       fill_claim;
+  mshr_cmd_t                       fill_reissue;
+  mshr_cmd_t                       fill_retire;
+  req_sent_t                       beat_arrive;
+  pend_st_t                        pend_st;
+  mshr_req_t                       mshr_req;
+  logic                            mshr_req_ready;
+  req_sent_t                       req_sent;
+  id_update_t [NUM_MISS_PORTS-1:0] id_update;
+  logic       [            ID_W:0] untracked_cnt;
+  logic       [            ID_W:0] free_ids;
+  perf_evt_t                       perf;
+
+  mdl_mshr #(
+      .NUM_SETS    (NUM_SETS),
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .RQ_ENTRIES  (RQ_ENTRIES)
+  ) u_mshr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .miss_req_i      (miss_req),
+      .miss_rsp_o      (miss_rsp),
+      .id_search_i     (id_search),
+      .wb_hit_i        (wb_hit_i),
+      .rq_hit_i        (rq_hit_i),
+      .rq_push_o       (rq_push),
+      .rq_free_cnt_i   (rq_free_cnt),
+      .rq_waiters_i    (rq_waiters_i),
+      .entry_freed_o   (entry_freed),
+      .m_s3_i          (m_s3),
+      .m_hit_o         (m_hit),
+      .m_entry_o       (m_entry),
+      .busy_ways_o     (busy_ways),
+      .view_idx_i      (view_idx),
+      .view_o          (view),
+      .fill_claim_i    (fill_claim),
+      .fill_reissue_i  (fill_reissue),
+      .fill_retire_i   (fill_retire),
+      .beat_arrive_i   (beat_arrive),
+      .pend_st_o       (pend_st),
+      .mshr_req_o      (mshr_req),
+      .mshr_req_ready_i(mshr_req_ready),
+      .req_sent_i      (req_sent),
+      .id_update_o     (id_update),
+      .untracked_cnt_i (untracked_cnt),
+      .free_ids_i      (free_ids),
+      .perf_o          (perf)
+  );
+
+  // Configuration may change in any cycle
+  always_comb begin
+    cfg           = '0;
+    cfg.mode      = mode_i;
+    cfg.watermark = watermark_i;
+  end
+
+  // Misses. A store is sent only while no store miss is pending and none was sent in the
+  // previous cycle, and at most one a cycle, as the store lanes keep a single store miss.
+  logic store_sent_q;
+  logic [NUM_MISS_PORTS-1:0] store_ok;
+
+  always_comb begin
+    logic store_taken;
+    store_taken = store_sent_q || pend_st.valid || !rst_n;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      store_ok[port] = !store_taken;
+      if (miss_valid_i[port] && (miss_kind_i[port] == OP_STORE)) begin
+        store_taken = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      miss_req[port] = '0;
+      miss_req[port].valid       = rst_n && miss_valid_i[port]
+                                && ((miss_kind_i[port] != OP_STORE) || store_ok[port]);
+      miss_req[port].lane = LANE_W'(port);
+      miss_req[port].write = miss_kind_i[port] inside {OP_STORE, OP_RFO};
+      miss_req[port].upgrade = miss_upgrade_i[port];
+      miss_req[port].op.kind = miss_kind_i[port];
+      miss_req[port].op.port = PORT_W'(port);
+      miss_req[port].op.paddr = {line_of_sel(miss_line_i[port]), LINE_OFF_W'(0)};
+      miss_req[port].op.size = SIZE_D;
+      miss_req[port].op.mask = '1;
+      miss_req[port].op.retried = miss_retried_i[port];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      store_sent_q <= 1'b0;
+    end else begin
+      store_sent_q <= 1'b0;
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if (miss_req[port].valid && (miss_req[port].op.kind == OP_STORE)) begin
+          store_sent_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Retry queue room never counts less than the pushes it has not seen yet
+  always_comb begin
+    logic [RQ_IDX_W:0] pushed;
+    pushed = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      pushed = pushed + (RQ_IDX_W + 1)'(rq_push[port].valid);
+    end
+    rq_free_cnt = rq_free_i;
+    if (32'(rq_free_cnt) > RQ_ENTRIES) begin
+      rq_free_cnt = (RQ_IDX_W + 1)'(RQ_ENTRIES);
+    end
+    if (rq_free_cnt < pushed) begin
+      rq_free_cnt = pushed;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Link model: eight read IDs with their owner, entry and line
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    ENV_FREE = 2'd0,
+    ENV_SENT = 2'd1,
+    ENV_DATA = 2'd2
+  } env_state_e;
+
+  env_state_e [     ENV_IDS-1:0]                 id_state_q;
+  owner_e     [     ENV_IDS-1:0]                 id_owner_q;
+  logic       [     ENV_IDS-1:0][   ENTRY_W-1:0] id_entry_q;
+  logic       [     ENV_IDS-1:0][LINE_SEL_W-1:0] id_line_q;
+  logic       [     ENV_IDS-1:0]                 id_unique_q;
+  logic       [     ENV_IDS-1:0]                 id_passed_q;
+  logic       [MSHR_ENTRIES-1:0]                 finish_q;
+
+  function automatic logic outstanding(env_state_e state);
+    return (state == ENV_SENT) || (state == ENV_DATA);
+  endfunction
+
+  function automatic logic off_entry(owner_e owner);
+    return (owner == OWNER_UNTRACKED) || (owner == OWNER_L2);
+  endfunction
+
+  // Free IDs
+  logic                free_found;
+  logic [ENV_ID_W-1:0] free_id;
+
+  always_comb begin
+    free_found    = 1'b0;
+    free_id       = '0;
+    free_ids      = '0;
+    untracked_cnt = '0;
+    for (int id = ENV_IDS - 1; id >= 0; id--) begin
+      if (id_state_q[id] == ENV_FREE) begin
+        free_found = 1'b1;
+        free_id    = ENV_ID_W'(id);
+        free_ids   = free_ids + 1'b1;
+      end else if (off_entry(id_owner_q[id])) begin
+        untracked_cnt = untracked_cnt + 1'b1;
+      end
+    end
+  end
+
+  // Header handshake
+  logic accept;
+
+  assign mshr_req_ready = rst_n && hdr_ready_i && free_found;
+  assign accept         = mshr_req.valid && mshr_req_ready;
+
+  always_comb begin
+    req_sent       = '0;
+    req_sent.valid = accept;
+    req_sent.entry = mshr_req.entry;
+    req_sent.id    = id_t'(free_id);
+  end
+
+  // Lane searches over untracked and L2-only IDs
+  always_comb begin
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      id_search[port] = '0;
+      for (int id = 0; id < ENV_IDS; id++) begin
+        if (outstanding(
+                id_state_q[id]
+            ) && off_entry(
+                id_owner_q[id]
+            ) && (id_line_q[id] == miss_line_i[port])) begin
+          id_search[port].hit          = 1'b1;
+          id_search[port].id           = id_search[port].id | id_t'(id);
+          id_search[port].owner        = id_search[port].owner | id_owner_q[id];
+          id_search[port].grant_unique = id_search[port].grant_unique | id_unique_q[id];
+        end
+      end
+    end
+  end
+
+  // First beat of a response. The owner is the one registered before this cycle's updates.
+  logic do_rsp;
+
+  assign do_rsp = rst_n && rsp_fire_i && (id_state_q[rsp_id_i] == ENV_SENT);
+
+  always_comb begin
+    beat_arrive       = '0;
+    beat_arrive.valid = do_rsp && (id_owner_q[rsp_id_i] == OWNER_MSHR);
+    beat_arrive.entry = mshr_idx_t'(id_entry_q[rsp_id_i]);
+    beat_arrive.id    = id_t'(rsp_id_i);
+  end
+
+  // Fill pass in the maintenance lane: claims the entry that owns the ID
+  logic do_pass;
+
+  assign do_pass = rst_n && pass_fire_i && (id_state_q[pass_id_i] == ENV_DATA)
+                && !id_passed_q[pass_id_i];
+
+  always_comb begin
+    m_s3             = '0;
+    m_s3.valid       = do_pass;
+    m_s3.kind        = MOP_FILL;
+    m_s3.line        = line_of_sel(id_line_q[pass_id_i]);
+    fill_claim       = '0;
+    fill_claim.valid = do_pass && (id_owner_q[pass_id_i] == OWNER_MSHR);
+    fill_claim.idx   = mshr_idx_t'(id_entry_q[pass_id_i]);
+  end
+
+  // CompAck frees the ID. The entry is then retired, or sent again when its store needs E.
+  logic do_ack;
+  logic do_finish;
+
+  assign do_ack    = rst_n && ack_fire_i && (id_state_q[ack_id_i] == ENV_DATA)
+                  && id_passed_q[ack_id_i];
+  assign do_finish = rst_n && finish_fire_i && finish_q[finish_entry_i];
+  assign view_idx = mshr_idx_t'(finish_entry_i);
+
+  always_comb begin
+    fill_retire        = '0;
+    fill_reissue       = '0;
+    fill_retire.idx    = mshr_idx_t'(finish_entry_i);
+    fill_reissue.idx   = mshr_idx_t'(finish_entry_i);
+    fill_reissue.valid = do_finish && reissue_i && view.has_store;
+    fill_retire.valid  = do_finish && !fill_reissue.valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      id_state_q  <= '{default: ENV_FREE};
+      id_owner_q  <= '{default: OWNER_MSHR};
+      id_entry_q  <= '0;
+      id_line_q   <= '0;
+      id_unique_q <= '0;
+      id_passed_q <= '0;
+      finish_q    <= '0;
+    end else begin
+      if (accept) begin
+        id_state_q[free_id]  <= ENV_SENT;
+        id_owner_q[free_id]  <= mshr_req.owner;
+        id_entry_q[free_id]  <= ENTRY_W'(mshr_req.entry);
+        id_line_q[free_id]   <= sel_of_line(mshr_req.line);
+        id_unique_q[free_id] <= mshr_req.op == REQ_READ_UNIQUE;
+        id_passed_q[free_id] <= 1'b0;
+      end
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if (id_update[port].valid) begin
+          id_owner_q[ENV_ID_W'(id_update[port].id)] <= id_update[port].owner;
+          id_entry_q[ENV_ID_W'(id_update[port].id)] <= ENTRY_W'(id_update[port].entry);
+        end
+      end
+      if (do_rsp) begin
+        id_state_q[rsp_id_i] <= (id_owner_q[rsp_id_i] == OWNER_L2) ? ENV_FREE : ENV_DATA;
+      end
+      if (do_pass) begin
+        id_passed_q[pass_id_i] <= 1'b1;
+      end
+      if (do_finish) begin
+        finish_q[finish_entry_i] <= 1'b0;
+      end
+      if (do_ack) begin
+        id_state_q[ack_id_i] <= ENV_FREE;
+        if (id_owner_q[ack_id_i] == OWNER_MSHR) begin
+          finish_q[id_entry_q[ack_id_i]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Properties of the file
+  mdl_mshr_props #(
+      .MSHR_ENTRIES   (MSHR_ENTRIES),
+      .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
+  ) u_props (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .miss_req_i   (miss_req),
+      .miss_rsp_o   (miss_rsp),
+      .id_search_i  (id_search),
+      .wb_hit_i     (wb_hit_i),
+      .m_s3_i       (m_s3),
+      .beat_arrive_i(beat_arrive),
+      .fill_claim_i (fill_claim),
+      .entry_q      (u_mshr.entry_q),
+      .take         (u_mshr.take),
+      .reclaim      (u_mshr.reclaim),
+      .decide_rsp   (u_mshr.decide_rsp),
+      .oneshot_valid(u_mshr.oneshot_valid),
+      .oneshot_line (u_mshr.oneshot_line)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Requests on the link
+  // ---------------------------------------------------------------------------
+
+  // A header goes out only for a line with no read outstanding
+  logic second_read;
+
+  always_comb begin
+    second_read = 1'b0;
+    for (int id = 0; id < ENV_IDS; id++) begin
+      if (accept && outstanding(
+              id_state_q[id]
+          ) && (id_line_q[id] == sel_of_line(
+              mshr_req.line
+          ))) begin
+        second_read = 1'b1;
+      end
+    end
+  end
+
+  one_read_per_line :
+  assert property (@(posedge clk_i) !rst_n || !second_read);
+
+  // The model sees only IDs 0 to 7
+  ids_in_model :
+  assert property (@(posedge clk_i)
+      !rst_n || ((!id_update[0].valid || (32'(id_update[0].id) < ENV_IDS))
+              && (!id_update[1].valid || (32'(id_update[1].id) < ENV_IDS))
+              && (!id_update[2].valid || (32'(id_update[2].id) < ENV_IDS))));
+
+endmodule

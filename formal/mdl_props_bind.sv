@@ -1,0 +1,74 @@
+// Property modules bound into the units for simulation
+
+bind mdl_mshr mdl_mshr_props #(
+    .MSHR_ENTRIES   (MSHR_ENTRIES),
+    .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
+) u_mshr_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .miss_req_i   (miss_req_i),
+    .miss_rsp_o   (miss_rsp_o),
+    .id_search_i  (id_search_i),
+    .wb_hit_i     (wb_hit_i),
+    .m_s3_i       (m_s3_i),
+    .beat_arrive_i(beat_arrive_i),
+    .fill_claim_i (fill_claim_i),
+    .entry_q      (entry_q),
+    .take         (take),
+    .reclaim      (reclaim),
+    .decide_rsp   (decide_rsp),
+    .oneshot_valid(oneshot_valid),
+    .oneshot_line (oneshot_line)
+);
+
+bind mdl_link mdl_link_props u_link_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .watch_id_i  ('0),
+    .req_valid_o (req_valid_o),
+    .req_ready_i (req_ready_i),
+    .req_o       (req_o),
+    .req_credit_i(req_credit_i),
+    .rsp_valid_i (rsp_valid_i),
+    .rsp_ready_o (rsp_ready_o),
+    .rsp_i       (rsp_i),
+    .hdr_take    (hdr_take),
+    .alloc_id    (alloc_id),
+    .rsp_take    (rsp_take),
+    .rsp_q       (rsp_q),
+    .ack_take    (ack_take),
+    .ack_pop_id  (ack_pop_id),
+    .credit_q    (credit_q)
+);
+
+bind mdl_link_ids mdl_link_ids_props u_ids_props (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .state_q(state_q),
+    .table_q(table_q)
+);
+
+bind mdl_wb mdl_wb_props u_wb_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .watch_slot_i('0),
+    .alloc_i     (alloc_i),
+    .release_o   (release_o),
+    .busy        (busy),
+    .release_gnt (release_gnt),
+    .line_q      (line_q)
+);
+
+bind mdl_snp mdl_snp_props u_snp_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .watch_sid_i ('0),
+    .snp_valid_i (snp_valid_i),
+    .snp_ready_o (snp_ready_o),
+    .snp_i       (snp_i),
+    .snp_credit_o(snp_credit_o),
+    .srsp_valid_o(srsp_valid_o),
+    .srsp_ready_i(srsp_ready_i),
+    .srsp_o      (srsp_o)
+);
