@@ -98,7 +98,7 @@ module mdl_tb
         .pwrite_i       (pwrite[c]),
         .paddr_i        (paddr[c]),
         .pwdata_i       (pwdata[c]),
-        .pstrb_i        (4'hf),
+        .pstrb_i        ({4{pwrite[c]}}),
         .pprot_i        (3'b000),
         .pready_o       (pready[c]),
         .prdata_o       (prdata[c]),
