@@ -221,15 +221,37 @@ endtask
 // each reclaims an entry. Their reads go out within a few cycles of the tag result.
 task automatic test_reclaim_three();
   int worst;
+  int baseline;
+  int baseline_order[$];
   apb_write(0, REG_WATERMARK, MSHR_ENTRIES);
   home_lat_mode = 0;
   worst = 0;
+
+  // Three misses in one cycle with free entries give the read latencies that
+  // reclaiming demands must match
+  begin
+    int ids[3];
+    paddr_t addr[3];
+    for (int p = 0; p < 3; p++) begin
+      addr[p] = make_addr(fresh_tag(), 16 + p, p);
+      ids[p] = ld(0, p, addr[p], SIZE_D, 1'b0, cycle + 2);
+    end
+    wait_quiet();
+    for (int p = 0; p < 3; p++)
+      baseline_order.push_back(int'(first_request(0, addr[p], 0) - ld_log[ids[p]].accept));
+    baseline_order.sort();
+  end
+  baseline = baseline_order[0];
+  figure("miss_read_latency", real'(baseline), "cycles from acceptance");
+  figure("three_miss_last_read_latency", real'(baseline_order[2]), "cycles from acceptance");
+
   for (int n = 0; n < 4; n++) begin
     paddr_t rfo_lines[$];
     paddr_t demand[3];
     int ids[3];
     int reclaims_before;
     int reclaims_after;
+    int order[$];
     read_counter(0, CNT_RECLAIM, reclaims_before);
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
       rfo_lines.push_back(make_addr(fresh_tag(), i % 64, 0));
@@ -238,7 +260,7 @@ task automatic test_reclaim_three();
     end
     tick(60);
     for (int p = 0; p < 3; p++) begin
-      demand[p] = make_addr(fresh_tag(), 20 + p, 0);
+      demand[p] = make_addr(fresh_tag(), 20 + p, p);
       ids[p] = ld(0, p, demand[p], SIZE_D, 1'b0, cycle + 2);
     end
     tick(40);
@@ -247,18 +269,20 @@ task automatic test_reclaim_three();
                $sformatf("demand %0d sent no read while every entry held a prefetch", p));
     home_hold_line.delete();
     wait_quiet();
-    for (int p = 0; p < 3; p++) begin
-      int latency;
-      latency = int'(first_request(0, demand[p], 0) - ld_log[ids[p]].accept);
-      if (latency > worst) worst = latency;
-      tb_check(latency <= 10, $sformatf("demand %0d read went out %0d cycles after acceptance", p,
-                                        latency));
+
+    for (int p = 0; p < 3; p++) order.push_back(int'(first_request(0, demand[p], 0) - ld_log[ids[p]].accept));
+    order.sort();
+    foreach (order[k]) begin
+      if (order[k] - baseline_order[k] > worst) worst = order[k] - baseline_order[k];
+      tb_check(order[k] <= baseline_order[k],
+               $sformatf("reclaiming demand %0d read went out %0d cycles after acceptance, with free entries %0d",
+                         k, order[k], baseline_order[k]));
     end
     read_counter(0, CNT_RECLAIM, reclaims_after);
     tb_check(reclaims_after - reclaims_before == 3,
              $sformatf("%0d reclaims for three demands", reclaims_after - reclaims_before));
   end
-  figure("reclaim_read_latency", real'(worst), "cycles from acceptance");
+  figure("reclaim_extra_latency", real'(worst), "cycles over a free-entry miss");
 endtask
 
 // Review finding 3: a demand reclaims while prefetch fills are arriving, swept

@@ -182,6 +182,41 @@ task automatic test_fill_stream();
          real'(stop - start), "%");
 endtask
 
+// A burst of misses to new lines: the request channel carries one header a cycle
+task automatic test_header_rate();
+  paddr_t lines[$];
+  longint first;
+  longint last;
+  longint since;
+  int count;
+  home_lat_mode = 1;
+  for (int round = 0; round < 2; round++) begin
+    since = cycle;
+    lines.delete();
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      lines.push_back(make_addr(fresh_tag(), i % 64, 0));
+      // Round 0: three loads a cycle, round 1: one load a cycle on port 0
+      if (round == 0) void'(ld(0, i % 3, lines[i], SIZE_D, 1'b0, since + 2 + i / 3));
+      else void'(ld(0, 0, lines[i], SIZE_D, 1'b0, since + 2 + i));
+    end
+    wait_quiet();
+    first = -1;
+    last = 0;
+    count = 0;
+    foreach (req_log[r]) begin
+      if (req_log[r].at >= since && req_log[r].op == REQ_READ_SHARED) begin
+        if (first < 0) first = req_log[r].at;
+        last = req_log[r].at;
+        count++;
+      end
+    end
+    figure(round == 0 ? "headers_per_cycle_three_loads" : "headers_per_cycle_one_load",
+           real'(count) / real'(last - first + 1), "headers/cycle");
+    tb_check(count == MSHR_ENTRIES && last - first + 1 <= count + 1,
+             $sformatf("%0d read headers took %0d cycles", count, last - first + 1));
+  end
+endtask
+
 `include "issue_tests.svh"
 
 task automatic run_miss_test(string name);
@@ -193,6 +228,7 @@ task automatic run_miss_test(string name);
     "rq_full": test_rq_full();
     "dirty_evict": test_dirty_evict();
     "fill_stream": test_fill_stream();
+    "header_rate": test_header_rate();
     default: run_snoop_test(name);
   endcase
 endtask
