@@ -179,6 +179,7 @@ module mdl_tb_load_bfm
       return;
     end
     loads_done++;
+    if (resp.status == STATUS_ERROR) loads_error++;
     chk.cache = CACHE;
     chk.port = port;
     chk.paddr = slot.paddr;

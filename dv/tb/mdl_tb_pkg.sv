@@ -18,6 +18,7 @@ package mdl_tb_pkg;
   // Counts for the summary line
   int unsigned loads_done;
   int unsigned loads_retried;
+  int unsigned loads_error;
   int unsigned stores_done;
   int unsigned stores_retried;
   int unsigned snoops_done;

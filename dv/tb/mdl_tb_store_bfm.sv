@@ -96,7 +96,12 @@ module mdl_tb_store_bfm
       for (int p = 0; p < NUM_ST_PORTS; p++) begin
         int tag;
         if (st_req_ready[p] !== 1'b1 || chance(st_gap_pct)) continue;
+        // Skip requests already finished, such as an atomic answered ERROR
         idx = sb_index(send_seq);
+        while (idx >= 0 && sb[idx].state == SB_DONE) begin
+          send_seq++;
+          idx = sb_index(send_seq);
+        end
         if (idx >= 0 && cycle >= resend_at && (p == 0 || !restart_due)) begin
           tag = free_tag(p);
           if (tag < 0) continue;

@@ -363,6 +363,66 @@ task automatic test_adopt_shared_upgrade();
   end
 endtask
 
+// Atomics, LR, SC and CBOs are not built: each is answered ERROR in t+5, has no
+// effect and leaves store order alone
+task automatic test_amo_not_built();
+  int ids[$];
+  paddr_t lines[$];
+  for (int i = 0; i < 8; i++) begin
+    lines.push_back(make_addr(fresh_tag(), urand(64), 0));
+    warm(0, lines[i], 1'b1);
+  end
+  for (int i = 0; i < 200; i++) begin
+    paddr_t addr;
+    addr = lines[urand(8)] | paddr_t'(8 * urand(8));
+    if (chance(30)) ids.push_back(st(0, addr, rand64(), 8'hff, 0, st_op_e'(2 + urand(7))));
+    else void'(st(0, addr, rand64(), random_mask()));
+    if (chance(30)) void'(ld(0, urand(3), addr));
+    if (i % 20 == 19) wait_quiet();
+  end
+  wait_quiet();
+  foreach (ids[i])
+    tb_check(st_log[ids[i]].status == STATUS_ERROR && st_log[ids[i]].resp - st_log[ids[i]].accept == 5,
+             $sformatf("%s answered %s after %0d cycles", st_log[ids[i]].op.name(),
+                       st_log[ids[i]].status.name(), st_log[ids[i]].resp - st_log[ids[i]].accept));
+  foreach (lines[i]) for (int w = 0; w < 8; w++) void'(ld(0, w % 3, lines[i] | paddr_t'(8 * w)));
+endtask
+
+// Loads through remapped, missing and faulting pages in random traffic
+task automatic test_random_tlb();
+  tlb_entry_t entry;
+  make_pool(64, 8);
+  foreach (pool[i]) begin
+    // An alias page for every pool page, and a page that misses or faults
+    entry.hit = 1'b1;
+    entry.fault = 1'b0;
+    entry.ppn = pool[i][PA_W-1:PAGE_OFF_W];
+    tlb_map[0][longint'(pool[i][PA_W-1:PAGE_OFF_W]) ^ 64'h1_0000] = entry;
+    entry.hit = urand(2);
+    entry.fault = !entry.hit;
+    tlb_map[0][longint'(pool[i][PA_W-1:PAGE_OFF_W]) ^ 64'h2_0000] = entry;
+  end
+  for (int i = 0; i < 3000; i++) begin
+    paddr_t addr;
+    addr = pool[urand(pool.size())] | paddr_t'(8 * urand(8));
+    if (chance(30)) void'(st(0, addr, rand64(), random_mask()));
+    else begin
+      vaddr_t va;
+      va = addr;
+      case (urand(4))
+        0, 1: ;
+        2: va[PA_W-1:PAGE_OFF_W] ^= 36'h1_0000;
+        default: va[PA_W-1:PAGE_OFF_W] ^= 36'h2_0000;
+      endcase
+      void'(ld(0, urand(3), va));
+    end
+    if (i % 6 == 5) begin
+      while (queued(0) > 24) tick();
+    end
+  end
+  wait_quiet();
+endtask
+
 task automatic run_issue_test(string name);
   case (name)
     "store_restart": test_store_restart();
@@ -376,6 +436,8 @@ task automatic run_issue_test(string name);
     "reclaim_beat": test_reclaim_beat();
     "reclaim_unsent": test_reclaim_unsent();
     "adopt_shared_upgrade": test_adopt_shared_upgrade();
+    "amo_not_built": test_amo_not_built();
+    "random_tlb": test_random_tlb();
     default: run_random_test(name);
   endcase
 endtask

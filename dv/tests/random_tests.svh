@@ -79,6 +79,14 @@ task automatic credit_toggler(int period);
   end
 endtask
 
+// Error responses on random lines while traffic runs
+task automatic error_injector(int period);
+  while (!test_over) begin
+    tick(period / 2 + urand(period));
+    home_err_line[line_key(pool[urand(pool.size())])] = 1;
+  end
+endtask
+
 // The miss mode changes under traffic
 task automatic mode_changer(int period);
   while (!test_over) begin
@@ -97,7 +105,7 @@ task automatic test_reset_mid_traffic();
     int id_ld;
     int id_st;
     longint reset_end;
-    random_traffic(150 + urand(200), 40, 10, 1, 48);
+    random_traffic(150 + urand(200), 40, 10, NUM_CACHES, 48);
     tick(urand(40));
     @(posedge clk);
     #3 rst_n = 1'b0;
@@ -154,6 +162,18 @@ task automatic run_random_test(string name);
       test_random(4000, 96, 6, 30, 25);
     end
     "reset_mid_traffic": test_reset_mid_traffic();
+    "random_errors": begin
+      home_lat_mode = 2;
+      make_pool(160, 8);
+      fork
+        error_injector(40);
+      join_none
+      random_traffic(3000, 35, 10, NUM_CACHES);
+      wait_quiet();
+      tb_check(loads_error > 0, "no load met an error response");
+      home_err_line.delete();
+      test_random(300, 160, 8, 35, 10);
+    end
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
