@@ -36,10 +36,12 @@ module mdl_fill_buffer
 
   localparam logic [CODE_W-1:0] POISON_MASK = {POISON_FLIP, {WORD_W{1'b0}}};
 
-  code_t [WORDS_PER_LINE-1:0] data_q[FB_ENTRIES];
+  // Each word of the line has its own column of slots, which keeps every flop array small
+  code_t [WORDS_PER_LINE-1:0]                     merge_column;
+  code_t [  NUM_LD_PORTS-1:0][WORDS_PER_LINE-1:0] lane_column;
 
   // Beat encode
-  code_t [BEAT_WORDS-1:0] beat_code;
+  code_t [    BEAT_WORDS-1:0]                     beat_code;
 
   for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
     code_t code;
@@ -61,7 +63,7 @@ module mdl_fill_buffer
   code_t merged_code;
   code_t merge_code;
 
-  assign old_code = data_q[merge_slot_i][merge_word_i];
+  assign old_code = merge_column[merge_word_i];
 
   /* verilator lint_off PINCONNECTEMPTY */
   mdl_secded_dec u_merge_dec (
@@ -89,23 +91,30 @@ module mdl_fill_buffer
   assign merge_code = (old_bad && (merge_mask_i != 8'hff)) ? (merged_code ^ POISON_MASK)
                                                            : merged_code;
 
-  // Storage
-  always_ff @(posedge clk_i) begin
-    if (beat_valid_i) begin
-      for (int unsigned word = 0; word < BEAT_WORDS; word++) begin
-        data_q[beat_slot_i][{beat_sel_i, 2'(word)}] <= beat_code[word];
+  // Storage and reads
+  for (genvar word = 0; word < WORDS_PER_LINE; word++) begin : g_column
+    localparam logic BEAT_OF_WORD = 1'(word / BEAT_WORDS);
+
+    code_t column_q[FB_ENTRIES];
+
+    always_ff @(posedge clk_i) begin
+      if (beat_valid_i && (beat_sel_i == BEAT_OF_WORD)) begin
+        column_q[beat_slot_i] <= beat_code[word%BEAT_WORDS];
+      end
+      if (merge_valid_i && (merge_word_i == BANK_W'(word))) begin
+        column_q[merge_slot_i] <= merge_code;
       end
     end
-    if (merge_valid_i) begin
-      data_q[merge_slot_i][merge_word_i] <= merge_code;
+
+    assign line_data_o[word]  = column_q[line_slot_i];
+    assign merge_column[word] = column_q[merge_slot_i];
+    for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_lane
+      assign lane_column[lane][word] = column_q[word_slot_i[lane]];
     end
   end
 
-  // Reads
-  assign line_data_o = data_q[line_slot_i];
-
   for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_word
-    assign word_data_o[lane] = data_q[word_slot_i[lane]][word_idx_i[lane]];
+    assign word_data_o[lane] = lane_column[lane][word_idx_i[lane]];
   end
 
   `MDL_ASSERT(merge_and_beat_apart,

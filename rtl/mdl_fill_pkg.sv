@@ -50,4 +50,10 @@ package mdl_fill_pkg;
     logic      error;
   } slot_meta_t;
 
+  // A merged load picked for return, on its way to the fill-buffer read
+  typedef struct packed {
+    logic       valid;
+    merged_ld_t ld;
+  } ret_pick_t;
+
 endpackage

@@ -238,7 +238,7 @@ module mdl_link
   logic      [CREDIT_W-1:0] credit_d;
   logic                     credit_ok;
   logic                     order_ok;
-  line_t                    hdr_line;
+  logic                     ack_other_line;
   logic                     beat1_pending_q;
   wb_idx_t                  beat1_slot_q;
   logic                     wb_wants;
@@ -255,9 +255,8 @@ module mdl_link
 
   // A header never overtakes a queued CompAck. It may share the flit with the last one only
   // for another line, so the home node can take the parts of a flit in any order.
-  assign hdr_line = wb_wants ? wb_hdr_i.line : mshr_req_i.line;
-  assign order_ok = (ack_count == '0)
-                 || ((ack_count == ACK_CNT_W'(1)) && ack_take && (ack_line != hdr_line));
+  assign ack_other_line = wb_wants ? (ack_line != wb_hdr_i.line) : (ack_line != mshr_req_i.line);
+  assign order_ok = (ack_count == '0) || ((ack_count == ACK_CNT_W'(1)) && ack_take && ack_other_line);
 
   assign wb_wants = wb_hdr_i.valid && !beat1_pending_q;
   assign wb_take = flit_load && credit_ok && order_ok && wb_wants;

@@ -128,14 +128,12 @@ module mdl_link_ids
   logic                      read_free_rsp;
 
   assign untracked_alloc = alloc_valid_i && off_entry(alloc_entry_i.owner);
+  // An update always moves an ID between an MSHR entry and the untracked class (adopt or
+  // reclaim), so the new owner alone tells the change. This keeps the late update off a
+  // table read.
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_update
-    logic was_off_entry;
-    logic now_off_entry;
-
-    assign was_off_entry        = off_entry(table_q[update_i[port].id].owner);
-    assign now_off_entry        = off_entry(update_i[port].owner);
-    assign untracked_gain[port] = update_i[port].valid && now_off_entry && !was_off_entry;
-    assign untracked_loss[port] = update_i[port].valid && !now_off_entry && was_off_entry;
+    assign untracked_gain[port] = update_i[port].valid && off_entry(update_i[port].owner);
+    assign untracked_loss[port] = update_i[port].valid && !off_entry(update_i[port].owner);
   end
   assign untracked_free_ack = ack_sent_frees && off_entry(table_q[ack_sent_i.id].owner);
   assign untracked_free_rsp = rsp_frees && off_entry(table_q[rsp_free_i.id].owner);
@@ -270,6 +268,12 @@ module mdl_link_ids
     `MDL_ASSERT(update_not_freed,
                 update_i[port].valid |-> !((ack_sent_frees && (ack_sent_i.id == update_i[port].id))
                                         || (rsp_frees && (rsp_free_i.id == update_i[port].id))))
+    `MDL_ASSERT(update_changes_class,
+                update_i[port].valid |-> (off_entry(
+                    update_i[port].owner
+                ) != off_entry(
+                    table_q[update_i[port].id].owner
+                )))
     `MDL_ASSERT(update_entry_in_range,
                 (update_i[port].valid && (update_i[port].owner == OWNER_MSHR))
                 |-> (32'(update_i[port].entry) < MSHR_ENTRIES))

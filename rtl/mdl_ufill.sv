@@ -73,6 +73,18 @@ module mdl_ufill
     return index;
   endfunction
 
+  // Select by compare, because a way number can name a way past the twelfth
+  function automatic tag_entry_t way_entry(tag_entry_t [NUM_WAYS-1:0] ways, way_t way);
+    tag_entry_t entry;
+    entry = '0;
+    for (int unsigned index = 0; index < NUM_WAYS; index++) begin
+      if (way == way_t'(index)) begin
+        entry = entry | ways[index];
+      end
+    end
+    return entry;
+  endfunction
+
   function automatic slot_mask_t lowest_slot(slot_mask_t slots);
     return slots & (~slots + 1'b1);
   endfunction
@@ -147,7 +159,11 @@ module mdl_ufill
   // Storage
   // ---------------------------------------------------------------------------
 
-  logic                                   merge_valid;
+  logic                                   merge_valid_q;
+  fb_idx_t                                merge_slot_q;
+  logic    [      BANK_W-1:0]             merge_word_q;
+  word_t                                  merge_data_q;
+  logic    [             7:0]             merge_mask_q;
   fb_idx_t [NUM_LD_PORTS-1:0]             ret_word_slot;
   logic    [NUM_LD_PORTS-1:0][BANK_W-1:0] ret_word_idx;
   code_t   [NUM_LD_PORTS-1:0]             ret_word_code;
@@ -160,11 +176,11 @@ module mdl_ufill
       .beat_sel_i   (fill_i.flit.beat),
       .beat_data_i  (fill_i.flit.data),
       .beat_poison_i(fill_i.flit.poison),
-      .merge_valid_i(merge_valid),
-      .merge_slot_i (m_s3_i.src),
-      .merge_word_i (bank_of(pend_st_i.paddr)),
-      .merge_data_i (pend_st_i.data),
-      .merge_mask_i (pend_st_i.mask),
+      .merge_valid_i(merge_valid_q),
+      .merge_slot_i (merge_slot_q),
+      .merge_word_i (merge_word_q),
+      .merge_data_i (merge_data_q),
+      .merge_mask_i (merge_mask_q),
       .line_slot_i  (fb_rd_slot_i),
       .line_data_o  (fb_rd_data_o),
       .word_slot_i  (ret_word_slot),
@@ -230,6 +246,11 @@ module mdl_ufill
   logic        s3_store;
   logic        s3_demand;
   tag_t        s3_tag;
+  // The pipe checks tag and state parity, so the parity bits are not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_entry_t  hit_entry;
+  tag_entry_t  install_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        hit_writable;
   logic        hit_prefetch;
   logic        present_enough;
@@ -265,8 +286,9 @@ module mdl_ufill
 
   // Line already present
   assign s3_tag = s3_meta.line[LINE_W-1-:TAG_W];
-  assign hit_writable = m_s3_i.ways[m_s3_i.hit_way].state.writable;
-  assign hit_prefetch = m_s3_i.ways[m_s3_i.hit_way].state.prefetch;
+  assign hit_entry = way_entry(m_s3_i.ways, m_s3_i.hit_way);
+  assign hit_writable = hit_entry.state.writable;
+  assign hit_prefetch = hit_entry.state.prefetch;
   assign present_enough = m_s3_i.hit && (hit_writable || !s3_meta.grant_unique);
   assign present_upgrade = m_s3_i.hit && !hit_writable && s3_meta.grant_unique;
 
@@ -274,7 +296,8 @@ module mdl_ufill
   assign use_victim = victim_i.found && (!victim_i.dirty || victim_i.wb_free);
   assign use_clean = !use_victim && victim_i.clean_found;
   assign install_way = use_victim ? victim_i.way : victim_i.clean_way;
-  assign install_way_valid = m_s3_i.ways[install_way].state.valid;
+  assign install_entry = way_entry(m_s3_i.ways, install_way);
+  assign install_way_valid = install_entry.state.valid;
   assign evict_dirty = use_victim && victim_i.dirty;
   assign can_install = use_victim || use_clean;
 
@@ -311,7 +334,7 @@ module mdl_ufill
         // The store's word changes, so the line is rewritten in its own way as M
         m_act_o.tag_wr     = !replay;
         m_act_o.tag_way    = m_s3_i.hit_way;
-        m_act_o.tag_val    = make_tag_entry(m_s3_i.ways[m_s3_i.hit_way].tag, '0);
+        m_act_o.tag_val    = make_tag_entry(hit_entry.tag, '0);
         m_act_o.wr_line    = !replay;
         m_act_o.wr_slot    = s3_slot;
         m_act_o.wr_way     = m_s3_i.hit_way;
@@ -321,19 +344,19 @@ module mdl_ufill
         m_act_o.tag_wr = !replay;
         m_act_o.tag_way = m_s3_i.hit_way;
         m_act_o.tag_val = make_tag_entry(
-          m_s3_i.ways[m_s3_i.hit_way].tag,
+          hit_entry.tag,
           '{valid: 1'b1, writable: 1'b1, dirty: 1'b0, prefetch: hit_prefetch, lost: 1'b0}
         );
       end else if (do_install) begin
         m_act_o.tag_wr       = !replay && install_way_valid;
         m_act_o.tag_way      = install_way;
-        m_act_o.tag_val      = make_tag_entry(m_s3_i.ways[install_way].tag, '0);
+        m_act_o.tag_val      = make_tag_entry(install_entry.tag, '0);
         m_act_o.rd_line      = !replay && evict_dirty;
         m_act_o.rd_way       = install_way;
         m_act_o.rd_dest      = RD_TO_WB;
         m_act_o.rd_slot      = victim_i.wb_slot;
         m_act_o.release_line = !replay && install_way_valid;
-        m_act_o.rel_line     = {m_s3_i.ways[install_way].tag, m_s3_i.set};
+        m_act_o.rel_line     = {install_entry.tag, m_s3_i.set};
         m_act_o.wr_line      = !replay;
         m_act_o.wr_slot      = s3_slot;
         m_act_o.wr_way       = install_way;
@@ -343,7 +366,24 @@ module mdl_ufill
     end
   end
 
-  assign merge_valid = decide && merge_store;
+  // The store is merged into the slot in S4, which is before the line mover's first read of
+  // the slot (S4 + 2) and before the first load return reads it (S5).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_valid_q <= 1'b0;
+    end else begin
+      merge_valid_q <= decide && merge_store;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decide && merge_store) begin
+      merge_slot_q <= s3_slot;
+      merge_word_q <= bank_of(pend_st_i.paddr);
+      merge_data_q <= pend_st_i.data;
+      merge_mask_q <= pend_st_i.mask;
+    end
+  end
 
   always_comb begin
     fill_claim_o       = '0;
@@ -399,6 +439,8 @@ module mdl_ufill
   // Merged-load returns
   // ---------------------------------------------------------------------------
 
+  // A return takes two cycles: a slot and up to one load per lane are picked, then the words
+  // are read from the slot and corrected. The CompAck and a release pass wait for both.
   load_mask_t [  FB_ENTRIES-1:0]                 ret_mask_q;
   load_mask_t [  FB_ENTRIES-1:0]                 ret_mask_d;
   merged_ld_t [  FB_ENTRIES-1:0][MAX_MERGED-1:0] ret_loads_q;
@@ -406,6 +448,10 @@ module mdl_ufill
   slot_mask_t                                    ret_gnt;
   fb_idx_t                                       ret_slot;
   load_mask_t [NUM_LD_PORTS-1:0]                 ret_pick;
+  ret_pick_t  [NUM_LD_PORTS-1:0]                 pick_q;
+  ret_pick_t  [NUM_LD_PORTS-1:0]                 pick_d;
+  fb_idx_t                                       pick_slot_q;
+  slot_mask_t                                    pick_holds;
   fill_ret_t  [NUM_LD_PORTS-1:0]                 fill_ret_q;
   fill_ret_t  [NUM_LD_PORTS-1:0]                 fill_ret_d;
   load_mask_t                                    new_loads;
@@ -413,13 +459,15 @@ module mdl_ufill
   always_comb begin
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
       ret_slots[slot] = ret_mask_q[slot] != '0;
+      pick_holds[slot] = (pick_q[0].valid || pick_q[1].valid || pick_q[2].valid)
+                      && (pick_slot_q == fb_idx_t'(slot));
     end
     for (int unsigned load = 0; load < MAX_MERGED; load++) begin
       new_loads[load] = MERGED_CNT_W'(load) < view_i.num_loads;
     end
   end
 
-  // One slot a cycle returns up to one load per lane
+  // Pick
   mdl_arb_rr #(
       .N(FB_ENTRIES)
   ) u_ret_arb (
@@ -432,28 +480,42 @@ module mdl_ufill
 
   assign ret_slot = slot_index(ret_gnt);
 
-  for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret
+  for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_pick
     load_mask_t lane_loads;
-    merged_ld_t picked;
-    word_t      corrected;
-    logic       uncorrectable;
 
     always_comb begin
       for (int unsigned load = 0; load < MAX_MERGED; load++) begin
-        lane_loads[load] = ret_mask_q[ret_slot][load]
+        lane_loads[load] = (ret_gnt != '0) && ret_mask_q[ret_slot][load]
                         && (ret_loads_q[ret_slot][load].port == PORT_W'(lane));
       end
-      ret_pick[lane] = lane_loads & (~lane_loads + 1'b1);
-      picked         = '0;
+      ret_pick[lane]     = lane_loads & (~lane_loads + 1'b1);
+      pick_d[lane]       = '0;
+      pick_d[lane].valid = ret_pick[lane] != '0;
       for (int unsigned load = 0; load < MAX_MERGED; load++) begin
         if (ret_pick[lane][load]) begin
-          picked = picked | ret_loads_q[ret_slot][load];
+          pick_d[lane].ld = pick_d[lane].ld | ret_loads_q[ret_slot][load];
         end
       end
     end
+  end
 
-    assign ret_word_slot[lane] = ret_slot;
-    assign ret_word_idx[lane]  = picked.word;
+  always_comb begin
+    ret_mask_d = ret_mask_q;
+    if (ret_slots != '0) begin
+      ret_mask_d[ret_slot] = ret_mask_q[ret_slot] & ~(ret_pick[0] | ret_pick[1] | ret_pick[2]);
+    end
+    if (take_entry) begin
+      ret_mask_d[s3_slot] = new_loads;
+    end
+  end
+
+  // Read and correct
+  for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret
+    word_t corrected;
+    logic  uncorrectable;
+
+    assign ret_word_slot[lane] = pick_slot_q;
+    assign ret_word_idx[lane]  = pick_q[lane].ld.word;
 
     /* verilator lint_off PINCONNECTEMPTY */
     mdl_secded_dec u_dec (
@@ -468,35 +530,31 @@ module mdl_ufill
 
     always_comb begin
       fill_ret_d[lane]       = '0;
-      fill_ret_d[lane].valid = ret_pick[lane] != '0;
-      fill_ret_d[lane].ld    = picked;
-      fill_ret_d[lane].error = meta_q[ret_slot].error || uncorrectable;
-      fill_ret_d[lane].data  = meta_q[ret_slot].error ? '0 : corrected;
-    end
-  end
-
-  always_comb begin
-    ret_mask_d = ret_mask_q;
-    if (ret_slots != '0) begin
-      ret_mask_d[ret_slot] = ret_mask_q[ret_slot] & ~(ret_pick[0] | ret_pick[1] | ret_pick[2]);
-    end
-    if (take_entry) begin
-      ret_mask_d[s3_slot] = new_loads;
+      fill_ret_d[lane].valid = pick_q[lane].valid;
+      fill_ret_d[lane].ld    = pick_q[lane].ld;
+      fill_ret_d[lane].error = meta_q[pick_slot_q].error || uncorrectable;
+      fill_ret_d[lane].data  = meta_q[pick_slot_q].error ? '0 : corrected;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_mask_q <= '0;
-      fill_ret_q <= '0;
+      ret_mask_q  <= '0;
+      pick_q      <= '0;
+      pick_slot_q <= '0;
+      fill_ret_q  <= '0;
     end else begin
-      ret_mask_q <= ret_mask_d;
-      fill_ret_q <= fill_ret_d;
+      ret_mask_q  <= ret_mask_d;
+      pick_q      <= pick_d;
+      pick_slot_q <= ret_slot;
+      fill_ret_q  <= fill_ret_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_entry) begin
+    // Taken on every fill pass to keep the decision off this wide enable. A slot in a pass
+    // has no load left to return, so an unused copy does no harm.
+    if (s3_fill) begin
       ret_loads_q[s3_slot] <= view_i.loads;
     end
   end
@@ -586,10 +644,10 @@ module mdl_ufill
       done_now[slot]      = m_done_i.valid && (m_done_i.kind == MOP_FILL)
                          && (m_done_i.src == fb_idx_t'(slot));
       enter_ack[slot]     = (done_now[slot] || (state_q[slot] == SLOT_LOADS))
-                         && (ret_mask_q[slot] == '0)
+                         && (ret_mask_q[slot] == '0) && !pick_holds[slot]
                          && !(need_release_q[slot] && !release_pass_q[slot]);
       enter_release[slot] = (done_now[slot] || (state_q[slot] == SLOT_LOADS))
-                         && (ret_mask_q[slot] == '0)
+                         && (ret_mask_q[slot] == '0) && !pick_holds[slot]
                          && need_release_q[slot] && !release_pass_q[slot];
       finish_slots[slot]  = ((state_q[slot] == SLOT_FINISH) && !owes_store[slot])
                          || (ack_fire && (ack_slot_q == fb_idx_t'(slot)) && !owes_store[slot]);
