@@ -408,6 +408,9 @@ module mdl_tb
     return 64'h100 + rand64() % 64'h7_ffff_ff00;
   endfunction
 
+  // Lines that random tests draw from
+  paddr_t pool[$];
+
   `include "hit_tests.svh"
   `include "miss_tests.svh"
   `include "snoop_tests.svh"

@@ -215,6 +215,7 @@ module mdl_tb_home
       return;
     end
     ack_log.push_back('{c, id, txn.line, txn.beat0, cycle});
+    if (txn.error) refm.error_acked(txn.line, c, cycle);
     if (!txn.error) begin
       fill_residency_sum += cycle - txn.beat0;
       fill_residency_count++;

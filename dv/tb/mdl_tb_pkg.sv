@@ -335,6 +335,7 @@ package mdl_tb_pkg;
     longint error_line[$];
     int error_cache[$];
     longint error_at[$];
+    longint error_ack[$];
     longint seen_at[MAX_CACHES][MAX_CACHES][$];
     bit dirty[longint];  // key: line * MAX_CACHES + cache, a store performed since the grant
     longint seen_seq[MAX_CACHES][MAX_CACHES][$];
@@ -443,6 +444,24 @@ package mdl_tb_pkg;
       error_line.push_back(line);
       error_cache.push_back(cache);
       error_at.push_back(at);
+      error_ack.push_back(64'h7fff_ffff_ffff_ffff);
+    endfunction
+
+    function automatic bit error_between(longint line, int cache, longint accept, longint resp);
+      foreach (error_line[e]) begin
+        if (error_line[e] == line && error_cache[e] == cache && error_at[e] <= resp &&
+            accept <= error_ack[e])
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Loads merged into the failed entry until its CompAck are answered ERROR too
+    function automatic void error_acked(longint line, int cache, longint at);
+      foreach (error_line[e]) begin
+        if (error_line[e] == line && error_cache[e] == cache && error_ack[e] > at)
+          error_ack[e] = at;
+      end
     endfunction
 
     function automatic longint grant_time(longint line, int cache);
@@ -603,8 +622,8 @@ package mdl_tb_pkg;
       // An error response for the line while the load waited
       if (chk.status == STATUS_ERROR) begin
         foreach (error_line[e]) begin
-          if (error_line[e] == line && error_cache[e] == chk.cache && error_at[e] >= chk.accept - 1 &&
-              error_at[e] <= chk.resp)
+          if (error_line[e] == line && error_cache[e] == chk.cache && error_at[e] <= chk.resp &&
+              chk.accept <= error_ack[e])
             return 1'b1;
         end
       end

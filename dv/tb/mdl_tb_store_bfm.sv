@@ -341,6 +341,13 @@ module mdl_tb_store_bfm
         end
       end
       STATUS_ERROR: begin
+        tb_check(refm.error_between(line_key(sb[idx].item.paddr), CACHE, rec.accept, cycle),
+                 $sformatf(
+                 "cache %0d store seq %0d (addr %h) answered ERROR without an error response",
+                 CACHE,
+                 rec.seq,
+                 sb[idx].item.paddr
+                 ));
         refm.store_dropped(sb[idx].handle);
         sb[idx].state = SB_DONE;
         log_store(rec, port, resp.status, sb[idx].attempts);

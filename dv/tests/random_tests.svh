@@ -1,7 +1,5 @@
 // Random traffic against the reference model
 
-paddr_t pool[$];
-
 // Lines spread over a few sets, so that sets overflow and lines are evicted
 function automatic void make_pool(int lines, int sets);
   int first;
