@@ -1,0 +1,180 @@
+=============================
+Meadowlands-L1D design review
+=============================
+
+The plan (*Meadowlands-L1D architecture*) was reviewed before design work by
+reviewers who had only the requirements and the plan. Each row below is a
+fault they showed with a concrete case, the fix the plan took, and the test or
+run that covers it. A second review of the plan found six more cases, which
+follow in the second table. Test names are those of ``dv/tests.list``, and the
+models are those of ``dv/model`` (run by ``make model``). "Planned" marks a
+test that waits for a unit that is not built yet.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 14 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 1
+     - A load reads its set's tags in the cycle a fill installs the line,
+       misses, finds the entry already retired and sends a second read.
+     - Duplicate request, possible second copy
+     - Every M-lane tag write replays the lane operations of the set that read
+       the tags before it. A tracked fill that finds its line in E or M fails
+       an assertion.
+     - ``load_meets_install``, ``fill_stream``, the duplicate-request checker
+       of every random test, pipeline model
+   * - 2
+     - The older store of a pair replays on a set conflict while the younger
+       one hits and is answered DONE, so another cache can see the younger
+       store first.
+     - Data corruption (TSO store order)
+     - Stores are performed strictly in order. A store that cannot be
+       performed makes every younger store RETRY (completed by the retry
+       state of the second review's case 1).
+     - ``store_order_replay``, store-order check of the ``two_cache_*`` tests
+   * - 3
+     - A demand reclaims a prefetch entry one cycle after the first beat of its
+       response was accepted. Or it reclaims an entry whose read was never
+       sent, leaving an ID that waits forever.
+     - Data corruption or hang
+     - An entry becomes unreclaimable in the cycle its first beat is accepted.
+       A reclaimed prefetch that was never sent is dropped.
+     - ``reclaim_beat``, ``reclaim_unsent``
+   * - 4
+     - A store adopts an untracked READ_SHARED that is granted S. Its entry
+       holds the CompAck until its own READ_UNIQUE completes, while the home
+       node waits for that CompAck before serving the other cache.
+     - Deadlock, and a writable line under an S grant
+     - Every Data response is acknowledged at the end of its own pass. The
+       READ_UNIQUE goes out after that. A pending store merges only into an E
+       grant.
+     - ``adopt_shared_upgrade``, protocol model (a copy that holds the CompAck
+       deadlocks)
+   * - 5
+     - A miss waits for the WbAck of its line, but a snoop took the line from
+       the write-back buffer before the WRITE_BACK was sent, so no WbAck comes.
+     - Hang
+     - A miss waits for the buffer entry to leave for any reason, and the
+       buffer broadcasts every release.
+     - ``snoop_wb_buffer``, protocol model
+   * - 6
+     - A byte store into a word with a double-bit error re-encodes the merged
+       word, which then reads as clean with seven bad bytes.
+     - Silent data corruption
+     - A partial store into an uncorrectable word writes the poison code. A
+       full store clears it.
+     - ``ecc_double_bit``
+   * - 7
+     - A tag parity error on a dirty way makes every access to the set replay
+       forever, snoops included.
+     - Hang reaching the home node and the other cache
+     - The way becomes a lost way with good parity, never a victim, answering
+       ERROR to accesses within one bit of its tag until software releases it.
+     - Planned: ``lost_way`` (tag injection on a dirty line, then traffic and
+       snoops to the set), with the error unit
+   * - 8
+     - S4 with correction, alignment and sign extension needs about 2.4 ns, a
+       partial-store merge and re-encode 2.7 ns and an AMO 4.3 ns, against
+       2.5 ns.
+     - Timing cannot close
+     - S4 carries only the syndrome, a corrected word is answered a cycle
+       late, stores write only over a clean word, and AMO arithmetic has its
+       own stage.
+     - ``make synth`` at 400 MHz, ``ecc_load_correctable``
+       (``ecc_correctable_latency``)
+   * - 9
+     - With a four-line fill buffer and about nine cycles per line, one line
+       per two cycles needs 4.05 lines, so the fill channel cannot reach 90%.
+     - Target missed
+     - The fill buffer holds eight lines.
+     - ``fill_stream`` (``response_channel_data_busy``,
+       ``fill_buffer_residency``)
+   * - 10
+     - A read header plus a CompAck per fill fill 90% of a one-message request
+       channel, and write-back beats push a store stream past 100%.
+     - Target missed
+     - A request flit carries a header, a CompAck and a write-back beat side
+       by side.
+     - ``header_rate`` (``headers_per_cycle_three_loads``), ``fill_stream``
+   * - 11
+     - A TSO store stream with dirty victims needs four store slots, two fill
+       writes and two victim reads, all eight bank slots a cycle.
+     - Target missed
+     - A full store takes no read slot.
+     - ``dirty_evict``. Planned: ``tso_store_stream`` (store stream over dirty
+       lines commits as write hits)
+   * - 12
+     - Every entry holds a prefetch and three loads miss in one cycle. With one
+       allocation a cycle the third allocates ten cycles after its tag result.
+       A reclaimed ID beyond the untracked limit had no slot.
+     - Target missed
+     - Three misses are decided a cycle and each may reclaim. Reclaimed IDs
+       stay in the shared pool and only new untracked requests are limited.
+     - ``reclaim_three`` (``reclaim_extra_latency``),
+       ``mshr8_reclaim_three``
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 14 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Store A misses, B is answered RETRY, A completes and C, accepted after
+       that, hits. C is performed before the core can resend B.
+     - Data corruption (TSO store order)
+     - A restart bit on the store port. After any RETRY every store is
+       answered RETRY until the oldest retried store comes back with restart
+       set.
+     - ``store_restart``
+   * - 2
+     - An untracked fill passes its MSHR check and decides to install. A load
+       of the line then misses, finds the ID outstanding and adopts it, but
+       the fill never looks again, so the load hangs.
+     - Hang, or a duplicate request
+     - A lane miss on a fill's line replays from the fill's install decision,
+       compared directly in the decision cycle, until the fill's CompAck.
+     - ``adopt_untracked``, ``adopt_untracked_2``, pipeline model
+   * - 3
+     - A load fill that is not installed gives no release, and an installed
+       fill can be snooped before its merged loads are answered, so the core
+       retires loads out of TSO order.
+     - Data corruption (TSO load order)
+     - An uninstalled load fill answers its loads, gives the release, then
+       sends its CompAck. Every CompAck waits for the fill's merged loads.
+     - ``uninstalled_fill_release``
+   * - 4
+     - CBO.CLEAN keeps a writable copy after a WriteBack that the home node
+       takes as giving up the line, so two caches can write.
+     - Data corruption
+     - WRITE_BACK gives up the line. WRITE_CLEAN keeps it, for CBO.CLEAN.
+     - ``writeback_ownership``. Planned: ``cbo_clean_keeps_line``, with the
+       AMO and CBO sequencer
+   * - 5
+     - A Data response cannot carry per-word poison, so a poisoned line either
+       installs as good data or cannot be installed at all.
+     - Silent data corruption, or a line that can never be cleared
+     - Data responses carry per-word poison, installed as the poison code. A
+       load of such a word is answered ERROR and nothing is refetched.
+     - ``poison_response``
+   * - 6
+     - Prefetches and untracked reads hold so many IDs that demands which
+       reclaimed entries cannot send, and the untracked count passes 32.
+     - Target missed (demand waits behind prefetch)
+     - Prefetch-class and untracked requests stay within ``56 - MSHR_ENTRIES``
+       IDs, and untracked and L2-only within 32.
+     - ``id_limit``, ``mshr24_id_limit``
