@@ -5,434 +5,434 @@
 module mdl_l1d
   import mdl_pkg::*;
 #(
-  parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
-  parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-  parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF
+    parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
+    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
+    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Load ports
-  input  logic      [NUM_LD_PORTS-1:0]           ld_req_valid_i,
-  output logic      [NUM_LD_PORTS-1:0]           ld_req_ready_o,
-  input  ld_req_t   [NUM_LD_PORTS-1:0]           ld_req_i,
-  output logic      [NUM_LD_PORTS-1:0]           ld_resp_valid_o,
-  output ld_resp_t  [NUM_LD_PORTS-1:0]           ld_resp_o,
+    // Load ports
+    input  logic     [NUM_LD_PORTS-1:0] ld_req_valid_i,
+    output logic     [NUM_LD_PORTS-1:0] ld_req_ready_o,
+    input  ld_req_t  [NUM_LD_PORTS-1:0] ld_req_i,
+    output logic     [NUM_LD_PORTS-1:0] ld_resp_valid_o,
+    output ld_resp_t [NUM_LD_PORTS-1:0] ld_resp_o,
 
-  // TLB ports
-  output logic      [NUM_LD_PORTS-1:0]           tlb_req_valid_o,
-  output tlb_req_t  [NUM_LD_PORTS-1:0]           tlb_req_o,
-  input  tlb_resp_t [NUM_LD_PORTS-1:0]           tlb_resp_i,
+    // TLB ports
+    output logic      [NUM_LD_PORTS-1:0] tlb_req_valid_o,
+    output tlb_req_t  [NUM_LD_PORTS-1:0] tlb_req_o,
+    input  tlb_resp_t [NUM_LD_PORTS-1:0] tlb_resp_i,
 
-  // Store ports
-  input  logic      [NUM_ST_PORTS-1:0]           st_req_valid_i,
-  output logic      [NUM_ST_PORTS-1:0]           st_req_ready_o,
-  input  st_req_t   [NUM_ST_PORTS-1:0]           st_req_i,
-  output logic      [NUM_ST_PORTS-1:0]           st_resp_valid_o,
-  output st_resp_t  [NUM_ST_PORTS-1:0]           st_resp_o,
+    // Store ports
+    input  logic     [NUM_ST_PORTS-1:0] st_req_valid_i,
+    output logic     [NUM_ST_PORTS-1:0] st_req_ready_o,
+    input  st_req_t  [NUM_ST_PORTS-1:0] st_req_i,
+    output logic     [NUM_ST_PORTS-1:0] st_resp_valid_o,
+    output st_resp_t [NUM_ST_PORTS-1:0] st_resp_o,
 
-  // Line release
-  output logic                                   rel_valid_o,
-  output line_t                                  rel_line_o,
+    // Line release
+    output logic  rel_valid_o,
+    output line_t rel_line_o,
 
-  // Request channel
-  output logic                                   req_valid_o,
-  input  logic                                   req_ready_i,
-  output req_flit_t                              req_o,
-  input  logic                                   req_credit_i,
+    // Request channel
+    output logic      req_valid_o,
+    input  logic      req_ready_i,
+    output req_flit_t req_o,
+    input  logic      req_credit_i,
 
-  // Response channel
-  input  logic                                   rsp_valid_i,
-  output logic                                   rsp_ready_o,
-  input  rsp_flit_t                              rsp_i,
+    // Response channel
+    input  logic      rsp_valid_i,
+    output logic      rsp_ready_o,
+    input  rsp_flit_t rsp_i,
 
-  // Snoop channel
-  input  logic                                   snp_valid_i,
-  output logic                                   snp_ready_o,
-  input  snp_flit_t                              snp_i,
-  output logic                                   snp_credit_o,
+    // Snoop channel
+    input  logic      snp_valid_i,
+    output logic      snp_ready_o,
+    input  snp_flit_t snp_i,
+    output logic      snp_credit_o,
 
-  // Snoop response channel
-  output logic                                   srsp_valid_o,
-  input  logic                                   srsp_ready_i,
-  output srsp_flit_t                             srsp_o,
+    // Snoop response channel
+    output logic       srsp_valid_o,
+    input  logic       srsp_ready_i,
+    output srsp_flit_t srsp_o,
 
-  // APB4
-  input  logic                                   psel_i,
-  input  logic                                   penable_i,
-  input  logic                                   pwrite_i,
-  input  logic      [APB_ADDR_W-1:0]             paddr_i,
-  input  logic      [APB_DATA_W-1:0]             pwdata_i,
-  input  logic      [APB_DATA_W/8-1:0]           pstrb_i,
-  input  logic      [2:0]                        pprot_i,
-  output logic                                   pready_o,
-  output logic      [APB_DATA_W-1:0]             prdata_o,
-  output logic                                   pslverr_o,
+    // APB4
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [  APB_ADDR_W-1:0] paddr_i,
+    input  logic [  APB_DATA_W-1:0] pwdata_i,
+    input  logic [APB_DATA_W/8-1:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic                    pready_o,
+    output logic [  APB_DATA_W-1:0] prdata_o,
+    output logic                    pslverr_o,
 
-  output logic                                   irq_o
+    output logic irq_o
 );
 
   // Configuration and events
-  cfg_t      cfg;
-  perf_evt_t pipe_perf;
-  perf_evt_t mshr_perf;
-  inj_t      inj;
-  logic      inj_done;
+  cfg_t                                           cfg;
+  perf_evt_t                                      pipe_perf;
+  perf_evt_t                                      mshr_perf;
+  inj_t                                           inj;
+  logic                                           inj_done;
 
   // Arrays
-  set_t       [NUM_LANES-1:0]                tag_rd_set;
-  tag_entry_t [NUM_LANES-1:0][NUM_WAYS-1:0]  tag_rd_ways;
-  set_t                                      plru_rd_set;
-  plru_t                                     plru_rd;
-  lane_hit_t  [NUM_LANES-1:0]                lane_hit;
-  tag_wr_t    [1:0]                          tag_wr;
-  bank_req_t  [NUM_BANKS-1:0]                bank_req;
-  code_t      [NUM_BANKS-1:0]                bank_rdata;
+  set_t        [     NUM_LANES-1:0]               tag_rd_set;
+  tag_entry_t  [     NUM_LANES-1:0][NUM_WAYS-1:0] tag_rd_ways;
+  set_t                                           plru_rd_set;
+  plru_t                                          plru_rd;
+  lane_hit_t   [     NUM_LANES-1:0]               lane_hit;
+  tag_wr_t     [               1:0]               tag_wr;
+  bank_req_t   [     NUM_BANKS-1:0]               bank_req;
+  code_t       [     NUM_BANKS-1:0]               bank_rdata;
 
   // Misses
-  miss_req_t  [NUM_MISS_PORTS-1:0]           miss_req;
-  miss_rsp_t  [NUM_MISS_PORTS-1:0]           miss_rsp;
-  line_t      [NUM_MISS_PORTS-1:0]           miss_line;
-  id_search_t [NUM_MISS_PORTS-1:0]           id_search;
-  logic       [NUM_MISS_PORTS-1:0]           wb_search_hit;
-  logic       [NUM_CORE_LANES-1:0]           rq_hit;
+  miss_req_t   [NUM_MISS_PORTS-1:0]               miss_req;
+  miss_rsp_t   [NUM_MISS_PORTS-1:0]               miss_rsp;
+  line_t       [NUM_MISS_PORTS-1:0]               miss_line;
+  id_search_t  [NUM_MISS_PORTS-1:0]               id_search;
+  logic        [NUM_MISS_PORTS-1:0]               wb_search_hit;
+  logic        [NUM_CORE_LANES-1:0]               rq_hit;
 
   // Retry queue
-  rq_push_t   [NUM_MISS_PORTS-1:0]           rq_push;
-  logic       [RQ_IDX_W:0]                   rq_free_cnt;
-  logic                                      rq_waiters;
-  mshr_cmd_t                                 entry_freed;
-  rq_inj_t                                   rq_inj;
-  logic                                      rq_inj_ready;
+  rq_push_t    [NUM_MISS_PORTS-1:0]               rq_push;
+  logic        [        RQ_IDX_W:0]               rq_free_cnt;
+  logic                                           rq_waiters;
+  mshr_cmd_t                                      entry_freed;
+  rq_inj_t                                        rq_inj;
+  logic                                           rq_inj_ready;
 
   // MSHR file and link
-  mshr_req_t                                 mshr_req;
-  logic                                      mshr_req_ready;
-  req_sent_t                                 req_sent;
-  req_sent_t                                 beat_arrive;
-  id_update_t [NUM_MISS_PORTS-1:0]           id_update;
-  logic       [ID_W:0]                       untracked_cnt;
-  logic       [ID_W:0]                       free_ids;
-  id_event_t                                 id_done;
-  pend_st_t                                  pend_st;
+  mshr_req_t                                      mshr_req;
+  logic                                           mshr_req_ready;
+  req_sent_t                                      req_sent;
+  req_sent_t                                      beat_arrive;
+  id_update_t  [NUM_MISS_PORTS-1:0]               id_update;
+  logic        [            ID_W:0]               untracked_cnt;
+  logic        [            ID_W:0]               free_ids;
+  id_event_t                                      id_done;
+  pend_st_t                                       pend_st;
 
   // Fills
-  logic                                      fill_valid;
-  logic                                      fill_ready;
-  fill_beat_t                                fill_beat;
-  fill_ret_t  [NUM_LD_PORTS-1:0]             fill_ret;
-  st_done_t                                  st_done;
-  logic                                      st_done_ready;
-  logic                                      ack_valid;
-  id_t                                       ack_id;
-  logic                                      ack_ready;
-  mshr_cmd_t                                 fill_claim;
-  mshr_cmd_t                                 fill_reissue;
-  mshr_cmd_t                                 fill_retire;
-  mshr_idx_t                                 view_idx;
-  mshr_view_t                                view;
-  line_event_t [FB_ENTRIES-1:0]              fill_busy;
-  fb_idx_t                                   fb_rd_slot;
-  code_t      [NUM_BANKS-1:0]                fb_rd_data;
+  logic                                           fill_valid;
+  logic                                           fill_ready;
+  fill_beat_t                                     fill_beat;
+  fill_ret_t   [  NUM_LD_PORTS-1:0]               fill_ret;
+  st_done_t                                       st_done;
+  logic                                           st_done_ready;
+  logic                                           ack_valid;
+  id_t                                            ack_id;
+  logic                                           ack_ready;
+  mshr_cmd_t                                      fill_claim;
+  mshr_cmd_t                                      fill_reissue;
+  mshr_cmd_t                                      fill_retire;
+  mshr_idx_t                                      view_idx;
+  mshr_view_t                                     view;
+  line_event_t [    FB_ENTRIES-1:0]               fill_busy;
+  fb_idx_t                                        fb_rd_slot;
+  code_t       [     NUM_BANKS-1:0]               fb_rd_data;
 
   // Maintenance lane
-  m_req_t                                    m_fill_req;
-  logic                                      m_fill_ready;
-  m_req_t                                    m_snp_req;
-  logic                                      m_snp_ready;
-  m_s3_t                                     m_s3;
-  m_act_t                                    m_fill_act;
-  m_act_t                                    m_snp_act;
-  m_done_t                                   m_done;
-  logic                                      mshr_m_hit;
-  mshr_idx_t                                 mshr_m_entry;
-  way_mask_t                                 mshr_busy_ways;
-  logic                                      snp_pending;
-  victim_t                                   victim;
-  line_rd_t   [NUM_BANKS-1:0]                line_rd;
+  m_req_t                                         m_fill_req;
+  logic                                           m_fill_ready;
+  m_req_t                                         m_snp_req;
+  logic                                           m_snp_ready;
+  m_s3_t                                          m_s3;
+  m_act_t                                         m_fill_act;
+  m_act_t                                         m_snp_act;
+  m_done_t                                        m_done;
+  logic                                           mshr_m_hit;
+  mshr_idx_t                                      mshr_m_entry;
+  way_mask_t                                      mshr_busy_ways;
+  logic                                           snp_pending;
+  victim_t                                        victim;
+  line_rd_t    [     NUM_BANKS-1:0]               line_rd;
 
   // Write-back buffer
-  wb_alloc_t                                 wb_alloc;
-  wb_hdr_req_t                               wb_hdr;
-  logic                                      wb_hdr_ready;
-  wb_idx_t                                   wb_beat_slot;
-  logic                                      wb_beat_sel;
-  logic       [BEAT_W-1:0]                   wb_beat_data;
-  logic       [BEAT_WORDS-1:0]               wb_beat_poison;
-  wb_event_t                                 wb_ack;
-  line_event_t                               wb_release;
-  logic                                      wb_snp_hit;
-  wb_idx_t                                   wb_snp_slot;
-  logic                                      wb_snp_sent;
-  wb_idx_t                                   wb_snp_rd_slot;
-  code_t      [WORDS_PER_LINE-1:0]           wb_snp_rd_data;
-  wb_event_t                                 wb_snp_mark;
+  wb_alloc_t                                      wb_alloc;
+  wb_hdr_req_t                                    wb_hdr;
+  logic                                           wb_hdr_ready;
+  wb_idx_t                                        wb_beat_slot;
+  logic                                           wb_beat_sel;
+  logic        [        BEAT_W-1:0]               wb_beat_data;
+  logic        [    BEAT_WORDS-1:0]               wb_beat_poison;
+  wb_event_t                                      wb_ack;
+  line_event_t                                    wb_release;
+  logic                                           wb_snp_hit;
+  wb_idx_t                                        wb_snp_slot;
+  logic                                           wb_snp_sent;
+  wb_idx_t                                        wb_snp_rd_slot;
+  code_t       [WORDS_PER_LINE-1:0]               wb_snp_rd_data;
+  wb_event_t                                      wb_snp_mark;
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
     assign miss_line[port] = line_of(miss_req[port].op.paddr);
   end
 
   mdl_pipe #(
-    .NUM_SETS(NUM_SETS)
+      .NUM_SETS(NUM_SETS)
   ) u_pipe (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .ld_req_valid_i  (ld_req_valid_i),
-    .ld_req_ready_o  (ld_req_ready_o),
-    .ld_req_i        (ld_req_i),
-    .ld_resp_valid_o (ld_resp_valid_o),
-    .ld_resp_o       (ld_resp_o),
-    .tlb_req_valid_o (tlb_req_valid_o),
-    .tlb_req_o       (tlb_req_o),
-    .tlb_resp_i      (tlb_resp_i),
-    .st_req_valid_i  (st_req_valid_i),
-    .st_req_ready_o  (st_req_ready_o),
-    .st_req_i        (st_req_i),
-    .st_resp_valid_o (st_resp_valid_o),
-    .st_resp_o       (st_resp_o),
-    .rel_valid_o     (rel_valid_o),
-    .rel_line_o      (rel_line_o),
-    .tag_rd_set_o    (tag_rd_set),
-    .tag_rd_ways_i   (tag_rd_ways),
-    .plru_rd_set_o   (plru_rd_set),
-    .plru_rd_i       (plru_rd),
-    .lane_hit_o      (lane_hit),
-    .tag_wr_o        (tag_wr),
-    .bank_req_o      (bank_req),
-    .bank_rdata_i    (bank_rdata),
-    .miss_req_o      (miss_req),
-    .miss_rsp_i      (miss_rsp),
-    .rq_hit_o        (rq_hit),
-    .fill_busy_i     (fill_busy),
-    .rq_inj_i        (rq_inj),
-    .rq_inj_ready_o  (rq_inj_ready),
-    .fill_ret_i      (fill_ret),
-    .st_done_i       (st_done),
-    .st_done_ready_o (st_done_ready),
-    .m_fill_req_i    (m_fill_req),
-    .m_fill_ready_o  (m_fill_ready),
-    .m_snp_req_i     (m_snp_req),
-    .m_snp_ready_o   (m_snp_ready),
-    .m_s3_o          (m_s3),
-    .m_fill_act_i    (m_fill_act),
-    .m_snp_act_i     (m_snp_act),
-    .m_done_o        (m_done),
-    .wb_alloc_o      (wb_alloc),
-    .fb_rd_slot_o    (fb_rd_slot),
-    .fb_rd_data_i    (fb_rd_data),
-    .line_rd_o       (line_rd),
-    .perf_o          (pipe_perf)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ld_req_valid_i (ld_req_valid_i),
+      .ld_req_ready_o (ld_req_ready_o),
+      .ld_req_i       (ld_req_i),
+      .ld_resp_valid_o(ld_resp_valid_o),
+      .ld_resp_o      (ld_resp_o),
+      .tlb_req_valid_o(tlb_req_valid_o),
+      .tlb_req_o      (tlb_req_o),
+      .tlb_resp_i     (tlb_resp_i),
+      .st_req_valid_i (st_req_valid_i),
+      .st_req_ready_o (st_req_ready_o),
+      .st_req_i       (st_req_i),
+      .st_resp_valid_o(st_resp_valid_o),
+      .st_resp_o      (st_resp_o),
+      .rel_valid_o    (rel_valid_o),
+      .rel_line_o     (rel_line_o),
+      .tag_rd_set_o   (tag_rd_set),
+      .tag_rd_ways_i  (tag_rd_ways),
+      .plru_rd_set_o  (plru_rd_set),
+      .plru_rd_i      (plru_rd),
+      .lane_hit_o     (lane_hit),
+      .tag_wr_o       (tag_wr),
+      .bank_req_o     (bank_req),
+      .bank_rdata_i   (bank_rdata),
+      .miss_req_o     (miss_req),
+      .miss_rsp_i     (miss_rsp),
+      .rq_hit_o       (rq_hit),
+      .fill_busy_i    (fill_busy),
+      .rq_inj_i       (rq_inj),
+      .rq_inj_ready_o (rq_inj_ready),
+      .fill_ret_i     (fill_ret),
+      .st_done_i      (st_done),
+      .st_done_ready_o(st_done_ready),
+      .m_fill_req_i   (m_fill_req),
+      .m_fill_ready_o (m_fill_ready),
+      .m_snp_req_i    (m_snp_req),
+      .m_snp_ready_o  (m_snp_ready),
+      .m_s3_o         (m_s3),
+      .m_fill_act_i   (m_fill_act),
+      .m_snp_act_i    (m_snp_act),
+      .m_done_o       (m_done),
+      .wb_alloc_o     (wb_alloc),
+      .fb_rd_slot_o   (fb_rd_slot),
+      .fb_rd_data_i   (fb_rd_data),
+      .line_rd_o      (line_rd),
+      .perf_o         (pipe_perf)
   );
 
   mdl_arr #(
-    .NUM_SETS(NUM_SETS)
+      .NUM_SETS(NUM_SETS)
   ) u_arr (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .tag_rd_set_i  (tag_rd_set),
-    .tag_rd_ways_o (tag_rd_ways),
-    .plru_rd_set_i (plru_rd_set),
-    .plru_rd_o     (plru_rd),
-    .lane_hit_i    (lane_hit),
-    .tag_wr_i      (tag_wr),
-    .bank_req_i    (bank_req),
-    .bank_rdata_o  (bank_rdata),
-    .inj_i         (inj),
-    .inj_done_o    (inj_done)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tag_rd_set_i (tag_rd_set),
+      .tag_rd_ways_o(tag_rd_ways),
+      .plru_rd_set_i(plru_rd_set),
+      .plru_rd_o    (plru_rd),
+      .lane_hit_i   (lane_hit),
+      .tag_wr_i     (tag_wr),
+      .bank_req_i   (bank_req),
+      .bank_rdata_o (bank_rdata),
+      .inj_i        (inj),
+      .inj_done_o   (inj_done)
   );
 
   mdl_mshr #(
-    .NUM_SETS    (NUM_SETS),
-    .MSHR_ENTRIES(MSHR_ENTRIES),
-    .RQ_ENTRIES  (RQ_ENTRIES)
+      .NUM_SETS    (NUM_SETS),
+      .MSHR_ENTRIES(MSHR_ENTRIES),
+      .RQ_ENTRIES  (RQ_ENTRIES)
   ) u_mshr (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .cfg_i            (cfg),
-    .miss_req_i       (miss_req),
-    .miss_rsp_o       (miss_rsp),
-    .id_search_i      (id_search),
-    .wb_hit_i         (wb_search_hit),
-    .rq_hit_i         (rq_hit),
-    .rq_push_o        (rq_push),
-    .rq_free_cnt_i    (rq_free_cnt),
-    .rq_waiters_i     (rq_waiters),
-    .entry_freed_o    (entry_freed),
-    .m_s3_i           (m_s3),
-    .m_hit_o          (mshr_m_hit),
-    .m_entry_o        (mshr_m_entry),
-    .busy_ways_o      (mshr_busy_ways),
-    .view_idx_i       (view_idx),
-    .view_o           (view),
-    .fill_claim_i     (fill_claim),
-    .fill_reissue_i   (fill_reissue),
-    .fill_retire_i    (fill_retire),
-    .beat_arrive_i    (beat_arrive),
-    .pend_st_o        (pend_st),
-    .mshr_req_o       (mshr_req),
-    .mshr_req_ready_i (mshr_req_ready),
-    .req_sent_i       (req_sent),
-    .id_update_o      (id_update),
-    .untracked_cnt_i  (untracked_cnt),
-    .free_ids_i       (free_ids),
-    .perf_o           (mshr_perf)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .miss_req_i      (miss_req),
+      .miss_rsp_o      (miss_rsp),
+      .id_search_i     (id_search),
+      .wb_hit_i        (wb_search_hit),
+      .rq_hit_i        (rq_hit),
+      .rq_push_o       (rq_push),
+      .rq_free_cnt_i   (rq_free_cnt),
+      .rq_waiters_i    (rq_waiters),
+      .entry_freed_o   (entry_freed),
+      .m_s3_i          (m_s3),
+      .m_hit_o         (mshr_m_hit),
+      .m_entry_o       (mshr_m_entry),
+      .busy_ways_o     (mshr_busy_ways),
+      .view_idx_i      (view_idx),
+      .view_o          (view),
+      .fill_claim_i    (fill_claim),
+      .fill_reissue_i  (fill_reissue),
+      .fill_retire_i   (fill_retire),
+      .beat_arrive_i   (beat_arrive),
+      .pend_st_o       (pend_st),
+      .mshr_req_o      (mshr_req),
+      .mshr_req_ready_i(mshr_req_ready),
+      .req_sent_i      (req_sent),
+      .id_update_o     (id_update),
+      .untracked_cnt_i (untracked_cnt),
+      .free_ids_i      (free_ids),
+      .perf_o          (mshr_perf)
   );
 
   mdl_rq #(
-    .RQ_ENTRIES(RQ_ENTRIES)
+      .RQ_ENTRIES(RQ_ENTRIES)
   ) u_rq (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .push_i         (rq_push),
-    .free_cnt_o     (rq_free_cnt),
-    .waiters_o      (rq_waiters),
-    .entry_freed_i  (entry_freed),
-    .id_done_i      (id_done),
-    .line_release_i (wb_release),
-    .inj_o          (rq_inj),
-    .inj_ready_i    (rq_inj_ready)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (rq_push),
+      .free_cnt_o    (rq_free_cnt),
+      .waiters_o     (rq_waiters),
+      .entry_freed_i (entry_freed),
+      .id_done_i     (id_done),
+      .line_release_i(wb_release),
+      .inj_o         (rq_inj),
+      .inj_ready_i   (rq_inj_ready)
   );
 
   mdl_link #(
-    .MSHR_ENTRIES(MSHR_ENTRIES)
+      .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_link (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .req_valid_o      (req_valid_o),
-    .req_ready_i      (req_ready_i),
-    .req_o            (req_o),
-    .req_credit_i     (req_credit_i),
-    .rsp_valid_i      (rsp_valid_i),
-    .rsp_ready_o      (rsp_ready_o),
-    .rsp_i            (rsp_i),
-    .mshr_req_i       (mshr_req),
-    .mshr_req_ready_o (mshr_req_ready),
-    .req_sent_o       (req_sent),
-    .beat_arrive_o    (beat_arrive),
-    .id_update_i      (id_update),
-    .search_line_i    (miss_line),
-    .search_o         (id_search),
-    .untracked_cnt_o  (untracked_cnt),
-    .free_ids_o       (free_ids),
-    .id_done_o        (id_done),
-    .fill_valid_o     (fill_valid),
-    .fill_ready_i     (fill_ready),
-    .fill_o           (fill_beat),
-    .ack_valid_i      (ack_valid),
-    .ack_id_i         (ack_id),
-    .ack_ready_o      (ack_ready),
-    .wb_hdr_i         (wb_hdr),
-    .wb_hdr_ready_o   (wb_hdr_ready),
-    .wb_beat_slot_o   (wb_beat_slot),
-    .wb_beat_sel_o    (wb_beat_sel),
-    .wb_beat_data_i   (wb_beat_data),
-    .wb_beat_poison_i (wb_beat_poison),
-    .wb_ack_o         (wb_ack)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_o     (req_valid_o),
+      .req_ready_i     (req_ready_i),
+      .req_o           (req_o),
+      .req_credit_i    (req_credit_i),
+      .rsp_valid_i     (rsp_valid_i),
+      .rsp_ready_o     (rsp_ready_o),
+      .rsp_i           (rsp_i),
+      .mshr_req_i      (mshr_req),
+      .mshr_req_ready_o(mshr_req_ready),
+      .req_sent_o      (req_sent),
+      .beat_arrive_o   (beat_arrive),
+      .id_update_i     (id_update),
+      .search_line_i   (miss_line),
+      .search_o        (id_search),
+      .untracked_cnt_o (untracked_cnt),
+      .free_ids_o      (free_ids),
+      .id_done_o       (id_done),
+      .fill_valid_o    (fill_valid),
+      .fill_ready_i    (fill_ready),
+      .fill_o          (fill_beat),
+      .ack_valid_i     (ack_valid),
+      .ack_id_i        (ack_id),
+      .ack_ready_o     (ack_ready),
+      .wb_hdr_i        (wb_hdr),
+      .wb_hdr_ready_o  (wb_hdr_ready),
+      .wb_beat_slot_o  (wb_beat_slot),
+      .wb_beat_sel_o   (wb_beat_sel),
+      .wb_beat_data_i  (wb_beat_data),
+      .wb_beat_poison_i(wb_beat_poison),
+      .wb_ack_o        (wb_ack)
   );
 
   mdl_ufill u_ufill (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .fill_valid_i    (fill_valid),
-    .fill_ready_o    (fill_ready),
-    .fill_i          (fill_beat),
-    .m_req_o         (m_fill_req),
-    .m_ready_i       (m_fill_ready),
-    .m_s3_i          (m_s3),
-    .m_act_o         (m_fill_act),
-    .m_done_i        (m_done),
-    .mshr_m_hit_i    (mshr_m_hit),
-    .mshr_m_entry_i  (mshr_m_entry),
-    .view_idx_o      (view_idx),
-    .view_i          (view),
-    .snp_pending_i   (snp_pending),
-    .victim_i        (victim),
-    .fb_rd_slot_i    (fb_rd_slot),
-    .fb_rd_data_o    (fb_rd_data),
-    .fill_ret_o      (fill_ret),
-    .st_done_o       (st_done),
-    .st_done_ready_i (st_done_ready),
-    .pend_st_i       (pend_st),
-    .fill_claim_o    (fill_claim),
-    .fill_reissue_o  (fill_reissue),
-    .fill_retire_o   (fill_retire),
-    .ack_valid_o     (ack_valid),
-    .ack_id_o        (ack_id),
-    .ack_ready_i     (ack_ready),
-    .fill_busy_o     (fill_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fill_valid_i   (fill_valid),
+      .fill_ready_o   (fill_ready),
+      .fill_i         (fill_beat),
+      .m_req_o        (m_fill_req),
+      .m_ready_i      (m_fill_ready),
+      .m_s3_i         (m_s3),
+      .m_act_o        (m_fill_act),
+      .m_done_i       (m_done),
+      .mshr_m_hit_i   (mshr_m_hit),
+      .mshr_m_entry_i (mshr_m_entry),
+      .view_idx_o     (view_idx),
+      .view_i         (view),
+      .snp_pending_i  (snp_pending),
+      .victim_i       (victim),
+      .fb_rd_slot_i   (fb_rd_slot),
+      .fb_rd_data_o   (fb_rd_data),
+      .fill_ret_o     (fill_ret),
+      .st_done_o      (st_done),
+      .st_done_ready_i(st_done_ready),
+      .pend_st_i      (pend_st),
+      .fill_claim_o   (fill_claim),
+      .fill_reissue_o (fill_reissue),
+      .fill_retire_o  (fill_retire),
+      .ack_valid_o    (ack_valid),
+      .ack_id_o       (ack_id),
+      .ack_ready_i    (ack_ready),
+      .fill_busy_o    (fill_busy)
   );
 
   mdl_wb u_wb (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .m_s3_i         (m_s3),
-    .busy_ways_i    (mshr_busy_ways),
-    .victim_o       (victim),
-    .alloc_i        (wb_alloc),
-    .line_rd_i      (line_rd),
-    .search_line_i  (miss_line),
-    .search_hit_o   (wb_search_hit),
-    .snp_hit_o      (wb_snp_hit),
-    .snp_slot_o     (wb_snp_slot),
-    .snp_sent_o     (wb_snp_sent),
-    .snp_rd_slot_i  (wb_snp_rd_slot),
-    .snp_rd_data_o  (wb_snp_rd_data),
-    .snp_mark_i     (wb_snp_mark),
-    .hdr_o          (wb_hdr),
-    .hdr_ready_i    (wb_hdr_ready),
-    .beat_slot_i    (wb_beat_slot),
-    .beat_sel_i     (wb_beat_sel),
-    .beat_data_o    (wb_beat_data),
-    .beat_poison_o  (wb_beat_poison),
-    .ack_i          (wb_ack),
-    .release_o      (wb_release)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .m_s3_i       (m_s3),
+      .busy_ways_i  (mshr_busy_ways),
+      .victim_o     (victim),
+      .alloc_i      (wb_alloc),
+      .line_rd_i    (line_rd),
+      .search_line_i(miss_line),
+      .search_hit_o (wb_search_hit),
+      .snp_hit_o    (wb_snp_hit),
+      .snp_slot_o   (wb_snp_slot),
+      .snp_sent_o   (wb_snp_sent),
+      .snp_rd_slot_i(wb_snp_rd_slot),
+      .snp_rd_data_o(wb_snp_rd_data),
+      .snp_mark_i   (wb_snp_mark),
+      .hdr_o        (wb_hdr),
+      .hdr_ready_i  (wb_hdr_ready),
+      .beat_slot_i  (wb_beat_slot),
+      .beat_sel_i   (wb_beat_sel),
+      .beat_data_o  (wb_beat_data),
+      .beat_poison_o(wb_beat_poison),
+      .ack_i        (wb_ack),
+      .release_o    (wb_release)
   );
 
   mdl_snp u_snp (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .snp_valid_i   (snp_valid_i),
-    .snp_ready_o   (snp_ready_o),
-    .snp_i         (snp_i),
-    .snp_credit_o  (snp_credit_o),
-    .srsp_valid_o  (srsp_valid_o),
-    .srsp_ready_i  (srsp_ready_i),
-    .srsp_o        (srsp_o),
-    .m_req_o       (m_snp_req),
-    .m_ready_i     (m_snp_ready),
-    .m_s3_i        (m_s3),
-    .m_act_o       (m_snp_act),
-    .m_done_i      (m_done),
-    .line_rd_i     (line_rd),
-    .pending_o     (snp_pending),
-    .wb_hit_i      (wb_snp_hit),
-    .wb_slot_i     (wb_snp_slot),
-    .wb_sent_i     (wb_snp_sent),
-    .wb_rd_slot_o  (wb_snp_rd_slot),
-    .wb_rd_data_i  (wb_snp_rd_data),
-    .wb_mark_o     (wb_snp_mark)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .snp_valid_i (snp_valid_i),
+      .snp_ready_o (snp_ready_o),
+      .snp_i       (snp_i),
+      .snp_credit_o(snp_credit_o),
+      .srsp_valid_o(srsp_valid_o),
+      .srsp_ready_i(srsp_ready_i),
+      .srsp_o      (srsp_o),
+      .m_req_o     (m_snp_req),
+      .m_ready_i   (m_snp_ready),
+      .m_s3_i      (m_s3),
+      .m_act_o     (m_snp_act),
+      .m_done_i    (m_done),
+      .line_rd_i   (line_rd),
+      .pending_o   (snp_pending),
+      .wb_hit_i    (wb_snp_hit),
+      .wb_slot_i   (wb_snp_slot),
+      .wb_sent_i   (wb_snp_sent),
+      .wb_rd_slot_o(wb_snp_rd_slot),
+      .wb_rd_data_i(wb_snp_rd_data),
+      .wb_mark_o   (wb_snp_mark)
   );
 
   mdl_csr #(
-    .MSHR_ENTRIES(MSHR_ENTRIES)
+      .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_csr (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .psel_i     (psel_i),
-    .penable_i  (penable_i),
-    .pwrite_i   (pwrite_i),
-    .paddr_i    (paddr_i),
-    .pwdata_i   (pwdata_i),
-    .pstrb_i    (pstrb_i),
-    .pprot_i    (pprot_i),
-    .pready_o   (pready_o),
-    .prdata_o   (prdata_o),
-    .pslverr_o  (pslverr_o),
-    .irq_o      (irq_o),
-    .cfg_o      (cfg),
-    .perf_i     (pipe_perf | mshr_perf),
-    .inj_o      (inj),
-    .inj_done_i (inj_done)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .psel_i    (psel_i),
+      .penable_i (penable_i),
+      .pwrite_i  (pwrite_i),
+      .paddr_i   (paddr_i),
+      .pwdata_i  (pwdata_i),
+      .pstrb_i   (pstrb_i),
+      .pprot_i   (pprot_i),
+      .pready_o  (pready_o),
+      .prdata_o  (prdata_o),
+      .pslverr_o (pslverr_o),
+      .irq_o     (irq_o),
+      .cfg_o     (cfg),
+      .perf_i    (pipe_perf | mshr_perf),
+      .inj_o     (inj),
+      .inj_done_i(inj_done)
   );
 
 endmodule
