@@ -54,14 +54,22 @@ module mdl_fill_buffer
     assign beat_code[word] = beat_poison_i[word] ? (code ^ POISON_MASK) : code;
   end
 
-  // Store merge. A partial store into an uncorrectable or poisoned word keeps the word
+  // Store merge over two cycles: the old word is read and corrected, then merged, encoded
+  // and written. A partial store into an uncorrectable or poisoned word keeps the word
   // poisoned, and a full store clears it.
-  code_t old_code;
-  word_t old_data;
-  logic  old_bad;
-  word_t merged_data;
-  code_t merged_code;
-  code_t merge_code;
+  code_t                old_code;
+  word_t                old_data;
+  logic                 old_bad;
+  logic                 merge2_valid_q;
+  fb_idx_t              merge2_slot_q;
+  logic    [BANK_W-1:0] merge2_word_q;
+  word_t                merge2_data_q;
+  logic    [       7:0] merge2_mask_q;
+  word_t                merge2_old_q;
+  logic                 merge2_bad_q;
+  word_t                merged_data;
+  code_t                merged_code;
+  code_t                merge_code;
 
   assign old_code = merge_column[merge_word_i];
 
@@ -76,10 +84,29 @@ module mdl_fill_buffer
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge2_valid_q <= 1'b0;
+    end else begin
+      merge2_valid_q <= merge_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (merge_valid_i) begin
+      merge2_slot_q <= merge_slot_i;
+      merge2_word_q <= merge_word_i;
+      merge2_data_q <= merge_data_i;
+      merge2_mask_q <= merge_mask_i;
+      merge2_old_q  <= old_data;
+      merge2_bad_q  <= old_bad;
+    end
+  end
+
   always_comb begin
     for (int unsigned byte_idx = 0; byte_idx < 8; byte_idx++) begin
-      merged_data[byte_idx*8+:8] = merge_mask_i[byte_idx] ? merge_data_i[byte_idx*8+:8]
-                                                          : old_data[byte_idx*8+:8];
+      merged_data[byte_idx*8+:8] = merge2_mask_q[byte_idx] ? merge2_data_q[byte_idx*8+:8]
+                                                           : merge2_old_q[byte_idx*8+:8];
     end
   end
 
@@ -88,8 +115,8 @@ module mdl_fill_buffer
       .code_o(merged_code)
   );
 
-  assign merge_code = (old_bad && (merge_mask_i != 8'hff)) ? (merged_code ^ POISON_MASK)
-                                                           : merged_code;
+  assign merge_code = (merge2_bad_q && (merge2_mask_q != 8'hff)) ? (merged_code ^ POISON_MASK)
+                                                                 : merged_code;
 
   // Storage and reads
   for (genvar word = 0; word < WORDS_PER_LINE; word++) begin : g_column
@@ -101,8 +128,8 @@ module mdl_fill_buffer
       if (beat_valid_i && (beat_sel_i == BEAT_OF_WORD)) begin
         column_q[beat_slot_i] <= beat_code[word%BEAT_WORDS];
       end
-      if (merge_valid_i && (merge_word_i == BANK_W'(word))) begin
-        column_q[merge_slot_i] <= merge_code;
+      if (merge2_valid_q && (merge2_word_q == BANK_W'(word))) begin
+        column_q[merge2_slot_q] <= merge_code;
       end
     end
 
@@ -118,6 +145,7 @@ module mdl_fill_buffer
   end
 
   `MDL_ASSERT(merge_and_beat_apart,
-              !(beat_valid_i && merge_valid_i && (beat_slot_i == merge_slot_i)))
+              !(beat_valid_i && merge2_valid_q && (beat_slot_i == merge2_slot_q)))
+  `MDL_ASSERT(merges_apart, !(merge_valid_i && merge2_valid_q))
 
 endmodule

@@ -56,6 +56,9 @@ module mdl_link_ids
   id_entry_t [NUM_IDS-1:0] table_q;
   logic      [     ID_W:0] untracked_cnt_q;
   logic      [     ID_W:0] untracked_cnt_d;
+  // The owner updates arrive late in the cycle, so they are summed apart and added last
+  logic      [     ID_W:0] untracked_base;
+  logic      [     ID_W:0] untracked_delta;
   logic      [     ID_W:0] free_ids_q;
   logic      [     ID_W:0] free_ids_d;
   id_event_t               id_done_q;
@@ -143,15 +146,17 @@ module mdl_link_ids
   assign read_free_rsp = rsp_frees && (rsp_free_i.id < id_t'(READ_IDS));
 
   always_comb begin
-    untracked_cnt_d = untracked_cnt_q
-                    + (ID_W + 1)'(untracked_alloc)
-                    - (ID_W + 1)'(untracked_free_ack)
-                    - (ID_W + 1)'(untracked_free_rsp);
+    untracked_base = untracked_cnt_q
+                   + (ID_W + 1)'(untracked_alloc)
+                   - (ID_W + 1)'(untracked_free_ack)
+                   - (ID_W + 1)'(untracked_free_rsp);
+    untracked_delta = '0;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      untracked_cnt_d = untracked_cnt_d
+      untracked_delta = untracked_delta
                       + (ID_W + 1)'(untracked_gain[port])
                       - (ID_W + 1)'(untracked_loss[port]);
     end
+    untracked_cnt_d = untracked_base + untracked_delta;
     free_ids_d      = free_ids_q
                     - (ID_W + 1)'(read_alloc)
                     + (ID_W + 1)'(read_free_ack)

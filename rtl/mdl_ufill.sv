@@ -366,8 +366,9 @@ module mdl_ufill
     end
   end
 
-  // The store is merged into the slot in S4, which is before the line mover's first read of
-  // the slot (S4 + 2) and before the first load return reads it (S5).
+  // The store is merged into the slot in S4 and S5 and is written at the end of S5, in time
+  // for the line mover's first read of the slot in S4 + 2. The slot's loads are not picked
+  // in S4, so their reads, in S6 or later, see the merged word.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_valid_q <= 1'b0;
@@ -458,7 +459,8 @@ module mdl_ufill
 
   always_comb begin
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
-      ret_slots[slot] = ret_mask_q[slot] != '0;
+      ret_slots[slot]  = (ret_mask_q[slot] != '0)
+                      && !(merge_valid_q && (merge_slot_q == fb_idx_t'(slot)));
       pick_holds[slot] = (pick_q[0].valid || pick_q[1].valid || pick_q[2].valid)
                       && (pick_slot_q == fb_idx_t'(slot));
     end

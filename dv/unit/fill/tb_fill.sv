@@ -1084,7 +1084,8 @@ module tb_fill;
     end
   endtask
 
-  // Line data at the done of a move, read through the line mover's port
+  // Line data at the done of a move, read through the line mover's port. The earliest done is
+  // S4 + 2, the first cycle the line mover may read the slot.
   task automatic check_line(m_move_t move);
     if (fb_rd_slot != move.slot) fail("line mover port not on the slot");
     for (int word = 0; word < WORDS_PER_LINE; word++) begin
@@ -1123,7 +1124,7 @@ module tb_fill;
     item.entry = entry;
     item.dirty = dirty;
     item.id    = id_of_line(line);
-    item.at    = move ? cycle + $urandom_range(4, 12) : cycle + 1;
+    item.at    = move ? cycle + $urandom_range(3, 12) : cycle + 1;
     if (item.at <= last) item.at = last + 1;
     done_queue.push_back(item);
   endtask
