@@ -1,13 +1,16 @@
 // Meadowlands-L1D: 48 KB 12-way coherent L1 data cache.
 // The lanes in mdl_pipe own every tag and data access. Misses are decided by
 // mdl_mshr and the retry queue, fills and snoops reach the arrays only through
-// the maintenance lane, and mdl_link carries requests and responses to the home node.
+// the maintenance lane, and mdl_link carries requests and responses to the home
+// node. mdl_pf feeds prefetches into free load-lane slots.
 module mdl_l1d
   import mdl_pkg::*;
+  import mdl_pf_pkg::*;
 #(
     parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
     parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF
+    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF,
+    parameter int unsigned PFQ_ENTRIES  = PFQ_ENTRIES_DEF
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -76,8 +79,17 @@ module mdl_l1d
   cfg_t                                           cfg;
   perf_evt_t                                      pipe_perf;
   perf_evt_t                                      mshr_perf;
+  perf_evt_t                                      pf_perf;
+  perf_evt_t                                      perf;
   inj_t                                           inj;
   logic                                           inj_done;
+
+  // Prefetcher
+  pf_train_t   [  NUM_LD_PORTS-1:0]               pf_train;
+  logic                                           pf_valid;
+  logic                                           pf_ready;
+  mem_op_t                                        pf_op;
+  pf_fill_t                                       pf_fill;
 
   // Arrays
   set_t        [     NUM_LANES-1:0]               tag_rd_set;
@@ -209,6 +221,10 @@ module mdl_l1d
       .fill_ret_i     (fill_ret),
       .st_done_i      (st_done),
       .st_done_ready_o(st_done_ready),
+      .pf_train_o     (pf_train),
+      .pf_valid_i     (pf_valid),
+      .pf_ready_o     (pf_ready),
+      .pf_op_i        (pf_op),
       .m_fill_req_i   (m_fill_req),
       .m_fill_ready_o (m_fill_ready),
       .m_snp_req_i    (m_snp_req),
@@ -413,6 +429,43 @@ module mdl_l1d
       .wb_mark_o   (wb_snp_mark)
   );
 
+  // Prefetcher. Its history table sees the first beat of every data response
+  // that the fill unit takes.
+  always_comb begin
+    pf_fill          = '0;
+    pf_fill.valid    = fill_valid && fill_ready && !fill_beat.flit.beat;
+    pf_fill.line     = fill_beat.flit.line;
+    pf_fill.prefetch = !fill_beat.demand;
+  end
+
+  mdl_pf #(
+      .PFQ_ENTRIES(PFQ_ENTRIES)
+  ) u_pf (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (cfg),
+      .train_i   (pf_train),
+      .pf_valid_o(pf_valid),
+      .pf_ready_i(pf_ready),
+      .pf_op_o   (pf_op),
+      .miss_req_i(miss_req),
+      .fill_i    (pf_fill),
+      .perf_o    (pf_perf)
+  );
+
+  // Events. Each unit drives only its own fields, except dropped prefetches,
+  // which the MSHR file and the prefetch queue both count. Their sum saturates
+  // at the field's 3, which loses counts only when both drop more than three
+  // in one cycle.
+  logic [2:0] pf_drop_sum;
+
+  assign pf_drop_sum = 3'(mshr_perf.pf_drop) + 3'(pf_perf.pf_drop);
+
+  always_comb begin
+    perf         = pipe_perf | mshr_perf | pf_perf;
+    perf.pf_drop = pf_drop_sum[2] ? 2'd3 : pf_drop_sum[1:0];
+  end
+
   mdl_csr #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_csr (
@@ -430,7 +483,7 @@ module mdl_l1d
       .pslverr_o (pslverr_o),
       .irq_o     (irq_o),
       .cfg_o     (cfg),
-      .perf_i    (pipe_perf | mshr_perf),
+      .perf_i    (perf),
       .inj_o     (inj),
       .inj_done_i(inj_done)
   );

@@ -1,11 +1,12 @@
 // Load, store and maintenance pipeline of the cache.
 // Three load lanes and two store lanes run S0 to S5 side by side with the
 // maintenance lane and its line mover. Here we join them: bank slots, the three
-// miss ports, store order across the two store lanes, and the bank and tag
-// buses to the arrays.
+// miss ports, store order across the two store lanes, the prefetch queue's
+// slot, and the bank and tag buses to the arrays.
 module mdl_pipe
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
+  import mdl_pf_pkg::*;
 #(
     parameter int unsigned NUM_SETS = NUM_SETS_DEF
 ) (
@@ -56,6 +57,12 @@ module mdl_pipe
     input  st_done_t                     st_done_i,
     output logic                         st_done_ready_o,
 
+    // Prefetcher
+    output pf_train_t [NUM_LD_PORTS-1:0] pf_train_o,
+    input  logic                         pf_valid_i,
+    output logic                         pf_ready_o,
+    input  mem_op_t                      pf_op_i,
+
     // Maintenance lane
     input  m_req_t                    m_fill_req_i,
     output logic                      m_fill_ready_o,
@@ -102,6 +109,8 @@ module mdl_pipe
   logic         [NUM_CORE_LANES-1:0]                 miss_evt;
   logic         [  NUM_LD_PORTS-1:0]                 ld_rq_valid;
   logic         [  NUM_LD_PORTS-1:0]                 ld_rq_ready;
+  logic         [  NUM_LD_PORTS-1:0]                 ld_pf_valid;
+  logic         [  NUM_LD_PORTS-1:0]                 ld_pf_ready;
   logic         [  NUM_ST_PORTS-1:0]                 st_rq_ready;
   logic         [  NUM_ST_PORTS-1:0]                 st_done_ready;
 
@@ -167,6 +176,21 @@ module mdl_pipe
   // Load lanes
   // ---------------------------------------------------------------------------
 
+  // The prefetch goes to the lowest lane with a free slot
+  always_comb begin
+    logic placed;
+    placed      = 1'b0;
+    ld_pf_valid = '0;
+    for (int port = 0; port < NUM_LD_PORTS; port++) begin
+      if (!placed && ld_pf_ready[port]) begin
+        ld_pf_valid[port] = pf_valid_i;
+        placed            = 1'b1;
+      end
+    end
+  end
+
+  assign pf_ready_o = |ld_pf_ready;
+
   for (genvar port = 0; port < NUM_LD_PORTS; port++) begin : g_load
     assign ld_rq_valid[port] = rq_inj_i.valid && (rq_inj_i.lane == LANE_W'(port));
 
@@ -188,6 +212,9 @@ module mdl_pipe
         .rq_valid_i     (ld_rq_valid[port]),
         .rq_op_i        (rq_inj_i.op),
         .rq_ready_o     (ld_rq_ready[port]),
+        .pf_valid_i     (ld_pf_valid[port]),
+        .pf_op_i        (pf_op_i),
+        .pf_ready_o     (ld_pf_ready[port]),
         .tag_rd_set_o   (tag_rd_set_o[port]),
         .tag_rd_ways_i  (tag_rd_ways_i[port]),
         .tag_wr_i       (tag_wr_o),
@@ -205,7 +232,8 @@ module mdl_pipe
         .lane_hit_o     (lane_hit_o[port]),
         .rq_hit_o       (rq_hit_o[port]),
         .hit_evt_o      (hit_evt[port]),
-        .miss_evt_o     (miss_evt[port])
+        .miss_evt_o     (miss_evt[port]),
+        .train_o        (pf_train_o[port])
     );
   end
 
@@ -542,12 +570,20 @@ module mdl_pipe
   localparam logic [NUM_CORE_LANES-1:0] LOAD_LANES = 5'b00111;
   localparam logic [NUM_CORE_LANES-1:0] STORE_LANES = 5'b11000;
 
+  // A demand hit that clears a prefetch bit counts a useful prefetch
+  logic [NUM_CORE_LANES-1:0] useful_evt;
+
+  for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_useful
+    assign useful_evt[lane] = lane_hit_o[lane].valid && lane_hit_o[lane].clear_prefetch;
+  end
+
   always_comb begin
-    perf_o         = '0;
-    perf_o.ld_hit  = count_events(hit_evt, LOAD_LANES);
-    perf_o.ld_miss = count_events(miss_evt, LOAD_LANES);
-    perf_o.st_hit  = count_events(hit_evt, STORE_LANES);
-    perf_o.st_miss = count_events(miss_evt, STORE_LANES);
+    perf_o           = '0;
+    perf_o.ld_hit    = count_events(hit_evt, LOAD_LANES);
+    perf_o.ld_miss   = count_events(miss_evt, LOAD_LANES);
+    perf_o.st_hit    = count_events(hit_evt, STORE_LANES);
+    perf_o.st_miss   = count_events(miss_evt, STORE_LANES);
+    perf_o.pf_useful = count_events(useful_evt, LOAD_LANES);
   end
 
   // ---------------------------------------------------------------------------

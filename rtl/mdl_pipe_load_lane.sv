@@ -1,12 +1,14 @@
 // One load lane of the pipeline, S0 to S5.
-// S0 picks a merged-load return, the replay queue, the retry queue or the core
-// port, in that order, and a core request that loses S0 waits in the replay
-// queue. We translate in S0/S1, read tags in S1, compare in S2, read the bank in
-// S3 and answer from S4. A word with a single-bit error is corrected in S5 and
-// answered one cycle late, in the slot of the next op, which replays.
+// S0 picks a merged-load return, the replay queue, the core port, the retry
+// queue or the prefetch queue, in that order. We translate in S0/S1, read tags
+// in S1, compare in S2, read the bank in S3 and answer from S4. A word with a
+// single-bit error is corrected in S5 and answered one cycle late, in the slot
+// of the next op, which replays. Prefetches look up like loads, skip the TLB
+// and the bank, and are never answered.
 module mdl_pipe_load_lane
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
+  import mdl_pf_pkg::*;
 #(
     parameter int unsigned NUM_SETS = NUM_SETS_DEF,
     parameter int unsigned PORT     = 0
@@ -17,10 +19,7 @@ module mdl_pipe_load_lane
     // Core port
     input  logic     req_valid_i,
     output logic     req_ready_o,
-    // The PC is for the prefetcher, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ld_req_t  req_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic     resp_valid_o,
     output ld_resp_t resp_o,
 
@@ -34,6 +33,9 @@ module mdl_pipe_load_lane
     input  logic      rq_valid_i,
     input  mem_op_t   rq_op_i,
     output logic      rq_ready_o,
+    input  logic      pf_valid_i,
+    input  mem_op_t   pf_op_i,
+    output logic      pf_ready_o,
 
     // Tags
     output set_t                      tag_rd_set_o,
@@ -58,10 +60,11 @@ module mdl_pipe_load_lane
     input  miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp_i,
 
     // Results
-    output lane_hit_t lane_hit_o,
-    output logic      rq_hit_o,
-    output logic      hit_evt_o,
-    output logic      miss_evt_o
+    output lane_hit_t     lane_hit_o,
+    output logic          rq_hit_o,
+    output logic          hit_evt_o,
+    output logic          miss_evt_o,
+    output pf_train_t     train_o
 );
 
   `include "mdl_assert.svh"
@@ -110,6 +113,12 @@ module mdl_pipe_load_lane
     end
     return found;
   endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_prefetch(lane_op_t op);
+    return op.op.kind == OP_PREFETCH;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic     valid;
@@ -214,9 +223,12 @@ module mdl_pipe_load_lane
   lane_op_t fill_op;
   lane_op_t rq_op;
   lane_op_t core_op;
+  lane_op_t pf_op;
   lane_op_t s0_op;
   logic     s0_valid;
   logic     core_take;
+  logic     rq_take;
+  logic     pf_take;
 
   always_comb begin
     fill_op            = '0;
@@ -243,12 +255,25 @@ module mdl_pipe_load_lane
     core_op.op.paddr   = paddr_t'(req_i.vaddr);
     core_op.op.size    = req_i.size;
     core_op.op.sign    = req_i.sign;
+    core_op.pc         = req_i.pc;
+    core_op.train      = 1'b1;
+
+    pf_op              = '0;
+    pf_op.op           = pf_op_i;
+    pf_op.op.port      = PORT_W'(PORT);
+    pf_op.translated   = 1'b1;
   end
 
   assign core_take = req_valid_i && req_ready_o;
   assign rq_ready_o = active_q && !fill_ret_i.valid && !head_valid && !core_take &&
       (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 1));
   assign head_pop = head_valid && !fill_ret_i.valid;
+  assign rq_take = rq_valid_i && rq_ready_o;
+
+  // A prefetch takes only a slot that every other source leaves empty
+  assign pf_ready_o = active_q && !fill_ret_i.valid && !head_valid && !req_valid_i &&
+      !rq_valid_i && (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 2));
+  assign pf_take = pf_valid_i && pf_ready_o;
 
   always_comb begin
     s0_valid = 1'b1;
@@ -258,9 +283,11 @@ module mdl_pipe_load_lane
       s0_op = head_op;
     end else if (core_take) begin
       s0_op = core_op;
+    end else if (rq_take) begin
+      s0_op = rq_op;
     end else begin
-      s0_op    = rq_op;
-      s0_valid = rq_valid_i && rq_ready_o;
+      s0_op    = pf_op;
+      s0_valid = pf_take;
     end
   end
 
@@ -296,7 +323,7 @@ module mdl_pipe_load_lane
 
   assign tag_rd_set_o = set_of(s1_q.op.op.paddr);
 
-  assign s1_needs_bank = s1_q.valid && !s1_q.op.from_fill;
+  assign s1_needs_bank = s1_q.valid && !s1_q.op.from_fill && !is_prefetch(s1_q.op);
   assign rd_req_o.valid = s1_needs_bank;
   assign rd_req_o.bank = bank_of(s1_q.op.op.paddr);
   assign rd_req_o.aged = (s1_q.op.replays >= AGED_REPLAYS);
@@ -364,6 +391,14 @@ module mdl_pipe_load_lane
     s3_d.tag_written  = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
   end
 
+  // Training
+  always_comb begin
+    train_o       = '0;
+    train_o.valid = s2_q.valid && s2_q.op.train && (s2_q.status == STATUS_DONE);
+    train_o.pc    = s2_q.op.pc;
+    train_o.paddr = s2_q.op.op.paddr;
+  end
+
   // ---------------------------------------------------------------------------
   // S3: bank data, miss request
   // ---------------------------------------------------------------------------
@@ -385,7 +420,7 @@ module mdl_pipe_load_lane
   always_comb begin
     miss_cand_o           = '0;
     miss_cand_o.valid     = s3_miss && !s3_blocked;
-    miss_cand_o.demand    = 1'b1;
+    miss_cand_o.demand    = !is_prefetch(s3_q.op);
     miss_cand_o.req.valid = miss_cand_o.valid;
     miss_cand_o.req.lane  = LANE;
     miss_cand_o.req.op    = s3_q.op.op;
@@ -396,7 +431,7 @@ module mdl_pipe_load_lane
       tag_write_hits_way(
       tag_wr_i, set_of(s3_q.op.op.paddr), s3_q.hit_way
   ));
-  assign miss_evt_o = miss_cand_o.valid && miss_gnt_i;
+  assign miss_evt_o = miss_cand_o.valid && miss_cand_o.demand && miss_gnt_i;
 
   always_comb begin
     s4_d.valid        = s3_q.valid && !s3_replay;
@@ -420,6 +455,8 @@ module mdl_pipe_load_lane
   code_t     s4_code;
   logic      s4_ce;
   logic      s4_ue;
+  logic      s4_prefetch;
+  logic      s4_read;
   miss_act_e s4_act;
   logic      s4_respond;
   status_e   s4_status;
@@ -455,8 +492,12 @@ module mdl_pipe_load_lane
 
   assign s4_act = pick_miss_act(miss_rsp_i, s4_q.miss_port);
 
-  assign s4_released = s4_q.valid && !s4_q.op.from_fill && (s4_q.status == STATUS_DONE) &&
-      !s4_q.miss_sent && tag_write_hits_way(
+  // A load hit that read its word from the bank
+  assign s4_prefetch = is_prefetch(s4_q.op);
+  assign s4_read = s4_q.valid && !s4_q.op.from_fill && !s4_prefetch &&
+      (s4_q.status == STATUS_DONE) && !s4_q.miss_sent;
+
+  assign s4_released = s4_read && tag_write_hits_way(
       tag_wr_i, set_of(s4_q.op.op.paddr), s4_q.hit_way
   );
 
@@ -466,7 +507,9 @@ module mdl_pipe_load_lane
     s4_status  = STATUS_DONE;
     s4_data    = '0;
     if (s4_q.valid) begin
-      if (s4_q.status != STATUS_DONE) begin
+      if (s4_prefetch) begin
+        s4_respond = 1'b0;
+      end else if (s4_q.status != STATUS_DONE) begin
         s4_respond = 1'b1;
         s4_status  = s4_q.status;
       end else if (s4_q.op.from_fill) begin
@@ -496,8 +539,7 @@ module mdl_pipe_load_lane
   assign s4_stolen = s4_respond && held_q.valid;
   assign s4_replay = s4_stolen || s4_released ||
       (s4_q.valid && s4_q.miss_sent && (s4_act == MISS_REPLAY));
-  assign s4_hit_done = s4_q.valid && (s4_q.status == STATUS_DONE) && !s4_q.op.from_fill &&
-      !s4_q.miss_sent && !s4_stolen && !s4_released;
+  assign s4_hit_done = s4_read && !s4_stolen && !s4_released;
 
   always_comb begin
     lane_hit_o = '0;
@@ -576,14 +618,23 @@ module mdl_pipe_load_lane
     lane_op_t result;
     result         = op;
     result.replays = '0;
+    result.train   = lost_bank && op.train;
     if (lost_bank) begin
       result.replays = (op.replays == '1) ? op.replays : op.replays + REPLAYS_W'(1);
     end
     return result;
   endfunction
 
+  // A prefetch that would replay is dropped instead, because the replay queue
+  // goes ahead of the core port
   always_comb begin
-    push_valid = {held_released, s4_replay, s3_replay, s2_replay, s1_replay};
+    push_valid = {
+      held_released,
+      s4_replay && !s4_prefetch,
+      s3_replay && !is_prefetch(s3_q.op),
+      s2_replay && !is_prefetch(s2_q.op),
+      s1_replay
+    };
     push_op[0] = replayed(s2_d.op, 1'b1);
     push_op[1] = replayed(s2_q.op, 1'b0);
     push_op[2] = replayed(s3_q.op, 1'b0);
@@ -628,10 +679,14 @@ module mdl_pipe_load_lane
   `MDL_ASSERT(rq_op_is_load, rq_valid_i |-> rq_op_i.kind == OP_LOAD)
   `MDL_ASSERT(no_accept_in_reset_exit, req_ready_o |-> active_q)
   `MDL_ASSERT(miss_rsp_valid, s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].valid)
-  `MDL_ASSERT(load_never_dropped,
-              s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].act != MISS_DROPPED)
-  `MDL_ASSERT(one_s0_source, $onehot0({fill_ret_i.valid, head_pop, core_take,
-                                       rq_valid_i && rq_ready_o}))
+  `MDL_ASSERT(
+      load_never_dropped,
+      s4_q.valid && s4_q.miss_sent && !s4_prefetch |-> miss_rsp_i[s4_q.miss_port].act != MISS_DROPPED)
+  `MDL_ASSERT(
+      prefetch_never_queued,
+      s4_q.valid && s4_q.miss_sent && s4_prefetch |-> !(miss_rsp_i[s4_q.miss_port].act inside {MISS_QUEUED, MISS_RETRY}))
+  `MDL_ASSERT(one_s0_source, $onehot0({fill_ret_i.valid, head_pop, core_take, rq_take, pf_take}))
+  `MDL_ASSERT(pf_op_is_prefetch, pf_valid_i |-> pf_op_i.kind == OP_PREFETCH)
   `MDL_ASSERT_HANDSHAKE(rq_hs, rq_valid_i, rq_ready_o, rq_op_i)
   `MDL_ASSERT(forward_single, $onehot0(s4_q.forward & {st_s5_i[1].valid, st_s5_i[0].valid}))
   `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)
