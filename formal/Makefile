@@ -3,9 +3,7 @@
 
 FORMAL_BUILD ?= ../build/formal
 
-PROOFS := mshr_entry:mshr:entry mshr_request:mshr:request mshr_read:mshr:read \
-  mshr_rest:mshr:rest link_ids:link:ids link_ports:link:ports wb:wb: snp:snp: \
-  top_copies:top:copies top_answers:top:answers
+PROOFS := mshr:mshr: link:link: wb:wb: snp:snp: top_copies:top:copies top_answers:top:answers
 
 job  = $(word 1,$(subst :, ,$(1)))
 file = $(word 2,$(subst :, ,$(1)))

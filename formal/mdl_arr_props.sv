@@ -39,8 +39,11 @@ module mdl_arr_props
   end
 
 `ifdef FORMAL
-  one_copy_per_set :
-  assert property (@(posedge clk_i) !rst_ni || !second_copy);
+  always_comb begin
+    if (rst_ni) begin
+      one_copy_per_set : assert (!second_copy);
+    end
+  end
 `else
   `MDL_ASSERT(one_copy_per_set, !second_copy)
 `endif

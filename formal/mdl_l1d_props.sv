@@ -50,8 +50,11 @@ module mdl_l1d_props
   end
 
 `ifdef FORMAL
-  answer_for_accepted_load :
-  assert property (@(posedge clk_i) !rst_ni || (stray_answer == '0));
+  always_comb begin
+    if (rst_ni) begin
+      answer_for_accepted_load : assert (stray_answer == '0);
+    end
+  end
 `else
   `MDL_ASSERT(answer_for_accepted_load, stray_answer == '0)
   // The core never reuses the tag of a load in flight

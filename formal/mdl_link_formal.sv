@@ -2,6 +2,7 @@
 // the write-back buffer
 module mdl_link_formal
   import mdl_pkg::*;
+  import mdl_fill_pkg::*;
 #(
     parameter  int unsigned MSHR_ENTRIES = 4,
     parameter  int unsigned HOME_CREDITS = 4,
@@ -273,7 +274,8 @@ module mdl_link_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Fill unit: one CompAck for each data response, queued after its last flit
+  // Fill unit: one CompAck for each data response, queued after its last flit while the
+  // ID waits for it
   // ---------------------------------------------------------------------------
 
   logic [NUM_IDS-1:0] ack_owed_q;
@@ -295,7 +297,9 @@ module mdl_link_formal
       if (ack_valid_q && ack_ready) begin
         ack_valid_q <= 1'b0;
       end
-      if ((!ack_valid_q || ack_ready) && ack_fire_i && ack_owed_q[ack_id_i]) begin
+      if ((!ack_valid_q || ack_ready) && ack_fire_i && ack_owed_q[ack_id_i]
+          && (u_link.u_ids.state_q[ack_id_i] == ID_DATA)
+          && !(ack_valid_q && (ack_id_q == ack_id_i))) begin
         ack_valid_q          <= 1'b1;
         ack_id_q             <= ack_id_i;
         ack_owed_q[ack_id_i] <= 1'b0;
@@ -382,5 +386,273 @@ module mdl_link_formal
       .state_q(u_link.u_ids.state_q),
       .table_q(u_link.u_ids.table_q)
   );
+
+  // ---------------------------------------------------------------------------
+  // Lemmas that make the properties inductive
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned READ_IDS = WB_ID_BASE;
+  localparam int unsigned ACK_DEPTH = 4;
+
+  function automatic logic model_line(line_t line);
+    return line == line_of_sel(sel_of_line(line));
+  endfunction
+
+  id_state_e [NUM_IDS-1:0] id_state;
+  id_entry_t [NUM_IDS-1:0] id_table;
+  req_flit_t               flit;
+  logic                    flit_valid;
+
+  assign id_state   = u_link.u_ids.state_q;
+  assign id_table   = u_link.u_ids.table_q;
+  assign flit       = u_link.flit_q;
+  assign flit_valid = u_link.flit_valid_q;
+
+  // Outstanding reads are the ones the MSHR model holds its line busy for
+  logic read_bad;
+
+  always_comb begin
+    read_bad = mshr_valid_q &&
+        (!model_line(mshr_flit_q.line) || line_busy_q[sel_of_line(mshr_flit_q.line)] ||
+         !mshr_flit_q.valid ||
+         !(mshr_flit_q.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2}) ||
+         ((mshr_flit_q.op == REQ_READ_L2) != (mshr_flit_q.owner == OWNER_L2)) ||
+         (mshr_flit_q.owner == OWNER_WB));
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (((id_state[id] == ID_SENT) || (id_state[id] == ID_DATA)) && id_table[id].read) begin
+        if (!model_line(
+                id_table[id].line
+            ) || !line_busy_q[sel_of_line(
+                id_table[id].line
+            )] || (32'(line_id_q[sel_of_line(
+                id_table[id].line
+            )]) != id)) begin
+          read_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // CompAck queue: in order, distinct, each ID waiting in ID_ACKQ
+  logic ack_queue_bad;
+
+  always_comb begin
+    logic [1:0] slot;
+    logic [1:0] other;
+    slot = '0;
+    other = '0;
+    ack_queue_bad = (u_link.u_ack_fifo.write_ptr_q
+                     != 2'(u_link.u_ack_fifo.read_ptr_q + u_link.u_ack_fifo.count_q))
+                 || (u_link.u_ack_fifo.count_q > 3'(ACK_DEPTH));
+    for (int index = 0; index < ACK_DEPTH; index++) begin
+      slot = u_link.u_ack_fifo.read_ptr_q + 2'(index);
+      if (32'(u_link.u_ack_fifo.count_q) > index) begin
+        if (id_state[u_link.u_ack_fifo.storage_q[slot]] != ID_ACKQ) begin
+          ack_queue_bad = 1'b1;
+        end
+        for (int later = index + 1; later < ACK_DEPTH; later++) begin
+          other = u_link.u_ack_fifo.read_ptr_q + 2'(later);
+          if ((32'(u_link.u_ack_fifo.count_q) > later)
+              && (u_link.u_ack_fifo.storage_q[slot] == u_link.u_ack_fifo.storage_q[other])) begin
+            ack_queue_bad = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Request flits: valid parts, a WriteBack header with beat 0, beat 1 in the next flit
+  logic flit_bad;
+
+  always_comb begin
+    flit_bad = flit_valid != (flit.hdr_valid || flit.ack_valid || flit.wb_valid);
+    if (flit.hdr_valid && (flit.hdr_op == REQ_WRITE_BACK)) begin
+      flit_bad = flit_bad || !flit.wb_valid || flit.wb_beat || (flit.wb_id != flit.hdr_id);
+    end
+    if (flit.hdr_valid && ((flit.hdr_op == REQ_WRITE_BACK) != (flit.hdr_id >= id_t'(WB_ID_BASE)))) begin
+      flit_bad = 1'b1;
+    end
+    if (flit.hdr_valid && (flit.hdr_op != REQ_WRITE_BACK)
+        && !(flit.hdr_op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2})) begin
+      flit_bad = 1'b1;
+    end
+    if (flit.wb_valid && (flit.wb_id < id_t'(WB_ID_BASE))) begin
+      flit_bad = 1'b1;
+    end
+    if (flit.wb_valid && !flit.wb_beat) begin
+      flit_bad = flit_bad || !flit.hdr_valid || (flit.hdr_op != REQ_WRITE_BACK);
+    end
+    if (u_link.beat1_pending_q != (flit_valid && flit.wb_valid && !flit.wb_beat)) begin
+      flit_bad = 1'b1;
+    end
+    if (u_link.beat1_pending_q
+        && (flit.wb_id != (id_t'(WB_ID_BASE) + id_t'(u_link.beat1_slot_q)))) begin
+      flit_bad = 1'b1;
+    end
+    if (u_props.beat1_due_q != (flit_valid && flit.wb_valid && flit.wb_beat)) begin
+      flit_bad = 1'b1;
+    end
+    if (u_props.beat1_due_q && (u_props.beat1_id_q != flit.wb_id)) begin
+      flit_bad = 1'b1;
+    end
+  end
+
+  // Credits held by the home node, the link and the header in the flit register
+  logic credit_bad;
+
+  assign credit_bad = (8'(grants_left_q) + 8'(u_link.credit_q) + 8'(flit_valid && flit.hdr_valid))
+                   != 8'(HOME_CREDITS);
+
+  // Life of the watched ID at the home node and in the link
+  logic watch_bad;
+
+  always_comb begin
+    logic link_live;
+    logic answered;
+    logic home_live;
+    logic first_in_link;
+    link_live = u_props.g_watch[0].link_live_q;
+    answered = u_props.g_watch[0].answered_q;
+    home_live = u_props.g_watch[0].home_live_q;
+    first_in_link = u_link.rsp_valid_q && (u_link.rsp_q.id == watch_id_q)
+                 && !((u_link.rsp_q.op == RSP_DATA) && u_link.rsp_q.beat);
+    watch_bad = link_live != (id_state[watch_id_q] != ID_FREE);
+    if (link_live && (answered != (id_state[watch_id_q] inside {ID_DATA, ID_ACKQ}))) begin
+      watch_bad = 1'b1;
+    end
+    if (home_live != (home_q[watch_id_q] != HOME_IDLE)) begin
+      watch_bad = 1'b1;
+    end
+    if (home_live && (id_state[watch_id_q] == ID_FREE)
+        && !(flit_valid && flit.ack_valid && (flit.ack_id == watch_id_q))) begin
+      watch_bad = 1'b1;
+    end
+    if ((home_q[watch_id_q] == HOME_OPEN)
+        && ((id_state[watch_id_q] != ID_SENT) || first_in_link)) begin
+      watch_bad = 1'b1;
+    end
+    if (first_in_link && ((id_state[watch_id_q] != ID_SENT) || answered)) begin
+      watch_bad = 1'b1;
+    end
+    if (rsp_held_q && !rsp_held_flit_q.beat && (rsp_held_flit_q.id == watch_id_q)
+        && (home_q[watch_id_q] != HOME_OPEN)) begin
+      watch_bad = 1'b1;
+    end
+  end
+
+  // Every ID: the home node's view against the link's, with the flits in between
+  logic home_bad;
+
+  always_comb begin
+    logic link_first;
+    logic link_beat1;
+    logic held_first;
+    logic hdr_in_flit;
+    logic ack_in_flit;
+    home_bad = 1'b0;
+    for (int id = 0; id < NUM_IDS; id++) begin
+      link_first  = u_link.rsp_valid_q && (32'(u_link.rsp_q.id) == id)
+                 && !((u_link.rsp_q.op == RSP_DATA) && u_link.rsp_q.beat);
+      link_beat1  = u_link.rsp_valid_q && (32'(u_link.rsp_q.id) == id)
+                 && (u_link.rsp_q.op == RSP_DATA) && u_link.rsp_q.beat;
+      held_first = rsp_held_q && (32'(rsp_held_flit_q.id) == id) && !rsp_held_flit_q.beat;
+      hdr_in_flit = flit_valid && flit.hdr_valid && (32'(flit.hdr_id) == id);
+      ack_in_flit = flit_valid && flit.ack_valid && (32'(flit.ack_id) == id);
+      case (id_state[id])
+        ID_FREE: begin
+          home_bad = home_bad || link_first || link_beat1 || hdr_in_flit
+                  || ((home_q[id] != HOME_IDLE) && !((home_q[id] == HOME_DATA) && ack_in_flit));
+        end
+        ID_SENT: begin
+          home_bad = home_bad || link_beat1 || ack_in_flit
+                  || ((home_q[id] == HOME_IDLE) && !hdr_in_flit
+                      && !(link_first && (u_link.rsp_q.op != RSP_DATA)))
+                  || (hdr_in_flit && (link_first || (home_q[id] != HOME_IDLE)))
+                  || ((home_q[id] == HOME_OPEN) && (hdr_in_flit || link_first))
+                  || ((home_q[id] == HOME_DATA)
+                      && !(link_first && (u_link.rsp_q.op == RSP_DATA)));
+        end
+        default: begin
+          home_bad = home_bad || link_first || hdr_in_flit || ack_in_flit
+                  || (home_q[id] != HOME_DATA)
+                  || ((id_state[id] == ID_ACKQ) && link_beat1);
+        end
+      endcase
+
+      // A CompAck is owed or waiting only for an ID in ID_DATA whose last flit is in
+      if ((ack_owed_q[id] || (ack_valid_q && (32'(ack_id_q) == id)))
+          && ((id_state[id] != ID_DATA) || link_beat1
+              || (beat1_due_q && (32'(beat1_id_q) == id)))) begin
+        home_bad = 1'b1;
+      end
+      if (ack_owed_q[id] && ack_valid_q && (32'(ack_id_q) == id)) begin
+        home_bad = 1'b1;
+      end
+      if (held_first && (home_q[id] != HOME_OPEN)) begin
+        home_bad = 1'b1;
+      end
+      if (!(home_q[id] inside {HOME_IDLE, HOME_OPEN, HOME_DATA})) begin
+        home_bad = 1'b1;
+      end
+
+      // Write-back IDs follow their buffer slot and get only a WbAck. Read IDs carry reads.
+      if (id >= READ_IDS) begin
+        if (!(id_state[id] inside {ID_FREE, ID_SENT})
+            || ((id_state[id] == ID_SENT) != (wb_q[id-READ_IDS] == WB_SENT))
+            || (home_q[id] == HOME_DATA)
+            || ((home_q[id] != HOME_IDLE) && (home_op_q[id] != REQ_WRITE_BACK))) begin
+          home_bad = 1'b1;
+        end
+      end else if ((home_q[id] != HOME_IDLE)
+                   && !(home_op_q[id] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2})) begin
+        home_bad = 1'b1;
+      end else if ((home_q[id] == HOME_DATA) && (home_op_q[id] == REQ_READ_L2)) begin
+        home_bad = 1'b1;
+      end else if ((home_q[id] != HOME_IDLE) && hdr_in_flit) begin
+        home_bad = 1'b1;
+      end
+    end
+    if (wb_offer_q && (wb_q[wb_offer_slot_q] != WB_FULL)) begin
+      home_bad = 1'b1;
+    end
+    for (int slot = 0; slot < WB_ENTRIES; slot++) begin
+      if (!(wb_q[slot] inside {WB_IDLE, WB_FULL, WB_SENT})) begin
+        home_bad = 1'b1;
+      end
+    end
+    if (beat1_due_q && (home_q[beat1_id_q] != HOME_DATA)) begin
+      home_bad = 1'b1;
+    end
+
+    // Beat 1 is due exactly while beat 0 of a data response without error is the last flit
+    // sent, and the link holds at most that beat 0
+    if (beat1_due_q && rsp_held_q && !rsp_held_flit_q.beat) begin
+      home_bad = 1'b1;
+    end
+    if (u_link.rsp_valid_q && (u_link.rsp_q.op == RSP_DATA) && !u_link.rsp_q.beat
+        && !u_link.rsp_q.error && !(beat1_due_q && (u_link.rsp_q.id == beat1_id_q))) begin
+      home_bad = 1'b1;
+    end
+    if (beat1_due_q && u_link.rsp_valid_q
+        && !((u_link.rsp_q.id == beat1_id_q) && (u_link.rsp_q.op == RSP_DATA)
+             && !u_link.rsp_q.beat && !u_link.rsp_q.error)) begin
+      home_bad = 1'b1;
+    end
+    if (rsp_held_q && rsp_held_flit_q.beat
+        && (!beat1_due_q || (rsp_held_flit_q.id != beat1_id_q))) begin
+      home_bad = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      home_matches_link : assert (!home_bad);
+      reads_held_busy : assert (!read_bad);
+      ack_queue_consistent : assert (!ack_queue_bad);
+      flit_consistent : assert (!flit_bad);
+      credits_conserved : assert (!credit_bad);
+      watched_id_consistent : assert (!watch_bad);
+    end
+  end
 
 endmodule

@@ -33,8 +33,11 @@ module mdl_link_ids_props
   end
 
 `ifdef FORMAL
-  one_read_per_line :
-  assert property (@(posedge clk_i) !rst_ni || !second_read);
+  always_comb begin
+    if (rst_ni) begin
+      one_read_per_line : assert (!second_read);
+    end
+  end
 `else
   `MDL_ASSERT(one_read_per_line, !second_read)
 `endif

@@ -155,18 +155,16 @@ module mdl_link_props
   end
 
 `ifdef FORMAL
-  id_not_reissued :
-  assert property (@(posedge clk_i) !rst_ni || (reissue == '0));
-  id_not_reallocated :
-  assert property (@(posedge clk_i) !rst_ni || (alloc_live == '0));
-  one_response_per_id :
-  assert property (@(posedge clk_i) !rst_ni || (answer_twice == '0));
-  credits_not_negative :
-  assert property (@(posedge clk_i) !rst_ni || !credit_negative);
-  credit_count_matches :
-  assert property (@(posedge clk_i) !rst_ni || (credit_balance_q == COUNT_W'(credit_q)));
-  write_back_beats_in_order :
-  assert property (@(posedge clk_i) !rst_ni || !beat_out_of_order);
+  always_comb begin
+    if (rst_ni) begin
+      id_not_reissued : assert (reissue == '0);
+      id_not_reallocated : assert (alloc_live == '0);
+      one_response_per_id : assert (answer_twice == '0);
+      credits_not_negative : assert (!credit_negative);
+      credit_count_matches : assert (credit_balance_q == COUNT_W'(credit_q));
+      write_back_beats_in_order : assert (!beat_out_of_order);
+    end
+  end
 `else
   `MDL_ASSERT(id_not_reissued, reissue == '0)
   `MDL_ASSERT(id_not_reallocated, alloc_live == '0)

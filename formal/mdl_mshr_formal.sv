@@ -153,11 +153,15 @@ module mdl_mshr_formal
     end
   end
 
+  // A lane op on a line whose fill has had its pass replays in S3 until the CompAck is
+  // queued (fill_busy), so it never reaches the file
+  logic [2**LINE_SEL_W-1:0] fill_busy;
+
   always_comb begin
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       miss_req[port] = '0;
-      miss_req[port].valid       = rst_n && miss_valid_i[port]
-                                && ((miss_kind_i[port] != OP_STORE) || store_ok[port]);
+      miss_req[port].valid = rst_n && miss_valid_i[port] && !fill_busy[miss_line_i[port]]
+                          && ((miss_kind_i[port] != OP_STORE) || store_ok[port]);
       miss_req[port].lane = LANE_W'(port);
       miss_req[port].write = miss_kind_i[port] inside {OP_STORE, OP_RFO};
       miss_req[port].upgrade = miss_upgrade_i[port];
@@ -305,6 +309,17 @@ module mdl_mshr_formal
     fill_claim.idx   = mshr_idx_t'(id_entry_q[pass_id_i]);
   end
 
+  // Lines of fills that have had their pass
+  always_comb begin
+    fill_busy = '0;
+    for (int id = 0; id < ENV_IDS; id++) begin
+      if ((id_state_q[id] == ENV_DATA)
+          && (id_passed_q[id] || (do_pass && (32'(pass_id_i) == id)))) begin
+        fill_busy[id_line_q[id]] = 1'b1;
+      end
+    end
+  end
+
   // CompAck frees the ID. The entry is then retired, or sent again when its store needs E.
   logic do_ack;
   logic do_finish;
@@ -408,14 +423,192 @@ module mdl_mshr_formal
     end
   end
 
-  one_read_per_line :
-  assert property (@(posedge clk_i) !rst_n || !second_read);
+  always_comb begin
+    if (rst_n) begin
+      one_read_per_line : assert (!second_read);
+    end
+  end
 
   // The model sees only IDs 0 to 7
-  ids_in_model :
-  assert property (@(posedge clk_i)
-      !rst_n || ((!id_update[0].valid || (32'(id_update[0].id) < ENV_IDS))
-              && (!id_update[1].valid || (32'(id_update[1].id) < ENV_IDS))
-              && (!id_update[2].valid || (32'(id_update[2].id) < ENV_IDS))));
+  always_comb begin
+    if (rst_n) begin
+      ids_in_model :
+      assert ((!id_update[0].valid || (32'(id_update[0].id) < ENV_IDS)) && (!id_update[1].valid || (32'(id_update[1].id) < ENV_IDS)) && (!id_update[2].valid || (32'(id_update[2].id) < ENV_IDS)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lemmas that make the properties inductive
+  // ---------------------------------------------------------------------------
+
+  localparam logic [1:0] SRC_NONE = 2'd0;
+  localparam logic [1:0] SRC_ENTRY = 2'd1;
+  localparam logic [1:0] SRC_ONESHOT = 2'd2;
+
+  function automatic logic model_line(line_t line);
+    return line == line_of_sel(sel_of_line(line));
+  endfunction
+
+  mshr_view_t [   MSHR_ENTRIES-1:0] entries;
+  mshr_req_t  [ONESHOT_ENTRIES-1:0] oneshots;
+  mshr_req_t                        held;
+  logic       [                1:0] held_src;
+  mshr_idx_t                        held_idx;
+
+  assign entries  = u_mshr.entry_q;
+  assign oneshots = u_mshr.u_issue.oneshot_q;
+  assign held     = u_mshr.u_issue.req_q;
+  assign held_src = u_mshr.u_issue.src_q;
+  assign held_idx = u_mshr.u_issue.src_idx_q;
+
+  // The issue register holds the request of an unsent entry or of a queued one-shot
+  logic issue_bad;
+
+  always_comb begin
+    issue_bad = held.valid != (held_src != SRC_NONE);
+    if (held_src == SRC_ENTRY) begin
+      issue_bad = issue_bad || (32'(held_idx) >= MSHR_ENTRIES);
+      for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
+        if (32'(held_idx) == entry) begin
+          issue_bad = issue_bad || !entries[entry].valid
+                   || (entries[entry].phase != PHASE_UNSENT)
+                   || (held.line != entries[entry].line) || (held.owner != OWNER_MSHR)
+                   || (held.entry != held_idx);
+        end
+      end
+    end
+    if (held_src == SRC_ONESHOT) begin
+      issue_bad = issue_bad || (32'(held_idx) >= ONESHOT_ENTRIES);
+      for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+        if (32'(held_idx) == slot) begin
+          issue_bad = issue_bad || !oneshots[slot].valid || (held.line != oneshots[slot].line)
+                   || (held.owner != oneshots[slot].owner) || (held.op != oneshots[slot].op);
+        end
+      end
+    end
+    if (held_src == 2'd3) begin
+      issue_bad = 1'b1;
+    end
+    if (held.valid && !model_line(held.line)) begin
+      issue_bad = 1'b1;
+    end
+  end
+
+  // Entries that have sent own exactly one outstanding ID, until its CompAck
+  logic entry_bad;
+
+  always_comb begin
+    logic [ENV_ID_W-1:0] id;
+    entry_bad = 1'b0;
+    for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
+      id = entries[entry].id[ENV_ID_W-1:0];
+      if (entries[entry].valid && !model_line(entries[entry].line)) begin
+        entry_bad = 1'b1;
+      end
+      if (!entries[entry].valid && finish_q[entry]) begin
+        entry_bad = 1'b1;
+      end
+      if (finish_q[entry] && !(entries[entry].phase inside {PHASE_SENT, PHASE_FILL})) begin
+        entry_bad = 1'b1;
+      end
+
+      // An entry still in PHASE_SENT at its CompAck adopted a fill that had passed, and only
+      // demands adopt
+      if (finish_q[entry] && (entries[entry].phase == PHASE_SENT) && !entries[entry].demand) begin
+        entry_bad = 1'b1;
+      end
+      if (entries[entry].valid && (entries[entry].phase != PHASE_UNSENT)
+          && (32'(entries[entry].id) >= ENV_IDS)) begin
+        entry_bad = 1'b1;
+      end
+      if (entries[entry].valid && (entries[entry].phase != PHASE_UNSENT) && !finish_q[entry]) begin
+        if (!outstanding(
+                id_state_q[id]
+            ) || (id_owner_q[id] != OWNER_MSHR) || (32'(id_entry_q[id]) != entry) ||
+                (id_line_q[id] != sel_of_line(
+                entries[entry].line
+            ))) begin
+          entry_bad = 1'b1;
+        end
+        // Only a demand that adopted an arrived untracked fill is sent with its data in
+        if ((entries[entry].phase == PHASE_SENT) && (id_state_q[id] == ENV_DATA)
+            && !entries[entry].demand) begin
+          entry_bad = 1'b1;
+        end
+        if ((entries[entry].phase == PHASE_ARRIVE)
+            && ((id_state_q[id] != ENV_DATA) || id_passed_q[id])) begin
+          entry_bad = 1'b1;
+        end
+        if ((entries[entry].phase == PHASE_FILL)
+            && ((id_state_q[id] != ENV_DATA) || !id_passed_q[id])) begin
+          entry_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Outstanding IDs: one per line, an owning entry for a tracked one, and no entry or
+  // one-shot of the line for an untracked one
+  logic id_bad;
+
+  always_comb begin
+    id_bad = 1'b0;
+    for (int id = 0; id < ENV_IDS; id++) begin
+      if (!(id_state_q[id] inside {ENV_FREE, ENV_SENT, ENV_DATA})
+          || ((id_state_q[id] == ENV_SENT) && id_passed_q[id])) begin
+        id_bad = 1'b1;
+      end
+      if (outstanding(id_state_q[id])) begin
+        for (int other = id + 1; other < ENV_IDS; other++) begin
+          if (outstanding(id_state_q[other]) && (id_line_q[id] == id_line_q[other])) begin
+            id_bad = 1'b1;
+          end
+        end
+        if (id_owner_q[id] == OWNER_MSHR) begin
+          for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
+            if (32'(id_entry_q[id]) == entry) begin
+              id_bad = id_bad || !entries[entry].valid || (entries[entry].phase == PHASE_UNSENT)
+                    || (32'(entries[entry].id) != id) || finish_q[entry];
+            end
+          end
+        end else if (off_entry(id_owner_q[id])) begin
+          for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
+            if (entries[entry].valid && (sel_of_line(entries[entry].line) == id_line_q[id])) begin
+              id_bad = 1'b1;
+            end
+          end
+        end else begin
+          id_bad = 1'b1;
+        end
+        for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
+          if (entries[entry].valid && (entries[entry].phase == PHASE_UNSENT) && (sel_of_line(
+                  entries[entry].line
+              ) == id_line_q[id])) begin
+            id_bad = 1'b1;
+          end
+        end
+        for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+          if (oneshots[slot].valid && (sel_of_line(oneshots[slot].line) == id_line_q[id])) begin
+            id_bad = 1'b1;
+          end
+        end
+      end
+    end
+    for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+      if (oneshots[slot].valid && (!model_line(
+              oneshots[slot].line
+          ) || (oneshots[slot].owner == OWNER_MSHR) || (oneshots[slot].owner == OWNER_WB))) begin
+        id_bad = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      issue_register_held : assert (!issue_bad);
+      entries_own_their_ids : assert (!entry_bad);
+      ids_match_entries : assert (!id_bad);
+    end
+  end
 
 endmodule

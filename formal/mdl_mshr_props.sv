@@ -153,7 +153,7 @@ module mdl_mshr_props
   end
 
 `ifdef FORMAL
-  // Registered views for the one-expression form
+  // Registered views for the immediate form
   logic [NUM_MISS_PORTS-1:0] miss_valid_q;
   logic [NUM_MISS_PORTS-1:0] fast_demand_q;
 
@@ -169,10 +169,12 @@ module mdl_mshr_props
     end
   end
 
-  one_entry_per_line :
-  assert property (@(posedge clk_i) !rst_ni || !duplicate_entry);
-  one_request_per_line :
-  assert property (@(posedge clk_i) !rst_ni || !duplicate_request);
+  always_comb begin
+    if (rst_ni) begin
+      one_entry_per_line : assert (!duplicate_entry);
+      one_request_per_line : assert (!duplicate_request);
+    end
+  end
 `else
   `MDL_ASSERT(one_entry_per_line, !duplicate_entry)
   `MDL_ASSERT(one_request_per_line, !duplicate_request)
@@ -180,14 +182,18 @@ module mdl_mshr_props
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_port
 `ifdef FORMAL
-    reclaim_takes_open_prefetch :
-    assert property (@(posedge clk_i) !rst_ni || !bad_reclaim[port]);
-    one_response_per_miss :
-    assert property (@(posedge clk_i) !rst_ni || (miss_rsp_o[port].valid == miss_valid_q[port]));
-    demand_allocates_within_two :
-    assert property (@(posedge clk_i)
-        !rst_ni || !fast_demand_q[port]
-        || (miss_rsp_o[port].valid && (miss_rsp_o[port].act == MISS_ALLOCATED)));
+    always_comb begin
+      if (rst_ni) begin
+        reclaim_takes_open_prefetch : assert (!bad_reclaim[port]);
+        one_response_per_miss : assert (miss_rsp_o[port].valid == miss_valid_q[port]);
+      end
+    end
+    always_comb begin
+      if (rst_ni) begin
+        demand_allocates_within_two :
+        assert (!fast_demand_q[port] || (miss_rsp_o[port].valid && (miss_rsp_o[port].act == MISS_ALLOCATED)));
+      end
+    end
 `else
     `MDL_ASSERT(reclaim_takes_open_prefetch, !bad_reclaim[port])
     `MDL_ASSERT(one_response_per_miss, miss_rsp_o[port].valid == $past(miss_req_i[port].valid))

@@ -72,3 +72,22 @@ bind mdl_snp mdl_snp_props u_snp_props (
     .srsp_ready_i(srsp_ready_i),
     .srsp_o      (srsp_o)
 );
+
+bind mdl_arr mdl_arr_props #(
+    .NUM_SETS(NUM_SETS)
+) u_arr_props (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .tag_q  (tag_q),
+    .state_q(state_q)
+);
+
+bind mdl_l1d mdl_l1d_props u_l1d_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ld_req_valid_i (ld_req_valid_i),
+    .ld_req_ready_o (ld_req_ready_o),
+    .ld_req_i       (ld_req_i),
+    .ld_resp_valid_o(ld_resp_valid_o),
+    .ld_resp_o      (ld_resp_o)
+);

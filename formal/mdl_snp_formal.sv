@@ -202,6 +202,72 @@ module mdl_snp_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Lemmas that make the properties inductive
+  // ---------------------------------------------------------------------------
+
+  localparam logic [2:0] ENTRY_FREE = 3'd0;
+  localparam logic [2:0] ENTRY_SENDING = 3'd5;
+  localparam int unsigned SUM_W = 6;
+
+  logic [SUM_W-1:0] busy_entries;
+  logic [SUM_W-1:0] credit_sum;
+  logic             sid_mismatch;
+  logic             sending_mismatch;
+  logic             output_mismatch;
+
+  always_comb begin
+    logic [SUM_W-1:0] holders;
+    busy_entries     = '0;
+    sid_mismatch     = 1'b0;
+    sending_mismatch = 1'b0;
+    for (int entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+      busy_entries = busy_entries + SUM_W'(u_snp.state_q[entry] != ENTRY_FREE);
+      if ((u_snp.state_q[entry] == ENTRY_SENDING)
+          != (u_snp.out_valid_q && (32'(u_snp.out_idx_q) == entry))) begin
+        sending_mismatch = 1'b1;
+      end
+    end
+    for (int sid = 0; sid < SNPQ_ENTRIES; sid++) begin
+      holders = '0;
+      for (int entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+        if ((u_snp.state_q[entry] != ENTRY_FREE) && (32'(u_snp.snoop_q[entry].sid) == sid)) begin
+          holders = holders + 1'b1;
+        end
+      end
+      if (holders != SUM_W'(open_q[sid])) begin
+        sid_mismatch = 1'b1;
+      end
+    end
+    credit_sum = SUM_W'(credits_q) + busy_entries + SUM_W'(u_snp.owed_q) + SUM_W'(u_snp.credit_q);
+
+    output_mismatch = 1'b0;
+    if (u_snp.out_valid_q) begin
+      output_mismatch = (u_snp.out_q.sid != u_snp.snoop_q[u_snp.out_idx_q].sid)
+                     || (u_snp.out_last_q != (u_snp.out_q.beat || !u_snp.out_q.has_data))
+                     || (u_snp.beat1_pending_q != (!u_snp.out_q.beat && u_snp.out_q.has_data));
+    end else begin
+      output_mismatch = u_snp.beat1_pending_q;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      credits_conserved : assert (credit_sum == SUM_W'(SNPQ_ENTRIES));
+      credits_out_split : assert (u_props.credits_out_q == 5'(SUM_W'(credits_q) + busy_entries));
+      one_entry_per_sid : assert (!sid_mismatch);
+      sending_in_output : assert (!sending_mismatch);
+      output_consistent : assert (!output_mismatch);
+      watched_open : assert (u_props.g_watch[0].open_q == open_q[watch_sid_q]);
+    end
+  end
+  always_comb begin
+    if (rst_n) begin
+      watched_beat1 :
+      assert (u_props.g_watch[0].beat1_due_q == (u_snp.out_valid_q && u_snp.out_q.beat && (u_snp.out_q.sid == watch_sid_q)));
+    end
+  end
+
   mdl_snp_props #(
       .ALL_IDS(1'b0)
   ) u_props (

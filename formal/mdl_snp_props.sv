@@ -87,12 +87,13 @@ module mdl_snp_props
   end
 
 `ifdef FORMAL
-  one_response_per_snoop :
-  assert property (@(posedge clk_i) !rst_ni || (stray_response == '0));
-  response_beats_in_order :
-  assert property (@(posedge clk_i) !rst_ni || (beat_out_of_order == '0));
-  credits_within_queue :
-  assert property (@(posedge clk_i) !rst_ni || (credits_out_q <= COUNT_W'(SNPQ_ENTRIES)));
+  always_comb begin
+    if (rst_ni) begin
+      one_response_per_snoop : assert (stray_response == '0);
+      response_beats_in_order : assert (beat_out_of_order == '0);
+      credits_within_queue : assert (credits_out_q <= COUNT_W'(SNPQ_ENTRIES));
+    end
+  end
 `else
   `MDL_ASSERT(one_response_per_snoop, stray_response == '0)
   `MDL_ASSERT(response_beats_in_order, beat_out_of_order == '0)

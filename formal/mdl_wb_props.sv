@@ -79,16 +79,15 @@ module mdl_wb_props
       || ((release_gnt & (release_gnt - 1'b1)) != '0);
 
 `ifdef FORMAL
-  line_once_in_buffer :
-  assert property (@(posedge clk_i) !rst_ni || !duplicate_line);
-  alloc_of_released_slot :
-  assert property (@(posedge clk_i) !rst_ni || (alloc_in_use == '0));
-  release_once_per_use :
-  assert property (@(posedge clk_i) !rst_ni || (release_unused == '0));
-  release_with_own_line :
-  assert property (@(posedge clk_i) !rst_ni || (release_wrong_line == '0));
-  one_release_a_cycle :
-  assert property (@(posedge clk_i) !rst_ni || !release_mismatch);
+  always_comb begin
+    if (rst_ni) begin
+      line_once_in_buffer : assert (!duplicate_line);
+      alloc_of_released_slot : assert (alloc_in_use == '0);
+      release_once_per_use : assert (release_unused == '0);
+      release_with_own_line : assert (release_wrong_line == '0);
+      one_release_a_cycle : assert (!release_mismatch);
+    end
+  end
 `else
   `MDL_ASSERT(line_once_in_buffer, !duplicate_line)
   `MDL_ASSERT(alloc_of_released_slot, alloc_in_use == '0)

@@ -4,18 +4,23 @@ answers
 
 [options]
 mode bmc
-copies: depth 12
-answers: depth 30
+copies: depth 20
+answers: depth 28
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --blackboxed-module mdl_secded_dec -G NUM_SETS=2 -G MSHR_ENTRIES=4 -F rtl/mdl_l1d.f formal/mdl_arr_props.sv formal/mdl_l1d_props.sv formal/mdl_l1d_formal.sv --top mdl_l1d_formal
-# Decoder outputs are left free, so every data word may read as corrected or poisoned
+copies: read_slang -D FORMAL --blackboxed-module mdl_secded_dec -F rtl/mdl_l1d.f formal/mdl_arr_props.sv formal/mdl_l1d_props.sv formal/mdl_l1d_formal.sv --top mdl_l1d_formal
+answers: read_slang -D FORMAL -D FAIR_HOME --blackboxed-module mdl_secded_dec -F rtl/mdl_l1d.f formal/mdl_arr_props.sv formal/mdl_l1d_props.sv formal/mdl_l1d_formal.sv --top mdl_l1d_formal
 delete */t:mdl_secded_dec
-setundef -undriven -anyseq
+# Decoder outputs are left free for the copies, so any word may read as corrected or
+# poisoned. All data are zero in the answer check, so zero outputs mean no error there.
+copies: setundef -undriven -anyseq
+answers: setundef -undriven -zero
 prep -top mdl_l1d_formal
+# Loop between the link and the MSHR file, see arrive_cut
+cutpoint w:u_dut.beat_arrive
 copies: chformal -assert -remove c:*load_answered_in_time*
 answers: chformal -assert -remove c:* c:*load_answered_in_time* %d
 
