@@ -1,0 +1,595 @@
+===================================
+Meadowlands-L1D microarchitecture
+===================================
+
+Meadowlands-L1D is a 48 KB, 12-way, 64-byte-line MESI data cache with three
+load ports and two store ports. Every access enters one of six lanes, reads
+its set's tags from flops, compares them with the physical tag in stage 2 and
+reads one 8-byte word from one of eight SECDED-protected SRAM banks. Misses go
+to a 16-entry MSHR file, to a 32-entry retry queue, or out as untracked
+requests whose fills install without an MSHR, as one of four run-time miss
+policies decides. Fills, snoops and evictions share one maintenance lane (the
+M lane), so every change to a line's tag and state happens in one place and in
+one order. The next level is a home node behind a four-channel coherent link.
+What the ports do is specified in the interface specification (Meadowlands-L1D
+interface specification). This document explains how the design does it.
+
+The plan for this design is the document *Meadowlands-L1D architecture*. The
+design follows it except where the section Departures from the plan says
+otherwise.
+
+Block diagram
+=============
+
+::
+
+     load ports 0-2 + TLB      store ports 0-1         APB4      irq
+            |                        |                  |         |
+   +--------v------------------------v-------+     +----v---------+--+
+   | mdl_pipe: 3 load lanes, 2 store lanes,   |     | mdl_csr         |
+   |           M lane, bank arbitration       |<----+ mode, counters  |
+   +--+-----------+-----------+-----------+---+     +-----------------+
+      |           |           |           |
+   +--v----+  +---v------+ +--v-----+ +---v----+
+   |mdl_arr|  |mdl_mshr  | |mdl_ufill| |mdl_wb  |
+   |tags,  |  |MSHR file,| |fill buf,| |victims,|
+   |PLRU,  |  |policies  | |installs | |wb buf  |
+   |banks  |  +--+----+--+ +--^---+--+ +---+----+
+   +-------+     |    |       |   |        |
+              +--v--+ |    +--+---v--------v--+      +---------+
+              |mdl_rq| +--->| mdl_link: request |     | mdl_snp |
+              |retry |      | and response, IDs |     | snoops  |
+              +------+      +--------+----------+     +----+----+
+                                     |                     |
+                             request / response     snoop / snoop response
+
+Key figures
+===========
+
+=====================================  ===========================================
+Item                                   Figure
+=====================================  ===========================================
+Sets, ways, line                       64, 12, 64 bytes
+Load-to-use on a hit                   5 cycles (t to t+5), t+6 with a corrected word
+Data banks                             8, one 8-byte word of every line each,
+                                       768 rows of 72 bits
+MSHR file                              16 entries (8 to 24), 8 merged loads each
+Retry queue                            32 entries (16 to 32)
+Fill buffer, write-back buffer         8 lines each
+Snoop queue                            8 entries
+Transaction IDs                        64, 56 to 63 for write-backs
+Clock                                  400 MHz on ASAP7, one clock and one reset
+=====================================  ===========================================
+
+Units
+=====
+
+==============  =====================================================================
+Unit            Role
+==============  =====================================================================
+``mdl_pipe``    lane arbitration, the six lanes, bank arbitration, replay, hazards,
+                responses
+``mdl_arr``     tag and state flops with parity, tree-PLRU, the eight data banks
+``mdl_mshr``    MSHR file, CAM searches, merged loads, class bits, reclaim, policy,
+                pending store
+``mdl_rq``      retry queue, wake-up, injection into the lanes
+``mdl_ufill``   fill buffer, every install, merge and drop, merged-load returns,
+                store merge, CompAck
+``mdl_wb``      victim selection, write-back buffer
+``mdl_snp``     snoop queue, snoop channel and credits, snoop responses
+``mdl_link``    request and response channels, header credits, ID pool and ID table
+``mdl_csr``     APB4 registers, counters, interrupt
+==============  =====================================================================
+
+The prefetcher (``mdl_pf``), the AMO and CBO sequencer (``mdl_amo``) and the
+error unit (``mdl_ras``) are not built yet. The shared types live in
+``mdl_pkg``. The SECDED encoder and decoder, the FIFO, the round-robin arbiter
+and the RAM wrapper are common modules.
+
+Pipeline
+========
+
+Each load lane serves one load port. The two store lanes serve the two store
+ports, port 0 being the older in a cycle. The M lane carries fills and snoops,
+one operation per cycle.
+
+=====  =====  ======================================================================
+Stage  Cycle  Work
+=====  =====  ======================================================================
+S0     t      lane source selected, TLB request for a core load
+S1     t+1    tags and states of the set read from flops, TLB answer captured, bank
+              arbitration for the S2 slot
+S2     t+2    tag compare with the physical tag, parity of all 12 ways, hit way,
+              bank address
+S3     t+3    bank read. A miss searches the MSHR file, the ID table and the
+              write-back buffer, and the policy decides.
+S4     t+4    syndrome, alignment and sign extension. MSHR allocations and merges are
+              written at the S3/S4 edge. Store writes go to the bank.
+S5     t+5    response registered at the port
+=====  =====  ======================================================================
+
+S4 carries only the syndrome, because correction, alignment and sign extension
+do not fit 2.5 ns together. A load whose word has a single-bit error has its
+response held in S5, is corrected in that cycle and is answered in t+6, taking
+the response slot of the next operation of the lane, which replays.
+
+A load lane picks its S0 source in this order: a merged-load return from a
+fill, the lane's replay slot, the retry queue, the core port, the prefetch
+queue. The port's ready comes from registered state, so a lane taken by an
+internal source shows ready low in that cycle.
+
+Bank rows are ``way * 64 + set``. Each bank allows one access a cycle. The S1
+arbiter gives a bank's S2 slot to one reader and honours slots reserved by
+store writes, fill writes and line reads. A load that loses replays, and a
+load that has replayed four times is given its bank ahead of fill writes.
+
+A partial store reads its word like a load, merges its bytes in S4, encodes
+and writes. It writes only over a word whose syndrome is zero. A partial store
+into an uncorrectable word writes the merged word with the poison code (encode,
+then invert the check bits in ``POISON_FLIP``), so the word stays poisoned. A
+full store takes no read slot and clears any poison. A younger access to a word
+that an older store is still writing takes the merged word from a forwarding
+path.
+
+Hazard rules
+============
+
+These rules keep every read of line state in S1 and S2 consistent with the
+writes made in S4 and by the M lane. Cycle W is the cycle at whose end a tag
+write takes effect.
+
+1. A store lane and the M lane never hold the same set between S1 and S4 at
+   once. The younger replays, and when both would enter S1 in one cycle the M
+   lane wins. A store that replays is answered RETRY.
+2. Two M-lane operations on one set are serialized until the first one's line
+   move is done.
+3. A tag write in cycle W (taking effect at its end) replays every lane
+   operation that hit the written way and has not been answered. These are the
+   operations in S2, S3 and S4 in cycle W, a load held in S5 for correction,
+   and the operation in S1 in cycle W, which captures the written ways and
+   replays in S2 a cycle later. A load in S5 is answered in cycle W. An
+   operation in S1 in cycle W+1 already sees the write. Misses that read the
+   tags before an install are caught by rule 5.
+4. The M lane invalidates a victim's tag first and writes the new data no
+   earlier than two cycles later, so every load that matched the old tag has
+   read its word. A fill's tag becomes valid in the cycle its last data word
+   is written.
+5. A fill slot is *busy* from the S0 of its M-lane pass until its CompAck is
+   queued, and an ID whose CompAck is queued is no longer found by the lane
+   searches. A lane miss on a busy line replays in S3 and never reaches the
+   MSHR file. The busy window must include the cycle of the fill's install
+   decision and last until the ID can no longer be adopted.
+6. The line release of an invalidation, eviction or downgrade is given in the
+   cycle of its tag write. By rule 3, every load that read the old copy has
+   been answered by then or replays.
+7. Stores are performed in acceptance order. The retry state of the interface
+   specification keeps a younger store from being performed before an older
+   store that was answered RETRY.
+
+Rules 3, 5 and 6 were settled with the pipeline model, which shows a
+counterexample for each weaker timing (see Protocol models).
+
+Unit interfaces
+===============
+
+This section describes how the units talk to each other. "Comb" means the
+answer comes in the same cycle, and "pulse" means one cycle.
+
+Arrays
+------
+
+``mdl_pipe`` reads the 12 tag entries of a set for each lane through
+``tag_rd_set_o`` and ``tag_rd_ways_i``, combinationally and reflecting the
+writes of earlier edges. Lanes 0 to 2 are the load lanes, 3 and 4 the store
+lanes and 5 the M lane. ``lane_hit_o`` applies a PLRU touch, ``set_dirty`` (the
+line becomes M) or ``clear_prefetch`` at the edge, lanes in index order.
+``tag_wr_o`` writes two tag entries a cycle, port 1 winning on the same way. A
+tag write and a lane hit on the same way never meet, and an assertion checks
+it. ``bank_req_o`` reads or writes one code word per bank, and read data arrive
+the cycle after the read. An armed injection flips one or two bits in the next
+write to its target and pulses ``inj_done_o``.
+
+Misses
+------
+
+A missing operation raises ``miss_req_o`` in its S3, at most three a cycle,
+demands first. A fourth miss replays. ``write`` marks a STORE or RFO and
+``upgrade`` a line present in S. The ID table and the write-back buffer are
+searched combinationally with the line in the same cycle. ``mdl_mshr``
+registers one answer per request, valid in S4:
+
+=================  ===============================================================
+Answer             Meaning
+=================  ===============================================================
+MISS_MERGED        merged into a live entry, answered later by the fill
+MISS_ALLOCATED     new entry, or adopted untracked request, answered later
+MISS_QUEUED        pushed into the retry queue, comes back through injection
+MISS_RETRY         retry queue full, answered RETRY now
+MISS_REPLAY        the lane replays the operation
+MISS_DROPPED       prefetch-class operation dropped (an RFO is still answered DONE)
+=================  ===============================================================
+
+``rq_hit_o`` pulses in S4 when a retried operation completes without a miss,
+so the MSHR file can release an entry reserved for it.
+
+Retry queue
+-----------
+
+``mdl_mshr`` pushes up to three entries a cycle at the S4 edge and decides
+MISS_QUEUED only while the registered free count covers every push of that
+cycle. An entry waits for a free MSHR entry, the completion of a named ID
+(``id_done``) or the release of a write-back line. A freed MSHR entry is
+reserved for the oldest waiter. Injection is valid/ready, oldest ready entry
+first, into the entry's own load lane or store lane 0.
+
+MSHR file and link
+------------------
+
+The MSHR file offers one header a cycle to the link (``mshr_req``), demands
+before prefetch-class requests. ``req_sent`` returns the ID that the link
+allocated in the handshake cycle. ``beat_arrive`` pulses when the first beat of
+a Data response for an entry's ID is accepted, which makes the entry
+unreclaimable in that cycle. ``id_update`` moves an ID between owners at the
+edge: an untracked ID to an entry that adopts it, or an entry's ID to untracked
+on a reclaim. The link searches its ID table combinationally for the three miss
+lines, and counts untracked and L2-only IDs and free read IDs in registers. It
+frees an ID at the CompAck handshake of a Data response, or on L2Ack or
+CmoAck. IDs 56 to 63 belong to the eight write-back slots.
+
+Fills
+-----
+
+The link hands every Data flit to ``mdl_ufill`` with the owner it found in the
+ID table. A fill asks for an M-lane pass and, in S3, sees the set's tags, the M
+port of the MSHR CAM, the snoop queue's pending match and the victim. It
+answers with ``m_act``: replay, a tag write, a line read into the write-back
+buffer or the snoop buffer, a line write from its slot, a release and a PLRU
+touch. ``fill_claim`` stops an entry from merging more loads and from being
+reclaimed. ``fill_reissue`` sends an entry whose store adopted an S grant back
+to unsent, to ask for READ_UNIQUE after the CompAck. ``fill_retire`` frees the
+entry. Merged loads return through ``fill_ret`` into S0 of their own lane with
+the corrected word, and the pending store completes on ``st_done``. The
+CompAck leaves after the pass and after every merged load was returned.
+
+M lane
+------
+
+Snoops enter the M lane ahead of fills. In S3 the lane offers ``m_s3`` (line,
+set, hit way, the 12 tag entries and the PLRU bits) to the owner of the
+operation, which answers ``m_act`` combinationally. From S4 the lane applies
+the answer. A line read moves the eight words of a way to the write-back slot
+or the snoop buffer, one per bank the cycle after each bank read. A line write
+moves the eight words of a fill slot into a way, each after that bank's line
+read, and writes the new tag with the last word. ``m_done`` pulses when the
+pass is complete.
+
+Write-back buffer
+-----------------
+
+``mdl_wb`` chooses the victim for the set in M-lane S3: an invalid way first,
+then the PLRU way, skipping lost ways and ways with a live MSHR entry, and also
+reports the best clean way and a free slot. A slot that receives a dirty line
+offers a WRITE_BACK header to the link, which then reads the two beats with the
+poison bits of uncorrectable words. The WbAck frees the slot and broadcasts the
+line's release to the MSHR file and the retry queue. A snoop that finds a line
+in the buffer takes its data. An unsent slot is dropped at once and its header
+is withdrawn, and a sent slot stays until its WbAck.
+
+Snoops
+------
+
+``mdl_snp`` owns the snoop channel, the snoop response channel and the snoop
+credits. Each snoop takes one M-lane pass. SnpUnique invalidates and SnpShared
+downgrades E or M to S. An M line is read through the line mover and returned
+with poison on uncorrectable words. A line found only in the write-back buffer
+is answered from there. The queue tells the fill unit when a snoop to the
+fill's line is still waiting, and the fill then replays.
+
+Events and registers
+--------------------
+
+``mdl_pipe`` reports hits and misses and ``mdl_mshr`` the other events. Both
+drive one ``perf_evt_t`` each with the other fields at zero, so the top ORs
+them. ``mdl_csr`` drives the configuration (mode, watermark, prefetcher enable,
+LR hold-off, watchdog limit).
+
+Miss handling and the four policies
+===================================
+
+A miss is a demand (load or STORE) or prefetch-class (RFO, and the prefetch
+queue once it exists). In S3 it searches the MSHR file, the ID table and the
+write-back buffer. Up to three misses are decided a cycle and misses to one new
+line in a cycle share an entry. A load merges into a live entry for its line,
+up to eight loads. A demand that merges into a prefetch entry makes it a demand
+entry. A demand whose line has an untracked request outstanding adopts it and
+sends nothing. A miss whose line sits in the write-back buffer waits for the
+buffer's release of that line.
+
+When a new entry is needed, the MODE register picks the policy. The four
+policies are those of *Rebasing and Optimizing Cache Miss Handling: Fetching
+Beyond MSHR Capacity*.
+
+Standard
+  Demands that find no entry wait in the retry queue, which has first access
+  to the pipe. RFOs and in-flight prefetches that find no entry are dropped and
+  the prefetch queue stalls (Section II-D of the paper).
+
+Homeless
+  Prefetch-class requests that may not allocate are sent to the next level as
+  L2-only requests, which fill the home level and not this cache (Section
+  IV-A.1).
+
+Homeless-D2P
+  As Homeless, and a demand that finds no entry also sends one L2-only
+  request before it waits in the retry queue. Its retries never send another
+  (Section IV-A.2).
+
+Reclaim (the default)
+  Prefetch-class requests that may not allocate are sent untracked and still
+  fill the cache (Section V-B). A demand that finds no entry reclaims the
+  lowest-numbered prefetch entry, whose request continues untracked (Section
+  V-C, which takes the first entry held by a prefetch). A demand that finds
+  only demand entries sends one untracked request and waits in the retry
+  queue, so that its retry hits (Section V-D).
+
+A prefetch-class request may allocate only while the busy count after it stays
+at or below the watermark. Untracked fills are matched by line address, which
+is why every response carries one (Section V-A.3 of the same paper), and they
+choose their way on arrival (Section V-A.6).
+
+A reclaim writes the demand into the entry at the S3/S4 edge. If the prefetch
+had sent its request, its ID moves to the ID table as untracked. If not, the
+prefetch is dropped. The first accepted beat of the prefetch's Data response
+makes the entry unreclaimable in that cycle. Because the fill buffer holds at
+most eight responses, at least eight of 16 prefetch entries stay reclaimable.
+
+The ID pool has 64 IDs, eight of them for write-backs. Prefetch-class entries,
+untracked requests and L2-only requests together hold at most
+``56 - MSHR_ENTRIES`` IDs, and untracked and L2-only requests at most 32. New
+prefetch-class allocations, untracked requests and L2-only requests are made
+only within both limits. A reclaim moves an ID without a check. Every demand
+entry therefore always finds an ID.
+
+Fills and write-backs
+=====================
+
+Every Data response lands in the fill buffer as two beats, where it is encoded
+with SECDED (and words marked poisoned get the poison code). The fill then
+takes one M-lane pass. It looks for its line in the set, for a live entry on
+the line and for an older snoop to the line, and then installs, merges or
+drops.
+
+Install
+  The line is absent. The victim is an invalid way, else the PLRU way,
+  skipping locked, lost and busy ways. A dirty victim's eight words are read
+  into the write-back buffer before the fill writes its data.
+
+Merge
+  A live entry takes the fill through the demand path, or a line present in S
+  is upgraded in place.
+
+Drop
+  An untracked fill whose line is present with enough permission, or whose
+  only victim is dirty while the write-back buffer is full. Fills grant only S
+  or E, so nothing is lost.
+
+A fill never waits on the write-back buffer unless it carries the pending
+store, which cannot be served otherwise. Other fills take a clean way or are
+dropped, and a load fill whose set has only dirty ways and no write-back slot
+answers its loads from the fill buffer without installing. For such a fill the
+loads are answered first, then the line's release is given, then the CompAck.
+This keeps the fill buffer draining, so the response channel never blocks the
+WbAcks that would free the write-back buffer.
+
+The pending store's bytes are merged into an E-granted fill before the data
+write, and the line installs as M. When the fill grants S, it installs as S,
+is acknowledged, and the entry asks again with READ_UNIQUE. Every Data response
+is acknowledged once, after its pass and its merged loads, and the CompAck is
+never held for a later request.
+
+Coherence
+=========
+
+Clean lines are evicted silently and dirty ones through the write-back buffer.
+A snoop to an absent line is answered invalid. SnpUnique invalidates, and
+SnpShared downgrades E or M to S, with data only from M. The home node snoops a
+line only after the CompAck of its fill, so a snoop never overtakes an install
+or the loads of a fill. Every invalidation, eviction and downgrade is reported
+on the line-release port in the cycle of the tag write (hazard rules 3 and 6).
+
+Errors
+======
+
+Data words carry SECDED (72,64) with a reserved poison code. Tags and states
+carry parity. A single-bit error in a load's word is corrected on the way out
+(t+6). A load of an uncorrectable or poisoned word is answered ERROR, and the
+word's poison travels with write-backs and snoop data. An error response from
+the home node answers the waiting loads and the pending store with ERROR and
+installs nothing. Error records, the scrub, tag repair, the lost way and the
+watchdog belong to the error unit, which is not built yet. The interface
+specification says what the ports do meanwhile.
+
+Reset
+=====
+
+One active-low asynchronous reset clears every control flop, the valid bits of
+all tags, every queue and buffer, the MSHR file, the ID table, the credits and
+the registers. Data banks are not cleared. No port accepts a transfer while
+reset is asserted.
+
+Protocol models
+===============
+
+Two Murphi models under ``dv/model`` check the protocol and the pipeline at the
+smallest size at which requests collide. ``make model`` builds them with rumur
+and runs them.
+
+The protocol model
+------------------
+
+``protocol.m`` has two caches, one home node and one line, at message level.
+Each cache has the line's array state, an MSHR entry, its outstanding request
+by ID owner (tracked, untracked or L2-only), its retry-queue state and its
+write-back buffer slot. Every channel is a one-place slot per cache and line.
+Loads, stores, prefetches and RFOs arrive at any time, and a miss may take any
+outcome that some miss mode allows (an entry, an untracked request, an L2-only
+request, the retry queue, or a drop), so the four modes are covered at once.
+Reclaims, evictions and the home node's choices (S or E grant, an error
+answer, snoops to caches that are not recorded holders) are free. A message
+that a state does not expect is an error. The model checks a single writer,
+that every valid copy holds the last write, that the home node's memory is
+current whenever no dirty copy exists, and that from every state all
+transactions can finish (a liveness property, which also rules out
+deadlock). It explores about 2.1 million states in two to three minutes.
+
+The model has one line, so it leaves out what depends on two lines: channel
+order across lines, victim choice and MSHR capacity. Capacity is covered
+instead by letting every miss take any policy outcome. It also leaves out the
+CMOs, WRITE_CLEAN and poison.
+
+The pipeline model
+------------------
+
+``pipeline.m`` runs one set with two ways and two lines cycle by cycle, with
+one load lane (S1 to S5), one store lane for STOREs and RFOs, the M lane, a
+two-entry MSHR file, the ID table, one fill slot, one write-back slot and one
+snoop slot. It has exactly the stalls and replays of the hazard rules above.
+Lane decisions in S3 see the MSHR file and the busy flags of earlier edges,
+and the fill's CAM in M-lane S3 does not see allocations made in the same
+cycle. The home node's answers, snoops and write-back acknowledgements come at
+any time, and victim choice and the drop of a fill are free. The model checks
+at most one copy per set, at most one MSHR entry per line, that no second
+request for a line and no read for a present line is sent, that every entry
+has its request outstanding (an entry without one would hang its loads or lose
+its store), that every valid copy holds the last write (so no store is lost),
+that stores and loads use a way that still holds their line, and that no load
+is answered after the release of the copy it read. It explores about 1.05
+million states in about a minute.
+
+To stay within five minutes the model keeps one load and one store operation
+in flight. STOREs and snoops go to one of the two lines, and the other line
+stays clean and serves as a victim and as the target of untracked fills. RFOs
+are sent only untracked, so the model has no prefetch entries and no reclaims
+(the protocol model covers them), and snoops are only SnpUnique. The model
+leaves out the retry queue (a demand that finds no entry replays), bank
+conflicts, the correctable-error slot, the replay slot (a replayed load simply
+leaves), merged-load returns through the lanes (loads are answered at the end
+of the fill's pass) and the other lanes.
+
+What the models found
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 60 36
+
+   * - #
+     - Finding
+     - Resolution
+   * - 1
+     - A cache that has sent a WRITE_BACK answers a snoop with the buffered
+       data until the WbAck arrives. A home node that snoops a cache it no
+       longer records as a holder, after it took that WRITE_BACK, receives
+       stale data and overwrites newer memory.
+     - The home node takes snoop data only from the cache it records as
+       owner (interface specification, home node obligation 7).
+   * - 2
+     - With the release in the cycle of the tag write (S4 of the pass) and
+       the replay covering only S2 and S3, a load that hit the old copy and
+       was in S3 or S4 is answered after the release with the old data. One
+       cycle later is not enough either.
+     - Loads past S2 that hit the written way replay (hazard rule 3). A
+       release two cycles after the tag write also passes the model.
+   * - 3
+     - With the busy flag raised only after the install decision, a load
+       missing in S3 in the same cycle as the fill's decision adopts the
+       untracked ID. The fill installs or drops without serving it, and the
+       entry waits for a response that never comes.
+     - The busy window starts at the pass's S0 (hazard rule 5).
+   * - 4
+     - With the busy flag cleared at the final tag write, an entry retires
+       before its CompAck frees the ID. A miss in that window finds the ID
+       table naming a retired entry, or adopts the ID of an untracked fill
+       that was dropped, and its entry then waits forever.
+     - The busy flag holds until the CompAck is queued, and a queued
+       CompAck's ID is no longer searchable (hazard rule 5).
+
+Each finding was confirmed on a copy of the model with the weaker rule, and
+each such copy fails within seconds, which also shows that the checks can
+fail. The holding of the CompAck until a store's upgrade completes (the fourth
+finding of the plan's review) was run the same way on the protocol model,
+which reports the deadlock at once.
+
+Choices the models settled
+--------------------------
+
+- A tracked entry retires when its loads are answered, before its CompAck
+  frees the ID. Until then the ID names a retired entry, and only the busy
+  window (hazard rule 5) keeps a miss from using it.
+- When a store lane and the M lane would enter S1 in the same cycle on one
+  set, the M lane goes first.
+- A fill whose victim is unusable (a live entry on the line, or a dirty line
+  with the write-back buffer full) replays its pass. Only a fill carrying the
+  pending store waits this way. Other fills take a clean way or are dropped.
+- A sent write-back keeps answering snoops with its data until its WbAck, and
+  the home node decides whether those data count (interface specification,
+  home node obligation 7).
+
+Departures from the plan
+========================
+
+The plan is the document *Meadowlands-L1D architecture*. The design departs
+from it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Departure
+     - Reason
+   * - ``mdl_snp`` owns the snoop and snoop-response channels and the snoop
+       credits, and ``mdl_link`` keeps the request and response channels.
+     - Snoops share nothing with the request and response channels, and
+       the credit return is local to the snoop queue.
+   * - The pending store is held in ``mdl_mshr`` and merged into its fill by
+       ``mdl_ufill``, not by ``mdl_wb``.
+     - The fill unit owns the data write, so merging in the fill buffer
+       needs no second pass.
+   * - The CompAck leaves after the fill's pass and after every merged load
+       was returned. A load fill that is not installed answers its loads,
+       gives a release, then sends its CompAck.
+     - A snoop must not overtake the loads of a fill, or the core sees the
+       release before the old data and breaks TSO load order. A load fill
+       that is not installed would otherwise give no release at all.
+   * - WRITE_BACK gives up the line, and WRITE_CLEAN (for CBO.CLEAN) keeps it.
+     - A home node naturally clears the owner on a WriteBack, so a
+       CBO.CLEAN that kept a writable copy after one would let two caches
+       write.
+   * - Data responses carry per-word poison, installed with the poison code.
+       A load of a poisoned word is answered ERROR and nothing is refetched.
+     - With one error flag a poisoned line either installs as good data or
+       cannot be installed at all, and neither a full store nor CBO.ZERO
+       could ever clear it.
+   * - The store port has a restart bit and the cache a retry state
+       (interface specification).
+     - Rejecting only the stores accepted until the pending store
+       completes lets a younger store be performed before an older one
+       that was answered RETRY.
+   * - A store that cannot be performed in its pass is answered RETRY
+       instead of replaying.
+     - With the retry state the core resends it in order, which keeps the
+       store lanes free of reordering logic.
+   * - Prefetch-class and untracked requests stay within
+       ``56 - MSHR_ENTRIES`` IDs, and untracked and L2-only within 32.
+     - Otherwise prefetches can hold every read ID, a demand that reclaimed
+       an entry waits behind them, and the untracked count passes its limit.
+   * - A lane miss on a fill's line replays from the fill's install decision
+       until its CompAck.
+     - Otherwise a load can adopt an untracked request whose fill has
+       already passed its MSHR check, and hang. The pipeline model fixed the
+       window (findings 3 and 4 above).
+   * - A tag write replays hit loads up to S4 and a load held for
+       correction, not only those in S2 and S3.
+     - Found by the pipeline model (finding 2 above).
+   * - The home node takes snoop data only from the recorded owner.
+     - Found by the protocol model (finding 1 above).

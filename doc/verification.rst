@@ -1,0 +1,531 @@
+====================================
+Meadowlands-L1D verification plan
+====================================
+
+The cache is verified against one transaction-level reference model, written
+from the interface specification (Meadowlands-L1D interface specification)
+without reading the RTL. It is a SystemVerilog golden memory of 8-byte words
+with TSO store order per core and MESI state per cache and line. The top-level
+testbench (``dv/tb``) is module-based SystemVerilog. It has bus-functional
+models for the load and store ports, a TLB, a home node with memory that keeps
+every home node obligation of the specification, and APB. It runs one or two
+cache instances on one home node. The hardest units also have testbenches of
+their own under ``dv/unit``. Expected values always come from the reference
+model or from an independent model in the testbench, never from the design.
+
+Every test runs with the design's assertions on, and with these checkers on the
+ports in every test:
+
+- exactly one response per accepted load and store request, on its own port;
+- every load value legal under the rule of Where requests meet, and every
+  load answered after a release of its line not older than the release;
+- at most one outstanding read per line and cache on the link, and no ID used
+  twice;
+- every Data response acknowledged once, after its loads were answered;
+- handshake rules (valid held with a stable payload until ready) and credit
+  counts on all four link channels;
+- at most one writable copy of a line across the caches;
+- the store order seen by the other cache equal to the issuing core's order.
+
+Make targets
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Target
+     - What it runs
+     - In CI
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on every shipped configuration
+     - yes
+   * - ``make test``
+     - unit tests and every row of ``dv/tests.list`` on fixed seeds
+     - yes
+   * - ``make elab``
+     - synthesis reads the design and finds no latch, loop, undriven or
+       multiply driven net
+     - yes
+   * - ``make -C formal``
+     - SymbiYosys proofs at 2 sets and 4 MSHR entries
+     - once every unit runs at the
+       top level
+   * - coverage
+     - line and branch coverage in Verilator with the cover points below,
+       90% target
+     - planned
+   * - ``make mutants``
+     - the 30 one-line RTL faults of ``dv/mutants.tsv``
+     - yes, per landed unit
+   * - ``make model``
+     - the two Murphi models in ``dv/model``
+     - no
+   * - ``make synth``
+     - full-size synthesis and timing at 400 MHz
+     - no
+   * - ``make pnr``
+     - layout, routing and equivalence
+     - no
+
+``make test`` prints one line ``FIGURE <name> <value> <unit>`` per measured
+figure.
+
+Targets
+=======
+
+A target is never rewritten from a result. A missed target goes into the
+known-issues list (``dv/known_issues.list``) with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 28 28 12
+
+   * - Target (from the requirements)
+     - Figure
+     - Test
+     - Make target
+   * - Load-to-use on a hit, 5 cycles
+     - ``hit_latency`` = 5 cycles
+     - ``hit_latency``
+     - test
+   * - Three loads a cycle to three banks
+     - ``loads_per_cycle`` = 3
+     - ``hit_bandwidth``
+     - test
+   * - A correctable error costs at most 2 cycles
+     - ``ecc_correctable_latency`` <= 7 cycles
+     - ``ecc_load_correctable``
+     - test
+   * - Bank conflicts replay in bounded time
+     - ``bank_conflict_worst_latency``
+     - ``bank_conflict``
+     - test
+   * - A demand allocates within 2 cycles of its tag result
+       with every entry held by a prefetch
+     - ``reclaim_extra_latency`` <= 2 cycles
+     - ``reclaim_three``,
+       ``mshr8_reclaim_three``
+     - test
+   * - Fill channel at least 90% busy at one line per two
+       cycles against a 15-cycle L2
+     - ``response_channel_data_busy`` >= 90 %,
+       ``fill_buffer_residency``
+     - ``fill_stream``
+     - test
+   * - One request header a cycle
+     - ``headers_per_cycle_three_loads`` = 1
+     - ``header_rate``
+     - test
+   * - A TSO store stream commits as write hits after
+       warm-up
+     - ``store_stream_hit_fraction``
+     - planned: ``tso_store_stream``
+     - test
+   * - Random traffic against a 60-cycle LLC: never two
+       requests for one line, every load the model's value
+     - checkers above, no error
+     - ``random_llc``, ``random_start_llc``
+     - test
+   * - Two caches on one home node pass random shared-line
+       traffic
+     - checkers above, no error
+     - ``two_cache_hot``, ``two_cache_llc``,
+       ``two_cache_backpressure``
+     - test
+   * - Each mode's request stream and counters equal the
+       model's on a shared trace
+     - request log and counters against the
+       model
+     - ``random_modes``, ``two_cache_modes``;
+       planned: ``mode_trace_counters``
+     - test
+   * - Injection campaign: no silent corruption, no hang,
+       records equal the model's
+     - checkers above, error records
+     - ``random_errors``, ``two_cache_errors``;
+       planned: ``injection_campaign``
+     - test
+   * - Single writer and no deadlock for two caches,
+       transient states included
+     - model verdicts
+     - ``protocol.m``, ``pipeline.m``
+     - model
+   * - Invariants proved at 4 MSHRs and 2 sets
+     - proof verdicts
+     - ``formal/``
+     - formal
+   * - 400 MHz at the slow corner
+     - worst setup and hold slack >= 0
+     - full-size design
+     - synth, pnr
+   * - 90% of lines and branches, every cover point
+     - coverage report
+     - all tests
+     - coverage
+   * - 30 mutants, at most two waived
+     - mutant table
+     - the test named in each row
+     - mutants
+
+Features and rules
+==================
+
+Each row names a feature or rule of the interface specification and the tests
+that cover it. A test that does not exist yet is marked planned and carries
+the name it will have.
+
+Load path
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature or rule
+     - Tests
+   * - Hit in t+5 on every port and bank, every size, offset and sign
+     - ``hit_latency``
+   * - Three loads a cycle, bank conflicts replay, a load replays at most four
+       times
+     - ``hit_bandwidth``, ``bank_conflict``
+   * - Correctable word answered corrected in t+6, next lane op replays
+     - ``ecc_load_correctable``
+   * - TLB request in the acceptance cycle, answer next cycle, TLB_MISS and
+       TLB_FAULT (fault first), remapped pages
+     - ``tlb_miss_fault``, ``random_tlb``
+   * - Secondary misses merge (up to eight), the ninth waits
+     - ``miss_secondary``
+   * - RETRY when the retry queue is full, reissue hits later
+     - ``rq_full``, ``rq16_rq_full``, ``rq32_rq_full``
+   * - Load response order free, matched by tag
+     - every random test
+
+Store path
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature or rule
+     - Tests
+   * - Store hit in E or M answered DONE in t+5, byte masks, forwarding to
+       loads
+     - ``store_forward``
+   * - Pending store miss, upgrade from S, later stores answered RETRY
+     - ``store_miss``
+   * - Store order across the ports, older store replays so younger must
+       RETRY
+     - ``store_order_replay``
+   * - Retry state and restart bit
+     - ``store_restart``
+   * - RFO answered DONE in t+5 in every case, no memory effect
+     - ``random_modes``, ``id_limit``
+   * - AMO, LR, SC and CBOs answered ERROR, no effect, store order untouched
+     - ``amo_not_built``
+   * - Partial store over a correctable word RETRY until scrubbed, full store
+       writes fresh check bits
+     - ``ecc_partial_store_correctable``, ``ecc_full_store_correctable``
+
+Miss handling and modes
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature or rule
+     - Tests
+   * - Standard mode: demands queue, RFOs dropped
+     - ``mshr_full_standard``
+   * - Reclaim mode: reclaim of the lowest prefetch entry, untracked reads
+     - ``mshr_full_reclaim``, ``mshr8_mshr_full``, ``mshr24_mshr_full``
+   * - Homeless and Homeless-D2P: READ_L2, one per demand, none on retries
+     - ``random_modes``; planned: ``homeless_d2p_once``
+   * - Mode change applies to later decisions only
+     - ``random_modes``, ``two_cache_modes``
+   * - Watermark: prefetch-class allocation only up to the watermark
+     - ``id_limit``; planned: ``watermark_sweep``
+   * - ID limits ``56 - MSHR_ENTRIES`` and 32
+     - ``id_limit``, ``mshr24_id_limit``
+   * - Reclaim unreclaimable from the first beat, unsent prefetch dropped
+     - ``reclaim_beat``, ``reclaim_unsent``
+   * - Three misses decided a cycle, each may reclaim
+     - ``reclaim_three``, ``mshr8_reclaim_three``
+   * - Adoption of an untracked read, store adopting READ_SHARED upgrades
+       after the CompAck
+     - ``adopt_untracked``, ``adopt_untracked_2``, ``adopt_shared_upgrade``
+   * - No read while the line's write-back is waiting or unacknowledged
+     - ``dirty_evict``, ``snoop_wb_buffer``
+
+Fills, write-backs and the link
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature or rule
+     - Tests
+   * - Install, merge and drop of untracked fills
+     - ``adopt_untracked``, ``random_l2``
+   * - A load meeting the install of its line sends no second read
+     - ``load_meets_install``, ``fill_stream``
+   * - Uninstalled load fill: loads, then release, then CompAck
+     - ``uninstalled_fill_release``
+   * - CompAck once per Data response, after its loads
+     - checker in every test
+   * - Dirty victims written back, two beats in order, WRITE_BACK gives up
+       the line
+     - ``dirty_evict``, ``writeback_ownership``
+   * - Header credits from zero, one a cycle, starved and restored
+     - ``random_credit_starve``, ``reclaim_unsent``
+   * - Back-pressure on every channel
+     - ``random_backpressure``, ``two_cache_backpressure``
+   * - Header, CompAck and write-back beat in one flit
+     - ``header_rate``, ``fill_stream``
+
+Coherence
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature or rule
+     - Tests
+   * - Every row of the snoop response table, line used again after
+     - ``snoop_states``
+   * - Snoop taking a line from the write-back buffer, sent and unsent
+     - ``snoop_wb_buffer``
+   * - Snoop credits: eight after reset, one back per finished snoop
+     - checker in every two-cache test
+   * - Line release for invalidation, eviction and downgrade
+     - ``snoop_states``, ``uninstalled_fill_release``; planned:
+       ``release_after_old_loads``
+   * - Single writer across two caches, store order seen by the other cache
+     - ``two_cache_hot``, ``two_cache_llc``, ``two_cache_backpressure``
+   * - The home node takes snoop data only from the recorded owner
+     - planned: ``snoop_after_writeback_taken``
+
+Where requests meet
+-------------------
+
+Each pair of the interface specification's section Where requests meet:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Pair
+     - Tests
+   * - Load and store to one word
+     - ``store_forward``, ``random_hot``
+   * - Two stores across the ports
+     - ``store_order_replay``, ``random_hot``
+   * - Store and snoop to one line
+     - ``two_cache_hot``; planned: ``store_meets_snoop`` (a snoop swept across
+       a store hit in E)
+   * - Fill and snoop to one line, snoop to a line being upgraded
+     - ``two_cache_hot``; planned: ``snoop_meets_upgrade``
+   * - Load and fill to one line
+     - ``load_meets_install``, ``adopt_untracked``
+   * - Reclaim and fill
+     - ``reclaim_beat``
+   * - Write-back and miss, write-back and snoop
+     - ``snoop_wb_buffer``, ``dirty_evict``
+   * - Eviction and load hit
+     - ``fill_stream``; planned: ``release_after_old_loads``
+   * - Error response and merged loads
+     - ``error_response``
+   * - AMO or LR and snoop (not built)
+     - planned: ``lr_sc_snoop`` (a snoop between LR and SC), ``amo_lock_snoop``
+   * - CBO and store (not built)
+     - planned: ``cbo_store_order``, ``cbo_clean_keeps_line``
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature or rule
+     - Tests
+   * - Double-bit error in a dirty word: ERROR, poison kept by partial stores,
+       carried by write-back and snoop, cleared by a full store
+     - ``ecc_double_bit``
+   * - Poisoned words in a Data response
+     - ``poison_response``
+   * - Error response: every waiting load and the store answered ERROR
+     - ``error_response``, ``random_errors``, ``two_cache_errors``
+   * - Clean line with an uncorrectable word refetched (error unit)
+     - planned: ``ecc_clean_refetch``
+   * - Tag and state parity, lost way (error unit)
+     - planned: ``lost_way``, ``tag_parity_clean``
+   * - Scrub of corrected words (error unit)
+     - planned: ``scrub_after_correct``
+   * - Watchdog retires a missing response (error unit)
+     - planned: ``watchdog_missing_response``
+   * - Error records, counters and interrupt match the model
+     - planned: ``injection_campaign``
+
+Reset and registers
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature or rule
+     - Tests
+   * - Reset in mid-traffic with misses and write-backs in flight, an access
+       in the first cycle after it
+     - ``reset_mid_traffic``, ``two_cache_reset``
+   * - Random initial state of every flop before reset
+     - ``random_start_llc``, ``random_start_hot``
+   * - Register reset values, fields, strobes, unmapped offsets, counters and
+       their clear, interrupt
+     - ``apb_registers``
+   * - Counters per mode against the model
+     - planned: ``mode_trace_counters``
+   * - Parameter ranges: 8 and 24 MSHR entries, 16 and 32 retry-queue
+       entries
+     - ``mshr8_*``, ``mshr24_*``, ``rq16_*``, ``rq32_rq_full``
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Corner case
+     - Tests
+   * - An untracked fill arrives after a demand has allocated an MSHR for the
+       line
+     - ``adopt_untracked``, ``adopt_untracked_2``
+   * - A snoop invalidate falls between a reclaim and the arrival of its
+       untracked fill
+     - ``two_cache_hot``; planned: ``snoop_after_reclaim``
+   * - An uncorrectable error hits a dirty victim during eviction
+     - ``ecc_double_bit``
+   * - An error response returns for a line with merged secondary misses
+     - ``error_response``
+   * - Reset arrives with 16 misses and 20 untracked fills in flight
+     - ``reset_mid_traffic``
+
+Model counterexamples
+---------------------
+
+Every counterexample of the models (architecture description, section What
+the models found) becomes a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Counterexample
+     - Test
+   * - Snoop data from a cache whose write-back the home node already took
+     - planned: ``snoop_after_writeback_taken``
+   * - Load answered after the release of the copy it read
+     - planned: ``release_after_old_loads``
+   * - Miss adopting an untracked ID in the cycle of the fill's decision
+     - planned: ``adopt_in_decision_cycle``
+   * - Miss between a fill's last tag write and its CompAck
+     - planned: ``miss_before_compack``
+   * - CompAck held until a store's upgrade completes (first review, finding
+       4)
+     - ``adopt_shared_upgrade``
+
+Cover points
+============
+
+The coverage target counts these points, each hit at least once over the test
+list. They are written as cover properties and covergroups in the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Event
+   * - ``cp_hit_every_port_bank``
+     - a hit on every load port and every bank
+   * - ``cp_bank_fourth_replay``
+     - a load given its bank after four replays
+   * - ``cp_ce_slot_taken``
+     - a corrected load takes the next op's response slot
+   * - ``cp_merge_eight``
+     - an entry with eight merged loads, and a ninth load replaying
+   * - ``cp_three_misses_one_line``
+     - three lanes miss on one new line in one cycle
+   * - ``cp_three_reclaims``
+     - three reclaims in one cycle
+   * - ``cp_reclaim_beat_same_cycle``
+     - a reclaim decision in the cycle of a first beat on the oldest prefetch
+       entry
+   * - ``cp_reclaim_unsent``
+     - a reclaimed prefetch that was never sent
+   * - ``cp_adopt`` and ``cp_adopt_upgrade``
+     - an adopted untracked read, and one granted S under a store
+   * - ``cp_fill_busy_replay``
+     - a lane miss replayed by a busy fill slot, in the decision cycle and
+       after the last tag write
+   * - ``cp_tag_write_replay_s1`` to ``_s4``
+     - a hit replayed by a tag write in each stage, and a held load
+   * - ``cp_fill_install``, ``cp_fill_merge_upgrade``, ``cp_fill_drop``,
+       ``cp_fill_uninstalled``
+     - each fill outcome
+   * - ``cp_dirty_victim_wb_full``
+     - a fill whose only victims are dirty with the write-back buffer full
+   * - ``cp_fill_waits_snoop``
+     - a fill pass replayed by a queued snoop to its line
+   * - ``cp_snoop_wb_unsent`` and ``cp_snoop_wb_sent``
+     - a snoop taking a line from each write-back slot state
+   * - ``cp_snoop_upgrade``
+     - a SnpUnique on a line in S with a READ_UNIQUE outstanding
+   * - ``cp_store_retry_state``, ``cp_restart``, ``cp_restart_repeat``
+     - entry into the retry state, its exit on restart, a restart store
+       answered RETRY again
+   * - ``cp_rq_full``, ``cp_rq_wait_id``, ``cp_rq_wait_line``
+     - the retry queue full, and waits on an ID and on a write-back release
+   * - ``cp_id_limit``, ``cp_untracked_limit``, ``cp_untracked_over_32``
+     - each ID limit reached, and the untracked count above 32 through
+       reclaims
+   * - ``cp_mode_change_busy``
+     - a MODE write while entries are busy
+   * - ``cp_credits_zero``
+     - a header waiting with zero credits while CompAcks and beats flow
+   * - ``cp_error_response_merged``
+     - an error response for an entry with merged loads and a store
+   * - ``cp_poison_install``
+     - a poisoned word installed from a Data response
+   * - ``cp_release_same_cycle``
+     - a load answered in the cycle of its line's release
+   * - ``cp_reset_busy`` and ``cp_first_cycle``
+     - reset with every MSHR entry busy, and a transfer in the first cycle
+       after reset
+
+The models
+==========
+
+``make model`` runs the two Murphi models of the architecture description
+(section Protocol models). Both must finish with no error. The protocol model
+checks a single writer, the last write in every copy, current memory and, as a
+liveness property, that every transaction can finish. The pipeline model checks
+one copy per set, one MSHR entry per line, no duplicate or needless request,
+every entry's request outstanding, every copy holding the last write and the
+release order of loads. Each model has been run on copies with the weaker
+timing of each finding, and each such copy fails, which shows that the checks
+can fail.
+
+What was run
+============
+
+Both models pass ``make model`` in their committed form. The tests, proofs,
+mutants, synthesis and layout report through their own make targets, and the
+README gives the measured results. The tests marked planned have not been
+written, and each stands in the known-issues list until it exists.
