@@ -8,7 +8,10 @@ module mdl_mshr
 #(
     parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
     parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF
+    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF,
+    // Search the file, the one-shot queue, the ID table and the write-back buffer with the S2
+    // lines of the lanes and register the results, instead of searching in S3
+    parameter bit          EARLY_SEARCH = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,11 +22,22 @@ module mdl_mshr
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Misses from the lanes
-    input  miss_req_t  [NUM_MISS_PORTS-1:0] miss_req_i,
-    output miss_rsp_t  [NUM_MISS_PORTS-1:0] miss_rsp_o,
-    input  id_search_t [NUM_MISS_PORTS-1:0] id_search_i,
-    input  logic       [NUM_MISS_PORTS-1:0] wb_hit_i,
-    input  logic       [NUM_CORE_LANES-1:0] rq_hit_i,
+    input  miss_req_t [NUM_MISS_PORTS-1:0] miss_req_i,
+    output miss_rsp_t [NUM_MISS_PORTS-1:0] miss_rsp_o,
+    input  logic      [NUM_CORE_LANES-1:0] rq_hit_i,
+
+    // S3 searches, used without the early search
+    /* verilator lint_off UNUSEDSIGNAL */
+    input id_search_t [NUM_MISS_PORTS-1:0] id_search_i = '0,
+    input logic       [NUM_MISS_PORTS-1:0] wb_hit_i = '0,
+
+    // S2 line of every core lane and its searches in the ID table and the write-back buffer,
+    // and the CompAck queued in the link, used with the early search
+    input line_event_t [NUM_CORE_LANES-1:0] lane_line_i = '0,
+    input id_search_t  [NUM_CORE_LANES-1:0] lane_id_search_i = '0,
+    input logic        [NUM_CORE_LANES-1:0] lane_wb_hit_i = '0,
+    input id_event_t                        ack_queued_i = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Retry queue
     output rq_push_t  [NUM_MISS_PORTS-1:0] rq_push_o,
@@ -41,6 +55,7 @@ module mdl_mshr
     output way_mask_t  busy_ways_o,
     input  mshr_idx_t  view_idx_i,
     output mshr_view_t view_o,
+    output logic       view_error_o,
     input  mshr_cmd_t  fill_claim_i,
     input  mshr_cmd_t  fill_reissue_i,
     input  mshr_cmd_t  fill_retire_i,
@@ -80,6 +95,10 @@ module mdl_mshr
   logic       [  MSHR_ENTRIES-1:0]             notify_d;
   logic       [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_q;
   logic       [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_d;
+  logic       [  MSHR_ENTRIES-1:0]             errored_q;
+  logic       [  MSHR_ENTRIES-1:0]             errored_d;
+  logic       [  MSHR_ENTRIES-1:0]             written_q;
+  logic       [  MSHR_ENTRIES-1:0]             written_d;
 
   // Registered outputs
   miss_rsp_t  [NUM_MISS_PORTS-1:0]             rsp_q;
@@ -107,6 +126,7 @@ module mdl_mshr
   logic  [MSHR_ENTRIES-1:0] write;
   line_t [MSHR_ENTRIES-1:0] line;
   logic  [MSHR_ENTRIES-1:0] claim_now;
+  logic  [MSHR_ENTRIES-1:0] fill_pass;
   logic  [MSHR_ENTRIES-1:0] reissue_now;
   logic  [MSHR_ENTRIES-1:0] retire_now;
   logic  [MSHR_ENTRIES-1:0] arrive_now;
@@ -115,6 +135,8 @@ module mdl_mshr
   logic  [MSHR_ENTRIES-1:0] reclaimable;
   logic  [MSHR_ENTRIES-1:0] free_open;
   logic  [MSHR_ENTRIES-1:0] free_reserved;
+  logic  [MSHR_ENTRIES-1:0] parity_calc;
+  logic  [MSHR_ENTRIES-1:0] parity_bad;
   logic  [      BUSY_W-1:0] busy;
   logic  [          ID_W:0] prefetch_entries;
 
@@ -131,12 +153,23 @@ module mdl_mshr
       unsent[idx] = entry_q[idx].valid && (entry_q[idx].phase == PHASE_UNSENT);
       write[idx] = entry_q[idx].write;
       line[idx] = entry_q[idx].line;
-      no_merge[idx] = (entry_q[idx].phase == PHASE_FILL) || claim_now[idx] || reissue_now[idx]
-                   || retire_now[idx];
+      parity_calc[idx] = ^entry_q[idx];
+      parity_bad[idx] = !written_q[idx] && (parity_calc[idx] != parity_q[idx]);
+      no_merge[idx] = (entry_q[idx].phase == PHASE_FILL) || reissue_now[idx]
+                   || retire_now[idx] || errored_q[idx];
       free_open[idx] = !valid[idx] && !reserved_q[idx] && !notify_q[idx];
       free_reserved[idx] = !valid[idx] && reserved_q[idx] && !notify_q[idx];
       busy = busy + BUSY_W'(valid[idx]);
       prefetch_entries = prefetch_entries + (ID_W + 1)'(valid[idx] && !demand[idx]);
+    end
+  end
+
+  // The fill pass in S3 may claim the entry it views, so that entry stops merging now. The
+  // view index comes back from the fill unit, which forms it from the search below.
+  always_comb begin
+    fill_pass = onehot_of(m_s3_i.valid && (m_s3_i.kind == MOP_FILL), view_idx_i);
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      fill_pass[idx] = fill_pass[idx] && (entry_q[idx].line == m_s3_i.line);
     end
   end
 
@@ -156,52 +189,64 @@ module mdl_mshr
   end
 
   // A prefetch entry can be reclaimed until its first beat arrives, but not while its header
-  // is in the issue register
+  // is in the issue register or its entry failed its parity check
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       reclaimable[idx] = valid[idx] && !demand[idx]
                       && (entry_q[idx].phase inside {PHASE_UNSENT, PHASE_SENT})
-                      && !arrive_now[idx] && !claim_now[idx] && !issue_busy[idx];
+                      && !arrive_now[idx] && !fill_pass[idx] && !issue_busy[idx]
+                      && !errored_q[idx];
     end
   end
 
   // Request issue
-  mshr_req_t [ NUM_MISS_PORTS-1:0] oneshot_push;
-  logic      [ONESHOT_ENTRIES-1:0] oneshot_cancel;
-  logic      [ONESHOT_ENTRIES-1:0] oneshot_valid;
-  logic      [ONESHOT_ENTRIES-1:0] oneshot_busy;
-  line_t     [ONESHOT_ENTRIES-1:0] oneshot_line;
-  logic      [  ONESHOT_CNT_W-1:0] oneshot_free;
-  req_sent_t                       sent;
-  logic                            untracked_sent;
-  logic                            l2_sent;
-  logic                            d2p_sent;
+  mshr_req_t [ NUM_MISS_PORTS-1:0]      oneshot_push;
+  // Miss port of each one-shot push, read only by the early search
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [ NUM_MISS_PORTS-1:0][1:0] oneshot_port;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [ONESHOT_ENTRIES-1:0]      oneshot_cancel;
+  logic      [ONESHOT_ENTRIES-1:0]      oneshot_valid;
+  logic      [ONESHOT_ENTRIES-1:0]      oneshot_busy;
+  line_t     [ONESHOT_ENTRIES-1:0]      oneshot_line;
+  logic      [  ONESHOT_CNT_W-1:0]      oneshot_free;
+  // Slots written at the edge, read only by the early search
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [ONESHOT_ENTRIES-1:0]      oneshot_pushed;
+  logic      [ONESHOT_ENTRIES-1:0][1:0] oneshot_push_port;
+  /* verilator lint_on UNUSEDSIGNAL */
+  req_sent_t                            sent;
+  logic                                 untracked_sent;
+  logic                                 l2_sent;
+  logic                                 d2p_sent;
 
   mdl_mshr_issue #(
       .MSHR_ENTRIES   (MSHR_ENTRIES),
       .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
   ) u_issue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .unsent_i        (unsent),
-      .demand_i        (demand),
-      .write_i         (write),
-      .line_i          (line),
-      .entry_busy_o    (issue_busy),
-      .sent_o          (sent),
-      .oneshot_push_i  (oneshot_push),
-      .oneshot_cancel_i(oneshot_cancel),
-      .oneshot_valid_o (oneshot_valid),
-      .oneshot_busy_o  (oneshot_busy),
-      .oneshot_line_o  (oneshot_line),
-      .oneshot_free_o  (oneshot_free),
-      .mshr_req_o      (mshr_req_o),
-      .mshr_req_ready_i(mshr_req_ready_i),
-      .req_sent_i      (req_sent_i),
-      .free_ids_i      (free_ids_i),
-      .untracked_sent_o(untracked_sent),
-      .l2_sent_o       (l2_sent),
-      .d2p_sent_o      (d2p_sent)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .unsent_i           (unsent),
+      .demand_i           (demand),
+      .write_i            (write),
+      .line_i             (line),
+      .entry_busy_o       (issue_busy),
+      .sent_o             (sent),
+      .oneshot_push_i     (oneshot_push),
+      .oneshot_cancel_i   (oneshot_cancel),
+      .oneshot_valid_o    (oneshot_valid),
+      .oneshot_busy_o     (oneshot_busy),
+      .oneshot_line_o     (oneshot_line),
+      .oneshot_free_o     (oneshot_free),
+      .oneshot_pushed_o   (oneshot_pushed),
+      .oneshot_push_port_o(oneshot_push_port),
+      .mshr_req_o         (mshr_req_o),
+      .mshr_req_ready_i   (mshr_req_ready_i),
+      .req_sent_i         (req_sent_i),
+      .free_ids_i         (free_ids_i),
+      .untracked_sent_o   (untracked_sent),
+      .l2_sent_o          (l2_sent),
+      .d2p_sent_o         (d2p_sent)
   );
 
   // IDs held outside demand entries, counting one-shots still in the queue
@@ -225,64 +270,311 @@ module mdl_mshr
     end
   end
 
+  // Searches of each miss port
+  line_t      [NUM_MISS_PORTS-1:0]                      miss_line;
+  logic       [NUM_MISS_PORTS-1:0][   MSHR_ENTRIES-1:0] port_entry_hit;
+  logic       [NUM_MISS_PORTS-1:0][ONESHOT_ENTRIES-1:0] port_oneshot_hit;
+  logic       [NUM_MISS_PORTS-1:0][ NUM_MISS_PORTS-1:0] port_same_line;
+  logic       [NUM_MISS_PORTS-1:0]                      port_fill_race;
+  id_search_t [NUM_MISS_PORTS-1:0]                      port_id_search;
+  logic       [NUM_MISS_PORTS-1:0]                      port_wb_hit;
+  logic       [  MSHR_ENTRIES-1:0]                      victim_mask;
+  logic                                                 fill_in_s3;
+
+  // Decision outputs that the early search bypasses
+  miss_rsp_t  [NUM_MISS_PORTS-1:0]                      decide_rsp;
+  logic       [NUM_MISS_PORTS-1:0]                      take;
+  logic       [NUM_MISS_PORTS-1:0]                      reclaim;
+
+  assign fill_in_s3 = m_s3_i.valid && (m_s3_i.kind == MOP_FILL);
+
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
+    assign miss_line[port] = line_of(miss_req_i[port].op.paddr);
+  end
+
+  if (EARLY_SEARCH) begin : g_early
+    // Registered S2 lines of the lanes and what they found, as the file will be after the
+    // edge: entries and one-shots written at the edge are matched against the line of the
+    // miss that wrote them, a reclaimed or just sent request is found by its line, and an ID
+    // whose CompAck was queued is no longer found.
+    line_event_t [NUM_CORE_LANES-1:0]                      lane_line_q;
+    logic        [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_q;
+    logic        [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_d;
+    logic        [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_q;
+    logic        [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_d;
+    id_search_t  [NUM_CORE_LANES-1:0]                      lane_id_q;
+    id_search_t  [NUM_CORE_LANES-1:0]                      lane_id_d;
+    logic        [NUM_CORE_LANES-1:0]                      lane_wb_q;
+    logic        [  MSHR_ENTRIES-1:0][ NUM_MISS_PORTS-1:0] taken_by;
+    logic        [NUM_CORE_LANES-1:0]                      lane_valid_now;
+
+    always_comb begin
+      taken_by = '0;
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+          if (take[port] && (32'(decide_rsp[port].entry) == idx)) begin
+            taken_by[idx][port] = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        lane_valid_now[lane] = lane_line_i[lane].valid;
+      end
+    end
+
+    always_comb begin
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        logic                      lane_valid;
+        logic [NUM_MISS_PORTS-1:0] port_match;
+        logic [  MSHR_ENTRIES-1:0] line_match;
+        lane_valid = lane_line_i[lane].valid;
+        for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+          port_match[port] = miss_line[port] == lane_line_i[lane].line;
+        end
+        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+          line_match[idx] = line[idx] == lane_line_i[lane].line;
+          lane_entry_d[lane][idx] = lane_valid && ((taken_by[idx] != '0)
+                                                   ? ((taken_by[idx] & port_match) != '0)
+                                                   : line_match[idx]);
+        end
+        for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+          lane_oneshot_d[lane][slot] = lane_valid && (oneshot_pushed[slot]
+              ? port_match[oneshot_port[oneshot_push_port[slot]]]
+              : (oneshot_line[slot] == lane_line_i[lane].line));
+        end
+
+        lane_id_d[lane] = lane_id_search_i[lane];
+        if (ack_queued_i.valid && (ack_queued_i.id == lane_id_search_i[lane].id)) begin
+          lane_id_d[lane].hit = 1'b0;
+        end
+        for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+          if (id_update_o[port].valid && reclaim[port] && ((onehot_of(
+                  1'b1, decide_rsp[port].entry
+              ) & line_match) != '0)) begin
+            lane_id_d[lane]              = '0;
+            lane_id_d[lane].hit          = 1'b1;
+            lane_id_d[lane].id           = id_update_o[port].id;
+            lane_id_d[lane].owner        = OWNER_UNTRACKED;
+            lane_id_d[lane].grant_unique = write[int'(decide_rsp[port].entry)];
+          end
+        end
+        if (req_sent_i.valid && (mshr_req_o.owner != OWNER_MSHR)
+            && (mshr_req_o.line == lane_line_i[lane].line)) begin
+          lane_id_d[lane]              = '0;
+          lane_id_d[lane].hit          = 1'b1;
+          lane_id_d[lane].id           = req_sent_i.id;
+          lane_id_d[lane].owner        = mshr_req_o.owner;
+          lane_id_d[lane].grant_unique = mshr_req_o.op == REQ_READ_UNIQUE;
+        end
+        lane_id_d[lane].hit = lane_id_d[lane].hit && lane_valid;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_line_q    <= '0;
+        lane_entry_q   <= '0;
+        lane_oneshot_q <= '0;
+        lane_id_q      <= '0;
+        lane_wb_q      <= '0;
+      end else begin
+        lane_line_q    <= lane_line_i;
+        lane_entry_q   <= lane_entry_d;
+        lane_oneshot_q <= lane_oneshot_d;
+        lane_id_q      <= lane_id_d;
+        lane_wb_q      <= lane_wb_hit_i & lane_valid_now;
+      end
+    end
+
+    // In S3 only live entries and one-shots count, and each port takes its lane's results
+    logic [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_hit;
+    logic [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_hit;
+    logic [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_line;
+    logic [NUM_CORE_LANES-1:0]                      lane_fill_race;
+    logic [NUM_MISS_PORTS-1:0][ NUM_CORE_LANES-1:0] port_lane;
+
+    always_comb begin
+      victim_mask = reclaimable;
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        lane_entry_hit[lane]   = lane_entry_q[lane] & valid;
+        lane_oneshot_hit[lane] = lane_oneshot_q[lane] & oneshot_valid;
+        lane_fill_race[lane]   = fill_in_s3 && (m_s3_i.line == lane_line_q[lane].line);
+        for (int other = 0; other < NUM_CORE_LANES; other++) begin
+          lane_same_line[lane][other] = lane_line_q[lane].line == lane_line_q[other].line;
+        end
+        // Every lane's hits are kept from reclaim, whether or not its op misses
+        victim_mask = victim_mask & ~lane_entry_hit[lane];
+      end
+
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+          port_lane[port][lane] = miss_req_i[port].lane == LANE_W'(lane);
+        end
+        port_entry_hit[port]   = '0;
+        port_oneshot_hit[port] = '0;
+        port_fill_race[port]   = 1'b0;
+        port_id_search[port]   = '0;
+        port_wb_hit[port]      = 1'b0;
+        for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+          if (port_lane[port][lane]) begin
+            port_entry_hit[port]   = port_entry_hit[port] | lane_entry_hit[lane];
+            port_oneshot_hit[port] = port_oneshot_hit[port] | lane_oneshot_hit[lane];
+            port_fill_race[port]   = port_fill_race[port] | lane_fill_race[lane];
+            port_id_search[port]   = port_id_search[port] | lane_id_q[lane];
+            port_wb_hit[port]      = port_wb_hit[port] | lane_wb_q[lane];
+          end
+        end
+        for (int other = 0; other < NUM_MISS_PORTS; other++) begin
+          port_same_line[port][other] = 1'b0;
+          for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+            for (int other_lane = 0; other_lane < NUM_CORE_LANES; other_lane++) begin
+              if (port_lane[port][lane] && port_lane[other][other_lane]
+                  && lane_same_line[lane][other_lane]) begin
+                port_same_line[port][other] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    // The early results equal an S3 search of the miss's own line
+    for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_check
+      logic [   MSHR_ENTRIES-1:0] direct_entry;
+      logic [ONESHOT_ENTRIES-1:0] direct_oneshot;
+      logic [         LANE_W-1:0] lane_of_port;
+
+      assign lane_of_port = miss_req_i[port].lane;
+
+      always_comb begin
+        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+          direct_entry[idx] = valid[idx] && (line[idx] == miss_line[port]);
+        end
+        for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+          direct_oneshot[slot] = oneshot_valid[slot] && (oneshot_line[slot] == miss_line[port]);
+        end
+      end
+
+      `MDL_ASSERT(lane_line_known,
+                  miss_req_i[port].valid |-> lane_line_q[lane_of_port].valid
+                                             && (lane_line_q[lane_of_port].line == miss_line[port]))
+      `MDL_ASSERT(early_entry_search,
+                  miss_req_i[port].valid |-> (port_entry_hit[port] == direct_entry))
+      `MDL_ASSERT(early_oneshot_search,
+                  miss_req_i[port].valid |-> (port_oneshot_hit[port] == direct_oneshot))
+    end
+`endif
+  end else begin : g_late
+    // Searches with the lines of the misses in their S3
+    always_comb begin
+      victim_mask = reclaimable;
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+          port_entry_hit[port][idx] = miss_req_i[port].valid && valid[idx]
+                                   && (line[idx] == miss_line[port]);
+        end
+        for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+          port_oneshot_hit[port][slot] = oneshot_valid[slot]
+                                      && (oneshot_line[slot] == miss_line[port]);
+        end
+        for (int other = 0; other < NUM_MISS_PORTS; other++) begin
+          port_same_line[port][other] = miss_line[port] == miss_line[other];
+        end
+        port_fill_race[port] = fill_in_s3 && (m_s3_i.line == miss_line[port]);
+        port_id_search[port] = id_search_i[port];
+        port_wb_hit[port]    = wb_hit_i[port];
+        victim_mask          = victim_mask & ~port_entry_hit[port];
+      end
+    end
+  end
+
+  // What each port's line holds in the file
+  logic      [NUM_MISS_PORTS-1:0]                   hit;
+  mshr_idx_t [NUM_MISS_PORTS-1:0]                   hit_idx;
+  logic      [NUM_MISS_PORTS-1:0][MERGED_CNT_W-1:0] hit_loads;
+  logic      [NUM_MISS_PORTS-1:0]                   hit_waiting;
+  id_t       [NUM_MISS_PORTS-1:0]                   hit_id;
+  logic      [NUM_MISS_PORTS-1:0]                   hit_no_merge;
+
+  always_comb begin
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      hit[port]          = port_entry_hit[port] != '0;
+      hit_idx[port]      = '0;
+      hit_loads[port]    = '0;
+      hit_waiting[port]  = 1'b0;
+      hit_id[port]       = '0;
+      hit_no_merge[port] = (port_entry_hit[port] & (no_merge | fill_pass)) != '0;
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (port_entry_hit[port][idx]) begin
+          hit_idx[port]     = hit_idx[port] | mshr_idx_t'(idx);
+          hit_loads[port]   = hit_loads[port] | entry_loads[idx];
+          hit_waiting[port] = hit_waiting[port] | entry_waiting[idx];
+          hit_id[port]      = hit_id[port] | entry_id[idx];
+        end
+      end
+    end
+  end
+
   // Decision
-  miss_rsp_t [NUM_MISS_PORTS-1:0]      decide_rsp;
-  logic      [NUM_MISS_PORTS-1:0]      take;
-  logic      [NUM_MISS_PORTS-1:0]      adopt;
-  logic      [NUM_MISS_PORTS-1:0]      reclaim;
-  logic      [NUM_MISS_PORTS-1:0]      add_load;
-  logic      [NUM_MISS_PORTS-1:0][2:0] load_slot;
-  logic      [NUM_MISS_PORTS-1:0]      add_store;
-  rq_push_t  [NUM_MISS_PORTS-1:0]      decide_push;
-  logic                                release_request;
-  logic      [               1:0]      reclaim_cnt;
-  logic      [               1:0]      pf_drop_cnt;
-  logic      [               1:0]      rq_retry_cnt;
+  logic     [NUM_MISS_PORTS-1:0]      adopt;
+  logic     [NUM_MISS_PORTS-1:0]      add_load;
+  logic     [NUM_MISS_PORTS-1:0][2:0] load_slot;
+  logic     [NUM_MISS_PORTS-1:0]      add_store;
+  rq_push_t [NUM_MISS_PORTS-1:0]      decide_push;
+  logic                               release_request;
+  logic     [               1:0]      reclaim_cnt;
+  logic     [               1:0]      pf_drop_cnt;
+  logic     [               1:0]      rq_retry_cnt;
 
   mdl_mshr_decide #(
       .MSHR_ENTRIES   (MSHR_ENTRIES),
       .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
   ) u_decide (
-      .mode_i           (cfg_i.mode),
-      .watermark_i      (cfg_i.watermark),
-      .miss_req_i       (miss_req_i),
-      .id_search_i      (id_search_i),
-      .wb_hit_i         (wb_hit_i),
-      .fill_line_valid_i(m_s3_i.valid && (m_s3_i.kind == MOP_FILL)),
-      .fill_line_i      (m_s3_i.line),
-      .entry_valid_i    (valid),
-      .entry_line_i     (line),
-      .entry_sent_i     (entry_sent),
-      .entry_waiting_i  (entry_waiting),
-      .entry_id_i       (entry_id),
-      .entry_loads_i    (entry_loads),
-      .no_merge_i       (no_merge),
-      .reclaimable_i    (reclaimable),
-      .free_open_i      (free_open),
-      .free_reserved_i  (free_reserved),
-      .busy_i           (busy),
-      .prefetch_ids_i   (prefetch_ids),
-      .untracked_ids_i  (untracked_ids),
-      .oneshot_valid_i  (oneshot_valid),
-      .oneshot_busy_i   (oneshot_busy),
-      .oneshot_line_i   (oneshot_line),
-      .oneshot_free_i   (oneshot_free),
-      .rq_room_i        (rq_room),
-      .rsp_o            (decide_rsp),
-      .take_o           (take),
-      .adopt_o          (adopt),
-      .reclaim_o        (reclaim),
-      .add_load_o       (add_load),
-      .load_slot_o      (load_slot),
-      .add_store_o      (add_store),
-      .id_update_o      (id_update_o),
-      .rq_push_o        (decide_push),
-      .oneshot_push_o   (oneshot_push),
-      .oneshot_cancel_o (oneshot_cancel),
-      .release_o        (release_request),
-      .reclaim_cnt_o    (reclaim_cnt),
-      .pf_drop_cnt_o    (pf_drop_cnt),
-      .rq_retry_cnt_o   (rq_retry_cnt)
+      .mode_i          (cfg_i.mode),
+      .watermark_i     (cfg_i.watermark),
+      .miss_req_i      (miss_req_i),
+      .hit_i           (hit),
+      .hit_idx_i       (hit_idx),
+      .hit_loads_i     (hit_loads),
+      .hit_waiting_i   (hit_waiting),
+      .hit_id_i        (hit_id),
+      .hit_no_merge_i  (hit_no_merge),
+      .fill_race_i     (port_fill_race),
+      .same_line_i     (port_same_line),
+      .oneshot_hit_i   (port_oneshot_hit),
+      .id_search_i     (port_id_search),
+      .wb_hit_i        (port_wb_hit),
+      .free_open_i     (free_open),
+      .free_reserved_i (free_reserved),
+      .victims_i       (victim_mask),
+      .entry_sent_i    (entry_sent),
+      .entry_id_i      (entry_id),
+      .busy_i          (busy),
+      .prefetch_ids_i  (prefetch_ids),
+      .untracked_ids_i (untracked_ids),
+      .oneshot_busy_i  (oneshot_busy),
+      .oneshot_free_i  (oneshot_free),
+      .rq_room_i       (rq_room),
+      .rsp_o           (decide_rsp),
+      .take_o          (take),
+      .adopt_o         (adopt),
+      .reclaim_o       (reclaim),
+      .add_load_o      (add_load),
+      .load_slot_o     (load_slot),
+      .add_store_o     (add_store),
+      .id_update_o     (id_update_o),
+      .rq_push_o       (decide_push),
+      .oneshot_push_o  (oneshot_push),
+      .oneshot_port_o  (oneshot_port),
+      .oneshot_cancel_o(oneshot_cancel),
+      .release_o       (release_request),
+      .reclaim_cnt_o   (reclaim_cnt),
+      .pf_drop_cnt_o   (pf_drop_cnt),
+      .rq_retry_cnt_o  (rq_retry_cnt)
   );
 
   // Entry updates: link and fill events first, then the misses of this cycle
@@ -331,8 +623,9 @@ module mdl_mshr
           entry_d[idx].upgrade_way = miss_req_i[port].upgrade_way;
           entry_d[idx].phase       = PHASE_UNSENT;
           if (adopt[port]) begin
-            entry_d[idx].id = id_search_i[port].id;
-            entry_d[idx].phase = (beat_arrive_i.valid && (beat_arrive_i.id == id_search_i[port].id))
+            entry_d[idx].id = port_id_search[port].id;
+            entry_d[idx].phase = (beat_arrive_i.valid
+                                  && (beat_arrive_i.id == port_id_search[port].id))
                                ? PHASE_ARRIVE : PHASE_SENT;
           end
         end
@@ -362,8 +655,19 @@ module mdl_mshr
         end
       end
       entry_d[idx].num_loads = entry_d[idx].num_loads + added;
+    end
+  end
 
-      parity_d[idx] = ^entry_d[idx];
+  // The check bit of an entry is computed from the entry in the cycle after it was written,
+  // which keeps the parity tree off the decision path. The entry goes unchecked in that cycle.
+  always_comb begin
+    written_d = taken | claim_now | reissue_now | retire_now | arrive_now |
+        onehot_of(sent.valid, sent.entry);
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      written_d = written_d | onehot_of(add_load[port] || add_store[port], decide_rsp[port].entry);
+    end
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      parity_d[idx] = written_q[idx] ? parity_calc[idx] : parity_q[idx];
     end
   end
 
@@ -432,6 +736,21 @@ module mdl_mshr
     entry_freed_o.idx   = notify_idx;
   end
 
+  // Parity. An entry whose check fails stays marked until it is freed. It takes no more
+  // merges and is never reclaimed, and the fill unit, told through the view, answers its loads
+  // and its store ERROR, installs nothing and retires it. One record a cycle goes to the error
+  // unit, lowest entry first.
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      errored_d[idx] = (errored_q[idx] || parity_bad[idx]) && !retire_now[idx] && !taken[idx];
+    end
+  end
+
+  logic [MSHR_ENTRIES-1:0] entry_bad;
+
+  assign entry_bad    = errored_q | parity_bad;
+  assign view_error_o = entry_bad[int'(view_idx_i)];
+
   // Pending store miss
   always_comb begin
     pend_d = pend_q;
@@ -476,6 +795,8 @@ module mdl_mshr
       push_q     <= '0;
       pend_q     <= '0;
       perf_q     <= '0;
+      errored_q  <= '0;
+      written_q  <= '0;
     end else begin
       entry_q    <= entry_d;
       parity_q   <= parity_d;
@@ -486,6 +807,8 @@ module mdl_mshr
       push_q     <= decide_push;
       pend_q     <= pend_d;
       perf_q     <= perf_d;
+      errored_q  <= errored_d;
+      written_q  <= written_d;
     end
   end
 
@@ -514,15 +837,13 @@ module mdl_mshr
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [MSHR_ENTRIES-1:0] parity_error;
-  logic                    duplicate_line;
-  logic                    duplicate_oneshot;
+  logic duplicate_line;
+  logic duplicate_oneshot;
 
   always_comb begin
     duplicate_line    = 1'b0;
     duplicate_oneshot = 1'b0;
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      parity_error[idx] = ^{entry_q[idx], parity_q[idx]};
       for (int other = idx + 1; other < MSHR_ENTRIES; other++) begin
         if (valid[idx] && valid[other] && (line[idx] == line[other])) begin
           duplicate_line = 1'b1;
@@ -545,8 +866,10 @@ module mdl_mshr
 
   `MDL_ASSERT(one_entry_per_line, !duplicate_line)
   `MDL_ASSERT(one_request_per_line, !duplicate_oneshot)
-  `MDL_ASSERT(view_parity, view_o.valid |-> !parity_error[int'(view_idx_i)])
-  `MDL_ASSERT(sent_parity, sent.valid |-> !parity_error[int'(sent.entry)])
+  `MDL_ASSERT(claim_of_viewed_entry,
+              fill_claim_i.valid |-> ((claim_now & (fill_pass | errored_q)) != '0))
+  `MDL_COVER(bad_entry_viewed, view_o.valid && view_error_o)
+  `MDL_COVER(bad_entry_sent, sent.valid && entry_bad[int'(sent.entry)])
   `MDL_ASSERT(view_in_range, 32'(view_idx_i) < MSHR_ENTRIES)
   `MDL_ASSERT(rq_count_in_range, 32'(rq_free_cnt_i) <= RQ_ENTRIES)
   `MDL_ASSERT(
@@ -558,7 +881,7 @@ module mdl_mshr
   `MDL_ASSERT(retire_of_live_entry, fill_retire_i.valid |-> ((retire_now & valid) != '0))
   `MDL_ASSERT(
       arrival_matches_entry,
-      beat_arrive_i.valid && ((arrive_now & valid) != '0) |-> (entry_q[int'(beat_arrive_i.entry)].id == beat_arrive_i.id) && (entry_q[int'(beat_arrive_i.entry)].phase == PHASE_SENT))
+      beat_arrive_i.valid && ((arrive_now & valid & ~entry_bad) != '0) |-> (entry_q[int'(beat_arrive_i.entry)].id == beat_arrive_i.id) && (entry_q[int'(beat_arrive_i.entry)].phase == PHASE_SENT))
   `MDL_ASSERT(sent_entry_unsent, sent.valid |-> ((unsent & onehot_of(1'b1, sent.entry)) != '0))
   `MDL_ASSERT(taken_not_busy_elsewhere, (taken & (claim_now | arrive_now | retire_now)) == '0)
   `MDL_ASSERT(single_store_miss, (add_store != '0) |-> !pend_q.valid)
@@ -576,7 +899,7 @@ module mdl_mshr
                 reclaim[port] |-> !arrive_now[int'(decide_rsp[port].entry)] && !issue_busy[int'(decide_rsp[port].entry)])
     `MDL_ASSERT(merge_before_fill,
                 (add_load[port] || add_store[port]) && !take[port]
-                |-> !no_merge[int'(decide_rsp[port].entry)])
+                |-> !no_merge[int'(decide_rsp[port].entry)] && !fill_pass[int'(decide_rsp[port].entry)])
     `MDL_ASSERT(merged_loads_bounded, add_load[port] |-> (32'(load_slot[port]) < MAX_MERGED))
     for (genvar other = port + 1; other < NUM_MISS_PORTS; other++) begin : g_pairs
       `MDL_ASSERT(distinct_id_updates,

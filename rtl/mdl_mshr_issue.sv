@@ -23,12 +23,14 @@ module mdl_mshr_issue
     output req_sent_t                    sent_o,
 
     // One-shot requests
-    input  mshr_req_t [ NUM_MISS_PORTS-1:0] oneshot_push_i,
-    input  logic      [ONESHOT_ENTRIES-1:0] oneshot_cancel_i,
-    output logic      [ONESHOT_ENTRIES-1:0] oneshot_valid_o,
-    output logic      [ONESHOT_ENTRIES-1:0] oneshot_busy_o,
-    output line_t     [ONESHOT_ENTRIES-1:0] oneshot_line_o,
-    output logic      [  ONESHOT_CNT_W-1:0] oneshot_free_o,
+    input  mshr_req_t [ NUM_MISS_PORTS-1:0]      oneshot_push_i,
+    input  logic      [ONESHOT_ENTRIES-1:0]      oneshot_cancel_i,
+    output logic      [ONESHOT_ENTRIES-1:0]      oneshot_valid_o,
+    output logic      [ONESHOT_ENTRIES-1:0]      oneshot_busy_o,
+    output line_t     [ONESHOT_ENTRIES-1:0]      oneshot_line_o,
+    output logic      [  ONESHOT_CNT_W-1:0]      oneshot_free_o,
+    output logic      [ONESHOT_ENTRIES-1:0]      oneshot_pushed_o,
+    output logic      [ONESHOT_ENTRIES-1:0][1:0] oneshot_push_port_o,
 
     // Link
     output mshr_req_t          mshr_req_o,
@@ -310,7 +312,9 @@ module mdl_mshr_issue
     end
   end
 
-  assign mshr_req_o = req_q;
+  assign mshr_req_o          = req_q;
+  assign oneshot_pushed_o    = pushed;
+  assign oneshot_push_port_o = push_order;
 
   always_comb begin
     sent_o       = '0;

@@ -1,7 +1,8 @@
 // Retry queue of demands waiting for an MSHR entry, a transaction ID or a write-back release.
 // Entries are flops kept in age order, oldest at index 0, and the queue closes up behind the
 // one entry that leaves each cycle. An entry wakes on its event and is then moved to a
-// registered output slot, oldest awake first, and injected into its lane with retried set.
+// two-entry output buffer, oldest awake first, and injected into its lane with retried set.
+// An entry that fails its parity check on the way out is injected marked, for an ERROR answer.
 module mdl_rq
   import mdl_pkg::*;
 #(
@@ -24,6 +25,7 @@ module mdl_rq
 
     // Injection into the lanes
     output rq_inj_t inj_o,
+    output logic    inj_error_o,
     input  logic    inj_ready_i
 );
 
@@ -41,8 +43,10 @@ module mdl_rq
   logic        [     CNT_W-1:0] count_d;
   logic        [     CNT_W-1:0] free_q;
   logic        [     CNT_W-1:0] free_d;
-  rq_inj_t                      out_q;
-  rq_inj_t                      out_d;
+  rq_inj_t     [           1:0] out_q;
+  rq_inj_t     [           1:0] out_d;
+  logic        [           1:0] out_error_q;
+  logic        [           1:0] out_error_d;
   id_event_t                    id_done_q;
   line_event_t                  release_q;
 
@@ -129,11 +133,14 @@ module mdl_rq
     end
   end
 
-  // Oldest awake entry to the output slot
-  logic             take_found;
-  logic [POS_W-1:0] take_pos;
-  logic             out_accept;
-  logic             out_load;
+  // Oldest awake entry to the output buffer
+  logic                  take_found;
+  logic      [POS_W-1:0] take_pos;
+  logic                  out_accept;
+  logic                  out_load;
+  rq_entry_t             taken_entry;
+  logic                  taken_bad;
+  rq_inj_t               taken_inj;
 
   always_comb begin
     take_found = 1'b0;
@@ -146,21 +153,40 @@ module mdl_rq
     end
   end
 
-  assign out_accept = out_q.valid && inj_ready_i;
-  assign out_load   = take_found && (!out_q.valid || out_accept);
+  // The buffer takes an entry whenever its second place is free, so the queue never waits
+  // for the lane's ready, which arrives late in the cycle
+  assign out_accept  = out_q[0].valid && inj_ready_i;
+  assign out_load    = take_found && !out_q[1].valid;
+  assign taken_entry = entry_q[take_pos];
+  assign taken_bad   = ^taken_entry;
 
   always_comb begin
-    out_d = out_q;
+    taken_inj = '0;
+    taken_inj.valid = 1'b1;
+    taken_inj.op = taken_entry.op;
+    taken_inj.op.retried = 1'b1;
+    taken_inj.lane = (taken_entry.op.kind == OP_STORE) ? STORE_LANE : LANE_W'(taken_entry.op.port);
+  end
+
+  always_comb begin
+    out_d       = out_q;
+    out_error_d = out_error_q;
     if (out_accept) begin
-      out_d.valid = 1'b0;
+      out_d[0]       = out_q[1];
+      out_d[1]       = '0;
+      out_error_d[0] = out_error_q[1];
+      out_error_d[1] = 1'b0;
     end
     if (out_load) begin
-      out_d.valid = 1'b1;
-      out_d.op = entry_q[take_pos].op;
-      out_d.op.retried = 1'b1;
-      out_d.lane       = (entry_q[take_pos].op.kind == OP_STORE)
-                       ? STORE_LANE : LANE_W'(entry_q[take_pos].op.port);
+      if (!out_d[0].valid) begin
+        out_d[0]       = taken_inj;
+        out_error_d[0] = taken_bad;
+      end else begin
+        out_d[1]       = taken_inj;
+        out_error_d[1] = taken_bad;
+      end
     end
+
   end
 
   // Close up behind the entry taken, then append the pushes
@@ -185,24 +211,26 @@ module mdl_rq
       end
     end
     count_d = base + push_count;
-    free_d  = CNT_W'(RQ_ENTRIES) - count_d - CNT_W'(out_d.valid);
+    free_d  = CNT_W'(RQ_ENTRIES) - count_d - CNT_W'(out_d[0].valid) - CNT_W'(out_d[1].valid);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      awake_q   <= '0;
-      count_q   <= '0;
-      free_q    <= CNT_W'(RQ_ENTRIES);
-      out_q     <= '0;
-      id_done_q <= '0;
-      release_q <= '0;
+      awake_q     <= '0;
+      count_q     <= '0;
+      free_q      <= CNT_W'(RQ_ENTRIES);
+      out_q       <= '0;
+      out_error_q <= '0;
+      id_done_q   <= '0;
+      release_q   <= '0;
     end else begin
-      awake_q   <= awake_d;
-      count_q   <= count_d;
-      free_q    <= free_d;
-      out_q     <= out_d;
-      id_done_q <= id_done_i;
-      release_q <= line_release_i;
+      awake_q     <= awake_d;
+      count_q     <= count_d;
+      free_q      <= free_d;
+      out_q       <= out_d;
+      out_error_q <= out_error_d;
+      id_done_q   <= id_done_i;
+      release_q   <= line_release_i;
     end
   end
 
@@ -211,21 +239,23 @@ module mdl_rq
     entry_q <= entry_d;
   end
 
-  assign free_cnt_o = free_q;
-  assign waiters_o  = |waiting_entry;
-  assign inj_o      = out_q;
+  assign free_cnt_o  = free_q;
+  assign waiters_o   = |waiting_entry;
+  assign inj_o       = out_q[0];
+  assign inj_error_o = out_error_q[0];
 
   // Assertions
 `ifndef SYNTHESIS
-  rq_entry_t taken_entry;
+  logic [CNT_W-1:0] out_count;
 
-  assign taken_entry = entry_q[take_pos];
+  assign out_count = CNT_W'(out_q[0].valid) + CNT_W'(out_q[1].valid);
 
-  `MDL_ASSERT_HANDSHAKE(inj_handshake, inj_o.valid, inj_ready_i, inj_o)
+  `MDL_ASSERT_HANDSHAKE(inj_handshake, inj_o.valid, inj_ready_i, {inj_o, inj_error_o})
   `MDL_ASSERT(push_fits, push_count <= free_q)
-  `MDL_ASSERT(count_in_range, (count_q + CNT_W'(out_q.valid)) <= CNT_W'(RQ_ENTRIES))
-  `MDL_ASSERT(free_matches, free_q == (CNT_W'(RQ_ENTRIES) - count_q - CNT_W'(out_q.valid)))
-  `MDL_ASSERT(entry_parity, out_load |-> (^taken_entry == 1'b0))
+  `MDL_ASSERT(count_in_range, (count_q + out_count) <= CNT_W'(RQ_ENTRIES))
+  `MDL_ASSERT(free_matches, free_q == (CNT_W'(RQ_ENTRIES) - count_q - out_count))
+  `MDL_ASSERT(buffer_packed, out_q[1].valid |-> out_q[0].valid)
+  `MDL_COVER(bad_entry_injected, inj_o.valid && inj_error_o)
   `MDL_ASSERT(pushes_packed, (!push_valid[1] || push_valid[0]) && (!push_valid[2] || push_valid[1]))
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_push_checks
