@@ -19,9 +19,11 @@ module mdl_wb
     input  wb_alloc_t                 alloc_i,
     input  line_rd_t  [NUM_BANKS-1:0] line_rd_i,
 
-    // Miss search
-    input  line_t [NUM_MISS_PORTS-1:0] search_line_i,
-    output logic  [NUM_MISS_PORTS-1:0] search_hit_o,
+    // Miss search in S3, and the early search with the S2 lines of the core lanes
+    input  line_t       [NUM_MISS_PORTS-1:0] search_line_i,
+    output logic        [NUM_MISS_PORTS-1:0] search_hit_o,
+    input  line_event_t [NUM_CORE_LANES-1:0] lane_line_i = '0,
+    output logic        [NUM_CORE_LANES-1:0] lane_hit_o,
 
     // Snoops
     output logic                           snp_hit_o,
@@ -313,6 +315,21 @@ module mdl_wb
       for (int unsigned slot = 0; slot < WB_ENTRIES; slot++) begin
         if (busy[slot] && !release_gnt[slot] && (line_q[slot] == search_line_i[port])) begin
           search_hit_o[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A line leaving in this cycle is no longer found. One allocated in S3 of a lane op, after
+  // its S2 search, is an eviction whose tag write replays that op.
+  always_comb begin
+    for (int unsigned lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      lane_hit_o[lane] = lane_line_i[lane].valid && alloc_i.valid
+                      && (alloc_i.line == lane_line_i[lane].line);
+      for (int unsigned slot = 0; slot < WB_ENTRIES; slot++) begin
+        if (lane_line_i[lane].valid && busy[slot] && !release_gnt[slot]
+            && (line_q[slot] == lane_line_i[lane].line)) begin
+          lane_hit_o[lane] = 1'b1;
         end
       end
     end
