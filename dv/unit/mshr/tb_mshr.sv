@@ -1,10 +1,13 @@
 // MSHR file and retry queue against link, fill, write-back, lane and retry-queue models
-module tb_mshr #(
+module tb_mshr
+  import mdl_pkg::*;
+#(
     parameter int unsigned MSHR_ENTRIES = 16,
-    parameter int unsigned RQ_ENTRIES   = 32
+    parameter int unsigned RQ_ENTRIES   = 32,
+    // The misses are shown to the file one cycle early, as the lanes' S2 lines
+    parameter bit          EARLY_SEARCH = 1'b0
 );
 
-  import mdl_pkg::*;
 
   localparam time CLK_PERIOD = 10ns;
   localparam int unsigned READ_IDS = WB_ID_BASE;
@@ -14,9 +17,10 @@ module tb_mshr #(
   localparam int unsigned DRAIN_CYCLES = 20000;
 
   // Fill pipeline offsets from the first beat
+  // The pass claims its entry in its S3, as the fill unit does
   localparam int FILL_PASS = 2;
-  localparam int FILL_CLAIM = 3;
-  localparam int FILL_VIEW = 4;
+  localparam int FILL_CLAIM = 2;
+  localparam int FILL_VIEW = 3;
   localparam int FILL_RETIRE = 5;
   localparam int FILL_DONE = 6;
 
@@ -40,6 +44,9 @@ module tb_mshr #(
   mshr_idx_t                        view_idx;
   mshr_view_t                       view;
   mshr_cmd_t                        fill_claim;
+  mshr_cmd_t                        claim_drive;
+  mshr_idx_t                        view_idx_now;
+  logic                             pass_by_search;
   mshr_cmd_t                        fill_reissue;
   mshr_cmd_t                        fill_retire;
   req_sent_t                        beat_arrive;
@@ -54,12 +61,22 @@ module tb_mshr #(
   id_event_t                        id_done;
   line_event_t                      line_release;
   rq_inj_t                          inj;
+  logic                             inj_error;
   logic                             inj_ready;
+  logic                             view_error;
+
+  // Early search inputs
+  line_event_t [NUM_CORE_LANES-1:0] lane_line;
+  id_search_t  [NUM_CORE_LANES-1:0] lane_id_search;
+  logic        [NUM_CORE_LANES-1:0] lane_wb_hit;
+  id_event_t                        ack_queued;
+  miss_req_t   [NUM_MISS_PORTS-1:0] early_held;
 
   mdl_mshr #(
       .NUM_SETS    (NUM_SETS_DEF),
       .MSHR_ENTRIES(MSHR_ENTRIES),
-      .RQ_ENTRIES  (RQ_ENTRIES)
+      .RQ_ENTRIES  (RQ_ENTRIES),
+      .EARLY_SEARCH(EARLY_SEARCH)
   ) u_mshr (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -68,6 +85,10 @@ module tb_mshr #(
       .miss_rsp_o      (miss_rsp),
       .id_search_i     (id_search),
       .wb_hit_i        (wb_hit),
+      .lane_line_i     (lane_line),
+      .lane_id_search_i(lane_id_search),
+      .lane_wb_hit_i   (lane_wb_hit),
+      .ack_queued_i    (ack_queued),
       .rq_hit_i        (rq_hit),
       .rq_push_o       (rq_push),
       .rq_free_cnt_i   (rq_free_cnt),
@@ -77,8 +98,9 @@ module tb_mshr #(
       .m_hit_o         (m_hit),
       .m_entry_o       (m_entry),
       .busy_ways_o     (busy_ways),
-      .view_idx_i      (view_idx),
+      .view_idx_i      (view_idx_now),
       .view_o          (view),
+      .view_error_o    (view_error),
       .fill_claim_i    (fill_claim),
       .fill_reissue_i  (fill_reissue),
       .fill_retire_i   (fill_retire),
@@ -105,8 +127,20 @@ module tb_mshr #(
       .id_done_i     (id_done),
       .line_release_i(line_release),
       .inj_o         (inj),
+      .inj_error_o   (inj_error),
       .inj_ready_i   (inj_ready)
   );
+
+  // An untracked fill's pass views and claims the entry that the maintenance-lane search finds,
+  // in the same cycle, as the fill unit does
+  always_comb begin
+    view_idx_now = pass_by_search ? m_entry : view_idx;
+    fill_claim   = claim_drive;
+    if (pass_by_search && m_hit) begin
+      fill_claim.valid = 1'b1;
+      fill_claim.idx   = m_entry;
+    end
+  end
 
   initial begin
     clk = 1'b0;
@@ -322,6 +356,7 @@ module tb_mshr #(
     int    num_tags;
     bit    has_store;
     int    store_tag;
+    bit    bad;
   } model_entry_t;
 
   localparam int P_UNSENT = 0;
@@ -341,6 +376,7 @@ module tb_mshr #(
     entry.num_tags  = 0;
     entry.has_store = 1'b0;
     entry.store_tag = 0;
+    entry.bad       = 1'b0;
     for (int slot = 0; slot < MAX_MERGED; slot++) begin
       entry.tags[slot] = 0;
     end
@@ -352,11 +388,12 @@ module tb_mshr #(
     rq_wait_e kind;
     id_t      wait_id;
     bit       awake;
+    bit       bad;
   } model_rq_t;
 
-  model_rq_t   rq_model      [$];
-  model_rq_t   rq_slot;
-  bit          rq_slot_valid;
+  model_rq_t   rq_model     [$];
+  // The two-entry output buffer, oldest first
+  model_rq_t   rq_slots     [$];
   id_event_t   last_id_done;
   line_event_t last_release;
 
@@ -402,24 +439,27 @@ module tb_mshr #(
   task automatic drive_cycle();
     int misses;
 
-    miss_req      = '0;
-    id_search     = '0;
-    wb_hit        = '0;
-    rq_hit        = '0;
-    m_s3          = '0;
-    view_idx      = '0;
-    fill_claim    = '0;
-    fill_reissue  = '0;
-    fill_retire   = '0;
-    beat_arrive   = '0;
-    req_sent      = '0;
-    id_done       = '0;
-    line_release  = '0;
-    cfg.mode      = mode;
+    parity_drive();
+
+    miss_req       = '0;
+    id_search      = '0;
+    wb_hit         = '0;
+    rq_hit         = '0;
+    m_s3           = '0;
+    view_idx       = '0;
+    claim_drive    = '0;
+    pass_by_search = 1'b0;
+    fill_reissue   = '0;
+    fill_retire    = '0;
+    beat_arrive    = '0;
+    req_sent       = '0;
+    id_done        = '0;
+    line_release   = '0;
+    cfg.mode       = mode;
 
     // Registered link counts
-    untracked_cnt = '0;
-    free_ids      = '0;
+    untracked_cnt  = '0;
+    free_ids       = '0;
     for (int id = 0; id < READ_IDS; id++) begin
       if (link_ids[id].busy && off_entry(link_ids[id].owner)) begin
         untracked_cnt++;
@@ -468,10 +508,18 @@ module tb_mshr #(
         m_s3.kind  = MOP_FILL;
         m_s3.line  = fills[index].line;
         m_s3.set   = fills[index].line[SET_W-1:0];
+        // A tracked fill views and claims its own entry, an untracked one the entry that the
+        // maintenance-lane search finds for its line
+        if (fills[index].owner == OWNER_MSHR) begin
+          fills[index].has_entry = 1'b1;
+          view_idx               = fills[index].entry;
+        end else begin
+          pass_by_search = 1'b1;
+        end
       end
       if (offset == FILL_CLAIM && fills[index].has_entry) begin
-        fill_claim.valid = 1'b1;
-        fill_claim.idx   = fills[index].entry;
+        claim_drive.valid = 1'b1;
+        claim_drive.idx   = fills[index].entry;
       end
       if (offset == FILL_VIEW && fills[index].has_entry) begin
         view_idx = fills[index].entry;
@@ -596,6 +644,81 @@ module tb_mshr #(
         wb_hit[port] = wb_release_at.exists(line);
       end
     end
+
+    if (EARLY_SEARCH) begin
+      show_early();
+    end
+  endtask
+
+  // The misses made in this cycle are the lanes' S2 operations, searched now, and reach the
+  // file as misses in the next cycle. A lane holds one operation, so a second miss for a lane
+  // goes back to the resend list, or is dropped if it is a prefetch or an RFO.
+  task automatic show_early();
+    miss_req_t [NUM_MISS_PORTS-1:0] made;
+    int                             count;
+    lane_line      = '0;
+    lane_id_search = '0;
+    lane_wb_hit    = '0;
+    ack_queued     = id_done;
+    made           = '0;
+    count          = 0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (miss_req[port].valid) begin
+        int    lane;
+        line_t line;
+        lane = int'(miss_req[port].lane);
+        line = line_of(miss_req[port].op.paddr);
+        if (lane_line[lane].valid) begin
+          if (miss_req[port].op.kind inside {OP_LOAD, OP_STORE}) begin
+            resend_t again;
+            again.ready_at = cycle + 1;
+            again.req      = miss_req[port];
+            resend.push_back(again);
+          end
+        end else begin
+          lane_line[lane].valid = 1'b1;
+          lane_line[lane].line = line;
+          lane_id_search[lane] = id_search[port];
+          lane_wb_hit[lane] = wb_hit[port] && !(line_release.valid && line_release.line == line);
+          made[count] = miss_req[port];
+          count++;
+        end
+      end
+    end
+    // A held miss whose line was installed by a fill pass in the meantime hits instead, as the
+    // pipe replays a lane op that meets a fill between its pass and its CompAck
+    miss_req = '0;
+    count    = 0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (early_held[port].valid) begin
+        if (installed.exists(line_of(early_held[port].op.paddr))) begin
+          hit_demand(early_held[port]);
+        end else begin
+          miss_req[count] = early_held[port];
+          count++;
+        end
+      end
+    end
+    early_held = made;
+
+    // The checks read the searches of the misses the file sees now
+    id_search  = '0;
+    wb_hit     = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (miss_req[port].valid) begin
+        line_t line;
+        int    id;
+        line = line_of(miss_req[port].op.paddr);
+        id   = outstanding_off_entry(line);
+        if (id >= 0) begin
+          id_search[port].hit          = 1'b1;
+          id_search[port].id           = id_t'(id);
+          id_search[port].owner        = link_ids[id].owner;
+          id_search[port].grant_unique = link_ids[id].op == REQ_READ_UNIQUE;
+        end
+        wb_hit[port] = wb_release_at.exists(line);
+      end
+    end
   endtask
 
   task automatic start_fill(int id);
@@ -643,6 +766,72 @@ module tb_mshr #(
     rq_edge();
     lane_edge();
     sum_events();
+    parity_edge();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Parity errors: a flipped check bit of a live entry, seen on the view and refusing merges,
+  // and a flipped bit in a retry-queue entry, injected marked
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int    index;
+    line_t line;
+  } record_t;
+
+  bit                           parity_on;
+  int                           parity_period;
+  int                           mshr_flip;
+  int                           rq_flip;
+  record_t                      mshr_records  [$];
+  record_t                      rq_records    [$];
+
+  // Values forced for one cycle, kept static for the force
+  logic      [MSHR_ENTRIES-1:0] forced_parity;
+  rq_entry_t [  RQ_ENTRIES-1:0] forced_queue;
+
+  // Flips are forced while the engine drives, and let go when it observes, before the edge
+  task automatic parity_drive();
+    mshr_flip = -1;
+    rq_flip   = -1;
+    if (!parity_on || (cycle % parity_period) != 0) begin
+      return;
+    end
+    if ($urandom_range(1)) begin
+      int live[$];
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (entries[idx].valid && !entries[idx].bad && entries[idx].phase != P_FILL &&
+            !u_mshr.written_q[idx]) begin
+          live.push_back(idx);
+        end
+      end
+      if (live.size() > 0) begin
+        mshr_flip = live[$urandom_range(live.size()-1)];
+        forced_parity = u_mshr.parity_q;
+        forced_parity[mshr_flip] = !forced_parity[mshr_flip];
+        force u_mshr.parity_q = forced_parity;
+      end
+    end else if (rq_model.size() > 0) begin
+      rq_flip = $urandom_range(rq_model.size() - 1);
+      forced_queue = u_rq.entry_q;
+      forced_queue[rq_flip].par = !forced_queue[rq_flip].par;
+      force u_rq.entry_q = forced_queue;
+      rq_model[rq_flip].bad = 1'b1;
+    end
+  endtask
+
+  task automatic parity_edge();
+    if (mshr_flip >= 0) begin
+      record_t want;
+      release u_mshr.parity_q;
+      want.index = mshr_flip;
+      want.line  = entries[mshr_flip].line;
+      mshr_records.push_back(want);
+      entries[mshr_flip].bad = 1'b1;
+    end
+    if (rq_flip >= 0) begin
+      release u_rq.entry_q;
+    end
   endtask
 
   // Decisions of the previous cycle, now on miss_rsp
@@ -944,7 +1133,7 @@ module tb_mshr #(
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       bit held;
       held = mshr_req.valid && mshr_req.owner == OWNER_MSHR && int'(mshr_req.entry) == idx;
-      if (entries[idx].valid && !entries[idx].demand &&
+      if (entries[idx].valid && !entries[idx].demand && !entries[idx].bad &&
           entries[idx].phase inside {P_UNSENT, P_SENT} && !held && !hit_now[idx] &&
           !(beat_arrive.valid && int'(beat_arrive.entry) == idx)) begin
         eligible_next.push_back(idx);
@@ -984,6 +1173,10 @@ module tb_mshr #(
             exp.bypass = 1'b1;
           end
           exp.loads_before = entries[exp.entry].num_tags;
+          // A marked entry takes no merges
+          if (entries[exp.entry].bad) begin
+            exp.bypass = 1'b1;
+          end
         end
         // Earlier misses of the cycle to the same line, demands first
         for (int other = 0; other < NUM_MISS_PORTS; other++) begin
@@ -1124,13 +1317,14 @@ module tb_mshr #(
       offset = cycle - fills[index].start;
       idx    = int'(fills[index].entry);
       if (offset == FILL_PASS) begin
-        if (fills[index].owner == OWNER_MSHR) begin
-          fills[index].has_entry = 1'b1;
-        end else if (m_hit) begin
-          fills[index].has_entry = 1'b1;
-          fills[index].entry     = m_entry;
-        end else begin
-          installed[fills[index].line] = 1'b1;
+        if (fills[index].owner != OWNER_MSHR) begin
+          if (m_hit) begin
+            fills[index].has_entry = 1'b1;
+            fills[index].entry     = m_entry;
+            idx                    = int'(m_entry);
+          end else begin
+            installed[fills[index].line] = 1'b1;
+          end
         end
         if (m_hit && fills[index].owner == OWNER_MSHR && m_entry != fills[index].entry) begin
           fail("the maintenance-lane search finds another entry than the fill's owner");
@@ -1147,6 +1341,10 @@ module tb_mshr #(
       end
       if (offset == FILL_VIEW && fills[index].has_entry) begin
         fills[index].reissue = check_view(idx, fills[index]);
+        if (view_error !== entries[idx].bad) begin
+          fail($sformatf(
+               "view error %b of entry %0d, the model %b", view_error, idx, entries[idx].bad));
+        end
       end
       if (offset == FILL_RETIRE && fills[index].has_entry) begin
         if (fills[index].reissue) begin
@@ -1158,6 +1356,7 @@ module tb_mshr #(
             complete_demand(entries[idx].store_tag, "store fill");
           end
           entries[idx].valid = 1'b0;
+          entries[idx].bad   = 1'b0;
         end
       end
       if (offset == FILL_DONE) begin
@@ -1221,6 +1420,7 @@ module tb_mshr #(
   task automatic rq_edge();
     bit existing_waiter;
     bit waiters;
+    bit loadable;
 
     // Holds for the retry queue
     waiters = 1'b0;
@@ -1240,48 +1440,58 @@ module tb_mshr #(
       last_release_event = cycle;
     end
 
-    if (int'(rq_free_cnt) != RQ_ENTRIES - rq_model.size() - int'(rq_slot_valid)) begin
+    if (int'(rq_free_cnt) != RQ_ENTRIES - rq_model.size() - rq_slots.size()) begin
       fail($sformatf(
            "retry queue free count %0d, the model %0d",
            rq_free_cnt,
-           RQ_ENTRIES - rq_model.size() - int'(rq_slot_valid)
+           RQ_ENTRIES - rq_model.size() - rq_slots.size()
            ));
     end
 
-    // Output slot against the model
-    if (inj.valid !== rq_slot_valid) begin
-      fail($sformatf("injection valid %b, the model %b", inj.valid, rq_slot_valid));
-    end else if (rq_slot_valid) begin
+    // Output buffer against the model. The buffer takes the oldest awake entry whenever its
+    // second place was free at the start of the cycle.
+    loadable = rq_slots.size() < 2;
+    if (inj.valid !== (rq_slots.size() != 0)) begin
+      fail($sformatf("injection valid %b, the model %0d buffered", inj.valid, rq_slots.size()));
+    end else if (rq_slots.size() != 0) begin
       logic [LANE_W-1:0] lane;
-      lane = (rq_slot.op.kind == OP_STORE) ? LANE_W'(3) : LANE_W'(rq_slot.op.port);
-      if (inj.op.tag != rq_slot.op.tag || inj.op.paddr != rq_slot.op.paddr ||
+      lane = (rq_slots[0].op.kind == OP_STORE) ? LANE_W'(3) : LANE_W'(rq_slots[0].op.port);
+      if (inj.op.tag != rq_slots[0].op.tag || inj.op.paddr != rq_slots[0].op.paddr ||
           !inj.op.retried || inj.lane != lane) begin
-        fail($sformatf("injection of tag %0d, the model tag %0d", inj.op.tag, rq_slot.op.tag));
+        fail($sformatf("injection of tag %0d, the model tag %0d", inj.op.tag, rq_slots[0].op.tag));
+      end
+      if (inj_error !== rq_slots[0].bad) begin
+        fail($sformatf("injection error %b, the model %b", inj_error, rq_slots[0].bad));
       end
     end
-    if (rq_slot_valid && inj_ready) begin
+    if (rq_slots.size() != 0 && inj_ready) begin
       int      tag;
       resend_t again;
-      tag = int'(rq_slot.op.tag);
+      tag = int'(rq_slots[0].op.tag);
       if (!demands[tag].live || demands[tag].state != D_QUEUED) begin
         fail($sformatf("injection of tag %0d, which is not queued", tag));
       end
       again.ready_at       = cycle + 2;
       again.req            = '0;
       again.req.valid      = 1'b1;
-      again.req.op         = rq_slot.op;
+      again.req.op         = rq_slots[0].op;
       again.req.op.retried = 1'b1;
       again.req.lane       = inj.lane;
-      again.req.write      = rq_slot.op.kind == OP_STORE;
+      again.req.write      = rq_slots[0].op.kind == OP_STORE;
       demands[tag].state   = D_RESEND;
       resend.push_back(again);
-      rq_slot_valid = 1'b0;
+      void'(rq_slots.pop_front());
     end
-    if (!rq_slot_valid) begin
+    if (loadable) begin
       foreach (rq_model[index]) begin
         if (rq_model[index].awake) begin
-          rq_slot       = rq_model[index];
-          rq_slot_valid = 1'b1;
+          if (rq_model[index].bad) begin
+            record_t want;
+            want.index = index;
+            want.line  = line_of(rq_model[index].op.paddr);
+            rq_records.push_back(want);
+          end
+          rq_slots.push_back(rq_model[index]);
           rq_model.delete(index);
           break;
         end
@@ -1319,6 +1529,7 @@ module tb_mshr #(
         entry.op      = rq_push[port].entry.op;
         entry.kind    = rq_push[port].entry.wait_kind;
         entry.wait_id = rq_push[port].entry.wait_id;
+        entry.bad     = 1'b0;
         line          = line_of(entry.op.paddr);
         case (entry.kind)
           WAIT_ENTRY: begin
@@ -1474,16 +1685,16 @@ module tb_mshr #(
     rq_model.delete();
     installed.delete();
     wb_release_at.delete();
-    rq_slot_valid = 1'b0;
-    staged_any    = 1'b0;
-    probe         = '0;
-    demands_live  = 0;
-    store_live    = 1'b0;
-    last_start    = -10;
-    forced_id     = -1;
-    forced_cycle  = -1;
-    last_id_done  = '0;
-    last_release  = '0;
+    rq_slots.delete();
+    staged_any   = 1'b0;
+    probe        = '0;
+    demands_live = 0;
+    store_live   = 1'b0;
+    last_start   = -10;
+    forced_id    = -1;
+    forced_cycle = -1;
+    last_id_done = '0;
+    last_release = '0;
   endtask
 
   task automatic reset_dut();
@@ -1495,6 +1706,11 @@ module tb_mshr #(
 
   function automatic void clear_inputs();
     miss_req       = '0;
+    early_held     = '0;
+    lane_line      = '0;
+    lane_id_search = '0;
+    lane_wb_hit    = '0;
+    ack_queued     = '0;
     mshr_req_ready = 1'b0;
     req_sent       = '0;
     id_search      = '0;
@@ -1502,7 +1718,8 @@ module tb_mshr #(
     rq_hit         = '0;
     m_s3           = '0;
     view_idx       = '0;
-    fill_claim     = '0;
+    claim_drive    = '0;
+    pass_by_search = 1'b0;
     fill_reissue   = '0;
     fill_retire    = '0;
     beat_arrive    = '0;
@@ -1578,7 +1795,7 @@ module tb_mshr #(
               0
           ) == 0 && count_entries(
               1
-          ) == 0 && rq_model.size() == 0 && !rq_slot_valid && resend.size() == 0) begin
+          ) == 0 && rq_model.size() == 0 && rq_slots.size() == 0 && resend.size() == 0) begin
         break;
       end
       run_cycle();
@@ -1593,7 +1810,7 @@ module tb_mshr #(
       end
     end
     if (count_entries(0) + count_entries(1) != 0) fail("entries left after the drain");
-    if (rq_model.size() != 0 || rq_slot_valid) fail("retry queue not empty after the drain");
+    if (rq_model.size() != 0 || rq_slots.size() != 0) fail("retry queue not empty after the drain");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1601,6 +1818,24 @@ module tb_mshr #(
   // ---------------------------------------------------------------------------
 
   // Random traffic in one mode
+  // Random traffic with parity flips in live MSHR entries and queued retry-queue entries
+  task automatic test_parity(int cycles);
+    int flips;
+    generate_on      = 1'b1;
+    generate_percent = 60;
+    evict_percent    = 25;
+    parity_on        = 1'b1;
+    parity_period    = 37;
+    run(cycles);
+    parity_on = 1'b0;
+    drain();
+    if (mshr_records.size() == 0 || rq_records.size() == 0) begin
+      fail("no parity error in the MSHR file or in the retry queue");
+    end
+    $display("tb_mshr: %0d MSHR and %0d retry-queue parity errors, %0d demands",
+             mshr_records.size(), rq_records.size(), demands_done);
+  endtask
+
   task automatic test_random(int cycles);
     int watermark;
     if ($value$plusargs("WATERMARK=%d", watermark)) begin
@@ -1897,7 +2132,7 @@ module tb_mshr #(
       end
     end
     run(40);
-    if (rq_model.size() + int'(rq_slot_valid) != 9) begin
+    if (rq_model.size() + rq_slots.size() != 9) begin
       fail($sformatf("%0d demands queued, expected 9", rq_model.size()));
     end
     drain();
@@ -1919,7 +2154,7 @@ module tb_mshr #(
       if (line_index >= MSHR_ENTRIES + RQ_ENTRIES + 6) break;
     end
     run(5);
-    if (rq_model.size() + int'(rq_slot_valid) != RQ_ENTRIES) begin
+    if (rq_model.size() + rq_slots.size() != RQ_ENTRIES) begin
       fail($sformatf("%0d queued, expected a full queue of %0d", rq_model.size(), RQ_ENTRIES));
     end
     if (sum_rq_retry == 0) fail("no RETRY counted with the retry queue full");
@@ -2089,6 +2324,7 @@ module tb_mshr #(
       "id_caps":       test_id_caps();
       "wb_wait":       test_wb_wait();
       "adopt":         test_adopt();
+      "parity":        test_parity(cycles);
       default:         fail({"unknown test ", test_name});
     endcase
 
