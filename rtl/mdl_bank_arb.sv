@@ -1,6 +1,7 @@
-// Bank slots of the next cycle, in this order: store writes, scrub writes,
-// partial-store reads, loads that have replayed often, the line mover, and the
-// other loads. Loads of one bank take turns, starting after the last winner.
+// Bank slots of the next cycle, in this order: store writes, store-lane scrub
+// writes, maintenance-lane scrub writes, partial-store reads, loads that have
+// replayed often, the line mover, and the other loads. Loads of one bank take
+// turns, starting after the last winner.
 module mdl_bank_arb
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
@@ -13,6 +14,8 @@ module mdl_bank_arb
     output logic         [  NUM_ST_PORTS-1:0] wr_gnt_o,
     input  bank_wr_req_t [  NUM_ST_PORTS-1:0] scrub_req_i,
     output logic         [  NUM_ST_PORTS-1:0] scrub_gnt_o,
+    input  bank_wr_req_t                      m_scrub_req_i,
+    output logic                              m_scrub_gnt_o,
     input  logic         [     NUM_BANKS-1:0] mover_rd_i,
     input  logic         [     NUM_BANKS-1:0] mover_wr_i,
     output logic         [     NUM_BANKS-1:0] mover_rd_gnt_o,
@@ -36,6 +39,7 @@ module mdl_bank_arb
     rd_gnt_o       = '0;
     wr_gnt_o       = '0;
     scrub_gnt_o    = '0;
+    m_scrub_gnt_o  = 1'b0;
     mover_rd_gnt_o = '0;
     mover_wr_gnt_o = '0;
     last_d         = last_q;
@@ -58,6 +62,11 @@ module mdl_bank_arb
           scrub_gnt_o[port] = 1'b1;
           taken             = 1'b1;
         end
+      end
+
+      if (!taken && m_scrub_req_i.valid && (m_scrub_req_i.bank == BANK_W'(bank))) begin
+        m_scrub_gnt_o = 1'b1;
+        taken         = 1'b1;
       end
 
       // Partial-store reads. A lost read costs a store its pass, a load only a replay.
@@ -121,6 +130,7 @@ module mdl_bank_arb
     `MDL_ASSERT(write_grant_requested, wr_gnt_o[port] |-> wr_req_i[port].valid)
     `MDL_ASSERT(scrub_grant_requested, scrub_gnt_o[port] |-> scrub_req_i[port].valid)
   end
+  `MDL_ASSERT(m_scrub_grant_requested, m_scrub_gnt_o |-> m_scrub_req_i.valid)
   `MDL_ASSERT(mover_grant_requested,
               ((mover_rd_gnt_o & ~mover_rd_i) == '0) && ((mover_wr_gnt_o & ~mover_wr_i) == '0))
   // Port 0 writes never lose their slot, which the store order relies on

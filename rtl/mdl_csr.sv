@@ -1,9 +1,11 @@
 // APB4 register block of the cache: configuration, interrupt, error injection
 // and the event counters. Transfers complete with no wait state. The read data
 // and the error response are decoded in the setup phase and registered, so the
-// APB outputs come straight from flops in the access phase.
+// APB outputs come straight from flops in the access phase. The error unit
+// decodes its own window, whose read data and decode we merge here.
 module mdl_csr
   import mdl_pkg::*;
+  import mdl_ras_pkg::RAS_IRQ_W;
 #(
     parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF
 ) (
@@ -23,7 +25,12 @@ module mdl_csr
     output cfg_t                         cfg_o,
     input  perf_evt_t                    perf_i,
     output inj_t                         inj_o,
-    input  logic                         inj_done_i
+    input  logic                         inj_done_i,
+
+    // Error unit
+    input logic [ RAS_IRQ_W-1:0] ras_irq_i,
+    input logic                  ras_mapped_i,
+    input logic [APB_DATA_W-1:0] ras_rdata_i
 );
 
   `include "mdl_assert.svh"
@@ -51,9 +58,9 @@ module mdl_csr
   localparam int unsigned INJ_BANK_LSB = 3;
   localparam int unsigned INJ_DOUBLE_BIT = 6;
 
-  // IRQ_STATUS causes. Bits 1 to 6 belong to the error unit and have no
-  // source yet.
+  // IRQ_STATUS causes. Bits 1 to 6 are the error unit's.
   localparam int unsigned IRQ_INJ_DONE = 0;
+  localparam int unsigned IRQ_RAS_LSB = 1;
 
   // ---------------------------------------------------------------------------
   // APB phases
@@ -98,6 +105,7 @@ module mdl_csr
   logic                 sel_inj_ctrl;
   logic                 sel_cnt_clear;
   logic                 sel_counter;
+  logic                 own_mapped;
   logic                 mapped;
   logic [CNT_IDX_W-1:0] cnt_index;
 
@@ -114,9 +122,10 @@ module mdl_csr
   assign sel_cnt_clear = (paddr_i == REG_CNT_CLEAR);
   assign sel_counter = (paddr_i >= REG_CNT_BASE) && (paddr_i < CNT_END) && (paddr_i[1:0] == 2'b00);
 
-  assign mapped = (paddr_i == REG_ID) || sel_mode || sel_watermark || sel_pf_ctrl ||
+  assign own_mapped = (paddr_i == REG_ID) || sel_mode || sel_watermark || sel_pf_ctrl ||
       sel_holdoff || sel_wd_limit || sel_irq_status || sel_irq_enable || sel_inj_ctrl ||
       sel_cnt_clear || sel_counter;
+  assign mapped = own_mapped || ras_mapped_i;
 
   // ---------------------------------------------------------------------------
   // Register values
@@ -173,7 +182,7 @@ module mdl_csr
       sel_irq_enable:      read_data = data_t'(irq_enable_q);
       sel_inj_ctrl:        read_data = inj_to_data(inj_q);
       sel_counter:         read_data = counter_read;
-      default:             read_data = '0;
+      default:             read_data = ras_rdata_i;
     endcase
   end
 
@@ -227,9 +236,10 @@ module mdl_csr
 
   // Interrupt causes, a cause that coincides with its clear stays set
   always_comb begin
-    irq_set               = '0;
-    irq_set[IRQ_INJ_DONE] = inj_done_i;
-    irq_status_d          = irq_status_q;
+    irq_set                         = '0;
+    irq_set[IRQ_INJ_DONE]           = inj_done_i;
+    irq_set[IRQ_RAS_LSB+:RAS_IRQ_W] = ras_irq_i;
+    irq_status_d                    = irq_status_q;
     if (access_write && sel_irq_status) begin
       irq_status_d = irq_status_d & ~irq_clear;
     end
@@ -360,6 +370,8 @@ module mdl_csr
   `MDL_ASSERT(inj_target_valid, inj_q.arm |-> inj_q.target inside {INJ_DATA, INJ_TAG, INJ_STATE})
   `MDL_ASSERT(inj_done_clears,
               inj_done_i && !(access_write && sel_inj_ctrl && pstrb_i[0]) |=> !inj_q.arm)
+  `MDL_ASSERT(windows_apart, !(own_mapped && ras_mapped_i))
+  `MDL_ASSERT(ras_data_in_window, !ras_mapped_i |-> ras_rdata_i == '0)
   `MDL_ASSERT(one_register_selected, $onehot0({sel_mode, sel_watermark, sel_pf_ctrl, sel_holdoff,
                                                sel_wd_limit, sel_irq_status, sel_irq_enable,
                                                sel_inj_ctrl, sel_cnt_clear, sel_counter}))

@@ -1,11 +1,13 @@
 // Meadowlands-L1D: 48 KB 12-way coherent L1 data cache.
 // The lanes in mdl_pipe own every tag and data access. Misses are decided by
-// mdl_mshr and the retry queue, fills and snoops reach the arrays only through
-// the maintenance lane, and mdl_link carries requests and responses to the home
-// node. mdl_pf feeds prefetches into free load-lane slots.
+// mdl_mshr and the retry queue, fills, snoops, scrubs and repairs reach the
+// arrays only through the maintenance lane, and mdl_link carries requests and
+// responses to the home node. mdl_pf feeds prefetches into free load-lane
+// slots, and mdl_ras collects errors and owns the error registers.
 module mdl_l1d
   import mdl_pkg::*;
   import mdl_pf_pkg::*;
+  import mdl_ras_pkg::*;
 #(
     parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
     parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
@@ -76,109 +78,131 @@ module mdl_l1d
 );
 
   // Configuration and events
-  cfg_t                                           cfg;
-  perf_evt_t                                      pipe_perf;
-  perf_evt_t                                      mshr_perf;
-  perf_evt_t                                      pf_perf;
-  perf_evt_t                                      perf;
-  inj_t                                           inj;
-  logic                                           inj_done;
+  cfg_t                                              cfg;
+  perf_evt_t                                         pipe_perf;
+  perf_evt_t                                         mshr_perf;
+  perf_evt_t                                         pf_perf;
+  perf_evt_t                                         perf;
+  inj_t                                              inj;
+  logic                                              inj_done;
 
   // Prefetcher
-  pf_train_t   [  NUM_LD_PORTS-1:0]               pf_train;
-  logic                                           pf_valid;
-  logic                                           pf_ready;
-  mem_op_t                                        pf_op;
-  pf_fill_t                                       pf_fill;
+  pf_train_t      [  NUM_LD_PORTS-1:0]               pf_train;
+  logic                                              pf_valid;
+  logic                                              pf_ready;
+  mem_op_t                                           pf_op;
+  pf_fill_t                                          pf_fill;
+
+  // Error unit
+  ras_data_evt_t  [NUM_CORE_LANES-1:0]               ras_data_evt;
+  ras_par_evt_t   [NUM_CORE_LANES-1:0]               ras_par_evt;
+  ras_entry_evt_t                                    mshr_ras_par;
+  ras_entry_evt_t                                    rq_ras_par;
+  m_req_t                                            m_ras_req;
+  logic                                              m_ras_ready;
+  m_act_t                                            m_ras_act;
+  ras_scrub_wr_t                                     m_scrub;
+  logic                                              m_scrub_gnt;
+  // The link takes the watchdog's retirements and releases once it has its
+  // error hooks, so these two are read by nothing yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  id_event_t                                         wd_retire;
+  id_event_t                                         wd_release;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                              wd_retire_ready;
+  line_t                                             wd_retire_line;
+  logic                                              ras_mapped;
+  logic           [    APB_DATA_W-1:0]               ras_rdata;
+  logic           [     RAS_IRQ_W-1:0]               ras_irq;
 
   // Arrays
-  set_t        [     NUM_LANES-1:0]               tag_rd_set;
-  tag_entry_t  [     NUM_LANES-1:0][NUM_WAYS-1:0] tag_rd_ways;
-  set_t                                           plru_rd_set;
-  plru_t                                          plru_rd;
-  lane_hit_t   [     NUM_LANES-1:0]               lane_hit;
-  tag_wr_t     [               1:0]               tag_wr;
-  bank_req_t   [     NUM_BANKS-1:0]               bank_req;
-  code_t       [     NUM_BANKS-1:0]               bank_rdata;
+  set_t           [     NUM_LANES-1:0]               tag_rd_set;
+  tag_entry_t     [     NUM_LANES-1:0][NUM_WAYS-1:0] tag_rd_ways;
+  set_t                                              plru_rd_set;
+  plru_t                                             plru_rd;
+  lane_hit_t      [     NUM_LANES-1:0]               lane_hit;
+  tag_wr_t        [               1:0]               tag_wr;
+  bank_req_t      [     NUM_BANKS-1:0]               bank_req;
+  code_t          [     NUM_BANKS-1:0]               bank_rdata;
 
   // Misses
-  miss_req_t   [NUM_MISS_PORTS-1:0]               miss_req;
-  miss_rsp_t   [NUM_MISS_PORTS-1:0]               miss_rsp;
-  line_t       [NUM_MISS_PORTS-1:0]               miss_line;
-  id_search_t  [NUM_MISS_PORTS-1:0]               id_search;
-  logic        [NUM_MISS_PORTS-1:0]               wb_search_hit;
-  logic        [NUM_CORE_LANES-1:0]               rq_hit;
+  miss_req_t      [NUM_MISS_PORTS-1:0]               miss_req;
+  miss_rsp_t      [NUM_MISS_PORTS-1:0]               miss_rsp;
+  line_t          [NUM_MISS_PORTS-1:0]               miss_line;
+  id_search_t     [NUM_MISS_PORTS-1:0]               id_search;
+  logic           [NUM_MISS_PORTS-1:0]               wb_search_hit;
+  logic           [NUM_CORE_LANES-1:0]               rq_hit;
 
   // Retry queue
-  rq_push_t    [NUM_MISS_PORTS-1:0]               rq_push;
-  logic        [        RQ_IDX_W:0]               rq_free_cnt;
-  logic                                           rq_waiters;
-  mshr_cmd_t                                      entry_freed;
-  rq_inj_t                                        rq_inj;
-  logic                                           rq_inj_ready;
+  rq_push_t       [NUM_MISS_PORTS-1:0]               rq_push;
+  logic           [        RQ_IDX_W:0]               rq_free_cnt;
+  logic                                              rq_waiters;
+  mshr_cmd_t                                         entry_freed;
+  rq_inj_t                                           rq_inj;
+  logic                                              rq_inj_ready;
 
   // MSHR file and link
-  mshr_req_t                                      mshr_req;
-  logic                                           mshr_req_ready;
-  req_sent_t                                      req_sent;
-  req_sent_t                                      beat_arrive;
-  id_update_t  [NUM_MISS_PORTS-1:0]               id_update;
-  logic        [            ID_W:0]               untracked_cnt;
-  logic        [            ID_W:0]               free_ids;
-  id_event_t                                      id_done;
-  pend_st_t                                       pend_st;
+  mshr_req_t                                         mshr_req;
+  logic                                              mshr_req_ready;
+  req_sent_t                                         req_sent;
+  req_sent_t                                         beat_arrive;
+  id_update_t     [NUM_MISS_PORTS-1:0]               id_update;
+  logic           [            ID_W:0]               untracked_cnt;
+  logic           [            ID_W:0]               free_ids;
+  id_event_t                                         id_done;
+  pend_st_t                                          pend_st;
 
   // Fills
-  logic                                           fill_valid;
-  logic                                           fill_ready;
-  fill_beat_t                                     fill_beat;
-  fill_ret_t   [  NUM_LD_PORTS-1:0]               fill_ret;
-  st_done_t                                       st_done;
-  logic                                           st_done_ready;
-  logic                                           ack_valid;
-  id_t                                            ack_id;
-  logic                                           ack_ready;
-  mshr_cmd_t                                      fill_claim;
-  mshr_cmd_t                                      fill_reissue;
-  mshr_cmd_t                                      fill_retire;
-  mshr_idx_t                                      view_idx;
-  mshr_view_t                                     view;
-  line_event_t [    FB_ENTRIES-1:0]               fill_busy;
-  fb_idx_t                                        fb_rd_slot;
-  code_t       [     NUM_BANKS-1:0]               fb_rd_data;
+  logic                                              fill_valid;
+  logic                                              fill_ready;
+  fill_beat_t                                        fill_beat;
+  fill_ret_t      [  NUM_LD_PORTS-1:0]               fill_ret;
+  st_done_t                                          st_done;
+  logic                                              st_done_ready;
+  logic                                              ack_valid;
+  id_t                                               ack_id;
+  logic                                              ack_ready;
+  mshr_cmd_t                                         fill_claim;
+  mshr_cmd_t                                         fill_reissue;
+  mshr_cmd_t                                         fill_retire;
+  mshr_idx_t                                         view_idx;
+  mshr_view_t                                        view;
+  line_event_t    [    FB_ENTRIES-1:0]               fill_busy;
+  fb_idx_t                                           fb_rd_slot;
+  code_t          [     NUM_BANKS-1:0]               fb_rd_data;
 
   // Maintenance lane
-  m_req_t                                         m_fill_req;
-  logic                                           m_fill_ready;
-  m_req_t                                         m_snp_req;
-  logic                                           m_snp_ready;
-  m_s3_t                                          m_s3;
-  m_act_t                                         m_fill_act;
-  m_act_t                                         m_snp_act;
-  m_done_t                                        m_done;
-  logic                                           mshr_m_hit;
-  mshr_idx_t                                      mshr_m_entry;
-  way_mask_t                                      mshr_busy_ways;
-  logic                                           snp_pending;
-  victim_t                                        victim;
-  line_rd_t    [     NUM_BANKS-1:0]               line_rd;
+  m_req_t                                            m_fill_req;
+  logic                                              m_fill_ready;
+  m_req_t                                            m_snp_req;
+  logic                                              m_snp_ready;
+  m_s3_t                                             m_s3;
+  m_act_t                                            m_fill_act;
+  m_act_t                                            m_snp_act;
+  m_done_t                                           m_done;
+  logic                                              mshr_m_hit;
+  mshr_idx_t                                         mshr_m_entry;
+  way_mask_t                                         mshr_busy_ways;
+  logic                                              snp_pending;
+  victim_t                                           victim;
+  line_rd_t       [     NUM_BANKS-1:0]               line_rd;
 
   // Write-back buffer
-  wb_alloc_t                                      wb_alloc;
-  wb_hdr_req_t                                    wb_hdr;
-  logic                                           wb_hdr_ready;
-  wb_idx_t                                        wb_beat_slot;
-  logic                                           wb_beat_sel;
-  logic        [        BEAT_W-1:0]               wb_beat_data;
-  logic        [    BEAT_WORDS-1:0]               wb_beat_poison;
-  wb_event_t                                      wb_ack;
-  line_event_t                                    wb_release;
-  logic                                           wb_snp_hit;
-  wb_idx_t                                        wb_snp_slot;
-  logic                                           wb_snp_sent;
-  wb_idx_t                                        wb_snp_rd_slot;
-  code_t       [WORDS_PER_LINE-1:0]               wb_snp_rd_data;
-  wb_event_t                                      wb_snp_mark;
+  wb_alloc_t                                         wb_alloc;
+  wb_hdr_req_t                                       wb_hdr;
+  logic                                              wb_hdr_ready;
+  wb_idx_t                                           wb_beat_slot;
+  logic                                              wb_beat_sel;
+  logic           [        BEAT_W-1:0]               wb_beat_data;
+  logic           [    BEAT_WORDS-1:0]               wb_beat_poison;
+  wb_event_t                                         wb_ack;
+  line_event_t                                       wb_release;
+  logic                                              wb_snp_hit;
+  wb_idx_t                                           wb_snp_slot;
+  logic                                              wb_snp_sent;
+  wb_idx_t                                           wb_snp_rd_slot;
+  code_t          [WORDS_PER_LINE-1:0]               wb_snp_rd_data;
+  wb_event_t                                         wb_snp_mark;
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
     assign miss_line[port] = line_of(miss_req[port].op.paddr);
@@ -225,13 +249,20 @@ module mdl_l1d
       .pf_valid_i     (pf_valid),
       .pf_ready_o     (pf_ready),
       .pf_op_i        (pf_op),
+      .ras_data_evt_o (ras_data_evt),
+      .ras_par_evt_o  (ras_par_evt),
       .m_fill_req_i   (m_fill_req),
       .m_fill_ready_o (m_fill_ready),
       .m_snp_req_i    (m_snp_req),
       .m_snp_ready_o  (m_snp_ready),
+      .m_ras_req_i    (m_ras_req),
+      .m_ras_ready_o  (m_ras_ready),
       .m_s3_o         (m_s3),
       .m_fill_act_i   (m_fill_act),
       .m_snp_act_i    (m_snp_act),
+      .m_ras_act_i    (m_ras_act),
+      .m_scrub_i      (m_scrub),
+      .m_scrub_gnt_o  (m_scrub_gnt),
       .m_done_o       (m_done),
       .wb_alloc_o     (wb_alloc),
       .fb_rd_slot_o   (fb_rd_slot),
@@ -453,6 +484,59 @@ module mdl_l1d
       .perf_o    (pf_perf)
   );
 
+  // Error unit. The MSHR file, the retry queue and the link have no error
+  // hooks yet, so their inputs are tied off and the watchdog never retires.
+  assign mshr_ras_par    = '0;
+  assign rq_ras_par      = '0;
+  assign wd_retire_ready = 1'b0;
+  assign wd_retire_line  = '0;
+
+  mdl_ras #(
+      .NUM_SETS(NUM_SETS)
+  ) u_ras (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg),
+      .data_evt_i       (ras_data_evt),
+      .par_evt_i        (ras_par_evt),
+      .mshr_par_i       (mshr_ras_par),
+      .rq_par_i         (rq_ras_par),
+      .bank_req_i       (bank_req),
+      .m_req_o          (m_ras_req),
+      .m_ready_i        (m_ras_ready),
+      .m_s3_i           (m_s3),
+      .victim_i         (victim),
+      .m_act_o          (m_ras_act),
+      .m_scrub_o        (m_scrub),
+      .m_scrub_gnt_i    (m_scrub_gnt),
+      .m_done_i         (m_done),
+      .req_valid_i      (req_valid_o),
+      .req_ready_i      (req_ready_i),
+      .req_i            (req_o),
+      .rsp_valid_i      (rsp_valid_i),
+      .rsp_ready_i      (rsp_ready_o),
+      .rsp_i            (rsp_i),
+      .snp_valid_i      (snp_valid_i),
+      .snp_ready_i      (snp_ready_o),
+      .snp_i            (snp_i),
+      .srsp_valid_i     (srsp_valid_o),
+      .srsp_ready_i     (srsp_ready_i),
+      .srsp_i           (srsp_o),
+      .wd_retire_o      (wd_retire),
+      .wd_retire_ready_i(wd_retire_ready),
+      .wd_retire_line_i (wd_retire_line),
+      .wd_release_o     (wd_release),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .apb_mapped_o     (ras_mapped),
+      .apb_rdata_o      (ras_rdata),
+      .irq_cause_o      (ras_irq)
+  );
+
   // Events. Each unit drives only its own fields, except dropped prefetches,
   // which the MSHR file and the prefetch queue both count. Their sum saturates
   // at the field's 3, which loses counts only when both drop more than three
@@ -469,23 +553,26 @@ module mdl_l1d
   mdl_csr #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_csr (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .psel_i    (psel_i),
-      .penable_i (penable_i),
-      .pwrite_i  (pwrite_i),
-      .paddr_i   (paddr_i),
-      .pwdata_i  (pwdata_i),
-      .pstrb_i   (pstrb_i),
-      .pprot_i   (pprot_i),
-      .pready_o  (pready_o),
-      .prdata_o  (prdata_o),
-      .pslverr_o (pslverr_o),
-      .irq_o     (irq_o),
-      .cfg_o     (cfg),
-      .perf_i    (perf),
-      .inj_o     (inj),
-      .inj_done_i(inj_done)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .psel_i      (psel_i),
+      .penable_i   (penable_i),
+      .pwrite_i    (pwrite_i),
+      .paddr_i     (paddr_i),
+      .pwdata_i    (pwdata_i),
+      .pstrb_i     (pstrb_i),
+      .pprot_i     (pprot_i),
+      .pready_o    (pready_o),
+      .prdata_o    (prdata_o),
+      .pslverr_o   (pslverr_o),
+      .irq_o       (irq_o),
+      .cfg_o       (cfg),
+      .perf_i      (perf),
+      .inj_o       (inj),
+      .inj_done_i  (inj_done),
+      .ras_irq_i   (ras_irq),
+      .ras_mapped_i(ras_mapped),
+      .ras_rdata_i (ras_rdata)
   );
 
 endmodule

@@ -7,6 +7,7 @@ module mdl_pipe
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
   import mdl_pf_pkg::*;
+  import mdl_ras_pkg::*;
 #(
     parameter int unsigned NUM_SETS = NUM_SETS_DEF
 ) (
@@ -63,19 +64,28 @@ module mdl_pipe
     output logic                         pf_ready_o,
     input  mem_op_t                      pf_op_i,
 
+    // Error events
+    output ras_data_evt_t [NUM_CORE_LANES-1:0] ras_data_evt_o,
+    output ras_par_evt_t  [NUM_CORE_LANES-1:0] ras_par_evt_o,
+
     // Maintenance lane
-    input  m_req_t                    m_fill_req_i,
-    output logic                      m_fill_ready_o,
-    input  m_req_t                    m_snp_req_i,
-    output logic                      m_snp_ready_o,
-    output m_s3_t                     m_s3_o,
-    input  m_act_t                    m_fill_act_i,
-    input  m_act_t                    m_snp_act_i,
-    output m_done_t                   m_done_o,
-    output wb_alloc_t                 wb_alloc_o,
-    output fb_idx_t                   fb_rd_slot_o,
-    input  code_t     [NUM_BANKS-1:0] fb_rd_data_i,
-    output line_rd_t  [NUM_BANKS-1:0] line_rd_o,
+    input  m_req_t                        m_fill_req_i,
+    output logic                          m_fill_ready_o,
+    input  m_req_t                        m_snp_req_i,
+    output logic                          m_snp_ready_o,
+    input  m_req_t                        m_ras_req_i,
+    output logic                          m_ras_ready_o,
+    output m_s3_t                         m_s3_o,
+    input  m_act_t                        m_fill_act_i,
+    input  m_act_t                        m_snp_act_i,
+    input  m_act_t                        m_ras_act_i,
+    input  ras_scrub_wr_t                 m_scrub_i,
+    output logic                          m_scrub_gnt_o,
+    output m_done_t                       m_done_o,
+    output wb_alloc_t                     wb_alloc_o,
+    output fb_idx_t                       fb_rd_slot_o,
+    input  code_t         [NUM_BANKS-1:0] fb_rd_data_i,
+    output line_rd_t      [NUM_BANKS-1:0] line_rd_o,
 
     output perf_evt_t perf_o
 );
@@ -140,6 +150,10 @@ module mdl_pipe
   set_t         [    NUM_STAGES-1:0]                 m_busy_set;
 
   // Line mover
+  // Maintenance-lane scrub write
+  bank_wr_req_t                                      m_scrub_req;
+  bank_acc_t                                         m_scrub_acc;
+
   logic                                              move_valid;
   move_t                                             move;
   logic         [  MOVE_COUNT_W-1:0]                 move_inflight;
@@ -233,7 +247,9 @@ module mdl_pipe
         .rq_hit_o       (rq_hit_o[port]),
         .hit_evt_o      (hit_evt[port]),
         .miss_evt_o     (miss_evt[port]),
-        .train_o        (pf_train_o[port])
+        .train_o        (pf_train_o[port]),
+        .data_evt_o     (ras_data_evt_o[port]),
+        .par_evt_o      (ras_par_evt_o[port])
     );
   end
 
@@ -309,7 +325,9 @@ module mdl_pipe
         .lane_hit_o     (lane_hit_o[LANE]),
         .rq_hit_o       (rq_hit_o[LANE]),
         .hit_evt_o      (hit_evt[LANE]),
-        .miss_evt_o     (miss_evt[LANE])
+        .miss_evt_o     (miss_evt[LANE]),
+        .data_evt_o     (ras_data_evt_o[LANE]),
+        .par_evt_o      (ras_par_evt_o[LANE])
     );
   end
 
@@ -446,6 +464,8 @@ module mdl_pipe
       .m_fill_ready_o   (m_fill_ready_o),
       .m_snp_req_i      (m_snp_req_i),
       .m_snp_ready_o    (m_snp_ready_o),
+      .m_ras_req_i      (m_ras_req_i),
+      .m_ras_ready_o    (m_ras_ready_o),
       .st_busy_valid_i  (st_busy_valid),
       .st_busy_set_i    (st_busy_set),
       .move_busy_valid_i(move_busy_valid),
@@ -461,6 +481,11 @@ module mdl_pipe
       .m_s3_o           (m_s3_o),
       .m_fill_act_i     (m_fill_act_i),
       .m_snp_act_i      (m_snp_act_i),
+      .m_ras_act_i      (m_ras_act_i),
+      .scrub_i          (m_scrub_i),
+      .scrub_req_o      (m_scrub_req),
+      .scrub_gnt_i      (m_scrub_gnt_o),
+      .scrub_acc_o      (m_scrub_acc),
       .wb_alloc_o       (wb_alloc_o),
       .rel_valid_o      (rel_valid),
       .rel_line_o       (rel_line_o),
@@ -507,6 +532,8 @@ module mdl_pipe
       .wr_gnt_o      (wr_gnt),
       .scrub_req_i   (scrub_req),
       .scrub_gnt_o   (scrub_gnt),
+      .m_scrub_req_i (m_scrub_req),
+      .m_scrub_gnt_o (m_scrub_gnt_o),
       .mover_rd_i    (mover_rd_want),
       .mover_wr_i    (mover_wr_want),
       .mover_rd_gnt_o(mover_rd_gnt),
@@ -514,7 +541,10 @@ module mdl_pipe
   );
 
   // Each bank has at most one access a cycle, by the slots granted a cycle ahead
-  logic [NUM_BANKS-1:0][NUM_CORE_LANES+2*NUM_ST_PORTS:0] bank_users;
+  localparam int unsigned USER_MOVER = NUM_CORE_LANES + NUM_ST_PORTS;
+  localparam int unsigned USER_M_SCRUB = USER_MOVER + NUM_ST_PORTS + 1;
+
+  logic [NUM_BANKS-1:0][USER_M_SCRUB:0] bank_users;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -548,7 +578,14 @@ module mdl_pipe
         bank_req_o[bank].we    = mover_acc[bank].we;
         bank_req_o[bank].row   = mover_acc[bank].row;
         bank_req_o[bank].wdata = mover_acc[bank].wdata;
-        bank_users[bank][NUM_CORE_LANES+NUM_ST_PORTS] = 1'b1;
+        bank_users[bank][USER_MOVER] = 1'b1;
+      end
+      if (m_scrub_acc.en && (m_scrub_acc.bank == BANK_W'(bank))) begin
+        bank_req_o[bank].en    = 1'b1;
+        bank_req_o[bank].we    = m_scrub_acc.we;
+        bank_req_o[bank].row   = m_scrub_acc.row;
+        bank_req_o[bank].wdata = m_scrub_acc.wdata;
+        bank_users[bank][USER_M_SCRUB] = 1'b1;
       end
     end
   end

@@ -9,6 +9,7 @@ module mdl_pipe_load_lane
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
   import mdl_pf_pkg::*;
+  import mdl_ras_pkg::*;
 #(
     parameter int unsigned NUM_SETS = NUM_SETS_DEF,
     parameter int unsigned PORT     = 0
@@ -64,7 +65,9 @@ module mdl_pipe_load_lane
     output logic          rq_hit_o,
     output logic          hit_evt_o,
     output logic          miss_evt_o,
-    output pf_train_t     train_o
+    output pf_train_t     train_o,
+    output ras_data_evt_t data_evt_o,
+    output ras_par_evt_t  par_evt_o
 );
 
   `include "mdl_assert.svh"
@@ -143,6 +146,7 @@ module mdl_pipe_load_lane
     logic     hit;
     way_t     hit_way;
     logic     hit_prefetch;
+    logic     hit_dirty;
     row_t     row;
     logic     tag_written;
   } s3_t;
@@ -153,6 +157,7 @@ module mdl_pipe_load_lane
     status_e                 status;
     way_t                    hit_way;
     logic                    hit_prefetch;
+    logic                    hit_dirty;
     code_t                   code;
     logic [NUM_ST_PORTS-1:0] forward;
     logic                    miss_sent;
@@ -174,6 +179,8 @@ module mdl_pipe_load_lane
   held_t held_q, held_d;
   logic resp_valid_q, resp_valid_d;
   ld_resp_t resp_q, resp_d;
+  ras_data_evt_t data_evt_q, data_evt_d;
+  ras_par_evt_t par_evt_q, par_evt_d;
   logic                             active_q;
   logic                             rq_wait_q;
 
@@ -349,11 +356,20 @@ module mdl_pipe_load_lane
   tag_cmp_t s2_cmp;
   logic     s2_lookup;
   logic     s2_replay;
+  logic     s2_lost;
   set_t     s2_set;
 
   assign s2_set = set_of(s2_q.op.op.paddr);
   assign s2_cmp = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
   assign s2_lookup = s2_q.valid && !s2_q.op.from_fill && (s2_q.status == STATUS_DONE);
+
+  // A lost way near our tag may hold the only copy of the line, so the access is
+  // answered ERROR ahead of any hit. The bank read is not gated, to keep the
+  // near compare off the bank enable, and its word is ignored.
+  way_mask_t s2_lost_ways;
+
+  assign s2_lost_ways = lost_near(s2_q.ways, tag_of(s2_q.op.op.paddr));
+  assign s2_lost = s2_lookup && !s2_cmp.parity_error && (s2_lost_ways != '0);
 
   // A parity error replays until the error unit repairs the way. A hit on a way
   // whose tag is written now, or was written while this op read the tags, also
@@ -382,22 +398,33 @@ module mdl_pipe_load_lane
   always_comb begin
     s3_d.valid        = s2_q.valid && !s2_replay;
     s3_d.op           = s2_q.op;
-    s3_d.status       = s2_q.status;
+    s3_d.status       = s2_lost ? STATUS_ERROR : s2_q.status;
     s3_d.read         = rd_acc_o.en;
     s3_d.hit          = s2_cmp.hit;
     s3_d.hit_way      = s2_cmp.way;
     s3_d.hit_prefetch = s2_cmp.state.prefetch;
+    s3_d.hit_dirty    = s2_cmp.state.dirty;
     s3_d.row          = rd_acc_o.row;
     s3_d.tag_written  = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
   end
 
-  // Training
+  // Training and parity events
   always_comb begin
     train_o       = '0;
     train_o.valid = s2_q.valid && s2_q.op.train && (s2_q.status == STATUS_DONE);
     train_o.pc    = s2_q.op.pc;
     train_o.paddr = s2_q.op.op.paddr;
   end
+
+  always_comb begin
+    par_evt_d           = '0;
+    par_evt_d.valid     = s2_lookup && s2_cmp.parity_error;
+    par_evt_d.set       = s2_set;
+    par_evt_d.tag_bad   = tag_parity_bad(s2_q.ways);
+    par_evt_d.state_bad = state_parity_bad(s2_q.ways);
+  end
+
+  assign par_evt_o = par_evt_q;
 
   // ---------------------------------------------------------------------------
   // S3: bank data, miss request
@@ -439,6 +466,7 @@ module mdl_pipe_load_lane
     s4_d.status       = s3_q.status;
     s4_d.hit_way      = s3_q.hit_way;
     s4_d.hit_prefetch = s3_q.hit_prefetch;
+    s4_d.hit_dirty    = s3_q.hit_dirty;
     s4_d.code         = bank_rdata_i[bank_of(s3_q.op.op.paddr)];
     s4_d.miss_sent    = s3_miss && !s3_replay;
     s4_d.miss_port    = miss_port_i;
@@ -455,8 +483,10 @@ module mdl_pipe_load_lane
   code_t     s4_code;
   logic      s4_ce;
   logic      s4_ue;
+  logic      s4_poison;
   logic      s4_prefetch;
   logic      s4_read;
+  logic      s4_refetch;
   miss_act_e s4_act;
   logic      s4_respond;
   status_e   s4_status;
@@ -486,7 +516,7 @@ module mdl_pipe_load_lane
       .syndrome_o(),
       .ce_o      (s4_ce),
       .ue_o      (s4_ue),
-      .poison_o  ()
+      .poison_o  (s4_poison)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -500,6 +530,10 @@ module mdl_pipe_load_lane
   assign s4_released = s4_read && tag_write_hits_way(
       tag_wr_i, set_of(s4_q.op.op.paddr), s4_q.hit_way
   );
+
+  // A raw double-bit error in a clean line is not answered. The error unit
+  // invalidates the line, and the load replays until it misses and refetches.
+  assign s4_refetch = s4_read && !s4_released && s4_ue && !s4_poison && !s4_q.hit_dirty;
 
   always_comb begin
     s4_respond = 1'b0;
@@ -520,7 +554,7 @@ module mdl_pipe_load_lane
       end else if (s4_q.miss_sent) begin
         s4_respond = (s4_act == MISS_RETRY);
         s4_status  = STATUS_RETRY;
-      end else if (s4_released) begin
+      end else if (s4_released || s4_refetch) begin
         s4_respond = 1'b0;
       end else if (s4_ue) begin
         s4_respond = 1'b1;
@@ -537,9 +571,9 @@ module mdl_pipe_load_lane
 
   // A corrected word in S5 takes this cycle's response slot
   assign s4_stolen = s4_respond && held_q.valid;
-  assign s4_replay = s4_stolen || s4_released ||
+  assign s4_replay = s4_stolen || s4_released || s4_refetch ||
       (s4_q.valid && s4_q.miss_sent && (s4_act == MISS_REPLAY));
-  assign s4_hit_done = s4_read && !s4_stolen && !s4_released;
+  assign s4_hit_done = s4_read && !s4_stolen && !s4_released && !s4_refetch;
 
   always_comb begin
     lane_hit_o = '0;
@@ -558,7 +592,11 @@ module mdl_pipe_load_lane
   );
 
   // A corrected word reports its retried hit when it is answered
-  assign rq_hit_o = (s4_hit_done && !s4_hold && s4_q.op.op.retried) ||
+  // A retried load answered ERROR near a lost way also completes here
+  logic s4_lost_done;
+
+  assign s4_lost_done = s4_q.valid && !s4_prefetch && (s4_q.status == STATUS_ERROR) && !s4_stolen;
+  assign rq_hit_o = (((s4_hit_done && !s4_hold) || s4_lost_done) && s4_q.op.op.retried) ||
       (held_q.valid && !held_released && held_q.op.op.retried);
   assign hit_evt_o = s4_hit_done;
 
@@ -569,6 +607,19 @@ module mdl_pipe_load_lane
     held_d.hit_way = s4_q.hit_way;
     held_d.code    = s4_code;
   end
+
+  // A word read with an error goes to the error unit with the raw code word.
+  // A stolen ERROR answer reads again on its replay and reports then.
+  always_comb begin
+    data_evt_d       = '0;
+    data_evt_d.valid = s4_read && !s4_released && !s4_stolen && (s4_ce || s4_ue);
+    data_evt_d.paddr = s4_q.op.op.paddr;
+    data_evt_d.way   = s4_q.hit_way;
+    data_evt_d.dirty = s4_q.hit_dirty;
+    data_evt_d.code  = s4_code;
+  end
+
+  assign data_evt_o = data_evt_q;
 
   // ---------------------------------------------------------------------------
   // S5: response and late correction
@@ -657,6 +708,8 @@ module mdl_pipe_load_lane
       held_q       <= '0;
       resp_valid_q <= 1'b0;
       resp_q       <= '0;
+      data_evt_q   <= '0;
+      par_evt_q    <= '0;
     end else begin
       active_q     <= 1'b1;
       rq_wait_q    <= rq_valid_i && !rq_ready_o;
@@ -667,6 +720,8 @@ module mdl_pipe_load_lane
       held_q       <= held_d;
       resp_valid_q <= resp_valid_d;
       resp_q       <= resp_d;
+      data_evt_q   <= data_evt_d;
+      par_evt_q    <= par_evt_d;
     end
   end
 

@@ -1,11 +1,12 @@
-// The maintenance lane carries snoops and fills, one pass a cycle.
-// A pass reads its set's tags and PLRU in S1, compares in S2 and is offered to
-// its owner in S3, whose answer we apply from S4: a tag write, a release, a
-// write-back slot, and a line move handed to the line mover. A pass enters only
-// when no other pass, line move or store holds its set.
+// The maintenance lane carries snoops, fills, scrubs and repairs, one pass a
+// cycle. A pass reads its set's tags and PLRU in S1, compares in S2 and is
+// offered to its owner in S3, whose answer we apply from S4: a tag write, a
+// release, a write-back slot, a scrub write, and a line move handed to the line
+// mover. A pass enters only when no other pass, line move or store holds its set.
 module mdl_pipe_mlane
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
+  import mdl_ras_pkg::*;
 #(
     parameter  int unsigned NUM_SETS = NUM_SETS_DEF,
     localparam int unsigned PTR_W    = $clog2(MOVE_DEPTH)
@@ -18,6 +19,8 @@ module mdl_pipe_mlane
     output logic   m_fill_ready_o,
     input  m_req_t m_snp_req_i,
     output logic   m_snp_ready_o,
+    input  m_req_t m_ras_req_i,
+    output logic   m_ras_ready_o,
 
     // Sets held elsewhere
     input logic [NUM_ST_PORTS-1:0][3:0] st_busy_valid_i,
@@ -41,6 +44,13 @@ module mdl_pipe_mlane
     output m_s3_t  m_s3_o,
     input  m_act_t m_fill_act_i,
     input  m_act_t m_snp_act_i,
+    input  m_act_t m_ras_act_i,
+
+    // Scrub write, asked for in S3 and made in S4
+    input  ras_scrub_wr_t scrub_i,
+    output bank_wr_req_t  scrub_req_o,
+    input  logic          scrub_gnt_i,
+    output bank_acc_t     scrub_acc_o,
 
     // S4 results
     output wb_alloc_t wb_alloc_o,
@@ -88,9 +98,10 @@ module mdl_pipe_mlane
   } s3_t;
 
   typedef struct packed {
-    pass_t  pass;
-    m_act_t act;
-    tag_t   rd_tag;
+    pass_t         pass;
+    m_act_t        act;
+    tag_t          rd_tag;
+    ras_scrub_wr_t scrub;
   } s4_t;
 
   logic active_q;
@@ -108,6 +119,10 @@ module mdl_pipe_mlane
   logic                    room;
   logic                    snp_free;
   logic                    fill_free;
+  logic                    ras_free;
+  logic                    snp_take;
+  logic                    fill_take;
+  logic                    ras_take;
 
   // Sets held by passes, line moves and stores
   localparam int unsigned NUM_HOLDERS = 4 + 4 * NUM_ST_PORTS + MOVE_DEPTH;
@@ -148,24 +163,36 @@ module mdl_pipe_mlane
 
   assign snp_free = set_free(set_of_line(m_snp_req_i.line), holder_valid, holder_set);
   assign fill_free = set_free(set_of_line(m_fill_req_i.line), holder_valid, holder_set);
+  assign ras_free = set_free(set_of_line(m_ras_req_i.line), holder_valid, holder_set);
 
+  // Snoops first, then fills, then the error unit's scrubs and repairs
   assign m_snp_ready_o = room && snp_free;
-  assign m_fill_ready_o = room && fill_free && !(m_snp_req_i.valid && m_snp_ready_o);
+  assign snp_take = m_snp_req_i.valid && m_snp_ready_o;
+  assign m_fill_ready_o = room && fill_free && !snp_take;
+  assign fill_take = m_fill_req_i.valid && m_fill_ready_o;
+  assign m_ras_ready_o = room && ras_free && !snp_take && !fill_take;
+  assign ras_take = m_ras_req_i.valid && m_ras_ready_o;
 
   always_comb begin
     s1_d = '0;
-    if (m_snp_req_i.valid && m_snp_ready_o) begin
+    if (snp_take) begin
       s1_d.valid = 1'b1;
       s1_d.kind  = m_snp_req_i.kind;
       s1_d.src   = m_snp_req_i.src;
       s1_d.line  = m_snp_req_i.line;
       s1_d.set   = set_of_line(m_snp_req_i.line);
-    end else if (m_fill_req_i.valid && m_fill_ready_o) begin
+    end else if (fill_take) begin
       s1_d.valid = 1'b1;
       s1_d.kind  = m_fill_req_i.kind;
       s1_d.src   = m_fill_req_i.src;
       s1_d.line  = m_fill_req_i.line;
       s1_d.set   = set_of_line(m_fill_req_i.line);
+    end else if (ras_take) begin
+      s1_d.valid = 1'b1;
+      s1_d.kind  = m_ras_req_i.kind;
+      s1_d.src   = m_ras_req_i.src;
+      s1_d.line  = m_ras_req_i.line;
+      s1_d.set   = set_of_line(m_ras_req_i.line);
     end
   end
 
@@ -210,6 +237,7 @@ module mdl_pipe_mlane
   // ---------------------------------------------------------------------------
 
   m_act_t s3_act;
+  logic   s3_scrub;
 
   always_comb begin
     m_s3_o         = '0;
@@ -224,12 +252,26 @@ module mdl_pipe_mlane
     m_s3_o.plru    = s3_q.plru;
   end
 
-  assign s3_act = (s3_q.pass.kind == MOP_SNOOP) ? m_snp_act_i : m_fill_act_i;
+  always_comb begin
+    case (s3_q.pass.kind)
+      MOP_SNOOP:             s3_act = m_snp_act_i;
+      MOP_SCRUB, MOP_REPAIR: s3_act = m_ras_act_i;
+      default:               s3_act = m_fill_act_i;
+    endcase
+  end
+
+  // The scrub's bank slot is granted in the same cycle, and a pass that gets
+  // none is replayed by its owner
+  assign s3_scrub = s3_q.pass.valid && (s3_q.pass.kind == MOP_SCRUB) && scrub_i.valid;
+  assign scrub_req_o.valid = s3_scrub;
+  assign scrub_req_o.bank = scrub_i.bank;
 
   always_comb begin
-    s4_d.pass   = s3_q.pass;
-    s4_d.act    = s3_act;
-    s4_d.rd_tag = '0;
+    s4_d.pass        = s3_q.pass;
+    s4_d.act         = s3_act;
+    s4_d.rd_tag      = '0;
+    s4_d.scrub       = scrub_i;
+    s4_d.scrub.valid = s3_scrub && scrub_gnt_i;
     for (int way = 0; way < NUM_WAYS; way++) begin
       if (s3_act.rd_way == way_t'(way)) begin
         s4_d.rd_tag = s3_q.ways[way].tag;
@@ -266,6 +308,15 @@ module mdl_pipe_mlane
 
   assign rel_valid_o = s4_apply && s4_q.act.release_line;
   assign rel_line_o  = s4_q.act.rel_line;
+
+  always_comb begin
+    scrub_acc_o       = '0;
+    scrub_acc_o.en    = s4_apply && s4_q.scrub.valid;
+    scrub_acc_o.we    = 1'b1;
+    scrub_acc_o.bank  = s4_q.scrub.bank;
+    scrub_acc_o.row   = s4_q.scrub.row;
+    scrub_acc_o.wdata = s4_q.scrub.code;
+  end
 
   always_comb begin
     move_o            = '0;
@@ -392,10 +443,13 @@ module mdl_pipe_mlane
 `ifndef SYNTHESIS
   `MDL_ASSERT_HANDSHAKE(snp_req_hs, m_snp_req_i.valid, m_snp_ready_o, m_snp_req_i)
   `MDL_ASSERT_HANDSHAKE(fill_req_hs, m_fill_req_i.valid, m_fill_ready_o, m_fill_req_i)
+  `MDL_ASSERT_HANDSHAKE(ras_req_hs, m_ras_req_i.valid, m_ras_ready_o, m_ras_req_i)
   `MDL_ASSERT(snp_kind, m_snp_req_i.valid |-> m_snp_req_i.kind == MOP_SNOOP)
   `MDL_ASSERT(fill_kind, m_fill_req_i.valid |-> m_fill_req_i.kind == MOP_FILL)
-  `MDL_ASSERT(one_entry,
-              !(m_snp_req_i.valid && m_snp_ready_o && m_fill_req_i.valid && m_fill_ready_o))
+  `MDL_ASSERT(ras_kind, m_ras_req_i.valid |-> m_ras_req_i.kind inside {MOP_SCRUB, MOP_REPAIR})
+  `MDL_ASSERT(one_entry, $onehot0({snp_take, fill_take, ras_take}))
+  `MDL_ASSERT(scrub_in_scrub_pass, scrub_acc_o.en |-> s4_q.pass.kind == MOP_SCRUB)
+  `MDL_ASSERT(scrub_without_move, s4_q.scrub.valid |-> !s4_move)
   `MDL_ASSERT(done_no_overflow, done_count_q <= MOVE_COUNT_W'(MOVE_DEPTH))
   `MDL_ASSERT(held_bound, held <= (MOVE_COUNT_W + 2)'(MOVE_DEPTH))
   // A way gets new data only after its old tag was invalidated

@@ -6,6 +6,7 @@
 module mdl_pipe_store_lane
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
+  import mdl_ras_pkg::*;
 #(
     parameter int unsigned NUM_SETS = NUM_SETS_DEF,
     parameter int unsigned PORT     = 0
@@ -83,10 +84,12 @@ module mdl_pipe_store_lane
     output logic       pend_clear_o,
 
     // Results
-    output lane_hit_t lane_hit_o,
-    output logic      rq_hit_o,
-    output logic      hit_evt_o,
-    output logic      miss_evt_o
+    output lane_hit_t     lane_hit_o,
+    output logic          rq_hit_o,
+    output logic          hit_evt_o,
+    output logic          miss_evt_o,
+    output ras_data_evt_t data_evt_o,
+    output ras_par_evt_t  par_evt_o
 );
 
   `include "mdl_assert.svh"
@@ -151,9 +154,11 @@ module mdl_pipe_store_lane
     logic     retry;
     logic     perform;
     logic     miss_path;
+    logic     lost;
     logic     read;
     logic     hit;
     way_t     hit_way;
+    logic     hit_dirty;
     row_t     row;
     logic     tag_written;
   } s3_t;
@@ -166,7 +171,9 @@ module mdl_pipe_store_lane
     logic                    written;
     logic                    miss_sent;
     logic [PORT_W-1:0]       miss_port;
+    logic                    lost;
     way_t                    hit_way;
+    logic                    hit_dirty;
     row_t                    row;
     code_t                   code;
     logic [NUM_ST_PORTS-1:0] forward;
@@ -183,6 +190,8 @@ module mdl_pipe_store_lane
   st_write_t st_s5_q, st_s5_d;
   logic resp_valid_q, resp_valid_d;
   st_resp_t resp_q, resp_d;
+  ras_data_evt_t data_evt_q, data_evt_d;
+  ras_par_evt_t par_evt_q, par_evt_d;
   logic     active_q;
   logic     rq_wait_q;
   logic     done_wait_q;
@@ -288,21 +297,29 @@ module mdl_pipe_store_lane
   // S2: tag compare, partial read
   // ---------------------------------------------------------------------------
 
-  tag_cmp_t s2_cmp;
-  logic     s2_live;
-  logic     s2_writable;
-  logic     s2_fail;
-  logic     s2_miss_path;
-  logic     s2_rfo_miss;
-  set_t     s2_set;
+  tag_cmp_t  s2_cmp;
+  logic      s2_live;
+  logic      s2_lookup;
+  logic      s2_writable;
+  way_mask_t s2_lost_ways;
+  logic      s2_lost;
+  logic      s2_fail;
+  logic      s2_miss_path;
+  logic      s2_rfo_miss;
+  set_t      s2_set;
 
-  assign s2_set       = set_of(s2_q.op.op.paddr);
-  assign s2_cmp       = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
-  assign s2_live      = s2_q.valid && is_store(s2_q.op) && !s2_q.retry;
-  assign s2_writable  = s2_cmp.hit && s2_cmp.state.writable;
-  assign s2_fail      = s2_live && s2_cmp.parity_error;
-  assign s2_miss_path = s2_live && !s2_cmp.parity_error && !s2_writable;
-  assign s2_rfo_miss  = s2_q.valid && is_rfo(s2_q.op) && !s2_cmp.parity_error && !s2_writable;
+  // A store near a lost way is answered ERROR and neither written nor sent,
+  // and an RFO there is dropped
+  assign s2_set = set_of(s2_q.op.op.paddr);
+  assign s2_cmp = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
+  assign s2_live = s2_q.valid && is_store(s2_q.op) && !s2_q.retry;
+  assign s2_lookup = s2_live || (s2_q.valid && is_rfo(s2_q.op));
+  assign s2_writable = s2_cmp.hit && s2_cmp.state.writable;
+  assign s2_lost_ways = lost_near(s2_q.ways, tag_of(s2_q.op.op.paddr));
+  assign s2_lost = !s2_cmp.parity_error && (s2_lost_ways != '0);
+  assign s2_fail = s2_live && s2_cmp.parity_error;
+  assign s2_miss_path = s2_live && !s2_cmp.parity_error && !s2_lost && !s2_writable;
+  assign s2_rfo_miss = s2_lookup && !s2_live && !s2_cmp.parity_error && !s2_lost && !s2_writable;
 
   always_comb begin
     rd_acc_o = '0;
@@ -316,14 +333,26 @@ module mdl_pipe_store_lane
     s3_d.valid       = s2_q.valid;
     s3_d.op          = s2_q.op;
     s3_d.retry       = s2_q.retry || (is_store(s2_q.op) && (s2_fail || doom_i[2]));
-    s3_d.perform     = s2_live && !s2_cmp.parity_error && s2_writable;
+    s3_d.perform     = s2_live && !s2_cmp.parity_error && !s2_lost && s2_writable;
     s3_d.miss_path   = s2_miss_path || s2_rfo_miss;
+    s3_d.lost        = s2_live && s2_lost;
     s3_d.read        = rd_acc_o.en;
     s3_d.hit         = s2_cmp.hit;
     s3_d.hit_way     = s2_cmp.way;
+    s3_d.hit_dirty   = s2_cmp.state.dirty;
     s3_d.row         = rd_acc_o.row;
     s3_d.tag_written = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
   end
+
+  always_comb begin
+    par_evt_d           = '0;
+    par_evt_d.valid     = s2_lookup && s2_cmp.parity_error;
+    par_evt_d.set       = s2_set;
+    par_evt_d.tag_bad   = tag_parity_bad(s2_q.ways);
+    par_evt_d.state_bad = state_parity_bad(s2_q.ways);
+  end
+
+  assign par_evt_o = par_evt_q;
 
   // ---------------------------------------------------------------------------
   // S3: write slot, miss request, forwarding match
@@ -375,7 +404,9 @@ module mdl_pipe_store_lane
     s4_d.written   = s3_q.perform && wr_gnt_i;
     s4_d.miss_sent = s3_offer && miss_gnt_i;
     s4_d.miss_port = miss_port_i;
+    s4_d.lost      = s3_q.lost;
     s4_d.hit_way   = s3_q.hit_way;
+    s4_d.hit_dirty = s3_q.hit_dirty;
     s4_d.row       = row_of(s3_q.hit_way, set_of(s3_q.op.op.paddr));
     s4_d.code      = bank_rdata_i[bank_of(s3_q.op.op.paddr)];
     for (int port = 0; port < NUM_ST_PORTS; port++) begin
@@ -394,6 +425,8 @@ module mdl_pipe_store_lane
   code_t     s4_wdata;
   logic      s4_ce;
   logic      s4_ue;
+  logic      s4_poison;
+  logic      s4_refetch;
   logic      s4_live;
   logic      s4_partial;
   logic      s4_fail;
@@ -420,7 +453,7 @@ module mdl_pipe_store_lane
       .syndrome_o(),
       .ce_o      (s4_ce),
       .ue_o      (s4_ue),
-      .poison_o  ()
+      .poison_o  (s4_poison)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -441,9 +474,13 @@ module mdl_pipe_store_lane
     end
   end
 
+  // A raw double-bit error in a clean line is left for the error unit to
+  // invalidate, and the store is retried until it misses
+  assign s4_refetch = s4_q.perform && s4_partial && s4_ue && !s4_poison && !s4_q.hit_dirty;
+
   assign s4_act = pick_miss_act(miss_rsp_i, s4_q.miss_port);
   assign s4_live = s4_q.valid && is_store(s4_q.op) && !s4_q.retry;
-  assign s4_fail = s4_live && ((s4_q.perform && s4_partial && s4_ce) ||
+  assign s4_fail = s4_live && ((s4_q.perform && s4_partial && (s4_ce || s4_refetch)) ||
                                (s4_q.miss_sent && ((s4_act == MISS_RETRY) ||
                                                    (s4_act == MISS_REPLAY))));
   assign s4_write = s4_live && s4_q.written && !s4_fail && !doom_i[4];
@@ -470,6 +507,9 @@ module mdl_pipe_store_lane
       end else if (s4_q.retry || s4_fail || doom_i[4]) begin
         s4_respond = 1'b1;
         s4_status  = STATUS_RETRY;
+      end else if (s4_q.lost) begin
+        s4_respond = 1'b1;
+        s4_status  = STATUS_ERROR;
       end else if (s4_write) begin
         s4_respond = 1'b1;
       end
@@ -497,6 +537,19 @@ module mdl_pipe_store_lane
     st_s5_d.row   = wr_acc_o.row;
     st_s5_d.code  = s4_wdata;
   end
+
+  // The word a partial store read, when it holds an error
+  always_comb begin
+    data_evt_d = '0;
+    data_evt_d.valid = s4_q.valid && is_store(s4_q.op) && s4_q.perform && s4_partial &&
+        (s4_ce || s4_ue);
+    data_evt_d.paddr = s4_q.op.op.paddr;
+    data_evt_d.way = s4_q.hit_way;
+    data_evt_d.dirty = s4_q.hit_dirty;
+    data_evt_d.code = s4_code;
+  end
+
+  assign data_evt_o = data_evt_q;
 
   assign st_s4_o.valid = s4_q.valid && s4_q.written && !s4_q.retry;
   assign st_s4_o.bank = bank_of(s4_q.op.op.paddr);
@@ -641,6 +694,8 @@ module mdl_pipe_store_lane
       scrub_write_q <= '0;
       resp_valid_q  <= 1'b0;
       resp_q        <= '0;
+      data_evt_q    <= '0;
+      par_evt_q     <= '0;
     end else begin
       active_q      <= 1'b1;
       rq_wait_q     <= rq_valid_i && !rq_ready_o;
@@ -654,6 +709,8 @@ module mdl_pipe_store_lane
       scrub_write_q <= scrub_write_d;
       resp_valid_q  <= resp_valid_d;
       resp_q        <= resp_d;
+      data_evt_q    <= data_evt_d;
+      par_evt_q     <= par_evt_d;
     end
   end
 
@@ -669,7 +726,9 @@ module mdl_pipe_store_lane
   `MDL_ASSERT(miss_rsp_valid, s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].valid)
   `MDL_ASSERT(store_not_dropped, s4_live && s4_q.miss_sent |-> s4_act != MISS_DROPPED)
   // A live store in S4 either writes, fails or waits for its miss
-  `MDL_ASSERT(store_has_outcome, s4_live && !doom_i[4] |-> s4_write || s4_fail || s4_pending)
+  `MDL_ASSERT(store_has_outcome,
+              s4_live && !doom_i[4] |-> s4_write || s4_fail || s4_pending || s4_q.lost)
+  `MDL_ASSERT(lost_store_idle, s4_q.lost |-> !s4_q.perform && !s4_q.miss_sent)
   `MDL_ASSERT(write_reserved, wr_acc_o.en |-> s4_q.written)
   `MDL_ASSERT(scrub_word_correctable, scrub_hold_q.valid |-> $past(s4_ce))
   `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)

@@ -44,23 +44,27 @@ module tb_csr #(
   mdl_csr #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .psel_i    (psel),
-      .penable_i (penable),
-      .pwrite_i  (pwrite),
-      .paddr_i   (paddr),
-      .pwdata_i  (pwdata),
-      .pstrb_i   (pstrb),
-      .pprot_i   (pprot),
-      .pready_o  (pready),
-      .prdata_o  (prdata),
-      .pslverr_o (pslverr),
-      .irq_o     (irq),
-      .cfg_o     (cfg),
-      .perf_i    (perf),
-      .inj_o     (inj),
-      .inj_done_i(inj_done)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .psel_i      (psel),
+      .penable_i   (penable),
+      .pwrite_i    (pwrite),
+      .paddr_i     (paddr),
+      .pwdata_i    (pwdata),
+      .pstrb_i     (pstrb),
+      .pprot_i     (pprot),
+      .pready_o    (pready),
+      .prdata_o    (prdata),
+      .pslverr_o   (pslverr),
+      .irq_o       (irq),
+      .cfg_o       (cfg),
+      .perf_i      (perf),
+      .inj_o       (inj),
+      .inj_done_i  (inj_done),
+      // The error unit's window is left unmapped here
+      .ras_irq_i   ('0),
+      .ras_mapped_i(1'b0),
+      .ras_rdata_i ('0)
   );
 
   initial begin
