@@ -23,25 +23,25 @@ Block diagram
 
 ::
 
-     load ports 0-2 + TLB      store ports 0-1         APB4      irq
-            |                        |                  |         |
-   +--------v------------------------v-------+     +----v---------+--+
-   | mdl_pipe: 3 load lanes, 2 store lanes,   |     | mdl_csr         |
-   |           M lane, bank arbitration       |<----+ mode, counters  |
-   +--+-----------+-----------+-----------+---+     +-----------------+
-      |           |           |           |
-   +--v----+  +---v------+ +--v-----+ +---v----+
-   |mdl_arr|  |mdl_mshr  | |mdl_ufill| |mdl_wb  |
-   |tags,  |  |MSHR file,| |fill buf,| |victims,|
-   |PLRU,  |  |policies  | |installs | |wb buf  |
-   |banks  |  +--+----+--+ +--^---+--+ +---+----+
-   +-------+     |    |       |   |        |
-              +--v--+ |    +--+---v--------v--+      +---------+
-              |mdl_rq| +--->| mdl_link: request |     | mdl_snp |
-              |retry |      | and response, IDs |     | snoops  |
-              +------+      +--------+----------+     +----+----+
-                                     |                     |
-                             request / response     snoop / snoop response
+     load ports 0-2 + TLB      store ports 0-1          APB4       irq
+            |                        |                   |          |
+   +--------v------------------------v-------+    +------v----------+--+
+   | mdl_pipe: 3 load lanes, 2 store lanes,   |<---+ mdl_csr: mode,     |
+   |           M lane, bank arbitration       |    | counters, irq      |
+   +--+--------+---------+---------+------+---+    +------^-------------+
+      |        |         |         |      |               |
+   +--v----+ +-v------+ +v-------+ +v-----+ +v-------+  +--+------+
+   |mdl_arr| |mdl_mshr| |mdl_ufill| |mdl_wb| |mdl_snp |  |mdl_ras  |
+   |tags,  | |MSHR    | |fill buf,| |wb buf| |snoops  |  |records, |
+   |PLRU,  | |file    | |installs | |      | |        |  |scrub,   |
+   |banks  | +-+---+--+ +--^---+--+ +--+---+ +---+----+  |repair   |
+   +-------+   |   |       |   |       |         |       +---------+
+         +-----v+  |  +----+---v-------v--+      |       +---------+
+         |mdl_rq|  +->| mdl_link: request  |     |       | mdl_pf  |
+         |retry |     | and response, IDs  |     |       | prefetch|
+         +------+     +---------+----------+     |       +---------+
+                                |                |
+                       request / response   snoop / snoop response
 
 Key figures
 ===========
@@ -78,11 +78,14 @@ Unit            Role
 ``mdl_wb``      victim selection, write-back buffer
 ``mdl_snp``     snoop queue, snoop channel and credits, snoop responses
 ``mdl_link``    request and response channels, header credits, ID pool and ID table
+``mdl_pf``      IP-stride prefetcher, prefetch queue, prefetch history table
+``mdl_ras``     error records, scrub and repair passes, lost ways, watchdog, error
+                counters and interrupt causes
 ``mdl_csr``     APB4 registers, counters, interrupt
 ==============  =====================================================================
 
-The prefetcher (``mdl_pf``), the AMO and CBO sequencer (``mdl_amo``) and the
-error unit (``mdl_ras``) are not built yet. The shared types live in
+The AMO and CBO sequencer (``mdl_amo``) is written but not yet part of the
+top, so AMOs, LR, SC and CBOs are answered ERROR. The shared types live in
 ``mdl_pkg``. The SECDED encoder and decoder, the FIFO, the round-robin arbiter
 and the RAM wrapper are common modules.
 
@@ -402,12 +405,42 @@ Errors
 
 Data words carry SECDED (72,64) with a reserved poison code. Tags and states
 carry parity. A single-bit error in a load's word is corrected on the way out
-(t+6). A load of an uncorrectable or poisoned word is answered ERROR, and the
-word's poison travels with write-backs and snoop data. An error response from
-the home node answers the waiting loads and the pending store with ERROR and
-installs nothing. Error records, the scrub, tag repair, the lost way and the
-watchdog belong to the error unit, which is not built yet. The interface
-specification says what the ports do meanwhile.
+(t+6), and the lane reports the word to the error unit, which queues a scrub
+pass that writes it back corrected through the M lane. An uncorrectable word
+in a clean line is not answered. The error unit invalidates the line and the
+load replays until it misses and refetches. In a dirty line the load is
+answered ERROR, and the word's poison travels with write-backs and snoop data.
+An error response from the home node answers the waiting loads and the
+pending store with ERROR and installs nothing.
+
+A tag or state parity error makes the access replay while a repair pass fixes
+the way: a clean line is invalidated and a dirty line with a bad state is
+written back and invalidated. A dirty line with a bad tag cannot be written
+back, because its address is unknown. Its way becomes a lost way with good
+parity, which is never a victim and answers ERROR (poisoned data for a snoop)
+to every access whose tag is within one bit of the stored tag, until software
+releases it.
+
+Every event is logged in an eight-entry record queue with its class, unit,
+address, set, way and syndrome, counted per class and raised as an interrupt
+cause. The per-ID watchdog stamps every read ID and offers an ID that passes
+the limit for retirement, but the link cannot retire one yet, and the MSHR
+file and the retry queue have no parity yet.
+
+Prefetcher
+==========
+
+Loads train an IP-stride table of 1,024 entries in S2, one load a cycle. A
+confident stride pushes up to three lines of the trigger's 4 KB page into the
+16-entry prefetch queue, which drops duplicates and offers one prefetch a
+cycle to the load lanes, where it takes only a slot that no other source
+wants. A line installed by a prefetch has its prefetch bit set. The first
+demand hit clears it and counts a useful prefetch. A 16-entry prefetch history
+table records issued prefetch lines, is searched by every demand miss, and
+counts a late prefetch when the fill of a line that a demand asked for
+returns. The prefetch bit and the history table are those of Section III-E of
+*A Thread-Aware Adaptive Data Prefetcher*. Nothing else of that paper is
+used.
 
 Reset
 =====

@@ -424,8 +424,8 @@ Miss modes at the link
 ======================
 
 A miss is a *demand* (load or STORE, and later AMO, LR, SC and CBO) or
-*prefetch-class* (an RFO, and later the prefetch queue). Whatever the mode, at
-most one read request per line is outstanding from the cache. A read for a line
+*prefetch-class* (an RFO, or a request of the prefetch queue). Whatever the
+mode, at most one read request per line is outstanding from the cache. A read for a line
 is never sent while a WRITE_BACK of that line is waiting in the cache or has
 been sent and not acknowledged. A read for a line that has an outstanding
 READ_L2 waits for the L2Ack. A load asks for READ_SHARED and a store for
@@ -480,6 +480,11 @@ reclaims only. These limits leave an ID for every demand entry.
 
 A mode written over APB applies to decisions made after the write. Entries
 already allocated keep their class.
+
+The prefetcher (enabled by PF_CTRL) trains on loads and sends prefetch-class
+READ_SHARED misses for lines of the trigger load's 4 KB page. Which lines it
+picks is not specified at the ports, so a test that compares the request
+stream with a model exactly clears PF_CTRL first.
 
 Where requests meet
 ===================
@@ -557,18 +562,43 @@ CBO and store (not built yet)
 Errors at the ports
 ===================
 
-=================================  ====================================================================
-Event                              What is seen
-=================================  ====================================================================
-single-bit data error on a load    DONE with corrected data in t+6
-uncorrectable or poisoned word     ERROR on the load. The word stays poisoned, and write-back and snoop
-                                   data carry its poison bit.
-partial store, correctable word    RETRY. The word is scrubbed, so the resent store finds it clean.
-partial store, uncorrectable word  performed, and the word stays poisoned
-full store, poisoned word          performed, and the poison is cleared
-error in a Data response           ERROR to every load and store waiting on it, nothing installed
-poisoned word in a Data response   installed poisoned, ERROR on loads of those words only
-=================================  ====================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - What is seen
+   * - single-bit data error on a load
+     - DONE with corrected data in t+6. The word is scrubbed (written back
+       corrected) through the maintenance lane.
+   * - uncorrectable word in a clean line
+     - no answer from that pass. The line is invalidated (with a release) and
+       the load replays, misses and is answered from the refetched line.
+   * - uncorrectable or poisoned word in a dirty line, or a word installed
+       poisoned
+     - ERROR on the load. The word stays poisoned, and write-back and snoop
+       data carry its poison bit.
+   * - partial store, correctable word
+     - RETRY. The word is scrubbed, so the resent store finds it clean.
+   * - partial store, uncorrectable word
+     - performed, and the word stays poisoned
+   * - full store, poisoned word
+     - performed, and the poison is cleared
+   * - tag or state parity error
+     - the access replays while the maintenance lane repairs the way. A clean
+       line is invalidated, a dirty line with a bad state is written back and
+       invalidated.
+   * - tag parity error on a dirty line
+     - the way becomes *lost*: never a victim, and every access or snoop whose
+       tag is within one bit of the stored tag is answered ERROR (snoop data
+       poisoned), until software releases the way (LOST_RELEASE)
+   * - error in a Data response
+     - ERROR to every load and store waiting on it, nothing installed
+   * - poisoned word in a Data response
+     - installed poisoned, ERROR on loads of those words only
+
+Every error event is logged as a record in the error-record queue and counted
+per class (see Registers), and raises its IRQ_STATUS cause.
 
 Reset
 =====
@@ -618,6 +648,19 @@ Offset   Name              Access  Reset                         Fields
 0x020    INJ_CTRL          RW      0                             error injection, below
 0x024    CNT_CLEAR         WO      0                             [0] write 1 to clear every counter. Reads 0.
 0x100    counters          RO      0                             counter *n* at 0x100 + 4n, 32 bits, wrapping
+0x200    ERR_INFO          RO      0                             oldest error record, below
+0x204    ERR_ADDR_LO       RO      0                             its address bits 31:0
+0x208    ERR_ADDR_HI       RO      0                             [15:0] address bits 47:32, [21:16] info. A read
+                                                                 removes the record from the queue.
+0x20C    ERR_LEVEL         RO      0                             number of records queued (0 to 8)
+0x210    WD_RELEASE        WO      0                             [5:0] write an ID to release it from quarantine
+0x214    LOST_RELEASE      RW      0                             write [5:0] set, [11:8] way to release a lost way.
+                                                                 Reads [31] while the release is in progress.
+0x218    WD_QUARANTINE_LO  RO      0                             quarantined read IDs 31 to 0, one bit each
+0x21C    WD_QUARANTINE_HI  RO      0                             quarantined read IDs 55 to 32
+0x220    LOST_COUNT        RO      0                             number of lost ways
+0x240    error counters    RO      0                             count of class *n* at 0x240 + 4n, 32 bits,
+                                                                 cleared with the other counters by CNT_CLEAR
 =======  ================  ======  ============================  =====================================================
 
 ``irq_o`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
@@ -627,13 +670,40 @@ cause that occurs in the same cycle as a write clearing it stays set.
 Bit  IRQ_STATUS       Set when
 ===  ===============  =============================================================
 0    INJ_DONE         an armed injection was applied
-1    CORRECTABLE      a single-bit data error was corrected (not built yet)
-2    UNCORRECTABLE    an uncorrectable or poisoned word was consumed (not built yet)
-3    PARITY           a tag, state, MSHR or retry-queue parity error (not built yet)
-4    FATAL            a way was marked lost (not built yet)
-5    WATCHDOG         a response was retired by the watchdog (not built yet)
-6    ERROR_RESPONSE   the home node answered with an error (not built yet)
+1    CORRECTABLE      a record of class CORRECTABLE was logged
+2    UNCORRECTABLE    a record of class UNCORRECTABLE, UE_CLEAN or POISON_OUT
+3    PARITY           a record of a parity class (tag, state, MSHR, retry queue)
+4    FATAL            a way was marked lost
+5    WATCHDOG         a response was retired by the watchdog
+6    ERROR_RESPONSE   the home node answered with an error
 ===  ===============  =============================================================
+
+An error record holds the class, the unit that saw the error, the address, set
+and way, the syndrome and the line's dirty bit. The queue holds eight records.
+When it is full a new record is dropped and the overflow flag is set until the
+next record is read.
+
+=======  ============  =================================================================
+Bits     ERR_INFO      Meaning
+=======  ============  =================================================================
+0        VALID         a record is present, and the other fields describe it
+1        OVERFLOW      a record was dropped since the last read
+5:2      CLASS         0 correctable, 1 uncorrectable (dirty), 2 uncorrectable (clean,
+                       refetched), 3 tag parity, 4 state parity, 5 MSHR parity, 6
+                       retry-queue parity, 7 lost way, 8 error response, 9 watchdog, 10
+                       poison sent out
+9:6      UNIT          0 to 2 load lanes, 3 and 4 store lanes, 5 maintenance lane, 6
+                       MSHR file, 7 retry queue, 8 link, 9 write-back buffer, 10 snoop,
+                       11 watchdog
+13:10    WAY           way of the line
+19:14    SET           set of the line
+27:20    SYNDROME      SECDED syndrome of a data error
+28       DIRTY         the line was dirty
+=======  ============  =================================================================
+
+The info field of ERR_ADDR_HI holds the transaction ID of an error response or
+a watchdog record, and the entry index of an MSHR or retry-queue record. The
+record is read as ERR_INFO, ERR_ADDR_LO, then ERR_ADDR_HI, which removes it.
 
 INJ_CTRL arms one injection into the next write to the chosen target.
 
@@ -658,8 +728,10 @@ Index  Name (``counter_e``)   Counts
 2      CNT_L2_ONLY            READ_L2 headers sent
 3      CNT_RECLAIM            prefetch entries reclaimed by a demand
 4      CNT_D2P                demands that issued a READ_L2 (mode 2) or untracked read (mode 3)
-5      CNT_PF_USEFUL          first demand hits on lines installed by a prefetch
-6      CNT_PF_LATE            prefetch fills whose line a demand had already asked for
+5      CNT_PF_USEFUL          first demand hits on lines installed by a prefetch (the line's
+                              prefetch bit is then cleared)
+6      CNT_PF_LATE            prefetch fills whose line a demand asked for while the
+                              prefetch was outstanding (prefetch history table, 16 entries)
 7      CNT_RQ_RETRY           RETRY answers because the retry queue was full
 8      CNT_PF_DROP            prefetch-class misses that ended without sending a request
 9      CNT_LD_HIT             load passes answered from a hit
@@ -674,24 +746,20 @@ Features not built yet
 The following are specified above and in the architecture description as
 intended, but are not in the design yet.
 
-- The prefetcher and the prefetch queue. PF_CTRL has no effect, and
-  CNT_PF_USEFUL and CNT_PF_LATE stay 0. RFOs are the only prefetch-class
-  requests meanwhile.
-- AMO, LR, SC and the CBOs. Each is answered ERROR in t+5. When built, the
-  sequencer takes one at a time in store order, obtains the line in M, locks
-  it against snoops for a bounded time, computes in its own stage and answers
-  AMO and LR with the old value, and SC with 0 for success and 1 for failure.
-  CBO.CLEAN sends WRITE_CLEAN for a dirty line, CBO.FLUSH and CBO.INVAL
-  invalidate the local copy (FLUSH writing back dirty data), each then sends
-  its CMO and completes on CmoAck, and CBO.ZERO obtains the line in M and
-  writes zeros to all eight words.
-- The error unit: error records and their counters, IRQ_STATUS bits 1 to 6,
-  the scrub of corrected words, the repair of tag and state parity errors, the
-  lost way, and the refetch of a clean line with an uncorrectable word.
-  Meanwhile a load of an uncorrectable word is answered ERROR whether its line
-  is clean or dirty, and tag and state injection are not used by tests.
-  Without the scrub, a partial store into a word with a correctable error is
-  answered RETRY on every resend, so tests do not inject single-bit errors
-  into words that partial stores will write.
-- The per-ID watchdog and the release of quarantined IDs. WD_LIMIT has no
-  effect meanwhile, and a response that never arrives hangs its requesters.
+- AMO, LR, SC and the CBOs. Each is answered ERROR in t+5, has no effect,
+  takes no part in store order and leaves the retry state unchanged. When
+  built, the sequencer takes one at a time in store order, obtains the line in
+  M, locks it against snoops for a bounded time, computes in its own stage and
+  answers AMO and LR with the old value, and SC with 0 for success and 1 for
+  failure. CBO.CLEAN sends WRITE_CLEAN for a dirty line, CBO.FLUSH and
+  CBO.INVAL invalidate the local copy (FLUSH writing back dirty data), each
+  then sends its CMO and completes on CmoAck, and CBO.ZERO obtains the line in
+  M and writes zeros to all eight words. No CMO or WRITE_CLEAN is sent
+  meanwhile.
+- The watchdog's retirement of a missing response. WD_LIMIT, WD_RELEASE and
+  the quarantine registers have no effect meanwhile, no WATCHDOG record is
+  logged, and a response that never arrives hangs its requesters.
+- Parity of MSHR and retry-queue entries. No record of those classes is
+  logged meanwhile.
+- Error injection into MSHR, retry-queue, fill-buffer and write-back-buffer
+  entries. INJ_CTRL reaches the data banks, the tags and the states only.

@@ -305,7 +305,10 @@ Coherence
      - ``snoop_states``, ``uninstalled_fill_release``; planned:
        ``release_after_old_loads``
    * - Single writer across two caches, store order seen by the other cache
-     - ``two_cache_hot``, ``two_cache_llc``, ``two_cache_backpressure``
+     - ``two_cache_hot``, ``two_cache_llc``, ``two_cache_backpressure``,
+       ``two_cache_stress``
+   * - Random snoops against every line state and race
+     - ``random_snoops``, ``random_stress``
    * - The home node takes snoop data only from the recorded owner
      - planned: ``snoop_after_writeback_taken``
 
@@ -360,16 +363,21 @@ Errors
      - ``poison_response``
    * - Error response: every waiting load and the store answered ERROR
      - ``error_response``, ``random_errors``, ``two_cache_errors``
-   * - Clean line with an uncorrectable word refetched (error unit)
-     - planned: ``ecc_clean_refetch``
-   * - Tag and state parity, lost way (error unit)
-     - planned: ``lost_way``, ``tag_parity_clean``
-   * - Scrub of corrected words (error unit)
-     - planned: ``scrub_after_correct``
-   * - Watchdog retires a missing response (error unit)
+   * - Clean line with an uncorrectable word refetched
+     - error unit testbench (``dv/unit/ras``); planned: ``ecc_clean_refetch``
+   * - Tag and state parity repair, lost way and its release
+     - error unit testbench; planned: ``lost_way``, ``tag_parity_clean``
+   * - Scrub of corrected words
+     - ``ecc_partial_store_correctable``; planned: ``scrub_after_correct``
+   * - Error records, error counters, overflow and interrupt causes match the
+       model
+     - error unit testbench; planned: ``injection_campaign``
+   * - Watchdog retires a missing response (not built)
      - planned: ``watchdog_missing_response``
-   * - Error records, counters and interrupt match the model
-     - planned: ``injection_campaign``
+   * - Prefetcher: training, degree three within the page, useful and late
+       counts, PF_CTRL
+     - prefetcher unit testbench (``dv/unit/pf``); planned:
+       ``prefetch_stream``
 
 Reset and registers
 -------------------
