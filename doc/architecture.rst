@@ -473,7 +473,8 @@ that a state does not expect is an error. The model checks a single writer,
 that every valid copy holds the last write, that the home node's memory is
 current whenever no dirty copy exists, and that from every state all
 transactions can finish (a liveness property, which also rules out
-deadlock). It explores about 2.1 million states in two to three minutes.
+deadlock). It explores about 2.1 million states in about two and a half
+minutes on an otherwise idle machine, and took six under heavy load.
 
 The model has one line, so it leaves out what depends on two lines: channel
 order across lines, victim choice and MSHR capacity. Capacity is covered
