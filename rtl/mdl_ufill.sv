@@ -85,6 +85,10 @@ module mdl_ufill
     return entry;
   endfunction
 
+  function automatic load_mask_t lowest_load(load_mask_t loads);
+    return loads & (~loads + 1'b1);
+  endfunction
+
   function automatic slot_mask_t lowest_slot(slot_mask_t slots);
     return slots & (~slots + 1'b1);
   endfunction
@@ -441,31 +445,36 @@ module mdl_ufill
   // ---------------------------------------------------------------------------
 
   // A return takes two cycles: a slot and up to one load per lane are picked, then the words
-  // are read from the slot and corrected. The CompAck and a release pass wait for both.
-  load_mask_t [  FB_ENTRIES-1:0]                 ret_mask_q;
-  load_mask_t [  FB_ENTRIES-1:0]                 ret_mask_d;
-  merged_ld_t [  FB_ENTRIES-1:0][MAX_MERGED-1:0] ret_loads_q;
-  slot_mask_t                                    ret_slots;
-  slot_mask_t                                    ret_gnt;
-  fb_idx_t                                       ret_slot;
-  load_mask_t [NUM_LD_PORTS-1:0]                 ret_pick;
-  ret_pick_t  [NUM_LD_PORTS-1:0]                 pick_q;
-  ret_pick_t  [NUM_LD_PORTS-1:0]                 pick_d;
-  fb_idx_t                                       pick_slot_q;
-  slot_mask_t                                    pick_holds;
-  fill_ret_t  [NUM_LD_PORTS-1:0]                 fill_ret_q;
-  fill_ret_t  [NUM_LD_PORTS-1:0]                 fill_ret_d;
-  load_mask_t                                    new_loads;
+  // are read from the slot and corrected. The CompAck and a release pass wait for both. Every
+  // slot's picks are formed side by side and the grant selects one, to keep the pick short.
+  load_mask_t [  FB_ENTRIES-1:0]                   ret_mask_q;
+  load_mask_t [  FB_ENTRIES-1:0]                   ret_mask_d;
+  merged_ld_t [  FB_ENTRIES-1:0][  MAX_MERGED-1:0] ret_loads_q;
+  load_mask_t [  FB_ENTRIES-1:0][NUM_LD_PORTS-1:0] ret_lane_q;
+  load_mask_t [  FB_ENTRIES-1:0][NUM_LD_PORTS-1:0] slot_pick;
+  slot_mask_t                                      merge_hold_q;
+  slot_mask_t                                      ret_slots;
+  slot_mask_t                                      ret_gnt;
+  ret_pick_t  [NUM_LD_PORTS-1:0]                   pick_q;
+  ret_pick_t  [NUM_LD_PORTS-1:0]                   pick_d;
+  fb_idx_t                                         pick_slot_q;
+  slot_mask_t                                      pick_gnt_q;
+  slot_mask_t                                      pick_holds;
+  fill_ret_t  [NUM_LD_PORTS-1:0]                   fill_ret_q;
+  fill_ret_t  [NUM_LD_PORTS-1:0]                   fill_ret_d;
+  load_mask_t                                      new_loads;
+  load_mask_t [NUM_LD_PORTS-1:0]                   new_lanes;
 
   always_comb begin
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
-      ret_slots[slot]  = (ret_mask_q[slot] != '0)
-                      && !(merge_valid_q && (merge_slot_q == fb_idx_t'(slot)));
-      pick_holds[slot] = (pick_q[0].valid || pick_q[1].valid || pick_q[2].valid)
-                      && (pick_slot_q == fb_idx_t'(slot));
+      ret_slots[slot]  = (ret_mask_q[slot] != '0) && !merge_hold_q[slot];
+      pick_holds[slot] = pick_gnt_q[slot];
     end
     for (int unsigned load = 0; load < MAX_MERGED; load++) begin
       new_loads[load] = MERGED_CNT_W'(load) < view_i.num_loads;
+      for (int unsigned lane = 0; lane < NUM_LD_PORTS; lane++) begin
+        new_lanes[lane][load] = view_i.loads[load].port == PORT_W'(lane);
+      end
     end
   end
 
@@ -480,31 +489,37 @@ module mdl_ufill
       .gnt_o (ret_gnt)
   );
 
-  assign ret_slot = slot_index(ret_gnt);
+  always_comb begin
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      for (int unsigned lane = 0; lane < NUM_LD_PORTS; lane++) begin
+        slot_pick[slot][lane] = lowest_load(ret_mask_q[slot] & ret_lane_q[slot][lane]);
+      end
+    end
+  end
 
   for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_pick
-    load_mask_t lane_loads;
-
     always_comb begin
-      for (int unsigned load = 0; load < MAX_MERGED; load++) begin
-        lane_loads[load] = (ret_gnt != '0) && ret_mask_q[ret_slot][load]
-                        && (ret_loads_q[ret_slot][load].port == PORT_W'(lane));
-      end
-      ret_pick[lane]     = lane_loads & (~lane_loads + 1'b1);
-      pick_d[lane]       = '0;
-      pick_d[lane].valid = ret_pick[lane] != '0;
-      for (int unsigned load = 0; load < MAX_MERGED; load++) begin
-        if (ret_pick[lane][load]) begin
-          pick_d[lane].ld = pick_d[lane].ld | ret_loads_q[ret_slot][load];
+      pick_d[lane] = '0;
+      for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+        if (ret_gnt[slot]) begin
+          pick_d[lane].valid = pick_d[lane].valid | (slot_pick[slot][lane] != '0);
+          for (int unsigned load = 0; load < MAX_MERGED; load++) begin
+            if (slot_pick[slot][lane][load]) begin
+              pick_d[lane].ld = pick_d[lane].ld | ret_loads_q[slot][load];
+            end
+          end
         end
       end
     end
   end
 
   always_comb begin
-    ret_mask_d = ret_mask_q;
-    if (ret_slots != '0) begin
-      ret_mask_d[ret_slot] = ret_mask_q[ret_slot] & ~(ret_pick[0] | ret_pick[1] | ret_pick[2]);
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      ret_mask_d[slot] = ret_mask_q[slot];
+      if (ret_gnt[slot]) begin
+        ret_mask_d[slot] = ret_mask_q[slot]
+                         & ~(slot_pick[slot][0] | slot_pick[slot][1] | slot_pick[slot][2]);
+      end
     end
     if (take_entry) begin
       ret_mask_d[s3_slot] = new_loads;
@@ -541,15 +556,19 @@ module mdl_ufill
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_mask_q  <= '0;
-      pick_q      <= '0;
-      pick_slot_q <= '0;
-      fill_ret_q  <= '0;
+      ret_mask_q   <= '0;
+      pick_q       <= '0;
+      pick_slot_q  <= '0;
+      pick_gnt_q   <= '0;
+      merge_hold_q <= '0;
+      fill_ret_q   <= '0;
     end else begin
-      ret_mask_q  <= ret_mask_d;
-      pick_q      <= pick_d;
-      pick_slot_q <= ret_slot;
-      fill_ret_q  <= fill_ret_d;
+      ret_mask_q   <= ret_mask_d;
+      pick_q       <= pick_d;
+      pick_slot_q  <= slot_index(ret_gnt);
+      pick_gnt_q   <= (pick_d[0].valid || pick_d[1].valid || pick_d[2].valid) ? ret_gnt : '0;
+      merge_hold_q <= (decide && merge_store) ? slot_mask_t'(1) << s3_slot : '0;
+      fill_ret_q   <= fill_ret_d;
     end
   end
 
@@ -558,6 +577,7 @@ module mdl_ufill
     // has no load left to return, so an unused copy does no harm.
     if (s3_fill) begin
       ret_loads_q[s3_slot] <= view_i.loads;
+      ret_lane_q[s3_slot]  <= new_lanes;
     end
   end
 
