@@ -85,6 +85,15 @@ task automatic error_injector(int period);
   end
 endtask
 
+// Snoops from another agent on random lines of the pool
+task automatic snoop_injector(int period);
+  while (!test_over) begin
+    tick(urand(period));
+    if (ext_snoop_q.size() < 4)
+      snoop(urand(NUM_CACHES), pool[urand(pool.size())], snp_op_e'(urand(2)));
+  end
+endtask
+
 // The miss mode changes under traffic
 task automatic mode_changer(int period);
   while (!test_over) begin
@@ -160,6 +169,33 @@ task automatic run_random_test(string name);
       test_random(4000, 96, 6, 30, 25);
     end
     "reset_mid_traffic": test_reset_mid_traffic();
+    "random_snoops": begin
+      home_lat_mode = 0;
+      make_pool(40, 4);
+      fork
+        snoop_injector(20);
+      join_none
+      random_traffic(4000, 40, 10, NUM_CACHES);
+      wait_quiet();
+      test_random(200, 40, 4, 40, 10);
+    end
+    "random_stress": begin
+      home_lat_mode = 2;
+      home_credits = 3;
+      restart();
+      set_backpressure(25);
+      make_pool(24, 3);
+      fork
+        snoop_injector(40);
+        mode_changer(500);
+        credit_toggler(400);
+        error_injector(300);
+      join_none
+      random_traffic(5000, 40, 20, NUM_CACHES);
+      wait_quiet();
+      home_err_line.delete();
+      test_random(200, 24, 3, 40, 10);
+    end
     "random_errors": begin
       home_lat_mode = 2;
       make_pool(160, 8);
