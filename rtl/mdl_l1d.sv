@@ -204,6 +204,14 @@ module mdl_l1d
   code_t          [WORDS_PER_LINE-1:0]               wb_snp_rd_data;
   wb_event_t                                         wb_snp_mark;
 
+  // Outputs for the MSHR file's early search and for parity errors of MSHR
+  // and retry-queue entries, which no unit takes yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                              mshr_view_error;
+  logic                                              rq_inj_error;
+  logic           [NUM_CORE_LANES-1:0]               wb_lane_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
     assign miss_line[port] = line_of(miss_req[port].op.paddr);
   end
@@ -311,6 +319,7 @@ module mdl_l1d
       .busy_ways_o     (mshr_busy_ways),
       .view_idx_i      (view_idx),
       .view_o          (view),
+      .view_error_o    (mshr_view_error),
       .fill_claim_i    (fill_claim),
       .fill_reissue_i  (fill_reissue),
       .fill_retire_i   (fill_retire),
@@ -337,6 +346,7 @@ module mdl_l1d
       .id_done_i     (id_done),
       .line_release_i(wb_release),
       .inj_o         (rq_inj),
+      .inj_error_o   (rq_inj_error),
       .inj_ready_i   (rq_inj_ready)
   );
 
@@ -419,6 +429,7 @@ module mdl_l1d
       .line_rd_i    (line_rd),
       .search_line_i(miss_line),
       .search_hit_o (wb_search_hit),
+      .lane_hit_o   (wb_lane_hit),
       .snp_hit_o    (wb_snp_hit),
       .snp_slot_o   (wb_snp_slot),
       .snp_sent_o   (wb_snp_sent),
