@@ -217,6 +217,87 @@ task automatic test_header_rate();
   end
 endtask
 
+function automatic int count_for(paddr_t lines[$], req_op_e op, longint since);
+  int n;
+  n = 0;
+  foreach (lines[i]) begin
+    foreach (req_log[r]) begin
+      if (req_log[r].cache == 0 && req_log[r].line == line_of(lines[i]) && req_log[r].op == op &&
+          req_log[r].at >= since)
+        n++;
+    end
+  end
+  return n;
+endfunction
+
+// The mode table: prefetch-class misses above the watermark, and a demand with
+// every entry held by demands, in each of the four modes
+task automatic test_miss_modes();
+  int watermark;
+  watermark = (MSHR_ENTRIES * 7) / 10;
+  home_lat_mode = 0;
+  for (int mode = 0; mode < 4; mode++) begin
+    paddr_t rfo_lines[$];
+    paddr_t demand_lines[$];
+    paddr_t extra[$];
+    longint since;
+    int count_before[NUM_COUNTERS];
+    int count_after[NUM_COUNTERS];
+    int extra_reads;
+    int extra_l2;
+    apb_write(0, REG_MODE, mode);
+    for (int i = 0; i < NUM_COUNTERS; i++) read_counter(0, counter_e'(i), count_before[i]);
+    since = cycle;
+
+    // Prefetch class: RFOs to new lines whose responses are held
+    for (int i = 0; i < watermark + 6; i++) begin
+      rfo_lines.push_back(make_addr(fresh_tag(), i % 64, 0));
+      home_hold_line[line_key(rfo_lines[i])] = 1'b1;
+      void'(rfo(0, rfo_lines[i], cycle + 2 + 2 * i));
+    end
+    tick(2 * (watermark + 6) + 40);
+    tb_check(count_for(rfo_lines, REQ_READ_UNIQUE, since) == ((mode == 3) ? watermark + 6 : watermark),
+             $sformatf("mode %0d: %0d READ_UNIQUE for %0d RFOs with watermark %0d", mode,
+                       count_for(rfo_lines, REQ_READ_UNIQUE, since), watermark + 6, watermark));
+    tb_check(count_for(rfo_lines, REQ_READ_L2, since) == ((mode == 1 || mode == 2) ? 6 : 0),
+             $sformatf("mode %0d: %0d READ_L2 for the 6 RFOs above the watermark", mode,
+                       count_for(rfo_lines, REQ_READ_L2, since)));
+    home_hold_line.delete();
+    wait_quiet();
+
+    // Demands: every entry held by a demand, then one more demand
+    since = cycle;
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      demand_lines.push_back(make_addr(fresh_tag(), i % 64, 0));
+      home_hold_line[line_key(demand_lines[i])] = 1'b1;
+      void'(ld(0, i % 3, demand_lines[i] | paddr_t'(8 * (i % 8))));
+    end
+    tick(40);
+    extra.push_back(make_addr(fresh_tag(), 50, 0));
+    home_hold_line[line_key(extra[0])] = 1'b1;
+    void'(ld(0, 0, extra[0]));
+    tick(40);
+    extra_reads = count_for(extra, REQ_READ_SHARED, since);
+    extra_l2 = count_for(extra, REQ_READ_L2, since);
+    tb_check(extra_reads == ((mode == 3) ? 1 : 0) && extra_l2 == ((mode == 2) ? 1 : 0),
+             $sformatf("mode %0d: demand with every entry busy sent %0d READ_SHARED and %0d READ_L2",
+                       mode, extra_reads, extra_l2));
+    home_hold_line.delete();
+    wait_quiet();
+
+    for (int i = 0; i < NUM_COUNTERS; i++) read_counter(0, counter_e'(i), count_after[i]);
+    tb_check(count_after[CNT_PF_DROP] - count_before[CNT_PF_DROP] == ((mode == 0) ? 6 : 0),
+             $sformatf("mode %0d: CNT_PF_DROP counted %0d", mode, count_after[CNT_PF_DROP] - count_before[CNT_PF_DROP]));
+    tb_check(count_after[CNT_L2_ONLY] - count_before[CNT_L2_ONLY] == ((mode == 1) ? 6 : (mode == 2) ? 7 : 0),
+             $sformatf("mode %0d: CNT_L2_ONLY counted %0d", mode, count_after[CNT_L2_ONLY] - count_before[CNT_L2_ONLY]));
+    tb_check(count_after[CNT_UNTRACKED] - count_before[CNT_UNTRACKED] == ((mode == 3) ? 7 : 0),
+             $sformatf("mode %0d: CNT_UNTRACKED counted %0d", mode,
+                       count_after[CNT_UNTRACKED] - count_before[CNT_UNTRACKED]));
+    tb_check(count_after[CNT_D2P] - count_before[CNT_D2P] == ((mode >= 2) ? 1 : 0),
+             $sformatf("mode %0d: CNT_D2P counted %0d", mode, count_after[CNT_D2P] - count_before[CNT_D2P]));
+  end
+endtask
+
 `include "issue_tests.svh"
 
 task automatic run_miss_test(string name);
@@ -229,6 +310,7 @@ task automatic run_miss_test(string name);
     "dirty_evict": test_dirty_evict();
     "fill_stream": test_fill_stream();
     "header_rate": test_header_rate();
+    "miss_modes": test_miss_modes();
     default: run_snoop_test(name);
   endcase
 endtask
