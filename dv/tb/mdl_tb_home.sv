@@ -51,6 +51,7 @@ module mdl_tb_home
     bit         poison       [WORDS_PER_LINE];
     rsp_op_e    rsp_op;
     longint     beat0;
+    bit         line_freed;
   endclass
 
   class snoop_out;
@@ -98,6 +99,10 @@ module mdl_tb_home
   int wb_beats[NUM_CACHES][WB_ENTRIES];
   rel_check_t rel_checks[$];
   bit wback_open[NUM_CACHES][longint];  // WriteBack taken, WbAck not yet delivered
+
+  // Set by a test: the home takes a cache's write-backs and moves on to other
+  // transactions of the line, but its WbAcks wait in the response queue
+  bit hold_wback_ack[NUM_CACHES];
 
   initial begin
     req_ready = '0;
@@ -252,7 +257,7 @@ module mdl_tb_home
 
   function automatic void finish(home_txn txn);
     txn.state = T_DONE;
-    if (line_busy.exists(txn.line)) line_busy.delete(txn.line);
+    if (!txn.line_freed && line_busy.exists(txn.line)) line_busy.delete(txn.line);
     if (!txn.external) begin
       id_txn[txn.cache][txn.id] = null;
       if (out_line[txn.cache].exists(txn.line) && out_line[txn.cache][txn.line] == int'(txn.id))
@@ -402,6 +407,10 @@ module mdl_tb_home
           build_response(txn);
           txn.state = T_QUEUED;
           rspq[txn.cache].push_back(txn);
+          if (txn.rsp_op == RSP_WB_ACK && hold_wback_ack[txn.cache]) begin
+            line_busy.delete(txn.line);
+            txn.line_freed = 1'b1;
+          end
         end
       end
     end
@@ -665,7 +674,8 @@ module mdl_tb_home
       end
 
       // Responses, a Data response's beats back to back unless a gap is asked for
-      if (!rsp_presenting[c] && rspq[c].size() > 0) begin
+      if (!rsp_presenting[c] && rspq[c].size() > 0 &&
+          !(hold_wback_ack[c] && rspq[c][0].rsp_op == RSP_WB_ACK)) begin
         if (rsp_beat[c] == 1 ? !chance(home_beat_gap_pct) : !chance(home_rsp_gap_pct))
           rsp_presenting[c] = 1'b1;
       end
