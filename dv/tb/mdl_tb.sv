@@ -415,6 +415,9 @@ module mdl_tb
   `include "miss_tests.svh"
   `include "snoop_tests.svh"
   `include "random_tests.svh"
+  `include "model_tests.svh"
+  `include "error_tests.svh"
+  `include "stream_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -462,7 +465,7 @@ module mdl_tb
       "ecc_double_bit": test_ecc_double_bit();
       "tlb_miss_fault": test_tlb_miss_fault();
       "apb_registers": test_apb_registers();
-      default: run_miss_test(name);
+      default: run_model_test(name);
     endcase
   endtask
 

@@ -1,0 +1,3 @@
+task automatic run_stream_test(string name);
+  run_miss_test(name);
+endtask
