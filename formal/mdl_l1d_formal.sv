@@ -372,23 +372,6 @@ module mdl_l1d_formal
     end
   end
 
-  // The link and the MSHR file form a combinational loop through beat_arrive (a same-cycle
-  // owner change is folded into the lookup). The proof cuts the loop at beat_arrive and
-  // assumes that the cut net equals the link's expression.
-  req_sent_t arrive_model;
-
-  always_comb begin
-    arrive_model = '0;
-    arrive_model.valid = u_dut.u_link.fill_valid_o && u_dut.u_link.fill_ready_i
-                      && !u_dut.u_link.rsp_q.beat && (u_dut.u_link.lookup_owner == OWNER_MSHR);
-    arrive_model.entry = u_dut.u_link.lookup_entry;
-    arrive_model.id = u_dut.u_link.rsp_q.id;
-  end
-
-  always_comb begin
-    arrive_cut : assume (u_dut.beat_arrive == arrive_model);
-  end
-
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------

@@ -162,6 +162,15 @@ module mdl_link_formal
   assign req_fire   = req_valid && req_ready_i;
   assign req_credit = rst_n && credit_fire_i && (grants_left_q != '0);
 
+  function automatic rsp_op_e response_op(req_op_e op);
+    case (op)
+      REQ_WRITE_BACK, REQ_WRITE_CLEAN: return RSP_WB_ACK;
+      REQ_READ_L2: return RSP_L2_ACK;
+      REQ_READ_SHARED, REQ_READ_UNIQUE: return RSP_DATA;
+      default: return RSP_CMO_ACK;
+    endcase
+  endfunction
+
   // A response waits until it is taken. A data response sends beat 1 right after beat 0.
   always_comb begin
     rsp_valid = 1'b0;
@@ -176,14 +185,9 @@ module mdl_link_formal
       rsp.beat         = 1'b1;
       rsp.grant_unique = rsp_unique_i;
     end else if (rst_n && rsp_fire_i && (home_q[rsp_id_i] == HOME_OPEN)) begin
-      rsp_valid = 1'b1;
-      rsp.id    = rsp_id_i;
-      case (home_op_q[rsp_id_i])
-        REQ_WRITE_BACK, REQ_WRITE_CLEAN: rsp.op = RSP_WB_ACK;
-        REQ_READ_L2: rsp.op = RSP_L2_ACK;
-        REQ_READ_SHARED, REQ_READ_UNIQUE: rsp.op = RSP_DATA;
-        default: rsp.op = RSP_CMO_ACK;
-      endcase
+      rsp_valid        = 1'b1;
+      rsp.id           = rsp_id_i;
+      rsp.op           = response_op(home_op_q[rsp_id_i]);
       rsp.error        = rsp_error_i;
       rsp.grant_unique = rsp_unique_i;
     end
@@ -418,6 +422,10 @@ module mdl_link_formal
          !(mshr_flit_q.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2}) ||
          ((mshr_flit_q.op == REQ_READ_L2) != (mshr_flit_q.owner == OWNER_L2)) ||
          (mshr_flit_q.owner == OWNER_WB));
+    // The link reports an ID as done in the cycle after it frees it
+    if (id_done.valid && (id_state[id_done.id] != ID_FREE)) begin
+      read_bad = 1'b1;
+    end
     for (int id = 0; id < READ_IDS; id++) begin
       if (((id_state[id] == ID_SENT) || (id_state[id] == ID_DATA)) && id_table[id].read) begin
         if (!model_line(
@@ -561,6 +569,7 @@ module mdl_link_formal
       case (id_state[id])
         ID_FREE: begin
           home_bad = home_bad || link_first || link_beat1 || hdr_in_flit
+                  || (beat1_due_q && (32'(beat1_id_q) == id))
                   || ((home_q[id] != HOME_IDLE) && !((home_q[id] == HOME_DATA) && ack_in_flit));
         end
         ID_SENT: begin
@@ -575,7 +584,8 @@ module mdl_link_formal
         default: begin
           home_bad = home_bad || link_first || hdr_in_flit || ack_in_flit
                   || (home_q[id] != HOME_DATA)
-                  || ((id_state[id] == ID_ACKQ) && link_beat1);
+                  || ((id_state[id] == ID_ACKQ)
+                      && (link_beat1 || (beat1_due_q && (32'(beat1_id_q) == id))));
         end
       endcase
 
@@ -588,7 +598,12 @@ module mdl_link_formal
       if (ack_owed_q[id] && ack_valid_q && (32'(ack_id_q) == id)) begin
         home_bad = 1'b1;
       end
-      if (held_first && (home_q[id] != HOME_OPEN)) begin
+      if (held_first && ((home_q[id] != HOME_OPEN) || (rsp_held_flit_q.op != response_op(
+              home_op_q[id]
+          )))) begin
+        home_bad = 1'b1;
+      end
+      if (link_first && (u_link.rsp_q.op != response_op(home_op_q[id]))) begin
         home_bad = 1'b1;
       end
       if (!(home_q[id] inside {HOME_IDLE, HOME_OPEN, HOME_DATA})) begin
@@ -600,10 +615,11 @@ module mdl_link_formal
         if (!(id_state[id] inside {ID_FREE, ID_SENT})
             || ((id_state[id] == ID_SENT) != (wb_q[id-READ_IDS] == WB_SENT))
             || (home_q[id] == HOME_DATA)
-            || ((home_q[id] != HOME_IDLE) && (home_op_q[id] != REQ_WRITE_BACK))) begin
+            || (((home_q[id] != HOME_IDLE) || link_first || held_first)
+                && (home_op_q[id] != REQ_WRITE_BACK))) begin
           home_bad = 1'b1;
         end
-      end else if ((home_q[id] != HOME_IDLE)
+      end else if (((home_q[id] != HOME_IDLE) || link_first || held_first)
                    && !(home_op_q[id] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2})) begin
         home_bad = 1'b1;
       end else if ((home_q[id] == HOME_DATA) && (home_op_q[id] == REQ_READ_L2)) begin
@@ -639,7 +655,12 @@ module mdl_link_formal
       home_bad = 1'b1;
     end
     if (rsp_held_q && rsp_held_flit_q.beat
-        && (!beat1_due_q || (rsp_held_flit_q.id != beat1_id_q))) begin
+        && (!beat1_due_q || (rsp_held_flit_q.id != beat1_id_q)
+            || (rsp_held_flit_q.op != RSP_DATA) || rsp_held_flit_q.error)) begin
+      home_bad = 1'b1;
+    end
+    if (u_link.rsp_valid_q && u_link.rsp_q.beat
+        && ((u_link.rsp_q.op != RSP_DATA) || u_link.rsp_q.error)) begin
       home_bad = 1'b1;
     end
   end

@@ -80,6 +80,7 @@ module mdl_mshr_formal
   way_mask_t                       busy_ways;
   mshr_idx_t                       view_idx;
   mshr_view_t                      view;
+  logic                            view_error;
   mshr_cmd_t                       fill_claim;
   mshr_cmd_t                       fill_reissue;
   mshr_cmd_t                       fill_retire;
@@ -116,6 +117,7 @@ module mdl_mshr_formal
       .busy_ways_o     (busy_ways),
       .view_idx_i      (view_idx),
       .view_o          (view),
+      .view_error_o    (view_error),
       .fill_claim_i    (fill_claim),
       .fill_reissue_i  (fill_reissue),
       .fill_retire_i   (fill_retire),
@@ -327,7 +329,14 @@ module mdl_mshr_formal
   assign do_ack    = rst_n && ack_fire_i && (id_state_q[ack_id_i] == ENV_DATA)
                   && id_passed_q[ack_id_i];
   assign do_finish = rst_n && finish_fire_i && finish_q[finish_entry_i];
-  assign view_idx = mshr_idx_t'(finish_entry_i);
+  // The fill unit views the entry of a pass (by ID when tracked, else the entry that holds
+  // the line), and the entry being finished otherwise
+  always_comb begin
+    view_idx = mshr_idx_t'(finish_entry_i);
+    if (do_pass) begin
+      view_idx = (id_owner_q[pass_id_i] == OWNER_MSHR) ? mshr_idx_t'(id_entry_q[pass_id_i]) : m_entry;
+    end
+  end
 
   always_comb begin
     fill_retire        = '0;
@@ -460,6 +469,18 @@ module mdl_mshr_formal
   assign held     = u_mshr.u_issue.req_q;
   assign held_src = u_mshr.u_issue.src_q;
   assign held_idx = u_mshr.u_issue.src_idx_q;
+
+  // No error is injected, so every entry keeps good parity
+  logic parity_bad;
+
+  always_comb begin
+    parity_bad = u_mshr.errored_q != '0;
+    for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
+      if (!u_mshr.written_q[entry] && (u_mshr.parity_q[entry] != ^entries[entry])) begin
+        parity_bad = 1'b1;
+      end
+    end
+  end
 
   // The issue register holds the request of an unsent entry or of a queued one-shot
   logic issue_bad;
@@ -605,6 +626,7 @@ module mdl_mshr_formal
 
   always_comb begin
     if (rst_n) begin
+      entries_keep_parity : assert (!parity_bad);
       issue_register_held : assert (!issue_bad);
       entries_own_their_ids : assert (!entry_bad);
       ids_match_entries : assert (!id_bad);

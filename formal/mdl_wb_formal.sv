@@ -66,6 +66,7 @@ module mdl_wb_formal
   wb_alloc_t                        alloc;
   line_rd_t    [     NUM_BANKS-1:0] line_rd;
   logic        [NUM_MISS_PORTS-1:0] search_hit;
+  logic        [NUM_CORE_LANES-1:0] lane_hit;
   logic                             snp_hit;
   wb_idx_t                          snp_slot;
   logic                             snp_sent;
@@ -87,6 +88,7 @@ module mdl_wb_formal
       .line_rd_i    (line_rd),
       .search_line_i('0),
       .search_hit_o (search_hit),
+      .lane_hit_o   (lane_hit),
       .snp_hit_o    (snp_hit),
       .snp_slot_o   (snp_slot),
       .snp_sent_o   (snp_sent),

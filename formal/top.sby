@@ -19,8 +19,6 @@ delete */t:mdl_secded_dec
 copies: setundef -undriven -anyseq
 answers: setundef -undriven -zero
 prep -top mdl_l1d_formal
-# Loop between the link and the MSHR file, see arrive_cut
-cutpoint w:u_dut.beat_arrive
 copies: chformal -assert -remove c:*load_answered_in_time*
 answers: chformal -assert -remove c:* c:*load_answered_in_time* %d
 
