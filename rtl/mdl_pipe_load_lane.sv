@@ -277,9 +277,10 @@ module mdl_pipe_load_lane
   assign head_pop = head_valid && !fill_ret_i.valid;
   assign rq_take = rq_valid_i && rq_ready_o;
 
-  // A prefetch takes only a slot that every other source leaves empty
+  // A prefetch takes only a slot that every other source leaves empty, and
+  // only with room for one more op, so the port stays ready in the next cycle
   assign pf_ready_o = active_q && !fill_ret_i.valid && !head_valid && !req_valid_i &&
-      !rq_valid_i && (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 2));
+      !rq_valid_i && (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 3));
   assign pf_take = pf_valid_i && pf_ready_o;
 
   always_comb begin
