@@ -1,3 +1,838 @@
+// Error handling at the top: injection campaign, error records, watchdog, error
+// responses for merged misses
+
+// Error window of the register map
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_INFO = 12'h200;
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_ADDR_LO = 12'h204;
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_ADDR_HI = 12'h208;
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_LEVEL = 12'h20C;
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_WD_RELEASE = 12'h210;
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_LOST_RELEASE = 12'h214;
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_QUARANTINE_LO = 12'h218;
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_QUARANTINE_HI = 12'h21C;
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_LOST_COUNT = 12'h220;
+localparam logic [APB_ADDR_W-1:0] ERR_WINDOW_COUNTERS = 12'h240;
+
+localparam int ERR_CLASSES = 11;
+localparam int ERR_QUEUE_DEPTH = 8;
+
+// Record classes
+localparam int CLASS_CORRECTABLE = 0;
+localparam int CLASS_UE_DIRTY = 1;
+localparam int CLASS_UE_CLEAN = 2;
+localparam int CLASS_TAG_PARITY = 3;
+localparam int CLASS_STATE_PARITY = 4;
+localparam int CLASS_LOST_WAY = 7;
+localparam int CLASS_ERROR_RESPONSE = 8;
+localparam int CLASS_WATCHDOG = 9;
+localparam int CLASS_POISON_OUT = 10;
+
+// Record units
+localparam int UNIT_STORE_LANE = 3;
+localparam int UNIT_LINK = 8;
+localparam int UNIT_WRITE_BACK = 9;
+localparam int UNIT_SNOOP = 10;
+localparam int UNIT_WATCHDOG = 11;
+
+// Interrupt causes
+localparam int IRQ_INJ_DONE = 0;
+localparam int IRQ_CORRECTABLE = 1;
+localparam int IRQ_UNCORRECTABLE = 2;
+localparam int IRQ_PARITY = 3;
+localparam int IRQ_FATAL = 4;
+localparam int IRQ_WATCHDOG = 5;
+localparam int IRQ_ERROR_RESPONSE = 6;
+localparam logic [31:0] IRQ_ALL = 32'h7f;
+
+typedef struct {
+  int     cls;
+  int     unit;
+  paddr_t addr;
+  int     set;
+  int     way;
+  int     syndrome;
+  bit     dirty;
+  int     info;
+  bit     overflow;
+} err_record_t;
+
+// What the model expects of one record. A mask bit per allowed class and unit
+// (unit mask 0 takes any unit), -1 where a field is not checked. An optional
+// record may be logged or not, where the specification leaves that free.
+typedef struct {
+  int     class_mask;
+  int     unit_mask;
+  longint line;
+  int     set;
+  int     dirty;
+  bit     syndrome;
+  int     info;
+  bit     optional;
+  string  what;
+} expected_record_t;
+
+expected_record_t expected_records[$];
+err_record_t last_records[$];
+
+function automatic int class_cause(int cls);
+  case (cls)
+    CLASS_CORRECTABLE: return IRQ_CORRECTABLE;
+    CLASS_UE_DIRTY, CLASS_UE_CLEAN, CLASS_POISON_OUT: return IRQ_UNCORRECTABLE;
+    CLASS_LOST_WAY: return IRQ_FATAL;
+    CLASS_ERROR_RESPONSE: return IRQ_ERROR_RESPONSE;
+    CLASS_WATCHDOG: return IRQ_WATCHDOG;
+    default: return IRQ_PARITY;
+  endcase
+endfunction
+
+function automatic void expect_record(int class_mask, int unit_mask, longint line, int set,
+                                      int dirty, bit syndrome, int info, bit optional, string what);
+  expected_record_t rec;
+  rec.class_mask = class_mask;
+  rec.unit_mask = unit_mask;
+  rec.line = line;
+  rec.set = set;
+  rec.dirty = dirty;
+  rec.syndrome = syndrome;
+  rec.info = info;
+  rec.optional = optional;
+  rec.what = what;
+  expected_records.push_back(rec);
+endfunction
+
+function automatic bit record_matches(err_record_t got, expected_record_t want);
+  if (!want.class_mask[got.cls]) return 1'b0;
+  if (want.unit_mask != 0 && !want.unit_mask[got.unit]) return 1'b0;
+  if (want.line >= 0 && longint'(got.addr[PA_W-1:LINE_OFF_W]) != want.line) return 1'b0;
+  if (want.set >= 0 && got.set != want.set) return 1'b0;
+  if (want.dirty >= 0 && int'(got.dirty) != want.dirty) return 1'b0;
+  if (want.syndrome && got.syndrome == 0) return 1'b0;
+  if (want.info >= 0 && got.info != want.info) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic string show_record(err_record_t rec);
+  return $sformatf(
+      "class %0d unit %0d addr %h set %0d way %0d syndrome %h dirty %0d info %0d overflow %0d",
+      rec.cls,
+      rec.unit,
+      rec.addr,
+      rec.set,
+      rec.way,
+      rec.syndrome,
+      rec.dirty,
+      rec.info,
+      rec.overflow
+  );
+endfunction
+
+task automatic pop_error_record(int c, output bit valid, output err_record_t rec);
+  logic [APB_DATA_W-1:0] info;
+  logic [APB_DATA_W-1:0] low;
+  logic [APB_DATA_W-1:0] high;
+  apb_read(c, ERR_WINDOW_INFO, info);
+  apb_read(c, ERR_WINDOW_ADDR_LO, low);
+  apb_read(c, ERR_WINDOW_ADDR_HI, high);
+  valid = info[0];
+  rec.overflow = info[1];
+  rec.cls = int'(info[5:2]);
+  rec.unit = int'(info[9:6]);
+  rec.way = int'(info[13:10]);
+  rec.set = int'(info[19:14]);
+  rec.syndrome = int'(info[27:20]);
+  rec.dirty = info[28];
+  rec.addr = {high[15:0], low};
+  rec.info = int'(high[21:16]);
+endtask
+
+task automatic read_error_counter(int c, int cls, output int value);
+  logic [APB_DATA_W-1:0] data;
+  apb_read(c, ERR_WINDOW_COUNTERS + 12'(4 * cls), data);
+  value = int'(data);
+endtask
+
+// Reads every queued record and matches it against the expected ones, then the
+// per-class counters, the interrupt causes and irq_o. Every record is an event,
+// so each class counter equals the records of that class when none overflowed.
+task automatic check_error_records(int c, string what, output err_record_t got[$]);
+  logic [APB_DATA_W-1:0] value;
+  int level;
+  bit used[$];
+  int per_class[ERR_CLASSES];
+  logic [31:0] causes;
+  got.delete();
+  apb_read(c, ERR_WINDOW_LEVEL, value);
+  level = int'(value);
+  tb_check(level <= ERR_QUEUE_DEPTH, $sformatf("%s: ERR_LEVEL reads %0d", what, level));
+  for (int i = 0; i < level && i < ERR_QUEUE_DEPTH; i++) begin
+    bit valid;
+    err_record_t rec;
+    pop_error_record(c, valid, rec);
+    tb_check(valid, $sformatf("%s: record %0d of %0d not valid", what, i, level));
+    if (valid) got.push_back(rec);
+    tb_info($sformatf("%s: record %s", what, show_record(rec)));
+  end
+  begin
+    bit valid;
+    err_record_t rec;
+    pop_error_record(c, valid, rec);
+    tb_check(!valid, $sformatf("%s: a record beyond ERR_LEVEL: %s", what, show_record(rec)));
+  end
+
+  // Match, each expected record at most once, in the order logged
+  foreach (expected_records[e]) used.push_back(1'b0);
+  foreach (got[g]) begin
+    bit found;
+    found = 1'b0;
+    foreach (expected_records[e]) begin
+      if (!used[e] && record_matches(got[g], expected_records[e])) begin
+        used[e] = 1'b1;
+        found   = 1'b1;
+        break;
+      end
+    end
+    checks++;
+    if (!found) tb_error($sformatf("%s: unexpected record %s", what, show_record(got[g])));
+    tb_check(got[g].set < 0 || got[g].way < NUM_WAYS, $sformatf(
+             "%s: record names way %0d", what, got[g].way));
+  end
+  foreach (expected_records[e]) begin
+    checks++;
+    if (!used[e] && !expected_records[e].optional)
+      tb_error($sformatf("%s: no record for %s", what, expected_records[e].what));
+  end
+
+  for (int k = 0; k < ERR_CLASSES; k++) per_class[k] = 0;
+  causes = '0;
+  foreach (got[g]) begin
+    if (got[g].cls < ERR_CLASSES) per_class[got[g].cls]++;
+    causes[class_cause(got[g].cls)] = 1'b1;
+  end
+  for (int k = 0; k < ERR_CLASSES; k++) begin
+    int count;
+    read_error_counter(c, k, count);
+    tb_check(
+        count == per_class[k], $sformatf(
+        "%s: error counter %0d reads %0d, %0d records of the class", what, k, count, per_class[k]));
+  end
+  apb_read(c, REG_IRQ_STATUS, value);
+  tb_check((value & IRQ_ALL) == causes, $sformatf(
+           "%s: IRQ_STATUS %h, the records raise %h", what, value, causes));
+  tb_check(irq[c] === (causes != 0), $sformatf(
+           "%s: irq_o %b with causes %h enabled", what, irq[c], causes));
+  apb_write(c, REG_IRQ_STATUS, IRQ_ALL);
+  apb_read(c, REG_IRQ_STATUS, value);
+  tb_check((value & IRQ_ALL) == 0, $sformatf("%s: IRQ_STATUS %h after clearing", what, value));
+  tick(2);
+  tb_check(irq[c] === 1'b0, $sformatf("%s: irq_o still high after clearing", what));
+  apb_write(c, REG_CNT_CLEAR, 32'h1);
+  expected_records.delete();
+  last_records = got;
+endtask
+
+// A fresh cache for each case, so that no case depends on another
+task automatic fresh_error_case();
+  restart();
+  prefetcher_off();
+  apb_write(0, REG_IRQ_ENABLE, IRQ_ALL);
+  expected_records.delete();
+endtask
+
+task automatic arm_injection(int target, int bank, bit double_bit);
+  apb_write(0, REG_INJ_CTRL, 32'(1 | (target << 1) | (bank << 3) | (int'(double_bit) << 6)));
+endtask
+
+// Loads new lines of the line's set until the line is released
+task automatic evict_line(paddr_t victim, longint since);
+  int set;
+  set = int'(victim[PAGE_OFF_W-1:LINE_OFF_W]);
+  for (int i = 0; i < 2 * NUM_WAYS && last_release(0, line_key(victim), since) < 0; i++)
+    wait_load(ld(0, i % NUM_LD_PORTS, make_addr(fresh_tag(), set, 0)));
+  wait_quiet();
+  tb_check(last_release(0, line_key(victim), since) >= 0, $sformatf(
+           "line %h never evicted", line_key(victim)));
+endtask
+
+// ---------------------------------------------------------------------------
+// Injection campaign
+// ---------------------------------------------------------------------------
+
+typedef enum int {
+  FOLLOW_SNOOP,
+  FOLLOW_EVICT,
+  FOLLOW_STORES
+} follow_e;
+
+// A flip in one data bank, on a clean line (the fill writes it) or a dirty one (a
+// full store writes it), then a load of the word and a follow-up
+task automatic injection_data_case(int bank, bit double_bit, bit dirty, follow_e follow);
+  paddr_t target;
+  paddr_t word_addr;
+  longint line;
+  int set;
+  int port;
+  int id;
+  longint since;
+  string what;
+  err_record_t got[$];
+  what = $sformatf(
+      "data bank %0d %s flip, %s line",
+      bank,
+      double_bit ? "double" : "single",
+      dirty ? "dirty" : "clean"
+  );
+  fresh_error_case();
+  set = urand(64);
+  target = make_addr(fresh_tag(), set, 0);
+  line = line_key(target);
+  word_addr = target | paddr_t'(8 * bank);
+  port = urand(NUM_LD_PORTS);
+
+  if (dirty) begin
+    warm(0, target | paddr_t'(8 * ((bank + 1) % WORDS_PER_LINE)), 1'b1);
+    wait_quiet();
+    arm_injection(INJ_DATA, bank, double_bit);
+    wait_store(st(0, word_addr, rand64()));
+    wait_injected(0);
+    if (double_bit) refm.mark_poison(word_index(word_addr));
+  end else begin
+    arm_injection(INJ_DATA, bank, double_bit);
+    wait_load(ld(0, port, target | paddr_t'(8 * ((bank + 3) % WORDS_PER_LINE))));
+    wait_injected(0);
+  end
+  wait_quiet();
+
+  // The first read of the word
+  since = cycle;
+  id = ld(0, port, word_addr);
+  wait_load(id);
+  wait_quiet();
+  if (!double_bit) begin
+    tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].resp - ld_log[id].accept == 6,
+             $sformatf(
+             "%s: load answered %s after %0d cycles, expected DONE after 6",
+             what,
+             ld_log[id].status.name(),
+             ld_log[id].resp - ld_log[id].accept
+             ));
+    expect_record(1 << CLASS_CORRECTABLE, 1 << port, line, set, dirty, 1'b1, -1, 1'b0,
+                  "the corrected load");
+    // The scrub has written the word back, so it reads clean
+    tick(60);
+    id = ld(0, (port + 1) % NUM_LD_PORTS, word_addr);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].resp - ld_log[id].accept == 5,
+             $sformatf(
+             "%s: load after the scrub answered %s after %0d cycles",
+             what,
+             ld_log[id].status.name(),
+             ld_log[id].resp - ld_log[id].accept
+             ));
+  end else if (!dirty) begin
+    tb_check(ld_log[id].status == STATUS_DONE, $sformatf(
+             "%s: load answered %s, expected DONE from the refetched line",
+             what,
+             ld_log[id].status.name()
+             ));
+    tb_check(last_release(0, line, since) >= 0 && last_release(0, line, since) < ld_log[id].resp,
+             $sformatf("%s: no release of the line before the load's answer", what));
+    tb_check(
+        reads_since(0, line, since) == 1, $sformatf(
+        "%s: %0d reads after the error, expected one refetch", what, reads_since(0, line, since)));
+    expect_record(1 << CLASS_UE_CLEAN, 1 << port, line, set, 0, 1'b1, -1, 1'b0,
+                  "the refetched clean line");
+  end else begin
+    tb_check(ld_log[id].status == STATUS_ERROR, $sformatf(
+             "%s: load answered %s, expected ERROR", what, ld_log[id].status.name()));
+    tb_check(reads_since(0, line, since) == 0, $sformatf(
+             "%s: a dirty line with a poisoned word was fetched again", what));
+    expect_record(1 << CLASS_UE_DIRTY, 1 << port, line, set, 1, 1'b1, -1, 1'b0,
+                  "the poisoned load");
+    // Later reads of the poisoned word may log it again
+    for (int i = 0; i < 4; i++)
+    expect_record(1 << CLASS_UE_DIRTY, 0, line, set, -1, 1'b0, -1, 1'b1,
+                  "a later read of the poisoned word");
+  end
+
+  // Follow-up
+  since = cycle;
+  case (follow)
+    FOLLOW_SNOOP: begin
+      snoop(0, target, SNP_UNIQUE);
+      wait_quiet();
+      if (dirty && double_bit)
+        expect_record(1 << CLASS_POISON_OUT, 1 << UNIT_SNOOP, line, -1, -1, 1'b0, -1, 1'b0,
+                      "poisoned snoop data");
+    end
+    FOLLOW_EVICT: begin
+      evict_line(target, since);
+      if (dirty)
+        tb_check(saw_request(0, line, REQ_WRITE_BACK, since), $sformatf(
+                 "%s: the dirty line left without a write-back", what));
+      if (dirty && double_bit)
+        expect_record(1 << CLASS_POISON_OUT, 1 << UNIT_WRITE_BACK, line, -1, -1, 1'b0, -1, 1'b0,
+                      "poisoned write-back data");
+    end
+    default: begin
+      id = st(0, word_addr, rand64(), 8'h3c);
+      wait_store(id);
+      tb_check(st_log[id].status == STATUS_DONE, $sformatf(
+               "%s: partial store answered %s", what, st_log[id].status.name()));
+      id = ld(0, port, word_addr);
+      wait_load(id);
+      if (dirty && double_bit) begin
+        tb_check(ld_log[id].status == STATUS_ERROR, $sformatf(
+                 "%s: a partial store cleared the poison", what));
+        for (int i = 0; i < 2; i++)
+        expect_record(1 << CLASS_UE_DIRTY, 0, line, set, -1, 1'b0, -1, 1'b1,
+                      "the partial store over the poisoned word");
+      end
+      wait_store(st(0, word_addr, rand64()));
+      id = ld(0, port, word_addr);
+      wait_load(id);
+      tb_check(ld_log[id].status == STATUS_DONE, $sformatf(
+               "%s: a full store did not clear the word", what));
+    end
+  endcase
+
+  // Every word read back against the model
+  for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % NUM_LD_PORTS, target | paddr_t'(8 * w)));
+  wait_quiet();
+  if (dirty && double_bit)
+    for (int i = 0; i < 2; i++)
+      expect_record(1 << CLASS_UE_DIRTY, 0, line, -1, -1, 1'b0, -1, 1'b1,
+                    "a read of the poisoned word after the follow-up");
+  check_error_records(0, what, got);
+endtask
+
+// A partial store is the first access to a word with a single-bit error: it is
+// answered RETRY, the word is scrubbed and the resent store is performed
+task automatic injection_partial_store_case(int bank);
+  paddr_t target;
+  paddr_t word_addr;
+  int id;
+  string what;
+  err_record_t got[$];
+  what = $sformatf("data bank %0d single flip under a partial store", bank);
+  fresh_error_case();
+  target = make_addr(fresh_tag(), urand(64), 0);
+  word_addr = target | paddr_t'(8 * bank);
+  warm(0, target | paddr_t'(8 * ((bank + 1) % WORDS_PER_LINE)), 1'b1);
+  wait_quiet();
+  arm_injection(INJ_DATA, bank, 1'b0);
+  wait_store(st(0, word_addr, rand64()));
+  wait_injected(0);
+  wait_quiet();
+  id = st(0, word_addr, rand64(), 8'h81);
+  wait_store(id);
+  tb_check(st_log[id].status == STATUS_DONE && st_log[id].attempts >= 2, $sformatf(
+           "%s: answered %s after %0d attempts, expected RETRY first",
+           what,
+           st_log[id].status.name(),
+           st_log[id].attempts
+           ));
+  wait_load(ld(0, 0, word_addr));
+  wait_quiet();
+  expect_record(1 << CLASS_CORRECTABLE, 3 << UNIT_STORE_LANE, line_key(target),
+                int'(target[PAGE_OFF_W-1:LINE_OFF_W]), 1, 1'b1, -1, 1'b0, "the partial store");
+  check_error_records(0, what, got);
+endtask
+
+// A single flip in a tag or a state. A clean line is invalidated and fetched
+// again, a dirty line with a bad state is written back first, and a dirty line
+// with a bad tag becomes a lost way until software releases it.
+task automatic injection_parity_case(bit state_target, bit dirty, follow_e follow);
+  paddr_t target;
+  longint line;
+  int set;
+  int port;
+  int id;
+  int cls;
+  longint since;
+  string what;
+  logic [APB_DATA_W-1:0] value;
+  err_record_t got[$];
+  what = $sformatf("%s single flip, %s line", state_target ? "state" : "tag",
+                   dirty ? "dirty" : "clean");
+  cls = state_target ? CLASS_STATE_PARITY : CLASS_TAG_PARITY;
+  fresh_error_case();
+  set = urand(64);
+  target = make_addr(fresh_tag(), set, 0);
+  line = line_key(target);
+  port = urand(NUM_LD_PORTS);
+
+  // The install of the line is the next tag and state write
+  arm_injection(state_target ? INJ_STATE : INJ_TAG, 0, 1'b0);
+  if (dirty) wait_store(st(0, target | 8, rand64()));
+  else wait_load(ld(0, port, target | 8));
+  wait_injected(0);
+  wait_quiet();
+  if (dirty && !state_target)
+    for (int w = 0; w < WORDS_PER_LINE; w++) refm.mark_poison(line * WORDS_PER_LINE + w);
+
+  since = cycle;
+  id = ld(0, port, target | 16);
+  wait_load(id);
+  wait_quiet();
+  if (dirty && !state_target) begin
+    tb_check(
+        ld_log[id].status == STATUS_ERROR, $sformatf(
+        "%s: load answered %s, expected ERROR from the lost way", what, ld_log[id].status.name()));
+    expect_record(1 << cls, 1 << port, -1, set, -1, 1'b0, -1, 1'b0, "the parity error");
+    expect_record(1 << CLASS_LOST_WAY, 0, -1, set, -1, 1'b0, -1, 1'b0, "the lost way");
+    apb_read(0, ERR_WINDOW_LOST_COUNT, value);
+    tb_check(value == 1, $sformatf("%s: LOST_COUNT reads %0d", what, value));
+
+    // The home node takes the poisoned data before software frees the way
+    snoop(0, target, SNP_UNIQUE);
+    wait_quiet();
+    tb_check(snp_log[snp_log.size()-1].has_data, $sformatf(
+             "%s: snoop of the lost line returned no data", what));
+    expect_record(1 << CLASS_POISON_OUT, 0, line, -1, -1, 1'b0, -1, 1'b1,
+                  "poisoned snoop data of the lost way");
+    id = ld(0, port, target | 16);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_ERROR, $sformatf(
+             "%s: load of the lost line after the snoop answered %s", what, ld_log[id].status.name()
+             ));
+    for (int i = 0; i < 2; i++)
+    expect_record((1 << CLASS_LOST_WAY) | (1 << CLASS_UE_DIRTY), 0, -1, set, -1, 1'b0, -1, 1'b1,
+                  "a later access near the lost way");
+    check_error_records(0, what, got);
+
+    // Release the way named in the record
+    begin
+      int way;
+      way = -1;
+      foreach (got[g]) if (got[g].cls == CLASS_LOST_WAY) way = got[g].way;
+      if (way >= 0) begin
+        apb_write(0, ERR_WINDOW_LOST_RELEASE, 32'(set | (way << 8)));
+        for (int t = 0; t < 100; t++) begin
+          apb_read(0, ERR_WINDOW_LOST_RELEASE, value);
+          if (!value[31]) break;
+        end
+        tb_check(!value[31], $sformatf("%s: LOST_RELEASE still busy", what));
+        apb_read(0, ERR_WINDOW_LOST_COUNT, value);
+        tb_check(value == 0, $sformatf("%s: LOST_COUNT reads %0d after the release", what, value));
+      end
+    end
+
+    // The line is poisoned at the home node now, and full stores clean it
+    for (int w = 0; w < WORDS_PER_LINE; w++) wait_store(st(0, target | paddr_t'(8 * w), rand64()));
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
+    wait_quiet();
+    expect_record((1 << CLASS_UE_DIRTY) | (1 << CLASS_LOST_WAY), 0, -1, set, -1, 1'b0, -1, 1'b1,
+                  "a store meeting the poisoned line");
+    check_error_records(0, {what, ", after the release"}, got);
+    return;
+  end
+
+  tb_check(ld_log[id].status == STATUS_DONE, $sformatf(
+           "%s: load answered %s, expected DONE", what, ld_log[id].status.name()));
+  // A bad tag no longer names the line, so only a bad state must release it
+  if (state_target)
+    tb_check(last_release(0, line, since) >= 0 && last_release(0, line, since) < ld_log[id].resp,
+             $sformatf("%s: the line was not released before the load's answer", what));
+  tb_check(reads_since(0, line, since) == 1, $sformatf(
+           "%s: %0d reads after the error, expected one refetch", what, reads_since(0, line, since)
+           ));
+  if (dirty)
+    tb_check(saw_request(0, line, REQ_WRITE_BACK, since), $sformatf(
+             "%s: the dirty line with a bad state was not written back", what));
+  expect_record(1 << cls, 1 << port, -1, set, -1, 1'b0, -1, 1'b0, "the parity error");
+
+  since = cycle;
+  case (follow)
+    FOLLOW_SNOOP: snoop(0, target, SNP_SHARED);
+    FOLLOW_EVICT: evict_line(target, since);
+    default: begin
+      wait_store(st(0, target | 24, rand64(), 8'h0f));
+      wait_store(st(0, target | 32, rand64()));
+    end
+  endcase
+  wait_quiet();
+  for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
+  wait_quiet();
+  check_error_records(0, what, got);
+endtask
+
+// A two-bit flip in a tag or state field can pass its parity, and which bits
+// flip is not specified, so the model allows the line to be lost, fetched again
+// or answered ERROR. What must hold is that no load returns a wrong value and
+// nothing hangs. Only clean lines take this, because a dirty line whose tag
+// changed silently loses its data whatever the cache does.
+task automatic injection_parity_double_case(bit state_target);
+  paddr_t target;
+  longint line;
+  int set;
+  string what;
+  err_record_t got[$];
+  what = $sformatf("%s double flip, clean line", state_target ? "state" : "tag");
+  fresh_error_case();
+  set = urand(64);
+  target = make_addr(fresh_tag(), set, 0);
+  line = line_key(target);
+  arm_injection(state_target ? INJ_STATE : INJ_TAG, 0, 1'b1);
+  wait_load(ld(0, 0, target | 8));
+  wait_injected(0);
+  wait_quiet();
+  refm.error_response(line, 0, cycle);
+  for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
+  wait_quiet();
+  wait_store(st(0, target | 40, rand64()));
+  for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
+  wait_quiet();
+  for (int i = 0; i < 6; i++)
+    expect_record(
+        (1 << CLASS_TAG_PARITY) | (1 << CLASS_STATE_PARITY) | (1 << CLASS_LOST_WAY) |
+                  (1 << CLASS_UE_DIRTY),
+        0, -1, set, -1, 1'b0, -1, 1'b1, "an access to the flipped entry");
+  check_error_records(0, what, got);
+  refm.error_acked(line, 0, cycle);
+endtask
+
+// More events than the record queue holds: eight records are kept, the next
+// read shows the overflow, and the counter counts every event
+task automatic injection_overflow_case();
+  paddr_t lines[$];
+  int count;
+  bit valid;
+  err_record_t rec;
+  logic [APB_DATA_W-1:0] value;
+  fresh_error_case();
+  for (int k = 0; k < ERR_QUEUE_DEPTH + 2; k++) begin
+    paddr_t word_addr;
+    lines.push_back(make_addr(fresh_tag(), k, 0));
+    warm(0, lines[k], 1'b1);
+    word_addr = lines[k] | paddr_t'(8 * (k % NUM_BANKS));
+    arm_injection(INJ_DATA, k % NUM_BANKS, 1'b0);
+    wait_store(st(0, word_addr, rand64()));
+    wait_injected(0);
+    wait_load(ld(0, k % 3, word_addr));
+    wait_quiet();
+  end
+  apb_read(0, ERR_WINDOW_LEVEL, value);
+  tb_check(value == ERR_QUEUE_DEPTH, $sformatf("ERR_LEVEL reads %0d after ten events", value));
+  read_error_counter(0, CLASS_CORRECTABLE, count);
+  tb_check(count == ERR_QUEUE_DEPTH + 2, $sformatf(
+           "correctable counter reads %0d after ten events", count));
+  for (int k = 0; k < ERR_QUEUE_DEPTH; k++) begin
+    pop_error_record(0, valid, rec);
+    tb_check(
+        valid && rec.cls == CLASS_CORRECTABLE && longint'(rec.addr[PA_W-1:LINE_OFF_W]) == line_key(
+        lines[k]), $sformatf(
+        "record %0d of the overflow run: %s, expected line %h",
+        k,
+        show_record(
+            rec
+        ),
+        line_key(
+            lines[k]
+        )
+        ));
+    tb_check(rec.overflow == (k == 0), $sformatf(
+             "record %0d of the overflow run shows overflow %0d", k, rec.overflow));
+  end
+  pop_error_record(0, valid, rec);
+  tb_check(!valid, "a dropped record was kept");
+  apb_write(0, REG_CNT_CLEAR, 32'h1);
+  read_error_counter(0, CLASS_CORRECTABLE, count);
+  tb_check(count == 0, $sformatf("correctable counter reads %0d after CNT_CLEAR", count));
+endtask
+
+task automatic test_injection_campaign();
+  int follow;
+  home_lat_mode = 0;
+  follow = 0;
+  for (int bank = 0; bank < NUM_BANKS; bank++) begin
+    for (int kind = 0; kind < 4; kind++) begin
+      injection_data_case(bank, kind[1], kind[0], follow_e'(follow % 3));
+      follow++;
+    end
+    injection_partial_store_case(bank);
+  end
+  for (int state_target = 0; state_target < 2; state_target++) begin
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      for (int f = 0; f < 3; f++) begin
+        injection_parity_case(state_target, dirty, follow_e'(f));
+        if (dirty && !state_target) break;
+      end
+    end
+    injection_parity_double_case(state_target);
+  end
+  injection_overflow_case();
+endtask
+
+// ---------------------------------------------------------------------------
+// Watchdog
+// ---------------------------------------------------------------------------
+
+// A Data response that never arrives is retired after WD_LIMIT cycles: a
+// WATCHDOG record with the ID, the ID quarantined until software releases it.
+// The waiting load is answered ERROR, the only answer that carries no data.
+task automatic test_watchdog_missing_response();
+  localparam int Limit = 200;
+  paddr_t target;
+  longint line;
+  longint since;
+  int id;
+  int req_id;
+  int waited;
+  logic [APB_DATA_W-1:0] value;
+  logic [63:0] quarantine;
+  err_record_t got[$];
+  home_lat_mode = 0;
+  fresh_error_case();
+  apb_write(0, REG_WD_LIMIT, Limit);
+  target = make_addr(fresh_tag(), urand(64), 0);
+  line = line_key(target);
+  home_hold_line[line] = 1'b1;
+  refm.error_response(line, 0, cycle);
+  since = cycle;
+  id = ld(0, 0, target);
+  for (int t = 0; t < 100 && reads_since(0, line, since) == 0; t++) tick();
+  req_id = -1;
+  foreach (req_log[i])
+    if (req_log[i].cache == 0 && longint'(req_log[i].line) == line) req_id = int'(req_log[i].id);
+  tb_check(req_id >= 0, "the load sent no read");
+
+  // Wait for the retirement, which answers the load
+  waited = 0;
+  while (!load_finished(
+      id
+  ) && waited < 2 * Limit + 2 * NUM_IDS) begin
+    tick();
+    waited++;
+  end
+  tb_check(load_finished(id), $sformatf(
+           "load waiting on ID %0d not answered %0d cycles after its read, WD_LIMIT %0d",
+           req_id,
+           waited,
+           Limit
+           ));
+  if (load_finished(id))
+    tb_check(ld_log[id].status == STATUS_ERROR && ld_log[id].resp - ld_log[id].accept >= Limit,
+             $sformatf(
+             "retired load answered %s after %0d cycles",
+             ld_log[id].status.name(),
+             ld_log[id].resp - ld_log[id].accept
+             ));
+  apb_read(0, ERR_WINDOW_QUARANTINE_LO, value);
+  quarantine[31:0] = value;
+  apb_read(0, ERR_WINDOW_QUARANTINE_HI, value);
+  quarantine[63:32] = value;
+  tb_check(req_id >= 0 && quarantine == (64'h1 << req_id), $sformatf(
+           "quarantine reads %h, expected ID %0d", quarantine, req_id));
+  expect_record(1 << CLASS_WATCHDOG, 1 << UNIT_WATCHDOG, line, -1, -1, 1'b0, req_id, 1'b0,
+                "the retired ID");
+
+  // The home node gives the transaction up, and software releases the ID
+  if (load_finished(id) && u_home.id_txn[0][req_id] != null)
+    u_home.finish(u_home.id_txn[0][req_id]);
+  home_hold_line.delete();
+  apb_write(0, ERR_WINDOW_WD_RELEASE, 32'(req_id));
+  apb_read(0, ERR_WINDOW_QUARANTINE_LO, value);
+  quarantine[31:0] = value;
+  apb_read(0, ERR_WINDOW_QUARANTINE_HI, value);
+  quarantine[63:32] = value;
+  tb_check(quarantine == 0, $sformatf("quarantine reads %h after WD_RELEASE", quarantine));
+  wait_quiet();
+  refm.error_acked(line, 0, cycle);
+  check_error_records(0, "watchdog", got);
+
+  // The line is read again under a fresh request
+  since = cycle;
+  id = ld(0, 1, target | 8);
+  wait_load(id);
+  tb_check(ld_log[id].status == STATUS_DONE && reads_since(0, line, since) == 1, $sformatf(
+           "load after the release answered %s with %0d reads",
+           ld_log[id].status.name(),
+           reads_since(
+               0, line, since
+           )
+           ));
+endtask
+
+// ---------------------------------------------------------------------------
+// Error response with merged misses
+// ---------------------------------------------------------------------------
+
+// A primary miss with seven merged loads, a ninth load and the pending store all
+// wait on one Data response that returns an error: each merged load and the
+// store are answered ERROR, nothing is installed and one ERROR_RESPONSE record
+// names the ID. The home model checks the single CompAck. Every other round the
+// read is an untracked RFO that the loads adopt.
+task automatic test_error_response_merged();
+  home_lat_mode = 1;
+  for (int n = 0; n < 8; n++) begin
+    paddr_t target;
+    longint line;
+    longint since;
+    int ids[$];
+    int store_id;
+    int req_id;
+    longint failed_at;
+    longint refetch;
+    bit adopt;
+    string what;
+    err_record_t got[$];
+    adopt = n % 2;
+    what  = $sformatf("error response round %0d%s", n, adopt ? " (adopted RFO)" : "");
+    fresh_error_case();
+    if (adopt) apb_write(0, REG_WATERMARK, 32'h0);
+    target = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(target);
+    home_err_line[line] = 1;
+    since = cycle;
+    if (adopt) void'(rfo(0, target));
+    for (int i = 0; i < MAX_MERGED; i++)
+    ids.push_back(ld(0, i % 3, target | paddr_t'(8 * i), SIZE_D, 1'b0, since + 4 + i / 3));
+    store_id = st(0, target | 56, rand64(), 8'hff, since + 6);
+    void'(ld(0, 0, target | 24, SIZE_W, 1'b1, since + 12));
+    wait_quiet();
+
+    foreach (ids[i])
+    tb_check(ld_log[ids[i]].status == STATUS_ERROR, $sformatf(
+             "%s: merged load %0d answered %s", what, i, ld_log[ids[i]].status.name()));
+    tb_check(st_log[store_id].status == STATUS_ERROR, $sformatf(
+             "%s: pending store answered %s", what, st_log[store_id].status.name()));
+    req_id = -1;
+    failed_at = -1;
+    foreach (req_log[i]) begin
+      if (req_log[i].cache == 0 && longint'(req_log[i].line) == line && req_log[i].at >= since &&
+          req_id < 0) begin
+        req_id = int'(req_log[i].id);
+        failed_at = req_log[i].at;
+      end
+    end
+    expect_record(1 << CLASS_ERROR_RESPONSE, 1 << UNIT_LINK, line, -1, -1, 1'b0, req_id, 1'b0,
+                  "the error response");
+
+    // Nothing was installed, so every load answered DONE was served by a later read
+    wait_load(ld(0, 1, target));
+    refetch = (failed_at < 0) ? -1 : read_after(0, line, failed_at + 1);
+    tb_check(refetch >= 0, $sformatf(
+             "%s: no read after the failed one, the line was installed", what));
+    foreach (ld_log[i]) begin
+      if (ld_log[i].accept >= since && line_key(
+              ld_log[i].paddr
+          ) == line && ld_log[i].status == STATUS_DONE)
+        tb_check(refetch >= 0 && ld_log[i].resp > refetch, $sformatf(
+                 "%s: load id %0d answered DONE in %0d before any read after the failed one",
+                 what,
+                 ld_log[i].id,
+                 ld_log[i].resp
+                 ));
+    end
+    check_error_records(0, what, got);
+  end
+endtask
+
 task automatic run_error_test(string name);
-  run_stream_test(name);
+  case (name)
+    "injection_campaign": test_injection_campaign();
+    "watchdog_missing_response": test_watchdog_missing_response();
+    "error_response_merged": test_error_response_merged();
+    default: run_stream_test(name);
+  endcase
 endtask

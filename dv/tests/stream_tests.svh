@@ -1,3 +1,472 @@
+// Streams and miss modes: fill channel under a prefetched stream, a TSO store
+// stream, and one trace in each miss mode against a model of the mode table
+
+// Queues a load with a given PC, so that a stream trains one prefetcher entry
+function automatic int ld_with_pc(int c, int p, paddr_t addr, logic [PC_W-1:0] pc, longint at);
+  ld_item_t item;
+  item.id = next_id++;
+  item.vaddr = addr;
+  item.size = SIZE_D;
+  item.sign = 1'b0;
+  item.pc = pc;
+  item.not_before = at;
+  ld_q[c][p].push_back(item);
+  return item.id;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Prefetched read stream
+// ---------------------------------------------------------------------------
+
+// One load a line, one line every two cycles, from one PC, against the 15-cycle
+// L2, with the prefetcher on. After a page of warm-up the Data beats must fill
+// at least 90% of the response channel's cycles. The loads keep one offset in
+// the line, as a strided loop does, so all of them use one bank.
+task automatic stream_busy(int stride, output real busy);
+  localparam int Lines = 640;
+  localparam int Warmup = 64;
+  paddr_t base;
+  longint start;
+  longint window_start;
+  longint window_end;
+  longint beats_start;
+  longint beats_end;
+  int useful;
+  int late;
+  int untracked;
+  int dropped;
+  restart();
+  apb_write(0, REG_PF_CTRL, 32'h1);
+  base  = make_addr(fresh_tag(), 0, 0) | paddr_t'(8 * urand(WORDS_PER_LINE));
+  start = cycle + 4;
+  for (int i = 0; i < Lines; i++)
+    void'(ld_with_pc(0, i % NUM_LD_PORTS, base + paddr_t'(stride * i), 16'h4a40, start + 2 * i));
+  window_start = start + 2 * Warmup;
+  window_end   = start + 2 * Lines;
+  while (cycle < window_start) tick();
+  beats_start = rsp_data_beats;
+  while (cycle < window_end) tick();
+  beats_end = rsp_data_beats;
+  wait_quiet();
+
+  // Two beats a line
+  busy = 100.0 * real'(beats_end - beats_start) / real'(window_end - window_start);
+  read_counter(0, CNT_PF_USEFUL, useful);
+  read_counter(0, CNT_PF_LATE, late);
+  figure($sformatf("prefetch_stream_%0d_useful", stride), real'(useful), "lines");
+  figure($sformatf("prefetch_stream_%0d_late", stride), real'(late), "lines");
+  read_counter(0, CNT_UNTRACKED, untracked);
+  read_counter(0, CNT_PF_DROP, dropped);
+  figure($sformatf("prefetch_stream_%0d_untracked", stride), real'(untracked), "reads");
+  figure($sformatf("prefetch_stream_%0d_dropped", stride), real'(dropped), "prefetches");
+  tb_check(busy >= 90.0, $sformatf(
+           "stride %0d: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%",
+           stride,
+           busy
+           ));
+endtask
+
+// A stride of one line is the figure of the target, and strides of two and three
+// lines go past the prefetcher's three lines of lead
+task automatic test_prefetch_stream();
+  real busy;
+  home_lat_mode = 0;
+  stream_busy(64, busy);
+  figure("fill_channel_busy", busy, "percent");
+  stream_busy(128, busy);
+  figure("fill_channel_busy_stride_128", busy, "percent");
+  stream_busy(192, busy);
+  figure("fill_channel_busy_stride_192", busy, "percent");
+endtask
+
+// ---------------------------------------------------------------------------
+// TSO store stream
+// ---------------------------------------------------------------------------
+
+// Full stores to every word of consecutive lines, one store a cycle, with an RFO
+// sent eight lines ahead of the stores. The stream covers more lines than the
+// cache holds, so dirty victims are written back under it. After the warm-up
+// every store must be performed as a write hit: DONE in t+5, and no STORE pass
+// counted as a miss.
+task automatic test_tso_store_stream();
+  localparam int Lines = 1024;
+  localparam int Ahead = 8;
+  paddr_t base;
+  longint start;
+  int ids[$];
+  int hits;
+  int misses;
+  int late;
+  int retried;
+  real rate;
+  home_lat_mode = 0;
+  base = make_addr(fresh_tag(), 0, 0);
+
+  // Warm-up: the first lines asked for ahead of the stream
+  for (int i = 0; i < Ahead; i++) void'(rfo(0, base + paddr_t'(64 * i)));
+  wait_quiet();
+  apb_write(0, REG_CNT_CLEAR, 32'h1);
+
+  start = cycle + 4;
+  for (int i = 0; i < Lines; i++) begin
+    longint at;
+    at = start + longint'(WORDS_PER_LINE * i);
+    if (i + Ahead < Lines) void'(rfo(0, base + paddr_t'(64 * (i + Ahead)), at));
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+    ids.push_back(st(0, base + paddr_t'(64 * i + 8 * w), rand64(), 8'hff, at + w));
+  end
+  wait_quiet();
+
+  read_counter(0, CNT_ST_HIT, hits);
+  read_counter(0, CNT_ST_MISS, misses);
+  late = 0;
+  retried = 0;
+  foreach (ids[i]) begin
+    st_log_t rec;
+    rec = st_log[ids[i]];
+    if (rec.status != STATUS_DONE || rec.resp - rec.accept != 5) late++;
+    if (rec.attempts > 1) retried++;
+  end
+  rate = (hits + misses == 0) ? 0.0 : 100.0 * real'(hits) / real'(hits + misses);
+  figure("store_stream_hit_rate", rate, "percent");
+  figure("store_stream_retried", 100.0 * real'(retried) / real'(ids.size()), "percent");
+  figure("store_stream_writebacks", real'(count_requests(0, REQ_WRITE_BACK, start)), "lines");
+  tb_check(misses == 0 && late == 0, $sformatf(
+           "%0d STORE passes missed and %0d of %0d stores were not answered DONE in t+5",
+           misses,
+           late,
+           ids.size()
+           ));
+  tb_check(hits == ids.size(), $sformatf(
+           "CNT_ST_HIT counts %0d for %0d stores performed as hits", hits, ids.size()));
+endtask
+
+// ---------------------------------------------------------------------------
+// One trace in every miss mode
+// ---------------------------------------------------------------------------
+
+typedef enum int {
+  TRACE_RFO,
+  TRACE_LOAD
+} trace_kind_e;
+
+typedef struct {
+  trace_kind_e kind;
+  paddr_t      addr;
+} trace_op_t;
+
+typedef struct {
+  int        watermark;
+  trace_op_t ops[$];
+} trace_round_t;
+
+typedef struct {
+  req_op_e op;
+  longint  line;
+} expected_req_t;
+
+// The mode table and the ID limits of the specification, for a trace that runs
+// with every response held. Nothing frees an entry or an ID until the holds are
+// released, and no first beat arrives, so every prefetch entry stays reclaimable.
+class miss_mode_model;
+  int entries;
+  int mode;
+  int watermark;
+  int busy;
+  int prefetch_entries;  // busy prefetch-class entries, all reclaimable while held
+  int prefetch_ids;  // prefetch-class entries, untracked reads and READ_L2
+  int untracked_ids;  // untracked reads and READ_L2
+  expected_req_t held[$];  // requests while held, in order
+  expected_req_t tail[$];  // requests after the release, in any order
+  int counts[NUM_COUNTERS];
+
+  function new(int entries, int mode, int watermark);
+    this.entries = entries;
+    this.mode = mode;
+    this.watermark = watermark;
+    for (int i = 0; i < NUM_COUNTERS; i++) counts[i] = 0;
+  endfunction
+
+  function void send(req_op_e op, longint line);
+    expected_req_t req;
+    req.op   = op;
+    req.line = line;
+    held.push_back(req);
+  endfunction
+
+  function void later(req_op_e op, longint line);
+    expected_req_t req;
+    req.op   = op;
+    req.line = line;
+    tail.push_back(req);
+  endfunction
+
+  function bit new_untracked_allowed();
+    return prefetch_ids + 1 <= 56 - entries && untracked_ids + 1 <= UNTRACKED_MAX;
+  endfunction
+
+  function void prefetch_class(longint line);
+    if (busy + 1 <= watermark && prefetch_ids + 1 <= 56 - entries && busy < entries) begin
+      busy++;
+      prefetch_entries++;
+      prefetch_ids++;
+      send(REQ_READ_UNIQUE, line);
+      return;
+    end
+    if (mode == MODE_STANDARD || !new_untracked_allowed()) begin
+      counts[CNT_PF_DROP]++;
+      return;
+    end
+    prefetch_ids++;
+    untracked_ids++;
+    if (mode == MODE_RECLAIM) begin
+      counts[CNT_UNTRACKED]++;
+      send(REQ_READ_UNIQUE, line);
+    end else begin
+      counts[CNT_L2_ONLY]++;
+      send(REQ_READ_L2, line);
+    end
+  endfunction
+
+  function void demand(longint line);
+    if (busy < entries) begin
+      busy++;
+      send(REQ_READ_SHARED, line);
+      return;
+    end
+    case (mode)
+      MODE_RECLAIM: begin
+        if (prefetch_entries > 0) begin
+          // The prefetch's sent read goes on untracked, with no check of the limits
+          prefetch_entries--;
+          untracked_ids++;
+          counts[CNT_RECLAIM]++;
+          send(REQ_READ_SHARED, line);
+        end else if (new_untracked_allowed()) begin
+          // Its retry hits on the untracked fill, so nothing follows
+          prefetch_ids++;
+          untracked_ids++;
+          counts[CNT_UNTRACKED]++;
+          counts[CNT_D2P]++;
+          send(REQ_READ_SHARED, line);
+        end else begin
+          later(REQ_READ_SHARED, line);
+        end
+      end
+      MODE_HOMELESS_D2P: begin
+        if (new_untracked_allowed()) begin
+          prefetch_ids++;
+          untracked_ids++;
+          counts[CNT_L2_ONLY]++;
+          counts[CNT_D2P]++;
+          send(REQ_READ_L2, line);
+        end
+        later(REQ_READ_SHARED, line);
+      end
+      default: later(REQ_READ_SHARED, line);
+    endcase
+  endfunction
+endclass
+
+function automatic string show_requests(expected_req_t reqs[$]);
+  string text;
+  text = "";
+  foreach (reqs[i]) text = {text, $sformatf(" %s:%h", reqs[i].op.name(), reqs[i].line)};
+  return text;
+endfunction
+
+// The requests of cache 0 between two cycles, reads only
+function automatic void reads_between(longint from, longint stop, output expected_req_t reqs[$]);
+  reqs.delete();
+  foreach (req_log[i]) begin
+    expected_req_t req;
+    if (req_log[i].cache != 0 || req_log[i].at < from || req_log[i].at >= stop) continue;
+    if (!(req_log[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2})) continue;
+    req.op   = req_log[i].op;
+    req.line = longint'(req_log[i].line);
+    reqs.push_back(req);
+  end
+endfunction
+
+// The shared trace: rounds of RFOs up to and past the watermark, demands that fill
+// every entry, demands that find only prefetch entries, demands that find none,
+// and late RFOs, each op alone so that every decision sees the state left by the
+// one before. It is built once and run in each mode from reset.
+task automatic build_mode_trace(output trace_round_t rounds[$]);
+  int set;
+  set = 0;
+  rounds.delete();
+  for (int r = 0; r < 4; r++) begin
+    trace_round_t round;
+    int extra;
+    int reclaiming;
+    int over;
+    int late_rfos;
+    round.watermark = 2 + urand(5);
+    extra = 1 + urand(3);
+    reclaiming = 1 + urand(round.watermark);
+    over = 1 + urand(3);
+    late_rfos = urand(3);
+    for (int i = 0; i < round.watermark + extra; i++)
+    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0)});
+    for (int i = 0; i < MSHR_ENTRIES - round.watermark + reclaiming + over; i++)
+    round.ops.push_back('{TRACE_LOAD, make_addr(fresh_tag(), set++ % 64, 0)});
+    for (int i = 0; i < late_rfos; i++)
+    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0)});
+    rounds.push_back(round);
+  end
+endtask
+
+// Each mode's request stream and counters against the model. The order of the
+// requests while the responses are held is fixed by the trace and compared
+// exactly. The reads that retry-queue demands send after the release depend on
+// when entries free, which the specification leaves to the design, so those are
+// compared as a set. CNT_MSHR_FULL is bounded by link events, and CNT_LD_MISS
+// and CNT_LD_HIT, which count retry passes whose number depends on wake-up
+// timing, are checked only from below.
+task automatic test_mode_trace_counters();
+  localparam int Spacing = 10;
+  trace_round_t rounds[$];
+  home_lat_mode = 0;
+  build_mode_trace(rounds);
+  for (int mode = 0; mode < 4; mode++) begin
+    restart();
+    prefetcher_off();
+    apb_write(0, REG_MODE, 32'(mode));
+    foreach (rounds[r]) begin
+      miss_mode_model model;
+      expected_req_t got[$];
+      int count[NUM_COUNTERS];
+      int loads;
+      longint since;
+      longint released;
+      longint full_from;
+      longint full_load;
+      string what;
+      int demands_seen;
+      what  = $sformatf("mode %0d round %0d", mode, r);
+      model = new(MSHR_ENTRIES, mode, rounds[r].watermark);
+      apb_write(0, REG_WATERMARK, 32'(rounds[r].watermark));
+      apb_write(0, REG_CNT_CLEAR, 32'h1);
+
+      // The trace with every response held
+      home_hold_all = 1'b1;
+      since = cycle;
+      loads = 0;
+      demands_seen = 0;
+      full_load = -1;
+      foreach (rounds[r].ops[i]) begin
+        trace_op_t op;
+        longint at;
+        op = rounds[r].ops[i];
+        at = since + 4 + longint'(Spacing * i);
+        if (op.kind == TRACE_RFO) begin
+          void'(rfo(0, op.addr, at));
+          model.prefetch_class(line_key(op.addr));
+        end else begin
+          int id;
+          id = ld(0, i % NUM_LD_PORTS, op.addr, SIZE_D, 1'b0, at);
+          model.demand(line_key(op.addr));
+          loads++;
+          if (model.busy == MSHR_ENTRIES && full_load < 0) full_load = line_key(op.addr);
+        end
+      end
+      while (cycle < since + 4 + Spacing * rounds[r].ops.size() + 40) tick();
+      released = cycle;
+      reads_between(since, released, got);
+      tb_check(got.size() == model.held.size(), $sformatf(
+               "%s: %0d requests while held, the model sends %0d\n  seen:%s\n  model:%s",
+               what,
+               got.size(),
+               model.held.size(),
+               show_requests(
+                   got
+               ),
+               show_requests(
+                   model.held
+               )
+               ));
+      foreach (got[i]) begin
+        if (i >= model.held.size()) break;
+        tb_check(got[i].op == model.held[i].op && got[i].line == model.held[i].line, $sformatf(
+                 "%s: request %0d is %s for line %h, the model sends %s for line %h",
+                 what,
+                 i,
+                 got[i].op.name(),
+                 got[i].line,
+                 model.held[i].op.name(),
+                 model.held[i].line
+                 ));
+      end
+
+      // The release, then the reads the model leaves to that time
+      home_hold_all = 1'b0;
+      wait_quiet();
+      reads_between(released, cycle + 1, got);
+      begin
+        int want[longint];
+        int seen[longint];
+        foreach (model.tail[i]) want[model.tail[i].line*8+int'(model.tail[i].op)]++;
+        foreach (got[i]) seen[got[i].line*8+int'(got[i].op)]++;
+        tb_check(got.size() == model.tail.size(), $sformatf(
+                 "%s: %0d requests after the release, the model sends %0d\n  seen:%s\n  model:%s",
+                 what,
+                 got.size(),
+                 model.tail.size(),
+                 show_requests(
+                     got
+                 ),
+                 show_requests(
+                     model.tail
+                 )
+                 ));
+        foreach (want[k])
+        tb_check(seen.exists(k) && seen[k] == want[k], $sformatf(
+                 "%s: after the release %0d %s for line %h, the model sends %0d",
+                 what,
+                 seen.exists(
+                     k
+                 ) ? seen[k] : 0,
+                 req_op_e'(k % 8),
+                 k / 8,
+                 want[k]
+                 ));
+      end
+
+      // Counters against the model
+      for (int i = 0; i < NUM_COUNTERS; i++) read_counter(0, counter_e'(i), count[i]);
+      foreach (model.counts[i]) begin
+        counter_e index;
+        index = counter_e'(i);
+        if (index inside {CNT_MSHR_FULL, CNT_LD_MISS, CNT_LD_HIT}) continue;
+        tb_check(count[i] == model.counts[i], $sformatf(
+                 "%s: %s counts %0d, the model %0d", what, index.name(), count[i], model.counts[i]
+                 ));
+      end
+      tb_check(count[CNT_LD_MISS] >= loads, $sformatf(
+               "%s: CNT_LD_MISS counts %0d for %0d missing loads", what, count[CNT_LD_MISS], loads
+               ));
+      full_from = (full_load < 0) ? -1 : read_after(0, full_load, since);
+      if (full_from >= 0)
+        tb_check(
+            count[CNT_MSHR_FULL] >= released - full_from - 2 &&
+                 count[CNT_MSHR_FULL] <= cycle - since,
+            $sformatf(
+            "%s: CNT_MSHR_FULL counts %0d, every entry was busy from %0d to at least %0d",
+            what,
+            count[CNT_MSHR_FULL],
+            full_from,
+            released
+            ));
+    end
+  end
+endtask
+
 task automatic run_stream_test(string name);
-  run_miss_test(name);
+  case (name)
+    "prefetch_stream": test_prefetch_stream();
+    "tso_store_stream": test_tso_store_stream();
+    "mode_trace_counters": test_mode_trace_counters();
+    default: run_miss_test(name);
+  endcase
 endtask
