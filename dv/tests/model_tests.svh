@@ -85,6 +85,8 @@ endtask
 // cache 1, which still answers from its sent write-back. Those data are stale, so
 // the home node must drop them, and memory and later loads keep cache 0's value.
 task automatic test_snoop_after_writeback_taken();
+  int writer;
+  writer = NUM_CACHES - 1;
   if (NUM_CACHES < 2) begin
     tb_error("snoop_after_writeback_taken needs two caches");
     return;
@@ -108,15 +110,15 @@ task automatic test_snoop_after_writeback_taken();
     // Cache 1 dirties the line and evicts it; its WbAck waits
     warm(1, target | paddr_t'(8 * word), 1'b1);
     wait_quiet();
-    u_home.hold_wback_ack[1] = 1'b1;
+    u_home.hold_wback_ack[writer] = 1'b1;
     evict_by_loads(1, target, since, written_back);
     if (!written_back) begin
       tb_error($sformatf("cache 1 never wrote back line %h", line));
-      u_home.hold_wback_ack[1] = 1'b0;
+      u_home.hold_wback_ack[writer] = 1'b0;
       return;
     end
-    for (int t = 0; t < 200 && !u_home.wback_open[1].exists(line); t++) tick();
-    tb_check(u_home.wback_open[1].exists(line), $sformatf(
+    for (int t = 0; t < 200 && !u_home.wback_open[writer].exists(line); t++) tick();
+    tb_check(u_home.wback_open[writer].exists(line), $sformatf(
              "home node never took cache 1's write-back of line %h", line));
 
     // Cache 0 writes a newer value and gives the line up
@@ -162,7 +164,7 @@ task automatic test_snoop_after_writeback_taken();
     end
 
     // The WbAck arrives, and both caches read the line again
-    u_home.hold_wback_ack[1] = 1'b0;
+    u_home.hold_wback_ack[writer] = 1'b0;
     wait_quiet();
     for (int w = 0; w < WORDS_PER_LINE; w++) begin
       void'(ld(w % 2, w % NUM_LD_PORTS, target | paddr_t'(8 * w)));
