@@ -123,6 +123,7 @@ module mdl_l1d
   lane_hit_t      [     NUM_LANES-1:0]               lane_hit;
   tag_wr_t        [               1:0]               tag_wr;
   bank_req_t      [     NUM_BANKS-1:0]               bank_req;
+  bank_req_t      [     NUM_BANKS-1:0]               bank_watch;
   code_t          [     NUM_BANKS-1:0]               bank_rdata;
 
   // Misses
@@ -243,6 +244,7 @@ module mdl_l1d
       .lane_hit_o     (lane_hit),
       .tag_wr_o       (tag_wr),
       .bank_req_o     (bank_req),
+      .bank_watch_o   (bank_watch),
       .bank_rdata_i   (bank_rdata),
       .miss_req_o     (miss_req),
       .miss_rsp_i     (miss_rsp),
@@ -512,7 +514,7 @@ module mdl_l1d
       .par_evt_i        (ras_par_evt),
       .mshr_par_i       (mshr_ras_par),
       .rq_par_i         (rq_ras_par),
-      .bank_req_i       (bank_req),
+      .bank_req_i       (bank_watch),
       .m_req_o          (m_ras_req),
       .m_ready_i        (m_ras_ready),
       .m_s3_i           (m_s3),

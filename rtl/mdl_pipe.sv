@@ -43,6 +43,7 @@ module mdl_pipe
     output lane_hit_t  [NUM_LANES-1:0]               lane_hit_o,
     output tag_wr_t    [          1:0]               tag_wr_o,
     output bank_req_t  [NUM_BANKS-1:0]               bank_req_o,
+    output bank_req_t  [NUM_BANKS-1:0]               bank_watch_o,
     input  code_t      [NUM_BANKS-1:0]               bank_rdata_i,
 
     // Misses and the retry queue
@@ -590,6 +591,38 @@ module mdl_pipe
     end
   end
 
+  // Bank writes of this cycle for the error unit, from registers alone. A store
+  // write shows from the S4 slot it holds, even when the store then fails, so
+  // the store's syndrome stays off the error unit's paths. The unit only drops
+  // queued scrubs on these, which is safe for a write that does not happen.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_watch_o[bank] = '0;
+      for (int port = 0; port < NUM_ST_PORTS; port++) begin
+        if (st_s4[port].valid && (st_s4[port].bank == BANK_W'(bank))) begin
+          bank_watch_o[bank].en  = 1'b1;
+          bank_watch_o[bank].we  = 1'b1;
+          bank_watch_o[bank].row = st_s4[port].row;
+        end
+        if (scrub_acc[port].en && (scrub_acc[port].bank == BANK_W'(bank))) begin
+          bank_watch_o[bank].en  = 1'b1;
+          bank_watch_o[bank].we  = 1'b1;
+          bank_watch_o[bank].row = scrub_acc[port].row;
+        end
+      end
+      if (mover_acc[bank].en && mover_acc[bank].we) begin
+        bank_watch_o[bank].en  = 1'b1;
+        bank_watch_o[bank].we  = 1'b1;
+        bank_watch_o[bank].row = mover_acc[bank].row;
+      end
+      if (m_scrub_acc.en && (m_scrub_acc.bank == BANK_W'(bank))) begin
+        bank_watch_o[bank].en  = 1'b1;
+        bank_watch_o[bank].we  = 1'b1;
+        bank_watch_o[bank].row = m_scrub_acc.row;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
@@ -614,14 +647,28 @@ module mdl_pipe
     assign useful_evt[lane] = lane_hit_o[lane].valid && lane_hit_o[lane].clear_prefetch;
   end
 
+  // Registered, so that the counter adders start from flops
+  perf_evt_t perf_d;
+  perf_evt_t perf_q;
+
   always_comb begin
-    perf_o           = '0;
-    perf_o.ld_hit    = count_events(hit_evt, LOAD_LANES);
-    perf_o.ld_miss   = count_events(miss_evt, LOAD_LANES);
-    perf_o.st_hit    = count_events(hit_evt, STORE_LANES);
-    perf_o.st_miss   = count_events(miss_evt, STORE_LANES);
-    perf_o.pf_useful = count_events(useful_evt, LOAD_LANES);
+    perf_d           = '0;
+    perf_d.ld_hit    = count_events(hit_evt, LOAD_LANES);
+    perf_d.ld_miss   = count_events(miss_evt, LOAD_LANES);
+    perf_d.st_hit    = count_events(hit_evt, STORE_LANES);
+    perf_d.st_miss   = count_events(miss_evt, STORE_LANES);
+    perf_d.pf_useful = count_events(useful_evt, LOAD_LANES);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_q <= '0;
+    end else begin
+      perf_q <= perf_d;
+    end
+  end
+
+  assign perf_o = perf_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -630,6 +677,9 @@ module mdl_pipe
 `ifndef SYNTHESIS
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
     `MDL_ASSERT(one_access_per_bank, $onehot0(bank_users[bank]))
+    `MDL_ASSERT(write_watched,
+                bank_req_o[bank].en && bank_req_o[bank].we |->
+                bank_watch_o[bank].en && bank_watch_o[bank].row == bank_req_o[bank].row)
   end
 
   for (genvar port = 0; port < NUM_ST_PORTS; port++) begin : g_st_check
