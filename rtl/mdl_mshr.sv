@@ -5,6 +5,7 @@
 // oldest demand in the retry queue until a retried miss takes it or the hold times out.
 module mdl_mshr
   import mdl_pkg::*;
+  import mdl_ras_pkg::*;
 #(
     parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
     parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
@@ -70,7 +71,8 @@ module mdl_mshr
     input  logic       [            ID_W:0] untracked_cnt_i,
     input  logic       [            ID_W:0] free_ids_i,
 
-    output perf_evt_t perf_o
+    output perf_evt_t      perf_o,
+    output ras_entry_evt_t ras_par_o
 );
 
   `include "mdl_assert.svh"
@@ -85,28 +87,32 @@ module mdl_mshr
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
 
   // Entries
-  mshr_view_t [  MSHR_ENTRIES-1:0]             entry_q;
-  mshr_view_t [  MSHR_ENTRIES-1:0]             entry_d;
-  logic       [  MSHR_ENTRIES-1:0]             parity_q;
-  logic       [  MSHR_ENTRIES-1:0]             parity_d;
-  logic       [  MSHR_ENTRIES-1:0]             reserved_q;
-  logic       [  MSHR_ENTRIES-1:0]             reserved_d;
-  logic       [  MSHR_ENTRIES-1:0]             notify_q;
-  logic       [  MSHR_ENTRIES-1:0]             notify_d;
-  logic       [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_q;
-  logic       [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_d;
-  logic       [  MSHR_ENTRIES-1:0]             errored_q;
-  logic       [  MSHR_ENTRIES-1:0]             errored_d;
-  logic       [  MSHR_ENTRIES-1:0]             written_q;
-  logic       [  MSHR_ENTRIES-1:0]             written_d;
+  mshr_view_t     [  MSHR_ENTRIES-1:0]             entry_q;
+  mshr_view_t     [  MSHR_ENTRIES-1:0]             entry_d;
+  logic           [  MSHR_ENTRIES-1:0]             parity_q;
+  logic           [  MSHR_ENTRIES-1:0]             parity_d;
+  logic           [  MSHR_ENTRIES-1:0]             reserved_q;
+  logic           [  MSHR_ENTRIES-1:0]             reserved_d;
+  logic           [  MSHR_ENTRIES-1:0]             notify_q;
+  logic           [  MSHR_ENTRIES-1:0]             notify_d;
+  logic           [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_q;
+  logic           [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_d;
+  logic           [  MSHR_ENTRIES-1:0]             errored_q;
+  logic           [  MSHR_ENTRIES-1:0]             errored_d;
+  logic           [  MSHR_ENTRIES-1:0]             report_q;
+  logic           [  MSHR_ENTRIES-1:0]             report_d;
+  logic           [  MSHR_ENTRIES-1:0]             written_q;
+  logic           [  MSHR_ENTRIES-1:0]             written_d;
 
   // Registered outputs
-  miss_rsp_t  [NUM_MISS_PORTS-1:0]             rsp_q;
-  rq_push_t   [NUM_MISS_PORTS-1:0]             push_q;
-  pend_st_t                                    pend_q;
-  pend_st_t                                    pend_d;
-  perf_evt_t                                   perf_q;
-  perf_evt_t                                   perf_d;
+  miss_rsp_t      [NUM_MISS_PORTS-1:0]             rsp_q;
+  rq_push_t       [NUM_MISS_PORTS-1:0]             push_q;
+  pend_st_t                                        pend_q;
+  pend_st_t                                        pend_d;
+  perf_evt_t                                       perf_q;
+  perf_evt_t                                       perf_d;
+  ras_entry_evt_t                                  ras_par_q;
+  ras_entry_evt_t                                  ras_par_d;
 
   localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
 
@@ -740,10 +746,30 @@ module mdl_mshr
   // merges and is never reclaimed, and the fill unit, told through the view, answers its loads
   // and its store ERROR, installs nothing and retires it. One record a cycle goes to the error
   // unit, lowest entry first.
+  logic                         report_found;
+  mshr_idx_t                    report_idx;
+  logic      [MSHR_ENTRIES-1:0] report_now;
+
   always_comb begin
+    report_found = 1'b0;
+    report_idx   = '0;
+    for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
+      if (report_q[idx]) begin
+        report_found = 1'b1;
+        report_idx   = mshr_idx_t'(idx);
+      end
+    end
+    report_now = onehot_of(report_found, report_idx);
+
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       errored_d[idx] = (errored_q[idx] || parity_bad[idx]) && !retire_now[idx] && !taken[idx];
+      report_d[idx]  = (report_q[idx] || (parity_bad[idx] && !errored_q[idx])) && !report_now[idx];
     end
+
+    ras_par_d       = '0;
+    ras_par_d.valid = report_found;
+    ras_par_d.index = INFO_W'(report_idx);
+    ras_par_d.line  = entry_q[int'(report_idx)].line;
   end
 
   logic [MSHR_ENTRIES-1:0] entry_bad;
@@ -796,7 +822,9 @@ module mdl_mshr
       pend_q     <= '0;
       perf_q     <= '0;
       errored_q  <= '0;
+      report_q   <= '0;
       written_q  <= '0;
+      ras_par_q  <= '0;
     end else begin
       entry_q    <= entry_d;
       parity_q   <= parity_d;
@@ -808,7 +836,9 @@ module mdl_mshr
       pend_q     <= pend_d;
       perf_q     <= perf_d;
       errored_q  <= errored_d;
+      report_q   <= report_d;
       written_q  <= written_d;
+      ras_par_q  <= ras_par_d;
     end
   end
 
@@ -816,6 +846,7 @@ module mdl_mshr
   assign rq_push_o  = push_q;
   assign pend_st_o  = pend_q;
   assign perf_o     = perf_q;
+  assign ras_par_o  = ras_par_q;
 
   // Maintenance-lane search and the fill unit's view
   always_comb begin
@@ -866,6 +897,7 @@ module mdl_mshr
 
   `MDL_ASSERT(one_entry_per_line, !duplicate_line)
   `MDL_ASSERT(one_request_per_line, !duplicate_oneshot)
+  `MDL_ASSERT(one_record_a_cycle, ras_par_o.valid |-> $past(report_found))
   `MDL_ASSERT(claim_of_viewed_entry,
               fill_claim_i.valid |-> ((claim_now & (fill_pass | errored_q)) != '0))
   `MDL_COVER(bad_entry_viewed, view_o.valid && view_error_o)

@@ -5,6 +5,7 @@
 // An entry that fails its parity check on the way out is injected marked, for an ERROR answer.
 module mdl_rq
   import mdl_pkg::*;
+  import mdl_ras_pkg::*;
 #(
     parameter int unsigned RQ_ENTRIES = RQ_ENTRIES_DEF
 ) (
@@ -26,7 +27,9 @@ module mdl_rq
     // Injection into the lanes
     output rq_inj_t inj_o,
     output logic    inj_error_o,
-    input  logic    inj_ready_i
+    input  logic    inj_ready_i,
+
+    output ras_entry_evt_t ras_par_o
 );
 
   `include "mdl_assert.svh"
@@ -35,24 +38,26 @@ module mdl_rq
   localparam int unsigned POS_W = $clog2(RQ_ENTRIES);
   localparam logic [LANE_W-1:0] STORE_LANE = LANE_W'(NUM_LD_PORTS);
 
-  rq_entry_t   [RQ_ENTRIES-1:0] entry_q;
-  rq_entry_t   [RQ_ENTRIES-1:0] entry_d;
-  logic        [RQ_ENTRIES-1:0] awake_q;
-  logic        [RQ_ENTRIES-1:0] awake_d;
-  logic        [     CNT_W-1:0] count_q;
-  logic        [     CNT_W-1:0] count_d;
-  logic        [     CNT_W-1:0] free_q;
-  logic        [     CNT_W-1:0] free_d;
-  rq_inj_t     [           1:0] out_q;
-  rq_inj_t     [           1:0] out_d;
-  logic        [           1:0] out_error_q;
-  logic        [           1:0] out_error_d;
-  id_event_t                    id_done_q;
-  line_event_t                  release_q;
+  rq_entry_t      [RQ_ENTRIES-1:0] entry_q;
+  rq_entry_t      [RQ_ENTRIES-1:0] entry_d;
+  logic           [RQ_ENTRIES-1:0] awake_q;
+  logic           [RQ_ENTRIES-1:0] awake_d;
+  logic           [     CNT_W-1:0] count_q;
+  logic           [     CNT_W-1:0] count_d;
+  logic           [     CNT_W-1:0] free_q;
+  logic           [     CNT_W-1:0] free_d;
+  rq_inj_t        [           1:0] out_q;
+  rq_inj_t        [           1:0] out_d;
+  logic           [           1:0] out_error_q;
+  logic           [           1:0] out_error_d;
+  ras_entry_evt_t                  ras_par_q;
+  ras_entry_evt_t                  ras_par_d;
+  id_event_t                       id_done_q;
+  line_event_t                     release_q;
 
   // Occupancy
-  logic        [RQ_ENTRIES-1:0] valid;
-  logic        [RQ_ENTRIES-1:0] waiting_entry;
+  logic           [RQ_ENTRIES-1:0] valid;
+  logic           [RQ_ENTRIES-1:0] waiting_entry;
 
   always_comb begin
     for (int i = 0; i < RQ_ENTRIES; i++) begin
@@ -187,6 +192,10 @@ module mdl_rq
       end
     end
 
+    ras_par_d       = '0;
+    ras_par_d.valid = out_load && taken_bad;
+    ras_par_d.index = INFO_W'(take_pos);
+    ras_par_d.line  = line_of(taken_entry.op.paddr);
   end
 
   // Close up behind the entry taken, then append the pushes
@@ -221,6 +230,7 @@ module mdl_rq
       free_q      <= CNT_W'(RQ_ENTRIES);
       out_q       <= '0;
       out_error_q <= '0;
+      ras_par_q   <= '0;
       id_done_q   <= '0;
       release_q   <= '0;
     end else begin
@@ -229,6 +239,7 @@ module mdl_rq
       free_q      <= free_d;
       out_q       <= out_d;
       out_error_q <= out_error_d;
+      ras_par_q   <= ras_par_d;
       id_done_q   <= id_done_i;
       release_q   <= line_release_i;
     end
@@ -243,6 +254,7 @@ module mdl_rq
   assign waiters_o   = |waiting_entry;
   assign inj_o       = out_q[0];
   assign inj_error_o = out_error_q[0];
+  assign ras_par_o   = ras_par_q;
 
   // Assertions
 `ifndef SYNTHESIS

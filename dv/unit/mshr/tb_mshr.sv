@@ -1,6 +1,7 @@
 // MSHR file and retry queue against link, fill, write-back, lane and retry-queue models
 module tb_mshr
   import mdl_pkg::*;
+  import mdl_ras_pkg::*;
 #(
     parameter int unsigned MSHR_ENTRIES = 16,
     parameter int unsigned RQ_ENTRIES   = 32,
@@ -24,53 +25,55 @@ module tb_mshr
   localparam int FILL_RETIRE = 5;
   localparam int FILL_DONE = 6;
 
-  logic                             clk;
-  logic                             rst_n;
+  logic                                clk;
+  logic                                rst_n;
 
-  cfg_t                             cfg;
-  miss_req_t   [NUM_MISS_PORTS-1:0] miss_req;
-  miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp;
-  id_search_t  [NUM_MISS_PORTS-1:0] id_search;
-  logic        [NUM_MISS_PORTS-1:0] wb_hit;
-  logic        [NUM_CORE_LANES-1:0] rq_hit;
-  rq_push_t    [NUM_MISS_PORTS-1:0] rq_push;
-  logic        [        RQ_IDX_W:0] rq_free_cnt;
-  logic                             rq_waiters;
-  mshr_cmd_t                        entry_freed;
-  m_s3_t                            m_s3;
-  logic                             m_hit;
-  mshr_idx_t                        m_entry;
-  way_mask_t                        busy_ways;
-  mshr_idx_t                        view_idx;
-  mshr_view_t                       view;
-  mshr_cmd_t                        fill_claim;
-  mshr_cmd_t                        claim_drive;
-  mshr_idx_t                        view_idx_now;
-  logic                             pass_by_search;
-  mshr_cmd_t                        fill_reissue;
-  mshr_cmd_t                        fill_retire;
-  req_sent_t                        beat_arrive;
-  pend_st_t                         pend_st;
-  mshr_req_t                        mshr_req;
-  logic                             mshr_req_ready;
-  req_sent_t                        req_sent;
-  id_update_t  [NUM_MISS_PORTS-1:0] id_update;
-  logic        [            ID_W:0] untracked_cnt;
-  logic        [            ID_W:0] free_ids;
-  perf_evt_t                        perf;
-  id_event_t                        id_done;
-  line_event_t                      line_release;
-  rq_inj_t                          inj;
-  logic                             inj_error;
-  logic                             inj_ready;
-  logic                             view_error;
+  cfg_t                                cfg;
+  miss_req_t      [NUM_MISS_PORTS-1:0] miss_req;
+  miss_rsp_t      [NUM_MISS_PORTS-1:0] miss_rsp;
+  id_search_t     [NUM_MISS_PORTS-1:0] id_search;
+  logic           [NUM_MISS_PORTS-1:0] wb_hit;
+  logic           [NUM_CORE_LANES-1:0] rq_hit;
+  rq_push_t       [NUM_MISS_PORTS-1:0] rq_push;
+  logic           [        RQ_IDX_W:0] rq_free_cnt;
+  logic                                rq_waiters;
+  mshr_cmd_t                           entry_freed;
+  m_s3_t                               m_s3;
+  logic                                m_hit;
+  mshr_idx_t                           m_entry;
+  way_mask_t                           busy_ways;
+  mshr_idx_t                           view_idx;
+  mshr_view_t                          view;
+  mshr_cmd_t                           fill_claim;
+  mshr_cmd_t                           claim_drive;
+  mshr_idx_t                           view_idx_now;
+  logic                                pass_by_search;
+  mshr_cmd_t                           fill_reissue;
+  mshr_cmd_t                           fill_retire;
+  req_sent_t                           beat_arrive;
+  pend_st_t                            pend_st;
+  mshr_req_t                           mshr_req;
+  logic                                mshr_req_ready;
+  req_sent_t                           req_sent;
+  id_update_t     [NUM_MISS_PORTS-1:0] id_update;
+  logic           [            ID_W:0] untracked_cnt;
+  logic           [            ID_W:0] free_ids;
+  perf_evt_t                           perf;
+  id_event_t                           id_done;
+  line_event_t                         line_release;
+  rq_inj_t                             inj;
+  logic                                inj_error;
+  logic                                inj_ready;
+  logic                                view_error;
+  ras_entry_evt_t                      mshr_par;
+  ras_entry_evt_t                      rq_par;
 
   // Early search inputs
-  line_event_t [NUM_CORE_LANES-1:0] lane_line;
-  id_search_t  [NUM_CORE_LANES-1:0] lane_id_search;
-  logic        [NUM_CORE_LANES-1:0] lane_wb_hit;
-  id_event_t                        ack_queued;
-  miss_req_t   [NUM_MISS_PORTS-1:0] early_held;
+  line_event_t    [NUM_CORE_LANES-1:0] lane_line;
+  id_search_t     [NUM_CORE_LANES-1:0] lane_id_search;
+  logic           [NUM_CORE_LANES-1:0] lane_wb_hit;
+  id_event_t                           ack_queued;
+  miss_req_t      [NUM_MISS_PORTS-1:0] early_held;
 
   mdl_mshr #(
       .NUM_SETS    (NUM_SETS_DEF),
@@ -112,7 +115,8 @@ module tb_mshr
       .id_update_o     (id_update),
       .untracked_cnt_i (untracked_cnt),
       .free_ids_i      (free_ids),
-      .perf_o          (perf)
+      .perf_o          (perf),
+      .ras_par_o       (mshr_par)
   );
 
   mdl_rq #(
@@ -128,7 +132,8 @@ module tb_mshr
       .line_release_i(line_release),
       .inj_o         (inj),
       .inj_error_o   (inj_error),
-      .inj_ready_i   (inj_ready)
+      .inj_ready_i   (inj_ready),
+      .ras_par_o     (rq_par)
   );
 
   // An untracked fill's pass views and claims the entry that the maintenance-lane search finds,
@@ -770,8 +775,8 @@ module tb_mshr
   endtask
 
   // ---------------------------------------------------------------------------
-  // Parity errors: a flipped check bit of a live entry, seen on the view and refusing merges,
-  // and a flipped bit in a retry-queue entry, injected marked
+  // Parity errors: a flipped check bit of a live entry, and a flipped bit in a retry-queue
+  // entry, each expected to come out as one record
   // ---------------------------------------------------------------------------
 
   typedef struct {
@@ -783,8 +788,10 @@ module tb_mshr
   int                           parity_period;
   int                           mshr_flip;
   int                           rq_flip;
-  record_t                      mshr_records  [$];
-  record_t                      rq_records    [$];
+  record_t                      mshr_records      [$];
+  record_t                      rq_records        [$];
+  int                           mshr_record_count;
+  int                           rq_record_count;
 
   // Values forced for one cycle, kept static for the force
   logic      [MSHR_ENTRIES-1:0] forced_parity;
@@ -821,6 +828,37 @@ module tb_mshr
   endtask
 
   task automatic parity_edge();
+    if (mshr_par.valid) begin
+      mshr_record_count++;
+      if (mshr_records.size() == 0) begin
+        fail($sformatf("MSHR parity record of entry %0d with none expected", mshr_par.index));
+      end else begin
+        record_t want;
+        want = mshr_records.pop_front();
+        if (int'(mshr_par.index) != want.index || mshr_par.line != want.line) begin
+          fail($sformatf(
+               "MSHR parity record of entry %0d line %h, expected entry %0d line %h",
+               mshr_par.index,
+               mshr_par.line,
+               want.index,
+               want.line
+               ));
+        end
+      end
+    end
+    if (rq_par.valid) begin
+      rq_record_count++;
+      if (rq_records.size() == 0) begin
+        fail("retry-queue parity record with none expected");
+      end else begin
+        record_t want;
+        want = rq_records.pop_front();
+        if (rq_par.line != want.line) begin
+          fail($sformatf(
+               "retry-queue parity record of line %h, expected line %h", rq_par.line, want.line));
+        end
+      end
+    end
     if (mshr_flip >= 0) begin
       record_t want;
       release u_mshr.parity_q;
@@ -1829,11 +1867,18 @@ module tb_mshr
     run(cycles);
     parity_on = 1'b0;
     drain();
-    if (mshr_records.size() == 0 || rq_records.size() == 0) begin
-      fail("no parity error in the MSHR file or in the retry queue");
+    if (mshr_records.size() != 0 || rq_records.size() != 0) begin
+      fail($sformatf(
+           "%0d MSHR and %0d retry-queue parity records missing",
+           mshr_records.size(),
+           rq_records.size()
+           ));
     end
-    $display("tb_mshr: %0d MSHR and %0d retry-queue parity errors, %0d demands",
-             mshr_records.size(), rq_records.size(), demands_done);
+    if (mshr_record_count == 0 || rq_record_count == 0) begin
+      fail("no parity record of the MSHR file or of the retry queue");
+    end
+    $display("tb_mshr: %0d MSHR and %0d retry-queue parity records, %0d demands",
+             mshr_record_count, rq_record_count, demands_done);
   endtask
 
   task automatic test_random(int cycles);
