@@ -5,6 +5,7 @@
 // Dirty data are corrected word by word as they arrive, so the response only selects them.
 module mdl_snp
   import mdl_pkg::*;
+  import mdl_ras_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -23,7 +24,7 @@ module mdl_snp
     // Maintenance lane
     output m_req_t                   m_req_o,
     input  logic                     m_ready_i,
-    // The snoop answer needs only the hit way, so the set index and PLRU go unused
+    // The snoop answer does not need the PLRU
     /* verilator lint_off UNUSEDSIGNAL */
     input  m_s3_t                    m_s3_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -140,13 +141,14 @@ module mdl_snp
   logic        req_load;
   entry_mask_t req_candidates;
   entry_mask_t req_gnt;
+  entry_mask_t parity_wait_q;
 
   assign req_fire = req_valid_q && m_ready_i;
   assign req_load = !req_valid_q || req_fire;
 
   always_comb begin
     for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
-      req_candidates[entry] = queued[entry] && (block_q[entry] == '0) &&
+      req_candidates[entry] = queued[entry] && (block_q[entry] == '0) && !parity_wait_q[entry] &&
         !(req_valid_q && (req_idx_q == entry_idx_t'(entry)));
     end
   end
@@ -194,11 +196,19 @@ module mdl_snp
   line_state_t next_state;
   logic        take_array;
   logic        take_buffer;
+  logic        take_lost;
+  logic        mark_buffer;
   logic        change_state;
+  logic        set_parity_bad;
+  logic        s3_replay;
 
-  assign s3_mine   = m_s3_i.valid && (m_s3_i.kind == MOP_SNOOP);
-  assign s3_idx    = entry_idx_t'(m_s3_i.src);
-  assign s3_unique = snoop_q[s3_idx].op == SNP_UNIQUE;
+  assign s3_mine        = m_s3_i.valid && (m_s3_i.kind == MOP_SNOOP);
+  assign s3_idx         = entry_idx_t'(m_s3_i.src);
+  assign s3_unique      = snoop_q[s3_idx].op == SNP_UNIQUE;
+
+  // A set with a bad tag or state is left alone until the error unit has repaired it
+  assign set_parity_bad = (tag_parity_bad(m_s3_i.ways) | state_parity_bad(m_s3_i.ways)) != '0;
+  assign s3_replay      = s3_mine && set_parity_bad;
 
   // Way numbers 12 to 15 select nothing
   always_comb begin
@@ -212,15 +222,28 @@ module mdl_snp
     end
   end
 
-  assign take_array   = m_s3_i.hit && hit_state.dirty;
-  assign take_buffer  = !m_s3_i.hit && wb_hit_i;
+  // A lost way may hold this very line under a tag that lost one bit, and the home node's
+  // copy of it is stale. So a snoop within one bit of a lost tag is answered with every word
+  // poisoned and drops any copy that is present, even a good one in another way or in the
+  // write-back buffer.
+  assign take_lost = !set_parity_bad && (lost_near(
+      m_s3_i.ways, m_s3_i.line[LINE_W-1-:TAG_W]
+  ) != '0);
+
+  // The buffer can also hold a present line, when a CBO.CLEAN left it clean in the array
+  // with its WRITE_CLEAN still waiting. The buffered data are then the newest unless a
+  // store has dirtied the line again.
+  assign take_array = !set_parity_bad && !take_lost && m_s3_i.hit && hit_state.dirty;
+  assign take_buffer = !set_parity_bad && !take_lost && !take_array && wb_hit_i;
+  assign mark_buffer = s3_mine && !set_parity_bad && wb_hit_i;
 
   // SnpUnique drops any copy, SnpShared turns E or M into clean S
-  assign change_state = m_s3_i.hit && (s3_unique || hit_state.writable);
+  assign change_state = !set_parity_bad && m_s3_i.hit &&
+      (s3_unique || hit_state.writable || take_lost);
 
   always_comb begin
     next_state = '0;
-    if (!s3_unique) begin
+    if (!s3_unique && !take_lost) begin
       next_state.valid    = 1'b1;
       next_state.prefetch = hit_state.prefetch;
     end
@@ -229,13 +252,14 @@ module mdl_snp
   always_comb begin
     m_act_o = '0;
     if (s3_mine) begin
+      m_act_o.replay = s3_replay;
       if (change_state) begin
-        m_act_o.tag_wr       = 1'b1;
-        m_act_o.tag_way      = m_s3_i.hit_way;
-        m_act_o.tag_val      = make_tag_entry(hit_tag, next_state);
-        m_act_o.release_line = 1'b1;
-        m_act_o.rel_line     = m_s3_i.line;
+        m_act_o.tag_wr  = 1'b1;
+        m_act_o.tag_way = m_s3_i.hit_way;
+        m_act_o.tag_val = make_tag_entry(hit_tag, next_state);
       end
+      m_act_o.release_line = change_state || take_lost;
+      m_act_o.rel_line     = m_s3_i.line;
       if (take_array) begin
         m_act_o.rd_line = 1'b1;
         m_act_o.rd_way  = m_s3_i.hit_way;
@@ -245,8 +269,53 @@ module mdl_snp
     end
   end
 
+  // Parity hold. A snoop that replayed on a parity error waits for the error unit's repair
+  // pass of its set. Asking again at once, it would win the maintenance lane over the repair
+  // every time and never see the set repaired. The hold also ends when the timer runs out,
+  // because a full repair queue drops the report and only a new pass reports the set again.
+  localparam int unsigned PARITY_HOLD_W = 5;
+
+  entry_mask_t                     parity_wait_d;
+  set_t        [ SNPQ_ENTRIES-1:0] parity_set_q;
+  logic        [PARITY_HOLD_W-1:0] parity_hold_q;
+  logic        [PARITY_HOLD_W-1:0] parity_hold_d;
+  logic                            repair_s3;
+  entry_mask_t                     repaired;
+
+  assign repair_s3 = m_s3_i.valid && (m_s3_i.kind == MOP_REPAIR);
+
+  always_comb begin
+    parity_hold_d = parity_hold_q;
+    if (s3_replay) begin
+      parity_hold_d = '1;
+    end else if (parity_hold_q != '0) begin
+      parity_hold_d = parity_hold_q - 1'b1;
+    end
+    for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+      repaired[entry] = repair_s3 && (m_s3_i.set == parity_set_q[entry]);
+      parity_wait_d[entry] = parity_wait_q[entry] && (parity_hold_q != '0) && !repaired[entry];
+      if (s3_replay && (s3_idx == entry_idx_t'(entry))) begin
+        parity_wait_d[entry] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_wait_q <= '0;
+      parity_set_q  <= '0;
+      parity_hold_q <= '0;
+    end else begin
+      parity_wait_q <= parity_wait_d;
+      parity_hold_q <= parity_hold_d;
+      if (s3_replay) begin
+        parity_set_q[s3_idx] <= m_s3_i.set;
+      end
+    end
+  end
+
   assign wb_rd_slot_o    = wb_slot_i;
-  assign wb_mark_o.valid = s3_mine && take_buffer;
+  assign wb_mark_o.valid = mark_buffer;
   assign wb_mark_o.slot  = wb_slot_i;
 
   // Pass done
@@ -371,11 +440,13 @@ module mdl_snp
         end
 
         ENTRY_ISSUED: begin
-          if (s3_mine && (s3_idx == entry_idx_t'(entry))) begin
+          if (s3_replay && (s3_idx == entry_idx_t'(entry))) begin
+            state_d[entry] = ENTRY_QUEUED;
+          end else if (s3_mine && (s3_idx == entry_idx_t'(entry))) begin
             state_d[entry]    = ENTRY_PASSED;
-            shared_d[entry]   = m_s3_i.hit && !s3_unique;
-            has_data_d[entry] = take_array || take_buffer;
-            if (take_buffer) begin
+            shared_d[entry]   = m_s3_i.hit && !s3_unique && !take_lost;
+            has_data_d[entry] = take_array || take_buffer || take_lost;
+            if (take_buffer || take_lost) begin
               words_d[entry] = '1;
             end
           end
@@ -431,7 +502,8 @@ module mdl_snp
   end
 
   // Line data from the line mover or the write-back buffer, corrected on the way in. A word
-  // that cannot be corrected keeps its raw data and is sent poisoned.
+  // that cannot be corrected keeps its raw data and is sent poisoned. A lost line has no data
+  // and every word is poisoned.
   word_t      [WORDS_PER_LINE-1:0] mover_data;
   word_mask_t                      mover_bad;
   word_t      [WORDS_PER_LINE-1:0] buffer_data;
@@ -478,9 +550,9 @@ module mdl_snp
         if (word_in[entry][word]) begin
           data_q[entry][word]   <= mover_data[word];
           poison_q[entry][word] <= mover_bad[word];
-        end else if (s3_mine && (s3_idx == entry_idx_t'(entry)) && take_buffer) begin
-          data_q[entry][word]   <= buffer_data[word];
-          poison_q[entry][word] <= buffer_bad[word];
+        end else if (s3_mine && (s3_idx == entry_idx_t'(entry)) && (take_buffer || take_lost)) begin
+          data_q[entry][word]   <= take_lost ? '0 : buffer_data[word];
+          poison_q[entry][word] <= take_lost || buffer_bad[word];
         end
       end
     end
@@ -551,6 +623,9 @@ module mdl_snp
   `MDL_ASSERT(snoop_id_unique, snp_fire |-> (sid_match == '0))
   `MDL_ASSERT(pass_in_line_order, req_fire |-> (block_q[req_idx_q] == '0))
   `MDL_ASSERT(s3_for_issued_entry, s3_mine |-> (state_q[s3_idx] == ENTRY_ISSUED))
+  `MDL_ASSERT(lost_line_answered_poisoned, take_lost |-> !take_array && !take_buffer)
+  `MDL_ASSERT(one_data_source, !(take_array && take_buffer))
+  `MDL_ASSERT(parity_wait_on_queued, (parity_wait_q & ~queued) == '0)
   `MDL_ASSERT(done_for_passed_entry, done_mine |-> (state_q[done_idx] == ENTRY_PASSED))
   // The last word may arrive in the cycle of m_done
   `MDL_ASSERT(data_complete_at_done,
@@ -559,13 +634,17 @@ module mdl_snp
   `MDL_ASSERT(response_from_sending_entry, srsp_valid_o |-> (state_q[out_idx_q] == ENTRY_SENDING))
   `MDL_ASSERT(beats_in_order, first_beat_fire |=> (srsp_valid_o && srsp_o.beat && $stable
                               (srsp_o.sid)))
-  `MDL_ASSERT(line_in_array_or_buffer, s3_mine |-> !(m_s3_i.hit && wb_hit_i))
-  `MDL_ASSERT(hit_way_valid, (s3_mine && m_s3_i.hit) |-> hit_state.valid)
-  `MDL_ASSERT(hit_way_not_lost, (s3_mine && m_s3_i.hit) |-> !hit_state.lost)
+  `MDL_ASSERT(hit_way_valid, (s3_mine && !s3_replay && m_s3_i.hit) |-> hit_state.valid)
+  `MDL_ASSERT(hit_way_not_lost, (s3_mine && !s3_replay && m_s3_i.hit) |-> !hit_state.lost)
   `MDL_ASSERT(dirty_line_writable,
-              (s3_mine && m_s3_i.hit && hit_state.dirty) |-> hit_state.writable)
+              (s3_mine && !s3_replay && m_s3_i.hit && hit_state.dirty) |-> hit_state.writable)
   `MDL_COVER(snoop_takes_unsent_writeback, wb_mark_o.valid && !wb_sent_i)
   `MDL_COVER(snoop_takes_sent_writeback, wb_mark_o.valid && wb_sent_i)
+  `MDL_COVER(snoop_near_lost_way, s3_mine && take_lost)
+  `MDL_COVER(snoop_replays_on_parity, s3_replay)
+  `MDL_COVER(snoop_near_lost_way_present, s3_mine && take_lost && (m_s3_i.hit || wb_hit_i))
+  `MDL_COVER(snoop_in_array_and_buffer, s3_mine && m_s3_i.hit && wb_hit_i)
+  `MDL_COVER(parity_wait_ended_by_repair, (parity_wait_q & repaired) != '0)
 `endif
 
 endmodule
