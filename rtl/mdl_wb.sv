@@ -17,6 +17,7 @@ module mdl_wb
     input  way_mask_t                 busy_ways_i,
     output victim_t                   victim_o,
     input  wb_alloc_t                 alloc_i,
+    input  wb_event_t                 clean_i = '0,
     input  line_rd_t  [NUM_BANKS-1:0] line_rd_i,
 
     // Miss search in S3, and the early search with the S2 lines of the core lanes
@@ -35,13 +36,18 @@ module mdl_wb
 
     // Link
     output wb_hdr_req_t                  hdr_o,
+    output logic                         hdr_clean_o,
     input  logic                         hdr_ready_i,
     input  wb_idx_t                      beat_slot_i,
     input  logic                         beat_sel_i,
     output logic        [    BEAT_W-1:0] beat_data_o,
     output logic        [BEAT_WORDS-1:0] beat_poison_o,
     input  wb_event_t                    ack_i,
-    output line_event_t                  release_o
+    output line_event_t                  release_o,
+
+    // AMO sequencer, waiting for its line to leave
+    input  line_t amo_line_i = '0,
+    output logic  amo_hit_o
 );
 
   `include "mdl_assert.svh"
@@ -62,6 +68,8 @@ module mdl_wb
   slot_state_e                                      state_d        [WB_ENTRIES];
   slot_mask_t                                       snooped_q;
   slot_mask_t                                       snooped_d;
+  slot_mask_t                                       clean_q;
+  slot_mask_t                                       clean_d;
   word_mask_t  [WB_ENTRIES-1:0]                     words_q;
   word_mask_t  [WB_ENTRIES-1:0]                     words_d;
   line_t       [WB_ENTRIES-1:0]                     line_q;
@@ -82,6 +90,7 @@ module mdl_wb
   slot_mask_t                                       releasing;
   slot_mask_t                                       release_gnt;
   slot_mask_t                                       alloc_hit;
+  slot_mask_t                                       clean_hit;
   slot_mask_t                                       mark_hit;
   slot_mask_t                                       ack_hit;
   slot_mask_t                                       presented;
@@ -136,6 +145,7 @@ module mdl_wb
       waiting[slot]   = state_q[slot] == SLOT_WAIT;
       releasing[slot] = state_q[slot] == SLOT_RELEASE;
       alloc_hit[slot] = alloc_i.valid && (alloc_i.slot == wb_idx_t'(slot));
+      clean_hit[slot] = clean_i.valid && (clean_i.slot == wb_idx_t'(slot));
       mark_hit[slot]  = snp_mark_i.valid && (snp_mark_i.slot == wb_idx_t'(slot));
       ack_hit[slot]   = ack_i.valid && (ack_i.slot == wb_idx_t'(slot));
       presented[slot] = hdr_valid_q && (hdr_slot_q == wb_idx_t'(slot));
@@ -156,6 +166,7 @@ module mdl_wb
     for (int unsigned slot = 0; slot < WB_ENTRIES; slot++) begin
       state_d[slot]   = state_q[slot];
       snooped_d[slot] = snooped_q[slot];
+      clean_d[slot]   = clean_q[slot];
       words_d[slot]   = words_q[slot] | word_in[slot];
 
       case (state_q[slot])
@@ -164,6 +175,7 @@ module mdl_wb
           if (alloc_hit[slot]) begin
             state_d[slot]   = SLOT_FILL;
             snooped_d[slot] = 1'b0;
+            clean_d[slot]   = clean_hit[slot];
           end
         end
 
@@ -214,6 +226,7 @@ module mdl_wb
         state_q[slot] <= SLOT_FREE;
       end
       snooped_q <= '0;
+      clean_q   <= '0;
       words_q   <= '0;
       line_q    <= '0;
     end else begin
@@ -224,6 +237,7 @@ module mdl_wb
         end
       end
       snooped_q <= snooped_d;
+      clean_q   <= clean_d;
       words_q   <= words_d;
     end
   end
@@ -283,6 +297,9 @@ module mdl_wb
   assign hdr_o.valid = hdr_valid_q;
   assign hdr_o.slot  = hdr_slot_q;
   assign hdr_o.line  = line_q[hdr_slot_q];
+
+  // A CBO.CLEAN copy goes out as WRITE_CLEAN, which leaves the line with us
+  assign hdr_clean_o = clean_q[hdr_slot_q];
 
   // Write-back beats, corrected on the way out
   for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
@@ -348,6 +365,16 @@ module mdl_wb
   assign snp_sent_o    = state_q[snp_slot_o] == SLOT_SENT;
   assign snp_rd_data_o = data_q[snp_rd_slot_i];
 
+  // AMO line search
+  always_comb begin
+    amo_hit_o = 1'b0;
+    for (int unsigned slot = 0; slot < WB_ENTRIES; slot++) begin
+      if (busy[slot] && (line_q[slot] == amo_line_i)) begin
+        amo_hit_o = 1'b1;
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   slot_mask_t filling;
   slot_mask_t sent;
@@ -382,6 +409,7 @@ module mdl_wb
   // The header offer is held until taken, unless a snoop withdraws it
   `MDL_ASSERT(hdr_handshake,
               (hdr_o.valid && !hdr_ready_i && !hdr_withdraw) |=> (hdr_o.valid && $stable(hdr_o)))
+  `MDL_ASSERT(clean_with_alloc, clean_i.valid |-> (alloc_i.valid && (alloc_i.slot == clean_i.slot)))
   `MDL_ASSERT(alloc_into_free_slot, alloc_i.valid |-> (state_q[alloc_i.slot] == SLOT_FREE))
   `MDL_ASSERT(alloc_line_not_held, alloc_duplicate == '0)
   `MDL_ASSERT(words_into_filling_slot, stray_words == '0)
@@ -397,6 +425,8 @@ module mdl_wb
              snp_mark_i.valid && waiting[snp_mark_i.slot] && !presented[snp_mark_i.slot])
   `MDL_COVER(snoop_withdraws_header, hdr_withdraw)
   `MDL_COVER(snoop_after_header, snp_mark_i.valid && sent[snp_mark_i.slot])
+  `MDL_COVER(write_clean_sent, hdr_fire && hdr_clean_o)
+  `MDL_COVER(snoop_on_write_clean, snp_mark_i.valid && clean_q[snp_mark_i.slot])
 `endif
 
 endmodule
