@@ -205,12 +205,15 @@ module mdl_l1d
   code_t          [WORDS_PER_LINE-1:0]               wb_snp_rd_data;
   wb_event_t                                         wb_snp_mark;
 
-  // Outputs for the MSHR file's early search and for parity errors of MSHR
-  // and retry-queue entries, which no unit takes yet
+  // Outputs for the MSHR file's early search, for parity errors of MSHR and
+  // retry-queue entries, for WRITE_CLEAN headers and for the AMO sequencer,
+  // which no unit takes yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                              mshr_view_error;
   logic                                              rq_inj_error;
   logic           [NUM_CORE_LANES-1:0]               wb_lane_hit;
+  logic                                              wb_hdr_clean;
+  logic                                              wb_amo_hit;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
@@ -333,7 +336,8 @@ module mdl_l1d
       .id_update_o     (id_update),
       .untracked_cnt_i (untracked_cnt),
       .free_ids_i      (free_ids),
-      .perf_o          (mshr_perf)
+      .perf_o          (mshr_perf),
+      .ras_par_o       (mshr_ras_par)
   );
 
   mdl_rq #(
@@ -349,7 +353,8 @@ module mdl_l1d
       .line_release_i(wb_release),
       .inj_o         (rq_inj),
       .inj_error_o   (rq_inj_error),
-      .inj_ready_i   (rq_inj_ready)
+      .inj_ready_i   (rq_inj_ready),
+      .ras_par_o     (rq_ras_par)
   );
 
   mdl_link #(
@@ -439,13 +444,15 @@ module mdl_l1d
       .snp_rd_data_o(wb_snp_rd_data),
       .snp_mark_i   (wb_snp_mark),
       .hdr_o        (wb_hdr),
+      .hdr_clean_o  (wb_hdr_clean),
       .hdr_ready_i  (wb_hdr_ready),
       .beat_slot_i  (wb_beat_slot),
       .beat_sel_i   (wb_beat_sel),
       .beat_data_o  (wb_beat_data),
       .beat_poison_o(wb_beat_poison),
       .ack_i        (wb_ack),
-      .release_o    (wb_release)
+      .release_o    (wb_release),
+      .amo_hit_o    (wb_amo_hit)
   );
 
   mdl_snp u_snp (
@@ -497,10 +504,8 @@ module mdl_l1d
       .perf_o    (pf_perf)
   );
 
-  // Error unit. The MSHR file, the retry queue and the link have no error
-  // hooks yet, so their inputs are tied off and the watchdog never retires.
-  assign mshr_ras_par    = '0;
-  assign rq_ras_par      = '0;
+  // Error unit. The link has no watchdog hooks yet, so the watchdog never
+  // retires an ID.
   assign wd_retire_ready = 1'b0;
   assign wd_retire_line  = '0;
 
