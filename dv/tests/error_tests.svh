@@ -488,8 +488,11 @@ task automatic injection_parity_case(bit state_target, bit dirty, follow_e follo
     wait_quiet();
     tb_check(snp_log[snp_log.size()-1].has_data, $sformatf(
              "%s: snoop of the lost line returned no data", what));
-    expect_record(1 << CLASS_POISON_OUT, 0, line, -1, -1, 1'b0, -1, 1'b1,
-                  "poisoned snoop data of the lost way");
+    // Poison sent out is logged a beat at a time, and both beats carry it
+    for (int beat = 0; beat < 2; beat++) begin
+      expect_record(1 << CLASS_POISON_OUT, 0, line, -1, -1, 1'b0, -1, 1'b1,
+                    "poisoned snoop data of the lost way");
+    end
     id = ld(0, port, target | 16);
     wait_load(id);
     tb_check(ld_log[id].status == STATUS_ERROR, $sformatf(
