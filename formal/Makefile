@@ -3,7 +3,8 @@
 
 FORMAL_BUILD ?= ../build/formal
 
-PROOFS := mshr:mshr: link:link: wb:wb: snp:snp: top_copies:top:copies top_answers:top:answers
+PROOFS := mshr:mshr: link_ports:link:ports link_reads:link:reads link_lines:link:lines wb:wb: snp:snp: \
+  top_copies:top:copies top_answers:top:answers
 
 job  = $(word 1,$(subst :, ,$(1)))
 file = $(word 2,$(subst :, ,$(1)))

@@ -1,13 +1,23 @@
+[tasks]
+ports
+reads
+lines
+
 [options]
 mode prove
-depth 3
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL +incdir+rtl rtl/mdl_pkg.sv rtl/mdl_fill_pkg.sv rtl/mdl_fifo.sv rtl/mdl_link_ids.sv rtl/mdl_link.sv formal/mdl_link_props.sv formal/mdl_link_ids_props.sv formal/mdl_link_formal.sv --top mdl_link_formal
 prep -top mdl_link_formal
+ports: chformal -assert -remove c:*one_read_per_line* c:*reads_held_busy* %u
+# Each task assumes only what an earlier task proves: ports first, then reads, then lines
+reads: chformal -assert -remove c:*one_read_per_line*
+reads: chformal -assert -assert2assume c:* c:*reads_held_busy* %d
+lines: chformal -assert -assert2assume c:* c:*one_read_per_line* %d
 
 [files]
 rtl/ ../rtl/

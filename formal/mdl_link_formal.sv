@@ -412,16 +412,21 @@ module mdl_link_formal
   assign flit       = u_link.flit_q;
   assign flit_valid = u_link.flit_valid_q;
 
+  // The MSHR model offers reads only
+  logic mshr_request_bad;
+
+  assign mshr_request_bad = mshr_valid_q
+      && (!mshr_flit_q.valid
+          || !(mshr_flit_q.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2})
+          || ((mshr_flit_q.op == REQ_READ_L2) != (mshr_flit_q.owner == OWNER_L2))
+          || (mshr_flit_q.owner == OWNER_WB));
+
   // Outstanding reads are the ones the MSHR model holds its line busy for
   logic read_bad;
 
   always_comb begin
     read_bad = mshr_valid_q &&
-        (!model_line(mshr_flit_q.line) || line_busy_q[sel_of_line(mshr_flit_q.line)] ||
-         !mshr_flit_q.valid ||
-         !(mshr_flit_q.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2}) ||
-         ((mshr_flit_q.op == REQ_READ_L2) != (mshr_flit_q.owner == OWNER_L2)) ||
-         (mshr_flit_q.owner == OWNER_WB));
+        (!model_line(mshr_flit_q.line) || line_busy_q[sel_of_line(mshr_flit_q.line)]);
     // The link reports an ID as done in the cycle after it frees it
     if (id_done.valid && (id_state[id_done.id] != ID_FREE)) begin
       read_bad = 1'b1;
@@ -668,6 +673,7 @@ module mdl_link_formal
   always_comb begin
     if (rst_n) begin
       home_matches_link : assert (!home_bad);
+      mshr_request_legal : assert (!mshr_request_bad);
       reads_held_busy : assert (!read_bad);
       ack_queue_consistent : assert (!ack_queue_bad);
       flit_consistent : assert (!flit_bad);

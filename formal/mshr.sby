@@ -3,7 +3,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL +incdir+rtl rtl/mdl_pkg.sv rtl/mdl_mshr_issue.sv rtl/mdl_mshr_decide.sv rtl/mdl_mshr.sv formal/mdl_mshr_props.sv formal/mdl_mshr_formal.sv --top mdl_mshr_formal
