@@ -262,8 +262,6 @@ module mdl_pipe_load_lane
     core_op.op.paddr   = paddr_t'(req_i.vaddr);
     core_op.op.size    = req_i.size;
     core_op.op.sign    = req_i.sign;
-    core_op.pc         = req_i.pc;
-    core_op.train      = 1'b1;
 
     pf_op              = '0;
     pf_op.op           = pf_op_i;
@@ -338,6 +336,26 @@ module mdl_pipe_load_lane
 
   assign s1_replay = s1_needs_bank && (s1_status == STATUS_DONE) && !rd_gnt_i;
 
+  // Training. Only a core load is still untranslated in S1, which is its first
+  // pass, and loads reach S1 in the order the port took them. The copy offered
+  // in S2 is registered here, so a load that loses its bank trains all the same.
+  logic      [PC_W-1:0] s1_pc_q;
+  pf_train_t            train_q;
+  pf_train_t            train_d;
+
+  always_comb begin
+    train_d       = '0;
+    train_d.valid = s1_q.valid && !s1_q.op.translated && (s1_status == STATUS_DONE);
+    train_d.pc    = s1_pc_q;
+    train_d.paddr = s1_paddr;
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_pc_q <= req_i.pc;
+  end
+
+  assign train_o = train_q;
+
   always_comb begin
     s2_d.valid         = s1_q.valid && !s1_replay;
     s2_d.op            = s1_q.op;
@@ -409,14 +427,7 @@ module mdl_pipe_load_lane
     s3_d.tag_written  = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
   end
 
-  // Training and parity events
-  always_comb begin
-    train_o       = '0;
-    train_o.valid = s2_q.valid && s2_q.op.train && (s2_q.status == STATUS_DONE);
-    train_o.pc    = s2_q.op.pc;
-    train_o.paddr = s2_q.op.op.paddr;
-  end
-
+  // Parity events
   always_comb begin
     par_evt_d           = '0;
     par_evt_d.valid     = s2_lookup && s2_cmp.parity_error;
@@ -670,7 +681,6 @@ module mdl_pipe_load_lane
     lane_op_t result;
     result         = op;
     result.replays = '0;
-    result.train   = lost_bank && op.train;
     if (lost_bank) begin
       result.replays = (op.replays == '1) ? op.replays : op.replays + REPLAYS_W'(1);
     end
@@ -711,6 +721,7 @@ module mdl_pipe_load_lane
       resp_q       <= '0;
       data_evt_q   <= '0;
       par_evt_q    <= '0;
+      train_q      <= '0;
     end else begin
       active_q     <= 1'b1;
       rq_wait_q    <= rq_valid_i && !rq_ready_o;
@@ -723,6 +734,7 @@ module mdl_pipe_load_lane
       resp_q       <= resp_d;
       data_evt_q   <= data_evt_d;
       par_evt_q    <= par_evt_d;
+      train_q      <= train_d;
     end
   end
 

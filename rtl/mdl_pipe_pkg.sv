@@ -18,12 +18,9 @@ package mdl_pipe_pkg;
   localparam logic [7:0] FULL_MASK = 8'hFF;
 
   // One operation in a load or store lane. Until it is translated, a core load
-  // keeps its virtual address in op.paddr. A core load trains the prefetcher
-  // once, in its first S2, so train stays set only across a replay from S1.
+  // keeps its virtual address in op.paddr.
   typedef struct packed {
     mem_op_t              op;
-    logic [PC_W-1:0]      pc;
-    logic                 train;
     logic                 translated;
     logic                 from_fill;
     logic                 fill_error;
