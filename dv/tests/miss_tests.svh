@@ -298,7 +298,7 @@ task automatic test_miss_modes();
   end
 endtask
 
-`include "issue_tests.svh"
+`include "review_tests.svh"
 
 task automatic run_miss_test(string name);
   case (name)

@@ -423,7 +423,7 @@ task automatic test_random_tlb();
   wait_quiet();
 endtask
 
-task automatic run_issue_test(string name);
+task automatic run_review_test(string name);
   case (name)
     "store_restart": test_store_restart();
     "adopt_untracked": test_adopt_untracked();

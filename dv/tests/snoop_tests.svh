@@ -131,6 +131,6 @@ task automatic run_snoop_test(string name);
   case (name)
     "snoop_states": test_snoop_states();
     "snoop_wb_buffer": test_snoop_wb_buffer();
-    default: run_issue_test(name);
+    default: run_review_test(name);
   endcase
 endtask
