@@ -109,9 +109,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
-     - ``response_channel_data_busy`` >= 90 %,
-       ``fill_buffer_residency``
-     - ``fill_stream``
+     - ``fill_channel_busy`` >= 90 %
+     - ``prefetch_stream`` (known issue)
      - test
    * - One request header a cycle
      - ``headers_per_cycle_three_loads`` = 1
@@ -119,8 +118,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - test
    * - A TSO store stream commits as write hits after
        warm-up
-     - ``store_stream_hit_fraction``
-     - planned: ``tso_store_stream``
+     - ``store_stream_hit_rate`` = 100 %
+     - ``tso_store_stream``
      - test
    * - Random traffic against a 60-cycle LLC: never two
        requests for one line, every load the model's value
@@ -137,14 +136,16 @@ known-issues list (``dv/known_issues.list``) with its reason.
        model's on a shared trace
      - request log and counters against the
        model
-     - ``random_modes``, ``two_cache_modes``;
-       planned: ``mode_trace_counters``
+     - ``mode_trace_counters``,
+       ``mshr8_mode_trace_counters``,
+       ``mshr24_mode_trace_counters``,
+       ``random_modes``, ``two_cache_modes``
      - test
    * - Injection campaign: no silent corruption, no hang,
        records equal the model's
      - checkers above, error records
-     - ``random_errors``, ``two_cache_errors``;
-       planned: ``injection_campaign``
+     - ``injection_campaign``, ``random_errors``,
+       ``two_cache_errors``
      - test
    * - Single writer and no deadlock for two caches,
        transient states included
@@ -168,12 +169,68 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - the test named in each row
      - mutants
 
+The other figures are printed for diagnosis and carry no target. A figure
+name with ``<stride>`` is printed once per stride of the stream (64, 128 and
+192 bytes).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 20 42
+
+   * - Figure
+     - Test
+     - Measures
+   * - ``response_channel_data_busy``
+     - ``fill_stream``
+     - Data beats per cycle of a dense load stream, in percent
+   * - ``fill_buffer_residency``
+     - ``fill_stream``
+     - cycles a line stays in the fill buffer
+   * - ``fill_channel_busy_stride_128``,
+       ``fill_channel_busy_stride_192``
+     - ``prefetch_stream``
+     - ``fill_channel_busy`` for strides past the prefetcher's lead
+   * - ``prefetch_stream_<stride>_useful``,
+       ``prefetch_stream_<stride>_late``
+     - ``prefetch_stream``
+     - CNT_PF_USEFUL and CNT_PF_LATE after the stream
+   * - ``prefetch_stream_<stride>_untracked``,
+       ``prefetch_stream_<stride>_dropped``
+     - ``prefetch_stream``
+     - CNT_UNTRACKED and CNT_PF_DROP after the stream
+   * - ``headers_per_cycle_one_load``
+     - ``header_rate``
+     - read headers a cycle with one miss a cycle
+   * - ``store_stream_retried``
+     - ``tso_store_stream``
+     - stores answered RETRY at least once, in percent
+   * - ``store_stream_writebacks``
+     - ``tso_store_stream``
+     - WRITE_BACK headers sent under the stream
+   * - ``miss_read_latency``,
+       ``three_miss_last_read_latency``
+     - ``reclaim_three``
+     - cycles from acceptance to the read header of the first and the third
+       of three misses with free entries, the baseline of
+       ``reclaim_extra_latency``
+   * - ``release_sweep_snoop_rounds_straddled``
+     - ``release_after_old_loads``
+     - SnpUnique rounds with loads answered on both sides of the release
+   * - ``release_sweep_eviction_rounds``,
+       ``release_sweep_eviction_rounds_straddled``
+     - ``release_after_old_loads``
+     - eviction rounds, and those with loads on both sides of the release
+   * - ``untracked_rfo_data_latency``
+     - ``adopt_in_decision_cycle``
+     - cycles from an RFO's acceptance to its first Data beat
+
 Features and rules
 ==================
 
 Each row names a feature or rule of the interface specification and the tests
 that cover it. A test that does not exist yet is marked planned and carries
-the name it will have.
+the name it will have. A test that exists but fails on the current design is
+marked known issue and stands in ``dv/known_issues.list``.
 
 Load path
 ---------
@@ -238,15 +295,17 @@ Miss handling and modes
    * - Feature or rule
      - Tests
    * - Standard mode: demands queue, RFOs dropped
-     - ``mshr_full_standard``
+     - ``mshr_full_standard``, ``miss_modes``
    * - Reclaim mode: reclaim of the lowest prefetch entry, untracked reads
      - ``mshr_full_reclaim``, ``mshr8_mshr_full``, ``mshr24_mshr_full``
    * - Homeless and Homeless-D2P: READ_L2, one per demand, none on retries
-     - ``random_modes``; planned: ``homeless_d2p_once``
+     - ``miss_modes``, ``random_modes``, ``mode_trace_counters``; planned:
+       ``homeless_d2p_once``
    * - Mode change applies to later decisions only
      - ``random_modes``, ``two_cache_modes``
    * - Watermark: prefetch-class allocation only up to the watermark
-     - ``id_limit``; planned: ``watermark_sweep``
+     - ``id_limit``, ``miss_modes``, ``mshr8_miss_modes``,
+       ``mshr24_miss_modes``; planned: ``watermark_sweep``
    * - ID limits ``56 - MSHR_ENTRIES`` and 32
      - ``id_limit``, ``mshr24_id_limit``
    * - Reclaim unreclaimable from the first beat, unsent prefetch dropped
@@ -255,7 +314,8 @@ Miss handling and modes
      - ``reclaim_three``, ``mshr8_reclaim_three``
    * - Adoption of an untracked read, store adopting READ_SHARED upgrades
        after the CompAck
-     - ``adopt_untracked``, ``adopt_untracked_2``, ``adopt_shared_upgrade``
+     - ``adopt_untracked``, ``adopt_untracked_2``, ``adopt_shared_upgrade``,
+       ``adopt_in_decision_cycle``
    * - No read while the line's write-back is waiting or unacknowledged
      - ``dirty_evict``, ``snoop_wb_buffer``
 
@@ -273,7 +333,7 @@ Fills, write-backs and the link
    * - A load meeting the install of its line sends no second read
      - ``load_meets_install``, ``fill_stream``
    * - Uninstalled load fill: loads, then release, then CompAck
-     - ``uninstalled_fill_release``
+     - ``uninstalled_fill_release``, ``miss_before_compack``
    * - CompAck once per Data response, after its loads
      - checker in every test
    * - Dirty victims written back, two beats in order, WRITE_BACK gives up
@@ -302,7 +362,7 @@ Coherence
    * - Snoop credits: eight after reset, one back per finished snoop
      - checker in every two-cache test
    * - Line release for invalidation, eviction and downgrade
-     - ``snoop_states``, ``uninstalled_fill_release``; planned:
+     - ``snoop_states``, ``uninstalled_fill_release``,
        ``release_after_old_loads``
    * - Single writer across two caches, store order seen by the other cache
      - ``two_cache_hot``, ``two_cache_llc``, ``two_cache_backpressure``,
@@ -310,7 +370,7 @@ Coherence
    * - Random snoops against every line state and race
      - ``random_snoops``, ``random_stress``
    * - The home node takes snoop data only from the recorded owner
-     - planned: ``snoop_after_writeback_taken``
+     - ``snoop_after_writeback_taken``
 
 Where requests meet
 -------------------
@@ -339,9 +399,9 @@ Each pair of the interface specification's section Where requests meet:
    * - Write-back and miss, write-back and snoop
      - ``snoop_wb_buffer``, ``dirty_evict``
    * - Eviction and load hit
-     - ``fill_stream``; planned: ``release_after_old_loads``
+     - ``fill_stream``, ``release_after_old_loads``
    * - Error response and merged loads
-     - ``error_response``
+     - ``error_response``, ``error_response_merged``
    * - AMO or LR and snoop (not built)
      - planned: ``lr_sc_snoop`` (a snoop between LR and SC), ``amo_lock_snoop``
    * - CBO and store (not built)
@@ -362,22 +422,24 @@ Errors
    * - Poisoned words in a Data response
      - ``poison_response``
    * - Error response: every waiting load and the store answered ERROR
-     - ``error_response``, ``random_errors``, ``two_cache_errors``
+     - ``error_response``, ``error_response_merged``, ``random_errors``,
+       ``two_cache_errors``
    * - Clean line with an uncorrectable word refetched
      - error unit testbench (``dv/unit/ras``); planned: ``ecc_clean_refetch``
    * - Tag and state parity repair, lost way and its release
-     - error unit testbench; planned: ``lost_way``, ``tag_parity_clean``
+     - error unit testbench, ``injection_campaign``; planned: ``lost_way``,
+       ``tag_parity_clean``
    * - Scrub of corrected words
      - ``ecc_partial_store_correctable``; planned: ``scrub_after_correct``
    * - Error records, error counters, overflow and interrupt causes match the
        model
-     - error unit testbench; planned: ``injection_campaign``
+     - error unit testbench, ``injection_campaign``
    * - Watchdog retires a missing response (not built)
-     - planned: ``watchdog_missing_response``
+     - ``watchdog_missing_response`` (known issue)
    * - Prefetcher: training, degree three within the page, useful and late
        counts, PF_CTRL
-     - prefetcher unit testbench (``dv/unit/pf``); planned:
-       ``prefetch_stream``
+     - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``
+       (known issue)
 
 Reset and registers
 -------------------
@@ -397,7 +459,8 @@ Reset and registers
        their clear, interrupt
      - ``apb_registers``
    * - Counters per mode against the model
-     - planned: ``mode_trace_counters``
+     - ``mode_trace_counters``, ``mshr8_mode_trace_counters``,
+       ``mshr24_mode_trace_counters``
    * - Parameter ranges: 8 and 24 MSHR entries, 16 and 32 retry-queue
        entries
      - ``mshr8_*``, ``mshr24_*``, ``rq16_*``, ``rq32_rq_full``
@@ -420,7 +483,7 @@ Corner cases of the requirements
    * - An uncorrectable error hits a dirty victim during eviction
      - ``ecc_double_bit``
    * - An error response returns for a line with merged secondary misses
-     - ``error_response``
+     - ``error_response``, ``error_response_merged``
    * - Reset arrives with 16 misses and 20 untracked fills in flight
      - ``reset_mid_traffic``
 
@@ -437,15 +500,15 @@ the models found) becomes a directed test.
    * - Counterexample
      - Test
    * - Snoop data from a cache whose write-back the home node already took
-     - planned: ``snoop_after_writeback_taken``
+     - ``snoop_after_writeback_taken``
    * - Load answered after the release of the copy it read
-     - planned: ``release_after_old_loads``
+     - ``release_after_old_loads``
    * - Miss adopting an untracked ID in the cycle of the fill's decision
-     - planned: ``adopt_in_decision_cycle``
+     - ``adopt_in_decision_cycle``
    * - Miss between a fill's last tag write and its CompAck
-     - planned: ``miss_before_compack``
-   * - CompAck held until a store's upgrade completes (first review, finding
-       4)
+     - ``miss_before_compack``
+   * - CompAck held until a store's upgrade completes (Meadowlands-L1D
+       design review, first review, row 4)
      - ``adopt_shared_upgrade``
 
 Cover points
@@ -536,4 +599,5 @@ What was run
 Both models pass ``make model`` in their committed form. The tests, proofs,
 mutants, synthesis and layout report through their own make targets, and the
 README gives the measured results. The tests marked planned have not been
-written, and each stands in the known-issues list until it exists.
+written yet. The tests marked known issue fail on the current design, and
+``dv/known_issues.list`` gives the reason for each.
