@@ -8,7 +8,8 @@ fault they showed with a concrete case, the fix the plan took, and the test or
 run that covers it. A second review of the plan found six more cases, which
 follow in the second table. Test names are those of ``dv/tests.list``, and the
 models are those of ``dv/model`` (run by ``make model``). "Planned" marks a
-test that waits for a unit that is not built yet.
+test that is not written yet, and "known issue" a test that fails on the
+current design and stands in ``dv/known_issues.list``.
 
 First review
 ============
@@ -78,8 +79,8 @@ First review
      - Hang reaching the home node and the other cache
      - The way becomes a lost way with good parity, never a victim, answering
        ERROR to accesses within one bit of its tag until software releases it.
-     - Planned: ``lost_way`` (tag injection on a dirty line, then traffic and
-       snoops to the set), with the error unit
+     - ``injection_campaign``. Planned: ``lost_way`` (tag injection on a dirty
+       line, then traffic and snoops to the set)
    * - 8
      - S4 with correction, alignment and sign extension needs about 2.4 ns, a
        partial-store merge and re-encode 2.7 ns and an AMO 4.3 ns, against
@@ -95,7 +96,8 @@ First review
        per two cycles needs 4.05 lines, so the fill channel cannot reach 90%.
      - Target missed
      - The fill buffer holds eight lines.
-     - ``fill_stream`` (``response_channel_data_busy``,
+     - ``prefetch_stream`` (``fill_channel_busy``, known issue),
+       ``fill_stream`` (``response_channel_data_busy``,
        ``fill_buffer_residency``)
    * - 10
      - A read header plus a CompAck per fill fill 90% of a one-message request
@@ -109,8 +111,7 @@ First review
        writes and two victim reads, all eight bank slots a cycle.
      - Target missed
      - A full store takes no read slot.
-     - ``dirty_evict``. Planned: ``tso_store_stream`` (store stream over dirty
-       lines commits as write hits)
+     - ``tso_store_stream`` (``store_stream_hit_rate``), ``dirty_evict``
    * - 12
      - Every entry holds a prefetch and three loads miss in one cycle. With one
        allocation a cycle the third allocates ten cycles after its tag result.
@@ -118,8 +119,8 @@ First review
      - Target missed
      - Three misses are decided a cycle and each may reclaim. Reclaimed IDs
        stay in the shared pool and only new untracked requests are limited.
-     - ``reclaim_three`` (``reclaim_extra_latency``),
-       ``mshr8_reclaim_three``
+     - ``reclaim_three`` (``reclaim_extra_latency``, against
+       ``miss_read_latency``), ``mshr8_reclaim_three``
 
 Second review
 =============
@@ -148,7 +149,8 @@ Second review
      - Hang, or a duplicate request
      - A lane miss on a fill's line replays from the fill's install decision,
        compared directly in the decision cycle, until the fill's CompAck.
-     - ``adopt_untracked``, ``adopt_untracked_2``, pipeline model
+     - ``adopt_untracked``, ``adopt_untracked_2``,
+       ``adopt_in_decision_cycle``, pipeline model
    * - 3
      - A load fill that is not installed gives no release, and an installed
        fill can be snooped before its merged loads are answered, so the core
@@ -156,14 +158,15 @@ Second review
      - Data corruption (TSO load order)
      - An uninstalled load fill answers its loads, gives the release, then
        sends its CompAck. Every CompAck waits for the fill's merged loads.
-     - ``uninstalled_fill_release``
+     - ``uninstalled_fill_release``, ``release_after_old_loads``,
+       ``miss_before_compack``
    * - 4
      - CBO.CLEAN keeps a writable copy after a WriteBack that the home node
        takes as giving up the line, so two caches can write.
      - Data corruption
      - WRITE_BACK gives up the line. WRITE_CLEAN keeps it, for CBO.CLEAN.
-     - ``writeback_ownership``. Planned: ``cbo_clean_keeps_line``, with the
-       AMO and CBO sequencer
+     - ``writeback_ownership``. Planned: ``cbo_clean_keeps_line``, once the
+       AMO and CBO sequencer is connected
    * - 5
      - A Data response cannot carry per-word poison, so a poisoned line either
        installs as good data or cannot be installed at all.
