@@ -29,7 +29,7 @@ PARAMS_sets2   := NUM_SETS=2
 check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \
   { echo "FAILED   $(1), see $(BUILD)/log/$(1).log"; tail -n 20 $(BUILD)/log/$(1).log; exit 1; }
 
-.PHONY: all lint test elab model synth mutants pnr clean
+.PHONY: all lint test elab coverage model synth mutants pnr clean
 
 all: lint test elab
 
@@ -63,6 +63,12 @@ mutants: SIM_TIMEOUT := 300
 mutants:
 	@$(PYTHON) scripts/run_mutants.py --table $(MUTANTS) --out $(BUILD)/mutants \
 	  --jobs $(JOBS) $(if $(MUTANTS_ALL),--all)
+
+# Line, branch and cover-point coverage of the test list in Verilator
+coverage:
+	@$(PYTHON) scripts/run_coverage.py --list $(TESTS) --known $(KNOWN) \
+	  --exclusions dv/coverage_exclusions.txt --cover-points dv/cover_points.list \
+	  --out $(BUILD)/coverage --jobs $(JOBS)
 
 # Protocol models, outside CI
 model:
