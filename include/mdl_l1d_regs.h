@@ -62,6 +62,7 @@
 #define MDL_L1D_INJ_TARGET_DATA       (0x0u << MDL_L1D_INJ_TARGET_SHIFT)
 #define MDL_L1D_INJ_TARGET_TAG        (0x1u << MDL_L1D_INJ_TARGET_SHIFT)
 #define MDL_L1D_INJ_TARGET_STATE      (0x2u << MDL_L1D_INJ_TARGET_SHIFT)
+/* Target code 3 is reserved, a write with it never arms */
 #define MDL_L1D_INJ_BANK_SHIFT        3u
 #define MDL_L1D_INJ_BANK_MASK         (0x7u << MDL_L1D_INJ_BANK_SHIFT)
 #define MDL_L1D_INJ_BANK(bank)        (((bank) & 0x7u) << MDL_L1D_INJ_BANK_SHIFT)
@@ -85,5 +86,76 @@
 #define MDL_L1D_CNT_ST_HIT            11u
 #define MDL_L1D_CNT_ST_MISS           12u
 #define MDL_L1D_NUM_COUNTERS          13u
+
+/* Error unit */
+#define MDL_L1D_ERR_INFO_OFFSET         0x200u
+#define MDL_L1D_ERR_ADDR_LO_OFFSET      0x204u
+#define MDL_L1D_ERR_ADDR_HI_OFFSET      0x208u
+#define MDL_L1D_ERR_LEVEL_OFFSET        0x20Cu
+#define MDL_L1D_WD_RELEASE_OFFSET       0x210u
+#define MDL_L1D_LOST_RELEASE_OFFSET     0x214u
+#define MDL_L1D_WD_QUARANTINE_LO_OFFSET 0x218u
+#define MDL_L1D_WD_QUARANTINE_HI_OFFSET 0x21Cu
+#define MDL_L1D_LOST_COUNT_OFFSET       0x220u
+#define MDL_L1D_ERR_CNT_BASE_OFFSET     0x240u
+#define MDL_L1D_ERR_CNT_OFFSET(cls)     (MDL_L1D_ERR_CNT_BASE_OFFSET + 4u * (cls))
+
+/* ERR_INFO */
+#define MDL_L1D_ERR_INFO_VALID          0x1u
+#define MDL_L1D_ERR_INFO_OVERFLOW       0x2u
+#define MDL_L1D_ERR_INFO_CLASS_SHIFT    2u
+#define MDL_L1D_ERR_INFO_CLASS_MASK     (0xFu << MDL_L1D_ERR_INFO_CLASS_SHIFT)
+#define MDL_L1D_ERR_INFO_UNIT_SHIFT     6u
+#define MDL_L1D_ERR_INFO_UNIT_MASK      (0xFu << MDL_L1D_ERR_INFO_UNIT_SHIFT)
+#define MDL_L1D_ERR_INFO_WAY_SHIFT      10u
+#define MDL_L1D_ERR_INFO_WAY_MASK       (0xFu << MDL_L1D_ERR_INFO_WAY_SHIFT)
+#define MDL_L1D_ERR_INFO_SET_SHIFT      14u
+#define MDL_L1D_ERR_INFO_SET_MASK       (0x3Fu << MDL_L1D_ERR_INFO_SET_SHIFT)
+#define MDL_L1D_ERR_INFO_SYNDROME_SHIFT 20u
+#define MDL_L1D_ERR_INFO_SYNDROME_MASK  (0xFFu << MDL_L1D_ERR_INFO_SYNDROME_SHIFT)
+#define MDL_L1D_ERR_INFO_DIRTY          (0x1u << 28)
+
+/* ERR_ADDR_HI: reading it removes the record from the queue */
+#define MDL_L1D_ERR_ADDR_HI_MASK        0xFFFFu
+#define MDL_L1D_ERR_ADDR_HI_INFO_SHIFT  16u
+#define MDL_L1D_ERR_ADDR_HI_INFO_MASK   (0x3Fu << MDL_L1D_ERR_ADDR_HI_INFO_SHIFT)
+
+#define MDL_L1D_ERR_RECORDS             8u
+
+/* Error classes */
+#define MDL_L1D_ERR_CORRECTABLE         0u
+#define MDL_L1D_ERR_UNCORRECTABLE       1u
+#define MDL_L1D_ERR_UE_CLEAN            2u
+#define MDL_L1D_ERR_TAG_PARITY          3u
+#define MDL_L1D_ERR_STATE_PARITY        4u
+#define MDL_L1D_ERR_MSHR_PARITY         5u
+#define MDL_L1D_ERR_RQ_PARITY           6u
+#define MDL_L1D_ERR_LOST_WAY            7u
+#define MDL_L1D_ERR_RESPONSE            8u
+#define MDL_L1D_ERR_WATCHDOG            9u
+#define MDL_L1D_ERR_POISON_OUT          10u
+#define MDL_L1D_NUM_ERR_CLASSES         11u
+
+/* Units that report errors */
+#define MDL_L1D_UNIT_LOAD(lane)         (lane)
+#define MDL_L1D_UNIT_STORE(lane)        (3u + (lane))
+#define MDL_L1D_UNIT_MLANE              5u
+#define MDL_L1D_UNIT_MSHR               6u
+#define MDL_L1D_UNIT_RQ                 7u
+#define MDL_L1D_UNIT_LINK               8u
+#define MDL_L1D_UNIT_WB                 9u
+#define MDL_L1D_UNIT_SNOOP              10u
+#define MDL_L1D_UNIT_WATCHDOG           11u
+
+/* WD_RELEASE */
+#define MDL_L1D_WD_RELEASE_ID_MASK      0x3Fu
+
+/* LOST_RELEASE: set in byte 0, way in byte 1, BUSY reads 1 while the release runs */
+#define MDL_L1D_LOST_RELEASE_SET_MASK   0x3Fu
+#define MDL_L1D_LOST_RELEASE_WAY_SHIFT  8u
+#define MDL_L1D_LOST_RELEASE_WAY_MASK   (0xFu << MDL_L1D_LOST_RELEASE_WAY_SHIFT)
+#define MDL_L1D_LOST_RELEASE(set, way) \
+  (((set) & MDL_L1D_LOST_RELEASE_SET_MASK) | (((way) & 0xFu) << MDL_L1D_LOST_RELEASE_WAY_SHIFT))
+#define MDL_L1D_LOST_RELEASE_BUSY       0x80000000u
 
 #endif
