@@ -206,9 +206,10 @@ the link).
 AMO, LR, SC and CBO
 -------------------
 
-These are not built yet. Until they are, each is answered ERROR in t+5 and has
-no effect, takes no part in store order and leaves the retry state unchanged.
-Their intended behaviour is given under Features not built yet.
+Their sequencer is not connected yet. Until it is, each of these requests is
+answered ERROR in t+5, has no effect, takes no part in store order and leaves
+the retry state unchanged. Their intended behaviour is given under Features
+not built yet.
 
 Line release
 ============
@@ -226,7 +227,10 @@ answered its loads without being installed. The core uses the releases to order
 its speculative loads under TSO. The rule the core may rely on is this. A load
 answered in an earlier cycle than the release of its line, or in the same
 cycle, may have read the old copy. A load of that line answered in a later
-cycle never returns data older than the release. For a fill that was not
+cycle never returns data older than the release. For example, if a SnpUnique
+releases line L in cycle 100, a load of L answered in cycle 100 may return the
+value from before the snoop, while one answered in cycle 101 returns a value
+from a fill that was requested after the release. For a fill that was not
 installed, the release comes after every load served by that fill was answered
 and before its CompAck. A snoop that finds the line absent gives no release.
 
@@ -547,7 +551,10 @@ Eviction and load hit
 
 Error response and merged loads
   Every load merged into the entry and the pending store, if any, are answered
-  ERROR. Nothing is installed and the CompAck is sent.
+  ERROR. Nothing is installed and the CompAck is sent. A load of the line
+  accepted after the error flit was accepted and before that CompAck is sent
+  may also be answered ERROR. A load accepted later misses and is served by a
+  new read.
 
 AMO or LR and snoop (not built yet)
   The sequencer locks the line in M for a bounded time and a snoop waits for
@@ -628,7 +635,11 @@ completes with no wait state (``pready_o`` high). An access to an unmapped
 offset is answered with ``pslverr_o`` and reads 0. Writes to read-only
 registers are ignored without an error. A write changes only the bytes
 whose ``pstrb_i`` bit is set, and ``pprot_i`` is ignored. Fields not listed
-read 0 and ignore writes.
+read 0 and ignore writes. Most fields sit in byte 0, so a write with
+``pstrb_i[0]`` clear leaves them unchanged. In particular CNT_CLEAR, INJ_CTRL,
+WD_RELEASE and LOST_RELEASE do nothing without ``pstrb_i[0]``, and
+LOST_RELEASE takes way 0 when ``pstrb_i[1]`` is clear. LR_HOLDOFF and
+WD_LIMIT span bytes 0 and 1, and each byte follows its own strobe.
 
 =======  ================  ======  ============================  =====================================================
 Offset   Name              Access  Reset                         Fields
@@ -711,8 +722,8 @@ INJ_CTRL arms one injection into the next write to the chosen target.
 Bits    Field        Meaning
 ======  ===========  ===================================================================
 0       ARM          write 1 to arm. Reads 1 until the injection is applied.
-2:1     TARGET       0 a data bank, 1 any tag write, 2 any state write. A write with
-                     TARGET 3 does not arm.
+2:1     TARGET       0 a data bank, 1 any tag write, 2 any state write. 3 is
+                     reserved, and a write with TARGET 3 never arms.
 5:3     BANK         data bank for TARGET 0
 6       DOUBLE       flip two bits instead of one
 ======  ===========  ===================================================================
@@ -746,9 +757,11 @@ Features not built yet
 The following are specified above and in the architecture description as
 intended, but are not in the design yet.
 
-- AMO, LR, SC and the CBOs. Each is answered ERROR in t+5, has no effect,
-  takes no part in store order and leaves the retry state unchanged. When
-  built, the sequencer takes one at a time in store order, obtains the line in
+- AMO, LR, SC and the CBOs. The sequencer (``mdl_amo``) exists and has a
+  unit testbench, but it is not connected in ``mdl_l1d``. Each of these
+  requests is therefore answered ERROR in t+5, has no effect, takes no part in
+  store order and leaves the retry state unchanged. Once connected, the
+  sequencer takes one at a time in store order, obtains the line in
   M, locks it against snoops for a bounded time, computes in its own stage and
   answers AMO and LR with the old value, and SC with 0 for success and 1 for
   failure. CBO.CLEAN sends WRITE_CLEAN for a dirty line, CBO.FLUSH and
@@ -756,10 +769,9 @@ intended, but are not in the design yet.
   then sends its CMO and completes on CmoAck, and CBO.ZERO obtains the line in
   M and writes zeros to all eight words. No CMO or WRITE_CLEAN is sent
   meanwhile.
-- The watchdog's retirement of a missing response. WD_LIMIT, WD_RELEASE and
-  the quarantine registers have no effect meanwhile, no WATCHDOG record is
-  logged, and a response that never arrives hangs its requesters.
-- Parity of MSHR and retry-queue entries. No record of those classes is
-  logged meanwhile.
+- The watchdog's retirement of a missing response. The error unit ages every
+  read ID, but ``mdl_l1d`` does not connect its retirement to the link. WD_LIMIT,
+  WD_RELEASE and the quarantine registers have no effect meanwhile, no WATCHDOG
+  record is logged, and a response that never arrives hangs its requesters.
 - Error injection into MSHR, retry-queue, fill-buffer and write-back-buffer
   entries. INJ_CTRL reaches the data banks, the tags and the states only.
