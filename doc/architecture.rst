@@ -627,3 +627,49 @@ from it as follows.
      - Found by the pipeline model (finding 2 above).
    * - The home node takes snoop data only from the recorded owner.
      - Found by the protocol model (finding 1 above).
+   * - ``fill_busy`` is raised for a slot's line from S0 of its pass until
+       its CompAck is queued, and dropped again if the pass replays.
+     - A registered line compare per slot is easier to time than a compare
+       against the install decision in S3. A replayed pass searches for its
+       entry again, so lane ops need not wait for it.
+   * - The release of a load fill that was not installed goes out in a
+       second M-lane pass that only releases. It enters S0 at least two
+       cycles after the last load return.
+     - The first pass decides before the loads are returned, so a release
+       given there would reach the core ahead of them.
+   * - The pending store is answered in the same step that retires its
+       entry.
+     - A store miss that follows then never finds the old store still
+       pending in the MSHR file.
+   * - A WRITE_BACK header always carries beat 0 in its own flit, and beat 1
+       follows in the next flit.
+     - The header and beat 0 need one arbitration, and only beat 1 has to be
+       tracked between flits.
+   * - A header never overtakes a queued CompAck. It shares a flit with the
+       last queued CompAck only when the two are for different lines.
+     - The home node may take the parts of a flit in any order, and a read
+       must not reach it before the CompAck that closes the line's previous
+       transaction.
+   * - A read ID is freed in the cycle its CompAck leaves, not when the
+       CompAck is queued.
+     - Until then the home node still counts the transaction as open, and a
+       new request with that ID could reach it first.
+   * - The MSHR file makes up to three ID owner updates a cycle, one per miss
+       port.
+     - Three misses are decided in a cycle, and each may adopt an untracked
+       ID or reclaim an entry.
+   * - A ninth load to an entry that already holds eight waits in the retry
+       queue on the entry's ID.
+     - When the ID is freed the line is installed or dropped, so the retried
+       load hits or sends a fresh miss.
+   * - A freed entry is held for the oldest demand waiting in the retry
+       queue. The hold ends when a retried op hits or after 64 cycles.
+     - Without it, new misses take every freed entry ahead of the queue. The
+       timeout gives the entry back when the waiter no longer needs it.
+   * - A demand that finds an untracked read for its line but no free entry
+       waits in the retry queue for that read's ID and sends nothing.
+     - A second read for the line would break the one-read-per-line rule,
+       and the fill of the untracked read usually serves the retry as a hit.
+   * - An entry whose header is in the issue register is not reclaimed.
+     - Its ID is known only at the handshake, so a reclaim in that cycle
+       could lose the request that is being sent.
