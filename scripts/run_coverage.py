@@ -296,23 +296,28 @@ def main():
                   f"{sum(1 for point in excluded if point[3] == 'branch')} branch points "
                   f"by {len(entries)} entries of {args.exclusions}")
 
-    # Cover points: a listed name is hit when every point under it was
+    # Cover points. A listed name stands for every cover property, coverpoint or
+    # bin whose dotted name holds it, and is hit when each of them was.
     covers = defaultdict(int)
     for point, count in points.items():
         if point[3] in ("user", "covergroup"):
             covers[point[4]] = max(covers[point[4]], count)
+
+    def named(cover, name):
+        return f".{name}." in f".{cover}."
+
     report.append("Cover points:")
-    missed = []
+    missed, absent = [], 0
     for name in wanted:
-        under = [count for cover, count in covers.items()
-                 if cover == name or cover.startswith(name + ".")]
+        under = [count for cover, count in covers.items() if named(cover, name)]
         if not under or min(under) == 0:
             missed.append(name)
+        absent += not under
         state = "absent" if not under else "hit" if min(under) else "MISSED"
-        report.append(f"  {state:7s} {name} ({min(under) if under else 0})")
-    for name in sorted(covers):
-        if not any(name == want or name.startswith(want + ".") for want in wanted):
-            report.append(f"  {'unlisted':7s} {name} ({covers[name]})")
+        report.append(f"  {state:8s} {name} ({min(under) if under else 0})")
+    for cover in sorted(covers):
+        if not any(named(cover, name) for name in wanted):
+            report.append(f"  {'unlisted':8s} {cover} ({covers[cover]})")
 
     # Uncovered points, by file and line, with their source
     gaps, sources = [], {}
@@ -332,7 +337,8 @@ def main():
 
     line_percent, branch_percent = percent(line_hit, line_total), percent(branch_hit, branch_total)
     verdict = (f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
-               f"cover points {len(wanted) - len(missed)} of {len(wanted)} hit{ran}, "
+               f"cover points {len(wanted) - len(missed)} of {len(wanted)} hit"
+               f"{f' ({absent} not in the testbench)' if absent else ''}{ran}, "
                f"target {args.target:g}%")
     if (line_percent < args.target or branch_percent < args.target or missed or unused or
             failed):
