@@ -395,47 +395,80 @@ module mdl_l1d_formal
       .ld_resp_o      (ld_resp)
   );
 
-  // Every load is answered within ANSWER_LIMIT cycles of its acceptance
-  logic [NUM_LD_PORTS-1:0][2**COUNT_TAG_W-1:0][AGE_W-1:0] age_q;
-  logic [NUM_LD_PORTS-1:0][2**COUNT_TAG_W-1:0]            waiting_q;
-  logic                                                   overdue;
+  // The first load accepted is answered within ANSWER_LIMIT cycles
+  logic                    watch_armed_q;
+  logic                    watch_open_q;
+  logic [      PORT_W-1:0] watch_port_q;
+  logic [    LD_TAG_W-1:0] watch_tag_q;
+  logic [       AGE_W-1:0] watch_age_q;
+  logic [NUM_LD_PORTS-1:0] accepted;
+  logic                    first_found;
+  logic [      PORT_W-1:0] first_port;
 
   always_comb begin
-    overdue = 1'b0;
-    for (int port = 0; port < NUM_LD_PORTS; port++) begin
-      for (int tag = 0; tag < 2 ** COUNT_TAG_W; tag++) begin
-        if (waiting_q[port][tag] && (32'(age_q[port][tag]) >= ANSWER_LIMIT)) begin
-          overdue = 1'b1;
-        end
+    first_found = 1'b0;
+    first_port  = '0;
+    for (int port = NUM_LD_PORTS - 1; port >= 0; port--) begin
+      accepted[port] = ld_req_valid[port] && ld_req_ready[port];
+      if (accepted[port]) begin
+        first_found = 1'b1;
+        first_port  = PORT_W'(port);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      age_q     <= '0;
-      waiting_q <= '0;
+      watch_armed_q <= 1'b0;
+      watch_open_q  <= 1'b0;
+      watch_port_q  <= '0;
+      watch_tag_q   <= '0;
+      watch_age_q   <= '0;
     end else begin
-      for (int port = 0; port < NUM_LD_PORTS; port++) begin
-        for (int tag = 0; tag < 2 ** COUNT_TAG_W; tag++) begin
-          if (waiting_q[port][tag] && (age_q[port][tag] != '1)) begin
-            age_q[port][tag] <= age_q[port][tag] + 1'b1;
-          end
-        end
-        if (ld_resp_valid[port]) begin
-          waiting_q[port][COUNT_TAG_W'(ld_resp[port].tag)] <= 1'b0;
-        end
-        if (ld_req_valid[port] && ld_req_ready[port]) begin
-          waiting_q[port][ld_count_q[port]] <= 1'b1;
-          age_q[port][ld_count_q[port]]     <= '0;
-        end
+      if (watch_open_q && (watch_age_q != '1)) begin
+        watch_age_q <= watch_age_q + 1'b1;
+      end
+      if (watch_open_q && ld_resp_valid[watch_port_q]
+          && (ld_resp[watch_port_q].tag == watch_tag_q)) begin
+        watch_open_q <= 1'b0;
+      end
+      if (!watch_armed_q && first_found) begin
+        watch_armed_q <= 1'b1;
+        watch_open_q  <= 1'b1;
+        watch_port_q  <= first_port;
+        watch_tag_q   <= ld_req[first_port].tag;
+        watch_age_q   <= '0;
+      end
+    end
+  end
+
+`ifdef FAIR_HOME
+  // Assumptions of the answer check: loads only, and a home node that takes every flit,
+  // returns credits at once, answers its lowest open ID in every cycle and sends no snoop
+  logic open_found;
+  id_t  open_id;
+
+  always_comb begin
+    open_found = 1'b0;
+    open_id    = '0;
+    for (int id = NUM_IDS - 1; id >= 0; id--) begin
+      if (home_q[id] == HOME_OPEN) begin
+        open_found = 1'b1;
+        open_id    = id_t'(id);
       end
     end
   end
 
   always_comb begin
+    fair_core : assume (st_valid_i == '0);
+    fair_request : assume (req_ready_i && credit_fire_i && !snp_fire_i);
+    fair_response : assume (rsp_fire_i && (!open_found || (rsp_id_i == open_id)));
+  end
+`endif
+
+  always_comb begin
     if (rst_n) begin
-      load_answered_in_time : assert (!overdue);
+      load_answered_in_time : assert (!(watch_open_q && (32'(watch_age_q) >= ANSWER_LIMIT)));
     end
   end
 

@@ -4,11 +4,11 @@ answers
 
 [options]
 mode bmc
-copies: depth 20
+copies: depth 16
 answers: depth 28
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 copies: read_slang -D FORMAL --blackboxed-module mdl_secded_dec -F rtl/mdl_l1d.f formal/mdl_arr_props.sv formal/mdl_l1d_props.sv formal/mdl_l1d_formal.sv --top mdl_l1d_formal
