@@ -145,9 +145,10 @@ def excluded_points(points, entries):
     such a line opens, and the lines guarded by a branch that it takes."""
     sources = {}
     excluded = {}
-    used = set()
+    used, seen = set(), set()
     for where, pattern, text in entries:
         for file in sorted({point[0] for point in points if fnmatch.fnmatch(point[0], pattern)}):
+            seen.add(where)
             if not text:
                 ranges = [(0, math.inf)]
             else:
@@ -164,7 +165,8 @@ def excluded_points(points, entries):
                 if point[0] == file and any(low <= point[1] <= high for low, high in ranges):
                     excluded.setdefault(point, where)
                     used.add(where)
-    return excluded, [where for where, _, _ in entries if where not in used]
+    # An entry whose file was not built is left alone, so a part of the list can run
+    return excluded, [where for where, _, _ in entries if where in seen and where not in used]
 
 
 def line_figures(points):
