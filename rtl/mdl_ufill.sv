@@ -3,9 +3,11 @@
 // the MSHR entry (by ID for a tracked fill, by line for an adopted untracked one) and decide
 // between install, upgrade in place, drop and replay. Merged loads are then returned from
 // the slot, the CompAck is queued once the pass is done and the loads are out, and the entry
-// is retired or sent back to request E.
+// is retired or sent back to request E. An error response, a lost way near the line or an
+// MSHR entry that failed its parity check makes the fill install nothing and answer ERROR.
 module mdl_ufill
   import mdl_pkg::*;
+  import mdl_ras_pkg::*;
   import mdl_fill_pkg::*;
 (
     input logic clk_i,
@@ -19,7 +21,7 @@ module mdl_ufill
     // Maintenance lane
     output m_req_t                     m_req_o,
     input  logic                       m_ready_i,
-    // The pass's PLRU bits and line are not needed, the set and the tags are
+    // The pass's PLRU bits and the set part of its line are not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  m_s3_t                      m_s3_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -32,6 +34,7 @@ module mdl_ufill
     // from the set's tags, because a clean way can be chosen instead.
     /* verilator lint_off UNUSEDSIGNAL */
     input  mshr_view_t                 view_i,
+    input  logic                       view_error_i = 1'b0,
     input  logic                       snp_pending_i,
     input  victim_t                    victim_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -85,6 +88,28 @@ module mdl_ufill
     return entry;
   endfunction
 
+  // A lost way near a tag: its tag differs in at most one bit. The bits of the difference
+  // are merged in a tree that tracks whether one or more than one is set.
+  function automatic logic lost_way_near(tag_entry_t [NUM_WAYS-1:0] ways, tag_t tag);
+    localparam int unsigned TREE_W = 64;
+    logic near;
+    near = 1'b0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      logic [TREE_W-1:0] any;
+      logic [TREE_W-1:0] many;
+      any  = TREE_W'(ways[way].tag ^ tag);
+      many = '0;
+      for (int unsigned width = TREE_W / 2; width >= 1; width = width >> 1) begin
+        for (int unsigned index = 0; index < width; index++) begin
+          many[index] = many[2*index] | many[2*index+1] | (any[2*index] & any[2*index+1]);
+          any[index]  = any[2*index] | any[2*index+1];
+        end
+      end
+      near = near | (ways[way].state.lost && !many[0]);
+    end
+    return near;
+  endfunction
+
   function automatic load_mask_t lowest_load(load_mask_t loads);
     return loads & (~loads + 1'b1);
   endfunction
@@ -115,6 +140,12 @@ module mdl_ufill
   slot_mask_t                   enter_ack;
   slot_mask_t                   enter_release;
   slot_mask_t                   owes_store;
+
+  // Decision of the fill pass in S3
+  fb_idx_t                      s3_slot;
+  logic                         s3_release;
+  logic                         s3_error;
+  logic                         decide;
 
   // ---------------------------------------------------------------------------
   // Response intake
@@ -147,6 +178,7 @@ module mdl_ufill
     end
   end
 
+  // The error bit of a slot also takes the errors found in its pass, for the load returns
   always_ff @(posedge clk_i) begin
     if (beat0_fire) begin
       meta_q[alloc_slot].id           <= fill_i.flit.id;
@@ -156,6 +188,9 @@ module mdl_ufill
       meta_q[alloc_slot].line         <= fill_i.flit.line;
       meta_q[alloc_slot].grant_unique <= fill_i.flit.grant_unique;
       meta_q[alloc_slot].error        <= fill_i.flit.error;
+    end
+    if (decide && !s3_release) begin
+      meta_q[s3_slot].error <= s3_error;
     end
   end
 
@@ -239,18 +274,18 @@ module mdl_ufill
   // S3 decision
   // ---------------------------------------------------------------------------
 
-  fb_idx_t     s3_slot;
   slot_meta_t  s3_meta;
   logic        s3_fill;
-  logic        s3_release;
   logic        s3_tracked;
   logic        s3_adopted;
   logic        s3_entry_known;
   mshr_idx_t   s3_entry;
   logic        s3_store;
   logic        s3_demand;
+  logic        set_parity_bad;
+  logic        lost_hit;
   tag_t        s3_tag;
-  // The pipe checks tag and state parity, so the parity bits are not read here
+  // Only the tags and states of these two ways are read
   /* verilator lint_off UNUSEDSIGNAL */
   tag_entry_t  hit_entry;
   tag_entry_t  install_entry;
@@ -269,7 +304,6 @@ module mdl_ufill
   logic        do_install;
   logic        merge_store;
   logic        replay;
-  logic        decide;
   logic        take_entry;
   logic        no_way;
   line_state_t new_state;
@@ -282,11 +316,21 @@ module mdl_ufill
   // Entry lookup
   assign s3_tracked = s3_meta.owner == OWNER_MSHR;
   assign view_idx_o = !s3_fill ? '0 : s3_tracked ? s3_meta.entry : mshr_m_entry_i;
-  assign s3_adopted = !s3_tracked && mshr_m_hit_i && view_i.valid && (view_i.id == s3_meta.id);
+  // The ID of an entry that failed its parity check cannot be trusted, so its line alone
+  // names it
+  assign s3_adopted = !s3_tracked && mshr_m_hit_i && view_i.valid
+                   && ((view_i.id == s3_meta.id) || view_error_i);
   assign s3_entry_known = s3_tracked || s3_adopted;
   assign s3_entry = view_idx_o;
   assign s3_store = s3_entry_known && pend_st_i.valid && (pend_st_i.entry == s3_entry);
   assign s3_demand = s3_entry_known ? view_i.demand : s3_meta.demand;
+
+  // Errors found in the pass. A way with a bad tag or state makes the pass replay while the
+  // error unit repairs the set. A lost way within one bit of the line may hold its dirty
+  // data, so the fill must not install a stale copy and answers ERROR instead.
+  assign set_parity_bad = (tag_parity_bad(m_s3_i.ways) | state_parity_bad(m_s3_i.ways)) != '0;
+  assign lost_hit = lost_way_near(m_s3_i.ways, m_s3_i.line[LINE_W-1-:TAG_W]);
+  assign s3_error = s3_meta.error || lost_hit || (s3_entry_known && view_error_i);
 
   // Line already present
   assign s3_tag = s3_meta.line[LINE_W-1-:TAG_W];
@@ -307,17 +351,19 @@ module mdl_ufill
 
   // A pending store goes into the line only under an E grant, and such a fill waits for a
   // way rather than drop the store.
-  assign merge_store = s3_store && s3_meta.grant_unique && !s3_meta.error && !present_enough
+  assign merge_store = s3_store && s3_meta.grant_unique && !s3_error && !present_enough
                     && (present_upgrade || can_install);
   assign replay      = !s3_release && !s3_meta.error
-                    && (snp_pending_i
-                     || (s3_store && s3_meta.grant_unique && !m_s3_i.hit && !can_install));
+                    && (set_parity_bad
+                     || (!s3_error
+                         && (snp_pending_i
+                          || (s3_store && s3_meta.grant_unique && !m_s3_i.hit && !can_install))));
   assign decide = s3_fill && !replay;
   assign take_entry = decide && !s3_release && s3_entry_known;
 
-  assign do_upgrade = !s3_release && !s3_meta.error && present_upgrade;
-  assign do_install = !s3_release && !s3_meta.error && !m_s3_i.hit && can_install;
-  assign no_way = !s3_release && !s3_meta.error && !m_s3_i.hit && !can_install;
+  assign do_upgrade = !s3_release && !s3_error && present_upgrade;
+  assign do_install = !s3_release && !s3_error && !m_s3_i.hit && can_install;
+  assign no_way = !s3_release && !s3_error && !m_s3_i.hit && !can_install;
 
   always_comb begin
     new_state          = '0;
@@ -411,7 +457,7 @@ module mdl_ufill
   // The store is answered with the fill's error, or DONE once the line holds it. The answer
   // waits for the slot's last step, so the entry retires with it and a following store miss
   // never finds the old one still pending in the MSHR file.
-  assign st_answer = take_entry && s3_store && (s3_meta.error || merge_store);
+  assign st_answer = take_entry && s3_store && (s3_error || merge_store);
   assign st_fire   = st_done_o.valid && st_done_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -426,7 +472,7 @@ module mdl_ufill
       st_slot_q    <= s3_slot;
       st_port_q    <= pend_st_i.port;
       st_tag_q     <= pend_st_i.tag;
-      st_status_q  <= s3_meta.error ? STATUS_ERROR : STATUS_DONE;
+      st_status_q  <= s3_error ? STATUS_ERROR : STATUS_DONE;
     end else if (st_fire) begin
       st_pending_q <= 1'b0;
     end
@@ -470,8 +516,10 @@ module mdl_ufill
       ret_slots[slot]  = (ret_mask_q[slot] != '0) && !merge_hold_q[slot];
       pick_holds[slot] = pick_gnt_q[slot];
     end
+    // A load is returned only on its own lane, which a corrupt entry may not name
     for (int unsigned load = 0; load < MAX_MERGED; load++) begin
-      new_loads[load] = MERGED_CNT_W'(load) < view_i.num_loads;
+      new_loads[load] = (MERGED_CNT_W'(load) < view_i.num_loads)
+                     && (view_i.loads[load].port < PORT_W'(NUM_LD_PORTS));
       for (int unsigned lane = 0; lane < NUM_LD_PORTS; lane++) begin
         new_lanes[lane][load] = view_i.loads[load].port == PORT_W'(lane);
       end
@@ -703,8 +751,7 @@ module mdl_ufill
     end
     if (take_entry) begin
       entry_d[s3_slot] = s3_entry;
-      finish_d[s3_slot]       = (s3_store && !s3_meta.error && !merge_store) ? FINISH_REISSUE
-                                                                             : FINISH_RETIRE;
+      finish_d[s3_slot] = (s3_store && !s3_error && !merge_store) ? FINISH_REISSUE : FINISH_RETIRE;
       // Loads served without an install still need a release, after the loads
       need_release_d[s3_slot] = no_way && (new_loads != '0);
     end
@@ -795,10 +842,15 @@ module mdl_ufill
               (decide && s3_tracked && !s3_meta.error && m_s3_i.hit) |-> !hit_writable)
   `MDL_ASSERT(
       tracked_entry_matches,
-      (s3_fill && s3_tracked && !s3_release) |-> (view_i.valid && (view_i.id == s3_meta.id)))
+      (s3_fill && s3_tracked && !s3_release && !view_error_i) |-> (view_i.valid && (view_i.id == s3_meta.id)))
   `MDL_ASSERT(live_entry_adopted_fill,
               (s3_fill && !s3_tracked && !s3_release && mshr_m_hit_i) |-> s3_adopted)
-  `MDL_ASSERT(merged_loads_to_load_lanes, take_entry |-> ports_in_range)
+  `MDL_ASSERT(merged_loads_to_load_lanes, (take_entry && !view_error_i) |-> ports_in_range)
+  `MDL_ASSERT(error_fill_installs_nothing,
+              (decide && s3_error) |-> !(m_act_o.tag_wr || m_act_o.wr_line || m_act_o.rd_line))
+  `MDL_COVER(lost_way_fill, decide && !s3_release && lost_hit)
+  `MDL_COVER(bad_entry_fill, take_entry && view_error_i)
+  `MDL_COVER(parity_replay, s3_fill && replay && set_parity_bad)
   `MDL_ASSERT(one_pending_store, st_answer |-> !st_pending_q)
   for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret_check
     `MDL_ASSERT(fill_ret_own_lane,

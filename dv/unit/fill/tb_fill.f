@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 ../../../rtl/mdl_pkg.sv
+../../../rtl/mdl_ras_pkg.sv
 ../../../rtl/mdl_fill_pkg.sv
 -F ../../../rtl/mdl_common.f
 ../../../rtl/mdl_link_ids.sv
