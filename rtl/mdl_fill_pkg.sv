@@ -2,12 +2,14 @@
 package mdl_fill_pkg;
   import mdl_pkg::*;
 
-  // Life of a transaction ID
-  typedef enum logic [1:0] {
-    ID_FREE = 2'd0,
-    ID_SENT = 2'd1,
-    ID_DATA = 2'd2,
-    ID_ACKQ = 2'd3
+  // Life of a transaction ID. A retired ID waits in ID_QUAR for its late response or for
+  // software to release it.
+  typedef enum logic [2:0] {
+    ID_FREE = 3'd0,
+    ID_SENT = 3'd1,
+    ID_DATA = 3'd2,
+    ID_ACKQ = 3'd3,
+    ID_QUAR = 3'd4
   } id_state_e;
 
   // ID table entry, written when the header is sent
@@ -19,6 +21,27 @@ package mdl_fill_pkg;
     logic      want_unique;
     logic      read;
   } id_entry_t;
+
+  // CMO header from the AMO sequencer and its CmoAck, laid out as the sequencer's own
+  // request and answer types so that the two connect directly
+  typedef struct packed {
+    logic    valid;
+    req_op_e op;
+    line_t   line;
+  } link_cmo_t;
+
+  typedef struct packed {
+    logic valid;
+    logic error;
+  } link_cmo_ack_t;
+
+  // A response flit of a retired ID, taken off the channel and dropped
+  typedef struct packed {
+    logic valid;
+    id_t  id;
+    logic data;
+    logic first;
+  } late_rsp_t;
 
   // Life of a fill-buffer slot
   typedef enum logic [2:0] {
