@@ -1,7 +1,13 @@
-// Link and fill unit against behavioural MSHR file, maintenance lane, home node and write-back buffer
-module tb_fill;
+// Link and fill unit against behavioural MSHR file, maintenance lane, home node, write-back
+// buffer, watchdog and AMO sequencer
+module tb_fill #(
+    // The ID table is searched with the lanes' S2 lines, else with the miss ports' S3 lines
+    parameter bit EARLY_SEARCH = 1'b1
+);
 
   import mdl_pkg::*;
+  import mdl_ras_pkg::*;
+  import mdl_fill_pkg::*;
 
   // Test size and the rates of the random stand-ins, in percent
   int unsigned num_txn = 3000;
@@ -17,9 +23,20 @@ module tb_fill;
   int unsigned rate_poison = 6;
   int unsigned rate_adopt = 10;
   int unsigned rate_wb = 3;
+  int unsigned rate_clean = 30;
+  int unsigned rate_cmo = 2;
+  int unsigned rate_reclaim = 10;
+  int unsigned rate_parity = 4;
+  int unsigned rate_lost = 4;
+  // Per mille of cycles: a retirement offered, an unclaimed entry failing its parity check
+  int unsigned rate_retire = 6;
+  int unsigned rate_bad = 4;
+  // Percent of retired IDs whose response never comes
+  int unsigned rate_drop = 50;
 
   localparam int unsigned LINE_POOL = 24;
   localparam int unsigned MAX_CYCLES = 400000;
+  localparam int NEVER = 32'h7fff_ffff;
 
   logic clk;
   logic rst_n;
@@ -31,91 +48,116 @@ module tb_fill;
   // Units under test
   // ---------------------------------------------------------------------------
 
-  logic                             req_valid;
-  logic                             req_ready;
-  req_flit_t                        req_flit;
-  logic                             req_credit;
-  logic                             rsp_valid;
-  logic                             rsp_ready;
-  rsp_flit_t                        rsp_flit;
-  mshr_req_t                        mshr_req;
-  logic                             mshr_req_ready;
-  req_sent_t                        req_sent;
-  req_sent_t                        beat_arrive;
-  id_update_t  [NUM_MISS_PORTS-1:0] id_update;
-  line_t       [NUM_MISS_PORTS-1:0] search_line;
-  id_search_t  [NUM_MISS_PORTS-1:0] search;
-  logic        [            ID_W:0] untracked_cnt;
-  logic        [            ID_W:0] free_ids;
-  id_event_t                        id_done;
-  logic                             fill_valid;
-  logic                             fill_ready;
-  fill_beat_t                       fill_beat;
-  logic                             ack_valid;
-  id_t                              ack_id;
-  logic                             ack_ready;
-  wb_hdr_req_t                      wb_hdr;
-  logic                             wb_hdr_ready;
-  wb_idx_t                          wb_beat_slot;
-  logic                             wb_beat_sel;
-  logic        [        BEAT_W-1:0] wb_beat_data;
-  logic        [    BEAT_WORDS-1:0] wb_beat_poison;
-  wb_event_t                        wb_ack;
-  m_req_t                           m_req;
-  logic                             m_ready;
-  m_s3_t                            m_s3;
-  m_act_t                           m_act;
-  m_done_t                          m_done;
-  logic                             mshr_m_hit;
-  mshr_idx_t                        mshr_m_entry;
-  mshr_idx_t                        view_idx;
-  mshr_view_t                       view;
-  logic                             snp_pending;
-  victim_t                          victim;
-  fb_idx_t                          fb_rd_slot;
-  code_t       [     NUM_BANKS-1:0] fb_rd_data;
-  fill_ret_t   [  NUM_LD_PORTS-1:0] fill_ret;
-  st_done_t                         st_done;
-  logic                             st_done_ready;
-  pend_st_t                         pend_st;
-  mshr_cmd_t                        fill_claim;
-  mshr_cmd_t                        fill_reissue;
-  mshr_cmd_t                        fill_retire;
-  line_event_t [    FB_ENTRIES-1:0] fill_busy;
+  logic                               req_valid;
+  logic                               req_ready;
+  req_flit_t                          req_flit;
+  logic                               req_credit;
+  logic                               rsp_valid;
+  logic                               rsp_ready;
+  rsp_flit_t                          rsp_flit;
+  mshr_req_t                          mshr_req;
+  logic                               mshr_req_ready;
+  req_sent_t                          req_sent;
+  req_sent_t                          beat_arrive;
+  id_update_t    [NUM_MISS_PORTS-1:0] id_update;
+  line_t         [NUM_MISS_PORTS-1:0] search_line;
+  id_search_t    [NUM_MISS_PORTS-1:0] search;
+  logic          [            ID_W:0] untracked_cnt;
+  logic          [            ID_W:0] free_ids;
+  id_event_t                          id_done;
+  logic                               fill_valid;
+  logic                               fill_ready;
+  fill_beat_t                         fill_beat;
+  logic                               ack_valid;
+  id_t                                ack_id;
+  logic                               ack_ready;
+  wb_hdr_req_t                        wb_hdr;
+  logic                               wb_hdr_ready;
+  wb_idx_t                            wb_beat_slot;
+  logic                               wb_beat_sel;
+  logic          [        BEAT_W-1:0] wb_beat_data;
+  logic          [    BEAT_WORDS-1:0] wb_beat_poison;
+  wb_event_t                          wb_ack;
+  m_req_t                             m_req;
+  logic                               m_ready;
+  m_s3_t                              m_s3;
+  m_act_t                             m_act;
+  m_done_t                            m_done;
+  logic                               mshr_m_hit;
+  mshr_idx_t                          mshr_m_entry;
+  mshr_idx_t                          view_idx;
+  mshr_view_t                         view;
+  logic                               snp_pending;
+  victim_t                            victim;
+  fb_idx_t                            fb_rd_slot;
+  code_t         [     NUM_BANKS-1:0] fb_rd_data;
+  fill_ret_t     [  NUM_LD_PORTS-1:0] fill_ret;
+  st_done_t                           st_done;
+  logic                               st_done_ready;
+  pend_st_t                           pend_st;
+  mshr_cmd_t                          fill_claim;
+  mshr_cmd_t                          fill_reissue;
+  mshr_cmd_t                          fill_retire;
+  line_event_t   [    FB_ENTRIES-1:0] fill_busy;
+  line_event_t   [NUM_CORE_LANES-1:0] lane_line;
+  id_search_t    [NUM_CORE_LANES-1:0] lane_search;
+  id_event_t                          ack_queued;
+  link_cmo_t                          cmo_req;
+  logic                               cmo_ready;
+  link_cmo_ack_t                      cmo_ack;
+  logic                               wb_hdr_clean;
+  id_event_t                          wd_retire;
+  logic                               wd_retire_ready;
+  line_t                              wd_retire_line;
+  id_event_t                          wd_release;
+  logic                               view_error;
 
-  mdl_link u_link (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .req_valid_o     (req_valid),
-      .req_ready_i     (req_ready),
-      .req_o           (req_flit),
-      .req_credit_i    (req_credit),
-      .rsp_valid_i     (rsp_valid),
-      .rsp_ready_o     (rsp_ready),
-      .rsp_i           (rsp_flit),
-      .mshr_req_i      (mshr_req),
-      .mshr_req_ready_o(mshr_req_ready),
-      .req_sent_o      (req_sent),
-      .beat_arrive_o   (beat_arrive),
-      .id_update_i     (id_update),
-      .search_line_i   (search_line),
-      .search_o        (search),
-      .untracked_cnt_o (untracked_cnt),
-      .free_ids_o      (free_ids),
-      .id_done_o       (id_done),
-      .fill_valid_o    (fill_valid),
-      .fill_ready_i    (fill_ready),
-      .fill_o          (fill_beat),
-      .ack_valid_i     (ack_valid),
-      .ack_id_i        (ack_id),
-      .ack_ready_o     (ack_ready),
-      .wb_hdr_i        (wb_hdr),
-      .wb_hdr_ready_o  (wb_hdr_ready),
-      .wb_beat_slot_o  (wb_beat_slot),
-      .wb_beat_sel_o   (wb_beat_sel),
-      .wb_beat_data_i  (wb_beat_data),
-      .wb_beat_poison_i(wb_beat_poison),
-      .wb_ack_o        (wb_ack)
+  mdl_link #(
+      .EARLY_SEARCH(EARLY_SEARCH)
+  ) u_link (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .req_valid_o      (req_valid),
+      .req_ready_i      (req_ready),
+      .req_o            (req_flit),
+      .req_credit_i     (req_credit),
+      .rsp_valid_i      (rsp_valid),
+      .rsp_ready_o      (rsp_ready),
+      .rsp_i            (rsp_flit),
+      .mshr_req_i       (mshr_req),
+      .mshr_req_ready_o (mshr_req_ready),
+      .req_sent_o       (req_sent),
+      .beat_arrive_o    (beat_arrive),
+      .id_update_i      (id_update),
+      .search_line_i    (search_line),
+      .search_o         (search),
+      .lane_line_i      (lane_line),
+      .lane_search_o    (lane_search),
+      .ack_queued_o     (ack_queued),
+      .untracked_cnt_o  (untracked_cnt),
+      .free_ids_o       (free_ids),
+      .id_done_o        (id_done),
+      .cmo_req_i        (cmo_req),
+      .cmo_ready_o      (cmo_ready),
+      .cmo_ack_o        (cmo_ack),
+      .wd_retire_i      (wd_retire),
+      .wd_retire_ready_o(wd_retire_ready),
+      .wd_retire_line_o (wd_retire_line),
+      .wd_release_i     (wd_release),
+      .fill_valid_o     (fill_valid),
+      .fill_ready_i     (fill_ready),
+      .fill_o           (fill_beat),
+      .ack_valid_i      (ack_valid),
+      .ack_id_i         (ack_id),
+      .ack_ready_o      (ack_ready),
+      .wb_hdr_i         (wb_hdr),
+      .wb_hdr_clean_i   (wb_hdr_clean),
+      .wb_hdr_ready_o   (wb_hdr_ready),
+      .wb_beat_slot_o   (wb_beat_slot),
+      .wb_beat_sel_o    (wb_beat_sel),
+      .wb_beat_data_i   (wb_beat_data),
+      .wb_beat_poison_i (wb_beat_poison),
+      .wb_ack_o         (wb_ack)
   );
 
   mdl_ufill u_ufill (
@@ -133,6 +175,7 @@ module tb_fill;
       .mshr_m_entry_i (mshr_m_entry),
       .view_idx_o     (view_idx),
       .view_i         (view),
+      .view_error_i   (view_error),
       .snp_pending_i  (snp_pending),
       .victim_i       (victim),
       .fb_rd_slot_i   (fb_rd_slot),
@@ -232,6 +275,9 @@ module tb_fill;
     int unsigned st_word;
     word_t       st_data;
     logic [7:0]  st_mask;
+    bit          bad;
+    id_t         bad_flip;
+    bit          arrived;
   } entry_t;
 
   entry_t                     entries  [MSHR_ENTRIES_DEF];
@@ -258,18 +304,20 @@ module tb_fill;
   end
 
   always_comb begin
-    view           = '0;
-    view.valid     = entries[view_idx].valid;
-    view.line      = entries[view_idx].line;
-    view.demand    = entries[view_idx].demand;
-    view.write     = entries[view_idx].write;
-    view.phase     = entries[view_idx].sent ? PHASE_SENT : PHASE_UNSENT;
-    view.id        = entries[view_idx].id;
+    view = '0;
+    view.valid = entries[view_idx].valid;
+    view.line = entries[view_idx].line;
+    view.demand = entries[view_idx].demand;
+    view.write = entries[view_idx].write;
+    view.phase = entries[view_idx].sent ? PHASE_SENT : PHASE_UNSENT;
+    // An entry that failed its parity check may show any ID
+    view.id = entries[view_idx].id ^ (entries[view_idx].bad ? entries[view_idx].bad_flip : '0);
     view.num_loads = MERGED_CNT_W'(entries[view_idx].num_loads);
     view.has_store = entries[view_idx].has_store;
     for (int load = 0; load < MAX_MERGED; load++) begin
       view.loads[load] = entries[view_idx].loads[load];
     end
+    view_error = entries[view_idx].valid && entries[view_idx].bad;
   end
 
   always_comb begin
@@ -318,9 +366,62 @@ module tb_fill;
   bit                               rsp_second;
   int                               wb_expect_beat    [WB_ENTRIES];
 
+  // What the home node knows of an ID: the kind of request, whether the first and the
+  // last flit of its response were taken, and the error it answers with
+  typedef enum int {
+    KIND_DATA,
+    KIND_L2,
+    KIND_CMO
+  } kind_e;
+
+  kind_e home_id_kind      [NUM_IDS];
+  bit    home_id_started   [NUM_IDS];
+  bit    home_id_complete  [NUM_IDS];
+  bit    home_id_answer_err[NUM_IDS];
+  line_t id_line           [NUM_IDS];
+
+  // ---------------------------------------------------------------------------
+  // Watchdog stand-in. A retired ID gets a made-up error answer from the link. Its own
+  // response then comes late or never, and in the second case software releases the ID.
+  // The line of a retired ID stays out of use until then.
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned at;
+    id_t         id;
+  } release_t;
+
+  bit       retired       [   NUM_IDS];
+  bit       fake_live     [   NUM_IDS];
+  bit       fake_seen     [   NUM_IDS];
+  bit       unresolved    [   NUM_IDS];
+  bit       line_held     [ LINE_POOL];
+  release_t release_queue [         $];
+
+  // AMO sequencer stand-in: one CMO at a time
+  bit       cmo_busy;
+  bit       cmo_sent;
+  id_t      cmo_id;
+
+  // ---------------------------------------------------------------------------
+  // Reference ID table for the searches and the untracked count, kept from the handshakes
+  // seen at the ports. Steps are the values of cycle in step().
+  // ---------------------------------------------------------------------------
+
+  int       ref_alloc     [   NUM_IDS];
+  owner_e   ref_owner     [   NUM_IDS];
+  owner_e   ref_owner_next[   NUM_IDS];
+  int       ref_owner_from[   NUM_IDS];
+  line_t    ref_line      [   NUM_IDS];
+  bit       ref_unique    [   NUM_IDS];
+  int       ref_gone      [   NUM_IDS];
+  int       ref_free      [   NUM_IDS];
+  bit       ref_uncertain [   NUM_IDS];
+
   // Write-back buffer stand-in
-  bit                               wb_used           [WB_ENTRIES];
-  bit                               wb_sent           [WB_ENTRIES];
+  bit       wb_used       [WB_ENTRIES];
+  bit       wb_sent       [WB_ENTRIES];
+  bit       wb_clean      [WB_ENTRIES];
 
   always_comb begin
     for (int word = 0; word < BEAT_WORDS; word++) begin
@@ -341,6 +442,11 @@ module tb_fill;
 
   m_stage_t m_s1;
   m_stage_t m_s2;
+
+  // Errors put into the set of the pass now in S3: a way with bad parity, a lost way within
+  // one bit of the line's tag
+  bit       s3_parity_bad;
+  bit       s3_lost_near;
 
   typedef struct {
     int unsigned at;
@@ -373,6 +479,18 @@ module tb_fill;
   int unsigned error_fills;
   int unsigned l2_done;
   int unsigned resets;
+  int unsigned retirements;
+  int unsigned late_responses;
+  int unsigned id_releases;
+  int unsigned cmos_done;
+  int unsigned clean_wbs;
+  int unsigned bad_entries;
+  int unsigned bad_fills;
+  int unsigned parity_replays;
+  int unsigned lost_fills;
+  int unsigned reclaims;
+  int unsigned search_checks;
+  int unsigned count_checks;
 
   function automatic int free_entry();
     for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
@@ -411,12 +529,119 @@ module tb_fill;
                              && (entries[entry].st_mask == 8'hff));
   endfunction
 
+  // The ID whose data the fill unit holds for a line: the home node's data, or the made-up
+  // answer of a retired ID
   function automatic int id_of_line(line_t line);
     for (int id = 0; id < NUM_IDS; id++) begin
-      if (home_id_live[id] && home_id_data[id] && (home_id_line[id] == line)) return id;
+      if (fake_live[id] && (id_line[id] == line)) return id;
+      if (home_id_live[id] && home_id_data[id] && !retired[id] && (home_id_line[id] == line))
+        return id;
     end
     return 0;
   endfunction
+
+  // Owner of an ID in the reference table as the link shows it in a step
+  function automatic owner_e ref_owner_at(int id, int step);
+    return (step >= ref_owner_from[id]) ? ref_owner_next[id] : ref_owner[id];
+  endfunction
+
+  function automatic bit off_entry(owner_e owner);
+    return (owner == OWNER_UNTRACKED) || (owner == OWNER_L2);
+  endfunction
+
+  // Expected search result for a line in a step
+  function automatic id_search_t ref_search(line_t line, int step);
+    id_search_t result;
+    result = '0;
+    for (int id = 0; id < int'(WB_ID_BASE); id++) begin
+      if ((ref_alloc[id] >= 0) && (ref_alloc[id] < step) && (step < ref_gone[id]) && off_entry(
+              ref_owner_at(id, step)
+          ) && (ref_line[id] == line)) begin
+        if (result.hit) $display("ERROR cycle %0d: two reference IDs for line %h", cycle, line);
+        result.hit          = 1'b1;
+        result.id           = id_t'(id);
+        result.owner        = ref_owner_at(id, step);
+        result.grant_unique = ref_unique[id];
+      end
+    end
+    return result;
+  endfunction
+
+  task automatic check_search(string what, line_t line, id_search_t got, int step);
+    id_search_t wanted = ref_search(line, step);
+    search_checks++;
+    if ((got.hit != wanted.hit)
+        || (wanted.hit && ((got.id != wanted.id) || (got.owner != wanted.owner)
+                           || (got.grant_unique != wanted.grant_unique))))
+      fail($sformatf(
+           "%s search of %h: hit %0d ID %0d owner %0d, expected hit %0d ID %0d owner %0d",
+           what,
+           line,
+           got.hit,
+           got.id,
+           got.owner,
+           wanted.hit,
+           wanted.id,
+           wanted.owner
+           ));
+  endtask
+
+  // Untracked count in a step. IDs that went through a retirement may already be free or
+  // still in quarantine, so they only widen the range.
+  task automatic check_count(int step);
+    int unsigned sure = 0;
+    int unsigned maybe = 0;
+    for (int id = 0; id < int'(WB_ID_BASE); id++) begin
+      if ((ref_alloc[id] >= 0) && (ref_alloc[id] < step) && off_entry(ref_owner_at(id, step))) begin
+        if (ref_uncertain[id]) maybe++;
+        else if (step < ref_free[id]) sure++;
+      end
+    end
+    count_checks++;
+    if ((untracked_cnt < (ID_W + 1)'(sure)) || (untracked_cnt > (ID_W + 1)'(sure + maybe)))
+      fail($sformatf("untracked count %0d, expected %0d to %0d", untracked_cnt, sure, sure + maybe
+           ));
+  endtask
+
+  task automatic ref_gone_from(int id, int step);
+    if (step < ref_gone[id]) ref_gone[id] = step;
+  endtask
+
+  // A retired ID is resolved when its late response has been acknowledged or taken, or when
+  // software released it
+  task automatic resolve(id_t id);
+    int index = pool_index(id_line[id]);
+    unresolved[id] = 1'b0;
+    if (index >= 0) line_held[index] = 1'b0;
+  endtask
+
+  // The link took a retirement. The home node keeps the response for later or drops it, and
+  // then software releases the ID.
+  task automatic retire_taken(id_t id);
+    int index = pool_index(id_line[id]);
+    int queued = -1;
+    retired[id] = 1'b1;
+    unresolved[id] = 1'b1;
+    ref_uncertain[id] = 1'b1;
+    retirements++;
+    if (index >= 0) line_held[index] = 1'b1;
+    if (home_id_kind[id] == KIND_DATA) fake_live[id] = 1'b1;
+    // A retired L2-only read is answered at once, and the ID leaves the searches
+    if (home_id_kind[id] == KIND_L2) ref_gone_from(id, EARLY_SEARCH ? cycle + 1 : cycle + 2);
+    for (int index = 0; index < home_queue.size(); index++) begin
+      if (home_queue[index].id == id) queued = index;
+    end
+    if ((queued >= 0) && ($urandom_range(0, 99) < rate_drop)) begin
+      release_t item;
+      home_queue.delete(queued);
+      home_id_live[id] = 1'b0;
+      item.at = cycle + $urandom_range(1, 80);
+      item.id = id;
+      release_queue.push_back(item);
+    end else if (queued >= 0) begin
+      home_queue[queued].ready_at += $urandom_range(0, 60);
+    end
+  endtask
 
   function automatic int entry_of_id(int id);
     for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
@@ -463,9 +688,19 @@ module tb_fill;
   bit                        error_of_entry [MSHR_ENTRIES_DEF];
   logic [WORDS_PER_LINE-1:0] poison_of_entry[MSHR_ENTRIES_DEF];
   bit                        release_owed   [      FB_ENTRIES];
+  // A CMO or MSHR header taken while a write-back header waits must share its flit with the
+  // beat 1 that held the write-back back
+  bit                        prio_check;
   bit                        acked_id       [         NUM_IDS];
 
+  // The stand-ins draw their numbers in this process, so the seed is given to it here
+  bit                        seeded = 1'b0;
+
   always @(posedge clk) begin
+    if (!seeded) begin
+      void'($urandom(seed));
+      seeded = 1'b1;
+    end
     cycle <= cycle + 1;
     if (rst_n) begin
       step();
@@ -483,13 +718,31 @@ module tb_fill;
       home_id_live[id]   = 1'b0;
       home_id_data[id]   = 1'b0;
       acked_id[id]       = 1'b0;
+      retired[id]        = 1'b0;
+      fake_live[id]      = 1'b0;
+      fake_seen[id]      = 1'b0;
+      unresolved[id]     = 1'b0;
+      ref_alloc[id]      = -1;
+      ref_uncertain[id]  = 1'b0;
     end
-    for (int index = 0; index < LINE_POOL; index++) line_busy[index] = 1'b0;
+    for (int index = 0; index < LINE_POOL; index++) begin
+      line_busy[index] = 1'b0;
+      line_held[index] = 1'b0;
+    end
     for (int slot = 0; slot < WB_ENTRIES; slot++) begin
       wb_used[slot]        = 1'b0;
       wb_sent[slot]        = 1'b0;
       wb_expect_beat[slot] = 0;
     end
+    release_queue.delete();
+    cmo_busy     = 1'b0;
+    cmo_sent     = 1'b0;
+    cmo_req      = '0;
+    wd_retire    = '0;
+    wd_release   = '0;
+    lane_line    = '0;
+    wb_hdr_clean = 1'b0;
+    prio_check   = 1'b0;
     for (int slot = 0; slot < FB_ENTRIES; slot++) release_owed[slot] = 1'b0;
     req_queue.delete();
     home_queue.delete();
@@ -512,7 +765,35 @@ module tb_fill;
     m_done       = '0;
   endtask
 
+  // A sent prefetch entry that can give its ID up: no loads, no store, and a response that
+  // is not about to arrive
+  function automatic int reclaim_pick();
+    int first = $urandom_range(0, MSHR_ENTRIES_DEF - 1);
+    for (int step = 0; step < int'(MSHR_ENTRIES_DEF); step++) begin
+      int  entry = (first + step) % int'(MSHR_ENTRIES_DEF);
+      id_t id = entries[entry].id;
+      bit  soon = rsp_busy && (rsp_cur.id == id);
+      for (int index = 0; index < home_queue.size(); index++) begin
+        if ((home_queue[index].id == id) && (home_queue[index].ready_at <= cycle + 4)) soon = 1'b1;
+      end
+      if (entries[entry].valid && entries[entry].sent && !entries[entry].claimed
+          && !entries[entry].demand && (entries[entry].num_loads == 0)
+          && !entries[entry].has_store && !entries[entry].bad && !entries[entry].arrived
+          && !soon && home_id_live[id] && !home_id_started[id] && !retired[id]
+          && !(wd_retire.valid && (wd_retire.id == id)))
+        return entry;
+    end
+    return -1;
+  endfunction
+
   task automatic step();
+    // -------------------------------------------------------------- header order
+    if (prio_check && !(req_valid && req_flit.hdr_valid && req_flit.wb_valid && req_flit.wb_beat))
+      fail("header taken ahead of a waiting write-back");
+    prio_check = wb_hdr.valid
+              && ((cmo_req.valid && cmo_ready) || (mshr_req.valid && mshr_req_ready));
+    if (mshr_req.valid && mshr_req_ready && cmo_req.valid) fail("MSHR header ahead of a CMO");
+
     // -------------------------------------------------------------- home: flits
     if (req_valid && req_ready) begin
       if (req_flit.hdr_valid) begin
@@ -523,9 +804,12 @@ module tb_fill;
         credits_used++;
         credits_owed++;
         if (home_id_live[id]) fail($sformatf("header reuses live ID %0d", id));
-        if (req_flit.hdr_op == REQ_WRITE_BACK) begin
+        if ((req_flit.hdr_op == REQ_WRITE_BACK) || (req_flit.hdr_op == REQ_WRITE_CLEAN)) begin
           int slot = int'(id) - int'(WB_ID_BASE);
           if (id < id_t'(WB_ID_BASE)) fail("write-back on a read ID");
+          else if (req_flit.hdr_op != (wb_clean[slot] ? REQ_WRITE_CLEAN : REQ_WRITE_BACK))
+            fail("write-back opcode");
+          if (req_flit.hdr_op == REQ_WRITE_CLEAN) clean_wbs++;
           if (!req_flit.wb_valid || req_flit.wb_beat || (req_flit.wb_id != id))
             fail("WriteBack header without its beat 0");
           wb_expect_beat[slot] = 1;
@@ -540,34 +824,54 @@ module tb_fill;
                    "second request for line %h (IDs %0d and %0d)", req_flit.hdr_line, other, id));
           end
           if (id >= id_t'(WB_ID_BASE)) fail("read on a write-back ID");
+          if (unresolved[id]) fail($sformatf("retired ID %0d reused before it was resolved", id));
           home_id_live[id] = 1'b1;
           home_id_data[id] = 1'b0;
+          home_id_started[id] = 1'b0;
+          home_id_complete[id] = 1'b0;
           home_id_line[id] = req_flit.hdr_line;
+          id_line[id] = req_flit.hdr_line;
           acked_id[id] = 1'b0;
+          retired[id] = 1'b0;
+          fake_live[id] = 1'b0;
+          fake_seen[id] = 1'b0;
           rsp.id = id;
           rsp.line = req_flit.hdr_line;
           rsp.ready_at = cycle + $urandom_range(4, 40);
           rsp.error = ($urandom_range(0, 99) < rate_error);
           rsp.poison = ($urandom_range(0, 99) < rate_poison) ? 8'(1 << $urandom_range(0, 7)) : '0;
           if (req_flit.hdr_op == REQ_READ_L2) begin
-            rsp.op      = RSP_L2_ACK;
-            rsp.grant_e = 1'b0;
-            rsp.error   = 1'b0;
+            home_id_kind[id] = KIND_L2;
+            rsp.op           = RSP_L2_ACK;
+            rsp.grant_e      = 1'b0;
+            rsp.error        = 1'b0;
+          end else if (req_flit.hdr_op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INV, REQ_MAKE_INV}) begin
+            home_id_kind[id] = KIND_CMO;
+            rsp.op           = RSP_CMO_ACK;
+            rsp.grant_e      = 1'b0;
+            rsp.poison       = '0;
+            if (!cmo_busy || cmo_sent) fail("CMO header without a request");
+            cmo_sent = 1'b1;
+            cmo_id   = id;
           end else begin
-            rsp.op      = RSP_DATA;
-            rsp.grant_e = (req_flit.hdr_op == REQ_READ_UNIQUE) || ($urandom_range(0, 1) == 1);
+            home_id_kind[id] = KIND_DATA;
+            rsp.op           = RSP_DATA;
+            rsp.grant_e      = (req_flit.hdr_op == REQ_READ_UNIQUE) || ($urandom_range(0, 1) == 1);
           end
+          home_id_answer_err[id] = rsp.error;
           home_queue.push_back(rsp);
         end
       end
       // The header of a flit is taken before its CompAck
       if (req_flit.ack_valid) begin
         id_t id = req_flit.ack_id;
-        if (!home_id_live[id] || !home_id_data[id])
-          fail($sformatf("CompAck for ID %0d without data", id));
-        home_id_live[id] = 1'b0;
-        home_id_data[id] = 1'b0;
+        if (!home_id_live[id] || !home_id_complete[id])
+          fail($sformatf("CompAck for ID %0d before the last flit of its data", id));
+        home_id_live[id]     = 1'b0;
+        home_id_data[id]     = 1'b0;
+        home_id_complete[id] = 1'b0;
         acks_seen++;
+        if (retired[id]) resolve(id);
       end
       if (req_flit.wb_valid) begin
         int slot = int'(req_flit.wb_id) - int'(WB_ID_BASE);
@@ -611,14 +915,36 @@ module tb_fill;
 
     // -------------------------------------------------------------- home: responses
     if (rsp_valid && rsp_ready) begin
+      id_t id = rsp_flit.id;
+      if (trace)
+        $display(
+            "%0d rsp id %0d op %0d beat %0d error %0d",
+            cycle,
+            id,
+            rsp_flit.op,
+            rsp_flit.beat,
+            rsp_flit.error
+        );
+      if (wd_retire.valid && (wd_retire.id == id) && !rsp_flit.beat)
+        fail($sformatf("ID %0d answered while it is offered for retirement", id));
+      if (retired[id] && !(rsp_flit.op == RSP_DATA && rsp_flit.beat)) late_responses++;
       if (rsp_flit.op == RSP_DATA) begin
-        home_id_data[rsp_flit.id] = 1'b1;
-        if (rsp_flit.beat || rsp_flit.error) rsp_busy = 1'b0;
-        else rsp_second = 1'b1;
+        home_id_data[id] = 1'b1;
+        if (!rsp_flit.beat) home_id_started[id] = 1'b1;
+        if (rsp_flit.beat || rsp_flit.error) begin
+          rsp_busy = 1'b0;
+          home_id_complete[id] = 1'b1;
+        end else begin
+          rsp_second = 1'b1;
+        end
       end else begin
-        home_id_live[rsp_flit.id] = 1'b0;
+        home_id_live[id] = 1'b0;
+        home_id_started[id] = 1'b1;
         rsp_busy = 1'b0;
         if (rsp_flit.op == RSP_L2_ACK) l2_done++;
+        if (retired[id]) resolve(id);
+        else if (rsp_flit.op == RSP_L2_ACK)
+          ref_gone_from(int'(id), EARLY_SEARCH ? cycle + 1 : cycle + 2);
       end
     end
     if (!rsp_busy) begin
@@ -668,15 +994,17 @@ module tb_fill;
       if ((txn_made < num_txn) && ($urandom_range(0, 99) < rate_wb)) begin
         for (int slot = 0; slot < WB_ENTRIES; slot++) begin
           if (!wb_used[slot]) begin
-            wb_used[slot] = 1'b1;
-            next.valid    = 1'b1;
-            next.slot     = wb_idx_t'(slot);
-            next.line     = {10'h3ff, 32'($urandom)};
+            wb_used[slot]  = 1'b1;
+            wb_clean[slot] = ($urandom_range(0, 99) < rate_clean);
+            next.valid     = 1'b1;
+            next.slot      = wb_idx_t'(slot);
+            next.line      = {10'h3ff, 32'($urandom)};
             break;
           end
         end
       end
       wb_hdr <= next;
+      wb_hdr_clean <= next.valid && wb_clean[next.slot];
     end
 
     // -------------------------------------------------------------- MSHR: link side
@@ -685,6 +1013,10 @@ module tb_fill;
       untracked_live[id_done.id] = 1'b0;
       line_busy[pool_index(untracked_line[id_done.id])] = 1'b0;
       txn_done++;
+    end
+    if (id_done.valid && (id_done.id < id_t'(WB_ID_BASE))) begin
+      ref_free[id_done.id] = cycle;
+      ref_gone_from(int'(id_done.id), cycle);
     end
 
     if (trace && id_done.valid) $display("%0d id_done %0d", cycle, id_done.id);
@@ -700,6 +1032,14 @@ module tb_fill;
     if (trace && fill_retire.valid) $display("%0d retire %0d", cycle, fill_retire.idx);
     if (mshr_req.valid && mshr_req_ready) begin
       if (!req_sent.valid || (req_sent.entry != mshr_req.entry)) fail("req_sent missing");
+      ref_alloc[req_sent.id]      = cycle;
+      ref_owner[req_sent.id]      = mshr_req.owner;
+      ref_owner_from[req_sent.id] = NEVER;
+      ref_line[req_sent.id]       = mshr_req.line;
+      ref_unique[req_sent.id]     = mshr_req.op == REQ_READ_UNIQUE;
+      ref_gone[req_sent.id]       = NEVER;
+      ref_free[req_sent.id]       = NEVER;
+      ref_uncertain[req_sent.id]  = 1'b0;
       if (mshr_req.owner == OWNER_MSHR) begin
         entries[mshr_req.entry].sent = 1'b1;
         entries[mshr_req.entry].id   = req_sent.id;
@@ -716,6 +1056,29 @@ module tb_fill;
     if (beat_arrive.valid) begin
       if (!entries[beat_arrive.entry].valid || (entries[beat_arrive.entry].id != beat_arrive.id))
         fail("beat_arrive for the wrong entry");
+      entries[beat_arrive.entry].arrived = 1'b1;
+    end
+
+    // A retired ID reaches the fill unit once, with the made-up error answer, and its own
+    // response never does
+    if (trace && fill_valid && fill_ready)
+      $display(
+          "%0d fill id %0d beat %0d error %0d",
+          cycle,
+          fill_beat.flit.id,
+          fill_beat.flit.beat,
+          fill_beat.flit.error
+      );
+    if (fill_valid && fill_ready && !fill_beat.flit.beat) begin
+      id_t id = fill_beat.flit.id;
+      if (retired[id]) begin
+        if (fake_seen[id]) fail($sformatf("late response of ID %0d reached the fill unit", id));
+        else if (!fill_beat.flit.error || (fill_beat.flit.line != id_line[id]))
+          fail($sformatf("made-up answer of ID %0d", id));
+        fake_seen[id] = 1'b1;
+      end else if (!home_id_started[id]) begin
+        fail($sformatf("Data for ID %0d that the home node did not send", id));
+      end
     end
 
     if (fill_claim.valid) begin
@@ -807,9 +1170,13 @@ module tb_fill;
     end
 
     // -------------------------------------------------------------- CompAck from the fill unit
+    if (ack_queued.valid != (ack_valid && ack_ready)) fail("ack_queued");
+    else if (ack_queued.valid && (ack_queued.id != ack_id)) fail("ack_queued ID");
     if (ack_valid && ack_ready) begin
       if (acked_id[ack_id]) fail($sformatf("second CompAck for ID %0d", ack_id));
-      acked_id[ack_id] = 1'b1;
+      acked_id[ack_id]  = 1'b1;
+      fake_live[ack_id] = 1'b0;
+      ref_gone_from(int'(ack_id), cycle + 1);
       for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
         if (entries[entry].valid && entries[entry].claimed && (entries[entry].id == ack_id)) begin
           entries[entry].acked = 1'b1;
@@ -828,7 +1195,7 @@ module tb_fill;
       int index = $urandom_range(0, LINE_POOL - 1);
       int entry = free_entry();
       int kind = $urandom_range(0, 9);
-      if (!line_busy[index]) begin
+      if (!line_busy[index] && !line_held[index]) begin
         mshr_req_t req;
         req       = '0;
         req.valid = 1'b1;
@@ -838,7 +1205,9 @@ module tb_fill;
           entries[entry].valid  = 1'b1;
           entries[entry].line   = pool[index];
           entries[entry].demand = ($urandom_range(0, 3) != 0);
-          fill_loads(entry, $urandom_range(0, MAX_MERGED));
+          // Half the prefetch entries have no loads, so they can be reclaimed
+          fill_loads(entry, (!entries[entry].demand && ($urandom_range(0, 1
+                     ) == 1)) ? 0 : $urandom_range(0, MAX_MERGED));
           if ((kind >= 4) && !st_valid) begin
             make_store(entry);
             entries[entry].demand = 1'b1;
@@ -863,42 +1232,169 @@ module tb_fill;
 
     mshr_req <= (req_queue.size() != 0) ? req_queue[0] : '0;
 
-    // -------------------------------------------------------------- adoption
-    id_update <= '0;
-    search_line[0] <= pool[$urandom_range(0, LINE_POOL-1)];
-    if (search[0].hit && (search[0].owner == OWNER_UNTRACKED) && !line_filling(
-            search_line[0]
-        ) && !entry_on_line(
-            search_line[0]
-        ) && ($urandom_range(
-            0, 99
-        ) < rate_adopt)) begin
-      int entry = free_entry();
-      if (entry >= 0) begin
-        id_update_t update;
-        entries[entry]        = '{default: '0};
-        entries[entry].valid  = 1'b1;
-        entries[entry].line   = search_line[0];
-        entries[entry].demand = 1'b1;
-        entries[entry].sent   = 1'b1;
-        entries[entry].id     = search[0].id;
-        fill_loads(entry, $urandom_range(1, MAX_MERGED));
-        if (!st_valid && ($urandom_range(0, 2) == 0)) make_store(entry);
-        untracked_live[search[0].id] = 1'b0;
-        update                       = '0;
-        update.valid                 = 1'b1;
-        update.id                    = search[0].id;
-        update.owner                 = OWNER_MSHR;
-        update.entry                 = mshr_idx_t'(entry);
-        id_update <= {id_update_t'(0), id_update_t'(0), update};
-        adoptions++;
+    // -------------------------------------------------------------- owner changes
+    // An adoption on update port 0 and up to two reclaims on ports 1 and 2
+    begin
+      id_update_t [NUM_MISS_PORTS-1:0] updates;
+      id_search_t                      found;
+      line_t                           found_line;
+      updates    = '0;
+      found      = EARLY_SEARCH ? lane_search[0] : search[0];
+      found_line = EARLY_SEARCH ? lane_line[0].line : search_line[0];
+      if (found.hit && (found.owner == OWNER_UNTRACKED) && !line_filling(
+              found_line
+          ) && !entry_on_line(
+              found_line
+          ) && ($urandom_range(
+              0, 99
+          ) < rate_adopt)) begin
+        int entry = free_entry();
+        if (entry >= 0) begin
+          entries[entry]        = '{default: '0};
+          entries[entry].valid  = 1'b1;
+          entries[entry].line   = found_line;
+          entries[entry].demand = 1'b1;
+          entries[entry].sent   = 1'b1;
+          entries[entry].id     = found.id;
+          fill_loads(entry, $urandom_range(1, MAX_MERGED));
+          if (!st_valid && ($urandom_range(0, 2) == 0)) make_store(entry);
+          untracked_live[found.id] = 1'b0;
+          updates[0].valid         = 1'b1;
+          updates[0].id            = found.id;
+          updates[0].owner         = OWNER_MSHR;
+          updates[0].entry         = mshr_idx_t'(entry);
+          adoptions++;
+        end
       end
+
+      // A sent prefetch gives its ID up, which goes on as an untracked read
+      for (int port = 1; port < NUM_MISS_PORTS; port++) begin
+        int entry = reclaim_pick();
+        if ((entry >= 0) && ($urandom_range(0, 99) < rate_reclaim)) begin
+          id_t id = entries[entry].id;
+          entries[entry].valid = 1'b0;
+          untracked_live[id]   = 1'b1;
+          untracked_line[id]   = entries[entry].line;
+          untracked_unique[id] = entries[entry].write;
+          updates[port].valid  = 1'b1;
+          updates[port].id     = id;
+          updates[port].owner  = OWNER_UNTRACKED;
+          updates[port].entry  = mshr_idx_t'(entry);
+          reclaims++;
+        end
+      end
+
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if (updates[port].valid) begin
+          ref_owner[updates[port].id]      = ref_owner_at(int'(updates[port].id), cycle);
+          ref_owner_next[updates[port].id] = updates[port].owner;
+          ref_owner_from[updates[port].id] = cycle + 2;
+        end
+      end
+      id_update <= updates;
+    end
+
+    // -------------------------------------------------------------- MSHR parity errors
+    if ($urandom_range(0, 999) < rate_bad) begin
+      int entry = $urandom_range(0, MSHR_ENTRIES_DEF - 1);
+      if (entries[entry].valid && !entries[entry].claimed && !entries[entry].bad) begin
+        entries[entry].bad      = 1'b1;
+        entries[entry].bad_flip = id_t'($urandom_range(0, NUM_IDS - 1));
+        bad_entries++;
+      end
+    end
+
+    // -------------------------------------------------------------- watchdog
+    if (wd_retire.valid && wd_retire_ready) begin
+      if (trace) $display("%0d watchdog retires id %0d", cycle, wd_retire.id);
+      if (wd_retire_line != id_line[wd_retire.id]) fail("line of the retired ID");
+      retire_taken(wd_retire.id);
+      wd_retire <= '0;
+    end else if (!wd_retire.valid && (txn_made < num_txn) && ($urandom_range(
+            0, 999
+        ) < rate_retire)) begin
+      // Any read ID whose header went out and whose response has not started
+      int first = $urandom_range(0, WB_ID_BASE - 1);
+      int id = -1;
+      for (int step = 0; step < int'(WB_ID_BASE); step++) begin
+        int other = (first + step) % int'(WB_ID_BASE);
+        if ((id < 0) && home_id_live[other] && !home_id_started[other] && !retired[other])
+          id = other;
+      end
+      if (id >= 0) begin
+        id_event_t offer;
+        offer.valid = 1'b1;
+        offer.id    = id_t'(id);
+        wd_retire <= offer;
+      end
+    end
+
+    wd_release <= '0;
+    if ((release_queue.size() != 0) && (release_queue[0].at <= cycle)) begin
+      release_t  item = release_queue.pop_front();
+      id_event_t pulse;
+      pulse.valid = 1'b1;
+      pulse.id    = item.id;
+      wd_release <= pulse;
+      resolve(item.id);
+      id_releases++;
+    end
+
+    // -------------------------------------------------------------- CMOs
+    if (cmo_req.valid && cmo_ready) begin
+      cmo_req <= '0;
+    end
+    if (cmo_ack.valid) begin
+      if (!cmo_busy || !cmo_sent) fail("CmoAck without a CMO");
+      else if (cmo_ack.error != (retired[cmo_id] || home_id_answer_err[cmo_id]))
+        fail("CmoAck error");
+      cmo_busy = 1'b0;
+      cmo_sent = 1'b0;
+      cmos_done++;
+    end else if (!cmo_busy && (txn_made < num_txn) && ($urandom_range(0, 99) < rate_cmo)) begin
+      link_cmo_t next;
+      next.valid = 1'b1;
+      next.op    = req_op_e'($urandom_range(REQ_CLEAN_SHARED, REQ_MAKE_INV));
+      next.line  = {10'h2aa, 32'($urandom)};
+      cmo_req <= next;
+      cmo_busy = 1'b1;
+    end
+
+    // -------------------------------------------------------------- searches and count
+    // Every search port and the count against the reference table, then new search lines.
+    // Lane 0 looks for lines to adopt, the other ports for any line of the pool.
+    if (EARLY_SEARCH) begin
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        if (lane_line[lane].valid)
+          check_search("lane", lane_line[lane].line, lane_search[lane], cycle);
+        else if (lane_search[lane].hit) fail("search hit without a line");
+      end
+      if (search != '0) fail("miss-port search used with the early search");
+    end else begin
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        check_search("port", search_line[port], search[port], cycle);
+      end
+      if (lane_search != '0) fail("lane search used without the early search");
+    end
+    check_count(cycle);
+
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      line_event_t next;
+      next.valid = (lane == 0) || ($urandom_range(0, 1) == 1);
+      next.line  = pool[$urandom_range(0, LINE_POOL-1)];
+      lane_line[lane] <= next;
+    end
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      search_line[port] <= pool[$urandom_range(0, LINE_POOL-1)];
     end
   endtask
 
   // Maintenance lane: S0 on the handshake, S3 three cycles later, m_done after the line move
   task automatic m_step();
     m_s3_t next;
+    bit    parity_bad;
+    bit    lost_near_line;
+    int    lost_way;
 
     // S3 checks against a model of the decision
     if (m_s3.valid) begin
@@ -924,7 +1420,10 @@ module tb_fill;
     m_s1.slot  <= m_req.src;
     m_s1.line  <= m_req.line;
     m_s2       <= m_s1;
-    next = '0;
+    next           = '0;
+    parity_bad     = 1'b0;
+    lost_near_line = 1'b0;
+    lost_way       = -1;
     if (m_s2.valid) begin
       bit any_entry = entry_on_line(m_s2.line);
       next.valid   = 1'b1;
@@ -954,27 +1453,54 @@ module tb_fill;
         state.prefetch          = ($urandom_range(0, 1) == 1);
         next.ways[next.hit_way] = make_tag_entry(m_s2.line[LINE_W-1-:TAG_W], state);
       end
-      victim_next(next);
+      // A lost way whose tag is within one bit of the line's, or two bits away
+      if ($urandom_range(0, 99) < rate_lost) begin
+        tag_t flip = '0;
+        int   bits = $urandom_range(0, 2);
+        for (int bit_count = 0; bit_count < bits; bit_count++) begin
+          flip[$urandom_range(0, TAG_W-1)] = 1'b1;
+        end
+        lost_way = $urandom_range(0, NUM_WAYS - 1);
+        if (next.hit && (lost_way == next.hit_way)) lost_way = (lost_way + 1) % NUM_WAYS;
+        next.ways[lost_way] = make_tag_entry(m_s2.line[LINE_W-1-:TAG_W] ^ flip, LOST_STATE);
+        lost_near_line = ((flip & (flip - 1'b1)) == '0);
+      end
+      victim_next(next, lost_way);
+      // A bad tag parity on a valid way, or a bad state parity on any way
+      if ($urandom_range(0, 99) < rate_parity) begin
+        int way = $urandom_range(0, NUM_WAYS - 1);
+        if (next.ways[way].state.valid && ($urandom_range(0, 1) == 1))
+          next.ways[way].tag_par = !next.ways[way].tag_par;
+        else next.ways[way].state_par = !next.ways[way].state_par;
+        parity_bad = 1'b1;
+      end
     end
     m_s3 <= next;
+    s3_parity_bad <= parity_bad;
+    s3_lost_near <= lost_near_line;
     m_ready <= ($urandom_range(0, 99) < rate_m_ready);
     snp_pending <= ($urandom_range(0, 99) < rate_snoop);
   endtask
 
-  task automatic victim_next(ref m_s3_t next);
+  // The victim and the clean way are never the hit way or a lost way
+  function automatic way_t other_way(way_t way, m_s3_t next, int lost_way);
+    while ((next.hit && (way == next.hit_way)) || (int'(way) == lost_way)) begin
+      way = way_t'((way + 1) % NUM_WAYS);
+    end
+    return way;
+  endfunction
+
+  task automatic victim_next(ref m_s3_t next, input int lost_way);
     victim_t pick;
-    pick       = '0;
-    pick.found = ($urandom_range(0, 9) != 0);
-    pick.way   = way_t'($urandom_range(0, NUM_WAYS - 1));
-    if (next.hit && (pick.way == next.hit_way)) pick.way = way_t'((pick.way + 1) % NUM_WAYS);
+    pick             = '0;
+    pick.found       = ($urandom_range(0, 9) != 0);
+    pick.way         = other_way(way_t'($urandom_range(0, NUM_WAYS - 1)), next, lost_way);
     pick.dirty       = next.ways[pick.way].state.valid && next.ways[pick.way].state.dirty;
     pick.line        = {next.ways[pick.way].tag, next.set};
     pick.wb_free     = ($urandom_range(0, 2) != 0);
     pick.wb_slot     = wb_idx_t'($urandom_range(0, WB_ENTRIES - 1));
     pick.clean_found = ($urandom_range(0, 2) != 0);
-    pick.clean_way   = way_t'($urandom_range(0, NUM_WAYS - 1));
-    if (next.hit && (pick.clean_way == next.hit_way))
-      pick.clean_way = way_t'((pick.clean_way + 1) % NUM_WAYS);
+    pick.clean_way   = other_way(way_t'($urandom_range(0, NUM_WAYS - 1)), next, lost_way);
     if (pick.clean_found) begin
       next.ways[pick.clean_way].state.dirty = 1'b0;
       next.ways[pick.clean_way].state_par   = state_parity(next.ways[pick.clean_way].state);
@@ -989,8 +1515,9 @@ module tb_fill;
     fb_idx_t     slot = m_s3.src;
     id_t         id = id_t'(id_of_line(m_s3.line));
     bit          release_pass = release_owed[slot];
-    bit          error = home_id_error[id];
-    bit          grant_e = home_id_unique[id];
+    bit          answer_error = fake_live[id] || home_id_error[id];
+    bit          error;
+    bit          grant_e = !fake_live[id] && home_id_unique[id];
     int          entry = -1;
     bit          store;
     bit          hit = m_s3.hit;
@@ -1013,13 +1540,18 @@ module tb_fill;
       return;
     end
 
-    exp_replay = !error && (snp_pending || (store && grant_e && !hit && !can));
+    // An error answer, a lost way near the line or an entry with bad parity make an error
+    // fill. Bad parity in the set replays any other fill.
+    error = answer_error || s3_lost_near || ((entry >= 0) && entries[entry].bad);
+    exp_replay = !answer_error
+              && (s3_parity_bad || (!error && (snp_pending || (store && grant_e && !hit && !can))));
     if (m_act.replay != exp_replay) begin
       fail($sformatf("replay %0d, expected %0d", m_act.replay, exp_replay));
       return;
     end
     if (exp_replay) begin
       replays++;
+      if (s3_parity_bad) parity_replays++;
       return;
     end
 
@@ -1027,12 +1559,14 @@ module tb_fill;
     if (entry >= 0) begin
       grant_of_entry[entry]  = grant_e;
       error_of_entry[entry]  = error;
-      poison_of_entry[entry] = home_id_poison[id];
+      poison_of_entry[entry] = fake_live[id] ? '0 : home_id_poison[id];
       merged_of_entry[entry] = 1'b0;
     end
 
     if (error) begin
       error_fills++;
+      if (s3_lost_near && !answer_error) lost_fills++;
+      if ((entry >= 0) && entries[entry].bad) bad_fills++;
       if (m_act.tag_wr || m_act.wr_line || m_act.rd_line || m_act.release_line)
         fail("error fill acted");
       schedule(slot, 1'b0, m_s3.line, entry, 1'b0);
@@ -1143,7 +1677,9 @@ module tb_fill;
       // Lines share a few sets so installs and same-set passes meet
       pool[index] = {36'(index * 7919 + 1), 6'(index % 5)};
       line_busy[index] = 1'b0;
+      line_held[index] = 1'b0;
     end
+    for (int id = 0; id < NUM_IDS; id++) ref_alloc[id] = -1;
     req_ready     = 1'b0;
     req_credit    = 1'b0;
     rsp_valid     = 1'b0;
@@ -1152,6 +1688,12 @@ module tb_fill;
     mshr_req      = '0;
     id_update     = '0;
     search_line   = '0;
+    lane_line     = '0;
+    cmo_req       = '0;
+    wb_hdr_clean  = 1'b0;
+    wd_retire     = '0;
+    wd_release    = '0;
+    prio_check    = 1'b0;
     m_ready       = 1'b0;
     m_s3          = '0;
     m_done        = '0;
@@ -1164,7 +1706,8 @@ module tb_fill;
     rst_n <= 1'b1;
 
     while (((txn_done < txn_made) || (txn_made < num_txn) || (home_queue.size() != 0)
-            || rsp_busy) && (cycle < MAX_CYCLES)) begin
+            || rsp_busy || cmo_busy || wd_retire.valid || (release_queue.size() != 0))
+           && (cycle < MAX_CYCLES)) begin
       @(posedge clk);
       if ((reset_at != 0) && (cycle == reset_at)) begin
         rst_n <= 1'b0;
@@ -1185,6 +1728,10 @@ module tb_fill;
     for (int slot = 0; slot < FB_ENTRIES; slot++) begin
       if (fill_busy[slot].valid) fail($sformatf("slot %0d busy at the end", slot));
     end
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (home_id_live[id]) fail($sformatf("ID %0d still open at the home node", id));
+      if (unresolved[id]) fail($sformatf("retired ID %0d never resolved", id));
+    end
 
     $display("transactions %0d, loads %0d, installs %0d, upgrades %0d, drops %0d, no-way %0d",
              txn_done, loads_returned, installs, upgrades, drops, noway);
@@ -1192,6 +1739,12 @@ module tb_fill;
              replays, releases, reissues, adoptions, stores_done, error_fills);
     $display("write-backs %0d, L2-only %0d, CompAcks %0d, resets %0d", wbacks, l2_done, acks_seen,
              resets);
+    $display("retirements %0d, late responses %0d, releases %0d, CMOs %0d, WRITE_CLEANs %0d",
+             retirements, late_responses, id_releases, cmos_done, clean_wbs);
+    $display(
+        "bad entries %0d, their fills %0d, parity replays %0d, lost-way fills %0d, reclaims %0d",
+        bad_entries, bad_fills, parity_replays, lost_fills, reclaims);
+    $display("search checks %0d, count checks %0d", search_checks, count_checks);
     if (errors != 0) $fatal(1, "0 passed, 1 failed");
     $display("1 passed, 0 failed");
     $finish;
