@@ -67,32 +67,33 @@ module mdl_mshr_formal
   endfunction
 
   // Device under proof
-  cfg_t                            cfg;
-  miss_req_t  [NUM_MISS_PORTS-1:0] miss_req;
-  miss_rsp_t  [NUM_MISS_PORTS-1:0] miss_rsp;
-  id_search_t [NUM_MISS_PORTS-1:0] id_search;
-  rq_push_t   [NUM_MISS_PORTS-1:0] rq_push;
-  logic       [        RQ_IDX_W:0] rq_free_cnt;
-  mshr_cmd_t                       entry_freed;
-  m_s3_t                           m_s3;
-  logic                            m_hit;
-  mshr_idx_t                       m_entry;
-  way_mask_t                       busy_ways;
-  mshr_idx_t                       view_idx;
-  mshr_view_t                      view;
-  logic                            view_error;
-  mshr_cmd_t                       fill_claim;
-  mshr_cmd_t                       fill_reissue;
-  mshr_cmd_t                       fill_retire;
-  req_sent_t                       beat_arrive;
-  pend_st_t                        pend_st;
-  mshr_req_t                       mshr_req;
-  logic                            mshr_req_ready;
-  req_sent_t                       req_sent;
-  id_update_t [NUM_MISS_PORTS-1:0] id_update;
-  logic       [            ID_W:0] untracked_cnt;
-  logic       [            ID_W:0] free_ids;
-  perf_evt_t                       perf;
+  cfg_t                                             cfg;
+  miss_req_t                   [NUM_MISS_PORTS-1:0] miss_req;
+  miss_rsp_t                   [NUM_MISS_PORTS-1:0] miss_rsp;
+  id_search_t                  [NUM_MISS_PORTS-1:0] id_search;
+  rq_push_t                    [NUM_MISS_PORTS-1:0] rq_push;
+  logic                        [        RQ_IDX_W:0] rq_free_cnt;
+  mshr_cmd_t                                        entry_freed;
+  m_s3_t                                            m_s3;
+  logic                                             m_hit;
+  mshr_idx_t                                        m_entry;
+  way_mask_t                                        busy_ways;
+  mshr_idx_t                                        view_idx;
+  mshr_view_t                                       view;
+  logic                                             view_error;
+  mdl_ras_pkg::ras_entry_evt_t                      parity_record;
+  mshr_cmd_t                                        fill_claim;
+  mshr_cmd_t                                        fill_reissue;
+  mshr_cmd_t                                        fill_retire;
+  req_sent_t                                        beat_arrive;
+  pend_st_t                                         pend_st;
+  mshr_req_t                                        mshr_req;
+  logic                                             mshr_req_ready;
+  req_sent_t                                        req_sent;
+  id_update_t                  [NUM_MISS_PORTS-1:0] id_update;
+  logic                        [            ID_W:0] untracked_cnt;
+  logic                        [            ID_W:0] free_ids;
+  perf_evt_t                                        perf;
 
   mdl_mshr #(
       .NUM_SETS    (NUM_SETS),
@@ -118,6 +119,7 @@ module mdl_mshr_formal
       .view_idx_i      (view_idx),
       .view_o          (view),
       .view_error_o    (view_error),
+      .ras_par_o       (parity_record),
       .fill_claim_i    (fill_claim),
       .fill_reissue_i  (fill_reissue),
       .fill_retire_i   (fill_retire),

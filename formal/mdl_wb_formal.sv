@@ -67,6 +67,8 @@ module mdl_wb_formal
   line_rd_t    [     NUM_BANKS-1:0] line_rd;
   logic        [NUM_MISS_PORTS-1:0] search_hit;
   logic        [NUM_CORE_LANES-1:0] lane_hit;
+  logic                             hdr_clean;
+  logic                             amo_hit;
   logic                             snp_hit;
   wb_idx_t                          snp_slot;
   logic                             snp_sent;
@@ -96,13 +98,15 @@ module mdl_wb_formal
       .snp_rd_data_o(snp_rd_data),
       .snp_mark_i   (snp_mark),
       .hdr_o        (hdr),
+      .hdr_clean_o  (hdr_clean),
       .hdr_ready_i  (hdr_ready_i),
       .beat_slot_i  ('0),
       .beat_sel_i   (1'b0),
       .beat_data_o  (beat_data),
       .beat_poison_o(beat_poison),
       .ack_i        (ack),
-      .release_o    (release_line)
+      .release_o    (release_line),
+      .amo_hit_o    (amo_hit)
   );
 
   // A line is evicted again only after its release, because its miss waits for it
