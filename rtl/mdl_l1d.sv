@@ -78,142 +78,145 @@ module mdl_l1d
 );
 
   // Configuration and events
-  cfg_t                                              cfg;
-  perf_evt_t                                         pipe_perf;
-  perf_evt_t                                         mshr_perf;
-  perf_evt_t                                         pf_perf;
-  perf_evt_t                                         perf;
-  inj_t                                              inj;
-  logic                                              inj_done;
+  cfg_t                                                           cfg;
+  perf_evt_t                                                      pipe_perf;
+  perf_evt_t                                                      mshr_perf;
+  perf_evt_t                                                      pf_perf;
+  perf_evt_t                                                      perf;
+  inj_t                                                           inj;
+  logic                                                           inj_done;
 
   // Prefetcher
-  pf_train_t      [  NUM_LD_PORTS-1:0]               pf_train;
-  logic                                              pf_valid;
-  logic                                              pf_ready;
-  mem_op_t                                           pf_op;
-  pf_fill_t                                          pf_fill;
+  pf_train_t                   [  NUM_LD_PORTS-1:0]               pf_train;
+  logic                                                           pf_valid;
+  logic                                                           pf_ready;
+  mem_op_t                                                        pf_op;
+  pf_fill_t                                                       pf_fill;
 
   // Error unit
-  ras_data_evt_t  [NUM_CORE_LANES-1:0]               ras_data_evt;
-  ras_par_evt_t   [NUM_CORE_LANES-1:0]               ras_par_evt;
-  ras_entry_evt_t                                    mshr_ras_par;
-  ras_entry_evt_t                                    rq_ras_par;
-  m_req_t                                            m_ras_req;
-  logic                                              m_ras_ready;
-  m_act_t                                            m_ras_act;
-  ras_scrub_wr_t                                     m_scrub;
-  logic                                              m_scrub_gnt;
-  // The link takes the watchdog's retirements and releases once it has its
-  // error hooks, so these two are read by nothing yet
+  ras_data_evt_t               [NUM_CORE_LANES-1:0]               ras_data_evt;
+  ras_par_evt_t                [NUM_CORE_LANES-1:0]               ras_par_evt;
+  ras_entry_evt_t                                                 mshr_ras_par;
+  ras_entry_evt_t                                                 rq_ras_par;
+  m_req_t                                                         m_ras_req;
+  logic                                                           m_ras_ready;
+  m_act_t                                                         m_ras_act;
+  ras_scrub_wr_t                                                  m_scrub;
+  logic                                                           m_scrub_gnt;
+  id_event_t                                                      wd_retire;
+  id_event_t                                                      wd_release;
+  id_search_t                  [NUM_CORE_LANES-1:0]               lane_id_search;
+  id_event_t                                                      ack_queued;
+  // The AMO sequencer is not in the top yet, so no CMO is ever sent
   /* verilator lint_off UNUSEDSIGNAL */
-  id_event_t                                         wd_retire;
-  id_event_t                                         wd_release;
+  logic                                                           cmo_ready;
+  mdl_fill_pkg::link_cmo_ack_t                                    cmo_ack;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              wd_retire_ready;
-  line_t                                             wd_retire_line;
-  logic                                              ras_mapped;
-  logic           [    APB_DATA_W-1:0]               ras_rdata;
-  logic           [     RAS_IRQ_W-1:0]               ras_irq;
+  logic                                                           wd_retire_ready;
+  line_t                                                          wd_retire_line;
+  logic                                                           ras_mapped;
+  logic                        [    APB_DATA_W-1:0]               ras_rdata;
+  logic                        [     RAS_IRQ_W-1:0]               ras_irq;
 
   // Arrays
-  set_t           [     NUM_LANES-1:0]               tag_rd_set;
-  tag_entry_t     [     NUM_LANES-1:0][NUM_WAYS-1:0] tag_rd_ways;
-  set_t                                              plru_rd_set;
-  plru_t                                             plru_rd;
-  lane_hit_t      [     NUM_LANES-1:0]               lane_hit;
-  tag_wr_t        [               1:0]               tag_wr;
-  bank_req_t      [     NUM_BANKS-1:0]               bank_req;
-  bank_req_t      [     NUM_BANKS-1:0]               bank_watch;
-  code_t          [     NUM_BANKS-1:0]               bank_rdata;
+  set_t                        [     NUM_LANES-1:0]               tag_rd_set;
+  tag_entry_t                  [     NUM_LANES-1:0][NUM_WAYS-1:0] tag_rd_ways;
+  set_t                                                           plru_rd_set;
+  plru_t                                                          plru_rd;
+  lane_hit_t                   [     NUM_LANES-1:0]               lane_hit;
+  tag_wr_t                     [               1:0]               tag_wr;
+  bank_req_t                   [     NUM_BANKS-1:0]               bank_req;
+  bank_req_t                   [     NUM_BANKS-1:0]               bank_watch;
+  code_t                       [     NUM_BANKS-1:0]               bank_rdata;
 
   // Misses
-  miss_req_t      [NUM_MISS_PORTS-1:0]               miss_req;
-  miss_rsp_t      [NUM_MISS_PORTS-1:0]               miss_rsp;
-  line_t          [NUM_MISS_PORTS-1:0]               miss_line;
-  id_search_t     [NUM_MISS_PORTS-1:0]               id_search;
-  logic           [NUM_MISS_PORTS-1:0]               wb_search_hit;
-  logic           [NUM_CORE_LANES-1:0]               rq_hit;
+  miss_req_t                   [NUM_MISS_PORTS-1:0]               miss_req;
+  miss_rsp_t                   [NUM_MISS_PORTS-1:0]               miss_rsp;
+  line_t                       [NUM_MISS_PORTS-1:0]               miss_line;
+  id_search_t                  [NUM_MISS_PORTS-1:0]               id_search;
+  logic                        [NUM_MISS_PORTS-1:0]               wb_search_hit;
+  logic                        [NUM_CORE_LANES-1:0]               rq_hit;
 
   // Retry queue
-  rq_push_t       [NUM_MISS_PORTS-1:0]               rq_push;
-  logic           [        RQ_IDX_W:0]               rq_free_cnt;
-  logic                                              rq_waiters;
-  mshr_cmd_t                                         entry_freed;
-  rq_inj_t                                           rq_inj;
-  logic                                              rq_inj_ready;
+  rq_push_t                    [NUM_MISS_PORTS-1:0]               rq_push;
+  logic                        [        RQ_IDX_W:0]               rq_free_cnt;
+  logic                                                           rq_waiters;
+  mshr_cmd_t                                                      entry_freed;
+  rq_inj_t                                                        rq_inj;
+  logic                                                           rq_inj_ready;
 
   // MSHR file and link
-  mshr_req_t                                         mshr_req;
-  logic                                              mshr_req_ready;
-  req_sent_t                                         req_sent;
-  req_sent_t                                         beat_arrive;
-  id_update_t     [NUM_MISS_PORTS-1:0]               id_update;
-  logic           [            ID_W:0]               untracked_cnt;
-  logic           [            ID_W:0]               free_ids;
-  id_event_t                                         id_done;
-  pend_st_t                                          pend_st;
+  mshr_req_t                                                      mshr_req;
+  logic                                                           mshr_req_ready;
+  req_sent_t                                                      req_sent;
+  req_sent_t                                                      beat_arrive;
+  id_update_t                  [NUM_MISS_PORTS-1:0]               id_update;
+  logic                        [            ID_W:0]               untracked_cnt;
+  logic                        [            ID_W:0]               free_ids;
+  id_event_t                                                      id_done;
+  pend_st_t                                                       pend_st;
 
   // Fills
-  logic                                              fill_valid;
-  logic                                              fill_ready;
-  fill_beat_t                                        fill_beat;
-  fill_ret_t      [  NUM_LD_PORTS-1:0]               fill_ret;
-  st_done_t                                          st_done;
-  logic                                              st_done_ready;
-  logic                                              ack_valid;
-  id_t                                               ack_id;
-  logic                                              ack_ready;
-  mshr_cmd_t                                         fill_claim;
-  mshr_cmd_t                                         fill_reissue;
-  mshr_cmd_t                                         fill_retire;
-  mshr_idx_t                                         view_idx;
-  mshr_view_t                                        view;
-  line_event_t    [    FB_ENTRIES-1:0]               fill_busy;
-  fb_idx_t                                           fb_rd_slot;
-  code_t          [     NUM_BANKS-1:0]               fb_rd_data;
+  logic                                                           fill_valid;
+  logic                                                           fill_ready;
+  fill_beat_t                                                     fill_beat;
+  fill_ret_t                   [  NUM_LD_PORTS-1:0]               fill_ret;
+  st_done_t                                                       st_done;
+  logic                                                           st_done_ready;
+  logic                                                           ack_valid;
+  id_t                                                            ack_id;
+  logic                                                           ack_ready;
+  mshr_cmd_t                                                      fill_claim;
+  mshr_cmd_t                                                      fill_reissue;
+  mshr_cmd_t                                                      fill_retire;
+  mshr_idx_t                                                      view_idx;
+  mshr_view_t                                                     view;
+  line_event_t                 [    FB_ENTRIES-1:0]               fill_busy;
+  fb_idx_t                                                        fb_rd_slot;
+  code_t                       [     NUM_BANKS-1:0]               fb_rd_data;
 
   // Maintenance lane
-  m_req_t                                            m_fill_req;
-  logic                                              m_fill_ready;
-  m_req_t                                            m_snp_req;
-  logic                                              m_snp_ready;
-  m_s3_t                                             m_s3;
-  m_act_t                                            m_fill_act;
-  m_act_t                                            m_snp_act;
-  m_done_t                                           m_done;
-  logic                                              mshr_m_hit;
-  mshr_idx_t                                         mshr_m_entry;
-  way_mask_t                                         mshr_busy_ways;
-  logic                                              snp_pending;
-  victim_t                                           victim;
-  line_rd_t       [     NUM_BANKS-1:0]               line_rd;
+  m_req_t                                                         m_fill_req;
+  logic                                                           m_fill_ready;
+  m_req_t                                                         m_snp_req;
+  logic                                                           m_snp_ready;
+  m_s3_t                                                          m_s3;
+  m_act_t                                                         m_fill_act;
+  m_act_t                                                         m_snp_act;
+  m_done_t                                                        m_done;
+  logic                                                           mshr_m_hit;
+  mshr_idx_t                                                      mshr_m_entry;
+  way_mask_t                                                      mshr_busy_ways;
+  logic                                                           snp_pending;
+  victim_t                                                        victim;
+  line_rd_t                    [     NUM_BANKS-1:0]               line_rd;
 
   // Write-back buffer
-  wb_alloc_t                                         wb_alloc;
-  wb_hdr_req_t                                       wb_hdr;
-  logic                                              wb_hdr_ready;
-  wb_idx_t                                           wb_beat_slot;
-  logic                                              wb_beat_sel;
-  logic           [        BEAT_W-1:0]               wb_beat_data;
-  logic           [    BEAT_WORDS-1:0]               wb_beat_poison;
-  wb_event_t                                         wb_ack;
-  line_event_t                                       wb_release;
-  logic                                              wb_snp_hit;
-  wb_idx_t                                           wb_snp_slot;
-  logic                                              wb_snp_sent;
-  wb_idx_t                                           wb_snp_rd_slot;
-  code_t          [WORDS_PER_LINE-1:0]               wb_snp_rd_data;
-  wb_event_t                                         wb_snp_mark;
+  wb_alloc_t                                                      wb_alloc;
+  wb_hdr_req_t                                                    wb_hdr;
+  logic                                                           wb_hdr_ready;
+  wb_idx_t                                                        wb_beat_slot;
+  logic                                                           wb_beat_sel;
+  logic                        [        BEAT_W-1:0]               wb_beat_data;
+  logic                        [    BEAT_WORDS-1:0]               wb_beat_poison;
+  wb_event_t                                                      wb_ack;
+  line_event_t                                                    wb_release;
+  logic                                                           wb_snp_hit;
+  wb_idx_t                                                        wb_snp_slot;
+  logic                                                           wb_snp_sent;
+  wb_idx_t                                                        wb_snp_rd_slot;
+  code_t                       [WORDS_PER_LINE-1:0]               wb_snp_rd_data;
+  wb_event_t                                                      wb_snp_mark;
 
   // Outputs for the MSHR file's early search, for parity errors of MSHR and
   // retry-queue entries, for WRITE_CLEAN headers and for the AMO sequencer,
   // which no unit takes yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                              mshr_view_error;
-  logic                                              rq_inj_error;
-  logic           [NUM_CORE_LANES-1:0]               wb_lane_hit;
-  logic                                              wb_hdr_clean;
-  logic                                              wb_amo_hit;
+  logic                                                           mshr_view_error;
+  logic                                                           rq_inj_error;
+  logic                        [NUM_CORE_LANES-1:0]               wb_lane_hit;
+  logic                                                           wb_hdr_clean;
+  logic                                                           wb_amo_hit;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
@@ -313,6 +316,8 @@ module mdl_l1d
       .miss_rsp_o      (miss_rsp),
       .id_search_i     (id_search),
       .wb_hit_i        (wb_search_hit),
+      .lane_id_search_i(lane_id_search),
+      .ack_queued_i    (ack_queued),
       .rq_hit_i        (rq_hit),
       .rq_push_o       (rq_push),
       .rq_free_cnt_i   (rq_free_cnt),
@@ -360,38 +365,49 @@ module mdl_l1d
   mdl_link #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_link (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .req_valid_o     (req_valid_o),
-      .req_ready_i     (req_ready_i),
-      .req_o           (req_o),
-      .req_credit_i    (req_credit_i),
-      .rsp_valid_i     (rsp_valid_i),
-      .rsp_ready_o     (rsp_ready_o),
-      .rsp_i           (rsp_i),
-      .mshr_req_i      (mshr_req),
-      .mshr_req_ready_o(mshr_req_ready),
-      .req_sent_o      (req_sent),
-      .beat_arrive_o   (beat_arrive),
-      .id_update_i     (id_update),
-      .search_line_i   (miss_line),
-      .search_o        (id_search),
-      .untracked_cnt_o (untracked_cnt),
-      .free_ids_o      (free_ids),
-      .id_done_o       (id_done),
-      .fill_valid_o    (fill_valid),
-      .fill_ready_i    (fill_ready),
-      .fill_o          (fill_beat),
-      .ack_valid_i     (ack_valid),
-      .ack_id_i        (ack_id),
-      .ack_ready_o     (ack_ready),
-      .wb_hdr_i        (wb_hdr),
-      .wb_hdr_ready_o  (wb_hdr_ready),
-      .wb_beat_slot_o  (wb_beat_slot),
-      .wb_beat_sel_o   (wb_beat_sel),
-      .wb_beat_data_i  (wb_beat_data),
-      .wb_beat_poison_i(wb_beat_poison),
-      .wb_ack_o        (wb_ack)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_o      (req_valid_o),
+      .req_ready_i      (req_ready_i),
+      .req_o            (req_o),
+      .req_credit_i     (req_credit_i),
+      .rsp_valid_i      (rsp_valid_i),
+      .rsp_ready_o      (rsp_ready_o),
+      .rsp_i            (rsp_i),
+      .mshr_req_i       (mshr_req),
+      .mshr_req_ready_o (mshr_req_ready),
+      .req_sent_o       (req_sent),
+      .beat_arrive_o    (beat_arrive),
+      .id_update_i      (id_update),
+      .search_line_i    (miss_line),
+      .search_o         (id_search),
+      .lane_line_i      ('0),
+      .lane_search_o    (lane_id_search),
+      .ack_queued_o     (ack_queued),
+      .untracked_cnt_o  (untracked_cnt),
+      .free_ids_o       (free_ids),
+      .id_done_o        (id_done),
+      .cmo_req_i        ('0),
+      .cmo_ready_o      (cmo_ready),
+      .cmo_ack_o        (cmo_ack),
+      .wd_retire_i      (wd_retire),
+      .wd_retire_ready_o(wd_retire_ready),
+      .wd_retire_line_o (wd_retire_line),
+      .wd_release_i     (wd_release),
+      .fill_valid_o     (fill_valid),
+      .fill_ready_i     (fill_ready),
+      .fill_o           (fill_beat),
+      .ack_valid_i      (ack_valid),
+      .ack_id_i         (ack_id),
+      .ack_ready_o      (ack_ready),
+      .wb_hdr_i         (wb_hdr),
+      .wb_hdr_clean_i   (wb_hdr_clean),
+      .wb_hdr_ready_o   (wb_hdr_ready),
+      .wb_beat_slot_o   (wb_beat_slot),
+      .wb_beat_sel_o    (wb_beat_sel),
+      .wb_beat_data_i   (wb_beat_data),
+      .wb_beat_poison_i (wb_beat_poison),
+      .wb_ack_o         (wb_ack)
   );
 
   mdl_ufill u_ufill (
@@ -409,6 +425,7 @@ module mdl_l1d
       .mshr_m_entry_i (mshr_m_entry),
       .view_idx_o     (view_idx),
       .view_i         (view),
+      .view_error_i   (mshr_view_error),
       .snp_pending_i  (snp_pending),
       .victim_i       (victim),
       .fb_rd_slot_i   (fb_rd_slot),
@@ -504,11 +521,7 @@ module mdl_l1d
       .perf_o    (pf_perf)
   );
 
-  // Error unit. The link has no watchdog hooks yet, so the watchdog never
-  // retires an ID.
-  assign wd_retire_ready = 1'b0;
-  assign wd_retire_line  = '0;
-
+  // Error unit
   mdl_ras #(
       .NUM_SETS(NUM_SETS)
   ) u_ras (
