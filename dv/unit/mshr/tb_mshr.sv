@@ -818,12 +818,21 @@ module tb_mshr
         forced_parity[mshr_flip] = !forced_parity[mshr_flip];
         force u_mshr.parity_q = forced_parity;
       end
-    end else if (rq_model.size() > 0) begin
-      rq_flip = $urandom_range(rq_model.size() - 1);
-      forced_queue = u_rq.entry_q;
-      forced_queue[rq_flip].par = !forced_queue[rq_flip].par;
-      force u_rq.entry_q = forced_queue;
-      rq_model[rq_flip].bad = 1'b1;
+    end else begin
+      // A second flip of the same entry would make its parity good again
+      int good[$];
+      foreach (rq_model[index]) begin
+        if (!rq_model[index].bad) begin
+          good.push_back(index);
+        end
+      end
+      if (good.size() > 0) begin
+        rq_flip = good[$urandom_range(good.size()-1)];
+        forced_queue = u_rq.entry_q;
+        forced_queue[rq_flip].par = !forced_queue[rq_flip].par;
+        force u_rq.entry_q = forced_queue;
+        rq_model[rq_flip].bad = 1'b1;
+      end
     end
   endtask
 
