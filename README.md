@@ -1,49 +1,94 @@
 # Meadowlands-L1D
 
-Meadowlands-L1D is a 48 KB, 12-way, 64-byte-line coherent level-one data cache
-with three load ports, two store ports and a 16-entry MSHR file whose prefetch
-entries can be reclaimed by demand misses. It is written in SystemVerilog for
-ASAP7 at 400 MHz.
+Meadowlands-L1D is a 48 KB, 12-way, 64-byte-line MESI level-one data cache for
+a wide out-of-order RISC-V core with Ztso. It has three load ports, two store
+ports, a 5-cycle load-to-use hit, SECDED data in eight 8-byte banks, and a
+16-entry MSHR file that runs one of four miss policies chosen at run time. It
+is written in SystemVerilog for ASAP7 at 400 MHz.
 
 ```
-      load ports (3)      store ports (2)                  APB4
-            |                   |                            |
-   TLB <--> +-------------------+------------------+    +---------+
-            | mdl_pipe: lanes, bank arbitration,   |    | mdl_csr |
-            | replay                               |    +---------+
-            +------+-------------+-------------+---+
-                   |             |             |
-              +----+----+   +----+-----+   +---+----+
-              | mdl_arr |   | mdl_mshr |   | mdl_rq |
-              +---------+   +----+-----+   +--------+
-                                 |
-       mdl_ufill   mdl_wb   mdl_snp   mdl_pf   mdl_amo   mdl_ras
-                                 |
-                           +-----+----+
-                           | mdl_link | <--> home node: request, response,
-                           +----------+      snoop and snoop response
+   load ports (3) + TLB        store ports (2)                      APB4, irq
+            |                        |                                  |
+   +--------+------------------------+---------+                 +------+------+
+   | mdl_pipe: 3 load lanes, 2 store lanes,    |                 |   mdl_csr   |
+   | maintenance lane, bank arbiter, replay,   |<-- line release |   mdl_ras   |
+   | line mover                                |                 +-------------+
+   +---+-----------+-------------+--------+----+
+       |           |             |        |
+  +----+----+ +----+-----+ +-----+--+ +---+----+
+  | mdl_arr | | mdl_mshr | | mdl_rq | | mdl_pf |
+  | tags,   | | 16 entries| | retry  | | stride |
+  | PLRU,   | | 4 modes  | | queue  | | + PFQ  |
+  | SECDED  | +----+-----+ +--------+ +--------+
+  | banks   |      |
+  +---------+  +---+-------+  +--------+  +---------+
+               | mdl_ufill |  | mdl_wb |  | mdl_snp |
+               | fill buf. |  | WB buf.|  | snoops  |
+               +-----+-----+  +---+----+  +----+----+
+                     |            |            |
+               +-----+------------+------------+-----+
+               | mdl_link: request, response, IDs    | <--> home node
+               +-------------------------------------+      (request, response,
+                                                              snoop, snoop response)
 ```
+
+The documents are in `doc/`: `interface.rst` (everything seen at the ports
+and registers), `architecture.rst` (the design as built, with its departures
+from the plan), `design_review.rst` and `verification.rst` (the test plan).
+The register header is `include/mdl_l1d_regs.h`.
 
 ## Features
 
+- Three load lanes and two store lanes with a 5-cycle load-to-use hit, three
+  loads a cycle to different banks, bank-conflict replay with a bound, and
+  store-to-load forwarding.
+- TSO store order: stores are performed in order, a store that cannot be
+  performed is answered RETRY with every younger store, and the core restarts
+  from the oldest with the restart bit.
+- MSHR file of 16 entries (8 to 24) with three misses decided a cycle, up to
+  eight merged loads an entry, demand and prefetch classes, and the four miss
+  modes (standard, Homeless, Homeless-D2P and the default reclaiming mode).
+  A demand takes over an entry held by a prefetch, which continues as an
+  untracked fill, and a demand may adopt an outstanding untracked request.
+- Untracked fills that install, merge or drop without an MSHR, a 32-entry
+  retry queue (16 to 32), an 8-line fill buffer, an 8-line write-back buffer,
+  and transaction ID limits that keep prefetches from starving demands.
+- MESI coherence with SnpShared and SnpUnique, snoops served from the
+  write-back buffer, and a line-release port for every invalidation,
+  eviction, downgrade and uninstalled fill.
+- IP-stride prefetcher (1,024 entries, degree 3) with a 16-entry prefetch
+  queue (8 to 16) and a 16-entry prefetch history table for useful and late
+  counts.
+- SECDED per 64-bit word with correction at one extra cycle and scrub, clean
+  lines refetched on an uncorrectable error, poison carried on write-back and
+  snoop data and on fills, tag and state parity with repair and lost ways,
+  MSHR and retry-queue parity, error responses, a per-ID watchdog with
+  quarantine, error records, counters, interrupt causes and error injection.
+- APB4 registers for the mode, the watermark, the prefetcher, the counters,
+  the error unit and injection.
+
 ## Measured results
 
-Each figure is measured by the make target in its row.
+Figures are printed by the tests as `FIGURE` lines or by the make target in
+their row, on the design as committed.
 
 | Result | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Load-to-use latency on a hit | 5 cycles | | `make test` |
-| Loads per cycle to different banks | 3 | | `make test` |
-| Demand allocation with every entry held by prefetches | 2 cycles | | `make test` |
-| Fill channel busy on a strided stream | 90% | | `make test` |
-| TSO store stream committing as write hits | all after warm-up | | `make test` |
-| Extra load latency on a correctable error | 2 cycles | | `make test` |
-| Line and branch coverage | 90% | | `make coverage` |
-| Mutants killed | 30, at most 2 waived | | `make mutants` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | | `make synth` |
-| Cells and area | | | `make synth` |
-| Setup and hold slack after routing, both corners | 0 ps or more | | `make pnr` |
-| Routed netlist equal to the RTL | proved | | `make pnr` |
+| Load-to-use latency on a hit | 5 cycles | 5 cycles (`hit_latency`) | `make test` |
+| Loads per cycle to different banks | 3 | 3.00 (`hit_bandwidth`) | `make test` |
+| Load latency with a correctable error | at most 7 cycles | 6 cycles (`ecc_load_correctable`) | `make test` |
+| Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | checked in `unit_mshr_reclaim_burst`; a reclaiming demand's read leaves 0 cycles later than a free-entry miss (`reclaim_three`) | `make test` |
+| Fill channel busy on a strided stream, 15-cycle L2 | 90% | 81.6% (`prefetch_stream`, known issue) | `make test` |
+| TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
+| Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
+| Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -807 ps (known issue) | `make synth` |
+| Cells and area, full size | | 510,435 cells, 96,521 um2 | `make synth` |
+| Mutants killed | 30, at most 2 waived | 24 killed, 6 survive (known issue) | `make mutants` |
+
+Coverage (`make coverage`), the formal proofs (`formal/`, `make -C formal`),
+the Murphi models (`make model`) and the layout (`make pnr`) are outside CI.
+Their results are given in `doc/verification.rst` where they were run.
 
 ## Running the tests
 
@@ -52,7 +97,7 @@ make test
 ```
 
 runs every line of `dv/tests.list` in the simulator, each in its own folder
-under `build/test`, and ends with a line such as `42 passed, 0 failed`. A line
+under `build/test`, and ends with a line such as `95 passed, 0 failed`. A line
 of the list names a test and then its words: plusargs (the bench test and its
 seed, as in `+TEST=hit_latency +SEED=3`), top parameters (`-GMSHR_ENTRIES=8`),
 `random_start=N` for a random initial state of the design, and for a unit
@@ -65,11 +110,11 @@ The other targets are `make lint` (Verilator and slang on each shipped
 parameter set, with the waivers in `lint/`), `make elab` (synthesis reads the
 whole design and refuses latches, combinational loops and undriven or
 multiply driven nets), `make synth` (full-size synthesis with reports in
-`build/synth`), `make mutants`, `make pnr` (synthesis, place and route and
-an equivalence proof of the routed netlist, at the top parameters given in
-`PNR_PARAMS`), `make model` (the Murphi models, which need the Debian package
-rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test, elab and
-the mutants that have joined.
+`build/synth`), `make mutants`, `make coverage`, `make pnr` (synthesis, place
+and route and an equivalence proof of the routed netlist, at the top
+parameters given in `PNR_PARAMS`), `make model` (the Murphi models, which need
+the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
+lint, test, elab and the mutants that have joined.
 
 ## Known issues
 
@@ -77,12 +122,34 @@ the mutants that have joined.
 line with its reason. They are run and reported by `make test` but do not fail
 it.
 
+- `prefetch_stream`: the fill channel is 81.6% busy on a strided stream
+  against the 90% target. The core ports keep every load-lane slot busy, so
+  prefetches, which take only free slots, rarely issue, and only one load
+  trains the prefetcher when several are accepted in one cycle.
+- Timing: `make synth` misses 400 MHz by 807 ps at the slow corner. The worst
+  paths run from the lanes' S3 miss requests through the miss decision into
+  the MSHR file's one-shot queue and the link's ID table. Two attempts were
+  made (the decision was restructured from -1,531 ps, and an early search from
+  S2 was built into the MSHR file and the link but is not enabled, because the
+  pipeline does not yet give its S2 lines). The block therefore has no layout
+  at full size.
+- The AMO, LR/SC and CBO sequencer (`rtl/mdl_amo.sv`) is built and passes its
+  unit testbench (`unit_amo`), but it is not connected in the top. The store
+  ports answer AMO, LR, SC and CBO requests ERROR, as the interface
+  specification states.
+- Six of the 30 mutants of `dv/mutants.tsv` survive their tests and are not run in CI:
+  each row gives what the fault changes. None has a new test or an
+  equivalence proof yet.
+- The retry queue flags an entry that fails parity, but the pipeline does not
+  yet answer such an injected op ERROR.
+
 ## Mutation testing
 
-`dv/mutants.tsv` holds one-line faults that are applied to copies of `rtl/`
-under `build/mutants`, each run against the test named in its row. A fault
-that the test does not catch fails `make mutants`. The rows were drawn once by
-`scripts/draw_mutants.py`, and later draws only add rows.
+`dv/mutants.tsv` holds deliberate one-line test bugs, applied to copies of
+`rtl/` under `build/mutants` and never to the design, each run against the
+test named in its row. A joined row that the test does not catch fails `make
+mutants`. The rows were drawn by `scripts/draw_mutants.py`, and later draws
+only add rows.
 
 ## Tools
 
