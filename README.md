@@ -142,6 +142,13 @@ it.
   equivalence proof yet.
 - The retry queue flags an entry that fails parity, but the pipeline does not
   yet answer such an injected op ERROR.
+- A fill pass that meets a tag or state parity error in its set replays, and
+  fills rank ahead of the repair pass in the maintenance lane, so a fill can
+  hold off the repair of its set. Snoops have a hold for this case and fills
+  do not yet.
+- An MSHR parity record reads the entry's line one cycle after the error is
+  found, so an entry freed and reused in that cycle gives a record with the new
+  line.
 
 ## Mutation testing
 
