@@ -460,6 +460,8 @@ module mdl_ufill
   assign st_answer = take_entry && s3_store && (s3_error || merge_store);
   assign st_fire   = st_done_o.valid && st_done_ready_i;
 
+  // The store's slot, port and tag are taken in every pass that finds it, which keeps the
+  // error and merge terms off their enable. They change only while no answer is owed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       st_pending_q <= 1'b0;
@@ -467,14 +469,18 @@ module mdl_ufill
       st_port_q    <= '0;
       st_tag_q     <= '0;
       st_status_q  <= STATUS_DONE;
-    end else if (st_answer) begin
-      st_pending_q <= 1'b1;
-      st_slot_q    <= s3_slot;
-      st_port_q    <= pend_st_i.port;
-      st_tag_q     <= pend_st_i.tag;
-      st_status_q  <= s3_error ? STATUS_ERROR : STATUS_DONE;
-    end else if (st_fire) begin
-      st_pending_q <= 1'b0;
+    end else begin
+      if (take_entry && s3_store && !st_pending_q) begin
+        st_slot_q   <= s3_slot;
+        st_port_q   <= pend_st_i.port;
+        st_tag_q    <= pend_st_i.tag;
+        st_status_q <= s3_error ? STATUS_ERROR : STATUS_DONE;
+      end
+      if (st_answer) begin
+        st_pending_q <= 1'b1;
+      end else if (st_fire) begin
+        st_pending_q <= 1'b0;
+      end
     end
   end
 
