@@ -472,4 +472,26 @@ module mdl_l1d_formal
     end
   end
 
+`ifdef INSTALL_PROBE
+  // Reachability probe, used only by hand: fails at the first cycle any way is valid
+  logic any_valid;
+
+  always_comb begin
+    any_valid = 1'b0;
+    for (int set = 0; set < NUM_SETS; set++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (u_dut.u_arr.state_q[set][way][$bits(line_state_t)]) begin
+          any_valid = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      install_probe : assert (!any_valid);
+    end
+  end
+`endif
+
 endmodule

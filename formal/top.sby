@@ -4,7 +4,7 @@ answers
 
 [options]
 mode bmc
-copies: depth 16
+copies: depth 24
 answers: depth 28
 
 [engines]
@@ -19,8 +19,8 @@ delete */t:mdl_secded_dec
 copies: setundef -undriven -anyseq
 answers: setundef -undriven -zero
 prep -top mdl_l1d_formal
-copies: chformal -assert -remove c:*load_answered_in_time*
-answers: chformal -assert -remove c:* c:*load_answered_in_time* %d
+copies: chformal -assert -remove c:* c:*one_copy_per_set* %d
+answers: chformal -assert -remove c:*one_copy_per_set* c:*install_probe* %u
 
 [files]
 rtl/ ../rtl/
