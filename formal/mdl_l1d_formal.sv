@@ -153,6 +153,9 @@ module mdl_l1d_formal
   // Core: loads hold until taken and carry a new tag each, stores likewise
   // ---------------------------------------------------------------------------
 
+  // Assumption: loads are 8-byte, and the store ports carry only full 8-byte stores of zero
+  // data and RFOs (no AMO, LR, SC or CBO), with any restart bit
+
   logic    [NUM_LD_PORTS-1:0]                  ld_hold_q;
   ld_req_t [NUM_LD_PORTS-1:0]                  ld_hold_req_q;
   logic    [NUM_LD_PORTS-1:0][COUNT_TAG_W-1:0] ld_count_q;
