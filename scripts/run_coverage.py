@@ -10,17 +10,14 @@ import shutil
 import subprocess
 import sys
 from collections import defaultdict
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from run_tests import read_known, read_tests
 
-# The bench's tests inline into one coroutine of several megabytes. At -O0 the
-# model builds in a third of the time it takes at -Os, and the tests still run in
-# seconds, so the whole target is faster unoptimized.
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
-             "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-MAKEFLAGS",
-             "OPT_FAST=-O0", "-o", "sim"]
+VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
+             "--coverage-line", "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+             "-o", "sim"]
 
 
 def split_row(words):
@@ -49,16 +46,39 @@ def split_row(words):
     return tuple(compile_words + sorted(params)), run_words
 
 
-def build(folder, words, jobs):
-    """Verilates one bench and parameter set into folder; returns True if it built."""
+def verilate(folder, words):
+    """Writes the model of one bench and parameter set into folder and returns its
+    makefile, or None."""
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     (folder / "words.txt").write_text(" ".join(words) + "\n")
+    top = words[words.index("--top") + 1]
     words = ["--top-module" if word == "--top" else word for word in words]
     with (folder / "build.log").open("w") as out:
-        return subprocess.run(VERILATOR + ["-Mdir", str(folder), "--build-jobs", str(jobs)] +
-                              words, stdout=out, stderr=subprocess.STDOUT,
-                              check=False).returncode == 0
+        status = subprocess.run(VERILATOR + ["-Mdir", str(folder)] + words, stdout=out,
+                                stderr=subprocess.STDOUT, check=False).returncode
+    return f"V{top}.mk" if status == 0 else None
+
+
+def build_all(groups, folder, jobs):
+    """Verilates every group, then compiles all models under one make, so that
+    they share its jobs. Returns the groups that built."""
+    folder.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(jobs) as pool:
+        makefiles = dict(zip(groups, pool.map(lambda group: verilate(groups[group], group),
+                                              groups)))
+    names = [groups[group].name for group in groups if makefiles[group]]
+    # The bench's tests inline into one coroutine of several megabytes. At -O0
+    # the models build in a third of the time they take at -Os, and the tests
+    # still run in seconds, so the whole target is faster unoptimized.
+    rules = "".join(f"{groups[group].name}:\n\t$(MAKE) -C {groups[group].name} -f "
+                    f"{makefiles[group]} OPT_FAST=-O0 >> {groups[group].name}/build.log 2>&1\n"
+                    for group in groups if makefiles[group])
+    (folder / "Makefile").write_text(f".PHONY: all {' '.join(names)}\nall: {' '.join(names)}\n"
+                                     + rules)
+    subprocess.run(["make", "-C", str(folder), "-k", f"-j{jobs}"], stdout=subprocess.DEVNULL,
+                   stderr=subprocess.DEVNULL, check=False)
+    return {group for group in groups if (groups[group] / "sim").exists()}
 
 
 def run_row(binary, words, folder, timeout):
@@ -105,8 +125,8 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    """Reads 'file glob | source text | reason' lines. The source text may hold a
-    bar of its own, the file and the reason may not."""
+    """Reads 'file glob[:line] | source text | reason' lines. The source text may
+    hold a bar of its own, the file and the reason may not."""
     entries = []
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
@@ -120,7 +140,6 @@ def read_exclusions(path):
 
 
 OPENERS = ("`ifdef", "`ifndef", "begin", "function")
-CLOSERS = ("`endif", "end", "endfunction")
 TOKENS = re.compile(r"`ifn?def\b|`endif\b|\b(?:begin|end|function|endfunction)\b")
 
 
@@ -145,17 +164,20 @@ def excluded_points(points, entries):
     such a line opens, and the lines guarded by a branch that it takes."""
     sources = {}
     excluded = {}
-    used, seen = set(), set()
+    found, seen = set(), set()
     for where, pattern, text in entries:
+        pattern, _, pinned = pattern.partition(":")
         for file in sorted({point[0] for point in points if fnmatch.fnmatch(point[0], pattern)}):
             seen.add(where)
             if not text:
+                found.add(where)
                 ranges = [(0, math.inf)]
             else:
                 lines = sources.setdefault(file, Path(file).read_text().splitlines())
                 ranges = []
                 for number, source in enumerate(lines, 1):
-                    if text in source:
+                    if text in source and (not pinned or number == int(pinned)):
+                        found.add(where)
                         ranges.append((number, block_end(lines, number)))
                 for point in points:
                     if point[0] == file and point[3] == "branch" and \
@@ -164,9 +186,7 @@ def excluded_points(points, entries):
             for point in points:
                 if point[0] == file and any(low <= point[1] <= high for low, high in ranges):
                     excluded.setdefault(point, where)
-                    used.add(where)
-    # An entry whose file was not built is left alone, so a part of the list can run
-    return excluded, [where for where, _, _ in entries if where in seen and where not in used]
+    return excluded, [where for where, _, _ in entries if where in seen and where not in found]
 
 
 def line_figures(points):
@@ -201,22 +221,20 @@ def run_in_verilator(tests, known, out, args):
             continue
         groups.setdefault(compile_words, out / "build" / str(len(groups)))
         rows.append((name, compile_words, run_words))
-    # Rows start as soon as their build is done
-    build_jobs = max(1, math.ceil(args.jobs / max(1, len(groups))))
-    runs = {}
-    with ThreadPoolExecutor(max(1, len(groups))) as builder, ThreadPoolExecutor(args.jobs) as runner:
-        builds = {builder.submit(build, folder, words, build_jobs): words
-                  for words, folder in groups.items()}
-        for done in as_completed(builds):
-            words = builds[done]
-            if not done.result():
-                print(f"FAILED   build of {' '.join(words)}, see {groups[words]}/build.log")
-                continue
-            for name, compile_words, run_words in rows:
-                if compile_words == words:
-                    runs[name] = runner.submit(run_row, groups[words] / "sim", run_words,
-                                               out / "rows" / name, args.timeout)
-    verdicts = [runs[name].result() if name in runs else "does not build" for name, _, _ in rows]
+    built = build_all(groups, out / "build", args.jobs)
+    for words, folder in groups.items():
+        if words not in built:
+            print(f"FAILED   build of {' '.join(words)}, see {folder}/build.log")
+
+    def run(row):
+        name, compile_words, run_words = row
+        if compile_words not in built:
+            return "does not build"
+        return run_row(groups[compile_words] / "sim", run_words, out / "rows" / name,
+                       args.timeout)
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        verdicts = list(pool.map(run, rows))
     merged = []
     for (name, _, _), verdict in zip(rows, verdicts):
         if verdict == "pass":
@@ -275,6 +293,9 @@ def main():
     design = {point: count for point, count in points.items()
               if point[0].startswith(args.rtl) and point[3] in ("line", "branch")}
     excluded, unused = excluded_points(design, entries)
+    if args.names:
+        # A part of the list may build none of the files that an entry means
+        unused = []
     kept = {point: count for point, count in design.items() if point not in excluded}
     lines = line_figures(kept)
     branches = defaultdict(lambda: [0, 0])
@@ -330,12 +351,13 @@ def main():
             where = ",".join(f"{start}-{end}" if end > start else f"{start}" for start, end in span)
             gaps.append(f"{file}:{where} {kind} {name}: {text}")
     (out / "uncovered.txt").write_text("\n".join(gaps) + "\n")
-    (out / "excluded.txt").write_text("".join(f"{point[0]}:{point[1]} {point[3]} {point[4]}: {where}\n"
-                                              for point, where in sorted(excluded.items())))
+    (out / "excluded.txt").write_text("".join(
+        f"{point[0]}:{point[1]} {point[3]} {point[4]}: {where}\n"
+        for point, where in sorted(excluded.items())))
     (out / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     for where in unused:
-        print(f"FAILED   exclusion {where} matches no coverage point")
+        print(f"FAILED   exclusion {where}: its text is no longer on its line or in its files")
 
     line_percent, branch_percent = percent(line_hit, line_total), percent(branch_hit, branch_total)
     verdict = (f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
