@@ -207,7 +207,7 @@ module mdl_link
   assign rsp_take = rsp_valid_q && !rsp_late && (!rsp_is_data || fill_ready_i);
   assign rsp_drop = rsp_valid_q && rsp_late && !late_ack_valid_q;
   assign rsp_pass = rsp_take || rsp_drop;
-  assign rsp_frees = rsp_take && !rsp_is_data;
+  assign rsp_frees = rsp_valid_q && !rsp_late && !rsp_is_data;
 
   // The watchdog retires an ID only between responses, and the channel is held off while it
   // offers one, so the retired ID is never answered in the same cycle. Beat 1 of a Data

@@ -339,11 +339,13 @@ module mdl_link_ids
   logic [NUM_SWING-1:0] swing_sel;
 
   // One-hot count of the set bits, by shifting
-  function automatic logic [NUM_MISS_PORTS:0] ones(logic [NUM_MISS_PORTS-1:0] bits);
-    logic [NUM_MISS_PORTS:0] count;
-    count = (NUM_MISS_PORTS + 1)'(1);
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      if (bits[port]) begin
+  localparam int unsigned COUNT_IN = 4;
+
+  function automatic logic [COUNT_IN:0] ones(logic [COUNT_IN-1:0] bits);
+    logic [COUNT_IN:0] count;
+    count = (COUNT_IN + 1)'(1);
+    for (int index = 0; index < COUNT_IN; index++) begin
+      if (bits[index]) begin
         count = count << 1;
       end
     end
@@ -351,19 +353,21 @@ module mdl_link_ids
   endfunction
 
   always_comb begin
-    int                      early;
-    logic [NUM_MISS_PORTS:0] gains;
-    logic [NUM_MISS_PORTS:0] losses;
-    early = EARLY_FALL + int'(untracked_alloc) - int'(untracked_free_ack)
-          - int'(untracked_free_rsp) - int'(untracked_free_late) - int'(untracked_free_release);
-    for (int index = 0; index < NUM_EARLY; index++) begin
-      early_sel[index] = early == index;
+    logic [COUNT_IN:0] frees;
+    logic [COUNT_IN:0] gains;
+    logic [COUNT_IN:0] losses;
+    frees =
+        ones({untracked_free_ack, untracked_free_rsp, untracked_free_late, untracked_free_release});
+    early_sel = '0;
+    for (int fall = 0; fall <= EARLY_FALL; fall++) begin
+      early_sel[EARLY_FALL-fall] = early_sel[EARLY_FALL-fall] | (!untracked_alloc && frees[fall]);
+      early_sel[EARLY_FALL-fall+1] = early_sel[EARLY_FALL-fall+1] | (untracked_alloc && frees[fall]);
     end
-    gains     = ones(untracked_gain);
-    losses    = ones(untracked_loss);
+    gains     = ones(COUNT_IN'(untracked_gain));
+    losses    = ones(COUNT_IN'(untracked_loss));
     swing_sel = '0;
-    for (int gain = 0; gain <= NUM_MISS_PORTS; gain++) begin
-      for (int loss = 0; loss <= NUM_MISS_PORTS; loss++) begin
+    for (int gain = 0; gain <= int'(NUM_MISS_PORTS); gain++) begin
+      for (int loss = 0; loss <= int'(NUM_MISS_PORTS); loss++) begin
         swing_sel[SWING+gain-loss] = swing_sel[SWING+gain-loss] | (gains[gain] & losses[loss]);
       end
     end
@@ -375,13 +379,16 @@ module mdl_link_ids
     end
   end
 
+  // The CompAck's free comes last, so it only selects between two sums
+  logic [CNT_W-1:0] free_ids_base;
+
   always_comb begin
-    free_ids_d = free_ids_q
-               - CNT_W'(read_alloc)
-               + CNT_W'(read_free_ack)
-               + CNT_W'(read_free_rsp)
-               + CNT_W'(late_frees)
-               + CNT_W'(release_frees);
+    free_ids_base = free_ids_q
+                  - CNT_W'(read_alloc)
+                  + CNT_W'(read_free_rsp)
+                  + CNT_W'(late_frees)
+                  + CNT_W'(release_frees);
+    free_ids_d = read_free_ack ? (free_ids_base + 1'b1) : free_ids_base;
   end
 
   // The link frees at most one ID a cycle by CompAck or response. Leaving quarantine
