@@ -86,7 +86,7 @@ their row, on the design as committed.
 | Cells and area, full size | | 510,435 cells, 96,521 um2 | `make synth` |
 | Mutants killed | 30, at most 2 waived | 24 killed, 6 survive (known issue) | `make mutants` |
 
-Coverage (`make coverage`), the formal proofs (`formal/`, `make -C formal`),
+The formal proofs (`formal/`, `make -C formal`),
 the Murphi models (`make model`) and the layout (`make pnr`) are outside CI.
 Their results are given in `doc/verification.rst` where they were run.
 
@@ -140,6 +140,10 @@ it.
 - Six of the 30 mutants of `dv/mutants.tsv` survive their tests and are not run in CI:
   each row gives what the fault changes. None has a new test or an
   equivalence proof yet.
+- `make coverage` (outside CI) measured 99.3% of lines and 98.3% of branches
+  over `rtl/`, with the exclusions and their reasons in
+  `dv/coverage_exclusions.txt`, but it fails: none of the 40 cover points of
+  `dv/cover_points.list` is written in the testbench yet.
 - The retry queue flags an entry that fails parity, but the pipeline does not
   yet answer such an injected op ERROR.
 - A fill pass that meets a tag or state parity error in its set replays, and
