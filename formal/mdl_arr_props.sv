@@ -20,16 +20,13 @@ module mdl_arr_props
   // At most one valid way of a set holds a tag
   logic second_copy;
 
+  // The valid bit leads the state fields
   always_comb begin
-    line_state_t state;
-    line_state_t other_state;
     second_copy = 1'b0;
     for (int set = 0; set < NUM_SETS; set++) begin
       for (int way = 0; way < NUM_WAYS; way++) begin
         for (int other = way + 1; other < NUM_WAYS; other++) begin
-          state       = state_q[set][way][STATE_W:1];
-          other_state = state_q[set][other][STATE_W:1];
-          if (state.valid && other_state.valid
+          if (state_q[set][way][STATE_W] && state_q[set][other][STATE_W]
               && (tag_q[set][way][TAG_W:1] == tag_q[set][other][TAG_W:1])) begin
             second_copy = 1'b1;
           end

@@ -16,6 +16,9 @@ module mdl_l1d_formal
 ) (
     input logic clk_i,
 
+    // Load tag whose answers are counted, sampled in the reset cycle
+    input logic [LD_TAG_W-1:0] answer_tag_i,
+
     // Core
     input logic [NUM_LD_PORTS-1:0]                 ld_valid_i,
     input logic [NUM_LD_PORTS-1:0][LINE_SEL_W-1:0] ld_line_i,
@@ -48,6 +51,14 @@ module mdl_l1d_formal
   end
 
   assign rst_n = !init_q;
+
+  logic [LD_TAG_W-1:0] answer_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      answer_tag_q <= answer_tag_i;
+    end
+  end
 
   // Assumption: addresses differ in PA[13:12] and in the set bit PA[6]. PA[11:7] are zero,
   // as they must be at 2 sets, and so are the bits above PA[13].
@@ -388,9 +399,12 @@ module mdl_l1d_formal
       .state_q(u_dut.u_arr.state_q)
   );
 
-  mdl_l1d_props u_l1d_props (
+  mdl_l1d_props #(
+      .ALL_TAGS(1'b0)
+  ) u_l1d_props (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .watch_tag_i    (answer_tag_q),
       .ld_req_valid_i (ld_req_valid),
       .ld_req_ready_o (ld_req_ready),
       .ld_req_i       (ld_req),

@@ -85,6 +85,7 @@ bind mdl_arr mdl_arr_props #(
 bind mdl_l1d mdl_l1d_props u_l1d_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .watch_tag_i    ('0),
     .ld_req_valid_i (ld_req_valid_i),
     .ld_req_ready_o (ld_req_ready_o),
     .ld_req_i       (ld_req_i),

@@ -19,8 +19,8 @@ delete */t:mdl_secded_dec
 copies: setundef -undriven -anyseq
 answers: setundef -undriven -zero
 prep -top mdl_l1d_formal
-copies: chformal -assert -remove c:* c:*one_copy_per_set* %d
-answers: chformal -assert -remove c:*one_copy_per_set* c:*install_probe* %u
+copies: chformal -assert -remove c:*load_answered_in_time* c:*install_probe* %u
+answers: chformal -assert -remove c:* c:*load_answered_in_time* %d
 
 [files]
 rtl/ ../rtl/
