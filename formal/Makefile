@@ -4,7 +4,7 @@
 FORMAL_BUILD ?= ../build/formal
 
 PROOFS := mshr:mshr: link_ports:link:ports link_reads:link:reads link_lines:link:lines wb:wb: snp:snp: \
-  top_copies:top:copies top_answers:top:answers
+  top_copies:top:copies top_loads:top:loads top_answers:top:answers
 
 proof_job  = $(word 1,$(subst :, ,$(1)))
 proof_file = $(word 2,$(subst :, ,$(1)))
