@@ -208,14 +208,14 @@ module mdl_l1d
   code_t                       [WORDS_PER_LINE-1:0]               wb_snp_rd_data;
   wb_event_t                                                      wb_snp_mark;
 
-  // Outputs for the MSHR file's early search, for parity errors of MSHR and
-  // retry-queue entries, for WRITE_CLEAN headers and for the AMO sequencer,
-  // which no unit takes yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                           mshr_view_error;
+  logic                                                           wb_hdr_clean;
+
+  // Outputs for retry-queue entries that failed parity, for the MSHR file's
+  // early search and for the AMO sequencer, which no unit takes yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                           rq_inj_error;
   logic                        [NUM_CORE_LANES-1:0]               wb_lane_hit;
-  logic                                                           wb_hdr_clean;
   logic                                                           wb_amo_hit;
   /* verilator lint_on UNUSEDSIGNAL */
 
