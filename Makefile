@@ -53,10 +53,11 @@ elab: $(foreach config,$(CONFIGS),elab-$(config))
 elab-%: | $(BUILD)/log
 	@$(call check,$@,$(ELAB) $(addprefix -G ,$(PARAMS_$*)) -F $(RTL_LIST))
 
-# Simulation
+# Simulation; NAMES picks rows of the test list
+NAMES ?=
 test:
 	@$(PYTHON) scripts/run_tests.py --list $(TESTS) --known $(KNOWN) \
-	  --out $(BUILD)/test --jobs $(JOBS)
+	  --out $(BUILD)/test --jobs $(JOBS) $(NAMES)
 
 # A mutant that hangs past the bench's own watchdog counts as not caught
 mutants: SIM_TIMEOUT := 300
