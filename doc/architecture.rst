@@ -421,11 +421,45 @@ parity, which is never a victim and answers ERROR (poisoned data for a snoop)
 to every access whose tag is within one bit of the stored tag, until software
 releases it.
 
+A repair pass goes ahead of fill passes to its set. A fill that meets a bad
+tag or state replays, and it used to re-enter the lane ahead of the repair
+every time the set came free, so a stream of fills could hold the repair off
+for good. The M lane now holds back a fill pass whose set matches the error
+unit's waiting request (a repair or a scrub), so the error pass waits only
+for the one pass or line move that holds the set, for stores to it and for
+snoops.
+
+MSHR entries and retry-queue entries carry one parity bit each. The MSHR file
+computes an entry's bit in the cycle after the entry is written, which keeps
+the parity tree off the decision path, and checks every entry that was not
+written in the previous cycle. A failing entry is marked: it takes no more
+merges, is never reclaimed, and the fill unit answers its loads and store
+ERROR, installs nothing and retires it. Its record is queued with the line
+captured in the cycle of the failure, because the entry can be freed and
+reused before the one-a-cycle record port gets to it. The retry queue checks
+an entry as it moves to the output buffer. The entry goes on to its lane
+marked, and the lane answers it ERROR from its own S5 without reading tags or
+banks. A marked store ends the pending store miss, so the store port's order
+rules need nothing new.
+
 Every event is logged in an eight-entry record queue with its class, unit,
 address, set, way and syndrome, counted per class and raised as an interrupt
-cause. The per-ID watchdog stamps every read ID and offers an ID that passes
-the limit for retirement, but the link cannot retire one yet, and the MSHR
-file and the retry queue have no parity yet.
+cause. The per-ID watchdog stamps every read ID when its header is sent and
+scans one ID a cycle. An ID past the limit is offered to the link, which
+holds the response channel off while the offer is up and then loads its
+response register with a made-up error response for the ID. The fill unit
+treats that like any error response. The ID stays quarantined until its late
+response has been dropped (a late Data still gets its CompAck) or software
+releases it.
+
+Error injection reaches every array and queue. The arrays flip bits in the
+next tag, state or bank write. The MSHR file inverts the check bit of an idle
+busy entry and the retry queue that of the next push, so the entry's fields
+stay true and its record can be checked. The fill buffer flips one or two bits
+of the chosen word's code in the next beat that carries it, and the
+write-back buffer in the next line read into a slot. Both keep SECDED code
+words, so the flip shows up where the word is next decoded: at a merged load,
+at a load of the installed line, or on the link with the poison bit.
 
 Prefetcher
 ==========

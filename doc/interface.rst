@@ -603,9 +603,78 @@ Errors at the ports
      - ERROR to every load and store waiting on it, nothing installed
    * - poisoned word in a Data response
      - installed poisoned, ERROR on loads of those words only
+   * - parity error in an MSHR entry
+     - the entry takes no more loads. When the line's Data response arrives,
+       every load merged into the entry and the pending store, if it waits on
+       the entry, are answered ERROR, nothing is installed and the CompAck is
+       sent. A later load of the line is served by a new read.
+   * - parity error in a retry-queue entry
+     - found when the entry leaves the queue. Its operation is answered ERROR
+       on its own port and has no other effect (below).
+   * - response missing for WD_LIMIT cycles
+     - answered as an error response by the watchdog (below)
 
 Every error event is logged as a record in the error-record queue and counted
 per class (see Registers), and raises its IRQ_STATUS cause.
+
+Retry-queue parity
+------------------
+
+Only LOAD and STORE operations wait in the retry queue. A load whose entry
+fails its check is answered ERROR on its own port, with ``data`` not defined,
+in the slot where it would otherwise have been answered from its retried pass.
+It reads no tag or bank and sends no request. A STORE waiting in the queue is
+the pending store miss, so its entry failing the check ends the pending store
+miss with ERROR, as an error response from the home node would. The store is
+not performed and sends nothing. The store-port rules of Stores are unchanged:
+stores that were answered RETRY while the pending store miss was outstanding
+have put the cache in the retry state, and the core resends them starting with
+the oldest, with ``restart`` set. The record is of class retry-queue parity
+from unit 7.
+
+Watchdog
+--------
+
+The watchdog times every read ID (0 to 55) from the cycle its header is sent
+until the first flit of its response is taken. An ID that has waited
+WD_LIMIT cycles is retired, at the latest 56 cycles later while no other
+retirement is waiting. WD_LIMIT 0 turns the watchdog off.
+
+A retirement acts as an error response from the home node for that ID (Data,
+L2Ack or CmoAck as its request asked). Every load merged into the ID's entry
+and the pending store, if it waits on the ID, are answered ERROR and nothing is
+installed. No CompAck is sent for it. A watchdog record is logged with the
+line as its address and the ID as its info, and IRQ_STATUS.WATCHDOG is set. No
+error-response record is logged for a retirement. The ID is then quarantined
+(its bit in WD_QUARANTINE_LO or WD_QUARANTINE_HI reads 1) and no request uses
+it.
+
+While a retirement is offered, ``rsp_ready_o`` is held low. The exception is a
+Data response whose beat 1 is still due: the channel stays open until that
+beat has been taken, and the retirement waits. A response flit is therefore
+never taken in the cycle of a retirement, and the ID being retired cannot be
+answered in between.
+
+A response that arrives for a quarantined ID is the late one. It is taken off
+the channel and discarded, with no install, no answer to any load and no
+change of state. For a late Data response the CompAck is still sent, after its
+second beat. A late response with ``error`` set is logged as an error-response
+record like any other. The ID then leaves quarantine and can be used again.
+Writing the ID to WD_RELEASE also takes it out of quarantine, for a home node
+that will never answer. A response that arrives for an ID after its release is
+outside the home node's obligations.
+
+Repair passes and fills
+-----------------------
+
+A tag or state parity error is repaired by one pass of the error unit through
+the maintenance lane, and accesses to the set replay until then, fill passes
+included. From the cycle the error unit asks for a pass to a set (a repair,
+or a scrub), no fill pass to that set enters the lane until the error unit's
+pass has entered. Only snoops go ahead of it. A repair therefore waits at most
+for the one pass or line move that already holds its set, for stores in
+flight to the set, and for snoops, and a stream of fills to the set cannot
+hold it off.
 
 Reset
 =====
@@ -713,20 +782,83 @@ Bits     ERR_INFO      Meaning
 =======  ============  =================================================================
 
 The info field of ERR_ADDR_HI holds the transaction ID of an error response or
-a watchdog record, and the entry index of an MSHR or retry-queue record. The
-record is read as ERR_INFO, ERR_ADDR_LO, then ERR_ADDR_HI, which removes it.
+a watchdog record, the index of an MSHR entry, and the position of a
+retry-queue entry in its queue (0 is the oldest). An MSHR record carries the
+line the entry held when its check failed, even when the entry is freed and
+used again before the record is logged. An MSHR or retry-queue record has
+set, way, syndrome and DIRTY at 0, and its address has offset 0. Each failing
+MSHR entry is recorded once, however often it is read. The record is read as
+ERR_INFO, ERR_ADDR_LO, then ERR_ADDR_HI, which removes it.
 
-INJ_CTRL arms one injection into the next write to the chosen target.
+INJ_CTRL arms one injection into the chosen target. When it is applied, ARM
+clears and IRQ_STATUS.INJ_DONE is set. A write that arms a new injection
+replaces an armed one that was not applied yet.
 
 ======  ===========  ===================================================================
 Bits    Field        Meaning
 ======  ===========  ===================================================================
 0       ARM          write 1 to arm. Reads 1 until the injection is applied.
-2:1     TARGET       0 a data bank, 1 any tag write, 2 any state write. 3 is
-                     reserved, and a write with TARGET 3 never arms.
-5:3     BANK         data bank for TARGET 0
+2:1     TARGET       0 a data bank, 1 any tag write, 2 any state write, 3 the queue
+                     chosen by QUEUE
+5:3     BANK         data bank for TARGET 0, word of the line (0 to 7) for the
+                     fill buffer and the write-back buffer
 6       DOUBLE       flip two bits instead of one
+9:8     QUEUE        for TARGET 3: 0 an MSHR entry, 1 a retry-queue entry, 2 a word
+                     in the fill buffer, 3 a word in the write-back buffer
 ======  ===========  ===================================================================
+
+QUEUE sits in byte 1 and follows ``pstrb_i[1]`` like any other field. The
+flip lands as follows. Data words are flipped in bit 0 of their 72-bit code
+word, or bits 0 and 1 with DOUBLE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 32 20
+
+   * - Target
+     - Where the flip lands
+     - What is seen
+     - Record
+   * - data bank
+     - the next write into bank BANK (store, fill, scrub)
+     - the word reads as a data error (Errors at the ports)
+     - of the unit that reads the word
+   * - tag, state
+     - the next tag or state write
+     - the access replays and the way is repaired, or the way is lost
+     - tag or state parity, lost way
+   * - MSHR entry
+     - the check bit of the lowest busy entry that is written neither in this
+       cycle nor in the one before. The injection waits until such an entry
+       exists, so with one miss outstanding it lands on that miss.
+     - the entry's loads and pending store are answered ERROR at its Data
+       response and nothing is installed
+     - MSHR parity, unit 6, address the entry's line, info the entry's index
+   * - retry-queue entry
+     - the check bit of the next entry pushed into the retry queue (the first
+       one in port order when several are pushed in one cycle)
+     - its operation is answered ERROR when it leaves the queue
+     - retry-queue parity, unit 7, address the line, info the entry's
+       position in the queue when it left (0 is the oldest)
+   * - fill-buffer word
+     - word BANK of the next Data beat written into the fill buffer that
+       carries that word (beat 0 holds words 0 to 3). A response with
+       ``error`` set writes nothing and leaves the injection armed.
+     - merged loads of the word get corrected data (single) or ERROR (double).
+       The line installs with the flipped word, which then reads as a data
+       error of the array.
+     - none at the fill, then the record of the unit that reads the installed
+       word
+   * - write-back-buffer word
+     - word BANK of the next line read into the write-back buffer
+     - single: the word is corrected when sent, and the WRITE_BACK and snoop
+       data are right. Double: the word is sent poisoned.
+     - double: poison sent out, unit 9 (or 10 when a snoop takes the data).
+       Single: none.
+
+A parity check cannot see two flips, so DOUBLE has no effect for the MSHR and
+retry-queue targets, whose check bit is inverted once. The injected entry's
+fields are left intact, so its record carries its true line.
 
 The counters count events of the cache. Several events can occur in one cycle
 and all are counted. The counters are cleared by reset and by CNT_CLEAR.
@@ -769,9 +901,3 @@ intended, but are not in the design yet.
   then sends its CMO and completes on CmoAck, and CBO.ZERO obtains the line in
   M and writes zeros to all eight words. No CMO or WRITE_CLEAN is sent
   meanwhile.
-- The watchdog's retirement of a missing response. The error unit ages every
-  read ID, but ``mdl_l1d`` does not connect its retirement to the link. WD_LIMIT,
-  WD_RELEASE and the quarantine registers have no effect meanwhile, no WATCHDOG
-  record is logged, and a response that never arrives hangs its requesters.
-- Error injection into MSHR, retry-queue, fill-buffer and write-back-buffer
-  entries. INJ_CTRL reaches the data banks, the tags and the states only.

@@ -62,11 +62,19 @@
 #define MDL_L1D_INJ_TARGET_DATA       (0x0u << MDL_L1D_INJ_TARGET_SHIFT)
 #define MDL_L1D_INJ_TARGET_TAG        (0x1u << MDL_L1D_INJ_TARGET_SHIFT)
 #define MDL_L1D_INJ_TARGET_STATE      (0x2u << MDL_L1D_INJ_TARGET_SHIFT)
-/* Target code 3 is reserved, a write with it never arms */
+#define MDL_L1D_INJ_TARGET_QUEUE      (0x3u << MDL_L1D_INJ_TARGET_SHIFT)
+/* BANK is also the word of the line for the fill and write-back buffers */
 #define MDL_L1D_INJ_BANK_SHIFT        3u
 #define MDL_L1D_INJ_BANK_MASK         (0x7u << MDL_L1D_INJ_BANK_SHIFT)
 #define MDL_L1D_INJ_BANK(bank)        (((bank) & 0x7u) << MDL_L1D_INJ_BANK_SHIFT)
 #define MDL_L1D_INJ_DOUBLE            0x40u
+/* QUEUE, for TARGET_QUEUE, in byte 1 */
+#define MDL_L1D_INJ_QUEUE_SHIFT       8u
+#define MDL_L1D_INJ_QUEUE_MASK        (0x3u << MDL_L1D_INJ_QUEUE_SHIFT)
+#define MDL_L1D_INJ_QUEUE_MSHR        (0x0u << MDL_L1D_INJ_QUEUE_SHIFT)
+#define MDL_L1D_INJ_QUEUE_RQ          (0x1u << MDL_L1D_INJ_QUEUE_SHIFT)
+#define MDL_L1D_INJ_QUEUE_FILL_BUFFER (0x2u << MDL_L1D_INJ_QUEUE_SHIFT)
+#define MDL_L1D_INJ_QUEUE_WB_BUFFER   (0x3u << MDL_L1D_INJ_QUEUE_SHIFT)
 
 /* CNT_CLEAR */
 #define MDL_L1D_CNT_CLEAR_ALL         0x1u
