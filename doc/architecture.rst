@@ -422,12 +422,12 @@ to every access whose tag is within one bit of the stored tag, until software
 releases it.
 
 A repair pass goes ahead of fill passes to its set. A fill that meets a bad
-tag or state replays, and it used to re-enter the lane ahead of the repair
-every time the set came free, so a stream of fills could hold the repair off
-for good. The M lane now holds back a fill pass whose set matches the error
-unit's waiting request (a repair or a scrub), so the error pass waits only
-for the one pass or line move that holds the set, for stores to it and for
-snoops.
+tag or state replays, and if fills ranked ahead of the error unit it would
+re-enter the lane every time the set came free, so a stream of fills could
+hold the repair off for good. The M lane therefore holds back a fill pass
+whose set matches the error unit's waiting request (a repair or a scrub), and
+the error pass waits only for the one pass or line move that holds the set,
+for stores to it and for snoops.
 
 MSHR entries and retry-queue entries carry one parity bit each. The MSHR file
 computes an entry's bit in the cycle after the entry is written, which keeps
