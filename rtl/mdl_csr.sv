@@ -57,6 +57,7 @@ module mdl_csr
   localparam int unsigned INJ_TARGET_LSB = 1;
   localparam int unsigned INJ_BANK_LSB = 3;
   localparam int unsigned INJ_DOUBLE_BIT = 6;
+  localparam int unsigned INJ_QUEUE_LSB = 8;
 
   // IRQ_STATUS causes. Bits 1 to 6 are the error unit's.
   localparam int unsigned IRQ_INJ_DONE = 0;
@@ -88,6 +89,7 @@ module mdl_csr
     value[INJ_DOUBLE_BIT]                    = inj.double_bit;
     value[INJ_TARGET_LSB+:$bits(inj.target)] = inj.target;
     value[INJ_BANK_LSB+:BANK_W]              = inj.bank;
+    value[INJ_QUEUE_LSB+:$bits(inj.target_queue)]   = inj.target_queue;
     return value;
   endfunction
 
@@ -261,15 +263,16 @@ module mdl_csr
   // ---------------------------------------------------------------------------
 
 
-  // Every field sits in byte 0. A write arms a new injection even in the cycle
-  // the previous one lands, and the reserved target code is never armed.
+  // The queue field sits in byte 1 and the others in byte 0. A write arms a new
+  // injection even in the cycle the previous one lands.
   always_comb begin
     inj_d = inj_q;
     if (access_write && sel_inj_ctrl && pstrb_i[0]) begin
       inj_d.double_bit = written[INJ_DOUBLE_BIT];
       inj_d.target = inj_target_e'(written[INJ_TARGET_LSB+:$bits(inj_d.target)]);
+      inj_d.target_queue = inj_queue_e'(written[INJ_QUEUE_LSB+:$bits(inj_d.target_queue)]);
       inj_d.bank = written[INJ_BANK_LSB+:BANK_W];
-      inj_d.arm = written[INJ_ARM_BIT] && (inj_d.target inside {INJ_DATA, INJ_TAG, INJ_STATE});
+      inj_d.arm = written[INJ_ARM_BIT];
     end else if (inj_done_i) begin
       inj_d.arm = 1'b0;
     end
@@ -367,7 +370,6 @@ module mdl_csr
   // Completer side
   `MDL_ASSERT(ready_after_reset, $past(rst_ni) |-> pready_o)
   `MDL_ASSERT(watermark_in_range, watermark_q <= WATERMARK_MAX)
-  `MDL_ASSERT(inj_target_valid, inj_q.arm |-> inj_q.target inside {INJ_DATA, INJ_TAG, INJ_STATE})
   `MDL_ASSERT(inj_done_clears,
               inj_done_i && !(access_write && sel_inj_ctrl && pstrb_i[0]) |=> !inj_q.arm)
   `MDL_ASSERT(windows_apart, !(own_mapped && ras_mapped_i))

@@ -630,13 +630,23 @@ package mdl_pkg;
   typedef enum logic [1:0] {
     INJ_DATA  = 2'd0,
     INJ_TAG   = 2'd1,
-    INJ_STATE = 2'd2
+    INJ_STATE = 2'd2,
+    INJ_QUEUE = 2'd3
   } inj_target_e;
 
-  // Flip one or two bits in the next write to the target
+  typedef enum logic [1:0] {
+    INJ_MSHR        = 2'd0,
+    INJ_RQ          = 2'd1,
+    INJ_FILL_BUFFER = 2'd2,
+    INJ_WB_BUFFER   = 2'd3
+  } inj_queue_e;
+
+  // Flip one or two bits in the next write to the target. The bank is also the
+  // word of the line for the fill and write-back buffers.
   typedef struct packed {
     logic             arm;
     inj_target_e      target;
+    inj_queue_e       target_queue;
     logic [BANK_W-1:0] bank;
     logic             double_bit;
   } inj_t;

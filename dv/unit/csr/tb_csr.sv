@@ -88,6 +88,7 @@ module tb_csr #(
     logic [1:0]  inj_target;
     logic [2:0]  inj_bank;
     logic        inj_double;
+    logic [1:0]  inj_queue;
     logic [31:0] counter[COUNTERS];
   } model_t;
 
@@ -119,6 +120,7 @@ module tb_csr #(
     model.inj_target = '0;
     model.inj_bank   = '0;
     model.inj_double = 1'b0;
+    model.inj_queue  = '0;
     foreach (model.counter[index]) model.counter[index] = '0;
   endfunction
 
@@ -146,7 +148,8 @@ module tb_csr #(
       ADDR_IRQ_STATUS: return 32'(model.irq_status);
       ADDR_IRQ_ENABLE: return 32'(model.irq_enable);
       ADDR_INJ_CTRL:
-      return 32'({model.inj_double, model.inj_bank, model.inj_target, model.inj_arm});
+      return 32'({model.inj_queue, 1'b0, model.inj_double, model.inj_bank, model.inj_target,
+                  model.inj_arm});
       default: begin
         if (is_counter(addr)) begin
           return model.counter[(addr-ADDR_CNT_BASE)/4];
@@ -176,11 +179,15 @@ module tb_csr #(
       ADDR_WD_LIMIT:   model.wd_limit = merged[15:0];
       ADDR_IRQ_STATUS: model.irq_status &= ~(data[6:0] & mask[6:0]);
       ADDR_IRQ_ENABLE: model.irq_enable = merged[6:0];
+      // Without byte 0 the write does nothing, even to the queue field in byte 1
       ADDR_INJ_CTRL: begin
-        model.inj_target = merged[2:1];
-        model.inj_bank   = merged[5:3];
-        model.inj_double = merged[6];
-        model.inj_arm    = merged[0] && merged[2:1] != 2'd3;
+        if (strb[0]) begin
+          model.inj_target = merged[2:1];
+          model.inj_bank   = merged[5:3];
+          model.inj_double = merged[6];
+          model.inj_queue  = merged[9:8];
+          model.inj_arm    = merged[0];
+        end
       end
       ADDR_CNT_CLEAR: begin
         if (strb[0] && data[0]) begin
@@ -254,7 +261,8 @@ module tb_csr #(
         fail($sformatf("cfg %p differs from the model", cfg));
       end
       if (inj.arm !== model.inj_arm || (model.inj_arm && (inj.target !== inj_target_e'(model.inj_target) ||
-          inj.bank !== model.inj_bank || inj.double_bit !== model.inj_double))) begin
+          inj.bank !== model.inj_bank || inj.double_bit !== model.inj_double ||
+          inj.target_queue !== inj_queue_e'(model.inj_queue)))) begin
         fail($sformatf("injection %p differs from the model", inj));
       end
       if (irq !== |(model.irq_status & model.irq_enable)) begin
