@@ -3,6 +3,8 @@
 // one entry that leaves each cycle. An entry wakes on its event and is then moved to a
 // two-entry output buffer, oldest awake first, and injected into its lane with retried set.
 // An entry that fails its parity check on the way out is injected marked, for an ERROR answer.
+// Write-back releases are registered before they wake entries, which keeps the line compares
+// off the write-back buffer's acknowledge path.
 module mdl_rq
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -29,7 +31,13 @@ module mdl_rq
     output logic    inj_error_o,
     input  logic    inj_ready_i,
 
-    output ras_entry_evt_t ras_par_o
+    output ras_entry_evt_t ras_par_o,
+
+    // Error injection into the check bit of the next push
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  inj_t inj_i = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic inj_done_o
 );
 
   `include "mdl_assert.svh"
@@ -93,7 +101,7 @@ module mdl_rq
           wake[i] = entry_freed_i.valid && oldest_waiter_found && (oldest_waiter == POS_W'(i));
           WAIT_ID: wake[i] = id_done_i.valid && (id_done_i.id == entry_q[i].wait_id);
           WAIT_LINE:
-          wake[i] = line_release_i.valid && (line_release_i.line == line_of(entry_q[i].op.paddr));
+          wake[i] = release_q.valid && (release_q.line == line_of(entry_q[i].op.paddr));
           WAIT_NONE: wake[i] = 1'b1;
         endcase
       end
@@ -107,7 +115,8 @@ module mdl_rq
   logic [         CNT_W-1:0]            push_count;
 
   // An event in this or the previous cycle may already be the one a new entry waits for,
-  // because the miss was decided against the state of the previous cycle.
+  // because the miss was decided against the state of the previous cycle. Releases are seen
+  // a cycle late by every entry, so a push checks only the registered one.
   always_comb begin
     logic entry_taken;
     entry_taken = oldest_waiter_found;
@@ -128,9 +137,8 @@ module mdl_rq
                             || (id_done_q.valid && (id_done_q.id == push_i[port].entry.wait_id));
           end
           WAIT_LINE: begin
-            push_awake[port] = (line_release_i.valid &&
-                                (line_release_i.line == line_of(push_i[port].entry.op.paddr))) ||
-                (release_q.valid && (release_q.line == line_of(push_i[port].entry.op.paddr)));
+            push_awake[port] = release_q.valid &&
+                (release_q.line == line_of(push_i[port].entry.op.paddr));
           end
           WAIT_NONE: push_awake[port] = 1'b1;
         endcase
@@ -198,6 +206,20 @@ module mdl_rq
     ras_par_d.line  = line_of(taken_entry.op.paddr);
   end
 
+  // Injection inverts the check bit of the first push of the cycle
+  logic      inj_push;
+  rq_entry_t first_push;
+
+  assign inj_push = inj_i.arm && (inj_i.target == INJ_QUEUE) && (inj_i.target_queue == INJ_RQ) &&
+      push_valid[0];
+
+  always_comb begin
+    first_push     = push_i[0].entry;
+    first_push.par = push_i[0].entry.par ^ inj_push;
+  end
+
+  assign inj_done_o = inj_push;
+
   // Close up behind the entry taken, then append the pushes
   logic [CNT_W-1:0] base;
 
@@ -214,7 +236,7 @@ module mdl_rq
       end
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         if (push_valid[port] && (CNT_W'(i) == base + push_rank[port])) begin
-          entry_d[i] = push_i[port].entry;
+          entry_d[i] = (port == 0) ? first_push : push_i[port].entry;
           awake_d[i] = push_awake[port];
         end
       end

@@ -1559,9 +1559,10 @@ module tb_mshr
           WAIT_ID: begin
             rq_model[index].awake = id_done.valid && id_done.id == rq_model[index].wait_id;
           end
+          // The queue sees a write-back release one cycle after it
           WAIT_LINE: begin
-            rq_model[index].awake = line_release.valid &&
-                line_release.line == line_of(rq_model[index].op.paddr);
+            rq_model[index].awake = last_release.valid &&
+                last_release.line == line_of(rq_model[index].op.paddr);
           end
           default: rq_model[index].awake = 1'b1;
         endcase
@@ -1588,8 +1589,7 @@ module tb_mshr
                           (last_id_done.valid && last_id_done.id == entry.wait_id);
           end
           WAIT_LINE: begin
-            entry.awake = (line_release.valid && line_release.line == line) ||
-                          (last_release.valid && last_release.line == line);
+            entry.awake = last_release.valid && last_release.line == line;
           end
           default: entry.awake = 1'b1;
         endcase
