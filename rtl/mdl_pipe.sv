@@ -52,6 +52,7 @@ module mdl_pipe
     output logic        [NUM_CORE_LANES-1:0] rq_hit_o,
     input  line_event_t [    FB_ENTRIES-1:0] fill_busy_i,
     input  rq_inj_t                          rq_inj_i,
+    input  logic                             rq_inj_error_i,
     output logic                             rq_inj_ready_o,
 
     // Fills
@@ -226,6 +227,7 @@ module mdl_pipe
         .fill_ret_i     (fill_ret_i[port]),
         .rq_valid_i     (ld_rq_valid[port]),
         .rq_op_i        (rq_inj_i.op),
+        .rq_error_i     (rq_inj_error_i),
         .rq_ready_o     (ld_rq_ready[port]),
         .pf_valid_i     (ld_pf_valid[port]),
         .pf_op_i        (pf_op_i),
@@ -280,6 +282,7 @@ module mdl_pipe
         .resp_o         (st_resp_o[port]),
         .rq_valid_i     (st_rq_valid),
         .rq_op_i        (rq_inj_i.op),
+        .rq_error_i     (rq_inj_error_i),
         .rq_ready_o     (st_rq_ready[port]),
         .done_i         (st_done_i),
         .done_ready_o   (st_done_ready[port]),

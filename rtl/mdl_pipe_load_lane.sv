@@ -33,6 +33,7 @@ module mdl_pipe_load_lane
     input  fill_ret_t fill_ret_i,
     input  logic      rq_valid_i,
     input  mem_op_t   rq_op_i,
+    input  logic      rq_error_i,
     output logic      rq_ready_o,
     input  logic      pf_valid_i,
     input  mem_op_t   pf_op_i,
@@ -254,6 +255,7 @@ module mdl_pipe_load_lane
     rq_op.op           = rq_op_i;
     rq_op.op.retried   = 1'b1;
     rq_op.translated   = 1'b1;
+    rq_op.entry_error  = rq_error_i;
 
     core_op            = '0;
     core_op.op.kind    = OP_LOAD;
@@ -314,9 +316,10 @@ module mdl_pipe_load_lane
   logic    s1_needs_bank;
   logic    s1_replay;
 
+  // A bad retry-queue entry is answered ERROR like a TLB fault, without a lookup
   always_comb begin
     s1_paddr  = s1_q.op.op.paddr;
-    s1_status = STATUS_DONE;
+    s1_status = s1_q.op.entry_error ? STATUS_ERROR : STATUS_DONE;
     if (!s1_q.op.translated) begin
       s1_paddr = {tlb_resp_i.ppn, s1_q.op.op.paddr[PAGE_OFF_W-1:0]};
       if (tlb_resp_i.fault) begin

@@ -18,13 +18,15 @@ package mdl_pipe_pkg;
   localparam logic [7:0] FULL_MASK = 8'hFF;
 
   // One operation in a load or store lane. Until it is translated, a core load
-  // keeps its virtual address in op.paddr.
+  // keeps its virtual address in op.paddr. A retried op whose retry-queue entry
+  // failed its parity check carries entry_error and is only answered ERROR.
   typedef struct packed {
     mem_op_t              op;
     logic                 translated;
     logic                 from_fill;
     logic                 fill_error;
     logic                 unsupported;
+    logic                 entry_error;
     logic [REPLAYS_W-1:0] replays;
   } lane_op_t;
 

@@ -27,6 +27,7 @@ module mdl_pipe_store_lane
     // Retry queue and completion of the pending store miss
     input  logic     rq_valid_i,
     input  mem_op_t  rq_op_i,
+    input  logic     rq_error_i,
     output logic     rq_ready_o,
     input  st_done_t done_i,
     output logic     done_ready_o,
@@ -223,6 +224,7 @@ module mdl_pipe_store_lane
     rq_op.op            = rq_op_i;
     rq_op.op.retried    = 1'b1;
     rq_op.translated    = 1'b1;
+    rq_op.entry_error   = rq_error_i;
   end
 
   // The retry queue yields to a store the port has already taken, and the port
@@ -269,7 +271,7 @@ module mdl_pipe_store_lane
 
   assign s1_set       = set_of(s1_q.op.op.paddr);
   assign tag_rd_set_o = s1_set;
-  assign s1_live      = s1_q.valid && is_store(s1_q.op) && !s1_q.retry;
+  assign s1_live      = s1_q.valid && is_store(s1_q.op) && !s1_q.retry && !s1_q.op.entry_error;
 
   always_comb begin
     s1_m_conflict = 1'b0;
@@ -312,7 +314,7 @@ module mdl_pipe_store_lane
   // and an RFO there is dropped
   assign s2_set = set_of(s2_q.op.op.paddr);
   assign s2_cmp = compare_tags(s2_q.ways, tag_of(s2_q.op.op.paddr));
-  assign s2_live = s2_q.valid && is_store(s2_q.op) && !s2_q.retry;
+  assign s2_live = s2_q.valid && is_store(s2_q.op) && !s2_q.retry && !s2_q.op.entry_error;
   assign s2_lookup = s2_live || (s2_q.valid && is_rfo(s2_q.op));
   assign s2_writable = s2_cmp.hit && s2_cmp.state.writable;
   assign s2_lost_ways = lost_near(s2_q.ways, tag_of(s2_q.op.op.paddr));
@@ -363,7 +365,7 @@ module mdl_pipe_store_lane
   logic s3_offer;
   logic s3_fail;
 
-  assign s3_live = s3_q.valid && is_store(s3_q.op) && !s3_q.retry;
+  assign s3_live = s3_q.valid && is_store(s3_q.op) && !s3_q.retry && !s3_q.op.entry_error;
 
   assign wr_req_o.valid = s3_live && s3_q.perform;
   assign wr_req_o.bank = bank_of(s3_q.op.op.paddr);
@@ -479,7 +481,7 @@ module mdl_pipe_store_lane
   assign s4_refetch = s4_q.perform && s4_partial && s4_ue && !s4_poison && !s4_q.hit_dirty;
 
   assign s4_act = pick_miss_act(miss_rsp_i, s4_q.miss_port);
-  assign s4_live = s4_q.valid && is_store(s4_q.op) && !s4_q.retry;
+  assign s4_live = s4_q.valid && is_store(s4_q.op) && !s4_q.retry && !s4_q.op.entry_error;
   assign s4_fail = s4_live && ((s4_q.perform && s4_partial && (s4_ce || s4_refetch)) ||
                                (s4_q.miss_sent && ((s4_act == MISS_RETRY) ||
                                                    (s4_act == MISS_REPLAY))));
@@ -499,7 +501,7 @@ module mdl_pipe_store_lane
     s4_respond = 1'b0;
     s4_status  = STATUS_DONE;
     if (s4_q.valid) begin
-      if (s4_q.op.unsupported) begin
+      if (s4_q.op.unsupported || s4_q.op.entry_error) begin
         s4_respond = 1'b1;
         s4_status  = STATUS_ERROR;
       end else if (is_rfo(s4_q.op)) begin
