@@ -72,7 +72,14 @@ module mdl_mshr
     input  logic       [            ID_W:0] free_ids_i,
 
     output perf_evt_t      perf_o,
-    output ras_entry_evt_t ras_par_o
+    output ras_entry_evt_t ras_par_o,
+
+    // Error injection into the check of the lowest busy entry
+    // The check bit is inverted once, whatever the bank and DOUBLE fields say
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  inj_t inj_i = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic inj_done_o
 );
 
   `include "mdl_assert.svh"
@@ -101,6 +108,9 @@ module mdl_mshr
   logic           [  MSHR_ENTRIES-1:0]             errored_d;
   logic           [  MSHR_ENTRIES-1:0]             report_q;
   logic           [  MSHR_ENTRIES-1:0]             report_d;
+  line_t          [  MSHR_ENTRIES-1:0]             report_line_q;
+  logic           [  MSHR_ENTRIES-1:0]             flip_q;
+  logic           [  MSHR_ENTRIES-1:0]             flip_d;
   logic           [  MSHR_ENTRIES-1:0]             written_q;
   logic           [  MSHR_ENTRIES-1:0]             written_d;
 
@@ -160,7 +170,7 @@ module mdl_mshr
       write[idx] = entry_q[idx].write;
       line[idx] = entry_q[idx].line;
       parity_calc[idx] = ^entry_q[idx];
-      parity_bad[idx] = !written_q[idx] && (parity_calc[idx] != parity_q[idx]);
+      parity_bad[idx] = !written_q[idx] && (parity_calc[idx] != (parity_q[idx] ^ flip_q[idx]));
       no_merge[idx] = (entry_q[idx].phase == PHASE_FILL) || reissue_now[idx]
                    || retire_now[idx] || errored_q[idx];
       free_open[idx] = !valid[idx] && !reserved_q[idx] && !notify_q[idx];
@@ -769,8 +779,38 @@ module mdl_mshr
     ras_par_d       = '0;
     ras_par_d.valid = report_found;
     ras_par_d.index = INFO_W'(report_idx);
-    ras_par_d.line  = entry_q[int'(report_idx)].line;
+    ras_par_d.line  = report_line_q[int'(report_idx)];
   end
+
+  // The record keeps the line of the failing entry, which may be freed and reused before the
+  // record port reaches it
+  always_ff @(posedge clk_i) begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (parity_bad[idx] && !errored_q[idx] && !report_q[idx]) begin
+        report_line_q[idx] <= entry_q[idx].line;
+      end
+    end
+  end
+
+  // Injection marks the lowest busy entry, whose check then fails until the entry is freed.
+  // The mark stays through later writes of the entry, which recompute its check bit.
+  logic                    inj_armed;
+  logic [MSHR_ENTRIES-1:0] inj_pick;
+
+  assign inj_armed = inj_i.arm && (inj_i.target == INJ_QUEUE) && (inj_i.target_queue == INJ_MSHR);
+
+  always_comb begin
+    inj_pick = '0;
+    for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
+      if (valid[idx]) begin
+        inj_pick = '0;
+        inj_pick[idx] = inj_armed;
+      end
+    end
+    flip_d = (flip_q | inj_pick) & ~taken & ~retire_now;
+  end
+
+  assign inj_done_o = |inj_pick;
 
   logic [MSHR_ENTRIES-1:0] entry_bad;
 
@@ -823,6 +863,7 @@ module mdl_mshr
       perf_q     <= '0;
       errored_q  <= '0;
       report_q   <= '0;
+      flip_q     <= '0;
       written_q  <= '0;
       ras_par_q  <= '0;
     end else begin
@@ -837,6 +878,7 @@ module mdl_mshr
       perf_q     <= perf_d;
       errored_q  <= errored_d;
       report_q   <= report_d;
+      flip_q     <= flip_d;
       written_q  <= written_d;
       ras_par_q  <= ras_par_d;
     end
