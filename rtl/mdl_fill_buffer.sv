@@ -15,6 +15,12 @@ module mdl_fill_buffer
     input logic    [    BEAT_W-1:0] beat_data_i,
     input logic    [BEAT_WORDS-1:0] beat_poison_i,
 
+    // Error injection into one word of the next beat that carries it
+    input  logic                inj_valid_i,
+    input  logic   [BANK_W-1:0] inj_word_i,
+    input  logic                inj_double_i,
+    output logic                inj_done_o,
+
     // Store merge
     input logic                 merge_valid_i,
     input fb_idx_t              merge_slot_i,
@@ -42,16 +48,24 @@ module mdl_fill_buffer
 
   // Beat encode
   code_t [    BEAT_WORDS-1:0]                     beat_code;
+  logic                                           inj_beat;
+  code_t                                          inj_flip;
+
+  assign inj_beat   = inj_valid_i && beat_valid_i && (beat_sel_i == inj_word_i[BANK_W-1]);
+  assign inj_flip   = inj_double_i ? code_t'(3) : code_t'(1);
+  assign inj_done_o = inj_beat;
 
   for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
     code_t code;
+    code_t flip;
 
     mdl_secded_enc u_enc (
         .data_i(beat_data_i[word*WORD_W+:WORD_W]),
         .code_o(code)
     );
 
-    assign beat_code[word] = beat_poison_i[word] ? (code ^ POISON_MASK) : code;
+    assign flip = (inj_beat && (inj_word_i[BANK_W-2:0] == (BANK_W - 1)'(word))) ? inj_flip : '0;
+    assign beat_code[word] = (beat_poison_i[word] ? (code ^ POISON_MASK) : code) ^ flip;
   end
 
   // Store merge over two cycles: the old word is read and corrected, then merged, encoded

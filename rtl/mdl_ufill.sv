@@ -57,7 +57,11 @@ module mdl_ufill
     output id_t  ack_id_o,
     input  logic ack_ready_i,
 
-    output line_event_t [FB_ENTRIES-1:0] fill_busy_o
+    output line_event_t [FB_ENTRIES-1:0] fill_busy_o,
+
+    // Error injection into a fill-buffer word
+    input  inj_t inj_i = '0,
+    output logic inj_done_o
 );
 
   `include "mdl_assert.svh"
@@ -207,6 +211,10 @@ module mdl_ufill
   logic    [NUM_LD_PORTS-1:0][BANK_W-1:0] ret_word_idx;
   code_t   [NUM_LD_PORTS-1:0]             ret_word_code;
 
+  logic inj_fill;
+
+  assign inj_fill = inj_i.arm && (inj_i.target == INJ_QUEUE) && (inj_i.target_queue == INJ_FILL_BUFFER);
+
   mdl_fill_buffer u_buffer (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -215,6 +223,10 @@ module mdl_ufill
       .beat_sel_i   (fill_i.flit.beat),
       .beat_data_i  (fill_i.flit.data),
       .beat_poison_i(fill_i.flit.poison),
+      .inj_valid_i  (inj_fill),
+      .inj_word_i   (inj_i.bank),
+      .inj_double_i (inj_i.double_bit),
+      .inj_done_o   (inj_done_o),
       .merge_valid_i(merge_valid_q),
       .merge_slot_i (merge_slot_q),
       .merge_word_i (merge_word_q),

@@ -47,7 +47,11 @@ module mdl_wb
 
     // AMO sequencer, waiting for its line to leave
     input  line_t amo_line_i = '0,
-    output logic  amo_hit_o
+    output logic  amo_hit_o,
+
+    // Error injection into the next word of the chosen bank written into a slot
+    input  inj_t inj_i = '0,
+    output logic inj_done_o
 );
 
   `include "mdl_assert.svh"
@@ -243,11 +247,23 @@ module mdl_wb
   end
 
   // Line data, written one word per bank by the line mover
+  logic                       inj_word;
+  code_t [WORDS_PER_LINE-1:0] word_flip;
+
+  assign inj_word = inj_i.arm && (inj_i.target == INJ_QUEUE) && (inj_i.target_queue == INJ_WB_BUFFER) &&
+      line_rd_i[inj_i.bank].valid && (line_rd_i[inj_i.bank].dest == RD_TO_WB);
+  assign inj_done_o = inj_word;
+
+  always_comb begin
+    word_flip = '0;
+    word_flip[inj_i.bank] = inj_word ? (inj_i.double_bit ? code_t'(3) : code_t'(1)) : '0;
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < WB_ENTRIES; slot++) begin
       for (int unsigned word = 0; word < WORDS_PER_LINE; word++) begin
         if (word_in[slot][word]) begin
-          data_q[slot][word] <= line_rd_i[word].data;
+          data_q[slot][word] <= line_rd_i[word].data ^ word_flip[word];
         end
       end
     end
