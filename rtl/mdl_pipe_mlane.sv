@@ -97,11 +97,13 @@ module mdl_pipe_mlane
     plru_t                     plru;
   } s3_t;
 
+  // The tags travel to S4, where the owner's read way picks the victim's tag. In
+  // S3 that pick would sit behind the owner's victim choice.
   typedef struct packed {
-    pass_t         pass;
-    m_act_t        act;
-    tag_t          rd_tag;
-    ras_scrub_wr_t scrub;
+    pass_t                     pass;
+    m_act_t                    act;
+    tag_t [NUM_WAYS-1:0]       tags;
+    ras_scrub_wr_t             scrub;
   } s4_t;
 
   logic active_q;
@@ -165,10 +167,16 @@ module mdl_pipe_mlane
   assign fill_free = set_free(set_of_line(m_fill_req_i.line), holder_valid, holder_set);
   assign ras_free = set_free(set_of_line(m_ras_req_i.line), holder_valid, holder_set);
 
-  // Snoops first, then fills, then the error unit's scrubs and repairs
+  // Snoops first, then fills, then the error unit's scrubs and repairs. A fill
+  // yields to an error-unit pass for its own set, because it would only replay
+  // on the bad way and could keep the repair out for good.
+  logic ras_same_set;
+
+  assign ras_same_set = m_ras_req_i.valid &&
+      (set_of_line(m_ras_req_i.line) == set_of_line(m_fill_req_i.line));
   assign m_snp_ready_o = room && snp_free;
   assign snp_take = m_snp_req_i.valid && m_snp_ready_o;
-  assign m_fill_ready_o = room && fill_free && !snp_take;
+  assign m_fill_ready_o = room && fill_free && !snp_take && !ras_same_set;
   assign fill_take = m_fill_req_i.valid && m_fill_ready_o;
   assign m_ras_ready_o = room && ras_free && !snp_take && !fill_take;
   assign ras_take = m_ras_req_i.valid && m_ras_ready_o;
@@ -269,13 +277,10 @@ module mdl_pipe_mlane
   always_comb begin
     s4_d.pass        = s3_q.pass;
     s4_d.act         = s3_act;
-    s4_d.rd_tag      = '0;
     s4_d.scrub       = scrub_i;
     s4_d.scrub.valid = s3_scrub && scrub_gnt_i;
     for (int way = 0; way < NUM_WAYS; way++) begin
-      if (s3_act.rd_way == way_t'(way)) begin
-        s4_d.rd_tag = s3_q.ways[way].tag;
-      end
+      s4_d.tags[way] = s3_q.ways[way].tag;
     end
   end
 
@@ -286,6 +291,16 @@ module mdl_pipe_mlane
   logic s4_apply;
   logic s4_move;
   logic s4_done;
+  tag_t s4_rd_tag;
+
+  always_comb begin
+    s4_rd_tag = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (s4_q.act.rd_way == way_t'(way)) begin
+        s4_rd_tag = s4_q.tags[way];
+      end
+    end
+  end
 
   assign s4_apply = s4_q.pass.valid && !s4_q.act.replay;
   assign s4_move  = s4_apply && (s4_q.act.rd_line || s4_q.act.wr_line);
@@ -303,7 +318,7 @@ module mdl_pipe_mlane
     wb_alloc_o       = '0;
     wb_alloc_o.valid = s4_apply && s4_q.act.rd_line && (s4_q.act.rd_dest == RD_TO_WB);
     wb_alloc_o.slot  = s4_q.act.rd_slot;
-    wb_alloc_o.line  = {s4_q.rd_tag, s4_q.pass.line[SET_W-1:0]};
+    wb_alloc_o.line  = {s4_rd_tag, s4_q.pass.line[SET_W-1:0]};
   end
 
   assign rel_valid_o = s4_apply && s4_q.act.release_line;
