@@ -1,4 +1,9 @@
-// Replay storage of one lane, a flop queue that takes several pushes a cycle
+// Replay storage of one lane, a flop queue that takes several pushes a cycle.
+// Pushes land in a register of one place per push port and are packed into the
+// storage in the next cycle, so the packing never waits on the late replay
+// decisions of the lane. The landing places count as queued and are popped
+// directly while the storage is empty, so a replay is not delayed by the extra
+// register.
 module mdl_pipe_replay_q #(
     parameter  int unsigned WIDTH      = 8,
     parameter  int unsigned DEPTH      = 6,
@@ -18,15 +23,20 @@ module mdl_pipe_replay_q #(
 
   `include "mdl_assert.svh"
 
-  logic [  DEPTH-1:0][WIDTH-1:0] storage_q;
-  logic [  PTR_W-1:0]            head_q;
-  logic [  PTR_W-1:0]            head_d;
-  logic [  PTR_W-1:0]            tail_q;
-  logic [  PTR_W-1:0]            tail_d;
-  logic [COUNT_W-1:0]            count_q;
-  logic [COUNT_W-1:0]            count_d;
-  logic [COUNT_W-1:0]            num_push;
-  logic                          pop;
+  localparam int unsigned PORT_W = (PUSH_PORTS > 1) ? $clog2(PUSH_PORTS) : 1;
+
+  logic [     DEPTH-1:0][WIDTH-1:0] storage_q;
+  logic [     PTR_W-1:0]            head_q;
+  logic [     PTR_W-1:0]            head_d;
+  logic [     PTR_W-1:0]            tail_q;
+  logic [     PTR_W-1:0]            tail_d;
+  logic [   COUNT_W-1:0]            count_q;
+  logic [   COUNT_W-1:0]            count_d;
+  logic [   COUNT_W-1:0]            level_q;
+  logic [   COUNT_W-1:0]            level_d;
+  logic [   COUNT_W-1:0]            num_push;
+  logic [PUSH_PORTS-1:0]            land_valid_q;
+  logic [PUSH_PORTS-1:0][WIDTH-1:0] land_data_q;
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] ptr, logic [COUNT_W-1:0] step);
     logic [PTR_W+COUNT_W-1:0] sum;
@@ -37,19 +47,55 @@ module mdl_pipe_replay_q #(
     return sum[PTR_W-1:0];
   endfunction
 
-  assign pop_valid_o = (count_q != '0);
+  // Oldest landing place, which is the head while the storage is empty
+  logic              stored;
+  logic [PORT_W-1:0] land_first;
+  logic [ WIDTH-1:0] head_data;
+
   always_comb begin
-    pop_data_o = storage_q[0];
-    for (int entry = 1; entry < DEPTH; entry++) begin
-      if (head_q == PTR_W'(entry)) begin
-        pop_data_o = storage_q[entry];
+    land_first = '0;
+    for (int port = PUSH_PORTS - 1; port >= 0; port--) begin
+      if (land_valid_q[port]) begin
+        land_first = PORT_W'(port);
       end
     end
   end
-  assign count_o = count_q;
-  assign pop     = pop_valid_o && pop_ready_i;
 
-  // Pushes land in port order from the tail
+  always_comb begin
+    head_data = storage_q[0];
+    for (int entry = 1; entry < DEPTH; entry++) begin
+      if (head_q == PTR_W'(entry)) begin
+        head_data = storage_q[entry];
+      end
+    end
+  end
+
+  // The level counts the storage and the landing places together
+  assign stored      = count_q != '0;
+  assign pop_valid_o = level_q != '0;
+  assign pop_data_o  = stored ? head_data : land_data_q[land_first];
+  assign count_o     = level_q;
+
+  // Landing places move to the storage, except one popped directly
+  logic                  pop;
+  logic                  pop_stored;
+  logic [PUSH_PORTS-1:0] move_valid;
+  logic [   COUNT_W-1:0] num_move;
+
+  assign pop        = pop_valid_o && pop_ready_i;
+  assign pop_stored = pop && stored;
+
+  always_comb begin
+    move_valid = land_valid_q;
+    if (pop && !stored) begin
+      move_valid[land_first] = 1'b0;
+    end
+    num_move = '0;
+    for (int port = 0; port < PUSH_PORTS; port++) begin
+      num_move = num_move + COUNT_W'(move_valid[port]);
+    end
+  end
+
   always_comb begin
     num_push = '0;
     for (int port = 0; port < PUSH_PORTS; port++) begin
@@ -57,37 +103,59 @@ module mdl_pipe_replay_q #(
     end
   end
 
-  assign head_d  = pop ? advance(head_q, COUNT_W'(1)) : head_q;
-  assign tail_d  = advance(tail_q, num_push);
-  assign count_d = count_q + num_push - COUNT_W'(pop);
+  assign head_d  = pop_stored ? advance(head_q, COUNT_W'(1)) : head_q;
+  assign tail_d  = advance(tail_q, num_move);
+  assign count_d = count_q + num_move - COUNT_W'(pop_stored);
+  assign level_d = level_q + num_push - COUNT_W'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      level_q      <= '0;
+      land_valid_q <= '0;
     end else begin
-      head_q  <= head_d;
-      tail_q  <= tail_d;
-      count_q <= count_d;
+      head_q       <= head_d;
+      tail_q       <= tail_d;
+      count_q      <= count_d;
+      level_q      <= level_d;
+      land_valid_q <= push_valid_i;
     end
   end
 
+  // Landing places take every port's data, valid or not
+  always_ff @(posedge clk_i) begin
+    land_data_q <= push_data_i;
+  end
+
+  // Moves land in port order from the tail
   always_ff @(posedge clk_i) begin
     logic [COUNT_W-1:0] offset;
     offset = '0;
     for (int port = 0; port < PUSH_PORTS; port++) begin
-      if (push_valid_i[port]) begin
-        storage_q[advance(tail_q, offset)] <= push_data_i[port];
+      if (move_valid[port]) begin
+        storage_q[advance(tail_q, offset)] <= land_data_q[port];
         offset = offset + COUNT_W'(1);
       end
     end
   end
 
 `ifndef SYNTHESIS
-  `MDL_ASSERT(replay_no_overflow, 32'(count_q) + 32'(num_push) - 32'(pop) <= DEPTH)
-  `MDL_ASSERT(replay_count_range, count_q <= COUNT_W'(DEPTH))
-  `MDL_ASSERT(replay_pop_when_valid, pop_ready_i && pop_valid_o |-> count_q != '0)
+  logic [COUNT_W-1:0] land_count;
+
+  always_comb begin
+    land_count = '0;
+    for (int port = 0; port < PUSH_PORTS; port++) begin
+      land_count = land_count + COUNT_W'(land_valid_q[port]);
+    end
+  end
+
+  `MDL_ASSERT(replay_no_overflow, 32'(level_q) + 32'(num_push) - 32'(pop) <= DEPTH)
+  `MDL_ASSERT(replay_storage_range, 32'(count_q) + 32'(num_move) - 32'(pop_stored) <= DEPTH)
+  `MDL_ASSERT(replay_count_range, level_q <= COUNT_W'(DEPTH))
+  `MDL_ASSERT(replay_level_sum, level_q == count_q + land_count)
+  `MDL_ASSERT(replay_pop_when_valid, pop_ready_i && pop_valid_o |-> level_q != '0)
 `endif
 
 endmodule
