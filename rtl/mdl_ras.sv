@@ -430,6 +430,8 @@ module mdl_ras
   // ---------------------------------------------------------------------------
 
   id_event_t                wd_release_req;
+  id_event_t                wd_release_q;
+  id_event_t                wd_release_d;
   logic      [READ_IDS-1:0] quarantine;
 
   mdl_ras_watchdog u_watchdog (
@@ -578,6 +580,18 @@ module mdl_ras
     end
   end
 
+  // A release still on its way to the watchdog already reads as done
+  logic [READ_IDS-1:0] quarantine_read;
+
+  always_comb begin
+    quarantine_read = quarantine;
+    for (int id = 0; id < READ_IDS; id++) begin
+      if (wd_release_q.valid && (wd_release_q.id == id_t'(id))) begin
+        quarantine_read[id] = 1'b0;
+      end
+    end
+  end
+
   // ERR_INFO fields
   always_comb begin
     info_read    = '0;
@@ -608,8 +622,8 @@ module mdl_ras
       REG_ERR_LEVEL:        apb_rdata_o = data_t'(level);
       REG_WD_RELEASE:       apb_rdata_o = '0;
       REG_LOST_RELEASE:     apb_rdata_o = {release_busy, 31'b0};
-      REG_WD_QUARANTINE_LO: apb_rdata_o = quarantine[31:0];
-      REG_WD_QUARANTINE_HI: apb_rdata_o = data_t'(quarantine[READ_IDS-1:32]);
+      REG_WD_QUARANTINE_LO: apb_rdata_o = quarantine_read[31:0];
+      REG_WD_QUARANTINE_HI: apb_rdata_o = data_t'(quarantine_read[READ_IDS-1:32]);
       REG_LOST_COUNT:       apb_rdata_o = data_t'(lost_count);
       default: begin
         apb_mapped_o = sel_counter;
@@ -633,11 +647,23 @@ module mdl_ras
   // Releases and the shared counter clear
   assign count_clear = access_write && (paddr_i == REG_CNT_CLEAR) && pstrb_i[0] && pwdata_i[0];
 
+  // A release reaches the watchdog a cycle after the APB write, which keeps the
+  // address decode off the per-ID quarantine update
   always_comb begin
-    wd_release_req       = '0;
-    wd_release_req.valid = access_write && (paddr_i == REG_WD_RELEASE) && pstrb_i[0];
-    wd_release_req.id    = pwdata_i[ID_W-1:0];
+    wd_release_d       = '0;
+    wd_release_d.valid = access_write && (paddr_i == REG_WD_RELEASE) && pstrb_i[0];
+    wd_release_d.id    = pwdata_i[ID_W-1:0];
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wd_release_q <= '0;
+    end else begin
+      wd_release_q <= wd_release_d;
+    end
+  end
+
+  assign wd_release_req = wd_release_q;
 
   assign release_set = pwdata_i[SET_W-1:0] & SET_MASK;
   assign release_way = pstrb_i[1] ? pwdata_i[8+:WAY_W] : '0;
