@@ -2,7 +2,7 @@
 // Every snoop waits in one of eight entries, takes one maintenance-lane pass and answers
 // in S3 with the state change, a dirty-line read or a copy from the write-back buffer.
 // Snoops to one line pass in arrival order, and the response leaves once the pass is done.
-// Dirty data are corrected word by word as they arrive, so the response only selects them.
+// Dirty data are kept as code words and corrected as each beat of the response is built.
 module mdl_snp
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -70,7 +70,7 @@ module mdl_snp
   entry_mask_t                                         has_data_d;
   word_mask_t   [SNPQ_ENTRIES-1:0]                     words_q;
   word_mask_t   [SNPQ_ENTRIES-1:0]                     words_d;
-  word_t        [SNPQ_ENTRIES-1:0][WORDS_PER_LINE-1:0] data_q;
+  code_t        [SNPQ_ENTRIES-1:0][WORDS_PER_LINE-1:0] data_q;
   word_mask_t   [SNPQ_ENTRIES-1:0]                     poison_q;
 
   entry_mask_t                                         free;
@@ -371,9 +371,29 @@ module mdl_snp
   assign next_idx  = beat1_pending_q ? out_idx_q : entry_index(resp_gnt);
   assign next_beat = beat1_pending_q;
 
+  // Words are kept as code words and corrected on the way out. A word that cannot
+  // be corrected keeps its raw data and is sent poisoned.
   for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
-    assign beat_data[word*WORD_W+:WORD_W] = data_q[next_idx][{next_beat, 2'(word)}];
-    assign beat_poison[word]              = poison_q[next_idx][{next_beat, 2'(word)}];
+    code_t code;
+    word_t corrected;
+    logic  uncorrectable;
+
+    assign code = data_q[next_idx][{next_beat, 2'(word)}];
+
+    // ue_o already covers the poison code
+    /* verilator lint_off PINCONNECTEMPTY */
+    mdl_secded_dec u_dec (
+        .code_i    (code),
+        .data_o    (corrected),
+        .syndrome_o(),
+        .ce_o      (),
+        .ue_o      (uncorrectable),
+        .poison_o  ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign beat_data[word*WORD_W+:WORD_W] = uncorrectable ? code[WORD_W-1:0] : corrected;
+    assign beat_poison[word] = uncorrectable || poison_q[next_idx][{next_beat, 2'(word)}];
   end
 
   always_comb begin
@@ -501,58 +521,17 @@ module mdl_snp
     end
   end
 
-  // Line data from the line mover or the write-back buffer, corrected on the way in. A word
-  // that cannot be corrected keeps its raw data and is sent poisoned. A lost line has no data
-  // and every word is poisoned.
-  word_t      [WORDS_PER_LINE-1:0] mover_data;
-  word_mask_t                      mover_bad;
-  word_t      [WORDS_PER_LINE-1:0] buffer_data;
-  word_mask_t                      buffer_bad;
-
-  for (genvar word = 0; word < WORDS_PER_LINE; word++) begin : g_word_in
-    word_t mover_corrected;
-    logic  mover_uncorrectable;
-    word_t buffer_corrected;
-    logic  buffer_uncorrectable;
-
-    // ue_o already covers the poison code
-    /* verilator lint_off PINCONNECTEMPTY */
-    mdl_secded_dec u_mover_dec (
-        .code_i    (line_rd_i[word].data),
-        .data_o    (mover_corrected),
-        .syndrome_o(),
-        .ce_o      (),
-        .ue_o      (mover_uncorrectable),
-        .poison_o  ()
-    );
-
-    mdl_secded_dec u_buffer_dec (
-        .code_i    (wb_rd_data_i[word]),
-        .data_o    (buffer_corrected),
-        .syndrome_o(),
-        .ce_o      (),
-        .ue_o      (buffer_uncorrectable),
-        .poison_o  ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    assign mover_data[word]  = mover_uncorrectable ? line_rd_i[word].data[WORD_W-1:0]
-                                                   : mover_corrected;
-    assign mover_bad[word] = mover_uncorrectable;
-    assign buffer_data[word] = buffer_uncorrectable ? wb_rd_data_i[word][WORD_W-1:0]
-                                                    : buffer_corrected;
-    assign buffer_bad[word] = buffer_uncorrectable;
-  end
-
+  // Line data from the line mover or the write-back buffer, kept as code words. A
+  // lost line has no data and every word is marked poisoned.
   always_ff @(posedge clk_i) begin
     for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
       for (int unsigned word = 0; word < WORDS_PER_LINE; word++) begin
         if (word_in[entry][word]) begin
-          data_q[entry][word]   <= mover_data[word];
-          poison_q[entry][word] <= mover_bad[word];
+          data_q[entry][word]   <= line_rd_i[word].data;
+          poison_q[entry][word] <= 1'b0;
         end else if (s3_mine && (s3_idx == entry_idx_t'(entry)) && (take_buffer || take_lost)) begin
-          data_q[entry][word]   <= take_lost ? '0 : buffer_data[word];
-          poison_q[entry][word] <= take_lost || buffer_bad[word];
+          data_q[entry][word]   <= take_lost ? '0 : wb_rd_data_i[word];
+          poison_q[entry][word] <= take_lost;
         end
       end
     end
