@@ -85,6 +85,11 @@ module mdl_l1d
   perf_evt_t                                                      perf;
   inj_t                                                           inj;
   logic                                                           inj_done;
+  logic                                                           arr_inj_done;
+  logic                                                           mshr_inj_done;
+  logic                                                           rq_inj_done;
+  logic                                                           fill_inj_done;
+  logic                                                           wb_inj_done;
 
   // Prefetcher
   pf_train_t                   [  NUM_LD_PORTS-1:0]               pf_train;
@@ -211,10 +216,11 @@ module mdl_l1d
   logic                                                           mshr_view_error;
   logic                                                           wb_hdr_clean;
 
-  // Outputs for retry-queue entries that failed parity, for the MSHR file's
-  // early search and for the AMO sequencer, which no unit takes yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                           rq_inj_error;
+
+  // Outputs for the MSHR file's early search and for the AMO sequencer, which
+  // no unit takes yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                        [NUM_CORE_LANES-1:0]               wb_lane_hit;
   logic                                                           wb_amo_hit;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -257,6 +263,7 @@ module mdl_l1d
       .rq_hit_o       (rq_hit),
       .fill_busy_i    (fill_busy),
       .rq_inj_i       (rq_inj),
+      .rq_inj_error_i (rq_inj_error),
       .rq_inj_ready_o (rq_inj_ready),
       .fill_ret_i     (fill_ret),
       .st_done_i      (st_done),
@@ -301,7 +308,7 @@ module mdl_l1d
       .bank_req_i   (bank_req),
       .bank_rdata_o (bank_rdata),
       .inj_i        (inj),
-      .inj_done_o   (inj_done)
+      .inj_done_o   (arr_inj_done)
   );
 
   mdl_mshr #(
@@ -342,7 +349,9 @@ module mdl_l1d
       .untracked_cnt_i (untracked_cnt),
       .free_ids_i      (free_ids),
       .perf_o          (mshr_perf),
-      .ras_par_o       (mshr_ras_par)
+      .ras_par_o       (mshr_ras_par),
+      .inj_i           (inj),
+      .inj_done_o      (mshr_inj_done)
   );
 
   mdl_rq #(
@@ -359,7 +368,9 @@ module mdl_l1d
       .inj_o         (rq_inj),
       .inj_error_o   (rq_inj_error),
       .inj_ready_i   (rq_inj_ready),
-      .ras_par_o     (rq_ras_par)
+      .ras_par_o     (rq_ras_par),
+      .inj_i         (inj),
+      .inj_done_o    (rq_inj_done)
   );
 
   mdl_link #(
@@ -440,7 +451,9 @@ module mdl_l1d
       .ack_valid_o    (ack_valid),
       .ack_id_o       (ack_id),
       .ack_ready_i    (ack_ready),
-      .fill_busy_o    (fill_busy)
+      .fill_busy_o    (fill_busy),
+      .inj_i          (inj),
+      .inj_done_o     (fill_inj_done)
   );
 
   mdl_wb u_wb (
@@ -469,8 +482,13 @@ module mdl_l1d
       .beat_poison_o(wb_beat_poison),
       .ack_i        (wb_ack),
       .release_o    (wb_release),
-      .amo_hit_o    (wb_amo_hit)
+      .amo_hit_o    (wb_amo_hit),
+      .inj_i        (inj),
+      .inj_done_o   (wb_inj_done)
   );
+
+  // One target is armed at a time, so at most one unit applies the injection
+  assign inj_done = arr_inj_done || mshr_inj_done || rq_inj_done || fill_inj_done || wb_inj_done;
 
   mdl_snp u_snp (
       .clk_i       (clk_i),
