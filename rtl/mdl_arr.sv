@@ -22,7 +22,10 @@ module mdl_arr
     input  tag_wr_t    [          1:0]               tag_wr_i,
     input  bank_req_t  [NUM_BANKS-1:0]               bank_req_i,
     output code_t      [NUM_BANKS-1:0]               bank_rdata_o,
+    // The queue targets belong to other units
+    /* verilator lint_off UNUSEDSIGNAL */
     input  inj_t                                     inj_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                     inj_done_o
 );
 
