@@ -828,9 +828,9 @@ word, or bits 0 and 1 with DOUBLE.
      - the access replays and the way is repaired, or the way is lost
      - tag or state parity, lost way
    * - MSHR entry
-     - the check bit of the lowest busy entry that is written neither in this
-       cycle nor in the one before. The injection waits until such an entry
-       exists, so with one miss outstanding it lands on that miss.
+     - the check of the lowest-numbered busy entry, which then fails until
+       the entry is freed. The injection waits while no entry is busy, so with
+       one miss outstanding it lands on that miss.
      - the entry's loads and pending store are answered ERROR at its Data
        response and nothing is installed
      - MSHR parity, unit 6, address the entry's line, info the entry's index
@@ -857,8 +857,10 @@ word, or bits 0 and 1 with DOUBLE.
        Single: none.
 
 A parity check cannot see two flips, so DOUBLE has no effect for the MSHR and
-retry-queue targets, whose check bit is inverted once. The injected entry's
-fields are left intact, so its record carries its true line.
+retry-queue targets, whose check is inverted once. The injected entry's fields
+are left intact, so its record carries its true line. An MSHR entry fails its
+check from the first cycle in which it is not being written, normally the
+cycle after the injection.
 
 The counters count events of the cache. Several events can occur in one cycle
 and all are counted. The counters are cleared by reset and by CNT_CLEAR.
