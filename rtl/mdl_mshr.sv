@@ -792,8 +792,9 @@ module mdl_mshr
     end
   end
 
-  // Injection marks the lowest busy entry, whose check then fails until the entry is freed.
-  // The mark stays through later writes of the entry, which recompute its check bit.
+  // Injection marks the lowest busy entry whose Data has not begun to arrive, so the failure
+  // is seen by its fill pass. The check then fails until the entry is freed, and the mark stays
+  // through later writes of the entry, which recompute its check bit.
   logic                    inj_armed;
   logic [MSHR_ENTRIES-1:0] inj_pick;
 
@@ -802,7 +803,7 @@ module mdl_mshr
   always_comb begin
     inj_pick = '0;
     for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
-      if (valid[idx]) begin
+      if (valid[idx] && (entry_q[idx].phase inside {PHASE_UNSENT, PHASE_SENT})) begin
         inj_pick = '0;
         inj_pick[idx] = inj_armed;
       end
