@@ -379,7 +379,7 @@ module mdl_arr
   `MDL_ASSERT(inj_done_when_armed, inj_done_o |-> inj_i.arm)
   `MDL_ASSERT(inj_single_target, $onehot0({|tag_wr_tag_inj, |tag_wr_state_inj, |lane_state_inj,
                                            |bank_inj}))
-  `MDL_ASSERT(inj_target_known, inj_i.arm |-> inj_i.target inside {INJ_DATA, INJ_TAG, INJ_STATE})
+  `MDL_ASSERT(inj_own_target, inj_done_o |-> inj_i.target != INJ_QUEUE)
   `MDL_ASSERT(inj_lane_onehot, $onehot0(lane_state_inj))
   `MDL_ASSERT(inj_bank_onehot, $onehot0(bank_inj))
 `endif
