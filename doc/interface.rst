@@ -828,9 +828,10 @@ word, or bits 0 and 1 with DOUBLE.
      - the access replays and the way is repaired, or the way is lost
      - tag or state parity, lost way
    * - MSHR entry
-     - the check of the lowest-numbered busy entry, which then fails until
-       the entry is freed. The injection waits while no entry is busy, so with
-       one miss outstanding it lands on that miss.
+     - the check of the lowest-numbered busy entry whose Data response has
+       not begun to arrive. The check then fails until the entry is freed.
+       The injection waits while no entry qualifies, so with one miss
+       outstanding it lands on that miss.
      - the entry's loads and pending store are answered ERROR at its Data
        response and nothing is installed
      - MSHR parity, unit 6, address the entry's line, info the entry's index
