@@ -89,7 +89,22 @@ module mdl_ras_records
   // Counters and causes
   // ---------------------------------------------------------------------------
 
+  // Increments are added a cycle after their events, which keeps the candidate
+  // count off the counters' adders. An increment from the cycle of a clear is
+  // dropped with the clear, as it would have been without the register.
   logic [NUM_CLASSES-1:0][APB_DATA_W-1:0] counter_q;
+  logic [NUM_CLASSES-1:0][ CNT_INC_W-1:0] count_inc_q;
+  logic                                   count_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_inc_q   <= '0;
+      count_clear_q <= 1'b0;
+    end else begin
+      count_inc_q   <= count_inc_i;
+      count_clear_q <= count_clear_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,8 +113,8 @@ module mdl_ras_records
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (count_clear_i) begin
           counter_q[cls] <= '0;
-        end else begin
-          counter_q[cls] <= counter_q[cls] + APB_DATA_W'(count_inc_i[cls]);
+        end else if (!count_clear_q) begin
+          counter_q[cls] <= counter_q[cls] + APB_DATA_W'(count_inc_q[cls]);
         end
       end
     end
