@@ -76,20 +76,17 @@ module mdl_pipe_replay_q #(
   assign pop_data_o  = stored ? head_data : land_data_q[land_first];
   assign count_o     = level_q;
 
-  // Landing places move to the storage, except one popped directly
+  // Every landing place moves to the storage. One popped directly lands at the
+  // head, which the pop then passes, so the storage write never waits on the
+  // pop.
   logic                  pop;
-  logic                  pop_stored;
   logic [PUSH_PORTS-1:0] move_valid;
   logic [   COUNT_W-1:0] num_move;
 
   assign pop        = pop_valid_o && pop_ready_i;
-  assign pop_stored = pop && stored;
+  assign move_valid = land_valid_q;
 
   always_comb begin
-    move_valid = land_valid_q;
-    if (pop && !stored) begin
-      move_valid[land_first] = 1'b0;
-    end
     num_move = '0;
     for (int port = 0; port < PUSH_PORTS; port++) begin
       num_move = num_move + COUNT_W'(move_valid[port]);
@@ -103,9 +100,9 @@ module mdl_pipe_replay_q #(
     end
   end
 
-  assign head_d  = pop_stored ? advance(head_q, COUNT_W'(1)) : head_q;
+  assign head_d  = pop ? advance(head_q, COUNT_W'(1)) : head_q;
   assign tail_d  = advance(tail_q, num_move);
-  assign count_d = count_q + num_move - COUNT_W'(pop_stored);
+  assign count_d = count_q + num_move - COUNT_W'(pop);
   assign level_d = level_q + num_push - COUNT_W'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,7 +149,8 @@ module mdl_pipe_replay_q #(
   end
 
   `MDL_ASSERT(replay_no_overflow, 32'(level_q) + 32'(num_push) - 32'(pop) <= DEPTH)
-  `MDL_ASSERT(replay_storage_range, 32'(count_q) + 32'(num_move) - 32'(pop_stored) <= DEPTH)
+  `MDL_ASSERT(replay_storage_range, 32'(count_q) + 32'(num_move) <= DEPTH)
+  `MDL_ASSERT(replay_direct_pop_at_head, pop && !stored |-> head_q == tail_q)
   `MDL_ASSERT(replay_count_range, level_q <= COUNT_W'(DEPTH))
   `MDL_ASSERT(replay_level_sum, level_q == count_q + land_count)
   `MDL_ASSERT(replay_pop_when_valid, pop_ready_i && pop_valid_o |-> level_q != '0)
