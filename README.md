@@ -144,15 +144,11 @@ it.
   over `rtl/`, with the exclusions and their reasons in
   `dv/coverage_exclusions.txt`, but it fails: none of the 40 cover points of
   `dv/cover_points.list` is written in the testbench yet.
-- The retry queue flags an entry that fails parity, but the pipeline does not
-  yet answer such an injected op ERROR.
-- A fill pass that meets a tag or state parity error in its set replays, and
-  fills rank ahead of the repair pass in the maintenance lane, so a fill can
-  hold off the repair of its set. Snoops have a hold for this case and fills
-  do not yet.
-- An MSHR parity record reads the entry's line one cycle after the error is
-  found, so an entry freed and reused in that cycle gives a record with the new
-  line.
+- A word that the fill buffer corrects for a merged load, or answers ERROR
+  for, logs no record, and neither does a word that the write-back buffer
+  corrects on its way out. Both show up only where the word is read again
+  (the installed line, or a poisoned write-back), as the interface
+  specification's injection table states.
 
 ## Mutation testing
 
