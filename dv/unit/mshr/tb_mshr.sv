@@ -67,6 +67,10 @@ module tb_mshr
   logic                                view_error;
   ras_entry_evt_t                      mshr_par;
   ras_entry_evt_t                      rq_par;
+  inj_t                                mshr_inj;
+  inj_t                                rq_inj_ctrl;
+  logic                                mshr_inj_done;
+  logic                                rq_inj_done;
 
   // Early search inputs
   line_event_t    [NUM_CORE_LANES-1:0] lane_line;
@@ -116,7 +120,9 @@ module tb_mshr
       .untracked_cnt_i (untracked_cnt),
       .free_ids_i      (free_ids),
       .perf_o          (perf),
-      .ras_par_o       (mshr_par)
+      .ras_par_o       (mshr_par),
+      .inj_i           (mshr_inj),
+      .inj_done_o      (mshr_inj_done)
   );
 
   mdl_rq #(
@@ -133,7 +139,9 @@ module tb_mshr
       .inj_o         (inj),
       .inj_error_o   (inj_error),
       .inj_ready_i   (inj_ready),
-      .ras_par_o     (rq_par)
+      .ras_par_o     (rq_par),
+      .inj_i         (rq_inj_ctrl),
+      .inj_done_o    (rq_inj_done)
   );
 
   // An untracked fill's pass views and claims the entry that the maintenance-lane search finds,
@@ -764,6 +772,7 @@ module tb_mshr
     probe_hit   = m_hit;
     probe_entry = m_entry;
     apply_decisions();
+    inject_pick();
     check_limits();
     expect_decisions();
     link_edge();
@@ -793,14 +802,45 @@ module tb_mshr
   int                           mshr_record_count;
   int                           rq_record_count;
 
+  // Injections through the register port, pulsed for one cycle. An injected MSHR entry fails
+  // its check at the first edge at which it is not written, unless it is freed first.
+  bit                           inject_on;
+  int                           mshr_inj_pick;
+  bit                           rq_inj_pulse;
+  bit        [MSHR_ENTRIES-1:0] inj_pending;
+  bit        [MSHR_ENTRIES-1:0] inj_due;
+  line_t     [MSHR_ENTRIES-1:0] inj_line;
+  int                           mshr_inj_count;
+  int                           rq_inj_count;
+
   // Values forced for one cycle, kept static for the force
   logic      [MSHR_ENTRIES-1:0] forced_parity;
   rq_entry_t [  RQ_ENTRIES-1:0] forced_queue;
 
   // Flips are forced while the engine drives, and let go when it observes, before the edge
   task automatic parity_drive();
-    mshr_flip = -1;
-    rq_flip   = -1;
+    mshr_flip     = -1;
+    rq_flip       = -1;
+    mshr_inj_pick = -1;
+    rq_inj_pulse  = 1'b0;
+    mshr_inj      = '0;
+    rq_inj_ctrl   = '0;
+    if (inject_on && parity_on && (cycle % parity_period) == parity_period / 2 &&
+        inj_pending == '0 && inj_due == '0) begin
+      if ($urandom_range(1)) begin
+        mshr_inj              = '0;
+        mshr_inj.arm          = 1'b1;
+        mshr_inj.target       = INJ_QUEUE;
+        mshr_inj.target_queue = INJ_MSHR;
+        mshr_inj.double_bit   = 1'($urandom_range(1));
+      end else begin
+        rq_inj_ctrl              = '0;
+        rq_inj_ctrl.arm          = 1'b1;
+        rq_inj_ctrl.target       = INJ_QUEUE;
+        rq_inj_ctrl.target_queue = INJ_RQ;
+        rq_inj_pulse             = 1'b1;
+      end
+    end
     if (!parity_on || (cycle % parity_period) != 0) begin
       return;
     end
@@ -832,6 +872,19 @@ module tb_mshr
         forced_queue[rq_flip].par = !forced_queue[rq_flip].par;
         force u_rq.entry_q = forced_queue;
         rq_model[rq_flip].bad = 1'b1;
+      end
+    end
+  endtask
+
+  // The model's entries match the design's once the previous cycle's decisions are applied,
+  // and before this cycle's events change them
+  task automatic inject_pick();
+    mshr_inj_pick = -1;
+    if (mshr_inj.arm) begin
+      for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
+        if (entries[idx].valid && entries[idx].phase inside {P_UNSENT, P_SENT}) begin
+          mshr_inj_pick = idx;
+        end
       end
     end
   endtask
@@ -868,6 +921,43 @@ module tb_mshr
         end
       end
     end
+    // Register-port injection into the MSHR file
+    if (mshr_inj_done !== (mshr_inj_pick >= 0)) begin
+      fail($sformatf("MSHR injection done %b, the model picks entry %0d", mshr_inj_done,
+                     mshr_inj_pick));
+    end else if (mshr_inj_pick >= 0) begin
+      if (!u_mshr.inj_pick[mshr_inj_pick]) begin
+        fail($sformatf("MSHR injection landed off entry %0d", mshr_inj_pick));
+      end
+      mshr_inj_count++;
+      inj_pending[mshr_inj_pick] = 1'b1;
+    end
+    // The check fails in the cycle after an edge at which the entry was not written, and the
+    // entry is marked from the edge after that, unless it was freed in between
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (inj_due[idx]) begin
+        inj_due[idx] = 1'b0;
+        if (!entries[idx].bad) begin
+          record_t want;
+          want.index = idx;
+          want.line  = inj_line[idx];
+          mshr_records.push_back(want);
+          if (!u_mshr.taken[idx] && !u_mshr.retire_now[idx]) begin
+            entries[idx].bad = 1'b1;
+          end
+        end
+      end
+      if (inj_pending[idx]) begin
+        if (u_mshr.taken[idx] || u_mshr.retire_now[idx]) begin
+          inj_pending[idx] = 1'b0;
+        end else if (!u_mshr.written_d[idx]) begin
+          inj_pending[idx] = 1'b0;
+          inj_due[idx]     = 1'b1;
+          inj_line[idx]    = entries[idx].line;
+        end
+      end
+    end
+
     if (mshr_flip >= 0) begin
       record_t want;
       release u_mshr.parity_q;
@@ -1569,7 +1659,14 @@ module tb_mshr
       end
     end
 
-    // Pushes of this cycle
+    // Pushes of this cycle, the first of them injected when the register port asks
+    if (rq_inj_done !== (rq_inj_pulse && rq_push[0].valid)) begin
+      fail($sformatf("retry-queue injection done %b, armed %b, push %b", rq_inj_done,
+                     rq_inj_pulse, rq_push[0].valid));
+    end
+    if (rq_inj_done === 1'b1) begin
+      rq_inj_count++;
+    end
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       if (rq_push[port].valid) begin
         model_rq_t entry;
@@ -1577,7 +1674,7 @@ module tb_mshr
         entry.op      = rq_push[port].entry.op;
         entry.kind    = rq_push[port].entry.wait_kind;
         entry.wait_id = rq_push[port].entry.wait_id;
-        entry.bad     = 1'b0;
+        entry.bad     = (port == 0) && rq_inj_pulse;
         line          = line_of(entry.op.paddr);
         case (entry.kind)
           WAIT_ENTRY: begin
@@ -1742,6 +1839,8 @@ module tb_mshr
     forced_cycle = -1;
     last_id_done = '0;
     last_release = '0;
+    inj_pending  = '0;
+    inj_due      = '0;
   endtask
 
   task automatic reset_dut();
@@ -1873,9 +1972,14 @@ module tb_mshr
     evict_percent    = 25;
     parity_on        = 1'b1;
     parity_period    = 37;
+    inject_on        = 1'b1;
     run(cycles);
     parity_on = 1'b0;
     drain();
+    if (mshr_inj_count == 0 || rq_inj_count == 0) begin
+      fail($sformatf("%0d MSHR and %0d retry-queue injections landed", mshr_inj_count,
+                     rq_inj_count));
+    end
     if (mshr_records.size() != 0 || rq_records.size() != 0) begin
       fail($sformatf(
            "%0d MSHR and %0d retry-queue parity records missing",
@@ -1886,8 +1990,8 @@ module tb_mshr
     if (mshr_record_count == 0 || rq_record_count == 0) begin
       fail("no parity record of the MSHR file or of the retry queue");
     end
-    $display("tb_mshr: %0d MSHR and %0d retry-queue parity records, %0d demands",
-             mshr_record_count, rq_record_count, demands_done);
+    $display("tb_mshr: %0d MSHR and %0d retry-queue parity records, %0d and %0d injected, %0d demands",
+             mshr_record_count, rq_record_count, mshr_inj_count, rq_inj_count, demands_done);
   endtask
 
   task automatic test_random(int cycles);
