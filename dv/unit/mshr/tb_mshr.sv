@@ -796,6 +796,8 @@ module tb_mshr
   bit                           parity_on;
   int                           parity_period;
   int                           mshr_flip;
+  int                           mshr_flips        [$];
+  int                           burst_count;
   int                           rq_flip;
   record_t                      mshr_records      [$];
   record_t                      rq_records        [$];
@@ -844,6 +846,7 @@ module tb_mshr
     if (!parity_on || (cycle % parity_period) != 0) begin
       return;
     end
+    mshr_flips.delete();
     if ($urandom_range(1)) begin
       int live[$];
       for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
@@ -852,10 +855,18 @@ module tb_mshr
           live.push_back(idx);
         end
       end
-      if (live.size() > 0) begin
-        mshr_flip = live[$urandom_range(live.size()-1)];
+      // Now and then every live entry fails at once, so the records queue up behind the
+      // one-a-cycle port while failed entries are retired and taken again
+      if (live.size() > 1 && $urandom_range(7) == 0) begin
+        mshr_flips = live;
+        burst_count++;
+      end else if (live.size() > 0) begin
+        mshr_flips.push_back(live[$urandom_range(live.size()-1)]);
+      end
+      if (mshr_flips.size() > 0) begin
+        mshr_flip = mshr_flips[0];
         forced_parity = u_mshr.parity_q;
-        forced_parity[mshr_flip] = !forced_parity[mshr_flip];
+        foreach (mshr_flips[i]) forced_parity[mshr_flips[i]] = !forced_parity[mshr_flips[i]];
         force u_mshr.parity_q = forced_parity;
       end
     end else begin
@@ -890,22 +901,22 @@ module tb_mshr
   endtask
 
   task automatic parity_edge();
+    // Records of several failed entries leave lowest entry first, so they are matched by entry
     if (mshr_par.valid) begin
+      int found;
       mshr_record_count++;
-      if (mshr_records.size() == 0) begin
+      found = -1;
+      foreach (mshr_records[i]) begin
+        if (found < 0 && mshr_records[i].index == int'(mshr_par.index)) found = i;
+      end
+      if (found < 0) begin
         fail($sformatf("MSHR parity record of entry %0d with none expected", mshr_par.index));
       end else begin
-        record_t want;
-        want = mshr_records.pop_front();
-        if (int'(mshr_par.index) != want.index || mshr_par.line != want.line) begin
-          fail($sformatf(
-               "MSHR parity record of entry %0d line %h, expected entry %0d line %h",
-               mshr_par.index,
-               mshr_par.line,
-               want.index,
-               want.line
-               ));
+        if (mshr_par.line != mshr_records[found].line) begin
+          fail($sformatf("MSHR parity record of entry %0d line %h, expected line %h",
+                         mshr_par.index, mshr_par.line, mshr_records[found].line));
         end
+        mshr_records.delete(found);
       end
     end
     if (rq_par.valid) begin
@@ -959,12 +970,14 @@ module tb_mshr
     end
 
     if (mshr_flip >= 0) begin
-      record_t want;
       release u_mshr.parity_q;
-      want.index = mshr_flip;
-      want.line  = entries[mshr_flip].line;
-      mshr_records.push_back(want);
-      entries[mshr_flip].bad = 1'b1;
+      foreach (mshr_flips[i]) begin
+        record_t want;
+        want.index = mshr_flips[i];
+        want.line  = entries[mshr_flips[i]].line;
+        mshr_records.push_back(want);
+        entries[mshr_flips[i]].bad = 1'b1;
+      end
     end
     if (rq_flip >= 0) begin
       release u_rq.entry_q;
@@ -1976,6 +1989,9 @@ module tb_mshr
     run(cycles);
     parity_on = 1'b0;
     drain();
+    if (burst_count == 0) begin
+      fail("no burst of MSHR parity errors");
+    end
     if (mshr_inj_count == 0 || rq_inj_count == 0) begin
       fail($sformatf("%0d MSHR and %0d retry-queue injections landed", mshr_inj_count,
                      rq_inj_count));
