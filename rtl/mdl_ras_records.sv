@@ -89,9 +89,10 @@ module mdl_ras_records
   // Counters and causes
   // ---------------------------------------------------------------------------
 
-  // Increments are added a cycle after their events, which keeps the candidate
-  // count off the counters' adders. An increment from the cycle of a clear is
-  // dropped with the clear, as it would have been without the register.
+  // Increments and the clear act a cycle after their events, which keeps the
+  // candidate count and the APB decode off the counters' adders. An increment
+  // from the cycle of a clear is dropped with it, and the counters read 0 while
+  // the clear is on its way.
   logic [NUM_CLASSES-1:0][APB_DATA_W-1:0] counter_q;
   logic [NUM_CLASSES-1:0][ CNT_INC_W-1:0] count_inc_q;
   logic                                   count_clear_q;
@@ -111,16 +112,16 @@ module mdl_ras_records
       counter_q <= '0;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (count_clear_i) begin
+        if (count_clear_q) begin
           counter_q[cls] <= '0;
-        end else if (!count_clear_q) begin
+        end else begin
           counter_q[cls] <= counter_q[cls] + APB_DATA_W'(count_inc_q[cls]);
         end
       end
     end
   end
 
-  assign counter_o = counter_q;
+  assign counter_o = count_clear_q ? '0 : counter_q;
 
   always_comb begin
     cause_o = '0;
