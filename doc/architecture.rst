@@ -121,6 +121,13 @@ fill, the lane's replay slot, the retry queue, the core port, the prefetch
 queue. The port's ready comes from registered state, so a lane taken by an
 internal source shows ready low in that cycle.
 
+The replay slot is a six-entry queue that takes up to five replays a cycle,
+one from each of S1 to S4 and the held S5 word. The replays are decided late,
+behind the tag writes of the M lane, so they land in a register of one place
+per stage and are packed into the queue a cycle later. While the queue is
+empty its head is the oldest landed replay, so a replay re-enters S0 in the
+next cycle as before.
+
 Bank rows are ``way * 64 + set``. Each bank allows one access a cycle. The S1
 arbiter gives a bank's S2 slot to one reader and honours slots reserved by
 store writes, fill writes and line reads. A load that loses replays, and a
@@ -221,9 +228,12 @@ Retry queue
 ``mdl_mshr`` pushes up to three entries a cycle at the S4 edge and decides
 MISS_QUEUED only while the registered free count covers every push of that
 cycle. An entry waits for a free MSHR entry, the completion of a named ID
-(``id_done``) or the release of a write-back line. A freed MSHR entry is
-reserved for the oldest waiter. Injection is valid/ready, oldest ready entry
-first, into the entry's own load lane or store lane 0.
+(``id_done``) or the release of a write-back line. The release is registered
+before the 32 line compares, so an entry wakes the cycle after it, and a push
+checks the registered release only. A freed MSHR entry is reserved for the
+oldest waiter. Injection is valid/ready, oldest ready entry first, into the
+entry's own load lane or store lane 0, with a flag when the entry failed its
+parity check.
 
 MSHR file and link
 ------------------
@@ -257,10 +267,14 @@ CompAck leaves after the pass and after every merged load was returned.
 M lane
 ------
 
-Snoops enter the M lane ahead of fills. In S3 the lane offers ``m_s3`` (line,
+Snoops enter the M lane ahead of fills, and fills ahead of the error unit's
+scrubs and repairs, except that a fill waits while the error unit asks for its
+own set (see Errors). In S3 the lane offers ``m_s3`` (line,
 set, hit way, the 12 tag entries and the PLRU bits) to the owner of the
 operation, which answers ``m_act`` combinationally. From S4 the lane applies
-the answer. A line read moves the eight words of a way to the write-back slot
+the answer. S3 passes the set's twelve tags on, and S4 picks the read way's tag for
+the write-back slot's line, so the owner's late victim choice does not feed a
+tag multiplexer in S3. A line read moves the eight words of a way to the write-back slot
 or the snoop buffer, one per bank the cycle after each bank read. A line write
 moves the eight words of a fill slot into a way, each after that bank's line
 read, and writes the new tag with the last word. ``m_done`` pulses when the
@@ -283,8 +297,9 @@ Snoops
 
 ``mdl_snp`` owns the snoop channel, the snoop response channel and the snoop
 credits. Each snoop takes one M-lane pass. SnpUnique invalidates and SnpShared
-downgrades E or M to S. An M line is read through the line mover and returned
-with poison on uncorrectable words. A line found only in the write-back buffer
+downgrades E or M to S. An M line is read through the line mover and kept as
+code words, which are corrected as each response beat is built and sent with
+poison on uncorrectable words. A line found only in the write-back buffer
 is answered from there. The queue tells the fill unit when a snoop to the
 fill's line is still waiting, and the fill then replays.
 
