@@ -809,7 +809,10 @@ Bits    Field        Meaning
 
 QUEUE sits in byte 1 and follows ``pstrb_i[1]`` like any other field. The
 flip lands as follows. Data words are flipped in bit 0 of their 72-bit code
-word, or bits 0 and 1 with DOUBLE.
+word, or bits 0 and 1 with DOUBLE. Note that a single flip of bit 0 in a word
+that is already poisoned gives the syndrome of check bit 2, so the word then
+reads as a correctable error with its raw data and loses its poison. A double
+flip leaves it uncorrectable.
 
 .. list-table::
    :header-rows: 1
