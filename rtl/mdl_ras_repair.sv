@@ -294,6 +294,28 @@ module mdl_ras_repair
   assign done_release = done_mine && (m_done_i.src == FB_IDX_W'(RELEASE_SRC));
   assign done_idx     = IDX_W'(m_done_i.src);
 
+  // The pass's own outcome reaches its entry a cycle later, in its S4, which
+  // keeps the parity and duplicate search of S3 off the entry flops. The
+  // pass's completion comes no earlier than that cycle.
+  logic             s4_valid_q;
+  logic [IDX_W-1:0] s4_idx_q;
+  logic             s4_replay_q;
+  logic             s4_clean_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_mine && !s3_release;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_idx_q    <= s3_idx;
+    s4_replay_q <= s3_replay;
+    s4_clean_q  <= (s3_entry.kind == REPAIR_PARITY) && (bad == '0);
+  end
+
   always_comb begin
     logic [REPAIR_ENTRIES-1:0] taken;
     entry_d   = entry_q;
@@ -311,11 +333,11 @@ module mdl_ras_repair
     end
 
     // A parity pass that found nothing left to fix ends its entry
-    if (s3_mine && !s3_release) begin
-      if (s3_replay) begin
-        entry_d[s3_idx].issued = 1'b0;
-      end else if ((s3_entry.kind == REPAIR_PARITY) && (bad == '0)) begin
-        entry_d[s3_idx].finish = 1'b1;
+    if (s4_valid_q) begin
+      if (s4_replay_q) begin
+        entry_d[s4_idx_q].issued = 1'b0;
+      end else if (s4_clean_q) begin
+        entry_d[s4_idx_q].finish = 1'b1;
       end
     end
 
