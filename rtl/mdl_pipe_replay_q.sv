@@ -32,9 +32,7 @@ module mdl_pipe_replay_q #(
   logic [     PTR_W-1:0]            tail_d;
   logic [   COUNT_W-1:0]            count_q;
   logic [   COUNT_W-1:0]            count_d;
-  logic [   COUNT_W-1:0]            level_q;
-  logic [   COUNT_W-1:0]            level_d;
-  logic [   COUNT_W-1:0]            num_push;
+  logic [   COUNT_W-1:0]            land_count;
   logic [PUSH_PORTS-1:0]            land_valid_q;
   logic [PUSH_PORTS-1:0][WIDTH-1:0] land_data_q;
 
@@ -70,11 +68,19 @@ module mdl_pipe_replay_q #(
     end
   end
 
-  // The level counts the storage and the landing places together
+  // The count covers the storage and the landing places, both from flops, so
+  // it never waits on the late pushes
+  always_comb begin
+    land_count = '0;
+    for (int port = 0; port < PUSH_PORTS; port++) begin
+      land_count = land_count + COUNT_W'(land_valid_q[port]);
+    end
+  end
+
   assign stored      = count_q != '0;
-  assign pop_valid_o = level_q != '0;
+  assign pop_valid_o = stored || (land_valid_q != '0);
   assign pop_data_o  = stored ? head_data : land_data_q[land_first];
-  assign count_o     = level_q;
+  assign count_o     = count_q + land_count;
 
   // Every landing place moves to the storage. One popped directly lands at the
   // head, which the pop then passes, so the storage write never waits on the
@@ -93,30 +99,20 @@ module mdl_pipe_replay_q #(
     end
   end
 
-  always_comb begin
-    num_push = '0;
-    for (int port = 0; port < PUSH_PORTS; port++) begin
-      num_push = num_push + COUNT_W'(push_valid_i[port]);
-    end
-  end
-
   assign head_d  = pop ? advance(head_q, COUNT_W'(1)) : head_q;
   assign tail_d  = advance(tail_q, num_move);
   assign count_d = count_q + num_move - COUNT_W'(pop);
-  assign level_d = level_q + num_push - COUNT_W'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q       <= '0;
       tail_q       <= '0;
       count_q      <= '0;
-      level_q      <= '0;
       land_valid_q <= '0;
     end else begin
       head_q       <= head_d;
       tail_q       <= tail_d;
       count_q      <= count_d;
-      level_q      <= level_d;
       land_valid_q <= push_valid_i;
     end
   end
@@ -139,21 +135,19 @@ module mdl_pipe_replay_q #(
   end
 
 `ifndef SYNTHESIS
-  logic [COUNT_W-1:0] land_count;
+  logic [COUNT_W+2:0] num_push;
 
   always_comb begin
-    land_count = '0;
+    num_push = '0;
     for (int port = 0; port < PUSH_PORTS; port++) begin
-      land_count = land_count + COUNT_W'(land_valid_q[port]);
+      num_push = num_push + (COUNT_W + 3)'(push_valid_i[port]);
     end
   end
 
-  `MDL_ASSERT(replay_no_overflow, 32'(level_q) + 32'(num_push) - 32'(pop) <= DEPTH)
+  `MDL_ASSERT(replay_no_overflow, 32'(count_o) + 32'(num_push) - 32'(pop) <= DEPTH)
   `MDL_ASSERT(replay_storage_range, 32'(count_q) + 32'(num_move) <= DEPTH)
   `MDL_ASSERT(replay_direct_pop_at_head, pop && !stored |-> head_q == tail_q)
-  `MDL_ASSERT(replay_count_range, level_q <= COUNT_W'(DEPTH))
-  `MDL_ASSERT(replay_level_sum, level_q == count_q + land_count)
-  `MDL_ASSERT(replay_pop_when_valid, pop_ready_i && pop_valid_o |-> level_q != '0)
+  `MDL_ASSERT(replay_count_range, count_o <= COUNT_W'(DEPTH))
 `endif
 
 endmodule
