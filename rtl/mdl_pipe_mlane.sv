@@ -278,7 +278,7 @@ module mdl_pipe_mlane
     s4_d.pass        = s3_q.pass;
     s4_d.act         = s3_act;
     s4_d.scrub       = scrub_i;
-    s4_d.scrub.valid = s3_scrub && scrub_gnt_i;
+    s4_d.scrub.valid = s3_scrub && scrub_gnt_i && !scrub_i.skip;
     for (int way = 0; way < NUM_WAYS; way++) begin
       s4_d.tags[way] = s3_q.ways[way].tag;
     end

@@ -80,9 +80,12 @@ package mdl_ras_pkg;
     line_t             line;
   } ras_entry_evt_t;
 
-  // Corrected word written by a scrub pass in its S4
+  // Corrected word written by a scrub pass in its S4. The bank slot is asked
+  // for without waiting on the bank writes of S3, and a word written in that
+  // cycle is skipped, leaving the granted slot unused.
   typedef struct packed {
     logic              valid;
+    logic              skip;
     logic [BANK_W-1:0] bank;
     row_t              row;
     code_t             code;

@@ -100,6 +100,8 @@ module mdl_ras_scrub
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t             s3_entry;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic               s3_request;
+  logic               s3_skip;
   logic               s3_write;
   logic               done_mine;
   logic   [IDX_W-1:0] done_idx;
@@ -107,9 +109,9 @@ module mdl_ras_scrub
   assign s3_mine = m_s3_i.valid && (m_s3_i.kind == MOP_SCRUB);
   assign s3_idx = IDX_W'(m_s3_i.src);
   assign s3_entry = entry_q[s3_idx];
-  assign s3_write = s3_mine && s3_entry.valid && !s3_entry.stale && !written_now(
-      write_now, s3_entry.bank, s3_entry.row
-  );
+  assign s3_request = s3_mine && s3_entry.valid && !s3_entry.stale;
+  assign s3_skip = written_now(write_now, s3_entry.bank, s3_entry.row);
+  assign s3_write = s3_request && !s3_skip;
   assign done_mine = m_done_i.valid && (m_done_i.kind == MOP_SCRUB);
   assign done_idx = IDX_W'(m_done_i.src);
 
@@ -118,7 +120,8 @@ module mdl_ras_scrub
       .code_o(scrub_o.code)
   );
 
-  assign scrub_o.valid = s3_write;
+  assign scrub_o.valid = s3_request;
+  assign scrub_o.skip  = s3_skip;
   assign scrub_o.bank  = s3_entry.bank;
   assign scrub_o.row   = s3_entry.row;
   assign replay_o      = s3_write && !scrub_gnt_i;

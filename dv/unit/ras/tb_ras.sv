@@ -585,7 +585,7 @@ module tb_ras #(
     cycles(30);
     check(passes.size() <= 1, "at most one pass for a dropped scrub");
     for (int index = 0; index < passes.size(); index++) begin
-      check(!passes[index].scrub.valid, "no write over newer data");
+      check(!passes[index].scrub.valid || passes[index].scrub.skip, "no write over newer data");
     end
     expect_counter(C_CE, 2, "both reads counted");
     ready_percent = 70;
