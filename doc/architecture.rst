@@ -421,7 +421,11 @@ Errors
 Data words carry SECDED (72,64) with a reserved poison code. Tags and states
 carry parity. A single-bit error in a load's word is corrected on the way out
 (t+6), and the lane reports the word to the error unit, which queues a scrub
-pass that writes it back corrected through the M lane. An uncorrectable word
+pass that writes it back corrected through the M lane. The pass asks for its
+bank slot in S3 and writes in S4. A store that writes the word in the pass's
+S3 makes the pass skip its write, and the slot it was granted goes unused,
+because waiting for that cycle's bank writes before asking would put them in
+front of the bank grants of every lane. An uncorrectable word
 in a clean line is not answered. The error unit invalidates the line and the
 load replays until it misses and refetches. In a dirty line the load is
 answered ERROR, and the word's poison travels with write-backs and snoop data.
