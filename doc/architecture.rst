@@ -121,6 +121,13 @@ fill, the lane's replay slot, the retry queue, the core port, the prefetch
 queue. The port's ready comes from registered state, so a lane taken by an
 internal source shows ready low in that cycle.
 
+The replay slot is a six-entry queue that takes up to five replays a cycle,
+one from each of S1 to S4 and the held S5 word. The replays are decided late,
+behind the tag writes of the M lane, so they land in a register of one place
+per stage and are packed into the queue a cycle later. While the queue is
+empty its head is the oldest landed replay, so a replay re-enters S0 in the
+next cycle as before.
+
 Bank rows are ``way * 64 + set``. Each bank allows one access a cycle. The S1
 arbiter gives a bank's S2 slot to one reader and honours slots reserved by
 store writes, fill writes and line reads. A load that loses replays, and a
@@ -221,9 +228,12 @@ Retry queue
 ``mdl_mshr`` pushes up to three entries a cycle at the S4 edge and decides
 MISS_QUEUED only while the registered free count covers every push of that
 cycle. An entry waits for a free MSHR entry, the completion of a named ID
-(``id_done``) or the release of a write-back line. A freed MSHR entry is
-reserved for the oldest waiter. Injection is valid/ready, oldest ready entry
-first, into the entry's own load lane or store lane 0.
+(``id_done``) or the release of a write-back line. The release is registered
+before the 32 line compares, so an entry wakes the cycle after it, and a push
+checks the registered release only. A freed MSHR entry is reserved for the
+oldest waiter. Injection is valid/ready, oldest ready entry first, into the
+entry's own load lane or store lane 0, with a flag when the entry failed its
+parity check.
 
 MSHR file and link
 ------------------
@@ -257,10 +267,14 @@ CompAck leaves after the pass and after every merged load was returned.
 M lane
 ------
 
-Snoops enter the M lane ahead of fills. In S3 the lane offers ``m_s3`` (line,
+Snoops enter the M lane ahead of fills, and fills ahead of the error unit's
+scrubs and repairs, except that a fill waits while the error unit asks for its
+own set (see Errors). In S3 the lane offers ``m_s3`` (line,
 set, hit way, the 12 tag entries and the PLRU bits) to the owner of the
 operation, which answers ``m_act`` combinationally. From S4 the lane applies
-the answer. A line read moves the eight words of a way to the write-back slot
+the answer. S3 passes the set's twelve tags on, and S4 picks the read way's tag for
+the write-back slot's line, so the owner's late victim choice does not feed a
+tag multiplexer in S3. A line read moves the eight words of a way to the write-back slot
 or the snoop buffer, one per bank the cycle after each bank read. A line write
 moves the eight words of a fill slot into a way, each after that bank's line
 read, and writes the new tag with the last word. ``m_done`` pulses when the
@@ -283,8 +297,9 @@ Snoops
 
 ``mdl_snp`` owns the snoop channel, the snoop response channel and the snoop
 credits. Each snoop takes one M-lane pass. SnpUnique invalidates and SnpShared
-downgrades E or M to S. An M line is read through the line mover and returned
-with poison on uncorrectable words. A line found only in the write-back buffer
+downgrades E or M to S. An M line is read through the line mover and kept as
+code words, which are corrected as each response beat is built and sent with
+poison on uncorrectable words. A line found only in the write-back buffer
 is answered from there. The queue tells the fill unit when a snoop to the
 fill's line is still waiting, and the fill then replays.
 
@@ -406,7 +421,11 @@ Errors
 Data words carry SECDED (72,64) with a reserved poison code. Tags and states
 carry parity. A single-bit error in a load's word is corrected on the way out
 (t+6), and the lane reports the word to the error unit, which queues a scrub
-pass that writes it back corrected through the M lane. An uncorrectable word
+pass that writes it back corrected through the M lane. The pass asks for its
+bank slot in S3 and writes in S4. A store that writes the word in the pass's
+S3 makes the pass skip its write, and the slot it was granted goes unused,
+because waiting for that cycle's bank writes before asking would put them in
+front of the bank grants of every lane. An uncorrectable word
 in a clean line is not answered. The error unit invalidates the line and the
 load replays until it misses and refetches. In a dirty line the load is
 answered ERROR, and the word's poison travels with write-backs and snoop data.
@@ -421,11 +440,45 @@ parity, which is never a victim and answers ERROR (poisoned data for a snoop)
 to every access whose tag is within one bit of the stored tag, until software
 releases it.
 
+A repair pass goes ahead of fill passes to its set. A fill that meets a bad
+tag or state replays, and if fills ranked ahead of the error unit it would
+re-enter the lane every time the set came free, so a stream of fills could
+hold the repair off for good. The M lane therefore holds back a fill pass
+whose set matches the error unit's waiting request (a repair or a scrub), and
+the error pass waits only for the one pass or line move that holds the set,
+for stores to it and for snoops.
+
+MSHR entries and retry-queue entries carry one parity bit each. The MSHR file
+computes an entry's bit in the cycle after the entry is written, which keeps
+the parity tree off the decision path, and checks every entry that was not
+written in the previous cycle. A failing entry is marked: it takes no more
+merges, is never reclaimed, and the fill unit answers its loads and store
+ERROR, installs nothing and retires it. Its record is queued with the line
+captured in the cycle of the failure, because the entry can be freed and
+reused before the one-a-cycle record port gets to it. The retry queue checks
+an entry as it moves to the output buffer. The entry goes on to its lane
+marked, and the lane answers it ERROR from its own S5 without reading tags or
+banks. A marked store ends the pending store miss, so the store port's order
+rules need nothing new.
+
 Every event is logged in an eight-entry record queue with its class, unit,
 address, set, way and syndrome, counted per class and raised as an interrupt
-cause. The per-ID watchdog stamps every read ID and offers an ID that passes
-the limit for retirement, but the link cannot retire one yet, and the MSHR
-file and the retry queue have no parity yet.
+cause. The per-ID watchdog stamps every read ID when its header is sent and
+scans one ID a cycle. An ID past the limit is offered to the link, which
+holds the response channel off while the offer is up and then loads its
+response register with a made-up error response for the ID. The fill unit
+treats that like any error response. The ID stays quarantined until its late
+response has been dropped (a late Data still gets its CompAck) or software
+releases it.
+
+Error injection reaches every array and queue. The arrays flip bits in the
+next tag, state or bank write. The MSHR file inverts the check bit of an idle
+busy entry and the retry queue that of the next push, so the entry's fields
+stay true and its record can be checked. The fill buffer flips one or two bits
+of the chosen word's code in the next beat that carries it, and the
+write-back buffer in the next line read into a slot. Both keep SECDED code
+words, so the flip shows up where the word is next decoded: at a merged load,
+at a load of the installed line, or on the link with the poison bit.
 
 Prefetcher
 ==========
