@@ -430,17 +430,52 @@ file and the retry queue have no parity yet.
 Prefetcher
 ==========
 
-Loads train an IP-stride table of 1,024 entries in S2, one load a cycle. A
-confident stride pushes up to three lines of the trigger's 4 KB page into the
-16-entry prefetch queue, which drops duplicates and offers one prefetch a
-cycle to the load lanes, where it takes only a slot that no other source
-wants. A line installed by a prefetch has its prefetch bit set. The first
-demand hit clears it and counts a useful prefetch. A 16-entry prefetch history
-table records issued prefetch lines, is searched by every demand miss, and
-counts a late prefetch when the fill of a line that a demand asked for
-returns. The prefetch bit and the history table are those of Section III-E of
-*A Thread-Aware Adaptive Data Prefetcher*. Nothing else of that paper is
-used.
+The prefetcher (``mdl_pf``) learns the stride of each load PC and runs a
+programmable distance ahead of the stream. Its rules, numbers and timing are
+given in the interface specification (section Prefetcher), and this section
+explains how the units carry them out.
+
+Every load lane hands its first pass to the prefetcher from a register in S2,
+so each accepted load with a good translation is offered once. The three
+offers of a cycle enter ``mdl_pf_train``'s eight-entry training queue in port
+order, and what does not fit is counted. The queue feeds the stride table at
+one entry a cycle, which matches the table's one read and one write port. The
+table sits in the 1R1W register-file macros (1,024 entries of 49 bits in eight
+128x64 tiles), with a flop per entry that says whether it has been
+written since reset or since the prefetcher was last turned off.
+
+The table pipeline has three steps. The queue head addresses the read in the
+first cycle. In the second the entry arrives, and the update and the trigger's
+candidates are worked out together, so the write in the third cycle carries
+the final ``ahead`` and ``front``. An entry read in the cycle before, or two
+cycles before, its own write comes from those writes instead of the macro, so
+back-to-back loads of one PC see each other's updates. The candidates are
+formed from both possible starts (the stored front and the load's own offset)
+while the stride compare settles, and only the choice waits for it. This keeps
+one adder on the path from the macro to the write.
+
+The lines of a trigger pass a register and then ``mdl_pf_queue``, which drops
+lines it already holds, counts those that find it full, and keeps the head's
+wait count. The queue's head is offered to the lanes. A lane takes it in a
+slot that nothing else wants. The head also asks for a forced slot once it
+has waited three cycles. A credit counter in ``mdl_pf`` lets at most one
+forced slot through every eight cycles, on ports in turn, and only while
+``mdl_mshr``'s registered room signal says the prefetch would not be dropped.
+The grant is a register, so ``mdl_pipe`` drops that port's ready from a flop,
+and the lane puts the prefetch ahead of its replay queue and the retry queue.
+A head that reaches a wait of 64 is dropped and counted instead.
+
+For a stream of one line every two cycles the distance must cover the time
+from a trigger to the install of its line, about 35 cycles with the 15-cycle
+L2 model, or some 18 strides. The reset value of 24 leaves some margin for
+the lines that the queue and the fill unit hold up.
+
+A line installed by a prefetch has its prefetch bit set, and the first demand
+hit clears it and counts a useful prefetch. A 16-entry prefetch history table
+records issued prefetch lines, is searched by every demand miss, and counts a
+late prefetch when the fill of a line that a demand asked for returns. The
+prefetch bit and the history table are those of Section III-E of *A
+Thread-Aware Adaptive Data Prefetcher*. Nothing else of that paper is used.
 
 Reset
 =====

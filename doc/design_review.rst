@@ -6,7 +6,9 @@ The plan (*Meadowlands-L1D architecture*) was reviewed before design work by
 reviewers who had only the requirements and the plan. Each row below is a
 fault they showed with a concrete case, the fix the plan took, and the test or
 run that covers it. A second review of the plan found six more cases, which
-follow in the second table. Test names are those of ``dv/tests.list``, and the
+follow in the second table. The prefetcher's distance, training queue and
+forced slots were reviewed in the same way, and the third table holds that
+result. Test names are those of ``dv/tests.list``, and the
 models are those of ``dv/model`` (run by ``make model``). "Planned" marks a
 test that is not written yet, and "known issue" a test that fails on the
 current design and stands in ``dv/known_issues.list``.
@@ -181,3 +183,30 @@ Second review
      - Prefetch-class and untracked requests stay within ``56 - MSHR_ENTRIES``
        IDs, and untracked and L2-only within 32.
      - ``id_limit``, ``mshr24_id_limit``
+
+Prefetcher review
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 14 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - All three load ports are busy in every cycle and a trained stream keeps
+       the prefetch queue full. Its oldest line is then always past its wait
+       bound, so port 0 loses its ready in every cycle. When the untracked ID
+       limit is full, each prefetch that takes the slot is dropped as well, so
+       port 0 stalls for nothing.
+     - Hang of a core port
+     - A registered credit allows one forced slot per 8 cycles, rotating
+       over the three ports, and none while the watermark or the ID limits
+       would drop the prefetch. A line that waits 64 cycles at the queue head
+       is dropped and counted in CNT_PF_STALE instead of being forced.
+     - ``prefetch_port_wait`` (all three ports load in every cycle under a
+       trained stream, and each port's longest wait is printed and checked
+       against its bound)

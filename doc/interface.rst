@@ -48,7 +48,8 @@ Handshakes
 Every channel with a ready follows the same rules. A transfer happens in a
 cycle where valid and ready are both high. Once asserted, valid stays high and
 the payload stays unchanged until the transfer. The ready outputs of the cache
-are computed from registered state and never wait for valid. Channels without a ready (load and store responses, the
+are computed from registered state and never wait for valid. A load port's
+ready is also low in a forced prefetch cycle (see Prefetcher). Channels without a ready (load and store responses, the
 line release, credits, TLB requests and answers) are taken in the cycle they
 are valid.
 
@@ -485,10 +486,194 @@ reclaims only. These limits leave an ID for every demand entry.
 A mode written over APB applies to decisions made after the write. Entries
 already allocated keep their class.
 
-The prefetcher (enabled by PF_CTRL) trains on loads and sends prefetch-class
-READ_SHARED misses for lines of the trigger load's 4 KB page. Which lines it
-picks is not specified at the ports, so a test that compares the request
-stream with a model exactly clears PF_CTRL first.
+The prefetcher sends its lines as prefetch-class READ_SHARED misses, so they
+follow the same table and limits (see Prefetcher).
+
+Prefetcher
+==========
+
+The prefetcher is an IP-stride prefetcher. It learns the stride of each load
+PC from the loads that the core sends and, once a stride repeats, fetches lines
+up to ``DISTANCE`` strides ahead of the load that triggered it, never outside
+that load's 4 KB page. Its lines enter the load lanes as prefetch operations,
+which look up the tags like loads and, on a miss, become prefetch-class
+READ_SHARED misses decided by the mode table. A prefetch is never answered at a
+port. The prefetcher runs while PF_CTRL.ENABLE is set. ``DISTANCE`` is
+PF_CTRL[13:8].
+
+Every rule below is exact, so a reference model fed with the accepted loads
+and the cycle in which each one was accepted predicts every line that reaches
+the prefetch queue. Which of them are taken into a lane, and when, also
+depends on the lanes' other sources (below).
+
+Training
+--------
+
+A load trains once, on its first pass, if it was accepted at a load port and
+its translation hit without a fault. Loads answered TLB_MISS or TLB_FAULT,
+replays, retry-queue passes and merged-load returns do not train. A load
+accepted in cycle *t* is offered for training in cycle t+2, and the loads
+offered in one cycle are taken in port order, port 0 first.
+
+The offered loads enter an 8-entry training queue at the end of the cycle. The
+queue takes them in port order while the entries it held at the start of the
+cycle plus those taken stay at most 8. The others are dropped and counted in
+CNT_PF_TRAIN_DROP. In every cycle that begins with the queue non-empty, its
+oldest entry leaves and is applied to the stride table. With empty queues, a
+load accepted in cycle *t* is applied in cycle t+3. Each update sees every
+earlier one.
+
+The stride table has 1,024 entries and is direct-mapped on the 16-bit load PC
+(``ld_req_i[p].pc``). Bit 0 of the PC is not used.
+
+===============  ======  =================================================================
+Field            Bits    Meaning
+===============  ======  =================================================================
+index            10      ``pc[10:1] ^ {5'b0, pc[15:11]}``, the entry's position
+tag              5       ``pc[15:11]``
+last             12      page offset (``paddr[11:0]``) of the last training load
+stride           12      two's complement, -2048 to 2047 bytes
+conf             2       confidence, 0 to 3
+ahead            6       strides already prefetched ahead of the last trigger
+front            12      page offset of the last line prefetched
+===============  ======  =================================================================
+
+All entries are invalid after reset and after ENABLE is cleared. A training
+load at physical address ``a``, with page offset ``o = a[11:0]``, updates the
+entry at its index as follows. ``delta`` is ``o - last`` modulo 4096, read as a
+signed 12-bit number.
+
+1. Invalid entry or another tag: the entry becomes tag, ``last = o``,
+   ``stride = 0``, ``conf = 0``, ``ahead = 0``. Nothing is prefetched.
+2. ``delta == 0``: the entry is unchanged. Nothing is prefetched.
+3. ``delta == stride``: ``conf`` is incremented, saturating at 3, and
+   ``last = o``. If the new ``conf`` is 2 or more, the load is a *trigger*
+   (below). Otherwise ``ahead = 0``.
+4. ``delta != stride`` and ``conf > 0``: ``conf`` is decremented, ``last = o``
+   and ``ahead = 0``.
+5. ``delta != stride`` and ``conf == 0``: ``stride = delta``, ``last = o`` and
+   ``ahead = 0``.
+
+Rule 1 also writes ``front``, which is not read while ``ahead`` is 0.
+
+Distance, degree and page
+-------------------------
+
+A trigger extends the entry's run of prefetched strides by up to three (the
+degree). The step ``s`` is the stride, except that a stride between -63 and
+63 bytes steps by one line (``s`` is 64 or -64 with the stride's sign). With
+``last`` the value before the update:
+
+- The load *crossed* a page if the offset wrapped: ``stride > 0`` and
+  ``o < last``, or ``stride < 0`` and ``o > last``.
+- It *moved* if it crossed, or if ``o[11:6] != last[11:6]``. A stride of 64
+  bytes or more always moves.
+- The base count ``b`` is 0 if the load crossed. Otherwise it is ``ahead - 1``
+  if the load moved and ``ahead > 0``, and ``ahead`` if it did not move.
+- The start ``f`` is ``front`` if ``b > 0``, and ``o`` if ``b == 0``.
+- Candidate *k* (k = 1, 2, 3) is the offset ``f + k*s``, computed without
+  wrapping. It is sent if ``0 <= f + k*s <= 4095``, ``b + k <= DISTANCE`` and
+  candidates 1 to k-1 were sent.
+- The line of a sent candidate is ``{a[47:12], (f + k*s)[11:6]}``.
+- With *n* candidates sent, the entry keeps ``ahead = b + n`` and
+  ``front = f + n*s``.
+
+A DISTANCE of 0 sends nothing. Lines of one trigger are offered to the
+prefetch queue together, nearest first, three cycles after the trigger left
+the training queue. A trigger accepted in cycle *t* with empty queues therefore
+has its lines in the prefetch queue from cycle t+7.
+
+Example, with DISTANCE 24. Loads from one PC step 64 bytes from offset 0x000
+of a page. The third load (0x080) is the first trigger, with ``b = 0``, and
+sends offsets 0x0C0, 0x100 and 0x140 (``ahead = 3``). The fourth (0x0C0)
+has ``b = 2`` and sends 0x180, 0x1C0 and 0x200 (``ahead = 5``). Each trigger
+adds two to ``ahead`` until it reaches 24, after which each trigger sends one
+line, 24 lines ahead of itself. Near the end of the page fewer lines fit, and
+the load at offset 0x000 of the next page crosses, so it starts again from
+``b = 0`` with candidates 0x040, 0x080 and 0x0C0 of its own page.
+
+Prefetch queue and issue
+------------------------
+
+The prefetch queue has ``PFQ_ENTRIES`` entries (16, or 8 to 16). At the end of
+a cycle it takes the lines offered to it, nearest first. A line that an entry
+held at the start of the cycle already holds is discarded without a count. The
+others are taken while the entries held at the start of the cycle plus those
+taken stay at most ``PFQ_ENTRIES``, and the rest are counted in CNT_PF_DROP.
+Lines leave in the order they arrived.
+
+The oldest line is offered to the load lanes from the cycle after it arrives.
+In a normal cycle it is taken by the lowest-numbered load lane whose S0 slot no
+other source uses: the port's valid is low, and no merged-load return, replayed
+load or retry-queue load enters the lane. The lane must also have room for one
+more operation in flight, which a lane with a long replay backlog lacks.
+
+Because a busy port may never leave its slot empty, the prefetcher also takes
+*forced slots*. The decision for cycle *c* is made from the state registered at
+the end of cycle c-1, so it never depends on a valid of cycle *c*. Cycle *c* is
+a forced cycle for port *p* when all of these held in cycle c-1:
+
+- ENABLE was set and the prefetch queue was not empty.
+- Its oldest line had been offered for at least 3 earlier cycles without being
+  taken (its *wait*, counted from 0 in the first cycle it is offered, was at
+  least 3).
+- At least 7 cycles had passed since the last forced cycle, that is, forced
+  cycles are at least 8 cycles apart. This is the forced-slot period.
+- A prefetch-class miss would not have been dropped by the limits: the
+  prefetch-class ID limit (``56 - MSHR_ENTRIES``) had room, and either the
+  busy MSHR entries were below WATERMARK or the mode was not STANDARD and the
+  untracked ID limit of 32 had room. These are the registered counts that the
+  miss decision uses.
+- Port *p* is the port after the port of the last forced cycle, in the order
+  0, 1, 2, 0. The first forced cycle after reset is on port 0.
+
+In a forced cycle ``ld_req_ready_o[p]`` is low, and lane *p* takes the oldest
+line of the prefetch queue ahead of a replayed load and a retry-queue load. A
+merged-load return still goes first, and the forced slot then goes unused. If
+the queue was emptied in cycle c-1 (the line was taken elsewhere and no other
+line remained, or ENABLE was cleared), the slot also goes unused. No other lane
+takes a prefetch in a forced cycle.
+
+A line that has been offered in 64 cycles without being taken (its wait is 63
+in the last of them) leaves the queue at the end of that cycle. It is counted in CNT_PF_STALE and never sent. The forced slots and
+the stale drop bound the cost to the core. The prefetcher lowers a port's
+ready in at most one cycle of any 24 consecutive cycles, so a load waits at
+most one cycle for a forced slot, on top of the waits that the lane's other
+sources cause.
+
+A prefetch taken into S0 in cycle *c* reads the tags in S1 and S2 like a load
+and is decided in S3 (cycle c+3). If the line is present, or a read for it is
+outstanding, or an MSHR entry holds it, nothing is sent. A prefetch that meets
+one of the load replay conditions (a tag write to its set, a fill in progress
+for its line, a full miss slot) is discarded without a count. Otherwise it
+follows the mode table as a prefetch-class miss.
+
+A write to PF_CTRL takes effect in the cycle after its APB access phase. While
+ENABLE is clear, nothing trains and nothing is offered to the lanes. At the end
+of the first cycle with ENABLE clear, both queues are empty, the stride table
+is invalid, and every training load and trigger then in flight is discarded, so
+a load offered for training in that cycle or later does not train. Setting
+ENABLE again starts from an invalid table. DISTANCE may be changed at any time,
+and each trigger uses the value in effect in the cycle in which its entry is
+updated (t+4 for a load accepted in cycle *t* with empty queues).
+
+Usefulness and lateness
+-----------------------
+
+A line installed by a fill that no demand has joined has its prefetch bit set:
+the fill's MSHR entry is still a prefetch-class entry, or the fill answers an
+untracked prefetch-class read that no demand adopted. The first load hit on the
+line counts CNT_PF_USEFUL and clears the bit. Every other install leaves the bit
+clear.
+
+The 16-entry prefetch history table records every line taken into a lane as a
+prefetch, in a circular order that overwrites the oldest entry. Each load or
+STORE miss reported in S3 marks the entries holding its line. The first beat of
+every Data response removes the entries holding its line, and if the request
+it answers was prefetch-class when it was sent and one of those entries was
+marked, it counts one CNT_PF_LATE. Each event takes effect in the cycle after it happens,
+in this order: the Data beat, then the demand misses, then the recorded line,
+which is already marked by a demand miss to its line in the same cycle.
 
 Where requests meet
 ===================
@@ -636,7 +821,8 @@ offset is answered with ``pslverr_o`` and reads 0. Writes to read-only
 registers are ignored without an error. A write changes only the bytes
 whose ``pstrb_i`` bit is set, and ``pprot_i`` is ignored. Fields not listed
 read 0 and ignore writes. Most fields sit in byte 0, so a write with
-``pstrb_i[0]`` clear leaves them unchanged. In particular CNT_CLEAR, INJ_CTRL,
+``pstrb_i[0]`` clear leaves them unchanged, and PF_CTRL.DISTANCE follows
+``pstrb_i[1]``. In particular CNT_CLEAR, INJ_CTRL,
 WD_RELEASE and LOST_RELEASE do nothing without ``pstrb_i[0]``, and
 LOST_RELEASE takes way 0 when ``pstrb_i[1]`` is clear. LR_HOLDOFF and
 WD_LIMIT span bytes 0 and 1, and each byte follows its own strobe.
@@ -650,7 +836,9 @@ Offset   Name              Access  Reset                         Fields
 0x008    WATERMARK         RW      floor(0.7 x MSHR_ENTRIES)     [4:0] largest busy-entry count after a
                                    (11 with 16 entries)          prefetch-class allocation. A larger value
                                                                  is stored as MSHR_ENTRIES.
-0x00C    PF_CTRL           RW      1                             [0] prefetcher enable
+0x00C    PF_CTRL           RW      0x1801                        [0] ENABLE, prefetcher enable (reset 1).
+                                                                 [13:8] DISTANCE, strides prefetched ahead
+                                                                 of a trigger (reset 24). See Prefetcher.
 0x010    LR_HOLDOFF        RW      64                            [15:0] cycles snoops to a reserved line are held
                                                                  after LR
 0x014    WD_LIMIT          RW      1024                          [15:0] cycles before a missing response is retired
@@ -744,11 +932,16 @@ Index  Name (``counter_e``)   Counts
 6      CNT_PF_LATE            prefetch fills whose line a demand asked for while the
                               prefetch was outstanding (prefetch history table, 16 entries)
 7      CNT_RQ_RETRY           RETRY answers because the retry queue was full
-8      CNT_PF_DROP            prefetch-class misses that ended without sending a request
+8      CNT_PF_DROP            prefetch-class misses that ended without sending a request, and
+                              prefetch lines that found the prefetch queue full
 9      CNT_LD_HIT             load passes answered from a hit
 10     CNT_LD_MISS            load passes that missed and went to the MSHR file
 11     CNT_ST_HIT             STORE passes performed as hits
 12     CNT_ST_MISS            STORE passes that missed and went to the MSHR file
+13     CNT_PF_TRAIN_DROP      training loads dropped because the training queue was full
+14     CNT_PF_STALE           prefetch lines dropped after waiting 64 cycles at the queue head
+15     CNT_PF_ISSUE           prefetch lines taken into a load lane
+16     CNT_PF_FORCED          forced prefetch cycles, used or not
 =====  =====================  ===================================================================
 
 Features not built yet

@@ -32,9 +32,20 @@
 #define MDL_L1D_WATERMARK_RESET(entries) (((entries) * 7u) / 10u)
 #define MDL_L1D_WATERMARK_RESET_16    11u
 
-/* PF_CTRL */
+/* PF_CTRL: DISTANCE is in strides, and 0 sends no prefetch */
 #define MDL_L1D_PF_CTRL_ENABLE        0x1u
-#define MDL_L1D_PF_CTRL_RESET         0x1u
+#define MDL_L1D_PF_CTRL_DISTANCE_SHIFT 8u
+#define MDL_L1D_PF_CTRL_DISTANCE_MASK (0x3Fu << MDL_L1D_PF_CTRL_DISTANCE_SHIFT)
+#define MDL_L1D_PF_CTRL_DISTANCE(strides) \
+  (((strides) & 0x3Fu) << MDL_L1D_PF_CTRL_DISTANCE_SHIFT)
+#define MDL_L1D_PF_CTRL_DISTANCE_RESET 24u
+#define MDL_L1D_PF_CTRL_RESET         0x1801u
+
+/* Prefetcher constants, in cycles */
+#define MDL_L1D_PF_TRAIN_QUEUE        8u
+#define MDL_L1D_PF_FORCE_WAIT         3u
+#define MDL_L1D_PF_FORCE_PERIOD       8u
+#define MDL_L1D_PF_STALE_WAIT         64u
 
 /* LR_HOLDOFF, in cycles */
 #define MDL_L1D_LR_HOLDOFF_MASK       0xFFFFu
@@ -85,7 +96,11 @@
 #define MDL_L1D_CNT_LD_MISS           10u
 #define MDL_L1D_CNT_ST_HIT            11u
 #define MDL_L1D_CNT_ST_MISS           12u
-#define MDL_L1D_NUM_COUNTERS          13u
+#define MDL_L1D_CNT_PF_TRAIN_DROP     13u
+#define MDL_L1D_CNT_PF_STALE          14u
+#define MDL_L1D_CNT_PF_ISSUE          15u
+#define MDL_L1D_CNT_PF_FORCED         16u
+#define MDL_L1D_NUM_COUNTERS          17u
 
 /* Error unit */
 #define MDL_L1D_ERR_INFO_OFFSET         0x200u
