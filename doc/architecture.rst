@@ -440,7 +440,7 @@ so each accepted load with a good translation is offered once. The three
 offers of a cycle enter ``mdl_pf_train``'s eight-entry training queue in port
 order, and what does not fit is counted. The queue feeds the stride table at
 one entry a cycle, which matches the table's one read and one write port. The
-table sits in the 1R1W register-file macros (1,024 entries of 49 bits in eight
+table sits in the 1R1W register-file macros (1,024 entries of 53 bits in eight
 128x64 tiles), with a flop per entry that says whether it has been
 written since reset or since the prefetcher was last turned off.
 
@@ -454,21 +454,35 @@ formed from both possible starts (the stored front and the load's own offset)
 while the stride compare settles, and only the choice waits for it. This keeps
 one adder on the path from the macro to the write.
 
+The three ports rarely stall alike, so the loads of one PC reach the table out
+of order. In the stride test of the requirements, one port was seen running
+some 25 strides ahead of another. The entry therefore keeps the low 16 address
+bits of the furthest load, a load up to four strides ahead still counts as a
+match, and one up to 32 strides behind leaves the entry alone. Without this
+the stream lost its confidence within a few pages, and the prefetcher fell
+silent.
+
 The lines of a trigger pass a register and then ``mdl_pf_queue``, which drops
 lines it already holds, counts those that find it full, and keeps the head's
 wait count. The queue's head is offered to the lanes. A lane takes it in a
-slot that nothing else wants. The head also asks for a forced slot once it
-has waited three cycles. A credit counter in ``mdl_pf`` lets at most one
-forced slot through every eight cycles, on ports in turn, and only while
-``mdl_mshr``'s registered room signal says the prefetch would not be dropped.
-The grant is a register, so ``mdl_pipe`` drops that port's ready from a flop,
-and the lane puts the prefetch ahead of its replay queue and the retry queue.
-A head that reaches a wait of 64 is dropped and counted instead.
+slot that nothing else wants. When all three ports are busy, such a slot
+seldom comes, because the replays of loads that lost their bank fill the
+lanes. The queue then asks for a forced slot, once it holds two lines or its
+head has waited three cycles. A credit in ``mdl_pf`` lets at most one forced
+slot through every other cycle, on ports in turn, and only while
+``mdl_mshr``'s room signal, taken from its registered counts, says that the
+prefetch would not be dropped. The grant is a register, so ``mdl_pipe`` drops
+that port's ready from a flop, and the lane puts the prefetch ahead of its
+replay queue and the retry queue. A head that reaches a wait of 64 is dropped
+and counted instead.
 
-For a stream of one line every two cycles the distance must cover the time
-from a trigger to the install of its line, about 35 cycles with the 15-cycle
-L2 model, or some 18 strides. The reset value of 24 leaves some margin for
-the lines that the queue and the fill unit hold up.
+A forced slot every other cycle is what a stream of one line every two cycles
+needs, since the prefetcher must send a line for every load. With one forced
+slot in eight or four cycles the stride test stayed between 83% and 88%
+busy. The distance must cover the time from a trigger to the install of its
+line, about 35 cycles with the 15-cycle L2 model, or some 18 strides at one
+load every two cycles. The stride test was run with distances from 10 to 48,
+and the reset value of 32 gave the best figure for the one-line stride.
 
 A line installed by a prefetch has its prefetch bit set, and the first demand
 hit clears it and counts a useful prefetch. A 16-entry prefetch history table

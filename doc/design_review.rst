@@ -203,9 +203,9 @@ Prefetcher review
        limit is full, each prefetch that takes the slot is dropped as well, so
        port 0 stalls for nothing.
      - Hang of a core port
-     - A registered credit allows one forced slot per 8 cycles, rotating
-       over the three ports, and none while the watermark or the ID limits
-       would drop the prefetch. A line that waits 64 cycles at the queue head
+     - A registered credit allows one forced slot per period of two cycles,
+       rotating over the three ports, and none while the watermark or the ID
+       limits would drop the prefetch. A line that waits 64 cycles at the queue head
        is dropped and counted in CNT_PF_STALE instead of being forced.
      - ``prefetch_port_wait`` (all three ports load in every cycle under a
        trained stream, and each port's longest wait is printed and checked

@@ -531,7 +531,7 @@ Field            Bits    Meaning
 ===============  ======  =================================================================
 index            10      ``pc[10:1] ^ {5'b0, pc[15:11]}``, the entry's position
 tag              5       ``pc[15:11]``
-last             12      page offset (``paddr[11:0]``) of the last training load
+last             16      ``paddr[15:0]`` of the last training load that moved the entry
 stride           12      two's complement, -2048 to 2047 bytes
 conf             2       confidence, 0 to 3
 ahead            6       strides already prefetched ahead of the last trigger
@@ -539,22 +539,35 @@ front            12      page offset of the last line prefetched
 ===============  ======  =================================================================
 
 All entries are invalid after reset and after ENABLE is cleared. A training
-load at physical address ``a``, with page offset ``o = a[11:0]``, updates the
-entry at its index as follows. ``delta`` is ``o - last`` modulo 4096, read as a
-signed 12-bit number.
+load at physical address ``a`` has page offset ``o = a[11:0]`` and low address
+``A = a[15:0]``. It updates the entry at its index as follows. ``delta`` is
+``A - last`` and ``back`` is ``last - A``, both modulo 65536 and read as signed
+16-bit numbers, and ``m*stride`` is the sign-extended product as a signed
+16-bit number.
 
-1. Invalid entry or another tag: the entry becomes tag, ``last = o``,
-   ``stride = 0``, ``conf = 0``, ``ahead = 0``. Nothing is prefetched.
+1. Invalid entry or another tag: the entry becomes tag, ``last = A``,
+   ``stride = 0``, ``conf = 0``, ``ahead = 0`` and ``front = o``. Nothing is
+   prefetched.
 2. ``delta == 0``: the entry is unchanged. Nothing is prefetched.
-3. ``delta == stride``: ``conf`` is incremented, saturating at 3, and
-   ``last = o``. If the new ``conf`` is 2 or more, the load is a *trigger*
-   (below). Otherwise ``ahead = 0``.
-4. ``delta != stride`` and ``conf > 0``: ``conf`` is decremented, ``last = o``
-   and ``ahead = 0``.
-5. ``delta != stride`` and ``conf == 0``: ``stride = delta``, ``last = o`` and
+3. Ahead: ``delta == m*stride`` for some m of 1, 2, 3 or 4 (the smallest such
+   m counts). ``conf`` is incremented, saturating at 3, and ``last = A``. If
+   the new ``conf`` is 2 or more, the load is a *trigger* (below). Otherwise
    ``ahead = 0``.
+4. Behind: not rule 3, and the load lies up to 32 strides behind ``last`` in
+   the stride's direction, that is ``0 < back <= 32*stride`` for a positive
+   stride and ``32*stride <= back < 0`` for a negative one. Here ``32*stride``
+   is taken as 32767 or -32768 when it does not fit in 16 bits. The entry is
+   unchanged. Nothing is prefetched.
+5. Otherwise, if ``conf > 0``: ``conf`` is decremented, ``last = A`` and
+   ``ahead = 0``.
+6. Otherwise (``conf == 0``): ``stride = delta`` if ``delta`` lies between
+   -2048 and 2047, and 0 if not. ``last = A`` and ``ahead = 0``.
 
-Rule 1 also writes ``front``, which is not read while ``ahead`` is 0.
+Rules 3 and 4 keep a stream trained when its loads reach the table out of
+order, as they do when one port stalls longer than the others. For example,
+with a stride of 64 and ``last`` at 0x1240, a load at 0x1200 is behind and
+leaves the entry alone, and a load at 0x12C0 is ahead by m = 2. A stride of 0
+matches neither rule.
 
 Distance, degree and page
 -------------------------
@@ -564,31 +577,32 @@ degree). The step ``s`` is the stride, except that a stride between -63 and
 63 bytes steps by one line (``s`` is 64 or -64 with the stride's sign). With
 ``last`` the value before the update:
 
-- The load *crossed* a page if the offset wrapped: ``stride > 0`` and
-  ``o < last``, or ``stride < 0`` and ``o > last``.
-- It *moved* if it crossed, or if ``o[11:6] != last[11:6]``. A stride of 64
-  bytes or more always moves.
-- The base count ``b`` is 0 if the load crossed. Otherwise it is ``ahead - 1``
-  if the load moved and ``ahead > 0``, and ``ahead`` if it did not move.
+- The load *crossed* a page if ``a[15:12] != last[15:12]``.
+- The run moved by *r* steps. For a stride of 64 bytes or more either way,
+  r is the m of rule 3. For a smaller stride, r is the number of lines
+  moved, ``A[15:6] - last[15:6]`` for a positive stride and
+  ``last[15:6] - A[15:6]`` for a negative one.
+- The base count ``b`` is 0 if the load crossed or ``ahead <= r``, and
+  ``ahead - r`` otherwise.
 - The start ``f`` is ``front`` if ``b > 0``, and ``o`` if ``b == 0``.
 - Candidate *k* (k = 1, 2, 3) is the offset ``f + k*s``, computed without
   wrapping. It is sent if ``0 <= f + k*s <= 4095``, ``b + k <= DISTANCE`` and
   candidates 1 to k-1 were sent.
 - The line of a sent candidate is ``{a[47:12], (f + k*s)[11:6]}``.
 - With *n* candidates sent, the entry keeps ``ahead = b + n`` and
-  ``front = f + n*s``.
+  ``front = f + n*s`` (``front = f`` when n is 0).
 
 A DISTANCE of 0 sends nothing. Lines of one trigger are offered to the
 prefetch queue together, nearest first, three cycles after the trigger left
 the training queue. A trigger accepted in cycle *t* with empty queues therefore
 has its lines in the prefetch queue from cycle t+7.
 
-Example, with DISTANCE 24. Loads from one PC step 64 bytes from offset 0x000
+Example, with DISTANCE 32. Loads from one PC step 64 bytes from offset 0x000
 of a page. The third load (0x080) is the first trigger, with ``b = 0``, and
 sends offsets 0x0C0, 0x100 and 0x140 (``ahead = 3``). The fourth (0x0C0)
 has ``b = 2`` and sends 0x180, 0x1C0 and 0x200 (``ahead = 5``). Each trigger
-adds two to ``ahead`` until it reaches 24, after which each trigger sends one
-line, 24 lines ahead of itself. Near the end of the page fewer lines fit, and
+adds two to ``ahead`` until it reaches 32, after which each trigger sends one
+line, 32 lines ahead of itself. Near the end of the page fewer lines fit, and
 the load at offset 0x000 of the next page crosses, so it starts again from
 ``b = 0`` with candidates 0x040, 0x080 and 0x0C0 of its own page.
 
@@ -613,12 +627,11 @@ Because a busy port may never leave its slot empty, the prefetcher also takes
 the end of cycle c-1, so it never depends on a valid of cycle *c*. Cycle *c* is
 a forced cycle for port *p* when all of these held in cycle c-1:
 
-- ENABLE was set and the prefetch queue was not empty.
-- Its oldest line had been offered for at least 3 earlier cycles without being
-  taken (its *wait*, counted from 0 in the first cycle it is offered, was at
-  least 3).
-- At least 7 cycles had passed since the last forced cycle, that is, forced
-  cycles are at least 8 cycles apart. This is the forced-slot period.
+- ENABLE was set, and the prefetch queue held at least two lines, or one line
+  that had been offered for at least 3 earlier cycles without being taken (its
+  *wait*, counted from 0 in the first cycle it is offered, was at least 3).
+- Cycle c-1 was not a forced cycle, so forced cycles are at least 2 cycles
+  apart. This is the forced-slot period.
 - A prefetch-class miss would not have been dropped by the limits: the
   prefetch-class ID limit (``56 - MSHR_ENTRIES``) had room, and either the
   busy MSHR entries were below WATERMARK or the mode was not STANDARD and the
@@ -635,11 +648,12 @@ line remained, or ENABLE was cleared), the slot also goes unused. No other lane
 takes a prefetch in a forced cycle.
 
 A line that has been offered in 64 cycles without being taken (its wait is 63
-in the last of them) leaves the queue at the end of that cycle. It is counted in CNT_PF_STALE and never sent. The forced slots and
-the stale drop bound the cost to the core. The prefetcher lowers a port's
-ready in at most one cycle of any 24 consecutive cycles, so a load waits at
-most one cycle for a forced slot, on top of the waits that the lane's other
-sources cause.
+in the last of them) leaves the queue at the end of that cycle. It is counted
+in CNT_PF_STALE and never sent. The forced slots and the stale drop bound the
+cost to the core. The prefetcher lowers a port's
+ready in at most one cycle of any 6 consecutive cycles, so a load waits at most
+one cycle for a forced slot, on top of the waits that the lane's other sources
+cause.
 
 A prefetch taken into S0 in cycle *c* reads the tags in S1 and S2 like a load
 and is decided in S3 (cycle c+3). If the line is present, or a read for it is
@@ -836,9 +850,9 @@ Offset   Name              Access  Reset                         Fields
 0x008    WATERMARK         RW      floor(0.7 x MSHR_ENTRIES)     [4:0] largest busy-entry count after a
                                    (11 with 16 entries)          prefetch-class allocation. A larger value
                                                                  is stored as MSHR_ENTRIES.
-0x00C    PF_CTRL           RW      0x1801                        [0] ENABLE, prefetcher enable (reset 1).
+0x00C    PF_CTRL           RW      0x2001                        [0] ENABLE, prefetcher enable (reset 1).
                                                                  [13:8] DISTANCE, strides prefetched ahead
-                                                                 of a trigger (reset 24). See Prefetcher.
+                                                                 of a trigger (reset 32). See Prefetcher.
 0x010    LR_HOLDOFF        RW      64                            [15:0] cycles snoops to a reserved line are held
                                                                  after LR
 0x014    WD_LIMIT          RW      1024                          [15:0] cycles before a missing response is retired

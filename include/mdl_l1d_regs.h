@@ -38,13 +38,14 @@
 #define MDL_L1D_PF_CTRL_DISTANCE_MASK (0x3Fu << MDL_L1D_PF_CTRL_DISTANCE_SHIFT)
 #define MDL_L1D_PF_CTRL_DISTANCE(strides) \
   (((strides) & 0x3Fu) << MDL_L1D_PF_CTRL_DISTANCE_SHIFT)
-#define MDL_L1D_PF_CTRL_DISTANCE_RESET 24u
-#define MDL_L1D_PF_CTRL_RESET         0x1801u
+#define MDL_L1D_PF_CTRL_DISTANCE_RESET 32u
+#define MDL_L1D_PF_CTRL_RESET         0x2001u
 
-/* Prefetcher constants, in cycles */
+/* Prefetcher: training-queue entries, and the forced-slot wait, period and
+   stale bound in cycles */
 #define MDL_L1D_PF_TRAIN_QUEUE        8u
 #define MDL_L1D_PF_FORCE_WAIT         3u
-#define MDL_L1D_PF_FORCE_PERIOD       8u
+#define MDL_L1D_PF_FORCE_PERIOD       2u
 #define MDL_L1D_PF_STALE_WAIT         64u
 
 /* LR_HOLDOFF, in cycles */
