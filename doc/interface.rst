@@ -509,8 +509,9 @@ depends on the lanes' other sources (below).
 Training
 --------
 
-A load trains once, on its first pass, if it was accepted at a load port and
-its translation hit without a fault. Loads answered TLB_MISS or TLB_FAULT,
+A load trains once, on its first pass, if it was accepted at a load port, its
+translation hit without a fault, and ENABLE is set in the cycle in which it is
+offered (below). Loads answered TLB_MISS or TLB_FAULT,
 replays, retry-queue passes and merged-load returns do not train. A load
 accepted in cycle *t* is offered for training in cycle t+2, and the loads
 offered in one cycle are taken in port order, port 0 first.
@@ -598,9 +599,11 @@ the training queue. A trigger accepted in cycle *t* with empty queues therefore
 has its lines in the prefetch queue from cycle t+7.
 
 Example, with DISTANCE 32. Loads from one PC step 64 bytes from offset 0x000
-of a page. The third load (0x080) is the first trigger, with ``b = 0``, and
-sends offsets 0x0C0, 0x100 and 0x140 (``ahead = 3``). The fourth (0x0C0)
-has ``b = 2`` and sends 0x180, 0x1C0 and 0x200 (``ahead = 5``). Each trigger
+of a page. The first load allocates the entry, the second sets the stride
+(rule 6) and the third raises ``conf`` to 1. The fourth load (0x0C0) raises it
+to 2 and is the first trigger, with ``b = 0``, and sends offsets 0x100, 0x140
+and 0x180 (``ahead = 3``). The fifth (0x100) has ``b = 2`` and sends 0x1C0,
+0x200 and 0x240 (``ahead = 5``). Each trigger
 adds two to ``ahead`` until it reaches 32, after which each trigger sends one
 line, 32 lines ahead of itself. Near the end of the page fewer lines fit, and
 the load at offset 0x000 of the next page crosses, so it starts again from
@@ -638,7 +641,8 @@ a forced cycle for port *p* when all of these held in cycle c-1:
   untracked ID limit of 32 had room. These are the registered counts that the
   miss decision uses.
 - Port *p* is the port after the port of the last forced cycle, in the order
-  0, 1, 2, 0. The first forced cycle after reset is on port 0.
+  0, 1, 2, 0. The first forced cycle after reset is on port 0. Clearing
+  ENABLE does not restart the order.
 
 In a forced cycle ``ld_req_ready_o[p]`` is low, and lane *p* takes the oldest
 line of the prefetch queue ahead of a replayed load and a retry-queue load. A
@@ -678,7 +682,10 @@ A line installed by a fill that no demand has joined has its prefetch bit set:
 the fill's MSHR entry is still a prefetch-class entry, or the fill answers an
 untracked prefetch-class read that no demand adopted. The first load hit on the
 line counts CNT_PF_USEFUL and clears the bit. Every other install leaves the bit
-clear.
+clear. A demand that merges into a prefetch-class entry, or adopts an untracked
+read, makes it a demand entry, so that fill leaves the bit clear. An RFO is
+prefetch-class, so a line that its fill installs has the bit set, and a store
+hit does not clear it.
 
 The 16-entry prefetch history table records every line taken into a lane as a
 prefetch, in a circular order that overwrites the oldest entry. Each load or
