@@ -42,15 +42,20 @@ module mdl_csr
   localparam int unsigned WATERMARK_W = $bits(cfg_o.watermark);
   localparam int unsigned HOLDOFF_W = $bits(cfg_o.lr_holdoff);
   localparam int unsigned WD_LIMIT_W = $bits(cfg_o.wd_limit);
+  localparam int unsigned DISTANCE_W = $bits(cfg_o.pf_distance);
   localparam int unsigned IRQ_W = 7;
-  localparam int unsigned CNT_INC_W = 2;
+  localparam int unsigned CNT_INC_W = 3;
   localparam int unsigned CNT_IDX_W = $clog2(NUM_COUNTERS);
 
   localparam logic [WATERMARK_W-1:0] WATERMARK_MAX = WATERMARK_W'(MSHR_ENTRIES);
   localparam logic [WATERMARK_W-1:0] WATERMARK_RESET = WATERMARK_W'((MSHR_ENTRIES * 7) / 10);
   localparam logic [HOLDOFF_W-1:0] HOLDOFF_RESET = HOLDOFF_W'(64);
   localparam logic [WD_LIMIT_W-1:0] WD_LIMIT_RESET = WD_LIMIT_W'(1024);
+  localparam logic [DISTANCE_W-1:0] DISTANCE_RESET = DISTANCE_W'(32);
   localparam logic [APB_ADDR_W-1:0] CNT_END = REG_CNT_BASE + APB_ADDR_W'(4 * NUM_COUNTERS);
+
+  // PF_CTRL fields
+  localparam int unsigned PF_DISTANCE_LSB = 8;
 
   // INJ_CTRL fields
   localparam int unsigned INJ_ARM_BIT = 0;
@@ -135,6 +140,7 @@ module mdl_csr
   logic       [ WATERMARK_W-1:0]                watermark_q;
   logic       [ WATERMARK_W-1:0]                watermark_d;
   logic                                         pf_enable_q;
+  logic       [  DISTANCE_W-1:0]                pf_distance_q;
   logic       [   HOLDOFF_W-1:0]                holdoff_q;
   logic       [  WD_LIMIT_W-1:0]                wd_limit_q;
   logic       [       IRQ_W-1:0]                irq_status_q;
@@ -175,7 +181,7 @@ module mdl_csr
       (paddr_i == REG_ID): read_data = BLOCK_ID;
       sel_mode:            read_data = data_t'(mode_q);
       sel_watermark:       read_data = data_t'(watermark_q);
-      sel_pf_ctrl:         read_data = data_t'(pf_enable_q);
+      sel_pf_ctrl:         read_data = data_t'({pf_distance_q, 7'b0, pf_enable_q});
       sel_holdoff:         read_data = data_t'(holdoff_q);
       sel_wd_limit:        read_data = data_t'(wd_limit_q);
       sel_irq_status:      read_data = data_t'(irq_status_q);
@@ -203,6 +209,7 @@ module mdl_csr
       mode_q       <= MODE_RECLAIM;
       watermark_q  <= WATERMARK_RESET;
       pf_enable_q  <= 1'b1;
+      pf_distance_q <= DISTANCE_RESET;
       holdoff_q    <= HOLDOFF_RESET;
       wd_limit_q   <= WD_LIMIT_RESET;
       irq_enable_q <= '0;
@@ -214,7 +221,8 @@ module mdl_csr
         watermark_q <= watermark_d;
       end
       if (sel_pf_ctrl) begin
-        pf_enable_q <= written[0];
+        pf_enable_q   <= written[0];
+        pf_distance_q <= written[PF_DISTANCE_LSB+:DISTANCE_W];
       end
       if (sel_holdoff) begin
         holdoff_q <= written[HOLDOFF_W-1:0];
@@ -231,6 +239,7 @@ module mdl_csr
   assign cfg_o.mode       = mode_q;
   assign cfg_o.watermark  = watermark_q;
   assign cfg_o.pf_enable  = pf_enable_q;
+  assign cfg_o.pf_distance = pf_distance_q;
   assign cfg_o.lr_holdoff = holdoff_q;
   assign cfg_o.wd_limit   = wd_limit_q;
 
@@ -290,19 +299,23 @@ module mdl_csr
   // ---------------------------------------------------------------------------
 
 
-  assign cnt_inc[CNT_MSHR_FULL] = CNT_INC_W'(perf_i.mshr_full);
-  assign cnt_inc[CNT_UNTRACKED] = perf_i.untracked_issue;
-  assign cnt_inc[CNT_L2_ONLY]   = perf_i.l2_issue;
-  assign cnt_inc[CNT_RECLAIM]   = perf_i.reclaim;
-  assign cnt_inc[CNT_D2P]       = perf_i.d2p_issue;
-  assign cnt_inc[CNT_PF_USEFUL] = perf_i.pf_useful;
-  assign cnt_inc[CNT_PF_LATE]   = CNT_INC_W'(perf_i.pf_late);
-  assign cnt_inc[CNT_RQ_RETRY]  = perf_i.rq_retry;
-  assign cnt_inc[CNT_PF_DROP]   = perf_i.pf_drop;
-  assign cnt_inc[CNT_LD_HIT]    = perf_i.ld_hit;
-  assign cnt_inc[CNT_LD_MISS]   = perf_i.ld_miss;
-  assign cnt_inc[CNT_ST_HIT]    = perf_i.st_hit;
-  assign cnt_inc[CNT_ST_MISS]   = perf_i.st_miss;
+  assign cnt_inc[CNT_MSHR_FULL]     = CNT_INC_W'(perf_i.mshr_full);
+  assign cnt_inc[CNT_UNTRACKED]     = CNT_INC_W'(perf_i.untracked_issue);
+  assign cnt_inc[CNT_L2_ONLY]       = CNT_INC_W'(perf_i.l2_issue);
+  assign cnt_inc[CNT_RECLAIM]       = CNT_INC_W'(perf_i.reclaim);
+  assign cnt_inc[CNT_D2P]           = CNT_INC_W'(perf_i.d2p_issue);
+  assign cnt_inc[CNT_PF_USEFUL]     = CNT_INC_W'(perf_i.pf_useful);
+  assign cnt_inc[CNT_PF_LATE]       = CNT_INC_W'(perf_i.pf_late);
+  assign cnt_inc[CNT_RQ_RETRY]      = CNT_INC_W'(perf_i.rq_retry);
+  assign cnt_inc[CNT_PF_DROP]       = CNT_INC_W'(perf_i.pf_drop) + CNT_INC_W'(perf_i.pf_queue_drop);
+  assign cnt_inc[CNT_LD_HIT]        = CNT_INC_W'(perf_i.ld_hit);
+  assign cnt_inc[CNT_LD_MISS]       = CNT_INC_W'(perf_i.ld_miss);
+  assign cnt_inc[CNT_ST_HIT]        = CNT_INC_W'(perf_i.st_hit);
+  assign cnt_inc[CNT_ST_MISS]       = CNT_INC_W'(perf_i.st_miss);
+  assign cnt_inc[CNT_PF_TRAIN_DROP] = CNT_INC_W'(perf_i.pf_train_drop);
+  assign cnt_inc[CNT_PF_STALE]      = CNT_INC_W'(perf_i.pf_stale);
+  assign cnt_inc[CNT_PF_ISSUE]      = CNT_INC_W'(perf_i.pf_issue);
+  assign cnt_inc[CNT_PF_FORCED]     = CNT_INC_W'(perf_i.pf_forced);
 
   assign cnt_clear              = access_write && sel_cnt_clear && pstrb_i[0] && pwdata_i[0];
 

@@ -91,6 +91,8 @@ module mdl_l1d
   logic                                                           pf_valid;
   logic                                                           pf_ready;
   mem_op_t                                                        pf_op;
+  logic                        [  NUM_LD_PORTS-1:0]               pf_force;
+  logic                                                           pf_room;
   pf_fill_t                                                       pf_fill;
 
   // Error unit
@@ -265,6 +267,7 @@ module mdl_l1d
       .pf_valid_i     (pf_valid),
       .pf_ready_o     (pf_ready),
       .pf_op_i        (pf_op),
+      .pf_force_i     (pf_force),
       .ras_data_evt_o (ras_data_evt),
       .ras_par_evt_o  (ras_par_evt),
       .m_fill_req_i   (m_fill_req),
@@ -341,6 +344,7 @@ module mdl_l1d
       .id_update_o     (id_update),
       .untracked_cnt_i (untracked_cnt),
       .free_ids_i      (free_ids),
+      .pf_room_o       (pf_room),
       .perf_o          (mshr_perf),
       .ras_par_o       (mshr_ras_par)
   );
@@ -516,6 +520,8 @@ module mdl_l1d
       .pf_valid_o(pf_valid),
       .pf_ready_i(pf_ready),
       .pf_op_o   (pf_op),
+      .pf_force_o(pf_force),
+      .pf_room_i (pf_room),
       .miss_req_i(miss_req),
       .fill_i    (pf_fill),
       .perf_o    (pf_perf)
@@ -568,18 +574,8 @@ module mdl_l1d
       .irq_cause_o      (ras_irq)
   );
 
-  // Events. Each unit drives only its own fields, except dropped prefetches,
-  // which the MSHR file and the prefetch queue both count. Their sum saturates
-  // at the field's 3, which loses counts only when both drop more than three
-  // in one cycle.
-  logic [2:0] pf_drop_sum;
-
-  assign pf_drop_sum = 3'(mshr_perf.pf_drop) + 3'(pf_perf.pf_drop);
-
-  always_comb begin
-    perf         = pipe_perf | mshr_perf | pf_perf;
-    perf.pf_drop = pf_drop_sum[2] ? 2'd3 : pf_drop_sum[1:0];
-  end
+  // Events. Each unit drives only its own fields.
+  assign perf = pipe_perf | mshr_perf | pf_perf;
 
   mdl_csr #(
       .MSHR_ENTRIES(MSHR_ENTRIES)

@@ -71,6 +71,9 @@ module mdl_mshr
     input  logic       [            ID_W:0] untracked_cnt_i,
     input  logic       [            ID_W:0] free_ids_i,
 
+    // Room for a prefetch-class miss, for the prefetcher's forced slots
+    output logic pf_room_o,
+
     output perf_evt_t      perf_o,
     output ras_entry_evt_t ras_par_o
 );
@@ -795,6 +798,13 @@ module mdl_mshr
       end
     end
   end
+
+  // A prefetch-class miss decided now would be allocated or bypass the file
+  localparam int unsigned ROOM_W = ID_W + 2;
+
+  assign pf_room_o = (ROOM_W'(prefetch_ids) < ROOM_W'(WB_ID_BASE - MSHR_ENTRIES)) &&
+      ((ROOM_W'(busy) < ROOM_W'(cfg_i.watermark)) ||
+       ((cfg_i.mode != MODE_STANDARD) && (ROOM_W'(untracked_ids) < ROOM_W'(UNTRACKED_MAX))));
 
   // Events
   always_comb begin

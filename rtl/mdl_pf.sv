@@ -1,8 +1,11 @@
-// IP-stride prefetcher. Loads in S2 train a 1,024-entry stride table indexed
-// by PC, and a confident stride sends up to three lines of the load's own page
-// to the prefetch queue, which offers one prefetch op a cycle to the load
-// lanes. Issued lines are kept in the prefetch history table, which counts
-// late prefetches. Useful prefetches are counted by the pipe, not here.
+// IP-stride prefetcher. Every accepted load trains a 1,024-entry stride table
+// through a small training queue, and a confident stride sends up to three new
+// lines of the load's own page, up to the programmed distance ahead, to the
+// prefetch queue. The queue offers one prefetch a cycle to the load lanes, and
+// a registered credit forces a lane slot for a head that has waited, one every
+// few cycles and on the ports in turn. Issued lines are kept in the prefetch
+// history table, which counts late prefetches. Useful prefetches are counted
+// by the pipe, not here.
 module mdl_pf
   import mdl_pkg::*;
   import mdl_pf_pkg::*;
@@ -12,7 +15,7 @@ module mdl_pf
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the prefetch enable is read here
+    // Only the prefetcher fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,10 +23,14 @@ module mdl_pf
     // Training from the load lanes in S2
     input pf_train_t [NUM_LD_PORTS-1:0] train_i,
 
-    // Prefetch ops to the load lanes
-    output logic    pf_valid_o,
-    input  logic    pf_ready_i,
-    output mem_op_t pf_op_o,
+    // Prefetch ops to the load lanes, and the forced slot of each port
+    output logic                    pf_valid_o,
+    input  logic                    pf_ready_i,
+    output mem_op_t                 pf_op_o,
+    output logic [NUM_LD_PORTS-1:0] pf_force_o,
+
+    // Whether a prefetch-class miss would now find room in the MSHR file
+    input logic pf_room_i,
 
     // Demand misses in S3 and fill passes, for the history table
     input miss_req_t [NUM_MISS_PORTS-1:0] miss_req_i,
@@ -34,33 +41,44 @@ module mdl_pf
 
   `include "mdl_assert.svh"
 
+  localparam int unsigned SINCE_W = $clog2(PF_FORCE_PERIOD);
+  localparam logic [SINCE_W-1:0] SINCE_FULL = SINCE_W'(PF_FORCE_PERIOD - 1);
+  localparam int unsigned PORT_IDX_W = $clog2(NUM_LD_PORTS);
+
   pf_push_t          push;
   line_t             pf_line;
-  logic        [1:0] drop;
+  logic        [1:0] train_drop;
+  logic        [1:0] queue_drop;
+  logic              head_waited;
+  logic              stale;
   line_event_t       issue;
   logic              late;
   perf_evt_t         perf_d;
   perf_evt_t         perf_q;
 
   mdl_pf_train u_train (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .enable_i(cfg_i.pf_enable),
-      .train_i (train_i),
-      .push_o  (push)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (cfg_i.pf_enable),
+      .distance_i(cfg_i.pf_distance),
+      .train_i   (train_i),
+      .push_o    (push),
+      .drop_o    (train_drop)
   );
 
   mdl_pf_queue #(
       .ENTRIES(PFQ_ENTRIES)
   ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .enable_i   (cfg_i.pf_enable),
-      .push_i     (push),
-      .pop_valid_o(pf_valid_o),
-      .pop_ready_i(pf_ready_i),
-      .pop_line_o (pf_line),
-      .drop_o     (drop)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (cfg_i.pf_enable),
+      .push_i       (push),
+      .pop_valid_o  (pf_valid_o),
+      .pop_ready_i  (pf_ready_i),
+      .pop_line_o   (pf_line),
+      .head_waited_o(head_waited),
+      .stale_o      (stale),
+      .drop_o       (queue_drop)
   );
 
   // Prefetch op
@@ -71,6 +89,45 @@ module mdl_pf
     pf_op_o.size  = SIZE_D;
   end
 
+  // Forced slots. The grant is decided from registered state only, so a
+  // port's ready never waits on any valid of its own cycle.
+  logic [   SINCE_W-1:0] since_q;
+  logic [   SINCE_W-1:0] since_d;
+  logic [PORT_IDX_W-1:0] port_q;
+  logic [PORT_IDX_W-1:0] port_d;
+  logic                  forced_q;
+  logic                  force_d;
+  logic [NUM_LD_PORTS-1:0] force_q;
+
+  assign forced_q = |force_q;
+  assign force_d = cfg_i.pf_enable && head_waited && pf_room_i && (since_q == SINCE_FULL) && !forced_q;
+
+  always_comb begin
+    since_d = (since_q == SINCE_FULL) ? since_q : since_q + 1'b1;
+    port_d  = port_q;
+    if (forced_q) begin
+      since_d = SINCE_W'(1);
+      port_d  = (port_q == PORT_IDX_W'(NUM_LD_PORTS - 1)) ? '0 : port_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= SINCE_FULL;
+      port_q  <= '0;
+      force_q <= '0;
+    end else begin
+      since_q <= since_d;
+      port_q  <= port_d;
+      for (int port = 0; port < NUM_LD_PORTS; port++) begin
+        force_q[port] <= force_d && (port_q == PORT_IDX_W'(port));
+      end
+    end
+  end
+
+  assign pf_force_o = force_q;
+
+  // History table
   assign issue.valid = pf_valid_o && pf_ready_i;
   assign issue.line  = pf_line;
 
@@ -85,9 +142,13 @@ module mdl_pf
 
   // Events
   always_comb begin
-    perf_d         = '0;
-    perf_d.pf_drop = drop;
-    perf_d.pf_late = late;
+    perf_d               = '0;
+    perf_d.pf_queue_drop = queue_drop;
+    perf_d.pf_train_drop = train_drop;
+    perf_d.pf_stale      = stale;
+    perf_d.pf_issue      = issue.valid;
+    perf_d.pf_forced     = forced_q;
+    perf_d.pf_late       = late;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,12 +161,16 @@ module mdl_pf
 
   assign perf_o = perf_q;
 
-  // A prefetch offered to the lanes stays until taken, unless the prefetcher
-  // is turned off, which empties the queue.
-  `MDL_ASSERT(pf_held, (pf_valid_o && !pf_ready_i) |=> (!cfg_i.pf_enable || (pf_valid_o && $stable
-                       (pf_op_o))))
+  // A prefetch offered to the lanes stays until taken, unless it goes stale or
+  // the prefetcher is turned off, which empties the queue
+  `MDL_ASSERT(pf_held, (pf_valid_o && !pf_ready_i && !stale) |=> (!cfg_i.pf_enable || (pf_valid_o
+                       && $stable(pf_op_o))))
   `MDL_ASSERT(pf_off_quiet, !cfg_i.pf_enable |-> !pf_valid_o)
+  `MDL_ASSERT(force_one_port, $onehot0(force_q))
+  `MDL_ASSERT(force_apart, forced_q |=> !forced_q [* (PF_FORCE_PERIOD - 1)])
+  `MDL_ASSERT(force_rotates, forced_q |-> (force_q[port_q]))
   `MDL_ASSERT_KNOWN(pf_valid_known, pf_valid_o)
+  `MDL_ASSERT_KNOWN(force_known, force_q)
   `MDL_ASSERT_KNOWN(perf_known, perf_o)
 
 endmodule

@@ -13,11 +13,26 @@ package mdl_pf_pkg;
   localparam logic [PF_CONF_W-1:0] PF_CONF_MAX = '1;
   localparam logic [PF_CONF_W-1:0] PF_CONF_TRIGGER = 2'd2;
 
-  // Prefetch degree
+  // Prefetch degree, and the run of strides kept ahead of the last trigger
   localparam int unsigned PF_DEGREE = 3;
+  localparam int unsigned PF_AHEAD_W = 6;
 
-  // Strides are byte distances within a page, kept modulo the page size
+  // Training queue
+  localparam int unsigned PF_TRAIN_ENTRIES = 8;
+
+  // Forced slots. The head asks for one after waiting PF_FORCE_WAIT cycles,
+  // forced cycles are PF_FORCE_PERIOD apart, and a head that has waited
+  // PF_STALE_WAIT cycles is dropped.
+  localparam int unsigned PF_FORCE_WAIT = 3;
+  localparam int unsigned PF_FORCE_PERIOD = 2;
+  localparam int unsigned PF_STALE_WAIT = 64;
+  localparam int unsigned PF_WAIT_W = $clog2(PF_STALE_WAIT);
+
+  // Strides are byte distances under half a page. The last training address
+  // keeps four page bits as well, so that a load from the previous pages is
+  // still seen as behind the stream.
   localparam int unsigned PF_STRIDE_W = PAGE_OFF_W;
+  localparam int unsigned PF_LAST_W = PAGE_OFF_W + 4;
 
   // Prefetch history table
   localparam int unsigned PF_PHT_ENTRIES = 16;
@@ -27,7 +42,10 @@ package mdl_pf_pkg;
   typedef logic [PF_TAG_W-1:0] pf_tag_t;
   typedef logic [PAGE_OFF_W-1:0] pf_offset_t;
   typedef logic signed [PF_STRIDE_W-1:0] pf_stride_t;
+  typedef logic [PF_LAST_W-1:0] pf_last_t;
+  typedef logic signed [PF_LAST_W-1:0] pf_delta_t;
   typedef logic [PF_CONF_W-1:0] pf_conf_t;
+  typedef logic [PF_AHEAD_W-1:0] pf_ahead_t;
 
   // One load lane in S2, offered for training
   typedef struct packed {
@@ -47,9 +65,11 @@ package mdl_pf_pkg;
   // Stride table entry, held in the register-file macros
   typedef struct packed {
     pf_tag_t    tag;
-    pf_offset_t last;
+    pf_last_t   last;
     pf_stride_t stride;
     pf_conf_t   conf;
+    pf_ahead_t  ahead;
+    pf_offset_t front;
   } pf_entry_t;
 
   localparam int unsigned PF_ENTRY_W = $bits(pf_entry_t);

@@ -1,7 +1,9 @@
 // Prefetch queue. Takes up to three lines a cycle from the training pipeline,
 // drops any that an entry already holds, and counts the ones that find no free
 // slot. Lines leave in arrival order, one a cycle, and the whole queue is
-// emptied while the prefetcher is disabled.
+// emptied while the prefetcher is disabled. We also count how long the head
+// has been offered: past a short wait it may ask for a forced slot, and a head
+// that reaches the stale bound is dropped.
 module mdl_pf_queue
   import mdl_pkg::*;
   import mdl_pf_pkg::*;
@@ -20,6 +22,8 @@ module mdl_pf_queue
     input  logic  pop_ready_i,
     output line_t pop_line_o,
 
+    output logic       head_waited_o,
+    output logic       stale_o,
     output logic [1:0] drop_o
 );
 
@@ -36,6 +40,10 @@ module mdl_pf_queue
   logic  [  PTR_W-1:0] tail_d;
   logic  [COUNT_W-1:0] count_q;
   logic  [COUNT_W-1:0] count_d;
+  logic  [PF_WAIT_W-1:0] wait_q;
+  logic  [PF_WAIT_W-1:0] wait_d;
+  logic                  stale;
+  logic                  leave;
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] ptr, logic [1:0] by);
     logic [PTR_W:0] sum;
@@ -70,8 +78,10 @@ module mdl_pf_queue
   logic [          1:0]            num_accept;
   logic                            pop;
 
-  assign free = FULL - count_q;
-  assign pop  = pop_valid_o && pop_ready_i;
+  assign free  = FULL - count_q;
+  assign pop   = pop_valid_o && pop_ready_i;
+  assign stale = pop_valid_o && !pop_ready_i && (wait_q == PF_WAIT_W'(PF_STALE_WAIT - 1));
+  assign leave = pop || stale;
 
   // Lines are written even while the prefetcher is off, when the valid bits
   // are cleared anyway. This keeps the enable off the slot write path.
@@ -99,8 +109,8 @@ module mdl_pf_queue
     valid_d = valid_q;
     head_d  = head_q;
     tail_d  = advance(tail_q, num_accept);
-    count_d = count_q + COUNT_W'(num_accept) - COUNT_W'(pop);
-    if (pop) begin
+    count_d = count_q + COUNT_W'(num_accept) - COUNT_W'(leave);
+    if (leave) begin
       valid_d[head_q] = 1'b0;
       head_d          = advance(head_q, 2'd1);
     end
@@ -117,19 +127,33 @@ module mdl_pf_queue
     end
   end
 
+  // Head wait, from zero in the first cycle a line is offered
+  always_comb begin
+    wait_d = wait_q + 1'b1;
+    if (leave || !pop_valid_o) begin
+      wait_d = '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       head_q  <= '0;
       tail_q  <= '0;
       count_q <= '0;
+      wait_q  <= '0;
     end else begin
       valid_q <= valid_d;
       head_q  <= head_d;
       tail_q  <= tail_d;
       count_q <= count_d;
+      wait_q  <= wait_d;
     end
   end
+
+  assign head_waited_o = (count_q > COUNT_W'(1)) ||
+      ((count_q != '0) && (wait_q >= PF_WAIT_W'(PF_FORCE_WAIT)));
+  assign stale_o       = stale;
 
   // Lines
   always_ff @(posedge clk_i) begin
@@ -161,12 +185,14 @@ module mdl_pf_queue
   end
 
   `MDL_ASSERT(count_in_range, count_q <= FULL)
+  `MDL_ASSERT(wait_only_with_head, (count_q == '0) |-> (wait_q == '0))
+  `MDL_ASSERT(stale_not_taken, stale |-> !pop)
   `MDL_ASSERT(count_matches_slots, occupied == count_q)
   `MDL_ASSERT(head_held, (count_q != '0) |-> valid_q[head_q])
   `MDL_ASSERT(tail_free, (count_q != FULL) |-> !valid_q[tail_q])
   `MDL_ASSERT(no_repeated_line, !repeated_line)
   `MDL_ASSERT(drop_only_when_full, (num_drop != '0) |-> (count_q + COUNT_W'(num_accept) == FULL))
-  `MDL_ASSERT(pop_held, (pop_valid_o && !pop_ready_i) |=> (!enable_i || (pop_valid_o && $stable
+  `MDL_ASSERT(pop_held, (pop_valid_o && !pop_ready_i && !stale) |=> (!enable_i || (pop_valid_o && $stable
                         (pop_line_o))))
   if (2 ** PTR_W != ENTRIES) begin : g_pointer_range
     `MDL_ASSERT(pointers_in_range, (head_q < PTR_W'(ENTRIES)) && (tail_q < PTR_W'(ENTRIES)))

@@ -1,24 +1,31 @@
-// IP-stride training. One load a cycle is picked round-robin from the load
-// lanes, its PC-indexed entry is read from the stride table in the next cycle,
-// updated in the cycle after, and written back while the prefetch targets of a
-// confident stride are formed. Reads that race the two writes still in flight
-// take the entry from those writes instead of the macro.
+// IP-stride training. The loads of the three lanes enter an eight-entry
+// training queue in port order, and its head is read from the stride table
+// each cycle. In the next cycle we update the entry and work out the lines of a
+// trigger, which run up to the programmed distance ahead of it, and in the
+// cycle after we write the entry back and register the lines for the prefetch
+// queue. Reads that race the two writes still in flight take the entry from
+// those writes instead of the macro.
 module mdl_pf_train
   import mdl_pkg::*;
   import mdl_pf_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic enable_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  enable_i,
+    input logic [PF_AHEAD_W-1:0] distance_i,
 
     input pf_train_t [NUM_LD_PORTS-1:0] train_i,
 
-    output pf_push_t push_o
+    output pf_push_t push_o,
+    output logic [1:0] drop_o
 );
 
   `include "mdl_assert.svh"
 
   localparam int unsigned TARGET_W = PAGE_OFF_W + 3;
+  localparam int unsigned TQ_PTR_W = $clog2(PF_TRAIN_ENTRIES);
+  localparam int unsigned TQ_COUNT_W = $clog2(PF_TRAIN_ENTRIES + 1);
+  localparam logic [TQ_COUNT_W-1:0] TQ_FULL = TQ_COUNT_W'(PF_TRAIN_ENTRIES);
   localparam logic signed [TARGET_W-1:0] LINE_BYTES = TARGET_W'(1 << LINE_OFF_W);
 
   typedef logic signed [TARGET_W-1:0] target_t;
@@ -34,8 +41,7 @@ module mdl_pf_train
     logic      valid;
     pf_index_t index;
     pf_entry_t entry;
-    logic      trigger;
-    paddr_t    paddr;
+    pf_push_t  push;
   } update_t;
 
   typedef struct packed {
@@ -44,46 +50,90 @@ module mdl_pf_train
     pf_entry_t entry;
   } written_t;
 
-  lookup_t pick_d;
-  lookup_t pick_q;
-  lookup_t lookup_q;
-  update_t write_d;
-  update_t write_q;
-  written_t last_write_q;
-  pf_push_t push_d;
-  pf_push_t push_q;
+  // ---------------------------------------------------------------------------
+  // Training queue
+  // ---------------------------------------------------------------------------
 
-  // Lane pick
-  logic [NUM_LD_PORTS-1:0] lane_valid;
-  logic [NUM_LD_PORTS-1:0] lane_gnt;
+  lookup_t [PF_TRAIN_ENTRIES-1:0] tq_entry_q;
+  logic    [        TQ_PTR_W-1:0] tq_head_q;
+  logic    [        TQ_PTR_W-1:0] tq_tail_q;
+  logic    [      TQ_COUNT_W-1:0] tq_count_q;
+  logic    [      TQ_COUNT_W-1:0] tq_count_d;
+  logic    [    NUM_LD_PORTS-1:0] tq_take;
+  logic    [    TQ_PTR_W-1:0]     tq_slot     [NUM_LD_PORTS];
+  logic    [                 1:0] tq_num_take;
+  logic    [                 1:0] tq_num_drop;
+  logic                           tq_pop;
+  lookup_t                        head;
 
-  for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_lane_valid
-    assign lane_valid[lane] = enable_i && train_i[lane].valid;
-  end
-
-  mdl_arb_rr #(
-      .N(NUM_LD_PORTS)
-  ) u_lane_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (lane_valid),
-      .take_i(1'b1),
-      .gnt_o (lane_gnt)
-  );
-
+  // The free count is taken from the start of the cycle, so the pop of this
+  // cycle makes no room and the push side does not wait on the table
   always_comb begin
-    pick_d = '0;
+    tq_num_take = '0;
+    tq_num_drop = '0;
     for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
-      if (lane_gnt[lane]) begin
-        pick_d.valid = 1'b1;
-        pick_d.index = pf_index_of(train_i[lane].pc);
-        pick_d.tag   = pf_tag_of(train_i[lane].pc);
-        pick_d.paddr = train_i[lane].paddr;
+      tq_slot[lane] = tq_tail_q + TQ_PTR_W'(tq_num_take);
+      tq_take[lane] = 1'b0;
+      if (enable_i && train_i[lane].valid) begin
+        if (tq_count_q + TQ_COUNT_W'(tq_num_take) < TQ_FULL) begin
+          tq_take[lane] = 1'b1;
+          tq_num_take   = tq_num_take + 1'b1;
+        end else begin
+          tq_num_drop = tq_num_drop + 1'b1;
+        end
       end
     end
   end
 
+  assign tq_pop     = enable_i && (tq_count_q != '0);
+  assign tq_count_d = enable_i ? tq_count_q + TQ_COUNT_W'(tq_num_take) - TQ_COUNT_W'(tq_pop) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tq_head_q  <= '0;
+      tq_tail_q  <= '0;
+      tq_count_q <= '0;
+    end else if (!enable_i) begin
+      tq_head_q  <= '0;
+      tq_tail_q  <= '0;
+      tq_count_q <= '0;
+    end else begin
+      tq_head_q  <= tq_head_q + TQ_PTR_W'(tq_pop);
+      tq_tail_q  <= tq_tail_q + TQ_PTR_W'(tq_num_take);
+      tq_count_q <= tq_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
+      if (tq_take[lane]) begin
+        tq_entry_q[tq_slot[lane]] <= lookup_t'{
+            valid: 1'b1,
+            index: pf_index_of(train_i[lane].pc),
+            tag: pf_tag_of(train_i[lane].pc),
+            paddr: train_i[lane].paddr
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    head       = tq_entry_q[tq_head_q];
+    head.valid = tq_pop;
+  end
+
+  assign drop_o = tq_num_drop;
+
+  // ---------------------------------------------------------------------------
   // Stride table
+  // ---------------------------------------------------------------------------
+
+  lookup_t                          lookup_q;
+  update_t                          write_d;
+  update_t                          write_q;
+  written_t                         last_write_q;
+  pf_push_t                         push_d;
+  pf_push_t                         push_q;
   pf_entry_t                        table_rdata;
   logic      [PF_TABLE_ENTRIES-1:0] table_valid_q;
   logic      [PF_TABLE_ENTRIES-1:0] table_valid_d;
@@ -93,8 +143,8 @@ module mdl_pf_train
       .WIDTH(PF_ENTRY_W)
   ) u_table (
       .clk_i  (clk_i),
-      .ren_i  (pick_q.valid),
-      .raddr_i(pick_q.index),
+      .ren_i  (head.valid),
+      .raddr_i(head.index),
       .rdata_o(table_rdata),
       .wen_i  (write_q.valid),
       .waddr_i(write_q.index),
@@ -102,16 +152,19 @@ module mdl_pf_train
   );
 
   // The macros are not cleared at reset, so a flop per entry says whether it
-  // has been written since.
+  // has been written since reset or since the prefetcher was last turned on
   always_comb begin
     table_valid_d = table_valid_q;
     if (write_q.valid) begin
       table_valid_d[write_q.index] = 1'b1;
     end
+    if (!enable_i) begin
+      table_valid_d = '0;
+    end
   end
 
   // Entry bypass. The sources are chosen while the read is in flight, so
-  // the lookup cycle has only the macro read, a mux and the stride update.
+  // the lookup cycle has only the macro read, a mux and the update.
   logic      bypass_write_d;
   logic      bypass_write_q;
   logic      bypass_last_write_d;
@@ -120,8 +173,8 @@ module mdl_pf_train
   logic      entry_valid;
   pf_entry_t entry;
 
-  assign bypass_write_d      = lookup_q.valid && (lookup_q.index == pick_q.index);
-  assign bypass_last_write_d = write_q.valid && (write_q.index == pick_q.index);
+  assign bypass_write_d      = lookup_q.valid && (lookup_q.index == head.index);
+  assign bypass_last_write_d = write_q.valid && (write_q.index == head.index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,7 +184,7 @@ module mdl_pf_train
     end else begin
       bypass_write_q      <= bypass_write_d;
       bypass_last_write_q <= bypass_last_write_d;
-      stored_valid_q      <= table_valid_q[pick_q.index];
+      stored_valid_q      <= table_valid_q[head.index];
     end
   end
 
@@ -147,55 +200,78 @@ module mdl_pf_train
     end
   end
 
+  // ---------------------------------------------------------------------------
   // Entry update
-  pf_offset_t offset;
-  pf_stride_t delta;
-  logic       entry_hit;
+  // ---------------------------------------------------------------------------
 
-  assign offset    = lookup_q.paddr[PAGE_OFF_W-1:0];
-  assign delta     = pf_stride_t'(offset - entry.last);
-  assign entry_hit = entry_valid && (entry.tag == lookup_q.tag);
+  localparam int unsigned MULTIPLES = 4;
 
+  pf_offset_t                offset;
+  pf_last_t                  address;
+  pf_delta_t                 delta;
+  pf_delta_t                 back;
+  pf_stride_t                stride;
+  pf_delta_t [MULTIPLES-1:0] multiple;
+  logic      [MULTIPLES-1:0] ahead_by;
+  pf_delta_t                 window;
+  logic                      stride_fits;
+  logic                      behind;
+  logic                      entry_hit;
+  logic                      match;
+  logic                      late_load;
+  pf_conf_t                  conf_up;
+  logic                      trigger;
+
+  // Loads of one PC reach the table out of order when their ports stall
+  // unevenly. A load up to four strides ahead of the last one still follows
+  // the stride, and one up to 32 strides behind is left out.
+  assign offset      = lookup_q.paddr[PAGE_OFF_W-1:0];
+  assign address     = lookup_q.paddr[PF_LAST_W-1:0];
+  assign delta       = pf_delta_t'(address - entry.last);
+  assign back        = pf_delta_t'(entry.last - address);
+  assign stride      = entry.stride;
+  assign multiple[0] = PF_LAST_W'(stride);
+  assign multiple[1] = PF_LAST_W'(stride) <<< 1;
+  assign multiple[2] = PF_LAST_W'(stride) + (PF_LAST_W'(stride) <<< 1);
+  assign multiple[3] = PF_LAST_W'(stride) <<< 2;
+
+  for (genvar k = 0; k < MULTIPLES; k++) begin : g_multiple
+    assign ahead_by[k] = (delta == multiple[k]);
+  end
+
+  // The window saturates at the largest distance the delta can hold
   always_comb begin
-    write_d         = '0;
-    write_d.valid   = lookup_q.valid;
-    write_d.index   = lookup_q.index;
-    write_d.paddr   = lookup_q.paddr;
-    write_d.entry   = entry;
-    write_d.trigger = 1'b0;
-
-    if (!entry_hit) begin
-      write_d.entry.tag    = lookup_q.tag;
-      write_d.entry.last   = offset;
-      write_d.entry.stride = '0;
-      write_d.entry.conf   = '0;
-    end else if (delta != '0) begin
-      write_d.entry.last = offset;
-      if (delta == entry.stride) begin
-        if (entry.conf != PF_CONF_MAX) begin
-          write_d.entry.conf = entry.conf + 1'b1;
-        end
-        write_d.trigger = (write_d.entry.conf >= PF_CONF_TRIGGER);
-      end else if (entry.conf != '0) begin
-        // A stray access costs confidence before it replaces the stride
-        write_d.entry.conf = entry.conf - 1'b1;
-      end else begin
-        write_d.entry.stride = delta;
-      end
+    if (stride[PF_STRIDE_W-1] == stride[PF_STRIDE_W-2]) begin
+      window = PF_LAST_W'(stride) <<< 5;
+    end else if (stride[PF_STRIDE_W-1]) begin
+      window = {1'b1, {(PF_LAST_W - 1) {1'b0}}};
+    end else begin
+      window = {1'b0, {(PF_LAST_W - 1) {1'b1}}};
     end
   end
 
-  // Prefetch targets. Strides under a line step one line, so every target
-  // is a line other than the trigger's.
-  pf_stride_t                 stride;
-  logic                       stride_small;
-  target_t                    step;
-  target_t                    step_twice;
-  target_t                    step_thrice;
-  target_t                    base;
-  target_t    [PF_DEGREE-1:0] target;
+  assign behind = stride[PF_STRIDE_W-1] ? ((back < 0) && (back >= window)) :
+      ((back > 0) && (back <= window));
+  assign stride_fits = (delta[PF_LAST_W-1:PF_STRIDE_W-1] == '0)
+      || (delta[PF_LAST_W-1:PF_STRIDE_W-1] == '1);
 
-  assign stride = write_q.entry.stride;
+  assign entry_hit = entry_valid && (entry.tag == lookup_q.tag);
+  assign match     = entry_hit && (delta != '0) && (ahead_by != '0);
+  assign late_load = entry_hit && (delta != '0) && (ahead_by == '0) && behind;
+  assign conf_up   = (entry.conf == PF_CONF_MAX) ? entry.conf : entry.conf + 1'b1;
+  assign trigger   = match && (conf_up >= PF_CONF_TRIGGER);
+
+  // Step and run base. A stride under a line steps one line, so every
+  // candidate is a line other than the trigger's.
+  logic                                stride_small;
+  target_t                             step;
+  target_t                             step_twice;
+  target_t                             step_thrice;
+  logic                                crossed;
+  logic    [PF_LAST_W-LINE_OFF_W-1:0]  lines_moved;
+  logic    [                    2:0]  steps;
+  pf_ahead_t                           base_ahead;
+
   assign stride_small = (stride[PF_STRIDE_W-1:LINE_OFF_W] == '0)
       || (stride[PF_STRIDE_W-1:LINE_OFF_W] == '1);
 
@@ -211,45 +287,161 @@ module mdl_pf_train
 
   assign step_twice  = step <<< 1;
   assign step_thrice = step + step_twice;
-  assign base        = target_t'({3'b000, write_q.paddr[PAGE_OFF_W-1:0]});
-  assign target[0]   = base + step;
-  assign target[1]   = base + step_twice;
-  assign target[2]   = base + step_thrice;
+
+  // A large stride moves the run by its multiple, a small one by the lines
+  // it crossed
+  assign crossed = (address[PF_LAST_W-1:PAGE_OFF_W] != entry.last[PF_LAST_W-1:PAGE_OFF_W]);
+  assign lines_moved = stride[PF_STRIDE_W-1] ?
+      entry.last[PF_LAST_W-1:LINE_OFF_W] - address[PF_LAST_W-1:LINE_OFF_W] :
+      address[PF_LAST_W-1:LINE_OFF_W] - entry.last[PF_LAST_W-1:LINE_OFF_W];
 
   always_comb begin
-    push_d = '0;
-    for (int k = 0; k < PF_DEGREE; k++) begin
-      push_d.valid[k] = write_q.valid && write_q.trigger
-          && (target[k][TARGET_W-1:PAGE_OFF_W] == '0);
-      push_d.line[k] = {write_q.paddr[PA_W-1:PAGE_OFF_W], target[k][PAGE_OFF_W-1:LINE_OFF_W]};
+    if (stride_small) begin
+      steps = lines_moved[2:0];
+    end else if (ahead_by[0]) begin
+      steps = 3'd1;
+    end else if (ahead_by[1]) begin
+      steps = 3'd2;
+    end else if (ahead_by[2]) begin
+      steps = 3'd3;
+    end else begin
+      steps = 3'd4;
     end
   end
 
+  always_comb begin
+    if (crossed || (entry.ahead <= PF_AHEAD_W'(steps))) begin
+      base_ahead = '0;
+    end else begin
+      base_ahead = entry.ahead - PF_AHEAD_W'(steps);
+    end
+  end
+
+  // Candidates from both starts are formed while the compares settle
+  target_t                 front_start;
+  target_t                 own_start;
+  target_t [PF_DEGREE-1:0] from_front;
+  target_t [PF_DEGREE-1:0] from_own;
+  pf_offset_t              start;
+  target_t [PF_DEGREE-1:0] target;
+  logic    [PF_DEGREE-1:0] send;
+  pf_offset_t              last_sent;
+  pf_ahead_t               ahead_after;
+
+  assign front_start   = target_t'({3'b000, entry.front});
+  assign own_start     = target_t'({3'b000, offset});
+  assign from_front[0] = front_start + step;
+  assign from_front[1] = front_start + step_twice;
+  assign from_front[2] = front_start + step_thrice;
+  assign from_own[0]   = own_start + step;
+  assign from_own[1]   = own_start + step_twice;
+  assign from_own[2]   = own_start + step_thrice;
+
+  always_comb begin
+    logic [PF_AHEAD_W:0] run;
+    logic                earlier;
+    if (base_ahead != '0) begin
+      start  = entry.front;
+      target = from_front;
+    end else begin
+      start  = offset;
+      target = from_own;
+    end
+    earlier     = trigger;
+    last_sent   = start;
+    ahead_after = base_ahead;
+    for (int k = 0; k < PF_DEGREE; k++) begin
+      run = {1'b0, base_ahead} + (PF_AHEAD_W + 1)'(k + 1);
+      send[k] = earlier && (target[k][TARGET_W-1:PAGE_OFF_W] == '0)
+          && (run <= {1'b0, distance_i});
+      if (send[k]) begin
+        last_sent   = target[k][PAGE_OFF_W-1:0];
+        ahead_after = run[PF_AHEAD_W-1:0];
+      end
+      earlier = send[k];
+    end
+  end
+
+  always_comb begin
+    write_d         = '0;
+    write_d.valid   = enable_i && lookup_q.valid;
+    write_d.index   = lookup_q.index;
+    write_d.entry   = entry;
+
+    if (!entry_hit) begin
+      write_d.entry.tag    = lookup_q.tag;
+      write_d.entry.last   = address;
+      write_d.entry.stride = '0;
+      write_d.entry.conf   = '0;
+      write_d.entry.ahead  = '0;
+      write_d.entry.front  = offset;
+    end else if (match) begin
+      write_d.entry.last = address;
+      write_d.entry.conf = conf_up;
+      if (trigger) begin
+        write_d.entry.ahead = ahead_after;
+        write_d.entry.front = last_sent;
+      end else begin
+        write_d.entry.ahead = '0;
+      end
+    end else if ((delta != '0) && !late_load) begin
+      write_d.entry.last  = address;
+      write_d.entry.ahead = '0;
+      if (entry.conf != '0) begin
+        // A stray access costs confidence before it replaces the stride
+        write_d.entry.conf = entry.conf - 1'b1;
+      end else if (stride_fits) begin
+        write_d.entry.stride = delta[PF_STRIDE_W-1:0];
+      end else begin
+        write_d.entry.stride = '0;
+      end
+    end
+
+    for (int k = 0; k < PF_DEGREE; k++) begin
+      write_d.push.valid[k] = enable_i && lookup_q.valid && send[k];
+      write_d.push.line[k]  = {lookup_q.paddr[PA_W-1:PAGE_OFF_W], target[k][PAGE_OFF_W-1:LINE_OFF_W]};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Pipeline registers
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    push_d       = write_q.push;
+    push_d.valid = enable_i ? write_q.push.valid : '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q        <= '0;
       lookup_q      <= '0;
       write_q       <= '0;
       last_write_q  <= '0;
       push_q        <= '0;
       table_valid_q <= '0;
     end else begin
-      pick_q        <= pick_d;
-      lookup_q      <= pick_q;
-      write_q       <= write_d;
-      last_write_q  <= written_t'{valid: write_q.valid, index: write_q.index, entry: write_q.entry};
-      push_q        <= push_d;
-      table_valid_q <= table_valid_d;
+      lookup_q       <= head;
+      write_q        <= write_d;
+      last_write_q   <= written_t'{
+          valid: enable_i && write_q.valid,
+          index: write_q.index,
+          entry: write_q.entry
+      };
+      push_q         <= push_d;
+      table_valid_q  <= table_valid_d;
     end
   end
 
   assign push_o = push_q;
 
-  // Bypass and push invariants
+  // Queue, bypass and push invariants
+  `MDL_ASSERT(train_count_in_range, tq_count_q <= TQ_FULL)
+  `MDL_ASSERT(train_drop_only_when_full,
+              (tq_num_drop != '0) |-> (tq_count_q + TQ_COUNT_W'(tq_num_take) == TQ_FULL))
+  `MDL_ASSERT(train_queue_order, (tq_tail_q - tq_head_q) == TQ_PTR_W'(tq_count_q))
   `MDL_ASSERT(
       read_write_race_bypassed,
-      (pick_q.valid && write_q.valid && (pick_q.index == write_q.index)) |=> (lookup_q.valid && bypass_last_write_q))
+      (head.valid && write_q.valid && (head.index == write_q.index)) |=> (!lookup_q.valid || bypass_last_write_q))
   `MDL_ASSERT(
       bypass_write_matches,
       lookup_q.valid |-> (bypass_write_q == (write_q.valid && (write_q.index == lookup_q.index))))
@@ -265,9 +457,11 @@ module mdl_pf_train
   `MDL_ASSERT(
       push_lines_distinct,
       (!push_q.valid[1] || (push_q.line[1] != push_q.line[0])) && (!push_q.valid[2] || ((push_q.line[2] != push_q.line[1]) && (push_q.line[2] != push_q.line[0]))))
-  `MDL_ASSERT(
-      trigger_confident,
-      write_q.trigger |-> (write_q.entry.conf >= PF_CONF_TRIGGER) && (write_q.entry.stride != '0))
+  `MDL_ASSERT(trigger_confident, trigger |-> (conf_up >= PF_CONF_TRIGGER) && (entry.stride != '0))
+  `MDL_ASSERT(small_stride_moves_few_lines, (match && stride_small && !crossed) |-> (lines_moved <= (PF_LAST_W - LINE_OFF_W)'(4)))
+  `MDL_ASSERT(ahead_within_distance, (write_d.valid && trigger) |-> (write_d.entry.ahead <= distance_i)
+                                     || (write_d.entry.ahead == base_ahead))
   `MDL_ASSERT_KNOWN(push_valid_known, push_q.valid)
+  `MDL_ASSERT_KNOWN(train_count_known, tq_count_q)
 
 endmodule

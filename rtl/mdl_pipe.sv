@@ -64,6 +64,7 @@ module mdl_pipe
     input  logic                         pf_valid_i,
     output logic                         pf_ready_o,
     input  mem_op_t                      pf_op_i,
+    input  logic      [NUM_LD_PORTS-1:0] pf_force_i,
 
     // Error events
     output ras_data_evt_t [NUM_CORE_LANES-1:0] ras_data_evt_o,
@@ -191,20 +192,21 @@ module mdl_pipe
   // Load lanes
   // ---------------------------------------------------------------------------
 
-  // The prefetch goes to the lowest lane with a free slot
+  // The prefetch goes to the lowest lane with a free slot, or only to the
+  // lane of a forced slot
   always_comb begin
     logic placed;
     placed      = 1'b0;
     ld_pf_valid = '0;
+    pf_ready_o  = 1'b0;
     for (int port = 0; port < NUM_LD_PORTS; port++) begin
-      if (!placed && ld_pf_ready[port]) begin
+      if ((pf_force_i == '0) ? (!placed && ld_pf_ready[port]) : pf_force_i[port]) begin
         ld_pf_valid[port] = pf_valid_i;
+        pf_ready_o        = ld_pf_ready[port];
         placed            = 1'b1;
       end
     end
   end
-
-  assign pf_ready_o = |ld_pf_ready;
 
   for (genvar port = 0; port < NUM_LD_PORTS; port++) begin : g_load
     assign ld_rq_valid[port] = rq_inj_i.valid && (rq_inj_i.lane == LANE_W'(port));
@@ -230,6 +232,7 @@ module mdl_pipe
         .pf_valid_i     (ld_pf_valid[port]),
         .pf_op_i        (pf_op_i),
         .pf_ready_o     (ld_pf_ready[port]),
+        .pf_force_i     (pf_force_i[port]),
         .tag_rd_set_o   (tag_rd_set_o[port]),
         .tag_rd_ways_i  (tag_rd_ways_i[port]),
         .tag_wr_i       (tag_wr_o),

@@ -37,6 +37,7 @@ module mdl_pipe_load_lane
     input  logic      pf_valid_i,
     input  mem_op_t   pf_op_i,
     output logic      pf_ready_o,
+    input  logic      pf_force_i,
 
     // Tags
     output set_t                      tag_rd_set_o,
@@ -218,10 +219,11 @@ module mdl_pipe_load_lane
       (REPLAY_COUNT_W + 2)'(s4_q.valid) + (REPLAY_COUNT_W + 2)'(held_q.valid);
 
   // The port is ready only when the core request will win S0. The merged-load
-  // return comes straight from a flop in the fill unit, and the retry queue
-  // yields to a request the port has taken and then gets the next cycle.
+  // return comes straight from a flop in the fill unit, the forced prefetch
+  // slot from a flop in the prefetcher, and the retry queue yields to a
+  // request the port has taken and then gets the next cycle.
   assign req_ready_o = active_q && !head_valid && !fill_ret_i.valid && !rq_wait_q &&
-      (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 2));
+      !pf_force_i && (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 2));
 
   // ---------------------------------------------------------------------------
   // S0: source select
@@ -271,20 +273,26 @@ module mdl_pipe_load_lane
 
   assign core_take = req_valid_i && req_ready_o;
   assign rq_ready_o = active_q && !fill_ret_i.valid && !head_valid && !core_take &&
-      (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 1));
-  assign head_pop = head_valid && !fill_ret_i.valid;
+      !pf_force_i && (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 1));
+  assign head_pop = head_valid && !fill_ret_i.valid && !pf_force_i;
   assign rq_take = rq_valid_i && rq_ready_o;
 
-  // A prefetch takes only a slot that every other source leaves empty, and
-  // only with room for one more op, so the port stays ready in the next cycle
-  assign pf_ready_o = active_q && !fill_ret_i.valid && !head_valid && !req_valid_i &&
-      !rq_valid_i && (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 3));
+  // Unforced, a prefetch takes only a slot that every other source leaves
+  // empty, and only with room for one more op, so the port stays ready in the
+  // next cycle. A forced slot yields only to a merged-load return. A prefetch
+  // never replays, so it needs no room in the replay queue.
+  assign pf_ready_o = pf_force_i ? (active_q && !fill_ret_i.valid) :
+      (active_q && !fill_ret_i.valid && !head_valid && !req_valid_i && !rq_valid_i &&
+       (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 3)));
   assign pf_take = pf_valid_i && pf_ready_o;
 
   always_comb begin
     s0_valid = 1'b1;
     if (fill_ret_i.valid) begin
       s0_op = fill_op;
+    end else if (pf_force_i) begin
+      s0_op    = pf_op;
+      s0_valid = pf_take;
     end else if (head_valid) begin
       s0_op = head_op;
     end else if (core_take) begin
@@ -755,6 +763,7 @@ module mdl_pipe_load_lane
       s4_q.valid && s4_q.miss_sent && s4_prefetch |-> !(miss_rsp_i[s4_q.miss_port].act inside {MISS_QUEUED, MISS_RETRY}))
   `MDL_ASSERT(one_s0_source, $onehot0({fill_ret_i.valid, head_pop, core_take, rq_take, pf_take}))
   `MDL_ASSERT(pf_op_is_prefetch, pf_valid_i |-> pf_op_i.kind == OP_PREFETCH)
+  `MDL_ASSERT(forced_slot_not_ready, pf_force_i |-> !req_ready_o && !rq_ready_o && !head_pop)
   `MDL_ASSERT_HANDSHAKE(rq_hs, rq_valid_i, rq_ready_o, rq_op_i)
   `MDL_ASSERT(forward_single, $onehot0(s4_q.forward & {st_s5_i[1].valid, st_s5_i[0].valid}))
   `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)

@@ -606,6 +606,7 @@ package mdl_pkg;
     miss_mode_e  mode;
     logic [4:0]  watermark;
     logic        pf_enable;
+    logic [5:0]  pf_distance;
     logic [15:0] lr_holdoff;
     logic [15:0] wd_limit;
   } cfg_t;
@@ -625,6 +626,11 @@ package mdl_pkg;
     logic [1:0] ld_miss;
     logic [1:0] st_hit;
     logic [1:0] st_miss;
+    logic [1:0] pf_queue_drop;
+    logic [1:0] pf_train_drop;
+    logic       pf_stale;
+    logic       pf_issue;
+    logic       pf_forced;
   } perf_evt_t;
 
   typedef enum logic [1:0] {
@@ -654,23 +660,27 @@ package mdl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CLEAR  = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_BASE   = 12'h100;
 
-  localparam int unsigned NUM_COUNTERS = 13;
+  localparam int unsigned NUM_COUNTERS = 17;
   localparam logic [31:0] BLOCK_ID = 32'h4d4c_3144;
 
-  typedef enum logic [3:0] {
-    CNT_MSHR_FULL  = 4'd0,
-    CNT_UNTRACKED  = 4'd1,
-    CNT_L2_ONLY    = 4'd2,
-    CNT_RECLAIM    = 4'd3,
-    CNT_D2P        = 4'd4,
-    CNT_PF_USEFUL  = 4'd5,
-    CNT_PF_LATE    = 4'd6,
-    CNT_RQ_RETRY   = 4'd7,
-    CNT_PF_DROP    = 4'd8,
-    CNT_LD_HIT     = 4'd9,
-    CNT_LD_MISS    = 4'd10,
-    CNT_ST_HIT     = 4'd11,
-    CNT_ST_MISS    = 4'd12
+  typedef enum logic [4:0] {
+    CNT_MSHR_FULL     = 5'd0,
+    CNT_UNTRACKED     = 5'd1,
+    CNT_L2_ONLY       = 5'd2,
+    CNT_RECLAIM       = 5'd3,
+    CNT_D2P           = 5'd4,
+    CNT_PF_USEFUL     = 5'd5,
+    CNT_PF_LATE       = 5'd6,
+    CNT_RQ_RETRY      = 5'd7,
+    CNT_PF_DROP       = 5'd8,
+    CNT_LD_HIT        = 5'd9,
+    CNT_LD_MISS       = 5'd10,
+    CNT_ST_HIT        = 5'd11,
+    CNT_ST_MISS       = 5'd12,
+    CNT_PF_TRAIN_DROP = 5'd13,
+    CNT_PF_STALE      = 5'd14,
+    CNT_PF_ISSUE      = 5'd15,
+    CNT_PF_FORCED     = 5'd16
   } counter_e;
 
   // ---------------------------------------------------------------------------
