@@ -408,7 +408,7 @@ task automatic test_apb_registers();
   apb_read(0, REG_WATERMARK, value);
   tb_check(value == (MSHR_ENTRIES * 7) / 10, $sformatf("WATERMARK resets to %0d", value));
   apb_read(0, REG_PF_CTRL, value);
-  tb_check(value == 1, $sformatf("PF_CTRL resets to %0d", value));
+  tb_check(value == 32'h2001, $sformatf("PF_CTRL resets to %h", value));
   apb_read(0, REG_LR_HOLDOFF, value);
   tb_check(value == 64, $sformatf("LR_HOLDOFF resets to %0d", value));
   apb_read(0, REG_WD_LIMIT, value);

@@ -36,7 +36,8 @@ task automatic stream_busy(int stride, output real busy);
   int untracked;
   int dropped;
   restart();
-  apb_write(0, REG_PF_CTRL, 32'h1);
+  // Enabled, at the reset distance of 32 strides
+  apb_write(0, REG_PF_CTRL, 32'h2001);
   base  = make_addr(fresh_tag(), 0, 0) | paddr_t'(8 * urand(WORDS_PER_LINE));
   start = cycle + 4;
   for (int i = 0; i < Lines; i++)

@@ -20,7 +20,7 @@ module tb_csr #(
   localparam logic [11:0] ADDR_INJ_CTRL = 12'h020;
   localparam logic [11:0] ADDR_CNT_CLEAR = 12'h024;
   localparam logic [11:0] ADDR_CNT_BASE = 12'h100;
-  localparam int unsigned COUNTERS = 13;
+  localparam int unsigned COUNTERS = 17;
   localparam logic [31:0] ID_VALUE = 32'h4D4C_3144;
 
   logic                         clk;
@@ -80,6 +80,7 @@ module tb_csr #(
     logic [1:0]  mode;
     logic [4:0]  watermark;
     logic        pf_enable;
+    logic [5:0]  pf_distance;
     logic [15:0] holdoff;
     logic [15:0] wd_limit;
     logic [6:0]  irq_status;
@@ -111,6 +112,7 @@ module tb_csr #(
     model.mode       = 2'd3;
     model.watermark  = watermark_reset();
     model.pf_enable  = 1'b1;
+    model.pf_distance = 6'd32;
     model.holdoff    = 16'd64;
     model.wd_limit   = 16'd1024;
     model.irq_status = '0;
@@ -140,7 +142,7 @@ module tb_csr #(
       ADDR_ID: return ID_VALUE;
       ADDR_MODE: return 32'(model.mode);
       ADDR_WATERMARK: return 32'(model.watermark);
-      ADDR_PF_CTRL: return 32'(model.pf_enable);
+      ADDR_PF_CTRL: return {18'b0, model.pf_distance, 7'b0, model.pf_enable};
       ADDR_LR_HOLDOFF: return 32'(model.holdoff);
       ADDR_WD_LIMIT: return 32'(model.wd_limit);
       ADDR_IRQ_STATUS: return 32'(model.irq_status);
@@ -171,7 +173,10 @@ module tb_csr #(
           model.watermark = 5'(MSHR_ENTRIES);
         end
       end
-      ADDR_PF_CTRL:    model.pf_enable = merged[0];
+      ADDR_PF_CTRL: begin
+        model.pf_enable   = merged[0];
+        model.pf_distance = merged[13:8];
+      end
       ADDR_LR_HOLDOFF: model.holdoff = merged[15:0];
       ADDR_WD_LIMIT:   model.wd_limit = merged[15:0];
       ADDR_IRQ_STATUS: model.irq_status &= ~(data[6:0] & mask[6:0]);
@@ -192,21 +197,26 @@ module tb_csr #(
     endcase
   endfunction
 
-  function automatic logic [1:0] perf_field(perf_evt_t value, int unsigned index);
+  // Dropped prefetches are counted by the MSHR file and the prefetch queue
+  function automatic logic [2:0] perf_field(perf_evt_t value, int unsigned index);
     case (index)
-      0:       return 2'(value.mshr_full);
-      1:       return value.untracked_issue;
-      2:       return value.l2_issue;
-      3:       return value.reclaim;
-      4:       return value.d2p_issue;
-      5:       return value.pf_useful;
-      6:       return 2'(value.pf_late);
-      7:       return value.rq_retry;
-      8:       return value.pf_drop;
-      9:       return value.ld_hit;
-      10:      return value.ld_miss;
-      11:      return value.st_hit;
-      default: return value.st_miss;
+      0:       return 3'(value.mshr_full);
+      1:       return 3'(value.untracked_issue);
+      2:       return 3'(value.l2_issue);
+      3:       return 3'(value.reclaim);
+      4:       return 3'(value.d2p_issue);
+      5:       return 3'(value.pf_useful);
+      6:       return 3'(value.pf_late);
+      7:       return 3'(value.rq_retry);
+      8:       return 3'(value.pf_drop) + 3'(value.pf_queue_drop);
+      9:       return 3'(value.ld_hit);
+      10:      return 3'(value.ld_miss);
+      11:      return 3'(value.st_hit);
+      12:      return 3'(value.st_miss);
+      13:      return 3'(value.pf_train_drop);
+      14:      return 3'(value.pf_stale);
+      15:      return 3'(value.pf_issue);
+      default: return 3'(value.pf_forced);
     endcase
   endfunction
 
@@ -249,7 +259,8 @@ module tb_csr #(
     if (rst_n) begin
       checks++;
       if (cfg.mode !== miss_mode_e'(model.mode) || cfg.watermark !== model.watermark ||
-          cfg.pf_enable !== model.pf_enable || cfg.lr_holdoff !== model.holdoff ||
+          cfg.pf_enable !== model.pf_enable || cfg.pf_distance !== model.pf_distance ||
+          cfg.lr_holdoff !== model.holdoff ||
           cfg.wd_limit !== model.wd_limit) begin
         fail($sformatf("cfg %p differs from the model", cfg));
       end
