@@ -40,6 +40,8 @@ module tb_pf
   logic                           pf_valid;
   logic                           pf_ready;
   mem_op_t                        pf_op;
+  logic      [  NUM_LD_PORTS-1:0] pf_force;
+  logic                           pf_room;
   miss_req_t [NUM_MISS_PORTS-1:0] miss_req;
   pf_fill_t                       fill;
   perf_evt_t                      perf;
@@ -54,6 +56,8 @@ module tb_pf
       .pf_valid_o(pf_valid),
       .pf_ready_i(pf_ready),
       .pf_op_o   (pf_op),
+      .pf_force_o(pf_force),
+      .pf_room_i (pf_room),
       .miss_req_i(miss_req),
       .fill_i    (fill),
       .perf_o    (perf)
@@ -68,6 +72,8 @@ module tb_pf
     int          last;
     int          stride;
     int          conf;
+    int          ahead;
+    int          front;
   } model_entry_t;
 
   typedef struct {
@@ -81,14 +87,23 @@ module tb_pf
     line_t line;
   } model_pht_t;
 
+  localparam int unsigned TRAIN_ENTRIES = 8;
+  localparam int unsigned FORCE_WAIT = 3;
+  localparam int unsigned STALE_WAIT = 64;
+
   int unsigned  cycle;
   model_entry_t stride_table     [int unsigned];
-  int unsigned  last_lane;
+  pf_train_t    train_queue      [      $];
+  pf_train_t    lookup;
+  bit           lookup_valid;
   model_push_t  pending          [      $];
   line_t        queue            [      $];
+  int unsigned  head_wait;
+  int unsigned  force_port;
+  logic [NUM_LD_PORTS-1:0] force_expected;
   model_pht_t   history          [HISTORY];
   int unsigned  history_next;
-  int unsigned  drop_expected;
+  perf_evt_t    perf_next;
   bit           late_expected    [      2];
 
   // Coverage of the model's own cases
@@ -103,6 +118,14 @@ module tb_pf
   int unsigned  num_back_to_back;
   int unsigned  num_one_apart;
   int unsigned  num_off_cycles;
+  int unsigned  num_train_drops;
+  int unsigned  num_behind;
+  int unsigned  num_skips;
+  int unsigned  num_crossed;
+  int unsigned  num_distance_cut;
+  int unsigned  num_page_cut;
+  int unsigned  num_stale;
+  int unsigned  num_forced;
   int unsigned  index_history    [      2];
 
   function automatic int unsigned model_index(logic [PC_W-1:0] pc);
@@ -113,47 +136,59 @@ module tb_pf
     return int'(pc[15:11]);
   endfunction
 
-  function automatic int wrap_stride(int difference);
-    int value;
-    value = difference % int'(PAGE_BYTES);
-    if (value < 0) begin
-      value += int'(PAGE_BYTES);
-    end
-    if (value >= int'(PAGE_BYTES / 2)) begin
-      value -= int'(PAGE_BYTES);
-    end
-    return value;
+  // Signed value of the low 16 bits
+  function automatic int signed16(int value);
+    value = value & 32'hffff;
+    return (value >= 32'h8000) ? value - 32'h10000 : value;
+  endfunction
+
+  // Up to 32 strides behind the last load, in the stride's direction
+  function automatic bit is_behind(int back, int stride);
+    int window;
+    window = 32 * stride;
+    if (window > 32767) window = 32767;
+    if (window < -32768) window = -32768;
+    if (stride > 0) return back > 0 && back <= window;
+    if (stride < 0) return back < 0 && back >= window;
+    return 1'b0;
   endfunction
 
   task automatic model_reset();
     stride_table.delete();
-    last_lane = NUM_LD_PORTS - 1;
+    train_queue.delete();
+    lookup_valid = 1'b0;
     pending.delete();
     queue.delete();
+    head_wait      = 0;
+    force_port     = 0;
+    force_expected = '0;
+    perf_next      = '0;
     for (int entry = 0; entry < HISTORY; entry++) begin
       history[entry] = '{valid: 1'b0, touched: 1'b0, line: '0};
     end
     history_next     = 0;
-    drop_expected    = 0;
     late_expected    = '{1'b0, 1'b0};
     index_history[0] = 32'hffff_ffff;
     index_history[1] = 32'hffff_ffff;
   endtask
 
-  // One load trains the table and may schedule its targets
-  task automatic model_train(pf_train_t load);
+  // One load updates the table with the distance of its update cycle and may
+  // schedule the lines of a trigger
+  task automatic model_train(pf_train_t load, int unsigned distance);
     int unsigned  index;
     int unsigned  tag;
+    int           address;
     int           offset;
     int           delta;
-    int           step;
+    int           back;
+    int           multiple;
     model_entry_t entry;
     model_push_t  push;
-    bit           trigger;
 
-    index  = model_index(load.pc);
-    tag    = model_tag(load.pc);
-    offset = int'(load.paddr[PAGE_OFF_W-1:0]);
+    index   = model_index(load.pc);
+    tag     = model_tag(load.pc);
+    address = int'(load.paddr[15:0]);
+    offset  = address & (int'(PAGE_BYTES) - 1);
     num_picks++;
     if (index == index_history[0]) begin
       num_back_to_back++;
@@ -163,62 +198,113 @@ module tb_pf
     index_history[1] = index_history[0];
     index_history[0] = index;
 
-    trigger = 1'b0;
+    push.due = cycle + 2;
+    push.lines.delete();
     if (!stride_table.exists(index) || stride_table[index].tag != tag) begin
       if (stride_table.exists(index)) begin
         num_replaced++;
       end
-      entry = '{tag: tag, last: offset, stride: 0, conf: 0};
+      entry = '{tag: tag, last: address, stride: 0, conf: 0, ahead: 0, front: offset};
     end else begin
-      entry = stride_table[index];
-      delta = wrap_stride(offset - entry.last);
-      if (delta != 0) begin
-        entry.last = offset;
-        if (delta == entry.stride) begin
-          entry.conf = (entry.conf < 3) ? entry.conf + 1 : 3;
-          trigger    = (entry.conf >= 2);
-        end else if (entry.conf > 0) begin
-          entry.conf--;
-        end else begin
-          entry.stride = delta;
+      entry    = stride_table[index];
+      delta    = signed16(address - entry.last);
+      back     = signed16(entry.last - address);
+      multiple = 0;
+      for (int m = 4; m >= 1; m--) begin
+        if (delta != 0 && delta == signed16(m * entry.stride)) begin
+          multiple = m;
         end
+      end
+      if (delta == 0) begin
+        // unchanged
+      end else if (multiple != 0) begin
+        int old_last;
+        old_last   = entry.last;
+        entry.conf = (entry.conf < 3) ? entry.conf + 1 : 3;
+        entry.last = address;
+        if (multiple > 1) begin
+          num_skips++;
+        end
+        if (entry.conf >= 2) begin
+          int step;
+          int moved;
+          int base;
+          int start;
+          int sent;
+          bit crossed;
+          num_triggers++;
+          if (entry.stride >= int'(LINE_BYTES) || entry.stride <= -int'(LINE_BYTES)) begin
+            step  = entry.stride;
+            moved = multiple;
+          end else begin
+            step  = (entry.stride > 0) ? int'(LINE_BYTES) : -int'(LINE_BYTES);
+            moved = (entry.stride > 0) ? ((address >> 6) - (old_last >> 6)) & 1023 :
+                ((old_last >> 6) - (address >> 6)) & 1023;
+          end
+          crossed = (address >> 12) != (old_last >> 12);
+          if (crossed) begin
+            num_crossed++;
+          end
+          base  = (crossed || entry.ahead <= moved) ? 0 : entry.ahead - moved;
+          start = (base > 0) ? entry.front : offset;
+          sent  = 0;
+          for (int k = 1; k <= 3; k++) begin
+            int target;
+            target = start + k * step;
+            if (sent == k - 1) begin
+              if (target < 0 || target >= int'(PAGE_BYTES)) begin
+                num_page_cut++;
+              end else if (base + k > int'(distance)) begin
+                num_distance_cut++;
+              end else begin
+                push.lines.push_back({load.paddr[PA_W-1:PAGE_OFF_W], 6'(target / int'(LINE_BYTES))});
+                sent++;
+              end
+            end
+          end
+          entry.ahead = base + sent;
+          entry.front = start + sent * step;
+        end else begin
+          entry.ahead = 0;
+        end
+      end else if (is_behind(back, entry.stride)) begin
+        num_behind++;
+      end else if (entry.conf > 0) begin
+        entry.conf--;
+        entry.last  = address;
+        entry.ahead = 0;
+      end else begin
+        entry.stride = (delta >= -2048 && delta <= 2047) ? delta : 0;
+        entry.last   = address;
+        entry.ahead  = 0;
       end
     end
     stride_table[index] = entry;
-
-    push.due = cycle + 4;
-    push.lines.delete();
-    if (trigger) begin
-      num_triggers++;
-      if (entry.stride >= int'(LINE_BYTES) || entry.stride <= -int'(LINE_BYTES)) begin
-        step = entry.stride;
-      end else begin
-        step = (entry.stride > 0) ? int'(LINE_BYTES) : -int'(LINE_BYTES);
-      end
-      for (int k = 1; k <= 3; k++) begin
-        int target;
-        target = offset + k * step;
-        if (target >= 0 && target < int'(PAGE_BYTES)) begin
-          push.lines.push_back({load.paddr[PA_W-1:PAGE_OFF_W], 6'(target / int'(LINE_BYTES))});
-        end
-      end
-    end
     pending.push_back(push);
   endtask
 
-  // Queue pop, then the pushes due in this cycle
+  // Queue pop or stale drop, then the pushes due in this cycle
   task automatic model_queue(bit enable, bit issued);
     line_t       start [$];
     int unsigned free;
     int unsigned drops;
+    bit          offered;
+    bit          stale;
 
-    start = queue;
-    free  = PFQ_ENTRIES - queue.size();
-    drops = 0;
+    start   = queue;
+    free    = PFQ_ENTRIES - queue.size();
+    drops   = 0;
+    offered = enable && (queue.size() > 0);
+    stale   = offered && !issued && (head_wait == STALE_WAIT - 1);
     if (issued) begin
       void'(queue.pop_front());
       num_issues++;
     end
+    if (stale) begin
+      void'(queue.pop_front());
+      num_stale++;
+    end
+    head_wait = (!offered || issued || stale) ? 0 : head_wait + 1;
     while (pending.size() > 0 && pending[0].due == cycle) begin
       model_push_t push;
       push = pending.pop_front();
@@ -247,7 +333,9 @@ module tb_pf
       queue.delete();
     end
     num_drops += drops;
-    drop_expected = drops;
+    perf_next.pf_queue_drop = 2'(drops);
+    perf_next.pf_stale      = stale;
+    perf_next.pf_issue      = issued;
   endtask
 
   // History table: fill, then demands, then the issued line
@@ -302,30 +390,70 @@ module tb_pf
     late_expected[0] = late;
   endtask
 
+  // Training queue, table update, prefetch queue, forced slot and history
   task automatic model_step();
     bit          issued;
     line_t       issued_line;
-    int unsigned picked;
+    int unsigned held;
+    int unsigned taken;
+    int unsigned dropped;
+    bit          forced_now;
+    bit          force_next;
+    int unsigned queue_held;
 
     issued      = pf_valid && pf_ready;
     issued_line = queue.size() > 0 ? queue[0] : '0;
+    perf_next   = '0;
 
-    // Round-robin pick of one training lane
-    picked      = NUM_LD_PORTS;
-    if (cfg.pf_enable) begin
-      for (int offset = 1; offset <= NUM_LD_PORTS; offset++) begin
-        int unsigned lane;
-        lane = (last_lane + offset) % NUM_LD_PORTS;
-        if (picked == NUM_LD_PORTS && train[lane].valid) begin
-          picked = lane;
+    // The entry read in the previous cycle is updated now
+    if (lookup_valid && cfg.pf_enable) begin
+      model_train(lookup, cfg.pf_distance);
+    end
+    lookup_valid = 1'b0;
+
+    // The oldest queued load is read, then the offers of this cycle enter
+    held = train_queue.size();
+    if (cfg.pf_enable && held > 0) begin
+      lookup       = train_queue.pop_front();
+      lookup_valid = 1'b1;
+    end
+    taken   = 0;
+    dropped = 0;
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
+      if (cfg.pf_enable && train[lane].valid) begin
+        if (held + taken < TRAIN_ENTRIES) begin
+          train_queue.push_back(train[lane]);
+          taken++;
+        end else begin
+          dropped++;
         end
       end
     end
-    if (picked != NUM_LD_PORTS) begin
-      last_lane = picked;
-      model_train(train[picked]);
-    end else begin
-      num_off_cycles += cfg.pf_enable ? 0 : 1;
+    num_train_drops += dropped;
+    perf_next.pf_train_drop = 2'(dropped);
+    if (!cfg.pf_enable) begin
+      num_off_cycles++;
+      train_queue.delete();
+      lookup_valid = 1'b0;
+      stride_table.delete();
+      pending.delete();
+    end
+
+    // Forced slot of the next cycle, from the state at the start of this one
+    queue_held = queue.size();
+    forced_now = (force_expected != '0);
+    force_next = cfg.pf_enable && pf_room && !forced_now &&
+        ((queue_held >= 2) || (queue_held == 1 && head_wait >= FORCE_WAIT));
+    perf_next.pf_forced = forced_now;
+    if (forced_now) begin
+      num_forced++;
+    end
+    force_expected = '0;
+    if (force_next) begin
+      force_expected[force_port] = 1'b1;
+    end
+    if (forced_now) begin
+      force_port = (force_port + 1) % NUM_LD_PORTS;
     end
 
     model_queue(cfg.pf_enable, issued);
@@ -362,18 +490,13 @@ module tb_pf
       end
     end
 
-    perf_expected         = '0;
-    perf_expected.pf_drop = 2'(drop_expected);
+    perf_expected         = perf_next;
     perf_expected.pf_late = late_expected[1];
     if (perf !== perf_expected) begin
-      fail($sformatf(
-           "cycle %0d: pf_drop %0d pf_late %b, model %0d %b",
-           cycle,
-           perf.pf_drop,
-           perf.pf_late,
-           drop_expected,
-           late_expected[1]
-           ));
+      fail($sformatf("cycle %0d: events %p, model %p", cycle, perf, perf_expected));
+    end
+    if (pf_force !== force_expected) begin
+      fail($sformatf("cycle %0d: forced slot %b, model %b", cycle, pf_force, force_expected));
     end
   endtask
 
@@ -400,6 +523,11 @@ module tb_pf
   bit          hot_pc;
   int unsigned hot_stream;
   int unsigned off_cycles;
+  int unsigned distance;
+  int unsigned room_percent;
+
+  localparam int NUM_DISTANCES = 8;
+  localparam int DISTANCES[NUM_DISTANCES] = '{0, 1, 3, 8, 24, 32, 32, 63};
 
   function automatic logic [PA_W-1:PAGE_OFF_W] random_page();
     return {$urandom(), $urandom()};
@@ -431,6 +559,8 @@ module tb_pf
     demand_percent = $urandom_range(5, 30);
     hot_pc         = ($urandom_range(0, 2) == 0);
     hot_stream     = $urandom_range(0, NUM_PCS - 1);
+    distance       = DISTANCES[$urandom_range(0, NUM_DISTANCES-1)];
+    room_percent   = $urandom_range(0, 2) == 0 ? 20 : 90;
     if ($urandom_range(0, 3) == 0) begin
       streams[$urandom_range(0, NUM_PCS-1)].stride = STRIDES[$urandom_range(0, NUM_STRIDES-1)];
     end
@@ -466,8 +596,10 @@ module tb_pf
     end else if ($urandom_range(0, 499) == 0) begin
       off_cycles = $urandom_range(1, 12);
     end
-    cfg           = '0;
-    cfg.pf_enable = (off_cycles == 0);
+    cfg             = '0;
+    cfg.pf_enable   = (off_cycles == 0);
+    cfg.pf_distance = 6'(distance);
+    pf_room         = ($urandom_range(0, 99) < room_percent);
     cfg.mode      = miss_mode_e'($urandom());
     cfg.watermark = 5'($urandom());
 
@@ -478,12 +610,28 @@ module tb_pf
         stream = hot_pc ? hot_stream : $urandom_range(0, NUM_PCS - 1);
         train[lane].valid = 1'b1;
         train[lane].pc    = streams[stream].pc;
-        if ($urandom_range(0, 31) == 0) begin
-          train[lane].paddr = {streams[stream].page, 12'($urandom())};
-        end else begin
-          train[lane].paddr = stream_address(stream);
-          advance_stream(stream);
-        end
+        // Mostly in order, some loads late or skipped, as uneven ports give
+        case ($urandom_range(0, 31))
+          0: train[lane].paddr = {streams[stream].page, 12'($urandom())};
+          1, 2: begin
+            train[lane].paddr = stream_address(stream) -
+                paddr_t'(longint'(streams[stream].stride) * $urandom_range(1, 6));
+          end
+          5: begin
+            train[lane].paddr = stream_address(stream) -
+                paddr_t'(longint'(streams[stream].stride) * $urandom_range(31, 33));
+          end
+          3, 4: begin
+            advance_stream(stream);
+            advance_stream(stream);
+            train[lane].paddr = stream_address(stream);
+            advance_stream(stream);
+          end
+          default: begin
+            train[lane].paddr = stream_address(stream);
+            advance_stream(stream);
+          end
+        endcase
       end else begin
         train[lane].pc    = 16'($urandom());
         train[lane].paddr = {$urandom(), $urandom()};
@@ -660,13 +808,18 @@ module tb_pf
 
     if (num_triggers == 0 || num_pushes == 0 || num_duplicates == 0 || num_drops == 0
         || num_issues == 0 || num_late == 0 || num_replaced == 0 || num_back_to_back == 0
-        || num_one_apart == 0 || num_off_cycles == 0 || ram_reads == 0) begin
+        || num_one_apart == 0 || num_off_cycles == 0 || ram_reads == 0 || num_train_drops == 0
+        || num_behind == 0 || num_skips == 0 || num_crossed == 0 || num_distance_cut == 0
+        || num_page_cut == 0 || num_stale == 0 || num_forced == 0) begin
       fail("a case was never reached");
     end
     $display("tb_pf: %0d picks, %0d triggers, %0d pushes, %0d duplicates, %0d drops", num_picks,
              num_triggers, num_pushes, num_duplicates, num_drops);
     $display("tb_pf: %0d issues, %0d late, %0d replaced, %0d/%0d index repeats, %0d ram reads",
              num_issues, num_late, num_replaced, num_back_to_back, num_one_apart, ram_reads);
+    $display("tb_pf: %0d training drops, %0d behind, %0d skips, %0d crossed, %0d/%0d cut by distance/page",
+             num_train_drops, num_behind, num_skips, num_crossed, num_distance_cut, num_page_cut);
+    $display("tb_pf: %0d stale, %0d forced", num_stale, num_forced);
     if (errors == 0) begin
       $display("1 passed, 0 failed");
     end else begin
