@@ -660,11 +660,16 @@ one cycle for a forced slot, on top of the waits that the lane's other sources
 cause.
 
 A prefetch taken into S0 in cycle *c* reads the tags in S1 and S2 like a load
-and is decided in S3 (cycle c+3). If the line is present, or a read for it is
-outstanding, or an MSHR entry holds it, nothing is sent. A prefetch that meets
-one of the load replay conditions (a tag write to its set, a fill in progress
-for its line, a full miss slot) is discarded without a count. Otherwise it
-follows the mode table as a prefetch-class miss.
+and is decided in S3 (cycle c+3). A prefetch whose line is present ends there,
+and so does one that meets a load replay condition of the lane (a tag write to
+its set, a fill in progress for its line, no free miss port). Neither is
+counted. Any other prefetch is a prefetch-class miss and follows the mode
+table. It sends nothing, and is counted in CNT_PF_DROP, when its line has an
+MSHR entry, a read outstanding, a one-shot read waiting to be sent, a
+write-back waiting or a fill being claimed, when another miss of the same
+cycle asks for the line, when a demand is decided on a higher-numbered miss
+port in the same cycle, or when the mode and the limits drop it. A prefetch
+sent as an untracked read or READ_L2 is not counted.
 
 A write to PF_CTRL takes effect in the cycle after its APB access phase. While
 ENABLE is clear, nothing trains and nothing is offered to the lanes. At the end
