@@ -1,10 +1,10 @@
 // IP-stride training. The loads of the three lanes enter an eight-entry
-// training queue in port order, and its head is read from the stride table
-// each cycle. In the next cycle we update the entry and work out the lines of a
-// trigger, which run up to the programmed distance ahead of it, and in the
-// cycle after we write the entry back and register the lines for the prefetch
-// queue. Reads that race the two writes still in flight take the entry from
-// those writes instead of the macro.
+// training queue in port order, and the stride table is read for the load that
+// will be at the head in the next cycle. In the cycle after it leaves the head
+// we update its entry and work out the lines of a trigger, up to the
+// programmed distance ahead, and in the cycle after that we write the entry
+// back and register the lines for the prefetch queue. A read misses the three
+// writes made since, which are taken from the write pipeline instead.
 module mdl_pf_train
   import mdl_pkg::*;
   import mdl_pf_pkg::*;
@@ -132,24 +132,58 @@ module mdl_pf_train
   update_t                          write_d;
   update_t                          write_q;
   written_t                         last_write_q;
+  written_t                         older_write_q;
   pf_push_t                         push_d;
   pf_push_t                         push_q;
   pf_entry_t                        table_rdata;
+  pf_entry_t                        table_rdata_q;
   logic      [PF_TABLE_ENTRIES-1:0] table_valid_q;
   logic      [PF_TABLE_ENTRIES-1:0] table_valid_d;
+
+  // Read ahead. The macro is read in the cycle before a load reaches the head
+  // of the training queue and its data are registered, so the update in the
+  // lookup cycle starts from flops and not from the macros' output mux.
+  localparam int unsigned GROUP_W = 5;
+  localparam int unsigned GROUP_BITS = 1 << GROUP_W;
+
+  logic                  next_read;
+  pf_index_t             next_index;
+  pf_index_t             read_index_q;
+  logic [GROUP_BITS-1:0] valid_group_q;
+
+  always_comb begin
+    next_read  = 1'b0;
+    next_index = tq_entry_q[tq_head_q+TQ_PTR_W'(1)].index;
+    if (tq_count_q > TQ_COUNT_W'(1)) begin
+      next_read = enable_i;
+    end else begin
+      for (int lane = NUM_LD_PORTS - 1; lane >= 0; lane--) begin
+        if (tq_take[lane]) begin
+          next_read  = 1'b1;
+          next_index = pf_index_of(train_i[lane].pc);
+        end
+      end
+    end
+  end
 
   mdl_ram_2p #(
       .DEPTH(PF_TABLE_ENTRIES),
       .WIDTH(PF_ENTRY_W)
   ) u_table (
       .clk_i  (clk_i),
-      .ren_i  (head.valid),
-      .raddr_i(head.index),
+      .ren_i  (next_read),
+      .raddr_i(next_index),
       .rdata_o(table_rdata),
       .wen_i  (write_q.valid),
       .waddr_i(write_q.index),
       .wdata_i(write_q.entry)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (head.valid) begin
+      table_rdata_q <= table_rdata;
+    end
+  end
 
   // The macros are not cleared at reset, so a flop per entry says whether it
   // has been written since reset or since the prefetcher was last turned on
@@ -163,40 +197,54 @@ module mdl_pf_train
     end
   end
 
-  // Entry bypass. The sources are chosen while the read is in flight, so
-  // the lookup cycle has only the macro read, a mux and the update.
+  // Entry bypass. A read made two cycles before the lookup misses the three
+  // writes made since, which are taken from the write pipeline instead. The
+  // valid flops are read in two steps, a group of 32 with the macro and the
+  // bit in the next cycle, to keep the 1,024-way pick out of one cycle.
   logic      bypass_write_d;
   logic      bypass_write_q;
   logic      bypass_last_write_d;
   logic      bypass_last_write_q;
+  logic      bypass_older_write_d;
+  logic      bypass_older_write_q;
   logic      stored_valid_q;
   logic      entry_valid;
   pf_entry_t entry;
 
-  assign bypass_write_d      = lookup_q.valid && (lookup_q.index == head.index);
-  assign bypass_last_write_d = write_q.valid && (write_q.index == head.index);
+  assign bypass_write_d       = lookup_q.valid && (lookup_q.index == head.index);
+  assign bypass_last_write_d  = write_q.valid && (write_q.index == head.index);
+  assign bypass_older_write_d = last_write_q.valid && (last_write_q.index == head.index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bypass_write_q      <= 1'b0;
-      bypass_last_write_q <= 1'b0;
-      stored_valid_q      <= 1'b0;
+      read_index_q         <= '0;
+      valid_group_q        <= '0;
+      bypass_write_q       <= 1'b0;
+      bypass_last_write_q  <= 1'b0;
+      bypass_older_write_q <= 1'b0;
+      stored_valid_q       <= 1'b0;
     end else begin
-      bypass_write_q      <= bypass_write_d;
-      bypass_last_write_q <= bypass_last_write_d;
-      stored_valid_q      <= table_valid_q[head.index];
+      read_index_q         <= next_index;
+      valid_group_q        <= table_valid_q[next_index[PF_INDEX_W-1:GROUP_W]*GROUP_BITS+:GROUP_BITS];
+      bypass_write_q       <= bypass_write_d;
+      bypass_last_write_q  <= bypass_last_write_d;
+      bypass_older_write_q <= bypass_older_write_d;
+      stored_valid_q       <= valid_group_q[read_index_q[GROUP_W-1:0]];
     end
   end
 
-  assign entry_valid = bypass_write_q || bypass_last_write_q || stored_valid_q;
+  assign entry_valid = bypass_write_q || bypass_last_write_q || bypass_older_write_q ||
+      stored_valid_q;
 
   always_comb begin
     if (bypass_write_q) begin
       entry = write_q.entry;
     end else if (bypass_last_write_q) begin
       entry = last_write_q.entry;
+    end else if (bypass_older_write_q) begin
+      entry = older_write_q.entry;
     end else begin
-      entry = table_rdata;
+      entry = table_rdata_q;
     end
   end
 
@@ -266,10 +314,8 @@ module mdl_pf_train
   logic                                stride_small;
   target_t                             step;
   target_t                             step_twice;
-  target_t                             step_thrice;
   logic                                crossed;
   logic    [PF_LAST_W-LINE_OFF_W-1:0]  lines_moved;
-  logic    [                    2:0]  steps;
   pf_ahead_t                           base_ahead;
 
   assign stride_small = (stride[PF_STRIDE_W-1:LINE_OFF_W] == '0)
@@ -286,7 +332,6 @@ module mdl_pf_train
   end
 
   assign step_twice  = step <<< 1;
-  assign step_thrice = step + step_twice;
 
   // A large stride moves the run by its multiple, a small one by the lines
   // it crossed
@@ -295,71 +340,110 @@ module mdl_pf_train
       entry.last[PF_LAST_W-1:LINE_OFF_W] - address[PF_LAST_W-1:LINE_OFF_W] :
       address[PF_LAST_W-1:LINE_OFF_W] - entry.last[PF_LAST_W-1:LINE_OFF_W];
 
-  always_comb begin
-    if (stride_small) begin
-      steps = lines_moved[2:0];
-    end else if (ahead_by[0]) begin
-      steps = 3'd1;
-    end else if (ahead_by[1]) begin
-      steps = 3'd2;
-    end else if (ahead_by[2]) begin
-      steps = 3'd3;
-    end else begin
-      steps = 3'd4;
-    end
-  end
-
-  always_comb begin
-    if (crossed || (entry.ahead <= PF_AHEAD_W'(steps))) begin
-      base_ahead = '0;
-    end else begin
-      base_ahead = entry.ahead - PF_AHEAD_W'(steps);
-    end
-  end
-
   // Candidates from both starts are formed while the compares settle
   target_t                 front_start;
   target_t                 own_start;
   target_t [PF_DEGREE-1:0] from_front;
   target_t [PF_DEGREE-1:0] from_own;
-  pf_offset_t              start;
-  target_t [PF_DEGREE-1:0] target;
-  logic    [PF_DEGREE-1:0] send;
-  pf_offset_t              last_sent;
-  pf_ahead_t               ahead_after;
+  logic    [PF_DEGREE-1:0] front_in_page;
+  logic    [PF_DEGREE-1:0] own_in_page;
 
   assign front_start   = target_t'({3'b000, entry.front});
   assign own_start     = target_t'({3'b000, offset});
   assign from_front[0] = front_start + step;
   assign from_front[1] = front_start + step_twice;
-  assign from_front[2] = front_start + step_thrice;
+  assign from_front[2] = front_start + step + step_twice;
   assign from_own[0]   = own_start + step;
   assign from_own[1]   = own_start + step_twice;
-  assign from_own[2]   = own_start + step_thrice;
+  assign from_own[2]   = own_start + step + step_twice;
+
+  for (genvar k = 0; k < PF_DEGREE; k++) begin : g_in_page
+    assign front_in_page[k] = (from_front[k][TARGET_W-1:PAGE_OFF_W] == '0);
+    assign own_in_page[k]   = (from_own[k][TARGET_W-1:PAGE_OFF_W] == '0);
+  end
+
+  // The run after each possible move, one to four steps for a large stride
+  // and the lines moved for a small one, so that the stride compare only
+  // selects. The loop from an entry to its next update stays in one cycle.
+  localparam int unsigned MOVES = MULTIPLES + 1;
+  localparam int unsigned SMALL_MOVE = MULTIPLES;
+
+  logic       [MOVES-1:0][           2:0] move_steps;
+  pf_ahead_t  [MOVES-1:0]                 move_base;
+  logic       [MOVES-1:0][PF_DEGREE-1:0]  move_send;
+  pf_ahead_t  [MOVES-1:0]                 move_ahead;
+  pf_offset_t [MOVES-1:0]                 move_front;
+  logic       [MOVES-1:0]                 move_pick;
 
   always_comb begin
-    logic [PF_AHEAD_W:0] run;
-    logic                earlier;
-    if (base_ahead != '0) begin
-      start  = entry.front;
-      target = from_front;
-    end else begin
-      start  = offset;
-      target = from_own;
+    for (int move = 0; move < MULTIPLES; move++) begin
+      move_steps[move] = 3'(move + 1);
     end
-    earlier     = trigger;
-    last_sent   = start;
-    ahead_after = base_ahead;
-    for (int k = 0; k < PF_DEGREE; k++) begin
-      run = {1'b0, base_ahead} + (PF_AHEAD_W + 1)'(k + 1);
-      send[k] = earlier && (target[k][TARGET_W-1:PAGE_OFF_W] == '0)
-          && (run <= {1'b0, distance_i});
-      if (send[k]) begin
-        last_sent   = target[k][PAGE_OFF_W-1:0];
-        ahead_after = run[PF_AHEAD_W-1:0];
+    move_steps[SMALL_MOVE] = lines_moved[2:0];
+  end
+
+  for (genvar move = 0; move < MOVES; move++) begin : g_move
+    always_comb begin
+      logic [PF_AHEAD_W:0] run;
+      logic                earlier;
+      logic                in_page;
+      if (crossed || (entry.ahead <= PF_AHEAD_W'(move_steps[move]))) begin
+        move_base[move] = '0;
+      end else begin
+        move_base[move] = entry.ahead - PF_AHEAD_W'(move_steps[move]);
       end
-      earlier = send[k];
+      earlier          = 1'b1;
+      move_ahead[move] = move_base[move];
+      move_front[move] = (move_base[move] != '0) ? entry.front : offset;
+      for (int k = 0; k < PF_DEGREE; k++) begin
+        run     = {1'b0, move_base[move]} + (PF_AHEAD_W + 1)'(k + 1);
+        in_page = (move_base[move] != '0) ? front_in_page[k] : own_in_page[k];
+        move_send[move][k] = earlier && in_page && (run <= {1'b0, distance_i});
+        if (move_send[move][k]) begin
+          move_ahead[move] = run[PF_AHEAD_W-1:0];
+          move_front[move] = (move_base[move] != '0) ? from_front[k][PAGE_OFF_W-1:0] :
+              from_own[k][PAGE_OFF_W-1:0];
+        end
+        earlier = move_send[move][k];
+      end
     end
+  end
+
+  // The smallest matching multiple picks the move
+  always_comb begin
+    move_pick = '0;
+    if (stride_small) begin
+      move_pick[SMALL_MOVE] = 1'b1;
+    end else if (ahead_by[0]) begin
+      move_pick[0] = 1'b1;
+    end else if (ahead_by[1]) begin
+      move_pick[1] = 1'b1;
+    end else if (ahead_by[2]) begin
+      move_pick[2] = 1'b1;
+    end else begin
+      move_pick[3] = 1'b1;
+    end
+  end
+
+  logic       [PF_DEGREE-1:0] send;
+  pf_offset_t                 last_sent;
+  pf_ahead_t                  ahead_after;
+  target_t    [PF_DEGREE-1:0] target;
+
+  always_comb begin
+    send        = '0;
+    last_sent   = '0;
+    ahead_after = '0;
+    base_ahead  = '0;
+    for (int move = 0; move < MOVES; move++) begin
+      if (move_pick[move]) begin
+        send        = trigger ? move_send[move] : '0;
+        last_sent   = move_front[move];
+        ahead_after = move_ahead[move];
+        base_ahead  = move_base[move];
+      end
+    end
+    target = (base_ahead != '0) ? from_front : from_own;
   end
 
   always_comb begin
@@ -417,6 +501,7 @@ module mdl_pf_train
       lookup_q      <= '0;
       write_q       <= '0;
       last_write_q  <= '0;
+      older_write_q <= '0;
       push_q        <= '0;
       table_valid_q <= '0;
     end else begin
@@ -426,6 +511,11 @@ module mdl_pf_train
           valid: enable_i && write_q.valid,
           index: write_q.index,
           entry: write_q.entry
+      };
+      older_write_q  <= written_t'{
+          valid: enable_i && last_write_q.valid,
+          index: last_write_q.index,
+          entry: last_write_q.entry
       };
       push_q         <= push_d;
       table_valid_q  <= table_valid_d;
@@ -439,9 +529,13 @@ module mdl_pf_train
   `MDL_ASSERT(train_drop_only_when_full,
               (tq_num_drop != '0) |-> (tq_count_q + TQ_COUNT_W'(tq_num_take) == TQ_FULL))
   `MDL_ASSERT(train_queue_order, (tq_tail_q - tq_head_q) == TQ_PTR_W'(tq_count_q))
+  `MDL_ASSERT(read_ahead_matches_head, head.valid |-> (read_index_q == head.index))
   `MDL_ASSERT(
       read_write_race_bypassed,
       (head.valid && write_q.valid && (head.index == write_q.index)) |=> (!lookup_q.valid || bypass_last_write_q))
+  `MDL_ASSERT(
+      bypass_older_write_matches,
+      lookup_q.valid |-> (bypass_older_write_q == (older_write_q.valid && (older_write_q.index == lookup_q.index))))
   `MDL_ASSERT(
       bypass_write_matches,
       lookup_q.valid |-> (bypass_write_q == (write_q.valid && (write_q.index == lookup_q.index))))
@@ -450,8 +544,8 @@ module mdl_pf_train
       lookup_q.valid |-> (bypass_last_write_q == (last_write_q.valid && (last_write_q.index == lookup_q.index))))
   `MDL_ASSERT(
       macro_read_known,
-      (lookup_q.valid && entry_valid && !bypass_write_q && !bypass_last_write_q) |-> !$isunknown
-      (table_rdata))
+      (lookup_q.valid && entry_valid && !bypass_write_q && !bypass_last_write_q && !bypass_older_write_q)
+      |-> !$isunknown(table_rdata_q))
   `MDL_ASSERT(push_nearest_first,
               (!push_q.valid[2] || push_q.valid[1]) && (!push_q.valid[1] || push_q.valid[0]))
   `MDL_ASSERT(
