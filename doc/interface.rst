@@ -621,9 +621,10 @@ Lines leave in the order they arrived.
 
 The oldest line is offered to the load lanes from the cycle after it arrives.
 In a normal cycle it is taken by the lowest-numbered load lane whose S0 slot no
-other source uses: the port's valid is low, and no merged-load return, replayed
-load or retry-queue load enters the lane. The lane must also have room for one
-more operation in flight, which a lane with a long replay backlog lacks.
+other source wants: the port's valid is low, no merged-load return enters the
+lane, the lane's replay queue is empty, and the retry queue offers the lane no
+load. Nothing else about the lane matters, because a prefetch never replays
+and so takes no room in the replay queue.
 
 Because a busy port may never leave its slot empty, the prefetcher also takes
 *forced slots*. The decision for cycle *c* is made from the state registered at

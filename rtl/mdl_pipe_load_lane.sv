@@ -213,10 +213,14 @@ module mdl_pipe_load_lane
       .count_o     (queue_count)
   );
 
-  // Every op that could still need a queue entry is counted
-  assign occupancy = (REPLAY_COUNT_W + 2)'(queue_count) + (REPLAY_COUNT_W + 2)'(s1_q.valid) +
-      (REPLAY_COUNT_W + 2)'(s2_q.valid) + (REPLAY_COUNT_W + 2)'(s3_q.valid) +
-      (REPLAY_COUNT_W + 2)'(s4_q.valid) + (REPLAY_COUNT_W + 2)'(held_q.valid);
+  // Every op that could still need a queue entry is counted. A prefetch is
+  // dropped instead of replaying, so it needs none.
+  assign occupancy = (REPLAY_COUNT_W + 2)'(queue_count) +
+      (REPLAY_COUNT_W + 2)'(s1_q.valid && !is_prefetch(s1_q.op)) +
+      (REPLAY_COUNT_W + 2)'(s2_q.valid && !is_prefetch(s2_q.op)) +
+      (REPLAY_COUNT_W + 2)'(s3_q.valid && !is_prefetch(s3_q.op)) +
+      (REPLAY_COUNT_W + 2)'(s4_q.valid && !is_prefetch(s4_q.op)) +
+      (REPLAY_COUNT_W + 2)'(held_q.valid);
 
   // The port is ready only when the core request will win S0. The merged-load
   // return comes straight from a flop in the fill unit, the forced prefetch
@@ -278,12 +282,9 @@ module mdl_pipe_load_lane
   assign rq_take = rq_valid_i && rq_ready_o;
 
   // Unforced, a prefetch takes only a slot that every other source leaves
-  // empty, and only with room for one more op, so the port stays ready in the
-  // next cycle. A forced slot yields only to a merged-load return. A prefetch
-  // never replays, so it needs no room in the replay queue.
+  // empty. A forced slot yields only to a merged-load return.
   assign pf_ready_o = pf_force_i ? (active_q && !fill_ret_i.valid) :
-      (active_q && !fill_ret_i.valid && !head_valid && !req_valid_i && !rq_valid_i &&
-       (occupancy <= (REPLAY_COUNT_W + 2)'(REPLAY_DEPTH - 3)));
+      (active_q && !fill_ret_i.valid && !head_valid && !req_valid_i && !rq_valid_i);
   assign pf_take = pf_valid_i && pf_ready_o;
 
   always_comb begin
