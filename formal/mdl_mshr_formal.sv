@@ -94,6 +94,7 @@ module mdl_mshr_formal
   logic                        [            ID_W:0] untracked_cnt;
   logic                        [            ID_W:0] free_ids;
   perf_evt_t                                        perf;
+  logic                                             pf_room;
 
   mdl_mshr #(
       .NUM_SETS    (NUM_SETS),
@@ -131,6 +132,7 @@ module mdl_mshr_formal
       .id_update_o     (id_update),
       .untracked_cnt_i (untracked_cnt),
       .free_ids_i      (free_ids),
+      .pf_room_o       (pf_room),
       .perf_o          (perf)
   );
 
