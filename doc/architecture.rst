@@ -117,9 +117,11 @@ response held in S5, is corrected in that cycle and is answered in t+6, taking
 the response slot of the next operation of the lane, which replays.
 
 A load lane picks its S0 source in this order: a merged-load return from a
-fill, the lane's replay slot, the retry queue, the core port, the prefetch
-queue. The port's ready comes from registered state, so a lane taken by an
-internal source shows ready low in that cycle.
+fill, the lane's replay slot, the core port, the retry queue, the prefetch
+queue. In a forced prefetch cycle the prefetch comes right after the
+merged-load return. The port's ready comes from registered state, so a lane
+taken by an internal source, or forced for a prefetch, shows ready low in that
+cycle.
 
 Bank rows are ``way * 64 + set``. Each bank allows one access a cycle. The S1
 arbiter gives a bank's S2 slot to one reader and honours slots reserved by

@@ -78,7 +78,7 @@ their row, on the design as committed.
 | Loads per cycle to different banks | 3 | 3.00 (`hit_bandwidth`) | `make test` |
 | Load latency with a correctable error | at most 7 cycles | 6 cycles (`ecc_load_correctable`) | `make test` |
 | Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | checked in `unit_mshr_reclaim_burst`; a reclaiming demand's read leaves 0 cycles later than a free-entry miss (`reclaim_three`) | `make test` |
-| Fill channel busy on a strided stream, 15-cycle L2 | 90% | 94.7% at a one-line stride, 90.5% and 94.2% at two and three lines (`prefetch_stream`) | `make test` |
+| Fill channel busy on a strided stream, 15-cycle L2 | 90% | 93.0% at a one-line stride, 93.8% and 94.2% at two and three lines (`prefetch_stream`) | `make test` |
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
@@ -122,10 +122,12 @@ lint, test, elab and the mutants that have joined.
 line with its reason. They are run and reported by `make test` but do not fail
 it.
 
-- `prefetch_stream` meets the 90% target at a stride of two lines by only
-  0.5%. The stream's loads all use one data bank, which its fills also
-  write, so the bank is nearly full at one line per two cycles, and each page
-  crossing restarts the prefetcher's run.
+- The prefetched stream has little margin over its 90% target (93.0% at a
+  one-line stride). Its loads all use one data bank, which its fills also
+  write, so that bank is nearly full at one line per two cycles, and each page
+  crossing restarts the prefetcher's run. The figure holds only with forced
+  prefetch slots every other cycle, which can lower each load port's ready in
+  one cycle of six.
 - Timing: `make synth` misses 400 MHz by 807 ps at the slow corner. The worst
   paths run from the lanes' S3 miss requests through the miss decision into
   the MSHR file's one-shot queue and the link's ID table. Two attempts were
