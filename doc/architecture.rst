@@ -533,11 +533,13 @@ and counted instead.
 
 A forced slot every other cycle is what a stream of one line every two cycles
 needs, since the prefetcher must send a line for every load. With one forced
-slot in eight or four cycles the stride test stayed between 83% and 88%
+slot in four or eight cycles the stride test stayed between 81% and 88%
 busy. The distance must cover the time from a trigger to the install of its
 line, about 35 cycles with the 15-cycle L2 model, or some 18 strides at one
-load every two cycles. The stride test was run with distances from 10 to 48,
-and the reset value of 32 gave the best figure for the one-line stride.
+load every two cycles. The stride test was run at distances from 10 to 48.
+The figures move by a few percent from one distance to the next, and the
+reset value of 32 gave the highest of the lowest figures over the three
+strides (93.0%).
 
 A line installed by a prefetch has its prefetch bit set, and the first demand
 hit clears it and counts a useful prefetch. A 16-entry prefetch history table
