@@ -511,18 +511,18 @@ Training
 
 A load trains once, on its first pass, if it was accepted at a load port, its
 translation hit without a fault, and ENABLE is set in the cycle in which it is
-offered (below). Loads answered TLB_MISS or TLB_FAULT,
-replays, retry-queue passes and merged-load returns do not train. A load
-accepted in cycle *t* is offered for training in cycle t+2, and the loads
-offered in one cycle are taken in port order, port 0 first.
+offered (below). Loads answered TLB_MISS or TLB_FAULT, replays, retry-queue
+passes and merged-load returns do not train. A load accepted in cycle *t* is
+offered for training in cycle t+2, and the loads offered in one cycle are
+taken in port order, port 0 first.
 
 The offered loads enter an 8-entry training queue at the end of the cycle. The
 queue takes them in port order while the entries it held at the start of the
 cycle plus those taken stay at most 8. The others are dropped and counted in
 CNT_PF_TRAIN_DROP. In every cycle that begins with the queue non-empty, its
-oldest entry leaves and is applied to the stride table. With empty queues, a
-load accepted in cycle *t* is applied in cycle t+3. Each update sees every
-earlier one.
+oldest entry leaves, and its table entry is updated in the next cycle. With
+empty queues, a load accepted in cycle *t* leaves the queue in cycle t+3 and
+updates its entry in t+4. Each update sees every earlier one.
 
 The stride table has 1,024 entries and is direct-mapped on the 16-bit load PC
 (``ld_req_i[p].pc``). Bit 0 of the PC is not used.
