@@ -603,11 +603,11 @@ of a page. The first load allocates the entry, the second sets the stride
 (rule 6) and the third raises ``conf`` to 1. The fourth load (0x0C0) raises it
 to 2 and is the first trigger, with ``b = 0``, and sends offsets 0x100, 0x140
 and 0x180 (``ahead = 3``). The fifth (0x100) has ``b = 2`` and sends 0x1C0,
-0x200 and 0x240 (``ahead = 5``). Each trigger
-adds two to ``ahead`` until it reaches 32, after which each trigger sends one
-line, 32 lines ahead of itself. Near the end of the page fewer lines fit, and
-the load at offset 0x000 of the next page crosses, so it starts again from
-``b = 0`` with candidates 0x040, 0x080 and 0x0C0 of its own page.
+0x200 and 0x240 (``ahead = 5``). Each trigger adds two to ``ahead`` until it
+reaches 32, after which each trigger sends one line, 32 lines ahead of itself.
+Near the end of the page fewer lines fit, and the load at offset 0x000 of the
+next page crosses, so it starts again from ``b = 0`` with candidates 0x040,
+0x080 and 0x0C0 of its own page.
 
 Prefetch queue and issue
 ------------------------
@@ -655,10 +655,9 @@ takes a prefetch in a forced cycle.
 A line that has been offered in 64 cycles without being taken (its wait is 63
 in the last of them) leaves the queue at the end of that cycle. It is counted
 in CNT_PF_STALE and never sent. The forced slots and the stale drop bound the
-cost to the core. The prefetcher lowers a port's
-ready in at most one cycle of any 6 consecutive cycles, so a load waits at most
-one cycle for a forced slot, on top of the waits that the lane's other sources
-cause.
+cost to the core. The prefetcher lowers a port's ready in at most one cycle of
+any 6 consecutive cycles, so a load waits at most one cycle for a forced slot,
+on top of the waits that the lane's other sources cause.
 
 A prefetch taken into S0 in cycle *c* reads the tags in S1 and S2 like a load
 and is decided in S3 (cycle c+3). A prefetch whose line is present ends there,
