@@ -1081,7 +1081,12 @@ check from the first cycle in which it is not being written, normally the
 cycle after the injection.
 
 The counters count events of the cache. Several events can occur in one cycle
-and all are counted. The counters are cleared by reset and by CNT_CLEAR.
+and all are counted. The counters are cleared by reset and by CNT_CLEAR. A read
+whose access phase is in cycle A returns the events of the cycles up to A-3.
+For CNT_MSHR_FULL the event's cycle is each cycle in which every entry is busy,
+and for CNT_PF_LATE it is the cycle after the first Data beat. A CNT_CLEAR
+whose access phase is in cycle C drops the events up to cycle C-1, and events
+from cycle C on are counted.
 
 =====  =====================  ===================================================================
 Index  Name (``counter_e``)   Counts
