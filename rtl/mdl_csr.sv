@@ -208,13 +208,13 @@ module mdl_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q       <= MODE_RECLAIM;
-      watermark_q  <= WATERMARK_RESET;
-      pf_enable_q  <= 1'b1;
+      mode_q        <= MODE_RECLAIM;
+      watermark_q   <= WATERMARK_RESET;
+      pf_enable_q   <= 1'b1;
       pf_distance_q <= DISTANCE_RESET;
-      holdoff_q    <= HOLDOFF_RESET;
-      wd_limit_q   <= WD_LIMIT_RESET;
-      irq_enable_q <= '0;
+      holdoff_q     <= HOLDOFF_RESET;
+      wd_limit_q    <= WD_LIMIT_RESET;
+      irq_enable_q  <= '0;
     end else if (access_write) begin
       if (sel_mode) begin
         mode_q <= miss_mode_e'(written[$bits(mode_q)-1:0]);
@@ -238,12 +238,12 @@ module mdl_csr
     end
   end
 
-  assign cfg_o.mode       = mode_q;
-  assign cfg_o.watermark  = watermark_q;
-  assign cfg_o.pf_enable  = pf_enable_q;
+  assign cfg_o.mode        = mode_q;
+  assign cfg_o.watermark   = watermark_q;
+  assign cfg_o.pf_enable   = pf_enable_q;
   assign cfg_o.pf_distance = pf_distance_q;
-  assign cfg_o.lr_holdoff = holdoff_q;
-  assign cfg_o.wd_limit   = wd_limit_q;
+  assign cfg_o.lr_holdoff  = holdoff_q;
+  assign cfg_o.wd_limit    = wd_limit_q;
 
   // Interrupt causes, a cause that coincides with its clear stays set
   always_comb begin
@@ -295,7 +295,7 @@ module mdl_csr
     end
   end
 
-  assign inj_o                  = inj_q;
+  assign inj_o                      = inj_q;
 
   // ---------------------------------------------------------------------------
   // Counters
@@ -320,7 +320,7 @@ module mdl_csr
   assign cnt_inc[CNT_PF_ISSUE]      = CNT_INC_W'(perf_i.pf_issue);
   assign cnt_inc[CNT_PF_FORCED]     = CNT_INC_W'(perf_i.pf_forced);
 
-  assign cnt_clear              = access_write && sel_cnt_clear && pstrb_i[0] && pwdata_i[0];
+  assign cnt_clear                  = access_write && sel_cnt_clear && pstrb_i[0] && pwdata_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -24,10 +24,10 @@ module mdl_pf
     input pf_train_t [NUM_LD_PORTS-1:0] train_i,
 
     // Prefetch ops to the load lanes, and the forced slot of each port
-    output logic                    pf_valid_o,
-    input  logic                    pf_ready_i,
-    output mem_op_t                 pf_op_o,
-    output logic [NUM_LD_PORTS-1:0] pf_force_o,
+    output logic                       pf_valid_o,
+    input  logic                       pf_ready_i,
+    output mem_op_t                    pf_op_o,
+    output logic    [NUM_LD_PORTS-1:0] pf_force_o,
 
     // Whether a prefetch-class miss would now find room in the MSHR file
     input logic pf_room_i,
@@ -91,12 +91,12 @@ module mdl_pf
 
   // Forced slots. The grant is decided from registered state only, so a
   // port's ready never waits on any valid of its own cycle.
-  logic [   SINCE_W-1:0] since_q;
-  logic [   SINCE_W-1:0] since_d;
-  logic [PORT_IDX_W-1:0] port_q;
-  logic [PORT_IDX_W-1:0] port_d;
-  logic                  forced_q;
-  logic                  force_d;
+  logic [     SINCE_W-1:0] since_q;
+  logic [     SINCE_W-1:0] since_d;
+  logic [  PORT_IDX_W-1:0] port_q;
+  logic [  PORT_IDX_W-1:0] port_d;
+  logic                    forced_q;
+  logic                    force_d;
   logic [NUM_LD_PORTS-1:0] force_q;
 
   assign forced_q = |force_q;
@@ -125,7 +125,7 @@ module mdl_pf
     end
   end
 
-  assign pf_force_o = force_q;
+  assign pf_force_o  = force_q;
 
   // History table
   assign issue.valid = pf_valid_o && pf_ready_i;
@@ -163,8 +163,9 @@ module mdl_pf
 
   // A prefetch offered to the lanes stays until taken, unless it goes stale or
   // the prefetcher is turned off, which empties the queue
-  `MDL_ASSERT(pf_held, (pf_valid_o && !pf_ready_i && !stale) |=> (!cfg_i.pf_enable || (pf_valid_o
-                       && $stable(pf_op_o))))
+  `MDL_ASSERT(pf_held,
+              (pf_valid_o && !pf_ready_i && !stale) |=> (!cfg_i.pf_enable || (pf_valid_o && $stable
+              (pf_op_o))))
   `MDL_ASSERT(pf_off_quiet, !cfg_i.pf_enable |-> !pf_valid_o)
   `MDL_ASSERT(force_one_port, $onehot0(force_q))
   `MDL_ASSERT(force_apart, forced_q |=> !forced_q [* (PF_FORCE_PERIOD - 1)])

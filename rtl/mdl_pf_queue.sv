@@ -31,15 +31,15 @@ module mdl_pf_queue
 
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(ENTRIES);
 
-  line_t [ENTRIES-1:0] line_q;
-  logic  [ENTRIES-1:0] valid_q;
-  logic  [ENTRIES-1:0] valid_d;
-  logic  [  PTR_W-1:0] head_q;
-  logic  [  PTR_W-1:0] head_d;
-  logic  [  PTR_W-1:0] tail_q;
-  logic  [  PTR_W-1:0] tail_d;
-  logic  [COUNT_W-1:0] count_q;
-  logic  [COUNT_W-1:0] count_d;
+  line_t [  ENTRIES-1:0] line_q;
+  logic  [  ENTRIES-1:0] valid_q;
+  logic  [  ENTRIES-1:0] valid_d;
+  logic  [    PTR_W-1:0] head_q;
+  logic  [    PTR_W-1:0] head_d;
+  logic  [    PTR_W-1:0] tail_q;
+  logic  [    PTR_W-1:0] tail_d;
+  logic  [  COUNT_W-1:0] count_q;
+  logic  [  COUNT_W-1:0] count_d;
   logic  [PF_WAIT_W-1:0] wait_q;
   logic  [PF_WAIT_W-1:0] wait_d;
   logic                  stale;
@@ -153,7 +153,7 @@ module mdl_pf_queue
 
   assign head_waited_o = (count_q > COUNT_W'(1)) ||
       ((count_q != '0) && (wait_q >= PF_WAIT_W'(PF_FORCE_WAIT)));
-  assign stale_o       = stale;
+  assign stale_o = stale;
 
   // Lines
   always_ff @(posedge clk_i) begin
@@ -192,8 +192,9 @@ module mdl_pf_queue
   `MDL_ASSERT(tail_free, (count_q != FULL) |-> !valid_q[tail_q])
   `MDL_ASSERT(no_repeated_line, !repeated_line)
   `MDL_ASSERT(drop_only_when_full, (num_drop != '0) |-> (count_q + COUNT_W'(num_accept) == FULL))
-  `MDL_ASSERT(pop_held, (pop_valid_o && !pop_ready_i && !stale) |=> (!enable_i || (pop_valid_o && $stable
-                        (pop_line_o))))
+  `MDL_ASSERT(pop_held,
+              (pop_valid_o && !pop_ready_i && !stale) |=> (!enable_i || (pop_valid_o && $stable
+              (pop_line_o))))
   if (2 ** PTR_W != ENTRIES) begin : g_pointer_range
     `MDL_ASSERT(pointers_in_range, (head_q < PTR_W'(ENTRIES)) && (tail_q < PTR_W'(ENTRIES)))
   end

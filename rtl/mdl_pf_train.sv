@@ -60,7 +60,7 @@ module mdl_pf_train
   logic    [      TQ_COUNT_W-1:0] tq_count_q;
   logic    [      TQ_COUNT_W-1:0] tq_count_d;
   logic    [    NUM_LD_PORTS-1:0] tq_take;
-  logic    [    TQ_PTR_W-1:0]     tq_slot     [NUM_LD_PORTS];
+  logic    [        TQ_PTR_W-1:0] tq_slot     [NUM_LD_PORTS];
   logic    [                 1:0] tq_num_take;
   logic    [                 1:0] tq_num_drop;
   logic                           tq_pop;
@@ -146,10 +146,11 @@ module mdl_pf_train
   localparam int unsigned GROUP_W = 5;
   localparam int unsigned GROUP_BITS = 1 << GROUP_W;
 
-  logic                  next_read;
-  pf_index_t             next_index;
-  pf_index_t             read_index_q;
-  logic [GROUP_BITS-1:0] valid_group_q;
+  logic                       next_read;
+  pf_index_t                  next_index;
+  pf_index_t                  read_index_q;
+  logic      [GROUP_BITS-1:0] valid_group_d;
+  logic      [GROUP_BITS-1:0] valid_group_q;
 
   always_comb begin
     next_read  = 1'b0;
@@ -211,8 +212,10 @@ module mdl_pf_train
   logic      entry_valid;
   pf_entry_t entry;
 
-  assign bypass_write_d       = lookup_q.valid && (lookup_q.index == head.index);
-  assign bypass_last_write_d  = write_q.valid && (write_q.index == head.index);
+  assign valid_group_d = table_valid_q[next_index[PF_INDEX_W-1:GROUP_W]*GROUP_BITS+:GROUP_BITS];
+
+  assign bypass_write_d = lookup_q.valid && (lookup_q.index == head.index);
+  assign bypass_last_write_d = write_q.valid && (write_q.index == head.index);
   assign bypass_older_write_d = last_write_q.valid && (last_write_q.index == head.index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,12 +227,12 @@ module mdl_pf_train
       bypass_older_write_q <= 1'b0;
       stored_valid_q       <= 1'b0;
     end else begin
-      read_index_q         <= next_index;
-      valid_group_q        <= table_valid_q[next_index[PF_INDEX_W-1:GROUP_W]*GROUP_BITS+:GROUP_BITS];
-      bypass_write_q       <= bypass_write_d;
-      bypass_last_write_q  <= bypass_last_write_d;
+      read_index_q <= next_index;
+      valid_group_q <= valid_group_d;
+      bypass_write_q <= bypass_write_d;
+      bypass_last_write_q <= bypass_last_write_d;
       bypass_older_write_q <= bypass_older_write_d;
-      stored_valid_q       <= valid_group_q[read_index_q[GROUP_W-1:0]];
+      stored_valid_q <= valid_group_q[read_index_q[GROUP_W-1:0]];
     end
   end
 
@@ -254,21 +257,21 @@ module mdl_pf_train
 
   localparam int unsigned MULTIPLES = 4;
 
-  pf_offset_t                offset;
-  pf_last_t                  address;
-  pf_delta_t                 delta;
-  pf_delta_t                 back;
-  pf_stride_t                stride;
-  pf_delta_t [MULTIPLES-1:0] multiple;
-  logic      [MULTIPLES-1:0] ahead_by;
-  pf_delta_t                 window;
-  logic                      stride_fits;
-  logic                      behind;
-  logic                      entry_hit;
-  logic                      match;
-  logic                      late_load;
-  pf_conf_t                  conf_up;
-  logic                      trigger;
+  pf_offset_t                 offset;
+  pf_last_t                   address;
+  pf_delta_t                  delta;
+  pf_delta_t                  back;
+  pf_stride_t                 stride;
+  pf_delta_t  [MULTIPLES-1:0] multiple;
+  logic       [MULTIPLES-1:0] ahead_by;
+  pf_delta_t                  window;
+  logic                       stride_fits;
+  logic                       behind;
+  logic                       entry_hit;
+  logic                       match;
+  logic                       late_load;
+  pf_conf_t                   conf_up;
+  logic                       trigger;
 
   // Loads of one PC reach the table out of order when their ports stall
   // unevenly. A load up to four strides ahead of the last one still follows
@@ -304,19 +307,19 @@ module mdl_pf_train
       || (delta[PF_LAST_W-1:PF_STRIDE_W-1] == '1);
 
   assign entry_hit = entry_valid && (entry.tag == lookup_q.tag);
-  assign match     = entry_hit && (delta != '0) && (ahead_by != '0);
+  assign match = entry_hit && (delta != '0) && (ahead_by != '0);
   assign late_load = entry_hit && (delta != '0) && (ahead_by == '0) && behind;
-  assign conf_up   = (entry.conf == PF_CONF_MAX) ? entry.conf : entry.conf + 1'b1;
-  assign trigger   = match && (conf_up >= PF_CONF_TRIGGER);
+  assign conf_up = (entry.conf == PF_CONF_MAX) ? entry.conf : entry.conf + 1'b1;
+  assign trigger = match && (conf_up >= PF_CONF_TRIGGER);
 
   // Step and run base. A stride under a line steps one line, so every
   // candidate is a line other than the trigger's.
-  logic                                stride_small;
-  target_t                             step;
-  target_t                             step_twice;
-  logic                                crossed;
-  logic    [PF_LAST_W-LINE_OFF_W-1:0]  lines_moved;
-  pf_ahead_t                           base_ahead;
+  logic                                 stride_small;
+  target_t                              step;
+  target_t                              step_twice;
+  logic                                 crossed;
+  logic      [PF_LAST_W-LINE_OFF_W-1:0] lines_moved;
+  pf_ahead_t                            base_ahead;
 
   assign stride_small = (stride[PF_STRIDE_W-1:LINE_OFF_W] == '0)
       || (stride[PF_STRIDE_W-1:LINE_OFF_W] == '1);
@@ -331,7 +334,7 @@ module mdl_pf_train
     end
   end
 
-  assign step_twice  = step <<< 1;
+  assign step_twice = step <<< 1;
 
   // A large stride moves the run by its multiple, a small one by the lines
   // it crossed
@@ -368,12 +371,12 @@ module mdl_pf_train
   localparam int unsigned MOVES = MULTIPLES + 1;
   localparam int unsigned SMALL_MOVE = MULTIPLES;
 
-  logic       [MOVES-1:0][           2:0] move_steps;
-  pf_ahead_t  [MOVES-1:0]                 move_base;
-  logic       [MOVES-1:0][PF_DEGREE-1:0]  move_send;
-  pf_ahead_t  [MOVES-1:0]                 move_ahead;
-  pf_offset_t [MOVES-1:0]                 move_front;
-  logic       [MOVES-1:0]                 move_pick;
+  logic       [MOVES-1:0][          2:0] move_steps;
+  pf_ahead_t  [MOVES-1:0]                move_base;
+  logic       [MOVES-1:0][PF_DEGREE-1:0] move_send;
+  pf_ahead_t  [MOVES-1:0]                move_ahead;
+  pf_offset_t [MOVES-1:0]                move_front;
+  logic       [MOVES-1:0]                move_pick;
 
   always_comb begin
     for (int move = 0; move < MULTIPLES; move++) begin
@@ -396,8 +399,8 @@ module mdl_pf_train
       move_ahead[move] = move_base[move];
       move_front[move] = (move_base[move] != '0) ? entry.front : offset;
       for (int k = 0; k < PF_DEGREE; k++) begin
-        run     = {1'b0, move_base[move]} + (PF_AHEAD_W + 1)'(k + 1);
-        in_page = (move_base[move] != '0) ? front_in_page[k] : own_in_page[k];
+        run                = {1'b0, move_base[move]} + (PF_AHEAD_W + 1)'(k + 1);
+        in_page            = (move_base[move] != '0) ? front_in_page[k] : own_in_page[k];
         move_send[move][k] = earlier && in_page && (run <= {1'b0, distance_i});
         if (move_send[move][k]) begin
           move_ahead[move] = run[PF_AHEAD_W-1:0];
@@ -447,10 +450,10 @@ module mdl_pf_train
   end
 
   always_comb begin
-    write_d         = '0;
-    write_d.valid   = enable_i && lookup_q.valid;
-    write_d.index   = lookup_q.index;
-    write_d.entry   = entry;
+    write_d       = '0;
+    write_d.valid = enable_i && lookup_q.valid;
+    write_d.index = lookup_q.index;
+    write_d.entry = entry;
 
     if (!entry_hit) begin
       write_d.entry.tag    = lookup_q.tag;
@@ -483,7 +486,9 @@ module mdl_pf_train
 
     for (int k = 0; k < PF_DEGREE; k++) begin
       write_d.push.valid[k] = enable_i && lookup_q.valid && send[k];
-      write_d.push.line[k]  = {lookup_q.paddr[PA_W-1:PAGE_OFF_W], target[k][PAGE_OFF_W-1:LINE_OFF_W]};
+      write_d.push.line[k] = {
+        lookup_q.paddr[PA_W-1:PAGE_OFF_W], target[k][PAGE_OFF_W-1:LINE_OFF_W]
+      };
     end
   end
 
@@ -505,20 +510,20 @@ module mdl_pf_train
       push_q        <= '0;
       table_valid_q <= '0;
     end else begin
-      lookup_q       <= head;
-      write_q        <= write_d;
-      last_write_q   <= written_t'{
+      lookup_q <= head;
+      write_q <= write_d;
+      last_write_q <= written_t'{
           valid: enable_i && write_q.valid,
           index: write_q.index,
           entry: write_q.entry
       };
-      older_write_q  <= written_t'{
+      older_write_q <= written_t'{
           valid: enable_i && last_write_q.valid,
           index: last_write_q.index,
           entry: last_write_q.entry
       };
-      push_q         <= push_d;
-      table_valid_q  <= table_valid_d;
+      push_q <= push_d;
+      table_valid_q <= table_valid_d;
     end
   end
 
@@ -544,17 +549,19 @@ module mdl_pf_train
       lookup_q.valid |-> (bypass_last_write_q == (last_write_q.valid && (last_write_q.index == lookup_q.index))))
   `MDL_ASSERT(
       macro_read_known,
-      (lookup_q.valid && entry_valid && !bypass_write_q && !bypass_last_write_q && !bypass_older_write_q)
-      |-> !$isunknown(table_rdata_q))
+      (lookup_q.valid && entry_valid && !bypass_write_q && !bypass_last_write_q && !bypass_older_write_q) |-> !$isunknown
+      (table_rdata_q))
   `MDL_ASSERT(push_nearest_first,
               (!push_q.valid[2] || push_q.valid[1]) && (!push_q.valid[1] || push_q.valid[0]))
   `MDL_ASSERT(
       push_lines_distinct,
       (!push_q.valid[1] || (push_q.line[1] != push_q.line[0])) && (!push_q.valid[2] || ((push_q.line[2] != push_q.line[1]) && (push_q.line[2] != push_q.line[0]))))
   `MDL_ASSERT(trigger_confident, trigger |-> (conf_up >= PF_CONF_TRIGGER) && (entry.stride != '0))
-  `MDL_ASSERT(small_stride_moves_few_lines, (match && stride_small && !crossed) |-> (lines_moved <= (PF_LAST_W - LINE_OFF_W)'(4)))
-  `MDL_ASSERT(ahead_within_distance, (write_d.valid && trigger) |-> (write_d.entry.ahead <= distance_i)
-                                     || (write_d.entry.ahead == base_ahead))
+  `MDL_ASSERT(small_stride_moves_few_lines,
+              (match && stride_small && !crossed) |-> (lines_moved <= (PF_LAST_W - LINE_OFF_W)'(4)))
+  `MDL_ASSERT(
+      ahead_within_distance,
+      (write_d.valid && trigger) |-> (write_d.entry.ahead <= distance_i) || (write_d.entry.ahead == base_ahead))
   `MDL_ASSERT_KNOWN(push_valid_known, push_q.valid)
   `MDL_ASSERT_KNOWN(train_count_known, tq_count_q)
 

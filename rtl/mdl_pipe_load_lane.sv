@@ -216,11 +216,16 @@ module mdl_pipe_load_lane
 
   // Every op that could still need a queue entry is counted. A prefetch is
   // dropped instead of replaying, so it needs none.
+  logic [3:0] stage_needs_room;
+
+  assign stage_needs_room[0] = s1_q.valid && !is_prefetch(s1_q.op);
+  assign stage_needs_room[1] = s2_q.valid && !is_prefetch(s2_q.op);
+  assign stage_needs_room[2] = s3_q.valid && !is_prefetch(s3_q.op);
+  assign stage_needs_room[3] = s4_q.valid && !is_prefetch(s4_q.op);
+
   assign occupancy = (REPLAY_COUNT_W + 2)'(queue_count) +
-      (REPLAY_COUNT_W + 2)'(s1_q.valid && !is_prefetch(s1_q.op)) +
-      (REPLAY_COUNT_W + 2)'(s2_q.valid && !is_prefetch(s2_q.op)) +
-      (REPLAY_COUNT_W + 2)'(s3_q.valid && !is_prefetch(s3_q.op)) +
-      (REPLAY_COUNT_W + 2)'(s4_q.valid && !is_prefetch(s4_q.op)) +
+      (REPLAY_COUNT_W + 2)'(stage_needs_room[0]) + (REPLAY_COUNT_W + 2)'(stage_needs_room[1]) +
+      (REPLAY_COUNT_W + 2)'(stage_needs_room[2]) + (REPLAY_COUNT_W + 2)'(stage_needs_room[3]) +
       (REPLAY_COUNT_W + 2)'(held_q.valid);
 
   // The port is ready only when the core request will win S0. The merged-load
