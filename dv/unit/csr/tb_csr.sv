@@ -110,19 +110,19 @@ module tb_csr #(
   endfunction
 
   function automatic void model_reset();
-    model.mode       = 2'd3;
-    model.watermark  = watermark_reset();
-    model.pf_enable  = 1'b1;
+    model.mode        = 2'd3;
+    model.watermark   = watermark_reset();
+    model.pf_enable   = 1'b1;
     model.pf_distance = 6'd32;
-    model.holdoff    = 16'd64;
-    model.wd_limit   = 16'd1024;
-    model.irq_status = '0;
-    model.irq_enable = '0;
-    model.inj_arm    = 1'b0;
-    model.inj_target = '0;
-    model.inj_bank   = '0;
-    model.inj_double = 1'b0;
-    model.inj_queue  = '0;
+    model.holdoff     = 16'd64;
+    model.wd_limit    = 16'd1024;
+    model.irq_status  = '0;
+    model.irq_enable  = '0;
+    model.inj_arm     = 1'b0;
+    model.inj_target  = '0;
+    model.inj_bank    = '0;
+    model.inj_double  = 1'b0;
+    model.inj_queue   = '0;
     foreach (model.counter[index]) model.counter[index] = '0;
   endfunction
 

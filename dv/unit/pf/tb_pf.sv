@@ -91,42 +91,42 @@ module tb_pf
   localparam int unsigned FORCE_WAIT = 3;
   localparam int unsigned STALE_WAIT = 64;
 
-  int unsigned  cycle;
-  model_entry_t stride_table     [int unsigned];
-  pf_train_t    train_queue      [      $];
-  pf_train_t    lookup;
-  bit           lookup_valid;
-  model_push_t  pending          [      $];
-  line_t        queue            [      $];
-  int unsigned  head_wait;
-  int unsigned  force_port;
-  logic [NUM_LD_PORTS-1:0] force_expected;
-  model_pht_t   history          [HISTORY];
-  int unsigned  history_next;
-  perf_evt_t    perf_next;
-  bit           late_expected    [      2];
+  int unsigned                     cycle;
+  model_entry_t                    stride_table     [int unsigned];
+  pf_train_t                       train_queue      [      $];
+  pf_train_t                       lookup;
+  bit                              lookup_valid;
+  model_push_t                     pending          [      $];
+  line_t                           queue            [      $];
+  int unsigned                     head_wait;
+  int unsigned                     force_port;
+  logic         [NUM_LD_PORTS-1:0] force_expected;
+  model_pht_t                      history          [HISTORY];
+  int unsigned                     history_next;
+  perf_evt_t                       perf_next;
+  bit                              late_expected    [      2];
 
   // Coverage of the model's own cases
-  int unsigned  num_picks;
-  int unsigned  num_triggers;
-  int unsigned  num_pushes;
-  int unsigned  num_duplicates;
-  int unsigned  num_drops;
-  int unsigned  num_issues;
-  int unsigned  num_late;
-  int unsigned  num_replaced;
-  int unsigned  num_back_to_back;
-  int unsigned  num_one_apart;
-  int unsigned  num_off_cycles;
-  int unsigned  num_train_drops;
-  int unsigned  num_behind;
-  int unsigned  num_skips;
-  int unsigned  num_crossed;
-  int unsigned  num_distance_cut;
-  int unsigned  num_page_cut;
-  int unsigned  num_stale;
-  int unsigned  num_forced;
-  int unsigned  index_history    [      2];
+  int unsigned                     num_picks;
+  int unsigned                     num_triggers;
+  int unsigned                     num_pushes;
+  int unsigned                     num_duplicates;
+  int unsigned                     num_drops;
+  int unsigned                     num_issues;
+  int unsigned                     num_late;
+  int unsigned                     num_replaced;
+  int unsigned                     num_back_to_back;
+  int unsigned                     num_one_apart;
+  int unsigned                     num_off_cycles;
+  int unsigned                     num_train_drops;
+  int unsigned                     num_behind;
+  int unsigned                     num_skips;
+  int unsigned                     num_crossed;
+  int unsigned                     num_distance_cut;
+  int unsigned                     num_page_cut;
+  int unsigned                     num_stale;
+  int unsigned                     num_forced;
+  int unsigned                     index_history    [      2];
 
   function automatic int unsigned model_index(logic [PC_W-1:0] pc);
     return int'(pc[10:1]) ^ int'(pc[15:11]);
@@ -237,7 +237,7 @@ module tb_pf
             step  = entry.stride;
             moved = multiple;
           end else begin
-            step  = (entry.stride > 0) ? int'(LINE_BYTES) : -int'(LINE_BYTES);
+            step = (entry.stride > 0) ? int'(LINE_BYTES) : -int'(LINE_BYTES);
             moved = (entry.stride > 0) ? ((address >> 6) - (old_last >> 6)) & 1023 :
                 ((old_last >> 6) - (address >> 6)) & 1023;
           end
@@ -257,7 +257,8 @@ module tb_pf
               end else if (base + k > int'(distance)) begin
                 num_distance_cut++;
               end else begin
-                push.lines.push_back({load.paddr[PA_W-1:PAGE_OFF_W], 6'(target / int'(LINE_BYTES))});
+                push.lines.push_back({load.paddr[PA_W-1:PAGE_OFF_W], 6'(target / int'(LINE_BYTES))
+                                     });
                 sent++;
               end
             end
@@ -285,7 +286,7 @@ module tb_pf
 
   // Queue pop or stale drop, then the pushes due in this cycle
   task automatic model_queue(bit enable, bit issued);
-    line_t       start [$];
+    line_t       start   [$];
     int unsigned free;
     int unsigned drops;
     bit          offered;
@@ -600,8 +601,8 @@ module tb_pf
     cfg.pf_enable   = (off_cycles == 0);
     cfg.pf_distance = 6'(distance);
     pf_room         = ($urandom_range(0, 99) < room_percent);
-    cfg.mode      = miss_mode_e'($urandom());
-    cfg.watermark = 5'($urandom());
+    cfg.mode        = miss_mode_e'($urandom());
+    cfg.watermark   = 5'($urandom());
 
     for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
       int unsigned stream;
@@ -611,7 +612,9 @@ module tb_pf
         train[lane].valid = 1'b1;
         train[lane].pc    = streams[stream].pc;
         // Mostly in order, some loads late or skipped, as uneven ports give
-        case ($urandom_range(0, 31))
+        case ($urandom_range(
+            0, 31
+        ))
           0: train[lane].paddr = {streams[stream].page, 12'($urandom())};
           1, 2: begin
             train[lane].paddr = stream_address(stream) -
@@ -817,8 +820,9 @@ module tb_pf
              num_triggers, num_pushes, num_duplicates, num_drops);
     $display("tb_pf: %0d issues, %0d late, %0d replaced, %0d/%0d index repeats, %0d ram reads",
              num_issues, num_late, num_replaced, num_back_to_back, num_one_apart, ram_reads);
-    $display("tb_pf: %0d training drops, %0d behind, %0d skips, %0d crossed, %0d/%0d cut by distance/page",
-             num_train_drops, num_behind, num_skips, num_crossed, num_distance_cut, num_page_cut);
+    $display(
+        "tb_pf: %0d training drops, %0d behind, %0d skips, %0d crossed, %0d/%0d cut by distance/page",
+        num_train_drops, num_behind, num_skips, num_crossed, num_distance_cut, num_page_cut);
     $display("tb_pf: %0d stale, %0d forced", num_stale, num_forced);
     if (errors == 0) begin
       $display("1 passed, 0 failed");
