@@ -502,9 +502,10 @@ port. The prefetcher runs while PF_CTRL.ENABLE is set. ``DISTANCE`` is
 PF_CTRL[13:8].
 
 Every rule below is exact, so a reference model fed with the accepted loads
-and the cycle in which each one was accepted predicts every line that reaches
-the prefetch queue. Which of them are taken into a lane, and when, also
-depends on the lanes' other sources (below).
+and the cycle in which each one was accepted predicts every line offered to
+the prefetch queue and the cycle in which it is offered. Which of them the
+queue keeps, and when a lane takes them, also depends on the lanes' other
+sources (below).
 
 Training
 --------
