@@ -502,27 +502,28 @@ port. The prefetcher runs while PF_CTRL.ENABLE is set. ``DISTANCE`` is
 PF_CTRL[13:8].
 
 Every rule below is exact, so a reference model fed with the accepted loads
-and the cycle in which each one was accepted predicts every line that reaches
-the prefetch queue. Which of them are taken into a lane, and when, also
-depends on the lanes' other sources (below).
+and the cycle in which each one was accepted predicts every line offered to
+the prefetch queue and the cycle in which it is offered. Which of them the
+queue keeps, and when a lane takes them, also depends on the lanes' other
+sources (below).
 
 Training
 --------
 
 A load trains once, on its first pass, if it was accepted at a load port, its
 translation hit without a fault, and ENABLE is set in the cycle in which it is
-offered (below). Loads answered TLB_MISS or TLB_FAULT,
-replays, retry-queue passes and merged-load returns do not train. A load
-accepted in cycle *t* is offered for training in cycle t+2, and the loads
-offered in one cycle are taken in port order, port 0 first.
+offered (below). Loads answered TLB_MISS or TLB_FAULT, replays, retry-queue
+passes and merged-load returns do not train. A load accepted in cycle *t* is
+offered for training in cycle t+2, and the loads offered in one cycle are
+taken in port order, port 0 first.
 
 The offered loads enter an 8-entry training queue at the end of the cycle. The
 queue takes them in port order while the entries it held at the start of the
 cycle plus those taken stay at most 8. The others are dropped and counted in
 CNT_PF_TRAIN_DROP. In every cycle that begins with the queue non-empty, its
-oldest entry leaves and is applied to the stride table. With empty queues, a
-load accepted in cycle *t* is applied in cycle t+3. Each update sees every
-earlier one.
+oldest entry leaves, and its table entry is updated in the next cycle. With
+empty queues, a load accepted in cycle *t* leaves the queue in cycle t+3 and
+updates its entry in t+4. Each update sees every earlier one.
 
 The stride table has 1,024 entries and is direct-mapped on the 16-bit load PC
 (``ld_req_i[p].pc``). Bit 0 of the PC is not used.
@@ -603,11 +604,11 @@ of a page. The first load allocates the entry, the second sets the stride
 (rule 6) and the third raises ``conf`` to 1. The fourth load (0x0C0) raises it
 to 2 and is the first trigger, with ``b = 0``, and sends offsets 0x100, 0x140
 and 0x180 (``ahead = 3``). The fifth (0x100) has ``b = 2`` and sends 0x1C0,
-0x200 and 0x240 (``ahead = 5``). Each trigger
-adds two to ``ahead`` until it reaches 32, after which each trigger sends one
-line, 32 lines ahead of itself. Near the end of the page fewer lines fit, and
-the load at offset 0x000 of the next page crosses, so it starts again from
-``b = 0`` with candidates 0x040, 0x080 and 0x0C0 of its own page.
+0x200 and 0x240 (``ahead = 5``). Each trigger adds two to ``ahead`` until it
+reaches 32, after which each trigger sends one line, 32 lines ahead of itself.
+Near the end of the page fewer lines fit, and the load at offset 0x000 of the
+next page crosses, so it starts again from ``b = 0`` with candidates 0x040,
+0x080 and 0x0C0 of its own page.
 
 Prefetch queue and issue
 ------------------------
@@ -655,10 +656,9 @@ takes a prefetch in a forced cycle.
 A line that has been offered in 64 cycles without being taken (its wait is 63
 in the last of them) leaves the queue at the end of that cycle. It is counted
 in CNT_PF_STALE and never sent. The forced slots and the stale drop bound the
-cost to the core. The prefetcher lowers a port's
-ready in at most one cycle of any 6 consecutive cycles, so a load waits at most
-one cycle for a forced slot, on top of the waits that the lane's other sources
-cause.
+cost to the core. The prefetcher lowers a port's ready in at most one cycle of
+any 6 consecutive cycles, so a load waits at most one cycle for a forced slot,
+on top of the waits that the lane's other sources cause.
 
 A prefetch taken into S0 in cycle *c* reads the tags in S1 and S2 like a load
 and is decided in S3 (cycle c+3). A prefetch whose line is present ends there,
@@ -1082,7 +1082,12 @@ check from the first cycle in which it is not being written, normally the
 cycle after the injection.
 
 The counters count events of the cache. Several events can occur in one cycle
-and all are counted. The counters are cleared by reset and by CNT_CLEAR.
+and all are counted. The counters are cleared by reset and by CNT_CLEAR. A read
+whose access phase is in cycle A returns the events of the cycles up to A-3.
+For CNT_MSHR_FULL the event's cycle is each cycle in which every entry is busy,
+and for CNT_PF_LATE it is the cycle after the first Data beat. A CNT_CLEAR
+whose access phase is in cycle C drops the events up to cycle C-1, and events
+from cycle C on are counted.
 
 =====  =====================  ===================================================================
 Index  Name (``counter_e``)   Counts
