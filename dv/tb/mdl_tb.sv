@@ -6,7 +6,8 @@ module mdl_tb
     parameter int NUM_CACHES   = 1,
     parameter int NUM_SETS     = NUM_SETS_DEF,
     parameter int MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    parameter int RQ_ENTRIES   = RQ_ENTRIES_DEF
+    parameter int RQ_ENTRIES   = RQ_ENTRIES_DEF,
+    parameter int PFQ_ENTRIES  = PFQ_ENTRIES_DEF
 );
 
   logic                          clk;
@@ -60,7 +61,8 @@ module mdl_tb
     mdl_l1d #(
         .NUM_SETS    (NUM_SETS),
         .MSHR_ENTRIES(MSHR_ENTRIES),
-        .RQ_ENTRIES  (RQ_ENTRIES)
+        .RQ_ENTRIES  (RQ_ENTRIES),
+        .PFQ_ENTRIES (PFQ_ENTRIES)
     ) u_dut (
         .clk_i          (clk),
         .rst_ni         (rst_n),
