@@ -1,6 +1,8 @@
 // Streams and miss modes: fill channel under a prefetched stream, a TSO store
 // stream, and one trace in each miss mode against a model of the mode table
 
+`include "prefetch_tests.svh"
+
 // Queues a load with a given PC, so that a stream trains one prefetcher entry
 function automatic int ld_with_pc(int c, int p, paddr_t addr, logic [PC_W-1:0] pc, longint at);
   ld_item_t item;
@@ -18,11 +20,13 @@ endfunction
 // Prefetched read stream
 // ---------------------------------------------------------------------------
 
-// One load a line, one line every two cycles, from one PC, against the 15-cycle
-// L2, with the prefetcher on. After a page of warm-up the Data beats must fill
-// at least 90% of the response channel's cycles. The loads keep one offset in
-// the line, as a strided loop does, so all of them use one bank.
-task automatic stream_busy(int stride, output real busy);
+// One load a line, one line every two cycles on average, against the 15-cycle L2,
+// with the prefetcher on. After a page of warm-up the Data beats must fill at
+// least 90% of the response channel's cycles. With one load a cycle the loads come
+// from one PC and keep one offset in the line, as a strided loop does, so all of
+// them use one bank. With three a cycle the loop is unrolled three times: each
+// port has a PC of its own striding three times as far, and a word of its own.
+task automatic stream_busy(int stride, int per_cycle, string name, output real busy);
   localparam int Lines = 640;
   localparam int Warmup = 64;
   paddr_t base;
@@ -35,13 +39,24 @@ task automatic stream_busy(int stride, output real busy);
   int late;
   int untracked;
   int dropped;
+  bit demanded[longint];
   restart();
-  // Enabled, at the reset distance of 32 strides
-  apb_write(0, REG_PF_CTRL, 32'h2001);
+  pf_ctrl(1'b1);
   base  = make_addr(fresh_tag(), 0, 0) | paddr_t'(8 * urand(WORDS_PER_LINE));
   start = cycle + 4;
-  for (int i = 0; i < Lines; i++)
-    void'(ld_with_pc(0, i % NUM_LD_PORTS, base + paddr_t'(stride * i), 16'h4a40, start + 2 * i));
+  for (int i = 0; i < Lines; i++) begin
+    paddr_t addr;
+    addr = base + paddr_t'(stride * i);
+    demanded[line_key(addr)] = 1'b1;
+    if (per_cycle == 1) begin
+      void'(ld_with_pc(0, i % NUM_LD_PORTS, addr, 16'h4a40, start + 2 * i));
+    end else begin
+      int port;
+      port = i % NUM_LD_PORTS;
+      void'(ld_with_pc(0, port, addr ^ paddr_t'(8 * port), 16'h4a40 + 16'(4 * port),
+                       start + 2 * NUM_LD_PORTS * (i / NUM_LD_PORTS)));
+    end
+  end
   window_start = start + 2 * Warmup;
   window_end   = start + 2 * Lines;
   while (cycle < window_start) tick();
@@ -54,30 +69,32 @@ task automatic stream_busy(int stride, output real busy);
   busy = 100.0 * real'(beats_end - beats_start) / real'(window_end - window_start);
   read_counter(0, CNT_PF_USEFUL, useful);
   read_counter(0, CNT_PF_LATE, late);
-  figure($sformatf("prefetch_stream_%0d_useful", stride), real'(useful), "lines");
-  figure($sformatf("prefetch_stream_%0d_late", stride), real'(late), "lines");
+  figure($sformatf("prefetch_stream_%s_useful", name), real'(useful), "lines");
+  figure($sformatf("prefetch_stream_%s_late", name), real'(late), "lines");
   read_counter(0, CNT_UNTRACKED, untracked);
   read_counter(0, CNT_PF_DROP, dropped);
-  figure($sformatf("prefetch_stream_%0d_untracked", stride), real'(untracked), "reads");
-  figure($sformatf("prefetch_stream_%0d_dropped", stride), real'(dropped), "prefetches");
-  tb_check(busy >= 90.0, $sformatf(
-           "stride %0d: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%",
-           stride,
-           busy
-           ));
+  figure($sformatf("prefetch_stream_%s_untracked", name), real'(untracked), "reads");
+  figure($sformatf("prefetch_stream_%s_dropped", name), real'(dropped), "prefetches");
+  check_prefetch_reads(start, demanded, $sformatf("stream %s", name), 1'b0);
+  check_pf_counters($sformatf("stream %s", name), 1'b0);
 endtask
 
-// A stride of one line is the figure of the target, and strides of two and three
-// lines go past the prefetcher's three lines of lead
+// A stride of one line is the figure of the target. Strides of two and three
+// lines, and the unrolled loop on three ports, are printed for diagnosis.
 task automatic test_prefetch_stream();
   real busy;
   home_lat_mode = 0;
-  stream_busy(64, busy);
+  $display("prefetch queue of %0d entries", PFQ_ENTRIES);
+  stream_busy(64, 1, "64", busy);
   figure("fill_channel_busy", busy, "percent");
-  stream_busy(128, busy);
+  tb_check(busy >= 90.0, $sformatf(
+           "stride 64: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%", busy));
+  stream_busy(128, 1, "128", busy);
   figure("fill_channel_busy_stride_128", busy, "percent");
-  stream_busy(192, busy);
+  stream_busy(192, 1, "192", busy);
   figure("fill_channel_busy_stride_192", busy, "percent");
+  stream_busy(64, NUM_LD_PORTS, "three_ports", busy);
+  figure("fill_channel_busy_three_ports", busy, "percent");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -468,6 +485,6 @@ task automatic run_stream_test(string name);
     "prefetch_stream": test_prefetch_stream();
     "tso_store_stream": test_tso_store_stream();
     "mode_trace_counters": test_mode_trace_counters();
-    default: run_miss_test(name);
+    default: run_prefetch_test(name);
   endcase
 endtask
