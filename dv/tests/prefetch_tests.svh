@@ -89,7 +89,7 @@ endfunction
 
 // The prefetcher's counters that depend only on the accepted loads and, with the
 // lanes idle or the ports busy with hits, on the model's slot decisions
-task automatic check_pf_counters(string what, bit slots_exact);
+task automatic check_pf_counters(string what, bit slots_exact, int limit_drops = 0);
   int value;
   read_counter_index(mdl_tb_pf_pkg::CNT_INDEX_PF_TRAIN_DROP, value);
   tb_check(value == pf_model.train_drops, $sformatf(
@@ -105,9 +105,9 @@ task automatic check_pf_counters(string what, bit slots_exact);
   tb_check(value == pf_model.stale_drops, $sformatf(
            "%s: CNT_PF_STALE counts %0d, the model %0d", what, value, pf_model.stale_drops));
   read_counter_index(int'(CNT_PF_DROP), value);
-  tb_check(value == pf_model.queue_drops, $sformatf(
-           "%s: CNT_PF_DROP counts %0d, the model %0d queue-full drops", what, value,
-           pf_model.queue_drops));
+  tb_check(value == pf_model.queue_drops + limit_drops, $sformatf(
+           "%s: CNT_PF_DROP counts %0d, the model %0d queue-full drops and %0d at the limits",
+           what, value, pf_model.queue_drops, limit_drops));
 endtask
 
 // Every read of cache 0 since a cycle is for a line that the test asked for or

@@ -165,7 +165,9 @@ endtask
 
 typedef enum int {
   TRACE_RFO,
-  TRACE_LOAD
+  TRACE_LOAD,
+  TRACE_STREAM,  // a load of the round's stream, on a line loaded before the round
+  TRACE_LATE     // a load of the first line the stream prefetched, while its read is held
 } trace_kind_e;
 
 typedef struct {
@@ -174,8 +176,10 @@ typedef struct {
 } trace_op_t;
 
 typedef struct {
-  int        watermark;
-  trace_op_t ops[$];
+  int              watermark;
+  int              distance;
+  logic [PC_W-1:0] stream_pc;
+  trace_op_t       ops[$];
 } trace_round_t;
 
 typedef struct {
@@ -183,9 +187,26 @@ typedef struct {
   longint  line;
 } expected_req_t;
 
+typedef enum int {
+  PF_OUT_ENTRY,
+  PF_OUT_UNTRACKED,
+  PF_OUT_L2,
+  PF_OUT_DROPPED
+} pf_outcome_e;
+
+// One miss decision of the trace, by a core op or a line of the prefetch queue
+typedef struct {
+  longint      decided;
+  bit          prefetch;
+  trace_kind_e kind;
+  longint      line;
+} trace_event_t;
+
 // The mode table and the ID limits of the specification, for a trace that runs
 // with every response held. Nothing frees an entry or an ID until the holds are
 // released, and no first beat arrives, so every prefetch entry stays reclaimable.
+// A demand for a line whose prefetch-class read is held merges into its entry or
+// adopts its untracked read; the merged entry is a demand entry from then on.
 class miss_mode_model;
   int entries;
   int mode;
@@ -197,6 +218,11 @@ class miss_mode_model;
   expected_req_t held[$];  // requests while held, in order
   expected_req_t tail[$];  // requests after the release, in any order
   int counts[NUM_COUNTERS];
+  pf_outcome_e outcome[longint];  // prefetch-class lines by their decision
+  bit joined[longint];  // a demand merged into or adopted the line's read
+  bit present[longint];
+  longint history[$];  // lines taken into a lane as prefetches, newest last
+  int late;
 
   function new(int entries, int mode, int watermark);
     this.entries = entries;
@@ -223,30 +249,60 @@ class miss_mode_model;
     return prefetch_ids + 1 <= 56 - entries && untracked_ids + 1 <= UNTRACKED_MAX;
   endfunction
 
-  function void prefetch_class(longint line);
+  function bit outstanding(longint line);
+    return outcome.exists(line) && outcome[line] != PF_OUT_DROPPED;
+  endfunction
+
+  // A line taken from the prefetch queue, recorded in the history table
+  function void prefetch(longint line);
+    history.push_back(line);
+    if (history.size() > mdl_tb_pf_pkg::PF_HISTORY) void'(history.pop_front());
+    prefetch_class(line, REQ_READ_SHARED);
+  endfunction
+
+  function void prefetch_class(longint line, req_op_e op = REQ_READ_UNIQUE);
+    if (present.exists(line) || outstanding(line)) return;
     if (busy + 1 <= watermark && prefetch_ids + 1 <= 56 - entries && busy < entries) begin
       busy++;
       prefetch_entries++;
       prefetch_ids++;
-      send(REQ_READ_UNIQUE, line);
+      outcome[line] = PF_OUT_ENTRY;
+      send(op, line);
       return;
     end
     if (mode == MODE_STANDARD || !new_untracked_allowed()) begin
       counts[CNT_PF_DROP]++;
+      outcome[line] = PF_OUT_DROPPED;
       return;
     end
     prefetch_ids++;
     untracked_ids++;
     if (mode == MODE_RECLAIM) begin
       counts[CNT_UNTRACKED]++;
-      send(REQ_READ_UNIQUE, line);
+      outcome[line] = PF_OUT_UNTRACKED;
+      send(op, line);
     end else begin
       counts[CNT_L2_ONLY]++;
+      outcome[line] = PF_OUT_L2;
       send(REQ_READ_L2, line);
     end
   endfunction
 
   function void demand(longint line);
+    if (present.exists(line)) return;
+    if (outstanding(line) && outcome[line] != PF_OUT_L2) begin
+      // The first beat counts a late prefetch if the history still holds the line
+      foreach (history[i]) if (history[i] == line) late++;
+      joined[line] = 1'b1;
+      prefetch_ids--;
+      if (outcome[line] == PF_OUT_ENTRY) begin
+        prefetch_entries--;
+      end else begin
+        busy++;
+        untracked_ids--;
+      end
+      return;
+    end
     if (busy < entries) begin
       busy++;
       send(REQ_READ_SHARED, line);
@@ -284,6 +340,18 @@ class miss_mode_model;
       default: later(REQ_READ_SHARED, line);
     endcase
   endfunction
+
+  // A load after the release: whether it hits, and whether it is the first hit
+  // on a line installed by a prefetch-class fill that no demand joined
+  function bit load_after(longint line, output bit useful);
+    useful = 1'b0;
+    if (present.exists(line)) return 1'b1;
+    present[line] = 1'b1;
+    if (!outcome.exists(line) || !(outcome[line] inside {PF_OUT_ENTRY, PF_OUT_UNTRACKED}))
+      return 1'b0;
+    useful = !joined.exists(line);
+    return 1'b1;
+  endfunction
 endclass
 
 function automatic string show_requests(expected_req_t reqs[$]);
@@ -306,10 +374,13 @@ function automatic void reads_between(longint from, longint stop, output expecte
   end
 endfunction
 
-// The shared trace: rounds of RFOs up to and past the watermark, demands that fill
-// every entry, demands that find only prefetch entries, demands that find none,
-// and late RFOs, each op alone so that every decision sees the state left by the
-// one before. It is built once and run in each mode from reset.
+// The shared trace. Each round opens with a stream of four loads from one PC
+// over lines loaded before the round, whose last load triggers the prefetcher,
+// and a load of its first prefetched line while that read is held. Rounds of
+// RFOs up to and past the watermark follow, demands that fill every entry,
+// demands that find only prefetch entries, demands that find none, and late
+// RFOs, each op alone so that every decision sees the state left by the one
+// before. It is built once and run in each mode from reset.
 task automatic build_mode_trace(output trace_round_t rounds[$]);
   int set;
   set = 0;
@@ -320,11 +391,19 @@ task automatic build_mode_trace(output trace_round_t rounds[$]);
     int reclaiming;
     int over;
     int late_rfos;
+    int stride;
+    paddr_t stream;
     round.watermark = 2 + urand(5);
+    round.distance = (r == 3) ? 2 : mdl_tb_pf_pkg::PF_DISTANCE_RESET;
+    round.stream_pc = 16'h0a00 + 16'(34 * r);
     extra = 1 + urand(3);
     reclaiming = 1 + urand(round.watermark);
     over = 1 + urand(3);
     late_rfos = urand(3);
+    stride = 64 * (1 + urand(3));
+    stream = make_addr(fresh_tag(), urand(8), 0);
+    for (int i = 0; i < 4; i++) round.ops.push_back('{TRACE_STREAM, stream + paddr_t'(stride * i)});
+    round.ops.push_back('{TRACE_LATE, '0});
     for (int i = 0; i < round.watermark + extra; i++)
     round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0)});
     for (int i = 0; i < MSHR_ENTRIES - round.watermark + reclaiming + over; i++)
@@ -335,13 +414,23 @@ task automatic build_mode_trace(output trace_round_t rounds[$]);
   end
 endtask
 
-// Each mode's request stream and counters against the model. The order of the
-// requests while the responses are held is fixed by the trace and compared
-// exactly. The reads that retry-queue demands send after the release depend on
-// when entries free, which the specification leaves to the design, so those are
-// compared as a set. CNT_MSHR_FULL is bounded by link events, and CNT_LD_MISS
-// and CNT_LD_HIT, which count retry passes whose number depends on wake-up
-// timing, are checked only from below.
+// An APB read of a counter and the cycle of its access phase
+task automatic read_counter_at(counter_e index, output int value, output longint at);
+  read_counter(0, index, value);
+  at = cycle - 1;
+endtask
+
+// Each mode's request stream and counters against the model, with the
+// prefetcher on. The order of the requests while the responses are held is
+// fixed by the trace and compared exactly, and so are the counters read while
+// held. CNT_MSHR_FULL is read twice while every entry is busy: it counts from the
+// cycle after the decision that took the last entry, and once a cycle. The reads
+// that retry-queue demands send after the release depend on when entries free,
+// which the specification leaves to the design, so those are compared as a set,
+// and CNT_MSHR_FULL, CNT_LD_MISS and CNT_LD_HIT are checked only against bounds
+// from then on. After the release every prefetch-class line of the round is
+// loaded once: a line its fill installed hits, the first hit on a line that no
+// demand joined counts as useful, and every other line sends its own read.
 task automatic test_mode_trace_counters();
   localparam int Spacing = 10;
   trace_round_t rounds[$];
@@ -349,49 +438,112 @@ task automatic test_mode_trace_counters();
   build_mode_trace(rounds);
   for (int mode = 0; mode < 4; mode++) begin
     restart();
-    prefetcher_off();
     apb_write(0, REG_MODE, 32'(mode));
     foreach (rounds[r]) begin
       miss_mode_model model;
       expected_req_t got[$];
+      trace_event_t events[$];
+      int ids[$];
       int count[NUM_COUNTERS];
       int loads;
+      int value;
       longint since;
       longint released;
       longint full_from;
-      longint full_load;
+      longint read_first;
+      longint read_second;
+      int full_first;
+      int full_second;
       string what;
-      int demands_seen;
       what  = $sformatf("mode %0d round %0d", mode, r);
       model = new(MSHR_ENTRIES, mode, rounds[r].watermark);
       apb_write(0, REG_WATERMARK, 32'(rounds[r].watermark));
-      apb_write(0, REG_CNT_CLEAR, 32'h1);
+
+      // The stream's lines, loaded with the prefetcher off
+      pf_ctrl(1'b0);
+      foreach (rounds[r].ops[i]) begin
+        if (rounds[r].ops[i].kind != TRACE_STREAM) continue;
+        void'(ld(0, i % NUM_LD_PORTS, rounds[r].ops[i].addr));
+        model.present[line_key(rounds[r].ops[i].addr)] = 1'b1;
+      end
+      wait_quiet();
+      pf_ctrl(1'b1, rounds[r].distance);
+      pf_clear_counts();
 
       // The trace with every response held
       home_hold_all = 1'b1;
       since = cycle;
       loads = 0;
-      demands_seen = 0;
-      full_load = -1;
       foreach (rounds[r].ops[i]) begin
         trace_op_t op;
         longint at;
         op = rounds[r].ops[i];
         at = since + 4 + longint'(Spacing * i);
-        if (op.kind == TRACE_RFO) begin
-          void'(rfo(0, op.addr, at));
-          model.prefetch_class(line_key(op.addr));
-        end else begin
-          int id;
-          id = ld(0, i % NUM_LD_PORTS, op.addr, SIZE_D, 1'b0, at);
-          model.demand(line_key(op.addr));
-          loads++;
-          if (model.busy == MSHR_ENTRIES && full_load < 0) full_load = line_key(op.addr);
-        end
+        while (cycle < at - 2) tick();
+        case (op.kind)
+          TRACE_RFO: ids.push_back(rfo(0, op.addr, at));
+          TRACE_STREAM:
+          ids.push_back(ld_with_pc(0, i % NUM_LD_PORTS, op.addr, rounds[r].stream_pc, at));
+          TRACE_LATE: begin
+            longint lines[$];
+            pf_model.taken_since(since, lines);
+            if (lines.size() == 0) begin
+              tb_error($sformatf("%s: the stream prefetched nothing", what));
+              lines.push_back(line_key(make_addr(fresh_tag(), 63, 0)));
+            end
+            op.addr = paddr_t'(lines[0]) << LINE_OFF_W;
+            rounds[r].ops[i].addr = op.addr;
+            ids.push_back(ld(0, i % NUM_LD_PORTS, op.addr, SIZE_D, 1'b0, at));
+            loads++;
+          end
+          default: begin
+            ids.push_back(ld(0, i % NUM_LD_PORTS, op.addr, SIZE_D, 1'b0, at));
+            loads++;
+          end
+        endcase
       end
       while (cycle < since + 4 + Spacing * rounds[r].ops.size() + 40) tick();
-      released = cycle;
-      reads_between(since, released, got);
+
+      // The decisions in the order of their S3 cycles
+      foreach (rounds[r].ops[i]) begin
+        trace_event_t event_item;
+        longint accept;
+        accept = (rounds[r].ops[i].kind == TRACE_RFO) ?
+            (st_log.exists(ids[i]) ? st_log[ids[i]].accept : -1) :
+            (ld_log.exists(ids[i]) ? ld_log[ids[i]].accept : -1);
+        if (accept < 0 && rounds[r].ops[i].kind == TRACE_RFO) begin
+          tb_error($sformatf("%s: RFO %0d was never answered", what, i));
+          continue;
+        end
+        // A load held on its miss has no answer yet; it was accepted in its cycle
+        if (accept < 0) accept = since + 4 + longint'(Spacing * i);
+        event_item.decided = accept + 3;
+        event_item.prefetch = 1'b0;
+        event_item.kind = rounds[r].ops[i].kind;
+        event_item.line = line_key(rounds[r].ops[i].addr);
+        events.push_back(event_item);
+      end
+      foreach (pf_model.taken[i]) begin
+        trace_event_t event_item;
+        if (pf_model.taken[i].at < since) continue;
+        event_item.decided = pf_model.taken[i].at + 3;
+        event_item.prefetch = 1'b1;
+        event_item.kind = TRACE_LOAD;
+        event_item.line = pf_model.taken[i].line;
+        events.push_back(event_item);
+      end
+      events.sort() with (item.decided);
+      full_from = -1;
+      foreach (events[i]) begin
+        if (i > 0 && events[i].decided == events[i-1].decided)
+          tb_error($sformatf("%s: two decisions in cycle %0d", what, events[i].decided));
+        if (events[i].prefetch) model.prefetch(events[i].line);
+        else if (events[i].kind == TRACE_RFO) model.prefetch_class(events[i].line);
+        else model.demand(events[i].line);
+        if (model.busy == MSHR_ENTRIES && full_from < 0) full_from = events[i].decided + 1;
+      end
+
+      reads_between(since, cycle, got);
       tb_check(got.size() == model.held.size(), $sformatf(
                "%s: %0d requests while held, the model sends %0d\n  seen:%s\n  model:%s",
                what,
@@ -417,7 +569,41 @@ task automatic test_mode_trace_counters();
                  ));
       end
 
+      // Counters while held
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        counter_e index;
+        index = counter_e'(i);
+        if (index inside {CNT_MSHR_FULL, CNT_LD_MISS, CNT_LD_HIT}) continue;
+        read_counter(0, index, value);
+        tb_check(value == model.counts[i], $sformatf(
+                 "%s: %s counts %0d while held, the model %0d", what, index.name(), value,
+                 model.counts[i]));
+      end
+      read_counter_at(CNT_MSHR_FULL, full_first, read_first);
+      tick(20 + urand(20));
+      read_counter_at(CNT_MSHR_FULL, full_second, read_second);
+      if (full_from >= 0) begin
+        tb_check(full_first == read_first - full_from, $sformatf(
+                 "%s: CNT_MSHR_FULL reads %0d in cycle %0d, every entry busy from cycle %0d",
+                 what,
+                 full_first,
+                 read_first,
+                 full_from
+                 ));
+        tb_check(full_second - full_first == read_second - read_first, $sformatf(
+                 "%s: CNT_MSHR_FULL grew by %0d in %0d cycles with every entry busy",
+                 what,
+                 full_second - full_first,
+                 read_second - read_first
+                 ));
+      end else begin
+        tb_check(full_second == 0, $sformatf(
+                 "%s: CNT_MSHR_FULL counts %0d, the model never fills the MSHR file", what,
+                 full_second));
+      end
+
       // The release, then the reads the model leaves to that time
+      released = cycle;
       home_hold_all = 1'b0;
       wait_quiet();
       reads_between(released, cycle + 1, got);
@@ -450,6 +636,64 @@ task automatic test_mode_trace_counters();
                  want[k]
                  ));
       end
+      read_counter(0, CNT_MSHR_FULL, value);
+      tb_check(value >= full_second + (released - read_second) - 2 &&
+                   value <= full_second + (cycle - read_second), $sformatf(
+               "%s: CNT_MSHR_FULL counts %0d after the release, %0d when read in %0d",
+               what,
+               value,
+               full_second,
+               read_second
+               ));
+
+      // Every prefetch-class line once more, each load from a PC of its own so that
+      // none trains a stride
+      begin
+        longint lines[$];
+        longint misses[$];
+        longint after;
+        int useful;
+        after = cycle;
+        foreach (rounds[r].ops[i])
+        if (rounds[r].ops[i].kind inside {TRACE_RFO, TRACE_LATE})
+          lines.push_back(line_key(rounds[r].ops[i].addr));
+        foreach (pf_model.taken[i])
+        if (pf_model.taken[i].at >= since && !in_queue(lines, pf_model.taken[i].line))
+          lines.push_back(pf_model.taken[i].line);
+        useful = 0;
+        foreach (lines[i]) begin
+          bit first_use;
+          if (!model.load_after(lines[i], first_use)) misses.push_back(lines[i]);
+          if (first_use) useful++;
+          void'(ld_with_pc(0, i % NUM_LD_PORTS, paddr_t'(lines[i]) << LINE_OFF_W,
+                           16'h1000 + 16'(2 * i), after + 4 + longint'(8 * i)));
+        end
+        wait_quiet();
+        model.counts[CNT_PF_USEFUL] = useful;
+        model.counts[CNT_PF_LATE] = model.late;
+        reads_between(after, cycle + 1, got);
+        tb_check(got.size() == misses.size(), $sformatf(
+                 "%s: %0d reads for the %0d prefetch-class lines loaded after the release, the model expects %0d:%s",
+                 what,
+                 got.size(),
+                 lines.size(),
+                 misses.size(),
+                 show_lines(
+                     misses
+                 )
+                 ));
+        foreach (got[i])
+        tb_check(got[i].op == REQ_READ_SHARED && in_queue(misses, got[i].line), $sformatf(
+                 "%s: %s for line %h after the release, which the model finds installed",
+                 what,
+                 got[i].op.name(),
+                 got[i].line
+                 ));
+        foreach (pf_model.taken[i])
+        tb_check(pf_model.taken[i].at < after, $sformatf(
+                 "%s: the loads after the release triggered a prefetch of line %h", what,
+                 pf_model.taken[i].line));
+      end
 
       // Counters against the model
       for (int i = 0; i < NUM_COUNTERS; i++) read_counter(0, counter_e'(i), count[i]);
@@ -464,18 +708,7 @@ task automatic test_mode_trace_counters();
       tb_check(count[CNT_LD_MISS] >= loads, $sformatf(
                "%s: CNT_LD_MISS counts %0d for %0d missing loads", what, count[CNT_LD_MISS], loads
                ));
-      full_from = (full_load < 0) ? -1 : read_after(0, full_load, since);
-      if (full_from >= 0)
-        tb_check(
-            count[CNT_MSHR_FULL] >= released - full_from - 2 &&
-                 count[CNT_MSHR_FULL] <= cycle - since,
-            $sformatf(
-            "%s: CNT_MSHR_FULL counts %0d, every entry was busy from %0d to at least %0d",
-            what,
-            count[CNT_MSHR_FULL],
-            full_from,
-            released
-            ));
+      check_pf_counters(what, 1'b1, model.counts[CNT_PF_DROP]);
     end
   end
 endtask
