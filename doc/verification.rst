@@ -13,6 +13,16 @@ cache instances on one home node. The hardest units also have testbenches of
 their own under ``dv/unit``. Expected values always come from the reference
 model or from an independent model in the testbench, never from the design.
 
+The prefetcher has a model of its own in the testbench (``dv/tb/mdl_tb_pf.sv``),
+written from the interface specification (section Prefetcher). It is fed with
+every load accepted at the ports and the cycle of its acceptance, so it
+predicts every line that reaches the prefetch queue, and every training-queue
+drop. Where the lanes have no source other than the ports (idle lanes, or ports
+busy with hits), it also predicts the cycle in which each line is taken, every
+forced slot and its port, and the queue's full and stale drops. The miss-mode
+trace feeds the lines it takes into its model of the mode table in the order of
+their tag results.
+
 Every test runs with the design's assertions on, and with these checkers on the
 ports in every test:
 
@@ -110,7 +120,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
      - ``fill_channel_busy`` >= 90 %
-     - ``prefetch_stream`` (known issue)
+     - ``prefetch_stream`` (known issue),
+       ``pfq8_prefetch_stream``
      - test
    * - One request header a cycle
      - ``headers_per_cycle_three_loads`` = 1
@@ -133,7 +144,7 @@ known-issues list (``dv/known_issues.list``) with its reason.
        ``two_cache_backpressure``
      - test
    * - Each mode's request stream and counters equal the
-       model's on a shared trace
+       model's on a shared trace, prefetches included
      - request log and counters against the
        model
      - ``mode_trace_counters``,
@@ -168,10 +179,19 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - mutant table
      - the test named in each row
      - mutants
+   * - A load waits at most one cycle for a forced prefetch
+       slot, and a port's ready falls in at most one cycle
+       of any 24 (interface specification, section
+       Prefetcher)
+     - ``prefetch_port_<port>_longest_wait`` <= 1 cycle
+     - ``prefetch_port_wait``,
+       ``pfq8_prefetch_port_wait``
+     - test
 
 The other figures are printed for diagnosis and carry no target. A figure
 name with ``<stride>`` is printed once per stride of the stream (64, 128 and
-192 bytes).
+192 bytes) and once more, as ``three_ports``, for the stream unrolled over the
+three load ports. ``<port>`` is a load port, 0 to 2.
 
 .. list-table::
    :header-rows: 1
@@ -189,7 +209,29 @@ name with ``<stride>`` is printed once per stride of the stream (64, 128 and
    * - ``fill_channel_busy_stride_128``,
        ``fill_channel_busy_stride_192``
      - ``prefetch_stream``
-     - ``fill_channel_busy`` for strides past the prefetcher's lead
+     - ``fill_channel_busy`` at strides of two and three lines
+   * - ``fill_channel_busy_three_ports``
+     - ``prefetch_stream``
+     - ``fill_channel_busy`` for a loop unrolled three times, three loads in
+       one cycle every six cycles, one PC and one word per port
+   * - ``prefetch_port_<port>_loads_per_cycle``
+     - ``prefetch_port_wait``
+     - loads accepted per cycle with every port busy with hits
+   * - ``prefetch_port_miss_<port>_loads_per_cycle``,
+       ``prefetch_port_miss_<port>_longest_wait``
+     - ``prefetch_port_wait``
+     - the same core over lines that miss, where the lanes' other sources
+       also hold the ports
+   * - ``prefetch_port_forced_cycles``
+     - ``prefetch_port_wait``
+     - forced prefetch cycles of the busy-port phase
+   * - ``prefetch_reset_<round>_first_accept``
+     - ``prefetch_reset``
+     - cycles from the end of reset to the acceptance of the load waiting
+       for it
+   * - ``random_prefetch_lines_offered``
+     - ``random_prefetch``
+     - lines the model offered to the prefetch queue
    * - ``prefetch_stream_<stride>_useful``,
        ``prefetch_stream_<stride>_late``
      - ``prefetch_stream``
@@ -439,7 +481,20 @@ Errors
    * - Prefetcher: training, degree three within the page, useful and late
        counts, PF_CTRL
      - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``
-       (known issue)
+       (known issue), ``mode_trace_counters``
+   * - Prefetcher against the testbench's model of it: the training queue,
+       the stride table, the prefetch queue, forced slots and stale drops,
+       with its lines read in the model's order
+     - ``prefetch_port_wait``, ``prefetch_page_cross``, ``prefetch_toggle``,
+       ``prefetch_reset``; every read of ``random_prefetch`` and
+       ``prefetch_stream`` is for a line the test asked for or the model
+       offered to the queue
+   * - Prefetches stay in the trigger's page, also where the next virtual
+       page maps elsewhere
+     - ``prefetch_page_cross``
+   * - PF_CTRL cleared and set in the middle of a stream, DISTANCE changed
+       under traffic
+     - ``prefetch_toggle``, ``random_prefetch``
 
 Reset and registers
 -------------------
@@ -453,6 +508,9 @@ Reset and registers
    * - Reset in mid-traffic with misses and write-backs in flight, an access
        in the first cycle after it
      - ``reset_mid_traffic``, ``two_cache_reset``
+   * - Reset in the middle of a prefetched stream, a load in the first cycle
+       after it, and the prefetcher untrained after it
+     - ``prefetch_reset``
    * - Random initial state of every flop before reset
      - ``random_start_llc``, ``random_start_hot``
    * - Register reset values, fields, strobes, unmapped offsets, counters and
@@ -462,8 +520,9 @@ Reset and registers
      - ``mode_trace_counters``, ``mshr8_mode_trace_counters``,
        ``mshr24_mode_trace_counters``
    * - Parameter ranges: 8 and 24 MSHR entries, 16 and 32 retry-queue
-       entries
-     - ``mshr8_*``, ``mshr24_*``, ``rq16_*``, ``rq32_rq_full``
+       entries, 8 and 16 prefetch-queue entries
+     - ``mshr8_*``, ``mshr24_*``, ``rq16_*``, ``rq32_rq_full``, ``pfq8_*``
+       (the rows without a prefix run 16)
 
 Corner cases of the requirements
 --------------------------------
