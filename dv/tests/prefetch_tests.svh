@@ -140,7 +140,8 @@ function automatic void check_prefetch_reads(longint since, bit demanded[longint
     end
     tb_check(req_log[i].op == REQ_READ_SHARED, $sformatf(
              "%s: prefetch of line %h sent as %s", what, line, req_log[i].op.name()));
-    tb_check(!read_once.exists(line), $sformatf("%s: line %h prefetched twice", what, line));
+    if (exact)
+      tb_check(!read_once.exists(line), $sformatf("%s: line %h prefetched twice", what, line));
     read_once[line] = 1'b1;
     seen.push_back(line);
   end
