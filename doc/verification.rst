@@ -181,7 +181,7 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - mutants
    * - A load waits at most one cycle for a forced prefetch
        slot, and a port's ready falls in at most one cycle
-       of any 24 (interface specification, section
+       of any 6 (interface specification, section
        Prefetcher)
      - ``prefetch_port_<port>_longest_wait`` <= 1 cycle
      - ``prefetch_port_wait``,

@@ -7,11 +7,16 @@ package mdl_tb_pf_pkg;
   localparam int PF_TRAIN_ENTRIES = 8;
   localparam int PF_DEGREE = 3;
   localparam int PF_FORCE_WAIT = 3;
-  localparam int PF_FORCE_PERIOD = 8;
+  localparam int PF_FORCE_PERIOD = 2;
   localparam int PF_STALE_WAIT = 64;
   localparam int PF_HISTORY = 16;
-  localparam int PF_DISTANCE_RESET = 24;
+  localparam int PF_DISTANCE_RESET = 32;
   localparam int PAGE_BYTES = 4096;
+  localparam int PF_MATCH_STRIDES = 4;
+  localparam int PF_BEHIND_STRIDES = 32;
+
+  // A port's ready falls for a forced slot at most once in this many cycles
+  localparam int PF_PORT_SPACING = PF_FORCE_PERIOD * NUM_LD_PORTS;
 
   // Counters added with the prefetcher, by index
   localparam int CNT_INDEX_PF_TRAIN_DROP = 13;
@@ -153,9 +158,9 @@ package mdl_tb_pf_pkg;
       return int'(pc[10:1] ^ {5'b0, pc[15:11]});
     endfunction
 
-    function int signed12(int value);
-      value = value & 12'hfff;
-      return (value >= 2048) ? value - 4096 : value;
+    function int signed16(int value);
+      value = value & 16'hffff;
+      return (value >= 32768) ? value - 65536 : value;
     endfunction
 
     // One training load applied to the stride table; lines of a trigger in order
@@ -163,17 +168,22 @@ package mdl_tb_pf_pkg;
       int index;
       int tag;
       int offset;
+      int low;
       int delta;
+      int back;
+      int match;
+      bit behind;
       pf_entry_t entry;
       lines.delete();
       index = table_index(load.pc);
       tag = int'(load.pc[15:11]);
       offset = int'(load.paddr[PAGE_OFF_W-1:0]);
+      low = int'(load.paddr[15:0]);
       entry = stride_table[index];
       if (!entry.valid || entry.tag != tag) begin
         entry.valid = 1'b1;
         entry.tag = tag;
-        entry.last = offset;
+        entry.last = low;
         entry.stride = 0;
         entry.conf = 0;
         entry.ahead = 0;
@@ -181,45 +191,65 @@ package mdl_tb_pf_pkg;
         stride_table[index] = entry;
         return;
       end
-      delta = signed12(offset - entry.last);
+      delta = signed16(low - entry.last);
+      back  = signed16(entry.last - low);
       if (delta == 0) return;
-      if (delta == entry.stride) begin
+
+      // Ahead by one to four strides, the smallest that fits
+      match = 0;
+      if (entry.stride != 0) begin
+        for (int m = PF_MATCH_STRIDES; m >= 1; m--) if (delta == signed16(m * entry.stride)) match = m;
+      end
+
+      // Behind by up to 32 strides, the product saturated to 16 bits
+      behind = 1'b0;
+      if (match == 0 && entry.stride != 0) begin
+        int reach;
+        reach = PF_BEHIND_STRIDES * entry.stride;
+        if (reach > 32767) reach = 32767;
+        if (reach < -32768) reach = -32768;
+        behind = (entry.stride > 0) ? (back > 0 && back <= reach) : (back >= reach && back < 0);
+      end
+
+      if (match > 0) begin
         int old_last;
         old_last = entry.last;
         if (entry.conf < 3) entry.conf++;
-        entry.last = offset;
-        if (entry.conf >= 2) trigger(entry, old_last, offset, load.paddr, use_distance, lines);
+        entry.last = low;
+        if (entry.conf >= 2) trigger(entry, old_last, low, match, load.paddr, use_distance, lines);
         else entry.ahead = 0;
+      end else if (behind) begin
+        return;
       end else if (entry.conf > 0) begin
         entry.conf--;
-        entry.last = offset;
+        entry.last = low;
         entry.ahead = 0;
       end else begin
-        entry.stride = delta;
-        entry.last = offset;
+        entry.stride = (delta >= -2048 && delta <= 2047) ? delta : 0;
+        entry.last = low;
         entry.ahead = 0;
       end
       stride_table[index] = entry;
     endfunction
 
-    function void trigger(inout pf_entry_t entry, input int last, int offset, paddr_t paddr,
-                          int use_distance, output longint lines[$]);
+    function void trigger(inout pf_entry_t entry, input int last, int low, int match,
+                          paddr_t paddr, int use_distance, output longint lines[$]);
       int step;
       bit crossed;
-      bit moved;
+      int moved;
       int base;
       int start;
       int sent;
       lines.delete();
       step = entry.stride;
       if (step > -64 && step < 64) step = (step < 0) ? -64 : 64;
-      crossed = (entry.stride > 0 && offset < last) || (entry.stride < 0 && offset > last);
-      moved = crossed || (offset >> LINE_OFF_W) != (last >> LINE_OFF_W);
-      if (crossed) base = 0;
-      else if (moved && entry.ahead > 0) base = entry.ahead - 1;
-      else base = entry.ahead;
-      start = (base > 0) ? entry.front : offset;
-      sent = 0;
+      crossed = (low >> PAGE_OFF_W) != (last >> PAGE_OFF_W);
+      if (entry.stride >= 64 || entry.stride <= -64) moved = match;
+      else if (entry.stride > 0) moved = (low >> LINE_OFF_W) - (last >> LINE_OFF_W);
+      else moved = (last >> LINE_OFF_W) - (low >> LINE_OFF_W);
+      base  = (crossed || entry.ahead <= moved) ? 0 : entry.ahead - moved;
+      start = (base > 0) ? entry.front : low % PAGE_BYTES;
+      sent  = 0;
       for (int k = 1; k <= PF_DEGREE; k++) begin
         int target;
         target = start + k * step;
@@ -275,7 +305,10 @@ package mdl_tb_pf_pkg;
       end
 
       if (!enable) begin
+        pf_train_t later[longint][$];
+        foreach (offer[c]) if (c > at) later[c] = offer[c];
         clear_state();
+        offer = later;
         return;
       end
 
@@ -312,7 +345,7 @@ package mdl_tb_pf_pkg;
       end
 
       // Forced slot for the next cycle
-      if (head_offered && wait_now >= PF_FORCE_WAIT &&
+      if ((queue_start >= 2 || (head_offered && wait_now >= PF_FORCE_WAIT)) &&
           at - last_forced >= PF_FORCE_PERIOD - 1 && room) begin
         force_next = 1'b1;
         force_port = next_port;

@@ -259,11 +259,13 @@ task automatic test_prefetch_port_wait();
     end
     tb_check(expected > 0, $sformatf("port %0d never had a forced cycle", p));
     for (int i = 1; i < port_refused[p].size(); i++)
-    tb_check(port_refused[p][i] - port_refused[p][i-1] >= 24, $sformatf(
-             "port %0d: ready low in cycles %0d and %0d, within 24 cycles",
+    tb_check(port_refused[p][i] - port_refused[p][i-1] >= mdl_tb_pf_pkg::PF_PORT_SPACING,
+             $sformatf(
+             "port %0d: ready low in cycles %0d and %0d, within %0d cycles",
              p,
              port_refused[p][i-1],
-             port_refused[p][i]
+             port_refused[p][i],
+             mdl_tb_pf_pkg::PF_PORT_SPACING
              ));
     figure($sformatf("prefetch_port_%0d_loads_per_cycle", p),
            real'(port_accepts[p]) / real'(port_cycles), "loads");
@@ -343,7 +345,7 @@ task automatic test_prefetch_page_cross();
     int stride;
     stride = (round % 2 == 0) ? 64 : 128;
     restart();
-    pf_ctrl(1'b1, (round < 2) ? 24 : 5);
+    pf_ctrl(1'b1, (round < 2) ? mdl_tb_pf_pkg::PF_DISTANCE_RESET : 5);
     vbase = make_addr(fresh_tag(), 0, 0);
     entry.hit = 1'b1;
     entry.fault = 1'b0;
