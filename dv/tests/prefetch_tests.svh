@@ -10,6 +10,9 @@ mdl_tb_pf_pkg::mdl_tb_pf pf_model;
 // forced slots against the model keep the MSHR file idle
 bit pf_room = 1'b1;
 
+// Set while every load of a test hits, so that no demand is decided as a miss
+bit pf_loads_hit;
+
 bit port_watch;
 longint port_cycles;
 longint port_accepts[NUM_LD_PORTS];
@@ -87,9 +90,56 @@ function automatic bit in_queue(longint lines[$], longint line);
   return 1'b0;
 endfunction
 
+// Lines taken since a cycle that may meet a demand miss in S3, which sends
+// nothing and counts in CNT_PF_DROP: a demand for the line decided before or with
+// the prefetch while its read can still be outstanding, or a demand decided on a
+// higher-numbered lane in the same cycle. Within 12 cycles of the demand's tag
+// result the read is outstanding for certain; from 40 on its fill has been
+// installed. In between, and for a demand on another line that may have hit,
+// the drop is possible but not certain.
+function automatic void prefetch_meets(longint since, output int certain, output int possible,
+                                       output bit optional[longint]);
+  longint accepts[longint][$];
+  int ports_at[longint];
+  certain  = 0;
+  possible = 0;
+  optional.delete();
+  foreach (ld_log[id]) begin
+    if (ld_log[id].cache != 0 || ld_log[id].accept < since - 64) continue;
+    accepts[line_key(ld_log[id].paddr)].push_back(ld_log[id].accept);
+    ports_at[ld_log[id].accept] = (ports_at.exists(ld_log[id].accept) ?
+                                   ports_at[ld_log[id].accept] : 0) | (1 << ld_log[id].port);
+  end
+  foreach (pf_model.taken[i]) begin
+    mdl_tb_pf_pkg::pf_take_t take;
+    bit sure;
+    bit maybe;
+    take  = pf_model.taken[i];
+    sure  = 1'b0;
+    maybe = 1'b0;
+    if (take.at < since) continue;
+    if (accepts.exists(take.line)) begin
+      foreach (accepts[take.line][j]) begin
+        longint gap;
+        gap = take.at - accepts[take.line][j];
+        if (gap >= 0 && gap <= 12) sure = 1'b1;
+        if (gap >= 0 && gap < 40) maybe = 1'b1;
+      end
+    end
+    if (!pf_loads_hit && ports_at.exists(take.at) && (ports_at[take.at] >> (take.lane + 1)) != 0)
+      maybe = 1'b1;
+    if (sure) certain++;
+    if (sure || maybe) begin
+      possible++;
+      optional[take.line] = 1'b1;
+    end
+  end
+endfunction
+
 // The prefetcher's counters that depend only on the accepted loads and, with the
 // lanes idle or the ports busy with hits, on the model's slot decisions
-task automatic check_pf_counters(string what, bit slots_exact, int limit_drops = 0);
+task automatic check_pf_counters(string what, bit slots_exact, int limit_drops = 0,
+                                 longint since = 0);
   int value;
   read_counter_index(mdl_tb_pf_pkg::CNT_INDEX_PF_TRAIN_DROP, value);
   tb_check(value == pf_model.train_drops, $sformatf(
@@ -105,9 +155,22 @@ task automatic check_pf_counters(string what, bit slots_exact, int limit_drops =
   tb_check(value == pf_model.stale_drops, $sformatf(
            "%s: CNT_PF_STALE counts %0d, the model %0d", what, value, pf_model.stale_drops));
   read_counter_index(int'(CNT_PF_DROP), value);
-  tb_check(value == pf_model.queue_drops + limit_drops, $sformatf(
-           "%s: CNT_PF_DROP counts %0d, the model %0d queue-full drops and %0d at the limits",
-           what, value, pf_model.queue_drops, limit_drops));
+  begin
+    int certain;
+    int possible;
+    bit optional[longint];
+    prefetch_meets(since, certain, possible, optional);
+    tb_check(value >= pf_model.queue_drops + limit_drops + certain &&
+                 value <= pf_model.queue_drops + limit_drops + possible, $sformatf(
+             "%s: CNT_PF_DROP counts %0d, the model %0d queue-full drops, %0d at the limits and %0d to %0d on lines a demand asked for",
+             what,
+             value,
+             pf_model.queue_drops,
+             limit_drops,
+             certain,
+             possible
+             ));
+  end
 endtask
 
 // Every read of cache 0 since a cycle is for a line that the test asked for or
@@ -120,6 +183,7 @@ function automatic void check_prefetch_reads(longint since, bit demanded[longint
   longint seen[$];
   bit offered[longint];
   bit read_once[longint];
+  bit optional[longint];
   foreach (pf_model.offered_lines[i])
   if (pf_model.offered_at[i] >= since) offered[pf_model.offered_lines[i]] = 1'b1;
   foreach (req_log[i]) begin
@@ -151,7 +215,12 @@ function automatic void check_prefetch_reads(longint since, bit demanded[longint
     if (in_queue(expected, pf_model.taken[i].line)) continue;
     expected.push_back(pf_model.taken[i].line);
   end
-  tb_check(same_lines(seen, expected), $sformatf(
+  begin
+    int certain;
+    int possible;
+    prefetch_meets(since, certain, possible, optional);
+  end
+  tb_check(same_lines(seen, expected, optional), $sformatf(
            "%s: %0d prefetch reads, the model takes %0d lines\n  seen:%s\n  model:%s",
            what,
            seen.size(),
@@ -165,10 +234,16 @@ function automatic void check_prefetch_reads(longint since, bit demanded[longint
            ));
 endfunction
 
-function automatic bit same_lines(longint a[$], longint b[$]);
-  if (a.size() != b.size()) return 1'b0;
-  foreach (a[i]) if (a[i] != b[i]) return 1'b0;
-  return 1'b1;
+// The reads seen against the model's lines in order, where a line marked
+// optional may be missing
+function automatic bit same_lines(longint seen[$], longint expected[$], bit optional[longint]);
+  int next;
+  next = 0;
+  foreach (expected[i]) begin
+    if (next < seen.size() && seen[next] == expected[i]) next++;
+    else if (!optional.exists(expected[i])) return 1'b0;
+  end
+  return next == seen.size();
 endfunction
 
 function automatic string show_lines(longint lines[$]);
@@ -275,7 +350,9 @@ task automatic test_prefetch_port_wait();
              port_wait_max[p]));
   end
   figure("prefetch_port_forced_cycles", real'(pf_model.forced), "cycles");
-  check_pf_counters("busy ports", 1'b1);
+  pf_loads_hit = 1'b1;
+  check_pf_counters("busy ports", 1'b1, 0, since);
+  pf_loads_hit = 1'b0;
   begin
     bit demanded[longint];
     foreach (req_log[i])
@@ -365,7 +442,7 @@ task automatic test_prefetch_page_cross();
                req_log[i].line
                ));
     end
-    check_pf_counters("page cross", 1'b1);
+    check_pf_counters("page cross", 1'b1, 0, since);
   end
 endtask
 
@@ -408,7 +485,7 @@ task automatic test_prefetch_toggle();
                off_at
                ));
     end
-    check_pf_counters($sformatf("toggle round %0d", round), 1'b1);
+    check_pf_counters($sformatf("toggle round %0d", round), 1'b1, 0, since);
   end
 endtask
 
@@ -449,7 +526,7 @@ task automatic test_prefetch_reset();
     idle_stream(next + 64, 30, 64, 16'h4c30 + 16'(round), 5, after);
     wait_quiet();
     check_prefetch_reads(since, after, $sformatf("after reset, round %0d", round), 1'b1);
-    check_pf_counters($sformatf("after reset, round %0d", round), 1'b1);
+    check_pf_counters($sformatf("after reset, round %0d", round), 1'b1, 0, since);
   end
 endtask
 

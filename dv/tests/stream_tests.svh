@@ -569,8 +569,8 @@ task automatic test_mode_trace_counters();
                  ));
       end
 
-      // Counters while held
-      for (int i = 0; i < NUM_COUNTERS; i++) begin
+      // Counters while held; the prefetcher's own are checked against its model
+      for (int i = 0; i < mdl_tb_pf_pkg::CNT_INDEX_PF_TRAIN_DROP; i++) begin
         counter_e index;
         index = counter_e'(i);
         if (index inside {CNT_MSHR_FULL, CNT_LD_MISS, CNT_LD_HIT}) continue;
@@ -696,10 +696,10 @@ task automatic test_mode_trace_counters();
       end
 
       // Counters against the model
-      for (int i = 0; i < NUM_COUNTERS; i++) read_counter(0, counter_e'(i), count[i]);
-      foreach (model.counts[i]) begin
+      for (int i = 0; i < mdl_tb_pf_pkg::CNT_INDEX_PF_TRAIN_DROP; i++) begin
         counter_e index;
         index = counter_e'(i);
+        read_counter(0, index, count[i]);
         if (index inside {CNT_MSHR_FULL, CNT_LD_MISS, CNT_LD_HIT}) continue;
         tb_check(count[i] == model.counts[i], $sformatf(
                  "%s: %s counts %0d, the model %0d", what, index.name(), count[i], model.counts[i]
@@ -708,7 +708,7 @@ task automatic test_mode_trace_counters();
       tb_check(count[CNT_LD_MISS] >= loads, $sformatf(
                "%s: CNT_LD_MISS counts %0d for %0d missing loads", what, count[CNT_LD_MISS], loads
                ));
-      check_pf_counters(what, 1'b1, model.counts[CNT_PF_DROP]);
+      check_pf_counters(what, 1'b1, model.counts[CNT_PF_DROP], since);
     end
   end
 endtask
