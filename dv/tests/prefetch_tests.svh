@@ -117,7 +117,7 @@ function automatic void prefetch_meets(longint since, output int certain, output
     take  = pf_model.taken[i];
     sure  = 1'b0;
     maybe = 1'b0;
-    if (take.at < since) continue;
+    if (take.at < since || pf_loads_hit) continue;
     if (accepts.exists(take.line)) begin
       foreach (accepts[take.line][j]) begin
         longint gap;
@@ -126,8 +126,15 @@ function automatic void prefetch_meets(longint since, output int certain, output
         if (gap >= 0 && gap < 40) maybe = 1'b1;
       end
     end
-    if (!pf_loads_hit && ports_at.exists(take.at) && (ports_at[take.at] >> (take.lane + 1)) != 0)
-      maybe = 1'b1;
+    if (ports_at.exists(take.at) && (ports_at[take.at] >> (take.lane + 1)) != 0) maybe = 1'b1;
+    if (sure || maybe)
+      tb_info($sformatf(
+              "prefetch of line %h taken in %0d on lane %0d may meet a demand (certain %0d)",
+              take.line,
+              take.at,
+              take.lane,
+              sure
+              ));
     if (sure) certain++;
     if (sure || maybe) begin
       possible++;
