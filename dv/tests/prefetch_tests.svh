@@ -93,20 +93,23 @@ endfunction
 // Lines taken since a cycle that may meet a demand miss in S3, which sends
 // nothing and counts in CNT_PF_DROP: a demand for the line decided before or with
 // the prefetch while its read can still be outstanding, or a demand decided on a
-// higher-numbered lane in the same cycle. Within 12 cycles of the demand's tag
-// result the read is outstanding for certain; from 40 on its fill has been
-// installed. In between, and for a demand on another line that may have hit,
-// the drop is possible but not certain.
+// higher-numbered lane in the same cycle. A load answered in t+5 hit and meets
+// nothing. One answered 12 or more cycles after its acceptance missed, and its
+// read is outstanding for certain within 12 cycles of its tag result; from 40 on
+// its fill has been installed. In between, the drop is possible but not certain.
 function automatic void prefetch_meets(longint since, output int certain, output int possible,
                                        output bit optional[longint]);
   longint accepts[longint][$];
+  bit missed[longint][$];
   int ports_at[longint];
   certain  = 0;
   possible = 0;
   optional.delete();
   foreach (ld_log[id]) begin
     if (ld_log[id].cache != 0 || ld_log[id].accept < since - 64) continue;
+    if (ld_log[id].resp - ld_log[id].accept == 5) continue;
     accepts[line_key(ld_log[id].paddr)].push_back(ld_log[id].accept);
+    missed[line_key(ld_log[id].paddr)].push_back(ld_log[id].resp - ld_log[id].accept >= 12);
     ports_at[ld_log[id].accept] = (ports_at.exists(ld_log[id].accept) ?
                                    ports_at[ld_log[id].accept] : 0) | (1 << ld_log[id].port);
   end
@@ -122,7 +125,7 @@ function automatic void prefetch_meets(longint since, output int certain, output
       foreach (accepts[take.line][j]) begin
         longint gap;
         gap = take.at - accepts[take.line][j];
-        if (gap >= 0 && gap <= 12) sure = 1'b1;
+        if (gap >= 0 && gap <= 12 && missed[take.line][j]) sure = 1'b1;
         if (gap >= 0 && gap < 40) maybe = 1'b1;
       end
     end
