@@ -434,9 +434,13 @@ endtask
 task automatic test_mode_trace_counters();
   localparam int Spacing = 10;
   trace_round_t rounds[$];
+  int useful_total;
+  int late_total;
   home_lat_mode = 0;
   build_mode_trace(rounds);
   for (int mode = 0; mode < 4; mode++) begin
+    useful_total = 0;
+    late_total = 0;
     restart();
     apb_write(0, REG_MODE, 32'(mode));
     foreach (rounds[r]) begin
@@ -712,7 +716,14 @@ task automatic test_mode_trace_counters();
                "%s: CNT_LD_MISS counts %0d for %0d missing loads", what, count[CNT_LD_MISS], loads
                ));
       check_pf_counters(what, 1'b1, model.counts[CNT_PF_DROP], since);
+      useful_total += model.counts[CNT_PF_USEFUL];
+      late_total += model.counts[CNT_PF_LATE];
     end
+    figure($sformatf("mode_trace_%0d_useful", mode), real'(useful_total), "lines");
+    figure($sformatf("mode_trace_%0d_late", mode), real'(late_total), "lines");
+    tb_check(useful_total > 0 && late_total > 0, $sformatf(
+             "mode %0d: the trace counts %0d useful and %0d late prefetches, so it checks neither",
+             mode, useful_total, late_total));
   end
 endtask
 
