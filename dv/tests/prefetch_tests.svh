@@ -122,7 +122,7 @@ function automatic void prefetch_meets(longint since, output int certain, output
     maybe = 1'b0;
     if (take.at < since || pf_loads_hit) continue;
     if (accepts.exists(take.line)) begin
-      foreach (accepts[take.line][j]) begin
+      for (int j = 0; j < accepts[take.line].size(); j++) begin
         longint gap;
         gap = take.at - accepts[take.line][j];
         if (gap >= 0 && gap <= 12 && missed[take.line][j]) sure = 1'b1;
