@@ -423,14 +423,15 @@ endtask
 // Each mode's request stream and counters against the model, with the
 // prefetcher on. The order of the requests while the responses are held is
 // fixed by the trace and compared exactly, and so are the counters read while
-// held. CNT_MSHR_FULL is read twice while every entry is busy, and must grow by
-// one a cycle between the reads. The reads
-// that retry-queue demands send after the release depend on when entries free,
-// which the specification leaves to the design, so those are compared as a set,
-// and CNT_MSHR_FULL, CNT_LD_MISS and CNT_LD_HIT are checked only against bounds
-// from then on. After the release every prefetch-class line of the round is
-// loaded once: a line its fill installed hits, the first hit on a line that no
-// demand joined counts as useful, and every other line sends its own read.
+// held. CNT_MSHR_FULL is read twice while every entry is busy and must grow by
+// one a cycle between the reads. The specification gives no cycle in which an
+// entry starts to count, so its first value is bounded. The reads that
+// retry-queue demands send after the release depend on when entries free, which
+// the specification leaves to the design, so those are compared as a set, and
+// CNT_MSHR_FULL, CNT_LD_MISS and CNT_LD_HIT are checked only against bounds from
+// then on. After the release every prefetch-class line of the round is loaded
+// once: a line its fill installed hits, the first hit on a line that no demand
+// joined counts as useful, and every other line sends its own read.
 task automatic test_mode_trace_counters();
   localparam int Spacing = 10;
   trace_round_t rounds[$];
@@ -587,8 +588,6 @@ task automatic test_mode_trace_counters();
       tick(20 + urand(20));
       read_counter_at(CNT_MSHR_FULL, full_second, read_second);
       if (full_from >= 0) begin
-        // The specification gives no cycle in which a new entry starts to count as
-        // busy, so the start is bounded as before the prefetcher took part
         tb_check(full_first <= read_first - full_from && full_first >= read_first - full_from - 2,
                  $sformatf(
                  "%s: CNT_MSHR_FULL reads %0d in cycle %0d, every entry busy from the tag result in cycle %0d",
