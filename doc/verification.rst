@@ -660,3 +660,32 @@ mutants, synthesis and layout report through their own make targets, and the
 README gives the measured results. The tests marked planned have not been
 written yet. The tests marked known issue fail on the current design, and
 ``dv/known_issues.list`` gives the reason for each.
+
+The prefetcher tests and the miss-mode trace with the prefetcher on need the
+prefetcher of the interface specification (section Prefetcher), its counters 13
+to 16 and the ``PFQ_ENTRIES`` top parameter. Against that design they were run
+at the seeds of the test list, with 16 and 8 prefetch-queue entries:
+``prefetch_stream`` measured ``fill_channel_busy`` at 94.7% (91.7% with 8
+entries), and ``prefetch_page_cross``, ``prefetch_toggle``, ``prefetch_reset``,
+``random_prefetch`` and the three ``mode_trace_counters`` rows pass.
+``prefetch_port_wait`` keeps every port within the forced-slot bound, with a
+longest wait of one cycle, but fails on one line of the prefetch queue (a known
+issue).
+
+Some prefetcher checks are bounds rather than exact values, for these reasons:
+
+- The model knows the lanes' sources only from the port valids, so it predicts
+  the cycle in which a line is taken only while no fill return, replay or
+  retry-queue load enters a lane. The busy-port phase of
+  ``prefetch_port_wait``, the held part of the mode trace and the directed
+  streams meet that condition. In ``prefetch_stream`` and ``random_prefetch``
+  only the lines offered to the queue and the training drops are exact.
+- Whether a prefetch meets a demand miss on its line in S3 depends on when the
+  demand's fill is installed, which the specification does not give as a
+  cycle. ``CNT_PF_DROP`` is therefore bounded by the prefetches that meet a
+  demand for certain (within 12 cycles of its tag result) and those that may,
+  and a prefetch that may meet one is allowed to send no read.
+- The specification gives no cycle in which a newly allocated MSHR entry
+  starts to count for ``CNT_MSHR_FULL``. The mode trace checks that it grows
+  by exactly one a cycle while every entry is busy and bounds its first value
+  within two cycles.
