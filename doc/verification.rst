@@ -120,8 +120,7 @@ known-issues list (``dv/known_issues.list``) with its reason.
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
      - ``fill_channel_busy`` >= 90 %
-     - ``prefetch_stream`` (known issue),
-       ``pfq8_prefetch_stream``
+     - ``prefetch_stream``, ``pfq8_prefetch_stream``
      - test
    * - One request header a cycle
      - ``headers_per_cycle_three_loads`` = 1
@@ -185,7 +184,7 @@ known-issues list (``dv/known_issues.list``) with its reason.
        Prefetcher)
      - ``prefetch_port_<port>_longest_wait`` <= 1 cycle
      - ``prefetch_port_wait``,
-       ``pfq8_prefetch_port_wait``
+       ``pfq8_prefetch_port_wait`` (both known issue)
      - test
 
 The other figures are printed for diagnosis and carry no target. A figure
@@ -480,13 +479,13 @@ Errors
      - ``watchdog_missing_response`` (known issue)
    * - Prefetcher: training, degree three within the page, useful and late
        counts, PF_CTRL
-     - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``
-       (known issue), ``mode_trace_counters``
+     - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``,
+       ``mode_trace_counters``
    * - Prefetcher against the testbench's model of it: the training queue,
        the stride table, the prefetch queue, forced slots and stale drops,
        with its lines read in the model's order
-     - ``prefetch_port_wait``, ``prefetch_page_cross``, ``prefetch_toggle``,
-       ``prefetch_reset``; every read of ``random_prefetch`` and
+     - ``prefetch_port_wait`` (known issue), ``prefetch_page_cross``,
+       ``prefetch_toggle``, ``prefetch_reset``; every read of ``random_prefetch`` and
        ``prefetch_stream`` is for a line the test asked for or the model
        offered to the queue
    * - Prefetches stay in the trigger's page, also where the next virtual
