@@ -546,6 +546,7 @@ endtask
 
 // Random loads, stores and RFOs over a pool of lines, mixed with strided
 // streams from a few PCs over pages of their own, under the reference model.
+// DISTANCE changes halfway, and ENABLE is cleared and set again later.
 // Every read is for a line the test asked for or that the model offered to the
 // prefetch queue, and training drops equal the model's.
 task automatic test_random_prefetch();
@@ -595,6 +596,8 @@ task automatic test_random_prefetch();
       tick(urand(3));
     end
     if (i == 1500) pf_ctrl(1'b1, urand(30));
+    if (i == 2200) pf_ctrl(1'b0, 8);
+    if (i == 2350) pf_ctrl(1'b1, 8 + urand(40));
   end
   wait_quiet();
   foreach (pool[i]) begin
