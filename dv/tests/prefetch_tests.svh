@@ -6,10 +6,6 @@
 
 mdl_tb_pf_pkg::mdl_tb_pf pf_model;
 
-// Whether the limits let a prefetch-class miss through; tests that run the
-// forced slots against the model keep the MSHR file idle
-bit pf_room = 1'b1;
-
 // Set while every load of a test hits, so that no demand is decided as a miss
 bit pf_loads_hit;
 
@@ -35,7 +31,9 @@ always @(posedge clk) begin
                                entry.hit && !entry.fault);
       end
     end
-    pf_model.step(cycle, ld_req_valid[0], pf_room);
+    // The model takes the limits as open: where its forced slots are checked, the
+    // MSHR file is idle or below the watermark
+    pf_model.step(cycle, ld_req_valid[0], 1'b1);
 
     if (port_watch) begin
       port_cycles++;
