@@ -231,6 +231,11 @@ three load ports. ``<port>`` is a load port, 0 to 2.
    * - ``random_prefetch_lines_offered``
      - ``random_prefetch``
      - lines the model offered to the prefetch queue
+   * - ``mode_trace_<mode>_useful``,
+       ``mode_trace_<mode>_late``
+     - ``mode_trace_counters``
+     - CNT_PF_USEFUL and CNT_PF_LATE of the trace in each mode, equal to the
+       model's; the test fails if either is 0
    * - ``prefetch_stream_<stride>_useful``,
        ``prefetch_stream_<stride>_late``
      - ``prefetch_stream``
