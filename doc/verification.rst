@@ -184,7 +184,7 @@ known-issues list (``dv/known_issues.list``) with its reason.
        Prefetcher)
      - ``prefetch_port_<port>_longest_wait`` <= 1 cycle
      - ``prefetch_port_wait``,
-       ``pfq8_prefetch_port_wait`` (both known issue)
+       ``pfq8_prefetch_port_wait``
      - test
 
 The other figures are printed for diagnosis and carry no target. A figure
@@ -489,7 +489,7 @@ Errors
    * - Prefetcher against the testbench's model of it: the training queue,
        the stride table, the prefetch queue, forced slots and stale drops,
        with its lines read in the model's order
-     - ``prefetch_port_wait`` (known issue), ``prefetch_page_cross``,
+     - ``prefetch_port_wait``, ``prefetch_page_cross``,
        ``prefetch_toggle``, ``prefetch_reset``; every read of ``random_prefetch`` and
        ``prefetch_stream`` is for a line the test asked for or the model
        offered to the queue
@@ -667,14 +667,13 @@ written yet. The tests marked known issue fail on the current design, and
 
 The prefetcher tests and the miss-mode trace with the prefetcher on need the
 prefetcher of the interface specification (section Prefetcher), its counters 13
-to 16 and the ``PFQ_ENTRIES`` top parameter. Against that design they were run
-at the seeds of the test list, with 16 and 8 prefetch-queue entries:
-``prefetch_stream`` measured ``fill_channel_busy`` at 94.7% (91.7% with 8
-entries), and ``prefetch_page_cross``, ``prefetch_toggle``, ``prefetch_reset``,
-``random_prefetch`` and the three ``mode_trace_counters`` rows pass.
-``prefetch_port_wait`` keeps every port within the forced-slot bound, with a
-longest wait of one cycle, but fails on one line of the prefetch queue (a known
-issue).
+to 16 and the ``PFQ_ENTRIES`` top parameter. Against that design every one of
+them passes at the seeds of the test list. ``prefetch_stream`` measured
+``fill_channel_busy`` at 92.97% with 16 prefetch-queue entries and 93.32% with 8
+(93.84% and 94.18% at strides of 128 and 192 bytes, 99.83% for the loop
+unrolled over three ports). In ``prefetch_port_wait`` every port waited at most
+one cycle for a forced slot and accepted 0.86 loads a cycle (0.89 with 8
+entries), and every ready-low cycle was a forced cycle of the model.
 
 Some prefetcher checks are bounds rather than exact values, for these reasons:
 
