@@ -167,12 +167,13 @@ typedef enum int {
   TRACE_RFO,
   TRACE_LOAD,
   TRACE_STREAM,  // a load of the round's stream, on a line loaded before the round
-  TRACE_LATE     // a load of the first line the stream prefetched, while its read is held
+  TRACE_LATE     // a load of a line the stream prefetched, while its read is held
 } trace_kind_e;
 
 typedef struct {
   trace_kind_e kind;
   paddr_t      addr;
+  int          nth;   // for TRACE_LATE, which of the stream's prefetched lines
 } trace_op_t;
 
 typedef struct {
@@ -206,7 +207,9 @@ typedef struct {
 // with every response held. Nothing frees an entry or an ID until the holds are
 // released, and no first beat arrives, so every prefetch entry stays reclaimable.
 // A demand for a line whose prefetch-class read is held merges into its entry or
-// adopts its untracked read; the merged entry is a demand entry from then on.
+// adopts its untracked read; the merged entry is a demand entry from then on. A
+// demand for a line with a READ_L2 held takes no entry, sends nothing and misses
+// again after the release.
 class miss_mode_model;
   int entries;
   int mode;
@@ -223,6 +226,7 @@ class miss_mode_model;
   bit present[longint];
   longint history[$];  // lines taken into a lane as prefetches, newest last
   int late;
+  bit demanded[longint];  // lines whose demand fill installs them after the release
 
   function new(int entries, int mode, int watermark);
     this.entries = entries;
@@ -290,7 +294,13 @@ class miss_mode_model;
 
   function void demand(longint line);
     if (present.exists(line)) return;
-    if (outstanding(line) && outcome[line] != PF_OUT_L2) begin
+    demanded[line] = 1'b1;
+    if (outstanding(line) && outcome[line] == PF_OUT_L2) begin
+      // No entry and nothing sent; it misses again after the L2Ack
+      later(REQ_READ_SHARED, line);
+      return;
+    end
+    if (outstanding(line)) begin
       // The first beat counts a late prefetch if the history still holds the line
       foreach (history[i]) if (history[i] == line) late++;
       joined[line] = 1'b1;
@@ -347,10 +357,11 @@ class miss_mode_model;
     useful = 1'b0;
     if (present.exists(line)) return 1'b1;
     present[line] = 1'b1;
-    if (!outcome.exists(line) || !(outcome[line] inside {PF_OUT_ENTRY, PF_OUT_UNTRACKED}))
-      return 1'b0;
-    useful = !joined.exists(line);
-    return 1'b1;
+    if (outcome.exists(line) && outcome[line] inside {PF_OUT_ENTRY, PF_OUT_UNTRACKED}) begin
+      useful = !joined.exists(line);
+      return 1'b1;
+    end
+    return demanded.exists(line);
   endfunction
 endclass
 
@@ -376,7 +387,9 @@ endfunction
 
 // The shared trace. Each round opens with a stream of four loads from one PC
 // over lines loaded before the round, whose last load triggers the prefetcher,
-// and a load of its first prefetched line while that read is held. Rounds of
+// and loads of its first and third prefetched lines while their reads are held.
+// The third may have an entry, an untracked read, a READ_L2 or nothing by then,
+// depending on the mode and the watermark. Rounds of
 // RFOs up to and past the watermark follow, demands that fill every entry,
 // demands that find only prefetch entries, demands that find none, and late
 // RFOs, each op alone so that every decision sees the state left by the one
@@ -402,14 +415,16 @@ task automatic build_mode_trace(output trace_round_t rounds[$]);
     late_rfos = urand(3);
     stride = 64 * (1 + urand(3));
     stream = make_addr(fresh_tag(), urand(8), 0);
-    for (int i = 0; i < 4; i++) round.ops.push_back('{TRACE_STREAM, stream + paddr_t'(stride * i)});
-    round.ops.push_back('{TRACE_LATE, '0});
+    for (int i = 0; i < 4; i++)
+    round.ops.push_back('{TRACE_STREAM, stream + paddr_t'(stride * i), 0});
+    round.ops.push_back('{TRACE_LATE, '0, 0});
+    round.ops.push_back('{TRACE_LATE, '0, 2});
     for (int i = 0; i < round.watermark + extra; i++)
-    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0)});
+    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0), 0});
     for (int i = 0; i < MSHR_ENTRIES - round.watermark + reclaiming + over; i++)
-    round.ops.push_back('{TRACE_LOAD, make_addr(fresh_tag(), set++ % 64, 0)});
+    round.ops.push_back('{TRACE_LOAD, make_addr(fresh_tag(), set++ % 64, 0), 0});
     for (int i = 0; i < late_rfos; i++)
-    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0)});
+    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0), 0});
     rounds.push_back(round);
   end
 endtask
@@ -496,7 +511,8 @@ task automatic test_mode_trace_counters();
               tb_error($sformatf("%s: the stream prefetched nothing", what));
               lines.push_back(line_key(make_addr(fresh_tag(), 63, 0)));
             end
-            op.addr = paddr_t'(lines[0]) << LINE_OFF_W;
+            op.addr = paddr_t'(lines[(op.nth < lines.size()) ? op.nth : lines.size() - 1])
+                << LINE_OFF_W;
             rounds[r].ops[i].addr = op.addr;
             ids.push_back(ld(0, i % NUM_LD_PORTS, op.addr, SIZE_D, 1'b0, at));
             loads++;
