@@ -490,9 +490,9 @@ Errors
        the stride table, the prefetch queue, forced slots and stale drops,
        with its lines read in the model's order
      - ``prefetch_port_wait``, ``prefetch_page_cross``,
-       ``prefetch_toggle``, ``prefetch_reset``; every read of ``random_prefetch`` and
-       ``prefetch_stream`` is for a line the test asked for or the model
-       offered to the queue
+       ``prefetch_toggle``, ``prefetch_reset``; every read of
+       ``random_prefetch`` and ``prefetch_stream`` is for a line the test
+       asked for or the model offered to the queue
    * - Prefetches stay in the trigger's page, also where the next virtual
        page maps elsewhere
      - ``prefetch_page_cross``
@@ -680,15 +680,18 @@ Some prefetcher checks are bounds rather than exact values, for these reasons:
 - The model knows the lanes' sources only from the port valids, so it predicts
   the cycle in which a line is taken only while no fill return, replay or
   retry-queue load enters a lane. The busy-port phase of
-  ``prefetch_port_wait``, the held part of the mode trace and the directed
-  streams meet that condition. In ``prefetch_stream`` and ``random_prefetch``
-  only the lines offered to the queue and the training drops are exact.
+  ``prefetch_port_wait`` and the held part of the mode trace meet that
+  condition, and the directed streams meet it outside the cycles of a fill's
+  merged-load returns, which can delay a take but not change the order of the
+  reads. In ``prefetch_stream`` and ``random_prefetch`` only the lines offered
+  to the queue and the training drops are exact.
 - Whether a prefetch meets a demand miss on its line in S3 depends on when the
   demand's fill is installed, which the specification does not give as a
   cycle. ``CNT_PF_DROP`` is therefore bounded by the prefetches that meet a
   demand for certain (within 12 cycles of its tag result) and those that may,
   and a prefetch that may meet one is allowed to send no read.
-- The specification gives no cycle in which a newly allocated MSHR entry
-  starts to count for ``CNT_MSHR_FULL``. The mode trace checks that it grows
-  by exactly one a cycle while every entry is busy and bounds its first value
-  within two cycles.
+- An exact first value of ``CNT_MSHR_FULL`` needs the cycle from which a new
+  entry counts as busy and the cycle whose count an APB read returns, and the
+  specification does not give both. The mode trace checks that the counter
+  grows by exactly one a cycle while every entry is busy and bounds its first
+  value within two cycles.
