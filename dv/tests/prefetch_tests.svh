@@ -266,12 +266,12 @@ endfunction
 // ---------------------------------------------------------------------------
 
 // Every port offers a load in every cycle. Port 0 walks a strided stream that
-// trains the prefetcher, and ports 1 and 2 load other words of the same lines,
-// all of which were loaded beforehand, so every load hits, every prefetch finds
-// its line present, and no lane has another source. Each prefetch therefore
-// needs a forced slot, and the ready of every port must fall exactly in the
-// model's forced cycles for it. A second phase runs the stream over lines that
-// miss and prints the same figures.
+// trains the prefetcher, and ports 1 and 2 load words of other banks in the
+// same two pages. Every line was loaded beforehand, so every load hits, every
+// prefetch finds its line present, and no lane has another source. Each
+// prefetch therefore needs a forced slot, and the ready of every port must fall
+// exactly in the model's forced cycles for it. A second phase runs the stream
+// over lines that miss and prints the same figures.
 task automatic test_prefetch_port_wait();
   localparam int Pages = 2;
   localparam int Cycles = 1500;
@@ -361,16 +361,13 @@ task automatic test_prefetch_port_wait();
   pf_loads_hit = 1'b1;
   check_pf_counters("busy ports", 1'b1, 0, since);
   pf_loads_hit = 1'b0;
-  begin
-    bit demanded[longint];
-    foreach (req_log[i])
-    tb_check(req_log[i].at < since || !(req_log[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE,
-                                                               REQ_READ_L2}), $sformatf(
-             "busy ports: %s for line %h, every line was present",
-             req_log[i].op.name(),
-             req_log[i].line
-             ));
-  end
+  foreach (req_log[i])
+  tb_check(req_log[i].at < since || !(req_log[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE,
+                                                             REQ_READ_L2}), $sformatf(
+           "busy ports: %s for line %h, every line was present",
+           req_log[i].op.name(),
+           req_log[i].line
+           ));
 
   // The same core over lines that miss, figures only
   pf_ctrl(1'b0);
