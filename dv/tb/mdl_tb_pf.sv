@@ -23,7 +23,6 @@ package mdl_tb_pf_pkg;
   localparam int CNT_INDEX_PF_STALE = 14;
   localparam int CNT_INDEX_PF_ISSUE = 15;
   localparam int CNT_INDEX_PF_FORCED = 16;
-  localparam int NUM_COUNTERS_PF = 17;
 
   typedef struct {
     bit valid;
