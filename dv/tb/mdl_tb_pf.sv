@@ -43,8 +43,7 @@ package mdl_tb_pf_pkg;
 
   typedef struct {
     longint line;
-    longint arrive;   // cycle at whose end it entered the prefetch queue
-    longint trigger;  // acceptance cycle of the trigger load
+    longint arrive;  // cycle at whose end it entered the prefetch queue
   } pf_line_t;
 
   // A line taken into a lane: S0 in cycle at, decided in S3 at at + 3
@@ -71,7 +70,6 @@ package mdl_tb_pf_pkg;
     pf_train_t offer[longint][$];  // training loads by the cycle they are offered
     pf_train_t train_q[$];
     longint trigger_lines[longint][$];  // lines by the cycle they are offered to the queue
-    longint trigger_accept[longint];
     pf_line_t pfq[$];
     int head_wait;
 
@@ -127,7 +125,6 @@ package mdl_tb_pf_pkg;
       offer.delete();
       train_q.delete();
       trigger_lines.delete();
-      trigger_accept.delete();
       pfq.delete();
       head_wait = 0;
     endfunction
@@ -357,10 +354,7 @@ package mdl_tb_pf_pkg;
         longint lines[$];
         load = train_q.pop_front();
         train(load, distance_at(at + 1), lines);
-        if (lines.size() > 0) begin
-          trigger_lines[at+3] = lines;
-          trigger_accept[at+3] = load.accept;
-        end
+        if (lines.size() > 0) trigger_lines[at+3] = lines;
       end
 
       // Training queue intake, in port order
@@ -399,7 +393,6 @@ package mdl_tb_pf_pkg;
             pf_line_t entry;
             entry.line = line;
             entry.arrive = at;
-            entry.trigger = trigger_accept[at];
             pfq.push_back(entry);
             accepted++;
           end else begin
@@ -407,7 +400,6 @@ package mdl_tb_pf_pkg;
           end
         end
         trigger_lines.delete(at);
-        trigger_accept.delete(at);
       end
     endfunction
 
