@@ -690,8 +690,10 @@ Some prefetcher checks are bounds rather than exact values, for these reasons:
   cycle. ``CNT_PF_DROP`` is therefore bounded by the prefetches that meet a
   demand for certain (within 12 cycles of its tag result) and those that may,
   and a prefetch that may meet one is allowed to send no read.
-- An exact first value of ``CNT_MSHR_FULL`` needs the cycle from which a new
-  entry counts as busy and the cycle whose count an APB read returns, and the
-  specification does not give both. The mode trace checks that the counter
-  grows by exactly one a cycle while every entry is busy and bounds its first
-  value within two cycles.
+- ``CNT_MSHR_FULL`` is exact while the mode trace holds every response: it
+  grows by one a cycle, and its first value follows from the first busy cycle
+  of a missing load's entry and the cycle up to which a counter read counts.
+  Where an RFO or a prefetch takes the last entry, whose first busy cycle the
+  specification does not give, the first value is bounded within two cycles.
+  After the release only bounds are checked, because the retry queue's
+  wake-ups are left to the design.

@@ -439,14 +439,15 @@ endtask
 // prefetcher on. The order of the requests while the responses are held is
 // fixed by the trace and compared exactly, and so are the counters read while
 // held. CNT_MSHR_FULL is read twice while every entry is busy and must grow by
-// one a cycle between the reads. The specification gives no cycle in which an
-// entry starts to count, so its first value is bounded. The reads that
-// retry-queue demands send after the release depend on when entries free, which
-// the specification leaves to the design, so those are compared as a set, and
-// CNT_MSHR_FULL, CNT_LD_MISS and CNT_LD_HIT are checked only against bounds from
-// then on. After the release every prefetch-class line of the round is loaded
-// once: a line its fill installed hits, the first hit on a line that no demand
-// joined counts as useful, and every other line sends its own read.
+// one a cycle between the reads. Its first value is exact where a load took the
+// last entry, and bounded where an RFO or a prefetch did, since the
+// specification gives the first busy cycle of a load's entry only. The reads
+// that retry-queue demands send after the release depend on when entries free,
+// which the specification leaves to the design, so those are compared as a
+// set, and CNT_MSHR_FULL, CNT_LD_MISS and CNT_LD_HIT are checked only against
+// bounds from then on. After the release every prefetch-class line of the round
+// is loaded once: a line its fill installed hits, the first hit on a line that
+// no demand joined counts as useful, and every other line sends its own read.
 task automatic test_mode_trace_counters();
   localparam int Spacing = 10;
   trace_round_t rounds[$];
@@ -470,6 +471,7 @@ task automatic test_mode_trace_counters();
       longint since;
       longint released;
       longint full_from;
+      bit full_by_load;
       longint read_first;
       longint read_second;
       int full_first;
@@ -561,7 +563,10 @@ task automatic test_mode_trace_counters();
         if (events[i].prefetch) model.prefetch(events[i].line);
         else if (events[i].kind == TRACE_RFO) model.prefetch_class(events[i].line);
         else model.demand(events[i].line);
-        if (model.busy == MSHR_ENTRIES && full_from < 0) full_from = events[i].decided + 1;
+        if (model.busy == MSHR_ENTRIES && full_from < 0) begin
+          full_from = events[i].decided + 1;
+          full_by_load = !events[i].prefetch && events[i].kind != TRACE_RFO;
+        end
       end
 
       reads_between(since, cycle, got);
@@ -603,14 +608,17 @@ task automatic test_mode_trace_counters();
       read_counter_at(CNT_MSHR_FULL, full_first, read_first);
       tick(20 + urand(20));
       read_counter_at(CNT_MSHR_FULL, full_second, read_second);
+      // The entry of a load accepted in t is busy from t+4, and a read in cycle A
+      // returns the count up to A-3
       if (full_from >= 0) begin
-        tb_check(full_first <= read_first - full_from && full_first >= read_first - full_from - 2,
-                 $sformatf(
-                 "%s: CNT_MSHR_FULL reads %0d in cycle %0d, every entry busy from the tag result in cycle %0d",
+        tb_check(full_by_load ? full_first == read_first - 2 - full_from :
+                     full_first <= read_first - 2 - full_from + 2 &&
+                     full_first >= read_first - 2 - full_from - 2, $sformatf(
+                 "%s: CNT_MSHR_FULL reads %0d in cycle %0d, every entry busy from cycle %0d",
                  what,
                  full_first,
                  read_first,
-                 full_from - 1
+                 full_from
                  ));
         tb_check(full_second - full_first == read_second - read_first, $sformatf(
                  "%s: CNT_MSHR_FULL grew by %0d in %0d cycles with every entry busy",
