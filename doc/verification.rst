@@ -665,10 +665,9 @@ README gives the measured results. The tests marked planned have not been
 written yet. The tests marked known issue fail on the current design, and
 ``dv/known_issues.list`` gives the reason for each.
 
-The prefetcher tests and the miss-mode trace with the prefetcher on need the
-prefetcher of the interface specification (section Prefetcher), its counters 13
-to 16 and the ``PFQ_ENTRIES`` top parameter. Against that design every one of
-them passes at the seeds of the test list. ``prefetch_stream`` measured
+The prefetcher tests and the miss-mode trace with the prefetcher on pass at
+the seeds of the test list, and were also run at five further seeds each
+without a failure. ``prefetch_stream`` measured
 ``fill_channel_busy`` at 92.97% with 16 prefetch-queue entries and 93.32% with 8
 (93.84% and 94.18% at strides of 128 and 192 bytes, 99.83% for the loop
 unrolled over three ports). In ``prefetch_port_wait`` every port waited at most
