@@ -668,10 +668,9 @@ written yet. The tests marked known issue fail on the current design, and
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each
 (one for ``prefetch_stream``), which are not in the list. ``prefetch_stream``
-measured
-``fill_channel_busy`` at 92.97% with 16 prefetch-queue entries and 93.32% with 8
-(93.84% and 94.18% at strides of 128 and 192 bytes, 99.83% for the loop
-unrolled over three ports). In ``prefetch_port_wait`` every port waited at most
+measured ``fill_channel_busy`` at 92.97% with 16 prefetch-queue entries and
+93.32% with 8 (93.84% and 94.18% at strides of 128 and 192 bytes, 99.83% for
+the loop unrolled over three ports). In ``prefetch_port_wait`` every port waited at most
 one cycle for a forced slot and accepted 0.86 loads a cycle (0.89 with 8
 entries), and every ready-low cycle was a forced cycle of the model.
 
