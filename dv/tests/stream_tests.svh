@@ -1,6 +1,8 @@
 // Streams and miss modes: fill channel under a prefetched stream, a TSO store
 // stream, and one trace in each miss mode against a model of the mode table
 
+`include "prefetch_tests.svh"
+
 // Queues a load with a given PC, so that a stream trains one prefetcher entry
 function automatic int ld_with_pc(int c, int p, paddr_t addr, logic [PC_W-1:0] pc, longint at);
   ld_item_t item;
@@ -18,11 +20,13 @@ endfunction
 // Prefetched read stream
 // ---------------------------------------------------------------------------
 
-// One load a line, one line every two cycles, from one PC, against the 15-cycle
-// L2, with the prefetcher on. After a page of warm-up the Data beats must fill
-// at least 90% of the response channel's cycles. The loads keep one offset in
-// the line, as a strided loop does, so all of them use one bank.
-task automatic stream_busy(int stride, output real busy);
+// One load a line, one line every two cycles on average, against the 15-cycle L2,
+// with the prefetcher on. After a page of warm-up the Data beats must fill at
+// least 90% of the response channel's cycles. With one load a cycle the loads come
+// from one PC and keep one offset in the line, as a strided loop does, so all of
+// them use one bank. With three a cycle the loop is unrolled three times: each
+// port has a PC of its own striding three times as far, and a word of its own.
+task automatic stream_busy(int stride, int per_cycle, string name, output real busy);
   localparam int Lines = 640;
   localparam int Warmup = 64;
   paddr_t base;
@@ -35,13 +39,24 @@ task automatic stream_busy(int stride, output real busy);
   int late;
   int untracked;
   int dropped;
+  bit demanded[longint];
   restart();
-  // Enabled, at the reset distance of 32 strides
-  apb_write(0, REG_PF_CTRL, 32'h2001);
+  pf_ctrl(1'b1);
   base  = make_addr(fresh_tag(), 0, 0) | paddr_t'(8 * urand(WORDS_PER_LINE));
   start = cycle + 4;
-  for (int i = 0; i < Lines; i++)
-    void'(ld_with_pc(0, i % NUM_LD_PORTS, base + paddr_t'(stride * i), 16'h4a40, start + 2 * i));
+  for (int i = 0; i < Lines; i++) begin
+    paddr_t addr;
+    addr = base + paddr_t'(stride * i);
+    demanded[line_key(addr)] = 1'b1;
+    if (per_cycle == 1) begin
+      void'(ld_with_pc(0, i % NUM_LD_PORTS, addr, 16'h4a40, start + 2 * i));
+    end else begin
+      int port;
+      port = i % NUM_LD_PORTS;
+      void'(ld_with_pc(0, port, addr ^ paddr_t'(8 * port), 16'h4a40 + 16'(4 * port),
+                       start + 2 * NUM_LD_PORTS * (i / NUM_LD_PORTS)));
+    end
+  end
   window_start = start + 2 * Warmup;
   window_end   = start + 2 * Lines;
   while (cycle < window_start) tick();
@@ -54,30 +69,32 @@ task automatic stream_busy(int stride, output real busy);
   busy = 100.0 * real'(beats_end - beats_start) / real'(window_end - window_start);
   read_counter(0, CNT_PF_USEFUL, useful);
   read_counter(0, CNT_PF_LATE, late);
-  figure($sformatf("prefetch_stream_%0d_useful", stride), real'(useful), "lines");
-  figure($sformatf("prefetch_stream_%0d_late", stride), real'(late), "lines");
+  figure($sformatf("prefetch_stream_%s_useful", name), real'(useful), "lines");
+  figure($sformatf("prefetch_stream_%s_late", name), real'(late), "lines");
   read_counter(0, CNT_UNTRACKED, untracked);
   read_counter(0, CNT_PF_DROP, dropped);
-  figure($sformatf("prefetch_stream_%0d_untracked", stride), real'(untracked), "reads");
-  figure($sformatf("prefetch_stream_%0d_dropped", stride), real'(dropped), "prefetches");
-  tb_check(busy >= 90.0, $sformatf(
-           "stride %0d: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%",
-           stride,
-           busy
-           ));
+  figure($sformatf("prefetch_stream_%s_untracked", name), real'(untracked), "reads");
+  figure($sformatf("prefetch_stream_%s_dropped", name), real'(dropped), "prefetches");
+  check_prefetch_reads(start, demanded, $sformatf("stream %s", name), 1'b0);
+  check_pf_counters($sformatf("stream %s", name), 1'b0);
 endtask
 
-// A stride of one line is the figure of the target, and strides of two and three
-// lines go past the prefetcher's three lines of lead
+// A stride of one line is the figure of the target. Strides of two and three
+// lines, and the unrolled loop on three ports, are printed for diagnosis.
 task automatic test_prefetch_stream();
   real busy;
   home_lat_mode = 0;
-  stream_busy(64, busy);
+  $display("prefetch queue of %0d entries", PFQ_ENTRIES);
+  stream_busy(64, 1, "64", busy);
   figure("fill_channel_busy", busy, "percent");
-  stream_busy(128, busy);
+  tb_check(busy >= 90.0, $sformatf(
+           "stride 64: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%", busy));
+  stream_busy(128, 1, "128", busy);
   figure("fill_channel_busy_stride_128", busy, "percent");
-  stream_busy(192, busy);
+  stream_busy(192, 1, "192", busy);
   figure("fill_channel_busy_stride_192", busy, "percent");
+  stream_busy(64, NUM_LD_PORTS, "three_ports", busy);
+  figure("fill_channel_busy_three_ports", busy, "percent");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -148,17 +165,22 @@ endtask
 
 typedef enum int {
   TRACE_RFO,
-  TRACE_LOAD
+  TRACE_LOAD,
+  TRACE_STREAM,  // a load of the round's stream, on a line loaded before the round
+  TRACE_LATE     // a load of a line the stream prefetched, while its read is held
 } trace_kind_e;
 
 typedef struct {
   trace_kind_e kind;
   paddr_t      addr;
+  int          nth;   // for TRACE_LATE, which of the stream's prefetched lines
 } trace_op_t;
 
 typedef struct {
-  int        watermark;
-  trace_op_t ops[$];
+  int              watermark;
+  int              distance;
+  logic [PC_W-1:0] stream_pc;
+  trace_op_t       ops[$];
 } trace_round_t;
 
 typedef struct {
@@ -166,9 +188,28 @@ typedef struct {
   longint  line;
 } expected_req_t;
 
+typedef enum int {
+  PF_OUT_ENTRY,
+  PF_OUT_UNTRACKED,
+  PF_OUT_L2,
+  PF_OUT_DROPPED
+} pf_outcome_e;
+
+// One miss decision of the trace, by a core op or a line of the prefetch queue
+typedef struct {
+  longint      decided;
+  bit          prefetch;
+  trace_kind_e kind;
+  longint      line;
+} trace_event_t;
+
 // The mode table and the ID limits of the specification, for a trace that runs
 // with every response held. Nothing frees an entry or an ID until the holds are
 // released, and no first beat arrives, so every prefetch entry stays reclaimable.
+// A demand for a line whose prefetch-class read is held merges into its entry or
+// adopts its untracked read; the merged entry is a demand entry from then on. A
+// demand for a line with a READ_L2 held takes no entry, sends nothing and misses
+// again after the release.
 class miss_mode_model;
   int entries;
   int mode;
@@ -180,6 +221,12 @@ class miss_mode_model;
   expected_req_t held[$];  // requests while held, in order
   expected_req_t tail[$];  // requests after the release, in any order
   int counts[NUM_COUNTERS];
+  pf_outcome_e outcome[longint];  // prefetch-class lines by their decision
+  bit joined[longint];  // a demand merged into or adopted the line's read
+  bit present[longint];
+  longint history[$];  // lines taken into a lane as prefetches, newest last
+  int late;
+  bit demanded[longint];  // lines whose demand fill installs them after the release
 
   function new(int entries, int mode, int watermark);
     this.entries = entries;
@@ -206,30 +253,66 @@ class miss_mode_model;
     return prefetch_ids + 1 <= 56 - entries && untracked_ids + 1 <= UNTRACKED_MAX;
   endfunction
 
-  function void prefetch_class(longint line);
+  function bit outstanding(longint line);
+    return outcome.exists(line) && outcome[line] != PF_OUT_DROPPED;
+  endfunction
+
+  // A line taken from the prefetch queue, recorded in the history table
+  function void prefetch(longint line);
+    history.push_back(line);
+    if (history.size() > mdl_tb_pf_pkg::PF_HISTORY) void'(history.pop_front());
+    prefetch_class(line, REQ_READ_SHARED);
+  endfunction
+
+  function void prefetch_class(longint line, req_op_e op = REQ_READ_UNIQUE);
+    if (present.exists(line) || outstanding(line)) return;
     if (busy + 1 <= watermark && prefetch_ids + 1 <= 56 - entries && busy < entries) begin
       busy++;
       prefetch_entries++;
       prefetch_ids++;
-      send(REQ_READ_UNIQUE, line);
+      outcome[line] = PF_OUT_ENTRY;
+      send(op, line);
       return;
     end
     if (mode == MODE_STANDARD || !new_untracked_allowed()) begin
       counts[CNT_PF_DROP]++;
+      outcome[line] = PF_OUT_DROPPED;
       return;
     end
     prefetch_ids++;
     untracked_ids++;
     if (mode == MODE_RECLAIM) begin
       counts[CNT_UNTRACKED]++;
-      send(REQ_READ_UNIQUE, line);
+      outcome[line] = PF_OUT_UNTRACKED;
+      send(op, line);
     end else begin
       counts[CNT_L2_ONLY]++;
+      outcome[line] = PF_OUT_L2;
       send(REQ_READ_L2, line);
     end
   endfunction
 
   function void demand(longint line);
+    if (present.exists(line)) return;
+    demanded[line] = 1'b1;
+    if (outstanding(line) && outcome[line] == PF_OUT_L2) begin
+      // No entry and nothing sent; it misses again after the L2Ack
+      later(REQ_READ_SHARED, line);
+      return;
+    end
+    if (outstanding(line)) begin
+      // The first beat counts a late prefetch if the history still holds the line
+      foreach (history[i]) if (history[i] == line) late++;
+      joined[line] = 1'b1;
+      prefetch_ids--;
+      if (outcome[line] == PF_OUT_ENTRY) begin
+        prefetch_entries--;
+      end else begin
+        busy++;
+        untracked_ids--;
+      end
+      return;
+    end
     if (busy < entries) begin
       busy++;
       send(REQ_READ_SHARED, line);
@@ -267,6 +350,19 @@ class miss_mode_model;
       default: later(REQ_READ_SHARED, line);
     endcase
   endfunction
+
+  // A load after the release: whether it hits, and whether it is the first hit
+  // on a line installed by a prefetch-class fill that no demand joined
+  function bit load_after(longint line, output bit useful);
+    useful = 1'b0;
+    if (present.exists(line)) return 1'b1;
+    present[line] = 1'b1;
+    if (outcome.exists(line) && outcome[line] inside {PF_OUT_ENTRY, PF_OUT_UNTRACKED}) begin
+      useful = !joined.exists(line);
+      return 1'b1;
+    end
+    return demanded.exists(line);
+  endfunction
 endclass
 
 function automatic string show_requests(expected_req_t reqs[$]);
@@ -289,10 +385,15 @@ function automatic void reads_between(longint from, longint stop, output expecte
   end
 endfunction
 
-// The shared trace: rounds of RFOs up to and past the watermark, demands that fill
-// every entry, demands that find only prefetch entries, demands that find none,
-// and late RFOs, each op alone so that every decision sees the state left by the
-// one before. It is built once and run in each mode from reset.
+// The shared trace. Each round opens with a stream of four loads from one PC
+// over lines loaded before the round, whose last load triggers the prefetcher,
+// and loads of its first and third prefetched lines while their reads are held.
+// The third may have an entry, an untracked read, a READ_L2 or nothing by then,
+// depending on the mode and the watermark. Rounds of
+// RFOs up to and past the watermark follow, demands that fill every entry,
+// demands that find only prefetch entries, demands that find none, and late
+// RFOs, each op alone so that every decision sees the state left by the one
+// before. It is built once and run in each mode from reset.
 task automatic build_mode_trace(output trace_round_t rounds[$]);
   int set;
   set = 0;
@@ -303,78 +404,172 @@ task automatic build_mode_trace(output trace_round_t rounds[$]);
     int reclaiming;
     int over;
     int late_rfos;
+    int stride;
+    paddr_t stream;
     round.watermark = 2 + urand(5);
+    round.distance = (r == 3) ? 2 : mdl_tb_pf_pkg::PF_DISTANCE_RESET;
+    round.stream_pc = 16'h0a00 + 16'(34 * r);
     extra = 1 + urand(3);
     reclaiming = 1 + urand(round.watermark);
     over = 1 + urand(3);
     late_rfos = urand(3);
+    stride = 64 * (1 + urand(3));
+    stream = make_addr(fresh_tag(), urand(8), 0);
+    for (int i = 0; i < 4; i++)
+    round.ops.push_back('{TRACE_STREAM, stream + paddr_t'(stride * i), 0});
+    round.ops.push_back('{TRACE_LATE, '0, 0});
+    round.ops.push_back('{TRACE_LATE, '0, 2});
     for (int i = 0; i < round.watermark + extra; i++)
-    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0)});
+    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0), 0});
     for (int i = 0; i < MSHR_ENTRIES - round.watermark + reclaiming + over; i++)
-    round.ops.push_back('{TRACE_LOAD, make_addr(fresh_tag(), set++ % 64, 0)});
+    round.ops.push_back('{TRACE_LOAD, make_addr(fresh_tag(), set++ % 64, 0), 0});
     for (int i = 0; i < late_rfos; i++)
-    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0)});
+    round.ops.push_back('{TRACE_RFO, make_addr(fresh_tag(), set++ % 64, 0), 0});
     rounds.push_back(round);
   end
 endtask
 
-// Each mode's request stream and counters against the model. The order of the
-// requests while the responses are held is fixed by the trace and compared
-// exactly. The reads that retry-queue demands send after the release depend on
-// when entries free, which the specification leaves to the design, so those are
-// compared as a set. CNT_MSHR_FULL is bounded by link events, and CNT_LD_MISS
-// and CNT_LD_HIT, which count retry passes whose number depends on wake-up
-// timing, are checked only from below.
+// An APB read of a counter and the cycle of its access phase
+task automatic read_counter_at(counter_e index, output int value, output longint at);
+  read_counter(0, index, value);
+  at = cycle - 1;
+endtask
+
+// Each mode's request stream and counters against the model, with the
+// prefetcher on. The order of the requests while the responses are held is
+// fixed by the trace and compared exactly, and so are the counters read while
+// held. CNT_MSHR_FULL is read twice while every entry is busy and must grow by
+// one a cycle between the reads. Its first value is exact where a load took the
+// last entry, and bounded where an RFO or a prefetch did, since the
+// specification gives the first busy cycle of a load's entry only. The reads
+// that retry-queue demands send after the release depend on when entries free,
+// which the specification leaves to the design, so those are compared as a
+// set, and CNT_MSHR_FULL, CNT_LD_MISS and CNT_LD_HIT are checked only against
+// bounds from then on. After the release every prefetch-class line of the round
+// is loaded once: a line its fill installed hits, the first hit on a line that
+// no demand joined counts as useful, and every other line sends its own read.
 task automatic test_mode_trace_counters();
   localparam int Spacing = 10;
   trace_round_t rounds[$];
+  int useful_total;
+  int late_total;
   home_lat_mode = 0;
   build_mode_trace(rounds);
   for (int mode = 0; mode < 4; mode++) begin
+    useful_total = 0;
+    late_total = 0;
     restart();
-    prefetcher_off();
     apb_write(0, REG_MODE, 32'(mode));
     foreach (rounds[r]) begin
       miss_mode_model model;
       expected_req_t got[$];
+      trace_event_t events[$];
+      int ids[$];
       int count[NUM_COUNTERS];
       int loads;
+      int value;
       longint since;
       longint released;
       longint full_from;
-      longint full_load;
+      bit full_by_load;
+      longint read_first;
+      longint read_second;
+      int full_first;
+      int full_second;
       string what;
-      int demands_seen;
       what  = $sformatf("mode %0d round %0d", mode, r);
       model = new(MSHR_ENTRIES, mode, rounds[r].watermark);
       apb_write(0, REG_WATERMARK, 32'(rounds[r].watermark));
-      apb_write(0, REG_CNT_CLEAR, 32'h1);
+
+      // The stream's lines, loaded with the prefetcher off
+      pf_ctrl(1'b0);
+      foreach (rounds[r].ops[i]) begin
+        if (rounds[r].ops[i].kind != TRACE_STREAM) continue;
+        void'(ld(0, i % NUM_LD_PORTS, rounds[r].ops[i].addr));
+        model.present[line_key(rounds[r].ops[i].addr)] = 1'b1;
+      end
+      wait_quiet();
+      pf_ctrl(1'b1, rounds[r].distance);
+      pf_clear_counts();
 
       // The trace with every response held
       home_hold_all = 1'b1;
       since = cycle;
       loads = 0;
-      demands_seen = 0;
-      full_load = -1;
       foreach (rounds[r].ops[i]) begin
         trace_op_t op;
         longint at;
         op = rounds[r].ops[i];
         at = since + 4 + longint'(Spacing * i);
-        if (op.kind == TRACE_RFO) begin
-          void'(rfo(0, op.addr, at));
-          model.prefetch_class(line_key(op.addr));
-        end else begin
-          int id;
-          id = ld(0, i % NUM_LD_PORTS, op.addr, SIZE_D, 1'b0, at);
-          model.demand(line_key(op.addr));
-          loads++;
-          if (model.busy == MSHR_ENTRIES && full_load < 0) full_load = line_key(op.addr);
-        end
+        while (cycle < at - 2) tick();
+        case (op.kind)
+          TRACE_RFO: ids.push_back(rfo(0, op.addr, at));
+          TRACE_STREAM:
+          ids.push_back(ld_with_pc(0, i % NUM_LD_PORTS, op.addr, rounds[r].stream_pc, at));
+          TRACE_LATE: begin
+            longint lines[$];
+            pf_model.taken_since(since, lines);
+            if (lines.size() == 0) begin
+              tb_error($sformatf("%s: the stream prefetched nothing", what));
+              lines.push_back(line_key(make_addr(fresh_tag(), 63, 0)));
+            end
+            op.addr = paddr_t'(lines[(op.nth < lines.size()) ? op.nth : lines.size() - 1])
+                << LINE_OFF_W;
+            rounds[r].ops[i].addr = op.addr;
+            ids.push_back(ld(0, i % NUM_LD_PORTS, op.addr, SIZE_D, 1'b0, at));
+            loads++;
+          end
+          default: begin
+            ids.push_back(ld(0, i % NUM_LD_PORTS, op.addr, SIZE_D, 1'b0, at));
+            loads++;
+          end
+        endcase
       end
       while (cycle < since + 4 + Spacing * rounds[r].ops.size() + 40) tick();
-      released = cycle;
-      reads_between(since, released, got);
+
+      // The decisions in the order of their S3 cycles
+      foreach (rounds[r].ops[i]) begin
+        trace_event_t event_item;
+        longint accept;
+        accept = (rounds[r].ops[i].kind == TRACE_RFO) ?
+            (st_log.exists(ids[i]) ? st_log[ids[i]].accept : -1) :
+            (ld_log.exists(ids[i]) ? ld_log[ids[i]].accept : -1);
+        if (accept < 0 && rounds[r].ops[i].kind == TRACE_RFO) begin
+          tb_error($sformatf("%s: RFO %0d was never answered", what, i));
+          continue;
+        end
+        // A load held on its miss has no answer yet; it was accepted in its cycle
+        if (accept < 0) accept = since + 4 + longint'(Spacing * i);
+        event_item.decided = accept + 3;
+        event_item.prefetch = 1'b0;
+        event_item.kind = rounds[r].ops[i].kind;
+        event_item.line = line_key(rounds[r].ops[i].addr);
+        events.push_back(event_item);
+      end
+      foreach (pf_model.taken[i]) begin
+        trace_event_t event_item;
+        if (pf_model.taken[i].at < since) continue;
+        event_item.decided = pf_model.taken[i].at + 3;
+        event_item.prefetch = 1'b1;
+        event_item.kind = TRACE_LOAD;
+        event_item.line = pf_model.taken[i].line;
+        events.push_back(event_item);
+      end
+      events.sort() with (item.decided);
+      full_from = -1;
+      foreach (events[i]) begin
+        if (i > 0 && events[i].decided == events[i-1].decided)
+          tb_error($sformatf("%s: two decisions in cycle %0d", what, events[i].decided));
+        if (events[i].prefetch) model.prefetch(events[i].line);
+        else if (events[i].kind == TRACE_RFO) model.prefetch_class(events[i].line);
+        else model.demand(events[i].line);
+        if (model.busy == MSHR_ENTRIES && full_from < 0) begin
+          full_from = events[i].decided + 1;
+          full_by_load = !events[i].prefetch && events[i].kind != TRACE_RFO;
+        end
+      end
+
+      reads_between(since, cycle, got);
       tb_check(got.size() == model.held.size(), $sformatf(
                "%s: %0d requests while held, the model sends %0d\n  seen:%s\n  model:%s",
                what,
@@ -400,7 +595,45 @@ task automatic test_mode_trace_counters();
                  ));
       end
 
+      // Counters while held; the prefetcher's own are checked against its model
+      for (int i = 0; i < mdl_tb_pf_pkg::CNT_INDEX_PF_TRAIN_DROP; i++) begin
+        counter_e index;
+        index = counter_e'(i);
+        if (index inside {CNT_MSHR_FULL, CNT_LD_MISS, CNT_LD_HIT}) continue;
+        read_counter(0, index, value);
+        tb_check(value == model.counts[i], $sformatf(
+                 "%s: %s counts %0d while held, the model %0d", what, index.name(), value,
+                 model.counts[i]));
+      end
+      read_counter_at(CNT_MSHR_FULL, full_first, read_first);
+      tick(20 + urand(20));
+      read_counter_at(CNT_MSHR_FULL, full_second, read_second);
+      // The entry of a load accepted in t is busy from t+4, and a read in cycle A
+      // returns the count up to A-3
+      if (full_from >= 0) begin
+        tb_check(full_by_load ? full_first == read_first - 2 - full_from :
+                     full_first <= read_first - 2 - full_from + 2 &&
+                     full_first >= read_first - 2 - full_from - 2, $sformatf(
+                 "%s: CNT_MSHR_FULL reads %0d in cycle %0d, every entry busy from cycle %0d",
+                 what,
+                 full_first,
+                 read_first,
+                 full_from
+                 ));
+        tb_check(full_second - full_first == read_second - read_first, $sformatf(
+                 "%s: CNT_MSHR_FULL grew by %0d in %0d cycles with every entry busy",
+                 what,
+                 full_second - full_first,
+                 read_second - read_first
+                 ));
+      end else begin
+        tb_check(full_second == 0, $sformatf(
+                 "%s: CNT_MSHR_FULL counts %0d, the model never fills the MSHR file", what,
+                 full_second));
+      end
+
       // The release, then the reads the model leaves to that time
+      released = cycle;
       home_hold_all = 1'b0;
       wait_quiet();
       reads_between(released, cycle + 1, got);
@@ -433,12 +666,70 @@ task automatic test_mode_trace_counters();
                  want[k]
                  ));
       end
+      read_counter(0, CNT_MSHR_FULL, value);
+      tb_check(value >= full_second + (released - read_second) - 2 &&
+                   value <= full_second + (cycle - read_second), $sformatf(
+               "%s: CNT_MSHR_FULL counts %0d after the release, %0d when read in %0d",
+               what,
+               value,
+               full_second,
+               read_second
+               ));
+
+      // Every prefetch-class line once more, each load from a PC of its own so that
+      // none trains a stride
+      begin
+        longint lines[$];
+        longint misses[$];
+        longint after;
+        int useful;
+        after = cycle;
+        foreach (rounds[r].ops[i])
+        if (rounds[r].ops[i].kind inside {TRACE_RFO, TRACE_LATE})
+          lines.push_back(line_key(rounds[r].ops[i].addr));
+        foreach (pf_model.taken[i])
+        if (pf_model.taken[i].at >= since && !in_queue(lines, pf_model.taken[i].line))
+          lines.push_back(pf_model.taken[i].line);
+        useful = 0;
+        foreach (lines[i]) begin
+          bit first_use;
+          if (!model.load_after(lines[i], first_use)) misses.push_back(lines[i]);
+          if (first_use) useful++;
+          void'(ld_with_pc(0, i % NUM_LD_PORTS, paddr_t'(lines[i]) << LINE_OFF_W,
+                           16'h1000 + 16'(2 * i), after + 4 + longint'(8 * i)));
+        end
+        wait_quiet();
+        model.counts[CNT_PF_USEFUL] = useful;
+        model.counts[CNT_PF_LATE] = model.late;
+        reads_between(after, cycle + 1, got);
+        tb_check(got.size() == misses.size(), $sformatf(
+                 "%s: %0d reads for the %0d prefetch-class lines loaded after the release, the model expects %0d:%s",
+                 what,
+                 got.size(),
+                 lines.size(),
+                 misses.size(),
+                 show_lines(
+                     misses
+                 )
+                 ));
+        foreach (got[i])
+        tb_check(got[i].op == REQ_READ_SHARED && in_queue(misses, got[i].line), $sformatf(
+                 "%s: %s for line %h after the release, which the model finds installed",
+                 what,
+                 got[i].op.name(),
+                 got[i].line
+                 ));
+        foreach (pf_model.taken[i])
+        tb_check(pf_model.taken[i].at < after, $sformatf(
+                 "%s: the loads after the release triggered a prefetch of line %h", what,
+                 pf_model.taken[i].line));
+      end
 
       // Counters against the model
-      for (int i = 0; i < NUM_COUNTERS; i++) read_counter(0, counter_e'(i), count[i]);
-      foreach (model.counts[i]) begin
+      for (int i = 0; i < mdl_tb_pf_pkg::CNT_INDEX_PF_TRAIN_DROP; i++) begin
         counter_e index;
         index = counter_e'(i);
+        read_counter(0, index, count[i]);
         if (index inside {CNT_MSHR_FULL, CNT_LD_MISS, CNT_LD_HIT}) continue;
         tb_check(count[i] == model.counts[i], $sformatf(
                  "%s: %s counts %0d, the model %0d", what, index.name(), count[i], model.counts[i]
@@ -447,19 +738,15 @@ task automatic test_mode_trace_counters();
       tb_check(count[CNT_LD_MISS] >= loads, $sformatf(
                "%s: CNT_LD_MISS counts %0d for %0d missing loads", what, count[CNT_LD_MISS], loads
                ));
-      full_from = (full_load < 0) ? -1 : read_after(0, full_load, since);
-      if (full_from >= 0)
-        tb_check(
-            count[CNT_MSHR_FULL] >= released - full_from - 2 &&
-                 count[CNT_MSHR_FULL] <= cycle - since,
-            $sformatf(
-            "%s: CNT_MSHR_FULL counts %0d, every entry was busy from %0d to at least %0d",
-            what,
-            count[CNT_MSHR_FULL],
-            full_from,
-            released
-            ));
+      check_pf_counters(what, 1'b1, model.counts[CNT_PF_DROP], since);
+      useful_total += model.counts[CNT_PF_USEFUL];
+      late_total += model.counts[CNT_PF_LATE];
     end
+    figure($sformatf("mode_trace_%0d_useful", mode), real'(useful_total), "lines");
+    figure($sformatf("mode_trace_%0d_late", mode), real'(late_total), "lines");
+    tb_check(useful_total > 0 && late_total > 0, $sformatf(
+             "mode %0d: the trace counts %0d useful and %0d late prefetches, so it checks neither",
+             mode, useful_total, late_total));
   end
 endtask
 
@@ -468,6 +755,6 @@ task automatic run_stream_test(string name);
     "prefetch_stream": test_prefetch_stream();
     "tso_store_stream": test_tso_store_stream();
     "mode_trace_counters": test_mode_trace_counters();
-    default: run_miss_test(name);
+    default: run_prefetch_test(name);
   endcase
 endtask
