@@ -811,7 +811,8 @@ module mdl_mshr
         inj_pick[idx] = inj_armed;
       end
     end
-    flip_d = (flip_q | inj_pick) & ~taken & ~retire_now;
+    // A mark from this cycle stays on an entry taken in it, which then holds the new miss
+    flip_d = ((flip_q & ~taken) | inj_pick) & ~retire_now;
   end
 
   assign inj_done_o = |inj_pick;

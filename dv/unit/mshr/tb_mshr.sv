@@ -958,8 +958,9 @@ module tb_mshr
           end
         end
       end
+      // A mark that lands as its entry is taken stays with the new miss
       if (inj_pending[idx]) begin
-        if (u_mshr.taken[idx] || u_mshr.retire_now[idx]) begin
+        if (u_mshr.retire_now[idx] || (u_mshr.taken[idx] && (idx != mshr_inj_pick))) begin
           inj_pending[idx] = 1'b0;
         end else if (!u_mshr.written_d[idx]) begin
           inj_pending[idx] = 1'b0;
