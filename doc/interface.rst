@@ -1049,7 +1049,9 @@ flip leaves it uncorrectable.
      - the check of the lowest-numbered busy entry whose Data response has
        not begun to arrive. The check then fails until the entry is freed.
        The injection waits while no entry qualifies, so with one miss
-       outstanding it lands on that miss.
+       outstanding it lands on that miss. If a demand reclaims the entry in
+       the cycle the flip lands, the flip stays with the entry and the
+       demand's miss fails.
      - the entry's loads and pending store are answered ERROR at its Data
        response and nothing is installed
      - MSHR parity, unit 6, address the entry's line, info the entry's index
