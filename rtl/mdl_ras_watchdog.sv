@@ -1,9 +1,10 @@
 // Per-ID watchdog over the read IDs of the link.
 // A read header stamps its ID with a free-running cycle count and the first
-// flit of its response clears it. One comparator visits the IDs in turn, so an
-// ID is offered for retirement at most READ_IDS cycles after it reached the
-// limit. A retired ID stays quarantined until its late response arrives or
-// software releases it.
+// flit of its response clears it. The scan reads one ID a cycle and compares
+// its age in the next, so an ID is offered for retirement at most READ_IDS + 1
+// cycles after it reached the limit, unless another offer is still up then. A
+// retired ID stays quarantined until its late response arrives or software
+// releases it.
 module mdl_ras_watchdog
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -56,6 +57,12 @@ module mdl_ras_watchdog
   // Scan
   // ---------------------------------------------------------------------------
 
+  typedef struct packed {
+    logic   valid;
+    id_t    id;
+    stamp_t stamp;
+  } probe_t;
+
   stamp_t age;
   logic   expired;
   logic   load_offer;
@@ -64,6 +71,8 @@ module mdl_ras_watchdog
   stamp_t scan_stamp;
   logic   scan_timing;
   logic   release_quarantined;
+  probe_t probe_q;
+  probe_t probe_d;
 
   // Picked by compare, since READ_IDS is not a power of two
   always_comb begin
@@ -81,9 +90,20 @@ module mdl_ras_watchdog
     end
   end
 
-  assign age = now_q - scan_stamp;
-  assign expired = scan_timing && (limit_i != '0) && (age >= stamp_t'(limit_i)) &&
-      !(answered_read && (answered_i.id == scan_q));
+  // The read stage drops an ID that is sent, answered or retired in its cycle,
+  // so the stamp it carries is still the ID's own in the compare stage
+  always_comb begin
+    probe_d       = '0;
+    probe_d.valid = scan_timing && !(answered_read && (answered_i.id == scan_q)) &&
+        !(sent_read && (sent_i.id == scan_q)) && !(take && (offer_q.id == scan_q));
+    probe_d.id    = scan_q;
+    probe_d.stamp = scan_stamp;
+  end
+
+  // An expired ID that finds an offer still up waits for its next visit
+  assign age = now_q - probe_q.stamp;
+  assign expired = probe_q.valid && (limit_i != '0) && (age >= stamp_t'(limit_i)) &&
+      !(answered_read && (answered_i.id == probe_q.id));
   assign load_offer = expired && !offer_q.valid;
   assign take = offer_q.valid && retire_ready_i;
 
@@ -94,7 +114,7 @@ module mdl_ras_watchdog
     end
     if (load_offer) begin
       offer_d.valid = 1'b1;
-      offer_d.id    = scan_q;
+      offer_d.id    = probe_q.id;
     end
   end
 
@@ -137,18 +157,17 @@ module mdl_ras_watchdog
       timing_q     <= '0;
       quarantine_q <= '0;
       scan_q       <= '0;
+      probe_q      <= '0;
       offer_q      <= '0;
       release_q    <= '0;
     end else begin
       now_q        <= now_q + stamp_t'(1);
       timing_q     <= timing_d;
       quarantine_q <= quarantine_d;
+      probe_q      <= probe_d;
       offer_q      <= offer_d;
       release_q    <= release_d;
-      // An expired ID holds the scan until it can be offered
-      if (!expired || load_offer) begin
-        scan_q <= (scan_q == LAST_ID) ? '0 : scan_q + id_t'(1);
-      end
+      scan_q       <= (scan_q == LAST_ID) ? '0 : scan_q + id_t'(1);
     end
   end
 
