@@ -306,12 +306,31 @@ module mdl_pipe_mlane
   assign s4_move  = s4_apply && (s4_q.act.rd_line || s4_q.act.wr_line);
   assign s4_done  = s4_apply && !s4_move;
 
+  // The check bits are made here from the registered entry, off the owners'
+  // late answers. A repair rewrites the tag its way already holds, so that tag
+  // is taken from the ones S4 carries rather than through the repair's choice
+  // of way.
+  tag_entry_t s4_tag_val;
+
+  always_comb begin
+    s4_tag_val = s4_q.act.tag_val;
+    if (s4_q.pass.kind == MOP_REPAIR) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (s4_q.act.tag_way == way_t'(way)) begin
+          s4_tag_val.tag = s4_q.tags[way];
+        end
+      end
+    end
+    s4_tag_val.tag_par   = tag_parity(s4_tag_val.tag);
+    s4_tag_val.state_par = state_parity(s4_tag_val.state);
+  end
+
   always_comb begin
     tag_wr_o       = '0;
     tag_wr_o.valid = s4_apply && s4_q.act.tag_wr;
     tag_wr_o.set   = s4_q.pass.set;
     tag_wr_o.way   = s4_q.act.tag_way;
-    tag_wr_o.entry = s4_q.act.tag_val;
+    tag_wr_o.entry = s4_tag_val;
   end
 
   always_comb begin
@@ -473,6 +492,8 @@ module mdl_pipe_mlane
       s4_move && s4_q.act.wr_line |-> !s4_q.act.tag_wr || s4_q.act.tag_way != s4_q.act.wr_way || !s4_q.act.tag_val.state.valid)
   `MDL_ASSERT(tag_wr_parity, s4_apply && s4_q.act.tag_wr |-> s4_q.act.tag_val.tag_par == tag_parity(
                              s4_q.act.tag_val.tag))
+  `MDL_ASSERT(repair_keeps_tag,
+              s4_apply && s4_q.act.tag_wr && s4_q.pass.kind == MOP_REPAIR |-> s4_tag_val.tag == s4_q.act.tag_val.tag)
 `endif
 
 endmodule
