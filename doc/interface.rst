@@ -849,8 +849,9 @@ Watchdog
 
 The watchdog times every read ID (0 to 55) from the cycle its header is sent
 until the first flit of its response is taken. An ID that has waited
-WD_LIMIT cycles is retired, at the latest 56 cycles later while no other
-retirement is waiting. WD_LIMIT 0 turns the watchdog off.
+WD_LIMIT cycles is offered for retirement at the latest 57 cycles later. If
+another retirement is still waiting at that moment, the ID is offered on the
+next visit of the scan, 56 cycles on. WD_LIMIT 0 turns the watchdog off.
 
 A retirement acts as an error response from the home node for that ID (Data,
 L2Ack or CmoAck as its request asked). Every load merged into the ID's entry
