@@ -74,19 +74,17 @@ module mdl_ras_watchdog
   probe_t probe_q;
   probe_t probe_d;
 
-  // Picked by compare, since READ_IDS is not a power of two
+  // Picked by one-hot selects ORed together, since READ_IDS is not a power of
+  // two. Written as a chain of compares, synthesis kept the chain.
   always_comb begin
     scan_stamp          = '0;
     scan_timing         = 1'b0;
     release_quarantined = 1'b0;
     for (int id = 0; id < READ_IDS; id++) begin
-      if (scan_q == id_t'(id)) begin
-        scan_stamp  = stamp_q[id];
-        scan_timing = timing_q[id];
-      end
-      if (release_i.valid && (release_i.id == id_t'(id))) begin
-        release_quarantined = quarantine_q[id];
-      end
+      scan_stamp = scan_stamp | (stamp_q[id] & {STAMP_W{scan_q == id_t'(id)}});
+      scan_timing = scan_timing | (timing_q[id] && (scan_q == id_t'(id)));
+      release_quarantined = release_quarantined |
+          (quarantine_q[id] && release_i.valid && (release_i.id == id_t'(id)));
     end
   end
 
