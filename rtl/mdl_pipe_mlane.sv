@@ -293,12 +293,11 @@ module mdl_pipe_mlane
   logic s4_done;
   tag_t s4_rd_tag;
 
+  // Way picks are one-hot selects ORed together, which synthesis keeps flat
   always_comb begin
     s4_rd_tag = '0;
     for (int way = 0; way < NUM_WAYS; way++) begin
-      if (s4_q.act.rd_way == way_t'(way)) begin
-        s4_rd_tag = s4_q.tags[way];
-      end
+      s4_rd_tag = s4_rd_tag | (s4_q.tags[way] & {TAG_W{s4_q.act.rd_way == way_t'(way)}});
     end
   end
 
@@ -315,10 +314,10 @@ module mdl_pipe_mlane
   always_comb begin
     s4_tag_val = s4_q.act.tag_val;
     if (s4_q.pass.kind == MOP_REPAIR) begin
+      s4_tag_val.tag = '0;
       for (int way = 0; way < NUM_WAYS; way++) begin
-        if (s4_q.act.tag_way == way_t'(way)) begin
-          s4_tag_val.tag = s4_q.tags[way];
-        end
+        s4_tag_val.tag = s4_tag_val.tag |
+            (s4_q.tags[way] & {TAG_W{s4_q.act.tag_way == way_t'(way)}});
       end
     end
     s4_tag_val.tag_par   = tag_parity(s4_tag_val.tag);
