@@ -150,7 +150,7 @@ Signal                     Dir   Type              Meaning
 ``st_resp_valid_o[p]``     out   1                 response valid (no ready)
 ``st_resp_o[p].tag``       out   8                 tag of the request answered
 ``st_resp_o[p].status``    out   ``status_e``      DONE, RETRY or ERROR
-``st_resp_o[p].data``      out   64                old value for AMO, LR and SC results, else not defined
+``st_resp_o[p].data``      out   64                AMO and LR: old value. SC: 0 success, 1 failure.
 =========================  ====  ================  ========================================================
 
 A STORE writes byte *i* of ``data`` to byte *i* of the aligned word at
@@ -204,13 +204,182 @@ a value in memory. It takes no part in store order. It is a prefetch-class
 request, so whether it sends anything follows the miss mode (see Miss modes at
 the link).
 
-AMO, LR, SC and CBO
--------------------
+Atomic memory operations
+------------------------
 
-Their sequencer is not connected yet. Until it is, each of these requests is
-answered ERROR in t+5, has no effect, takes no part in store order and leaves
-the retry state unchanged. Their intended behaviour is given under Features
-not built yet.
+An AMO, LR or SC names its word by ``mask``: ``8'h0F`` is the 32-bit word in
+bytes 3:0 of the aligned doubleword at ``paddr[47:3]``, ``8'hF0`` the 32-bit
+word in bytes 7:4, and ``8'hFF`` the whole doubleword. ``paddr[2:0]`` is
+ignored. A 32-bit operand is taken from the same byte lanes of ``data``, and
+the other half of the doubleword is left unchanged. The ``amo`` codes are those
+of ``amo_op_e``:
+
+=====  ========  ==========================================================
+Code   ``amo``   New value (``old`` and ``src`` of the operation's width)
+=====  ========  ==========================================================
+0      SWAP      ``src``
+1      ADD       ``old + src``, wrapping
+2      XOR       ``old ^ src``
+3      AND       ``old & src``
+4      OR        ``old | src``
+5      MIN       the smaller, both signed
+6      MAX       the larger, both signed
+7      MINU      the smaller, both unsigned
+8      MAXU      the larger, both unsigned
+=====  ========  ==========================================================
+
+An AMO is performed at the cache with the line held in E or M, and the line is
+M afterwards. It reads the old value, computes the new one and writes it as one
+indivisible step (see The line lock below). It is answered DONE with the old
+value in ``data``. A 32-bit old value is sign-extended to 64 bits, whichever
+half it came from. For example, an AMO ADD with mask ``8'hF0`` and ``src``
+``0x0000_0001_0000_0000`` on the doubleword ``0xFFFF_FFFF_1234_5678`` writes
+``0x0000_0000_1234_5678`` and answers ``0xFFFF_FFFF_FFFF_FFFF``.
+
+A mask other than the three above, or an ``amo`` code above 8, makes the
+request illegal. An illegal AMO, LR or SC is answered ERROR and changes no
+value in memory, but an illegal AMO or LR whose line is not held in E or M
+still fetches it first.
+
+An AMO whose line is absent or in S asks for it with READ_UNIQUE through the
+MSHR file as a demand, like a STORE miss, under every miss mode (see Miss
+modes at the link). It may therefore merge into a live entry, adopt an
+untracked read, reclaim a prefetch entry, send an untracked read or wait in the
+retry queue, exactly as a STORE would. While its line is fetched, it is the
+pending store miss. When the line arrives with write permission, the AMO is
+performed and answered. If the home node answers with an error, the AMO is
+answered ERROR and nothing is written. An AMO that needs the retry queue
+while it is full is answered RETRY in t+5.
+
+LR and SC
+---------
+
+LR reads its word like an AMO that writes nothing. It obtains the line in E or
+M (with READ_UNIQUE if needed), answers DONE with the value, sign-extended for
+a 32-bit word, and sets the *reservation* on its 64-byte line.
+
+SC writes ``src`` to its word like an AMO SWAP, but only when it succeeds. It
+succeeds when the reservation is set, its line is the SC's line and the line
+is held in E or M at the SC's pass. It is then answered DONE with ``data`` 0.
+Otherwise it fails, is answered DONE with ``data`` 1, writes nothing and sends
+no request. The SC's address within the line and its width need not match the
+LR's.
+
+There is one reservation. It is cleared by:
+
+- every LR and every SC that the cache takes (not one answered RETRY in t+5),
+  before it is performed, so a new LR moves the reservation and an SC clears
+  it whether it succeeds or not,
+- a release of the reserved line on ``rel_valid_o``, that is, a snoop that
+  invalidates or downgrades it, its eviction, its invalidation after an error,
+  and a CBO.FLUSH or CBO.INVAL of it,
+- reset.
+
+Stores, AMOs, CBO.CLEAN and CBO.ZERO of the reserved line, loads and snoops
+that find the line absent leave the reservation alone.
+
+The line lock
+-------------
+
+From the cycle in which an AMO, LR, SC or CBO.ZERO holds its line in E or M
+until its new value is written, the line is *locked*. A snoop to a locked line
+is accepted on the snoop channel as usual but waits in the snoop queue and is
+performed after the lock ends, so its response always shows the state and data
+after the operation. Snoops to other lines go on meanwhile. A locked line is
+never chosen as a victim. The lock of an operation that finds its line held at
+its own pass starts in t+5, and the lock of one that waited for a fill starts
+with the pass that installs the line.
+
+The lock of an AMO or successful SC lasts at most 128 cycles, and that of an
+LR or CBO.ZERO at most 128 cycles up to its answer. These bounds hold whatever
+the other traffic. A snoop that arrives while its line is locked is therefore
+answered within 128 cycles plus its own latency, or, after an LR, within the
+hold-off below.
+
+LR hold-off. After an LR is answered, the reserved line stays locked against
+snoops for LR_HOLDOFF cycles (reset 64), counted from the cycle of the LR's
+answer and using the register's value at that cycle. The hold-off lets a
+constrained LR/SC loop finish against a competing cache. It ends early when the
+next AMO, LR, SC or CBO reaches the sequencer, or when the line is released. An
+SC that succeeds in the hold-off continues the lock into its own. With
+LR_HOLDOFF at 0 there is no hold-off. Each LR starts a new hold-off, so a core
+must not repeat an LR without an SC or another operation between, or it can
+keep a snoop waiting for as long as it repeats.
+
+Cache-block operations
+----------------------
+
+A CBO acts on the 64-byte line of ``paddr``, and ``data`` and ``mask`` are
+ignored. CBO.CLEAN, CBO.FLUSH and CBO.INVAL act on the local copy, wait until
+no write-back of the line is left in the cache (a WRITE_BACK or WRITE_CLEAN
+from this cache is sent and acknowledged first), then send one CMO to the home
+node and are answered on its CmoAck: DONE, or ERROR when the CmoAck carries
+``error``. CBO.ZERO sends no CMO.
+
+==========  ================================  ==================================  ================
+Operation   Line in M                         Line in E or S, or absent           CMO sent
+==========  ================================  ==================================  ================
+CBO.CLEAN   WRITE_CLEAN of the line, which    unchanged                           CLEAN_SHARED
+            then stays in E
+CBO.FLUSH   WRITE_BACK, line invalidated      E and S invalidated, absent         CLEAN_INV
+                                              unchanged
+CBO.INVAL   WRITE_BACK, line invalidated      E and S invalidated, absent         MAKE_INV
+                                              unchanged
+CBO.ZERO    all eight words written 0, M      line obtained as for an AMO, then   none
+                                              all eight words written 0, M
+==========  ================================  ==================================  ================
+
+CBO.INVAL thus never discards dirty data. It behaves as CBO.FLUSH in this
+cache, which the RISC-V CMO extension permits, and differs only in its CMO.
+Every invalidation gives a release on ``rel_valid_o``. A CBO whose line needs a
+write-back slot while the write-back buffer is full waits for a free slot.
+
+CBO.ZERO is answered DONE after its zeros are written, or ERROR if the home
+node answers its read with an error. Its old data are never returned to the
+core or to a snoop: the line is locked from its fill until the zeros are
+written, and it is written with correct check bits, clearing any error or
+poison in the line.
+
+Order, retry and answers
+------------------------
+
+AMO, LR, SC and the CBOs are *ordered requests*, like STOREs. Each takes part
+in the retry state exactly as a STORE does: it is answered RETRY in t+5 in the
+same cases (retry state without ``restart``, pending store miss outstanding, a
+lost bank slot or hazard, a tag or state parity error in its set, retry queue
+full), and ``restart`` on it leaves the retry state. An RFO and loads are not
+affected.
+
+The cache performs one ordered request other than a STORE at a time. Once it
+has taken one (not answered it RETRY in t+5), that request is *outstanding*
+until it is answered, and every STORE, AMO, LR, SC and CBO accepted in the
+meantime is answered RETRY, as for the pending store miss. So is any of them
+on port 1 in the same cycle as an ordered request taken on port 0. So
+an ordered request is performed after every older STORE and before every
+younger one, and the core resends the younger ones after its answer, starting
+with ``restart``.
+
+==================================================  ===========================================
+Request                                             Answer
+==================================================  ===========================================
+any, RETRY condition of a STORE                     RETRY in t+5
+any, near a lost way                                ERROR in t+5 (see Errors at the ports)
+illegal SC, or illegal AMO or LR with line in E/M   ERROR from t+6
+SC that fails                                       DONE, ``data`` 1, from t+6
+AMO, LR, SC, CBO.ZERO with line in E or M           DONE from t+6, within t+160
+AMO, LR, CBO.ZERO that misses                       DONE or ERROR after its fill, within 160
+                                                    cycles of the fill's second beat unless the
+                                                    fill waited for a write-back slot
+CBO.CLEAN, CBO.FLUSH, CBO.INVAL                     after the CmoAck, within 16 cycles
+==================================================  ===========================================
+
+An AMO, LR or CBO.ZERO whose line request waited in the retry queue comes
+back from it like such a STORE, and may then also be answered RETRY.
+
+The sequencer hands its answer to the request's port, which gives it in the
+first cycle without another answer. While it waits, the port's ready is low.
+The bounds above include this wait.
+The ``data`` of an answer other than AMO, LR and SC DONE is not defined.
 
 Line release
 ============
@@ -278,16 +447,20 @@ Opcode                        Data      Meaning
 ``REQ_READ_L2``               none      L2-only: the home fetches the line into its own level and answers
                                         L2Ack without data. No ownership changes.
 ``REQ_WRITE_BACK``            2 beats   dirty line given up. Answered WbAck.
-``REQ_WRITE_CLEAN``           2 beats   dirty data written, line kept clean (used by CBO.CLEAN, not yet sent)
-``REQ_CLEAN_SHARED``          none      CMO, answered CmoAck (not yet sent)
-``REQ_CLEAN_INV``             none      CMO, answered CmoAck (not yet sent)
-``REQ_MAKE_INV``              none      CMO, answered CmoAck (not yet sent)
+``REQ_WRITE_CLEAN``           2 beats   dirty data written, line kept clean (CBO.CLEAN). Answered WbAck.
+``REQ_CLEAN_SHARED``          none      CMO of CBO.CLEAN, answered CmoAck
+``REQ_CLEAN_INV``             none      CMO of CBO.FLUSH, answered CmoAck
+``REQ_MAKE_INV``              none      CMO of CBO.INVAL, answered CmoAck
 ============================  ========  ===============================================================
 
 IDs 0 to 55 are used for reads and CMOs, IDs 56 to 63 for write-backs only
 (ID 56 + write-back buffer slot). No ID is used by two outstanding requests. A
 read ID becomes free when the cache sends the CompAck of its Data response, or
 when its L2Ack or CmoAck arrives. A write-back ID becomes free at its WbAck.
+
+A CMO is sent only after every WRITE_BACK and WRITE_CLEAN of its line from this
+cache has been acknowledged. A WRITE_CLEAN follows the same rules as a
+WRITE_BACK and uses the ID of its write-back slot.
 
 A WRITE_BACK's two data beats follow its header in order, beat 0 in the same
 flit as the header or later, beat 1 in a later flit. No other write-back's
@@ -377,12 +550,18 @@ E                      SNP_SHARED                  S                      1     
 M                      SNP_SHARED                  S, clean               1             yes
 M                      SNP_UNIQUE                  I                      0             yes
 write-back buffer      either                      I                      0             yes
+E or S, in buffer      SNP_SHARED                  S                      1             yes
+E or S, in buffer      SNP_UNIQUE                  I                      0             yes
 =====================  ==========================  =====================  ============  ========
 
 A line in the write-back buffer whose WRITE_BACK has not been sent is dropped
 after the snoop takes its data, and its WRITE_BACK is never sent. One that was
 already sent stays until its WbAck. Dirty data returned by SNP_SHARED leave the
-line clean, so the home node must write them to its level.
+line clean, so the home node must write them to its level. A line is present
+clean and in the write-back buffer at once ("in buffer" above) only while the WRITE_CLEAN of a
+CBO.CLEAN is buffered, and the data then come from the buffer. A snoop to a
+line locked by an AMO, LR, SC or CBO.ZERO waits for the lock (see The line
+lock).
 
 Home node obligations
 =====================
@@ -404,7 +583,9 @@ testbench home model keeps them and checks the cache against them.
    holds the line in S. There is no dataless upgrade.
 6. WRITE_BACK ends the cache's ownership. A WRITE_BACK from a cache that is no
    longer the owner (a snoop took the line meanwhile) is acknowledged and its
-   data discarded. WRITE_CLEAN keeps the cache as owner.
+   data discarded. WRITE_CLEAN writes the data to the home level and keeps
+   the cache as owner. A WRITE_CLEAN from a cache that is no longer the owner
+   is acknowledged and its data discarded.
 7. Data in a snoop response are taken only from the cache recorded as the
    line's owner and are discarded otherwise. A cache keeps a sent WRITE_BACK
    until its WbAck and answers snoops with the buffered data until then, so a
@@ -424,17 +605,30 @@ testbench home model keeps them and checks the cache against them.
     Poisoned words are marked per word.
 13. The home node and the cache share one reset. Transactions in flight at
     reset are abandoned on both sides.
+14. A CMO is applied to the copies held by the other caches before its CmoAck
+    is sent. CLEAN_SHARED sends SNP_SHARED to another cache recorded as the
+    line's owner (granted E), which keeps S. CLEAN_INV and MAKE_INV send
+    SNP_UNIQUE to every other cache that may hold the line. Dirty data returned
+    by these snoops are written to the home level (obligation 4), for MAKE_INV
+    as well, so no CMO changes a value in memory. The issuing cache is not
+    snooped for its own CMO. After CLEAN_INV and MAKE_INV the issuing cache is
+    recorded as not holding the line, and after CLEAN_SHARED its record is
+    unchanged. A CMO is answered with ``error`` only when the home node cannot
+    perform it. The home model never sets it unless a test asks for it.
 
 Miss modes at the link
 ======================
 
-A miss is a *demand* (load or STORE, and later AMO, LR, SC and CBO) or
+A miss is a *demand* (load, STORE, or the line request of an AMO, LR or
+CBO.ZERO) or
 *prefetch-class* (an RFO, or a request of the prefetch queue). Whatever the
 mode, at most one read request per line is outstanding from the cache. A read for a line
 is never sent while a WRITE_BACK of that line is waiting in the cache or has
 been sent and not acknowledged. A read for a line that has an outstanding
 READ_L2 waits for the L2Ack. A load asks for READ_SHARED and a store for
-READ_UNIQUE. A prefetch asks for READ_SHARED and an RFO for READ_UNIQUE.
+READ_UNIQUE, and so do AMO, LR and CBO.ZERO. A prefetch asks for READ_SHARED
+and an RFO for READ_UNIQUE. An SC, CBO.CLEAN, CBO.FLUSH and CBO.INVAL never
+send a read.
 
 A miss whose line already has a read outstanding sends nothing and waits for
 that fill. A store that needs E while the outstanding read may be granted S
@@ -768,15 +962,64 @@ Error response and merged loads
   may also be answered ERROR. A load accepted later misses and is served by a
   new read.
 
-AMO or LR and snoop (not built yet)
-  The sequencer locks the line in M for a bounded time and a snoop waits for
-  the lock. A snoop that invalidates or downgrades the line breaks an LR
-  reservation. Snoops to a reserved line are held off for ``LR_HOLDOFF``
-  cycles after the LR.
+AMO, LR, SC or CBO.ZERO and snoop
+  A snoop that the cache performs before the operation's line is held goes
+  first. It may invalidate or downgrade the line, and the operation then
+  fetches it again with READ_UNIQUE. A snoop that finds the line locked waits
+  until the new value is written and returns it (M, with data). A snoop never
+  sees the old value after the operation has read it.
 
-CBO and store (not built yet)
-  CBOs are performed in store order. A CBO acts on every older store and on no
-  younger one.
+LR, snoop and SC
+  A snoop to the reserved line that arrives within the hold-off waits for it
+  to end, or for the next ordered request. If that request is an SC of the
+  line, the SC succeeds and the snoop then sees its value. A snoop performed
+  between the LR and the SC that invalidates or downgrades the line (SNP_UNIQUE
+  on any copy, SNP_SHARED on E or M) clears the reservation, and the SC fails
+  with ``data`` 1 and writes nothing.
+
+AMO and fill to one line
+  The operation's own fill, tracked or untracked, locks the line in the pass
+  that installs it. An untracked fill for a line that is locked, or held in E
+  or M, is dropped, and a fill never evicts a locked line. A load fill that
+  grants S leaves the operation waiting, as for a STORE, until its
+  READ_UNIQUE is answered.
+
+AMO and load to one word
+  As for a STORE: a load may return the old or the new value under the rule
+  for a load and a store to one word, with the AMO accepted when its request
+  was accepted and answered DONE when its answer is given.
+
+Ordered requests and stores
+  An AMO, LR, SC or CBO is performed after every older STORE and before every
+  younger one (see Order, retry and answers). A CBO therefore acts on every
+  older store, whose data reach the home node through its WRITE_BACK or
+  WRITE_CLEAN, and on no younger store. A STORE on port 1 in the cycle of an
+  ordered request on port 0 is answered RETRY.
+
+CBO and snoop to one line
+  Their passes are serialized in the cache and the order is free. If the snoop
+  goes first, the CBO finds the state the snoop left (for example CBO.FLUSH
+  after SNP_UNIQUE finds the line absent and sends only its CMO). If the CBO
+  goes first, the snoop finds the state of the table above. A snoop that meets
+  the WRITE_CLEAN of a CBO.CLEAN in the write-back buffer takes its data (see
+  the snoop table), and the home node discards the WRITE_CLEAN if it arrives
+  after the snoop. CBO.CLEAN, CBO.FLUSH and CBO.INVAL do not lock their line.
+
+CBO and pending miss to one line
+  An ordered request is answered RETRY while the pending store miss is
+  outstanding. A CBO.ZERO, AMO or LR whose line has a load miss or a prefetch
+  outstanding waits for that fill as a STORE does, then is performed on the
+  line installed by its own READ_UNIQUE or by that fill if it granted E. Loads
+  of the line follow the rule for a load and a store to one word, with
+  CBO.ZERO taken as a store to all eight words.
+
+CBO and eviction
+  A CBO.FLUSH or CBO.INVAL whose line was evicted dirty and is still in the
+  write-back buffer sends its CMO only after that WRITE_BACK's WbAck.
+
+Two ordered requests
+  They are performed one at a time in store order. The second is answered
+  RETRY while the first is outstanding.
 
 Errors at the ports
 ===================
@@ -825,6 +1068,24 @@ Errors at the ports
        on its own port and has no other effect (below).
    * - response missing for WD_LIMIT cycles
      - answered as an error response by the watchdog (below)
+   * - AMO, LR or SC whose word is uncorrectable or poisoned
+     - ERROR. Nothing is written, an LR sets no reservation and an SC's
+       reservation is cleared. The word keeps its error, and no error record
+       is logged for it.
+   * - AMO, LR or SC whose word has a single-bit error
+     - the corrected value is the old value. An AMO or successful SC writes
+       its new word with correct check bits. After an LR or a failed SC the
+       word keeps its error. No record is logged.
+   * - error in the Data response of an AMO, LR or CBO.ZERO
+     - ERROR, nothing written, no reservation
+   * - AMO, LR, SC or CBO near a lost way
+     - ERROR in t+5, with no effect, as for a STORE
+   * - tag or state parity error in the set of an AMO, LR, SC or CBO
+     - RETRY, as for a STORE. A parity error or a lost way that appears after
+       the line was held is found by the operation's own pass, and it is
+       answered RETRY with nothing written.
+   * - CmoAck with ``error``
+     - ERROR on the CBO. Its effect on the local copy has been made.
 
 Every error event is logged as a record in the error-record queue and counted
 per class (see Registers), and raises its IRQ_STATUS cause.
@@ -896,8 +1157,10 @@ is low, every valid and ready output, ``snp_credit_o``, ``rel_valid_o`` and
 ``irq_o`` are low, and no port accepts a transfer. APB is not accessed during
 reset. Reset clears every control flop, the valid bits of all tags, every queue
 and buffer, the MSHR file, the header credit count, the retry state, the
-counters and the registers (to the reset values in the register table). The
-data banks are not cleared. Transactions in flight are abandoned, and the home
+atomic sequencer with its line lock, hold-off and reservation, the counters
+and the registers (to the reset values in the register table). The
+data banks are not cleared. Transactions in flight are abandoned (an AMO, LR, SC or
+CBO in flight is never answered and may or may not have written), and the home
 node must be reset with the cache (obligation 13). Resetting the cache alone
 while the home node keeps its state is not supported.
 
@@ -1108,22 +1371,3 @@ Index  Name (``counter_e``)   Counts
 15     CNT_PF_ISSUE           prefetch lines taken into a load lane
 16     CNT_PF_FORCED          forced prefetch cycles, used or not
 =====  =====================  ===================================================================
-
-Features not built yet
-======================
-
-The following are specified above and in the architecture description as
-intended, but are not in the design yet.
-
-- AMO, LR, SC and the CBOs. The sequencer (``mdl_amo``) exists and has a
-  unit testbench, but it is not connected in ``mdl_l1d``. Each of these
-  requests is therefore answered ERROR in t+5, has no effect, takes no part in
-  store order and leaves the retry state unchanged. Once connected, the
-  sequencer takes one at a time in store order, obtains the line in
-  M, locks it against snoops for a bounded time, computes in its own stage and
-  answers AMO and LR with the old value, and SC with 0 for success and 1 for
-  failure. CBO.CLEAN sends WRITE_CLEAN for a dirty line, CBO.FLUSH and
-  CBO.INVAL invalidate the local copy (FLUSH writing back dirty data), each
-  then sends its CMO and completes on CmoAck, and CBO.ZERO obtains the line in
-  M and writes zeros to all eight words. No CMO or WRITE_CLEAN is sent
-  meanwhile.
