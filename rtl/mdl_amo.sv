@@ -262,8 +262,8 @@ module mdl_amo
   assign hit_good = m_s3_i.hit && hit_state.valid && !hit_bad;
   assign hit_writable = hit_good && hit_state.writable;
 
-  assign needs_slot = hit_good && hit_state.dirty &&
-      ((op_q == ST_OP_CBO_CLEAN) || (op_q == ST_OP_CBO_FLUSH));
+  // CBO.INVAL writes a dirty line back like CBO.FLUSH
+  assign needs_slot = hit_good && hit_state.dirty && (op_q != ST_OP_CBO_ZERO);
   assign pass_replay = (pass_q == PASS_CBO) && needs_slot && !victim_i.wb_free;
   assign pass_fine = (pass_q == PASS_CBO) ? !hit_bad : hit_writable;
 
@@ -277,9 +277,10 @@ module mdl_amo
   end
 
   always_comb begin
-    m_act_o = '0;
-    word_o  = '0;
-    clean_d = '0;
+    m_act_o      = '0;
+    word_o       = '0;
+    word_o.wdata = code_q;
+    clean_d      = '0;
     if (s3_mine && (state_q == SEQ_S3)) begin
       word_o.way = m_s3_i.hit_way;
       case (pass_q)
@@ -292,7 +293,6 @@ module mdl_amo
           m_act_o.tag_wr  = hit_writable;
           m_act_o.tag_way = m_s3_i.hit_way;
           m_act_o.tag_val = make_tag_entry(hit_entry.tag, dirty_state);
-          word_o.wdata    = code_q;
           if (hit_writable) begin
             word_o.wr_mask = (op_q == ST_OP_CBO_ZERO) ? '1 : NUM_BANKS'(1) << bank_of(paddr_q);
           end
@@ -478,7 +478,7 @@ module mdl_amo
       SEQ_S3: begin
         if (s3_mine) begin
           pass_ok_d   = pass_fine;
-          status_d    = hit_bad ? STATUS_ERROR : STATUS_RETRY;
+          status_d    = STATUS_RETRY;
           slot_seen_d = wb_release_i.valid;
           state_d     = pass_replay ? SEQ_SLOT : SEQ_DONE;
           if (clean_d.valid) begin

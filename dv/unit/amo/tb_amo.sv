@@ -792,7 +792,7 @@ module tb_amo #(
         logic want_tag;
         logic want_release;
         logic want_replay;
-        want_read    = dirty && (cur.op inside {ST_OP_CBO_CLEAN, ST_OP_CBO_FLUSH});
+        want_read    = dirty;
         want_replay  = want_read && !victim.wb_free;
         want_tag     = (cur.op == ST_OP_CBO_CLEAN) ? want_read : present;
         want_release = present && (cur.op != ST_OP_CBO_CLEAN);
