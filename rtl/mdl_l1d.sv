@@ -3,11 +3,13 @@
 // mdl_mshr and the retry queue, fills, snoops, scrubs and repairs reach the
 // arrays only through the maintenance lane, and mdl_link carries requests and
 // responses to the home node. mdl_pf feeds prefetches into free load-lane
-// slots, and mdl_ras collects errors and owns the error registers.
+// slots, mdl_amo performs atomics and CBOs handed over by the store lanes, and
+// mdl_ras collects errors and owns the error registers.
 module mdl_l1d
   import mdl_pkg::*;
   import mdl_pf_pkg::*;
   import mdl_ras_pkg::*;
+  import mdl_amo_pkg::*;
 #(
     parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
     parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
@@ -114,11 +116,9 @@ module mdl_l1d
   id_event_t                                                      wd_release;
   id_search_t                  [NUM_CORE_LANES-1:0]               lane_id_search;
   id_event_t                                                      ack_queued;
-  // The AMO sequencer is not in the top yet, so no CMO is ever sent
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                           cmo_ready;
+  mdl_fill_pkg::link_cmo_t                                        link_cmo;
   mdl_fill_pkg::link_cmo_ack_t                                    cmo_ack;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                           wd_retire_ready;
   line_t                                                          wd_retire_line;
   logic                                                           ras_mapped;
@@ -218,13 +218,30 @@ module mdl_l1d
   logic                                                           mshr_view_error;
   logic                                                           wb_hdr_clean;
 
+  // AMO sequencer
+  amo_req_t                                                       amo_req;
+  logic                                                           amo_busy;
+  amo_resp_t                                                      amo_resp;
+  logic                                                           amo_resp_ready;
+  logic                                                           amo_done_claim;
+  m_req_t                                                         m_amo_req;
+  logic                                                           m_amo_ready;
+  m_act_t                                                         m_amo_act;
+  amo_word_t                                                      m_amo_word;
+  amo_rd_t                                                        amo_rd;
+  amo_lock_t                                                      amo_lock;
+  way_mask_t                                                      amo_busy_ways;
+  way_mask_t                                                      busy_ways;
+  line_t                                                          wb_amo_line;
+  logic                                                           wb_amo_hit;
+  wb_event_t                                                      wb_amo_clean;
+  cmo_req_t                                                       amo_cmo;
+
   logic                                                           rq_inj_error;
 
-  // Outputs for the MSHR file's early search and for the AMO sequencer, which
-  // no unit takes yet
+  // Output for the MSHR file's early search, which no unit takes yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        [NUM_CORE_LANES-1:0]               wb_lane_hit;
-  logic                                                           wb_amo_hit;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
@@ -234,67 +251,78 @@ module mdl_l1d
   mdl_pipe #(
       .NUM_SETS(NUM_SETS)
   ) u_pipe (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .ld_req_valid_i (ld_req_valid_i),
-      .ld_req_ready_o (ld_req_ready_o),
-      .ld_req_i       (ld_req_i),
-      .ld_resp_valid_o(ld_resp_valid_o),
-      .ld_resp_o      (ld_resp_o),
-      .tlb_req_valid_o(tlb_req_valid_o),
-      .tlb_req_o      (tlb_req_o),
-      .tlb_resp_i     (tlb_resp_i),
-      .st_req_valid_i (st_req_valid_i),
-      .st_req_ready_o (st_req_ready_o),
-      .st_req_i       (st_req_i),
-      .st_resp_valid_o(st_resp_valid_o),
-      .st_resp_o      (st_resp_o),
-      .rel_valid_o    (rel_valid_o),
-      .rel_line_o     (rel_line_o),
-      .tag_rd_set_o   (tag_rd_set),
-      .tag_rd_ways_i  (tag_rd_ways),
-      .plru_rd_set_o  (plru_rd_set),
-      .plru_rd_i      (plru_rd),
-      .lane_hit_o     (lane_hit),
-      .tag_wr_o       (tag_wr),
-      .bank_req_o     (bank_req),
-      .bank_watch_o   (bank_watch),
-      .bank_rdata_i   (bank_rdata),
-      .miss_req_o     (miss_req),
-      .miss_rsp_i     (miss_rsp),
-      .rq_hit_o       (rq_hit),
-      .fill_busy_i    (fill_busy),
-      .rq_inj_i       (rq_inj),
-      .rq_inj_error_i (rq_inj_error),
-      .rq_inj_ready_o (rq_inj_ready),
-      .fill_ret_i     (fill_ret),
-      .st_done_i      (st_done),
-      .st_done_ready_o(st_done_ready),
-      .pf_train_o     (pf_train),
-      .pf_valid_i     (pf_valid),
-      .pf_ready_o     (pf_ready),
-      .pf_op_i        (pf_op),
-      .pf_force_i     (pf_force),
-      .ras_data_evt_o (ras_data_evt),
-      .ras_par_evt_o  (ras_par_evt),
-      .m_fill_req_i   (m_fill_req),
-      .m_fill_ready_o (m_fill_ready),
-      .m_snp_req_i    (m_snp_req),
-      .m_snp_ready_o  (m_snp_ready),
-      .m_ras_req_i    (m_ras_req),
-      .m_ras_ready_o  (m_ras_ready),
-      .m_s3_o         (m_s3),
-      .m_fill_act_i   (m_fill_act),
-      .m_snp_act_i    (m_snp_act),
-      .m_ras_act_i    (m_ras_act),
-      .m_scrub_i      (m_scrub),
-      .m_scrub_gnt_o  (m_scrub_gnt),
-      .m_done_o       (m_done),
-      .wb_alloc_o     (wb_alloc),
-      .fb_rd_slot_o   (fb_rd_slot),
-      .fb_rd_data_i   (fb_rd_data),
-      .line_rd_o      (line_rd),
-      .perf_o         (pipe_perf)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ld_req_valid_i  (ld_req_valid_i),
+      .ld_req_ready_o  (ld_req_ready_o),
+      .ld_req_i        (ld_req_i),
+      .ld_resp_valid_o (ld_resp_valid_o),
+      .ld_resp_o       (ld_resp_o),
+      .tlb_req_valid_o (tlb_req_valid_o),
+      .tlb_req_o       (tlb_req_o),
+      .tlb_resp_i      (tlb_resp_i),
+      .st_req_valid_i  (st_req_valid_i),
+      .st_req_ready_o  (st_req_ready_o),
+      .st_req_i        (st_req_i),
+      .st_resp_valid_o (st_resp_valid_o),
+      .st_resp_o       (st_resp_o),
+      .rel_valid_o     (rel_valid_o),
+      .rel_line_o      (rel_line_o),
+      .tag_rd_set_o    (tag_rd_set),
+      .tag_rd_ways_i   (tag_rd_ways),
+      .plru_rd_set_o   (plru_rd_set),
+      .plru_rd_i       (plru_rd),
+      .lane_hit_o      (lane_hit),
+      .tag_wr_o        (tag_wr),
+      .bank_req_o      (bank_req),
+      .bank_watch_o    (bank_watch),
+      .bank_rdata_i    (bank_rdata),
+      .miss_req_o      (miss_req),
+      .miss_rsp_i      (miss_rsp),
+      .rq_hit_o        (rq_hit),
+      .fill_busy_i     (fill_busy),
+      .rq_inj_i        (rq_inj),
+      .rq_inj_error_i  (rq_inj_error),
+      .rq_inj_ready_o  (rq_inj_ready),
+      .fill_ret_i      (fill_ret),
+      .st_done_i       (st_done),
+      .st_done_ready_o (st_done_ready),
+      .amo_req_o       (amo_req),
+      .amo_busy_i      (amo_busy),
+      .amo_resp_i      (amo_resp),
+      .amo_resp_ready_o(amo_resp_ready),
+      .amo_done_claim_i(amo_done_claim),
+      .amo_wdata_i     (m_amo_word.wdata),
+      .amo_rd_o        (amo_rd),
+      .pf_train_o      (pf_train),
+      .pf_valid_i      (pf_valid),
+      .pf_ready_o      (pf_ready),
+      .pf_op_i         (pf_op),
+      .pf_force_i      (pf_force),
+      .ras_data_evt_o  (ras_data_evt),
+      .ras_par_evt_o   (ras_par_evt),
+      .m_amo_req_i     (m_amo_req),
+      .m_amo_ready_o   (m_amo_ready),
+      .m_amo_act_i     (m_amo_act),
+      .m_amo_word_i    (m_amo_word),
+      .m_fill_req_i    (m_fill_req),
+      .m_fill_ready_o  (m_fill_ready),
+      .m_snp_req_i     (m_snp_req),
+      .m_snp_ready_o   (m_snp_ready),
+      .m_ras_req_i     (m_ras_req),
+      .m_ras_ready_o   (m_ras_ready),
+      .m_s3_o          (m_s3),
+      .m_fill_act_i    (m_fill_act),
+      .m_snp_act_i     (m_snp_act),
+      .m_ras_act_i     (m_ras_act),
+      .m_scrub_i       (m_scrub),
+      .m_scrub_gnt_o   (m_scrub_gnt),
+      .m_done_o        (m_done),
+      .wb_alloc_o      (wb_alloc),
+      .fb_rd_slot_o    (fb_rd_slot),
+      .fb_rd_data_i    (fb_rd_data),
+      .line_rd_o       (line_rd),
+      .perf_o          (pipe_perf)
   );
 
   mdl_arr #(
@@ -402,7 +430,7 @@ module mdl_l1d
       .untracked_cnt_o  (untracked_cnt),
       .free_ids_o       (free_ids),
       .id_done_o        (id_done),
-      .cmo_req_i        ('0),
+      .cmo_req_i        (link_cmo),
       .cmo_ready_o      (cmo_ready),
       .cmo_ack_o        (cmo_ack),
       .wd_retire_i      (wd_retire),
@@ -464,9 +492,10 @@ module mdl_l1d
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .m_s3_i       (m_s3),
-      .busy_ways_i  (mshr_busy_ways),
+      .busy_ways_i  (busy_ways),
       .victim_o     (victim),
       .alloc_i      (wb_alloc),
+      .clean_i      (wb_amo_clean),
       .line_rd_i    (line_rd),
       .search_line_i(miss_line),
       .search_hit_o (wb_search_hit),
@@ -486,6 +515,7 @@ module mdl_l1d
       .beat_poison_o(wb_beat_poison),
       .ack_i        (wb_ack),
       .release_o    (wb_release),
+      .amo_line_i   (wb_amo_line),
       .amo_hit_o    (wb_amo_hit),
       .inj_i        (inj),
       .inj_done_o   (wb_inj_done)
@@ -511,12 +541,53 @@ module mdl_l1d
       .m_done_i    (m_done),
       .line_rd_i   (line_rd),
       .pending_o   (snp_pending),
+      .lock_i      (amo_lock),
       .wb_hit_i    (wb_snp_hit),
       .wb_slot_i   (wb_snp_slot),
       .wb_sent_i   (wb_snp_sent),
       .wb_rd_slot_o(wb_snp_rd_slot),
       .wb_rd_data_i(wb_snp_rd_data),
       .wb_mark_o   (wb_snp_mark)
+  );
+
+  // AMO, LR/SC and CBO sequencer. Victim selection skips its locked way as well as
+  // the ways that MSHR entries upgrade in place.
+  assign busy_ways = mshr_busy_ways | amo_busy_ways;
+  assign link_cmo  = mdl_fill_pkg::link_cmo_t'(amo_cmo);
+
+  mdl_amo #(
+      .NUM_SETS(NUM_SETS)
+  ) u_amo (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg),
+      .req_i          (amo_req),
+      .busy_o         (amo_busy),
+      .resp_o         (amo_resp),
+      .resp_ready_i   (amo_resp_ready),
+      .st_done_i      (st_done),
+      .st_done_ready_i(st_done_ready),
+      .done_claim_o   (amo_done_claim),
+      .m_req_o        (m_amo_req),
+      .m_ready_i      (m_amo_ready),
+      .m_s3_i         (m_s3),
+      .m_act_o        (m_amo_act),
+      .word_o         (m_amo_word),
+      .rd_i           (amo_rd),
+      .m_done_i       (m_done),
+      .m_fill_act_i   (m_fill_act),
+      .victim_i       (victim),
+      .lock_o         (amo_lock),
+      .busy_ways_o    (amo_busy_ways),
+      .rel_valid_i    (rel_valid_o),
+      .rel_line_i     (rel_line_o),
+      .wb_line_o      (wb_amo_line),
+      .wb_hit_i       (wb_amo_hit),
+      .wb_clean_o     (wb_amo_clean),
+      .wb_release_i   (wb_release),
+      .cmo_req_o      (amo_cmo),
+      .cmo_ready_i    (cmo_ready),
+      .cmo_ack_i      (cmo_ack_t'(cmo_ack))
   );
 
   // Prefetcher. Its history table sees the first beat of every data response

@@ -5,6 +5,7 @@
 module mdl_line_mover
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
+  import mdl_amo_pkg::*;
 #(
     parameter  int unsigned NUM_SETS = NUM_SETS_DEF,
     localparam int unsigned PTR_W    = $clog2(MOVE_DEPTH)
@@ -32,6 +33,10 @@ module mdl_line_mover
     input  code_t    [NUM_BANKS-1:0] fb_rd_data_i,
     output line_rd_t [NUM_BANKS-1:0] line_rd_o,
 
+    // Word access of the AMO sequencer
+    input  code_t   amo_wdata_i,
+    output amo_rd_t amo_rd_o,
+
     // Completion
     output tag_wr_t   tag_wr_o,
     output lane_hit_t plru_touch_o,
@@ -44,6 +49,10 @@ module mdl_line_mover
 
   function automatic row_t row_of(way_t way, set_t set);
     return row_t'(way) * row_t'(NUM_SETS) + row_t'(set);
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] bank_bit(logic [BANK_W-1:0] bank);
+    return NUM_BANKS'(1) << bank;
   endfunction
 
   move_t    [  MOVE_DEPTH-1:0] moves_q;
@@ -64,6 +73,8 @@ module mdl_line_mover
   logic     [   NUM_BANKS-1:0] ret_rd_q;
   rd_dest_e                    ret_dest_q;
   wb_idx_t                     ret_slot_q;
+  logic                        ret_word_q;
+  logic     [      BANK_W-1:0] ret_bank_q;
   m_done_t                     done_q;
 
   // ---------------------------------------------------------------------------
@@ -78,18 +89,21 @@ module mdl_line_mover
   logic     [   NUM_BANKS-1:0] wr_left_next;
   logic                        last;
 
-  assign head_valid   = (count_q != '0);
-  assign head         = moves_q[head_q];
-  assign rd_left      = started_q ? rd_left_q : {NUM_BANKS{head.rd_valid}};
-  assign wr_left      = started_q ? wr_left_q : {NUM_BANKS{head.wr_valid}};
+  assign head_valid = (count_q != '0);
+  assign head = moves_q[head_q];
+  assign rd_left = started_q ? rd_left_q : ({NUM_BANKS{head.rd_valid}} |
+                                            ({NUM_BANKS{head.word_rd}} & bank_bit(
+      head.word_bank
+  )));
+  assign wr_left = started_q ? wr_left_q : ({NUM_BANKS{head.wr_valid}} | head.word_wr);
 
   // A bank is written only after its read was presented
-  assign rd_want_o    = head_valid ? rd_left : '0;
-  assign wr_want_o    = head_valid ? (wr_left & ~rd_left) : '0;
+  assign rd_want_o = head_valid ? rd_left : '0;
+  assign wr_want_o = head_valid ? (wr_left & ~rd_left) : '0;
 
   assign rd_left_next = rd_left & ~rd_gnt_i;
   assign wr_left_next = wr_left & ~wr_gnt_i;
-  assign last         = head_valid && (rd_left_next == '0) && (wr_left_next == '0);
+  assign last = head_valid && (rd_left_next == '0) && (wr_left_next == '0);
 
   // ---------------------------------------------------------------------------
   // Queue
@@ -153,7 +167,7 @@ module mdl_line_mover
       acc_o[bank].bank = BANK_W'(bank);
       acc_o[bank].row = plan_wr_q[bank] ? row_of(plan_q.wr_way, plan_q.set) :
           row_of(plan_q.rd_way, plan_q.set);
-      acc_o[bank].wdata = fb_rd_data_i[bank];
+      acc_o[bank].wdata = (plan_q.word_wr != '0) ? amo_wdata_i : fb_rd_data_i[bank];
     end
   end
 
@@ -172,12 +186,15 @@ module mdl_line_mover
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      line_rd_o[bank].valid = ret_rd_q[bank];
+      line_rd_o[bank].valid = ret_rd_q[bank] && !ret_word_q;
       line_rd_o[bank].dest  = ret_dest_q;
       line_rd_o[bank].slot  = ret_slot_q;
       line_rd_o[bank].data  = bank_rdata_i[bank];
     end
   end
+
+  assign amo_rd_o.valid = ret_word_q && (ret_rd_q != '0);
+  assign amo_rd_o.data = bank_rdata_i[ret_bank_q];
 
   assign done_o = done_q;
 
@@ -187,12 +204,14 @@ module mdl_line_mover
       plan_wr_q   <= '0;
       plan_last_q <= 1'b0;
       ret_rd_q    <= '0;
+      ret_word_q  <= 1'b0;
       done_q      <= '0;
     end else begin
       plan_rd_q    <= rd_gnt_i;
       plan_wr_q    <= wr_gnt_i;
       plan_last_q  <= last;
       ret_rd_q     <= plan_rd_q;
+      ret_word_q   <= plan_q.word_rd && (plan_rd_q != '0);
       done_q.valid <= plan_last_q;
       done_q.kind  <= plan_q.kind;
       done_q.src   <= plan_q.src;
@@ -205,6 +224,7 @@ module mdl_line_mover
     end
     ret_dest_q <= plan_q.rd_dest;
     ret_slot_q <= plan_q.rd_slot;
+    ret_bank_q <= plan_q.word_bank;
   end
 
   // ---------------------------------------------------------------------------
@@ -213,8 +233,13 @@ module mdl_line_mover
 
 `ifndef SYNTHESIS
   `MDL_ASSERT(move_no_overflow, push_valid_i |-> count_q < MOVE_COUNT_W'(MOVE_DEPTH) || last)
-  `MDL_ASSERT(plan_read_wanted, plan_rd_q != '0 |-> plan_q.rd_valid)
-  `MDL_ASSERT(move_has_work, push_valid_i |-> push_i.rd_valid || push_i.wr_valid)
+  `MDL_ASSERT(plan_read_wanted, plan_rd_q != '0 |-> plan_q.rd_valid || plan_q.word_rd)
+  `MDL_ASSERT(
+      move_has_work,
+      push_valid_i |-> push_i.rd_valid || push_i.wr_valid || push_i.word_rd || (push_i.word_wr != '0))
+  `MDL_ASSERT(
+      word_move_alone,
+      push_valid_i && (push_i.word_rd || (push_i.word_wr != '0)) |-> !push_i.rd_valid && !push_i.wr_valid && !(push_i.word_rd && (push_i.word_wr != '0)))
   `MDL_ASSERT(grants_wanted, ((rd_gnt_i & ~rd_want_o) == '0) && ((wr_gnt_i & ~wr_want_o) == '0))
   `MDL_ASSERT(read_before_write, (rd_gnt_i & wr_gnt_i) == '0)
   `MDL_ASSERT_KNOWN(done_known, done_o.valid)

@@ -8,6 +8,7 @@ module mdl_pipe
   import mdl_pipe_pkg::*;
   import mdl_pf_pkg::*;
   import mdl_ras_pkg::*;
+  import mdl_amo_pkg::*;
 #(
     parameter int unsigned NUM_SETS = NUM_SETS_DEF
 ) (
@@ -60,6 +61,15 @@ module mdl_pipe
     input  st_done_t                     st_done_i,
     output logic                         st_done_ready_o,
 
+    // AMO sequencer
+    output amo_req_t  amo_req_o,
+    input  logic      amo_busy_i,
+    input  amo_resp_t amo_resp_i,
+    output logic      amo_resp_ready_o,
+    input  logic      amo_done_claim_i,
+    input  code_t     amo_wdata_i,
+    output amo_rd_t   amo_rd_o,
+
     // Prefetcher
     output pf_train_t [NUM_LD_PORTS-1:0] pf_train_o,
     input  logic                         pf_valid_i,
@@ -72,6 +82,10 @@ module mdl_pipe
     output ras_par_evt_t  [NUM_CORE_LANES-1:0] ras_par_evt_o,
 
     // Maintenance lane
+    input  m_req_t                        m_amo_req_i,
+    output logic                          m_amo_ready_o,
+    input  m_act_t                        m_amo_act_i,
+    input  amo_word_t                     m_amo_word_i,
     input  m_req_t                        m_fill_req_i,
     output logic                          m_fill_ready_o,
     input  m_req_t                        m_snp_req_i,
@@ -126,6 +140,9 @@ module mdl_pipe
   logic         [  NUM_LD_PORTS-1:0]                 ld_pf_ready;
   logic         [  NUM_ST_PORTS-1:0]                 st_rq_ready;
   logic         [  NUM_ST_PORTS-1:0]                 st_done_ready;
+  st_done_t                                          lane_done;
+  amo_req_t     [  NUM_ST_PORTS-1:0]                 st_amo_req;
+  logic         [  NUM_ST_PORTS-1:0]                 st_amo_ready;
 
   // Store order
   logic         [  NUM_ST_PORTS-1:0]                 s0_store;
@@ -276,65 +293,68 @@ module mdl_pipe
         .NUM_SETS(NUM_SETS),
         .PORT    (port)
     ) u_lane (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .req_valid_i    (st_req_valid_i[port]),
-        .req_ready_o    (st_ready[port]),
-        .req_i          (st_req_i[port]),
-        .resp_valid_o   (st_resp_valid[port]),
-        .resp_o         (st_resp_o[port]),
-        .rq_valid_i     (st_rq_valid),
-        .rq_op_i        (rq_inj_i.op),
-        .rq_error_i     (rq_inj_error_i),
-        .rq_ready_o     (st_rq_ready[port]),
-        .done_i         (st_done_i),
-        .done_ready_o   (st_done_ready[port]),
-        .tag_rd_set_o   (tag_rd_set_o[LANE]),
-        .tag_rd_ways_i  (tag_rd_ways_i[LANE]),
-        .tag_wr_i       (tag_wr_o),
-        .m_busy_valid_i (m_busy_valid),
-        .m_busy_set_i   (m_busy_set),
-        .busy_valid_o   (st_busy_valid[port]),
-        .busy_set_o     (st_busy_set[port]),
-        .rd_req_o       (rd_req[LANE]),
-        .rd_gnt_i       (rd_gnt[LANE]),
-        .rd_acc_o       (rd_acc[LANE]),
-        .wr_req_o       (wr_req[port]),
-        .wr_gnt_i       (wr_gnt[port]),
-        .wr_acc_o       (wr_acc[port]),
-        .scrub_req_o    (scrub_req[port]),
-        .scrub_gnt_i    (scrub_gnt[port]),
-        .scrub_acc_o    (scrub_acc[port]),
-        .bank_rdata_i   (bank_rdata_i),
-        .st_s4_i        (st_s4),
-        .st_s5_i        (st_s5),
-        .st_s4_o        (st_s4[port]),
-        .st_s5_o        (st_s5[port]),
-        .fill_busy_i    (fill_busy_i),
-        .miss_cand_o    (miss_cand[LANE]),
-        .miss_gnt_i     (miss_gnt[LANE]),
-        .miss_port_i    (miss_port[LANE]),
-        .miss_rsp_i     (miss_rsp_i),
-        .s0_store_o     (s0_store[port]),
-        .s0_restart_o   (s0_restart[port]),
-        .s0_retried_o   (s0_retried[port]),
-        .blocker_o      (blocker[port]),
-        .risky_s3_o     (risky_s3[port]),
-        .risky_s4_o     (risky_s4[port]),
-        .miss_s3_o      (miss_s3[port]),
-        .miss_s4_o      (miss_s4[port]),
-        .miss_block_i   (miss_block[port]),
-        .doom_i         (doom[port]),
-        .retry_pending_o(retry_pending[port]),
-        .pause_i        (pause),
-        .pend_set_o     (pend_set[port]),
-        .pend_clear_o   (pend_clear[port]),
-        .lane_hit_o     (lane_hit_o[LANE]),
-        .rq_hit_o       (rq_hit_o[LANE]),
-        .hit_evt_o      (hit_evt[LANE]),
-        .miss_evt_o     (miss_evt[LANE]),
-        .data_evt_o     (ras_data_evt_o[LANE]),
-        .par_evt_o      (ras_par_evt_o[LANE])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .req_valid_i     (st_req_valid_i[port]),
+        .req_ready_o     (st_ready[port]),
+        .req_i           (st_req_i[port]),
+        .resp_valid_o    (st_resp_valid[port]),
+        .resp_o          (st_resp_o[port]),
+        .amo_req_o       (st_amo_req[port]),
+        .amo_resp_i      (amo_resp_i),
+        .amo_resp_ready_o(st_amo_ready[port]),
+        .rq_valid_i      (st_rq_valid),
+        .rq_op_i         (rq_inj_i.op),
+        .rq_error_i      (rq_inj_error_i),
+        .rq_ready_o      (st_rq_ready[port]),
+        .done_i          (lane_done),
+        .done_ready_o    (st_done_ready[port]),
+        .tag_rd_set_o    (tag_rd_set_o[LANE]),
+        .tag_rd_ways_i   (tag_rd_ways_i[LANE]),
+        .tag_wr_i        (tag_wr_o),
+        .m_busy_valid_i  (m_busy_valid),
+        .m_busy_set_i    (m_busy_set),
+        .busy_valid_o    (st_busy_valid[port]),
+        .busy_set_o      (st_busy_set[port]),
+        .rd_req_o        (rd_req[LANE]),
+        .rd_gnt_i        (rd_gnt[LANE]),
+        .rd_acc_o        (rd_acc[LANE]),
+        .wr_req_o        (wr_req[port]),
+        .wr_gnt_i        (wr_gnt[port]),
+        .wr_acc_o        (wr_acc[port]),
+        .scrub_req_o     (scrub_req[port]),
+        .scrub_gnt_i     (scrub_gnt[port]),
+        .scrub_acc_o     (scrub_acc[port]),
+        .bank_rdata_i    (bank_rdata_i),
+        .st_s4_i         (st_s4),
+        .st_s5_i         (st_s5),
+        .st_s4_o         (st_s4[port]),
+        .st_s5_o         (st_s5[port]),
+        .fill_busy_i     (fill_busy_i),
+        .miss_cand_o     (miss_cand[LANE]),
+        .miss_gnt_i      (miss_gnt[LANE]),
+        .miss_port_i     (miss_port[LANE]),
+        .miss_rsp_i      (miss_rsp_i),
+        .s0_store_o      (s0_store[port]),
+        .s0_restart_o    (s0_restart[port]),
+        .s0_retried_o    (s0_retried[port]),
+        .blocker_o       (blocker[port]),
+        .risky_s3_o      (risky_s3[port]),
+        .risky_s4_o      (risky_s4[port]),
+        .miss_s3_o       (miss_s3[port]),
+        .miss_s4_o       (miss_s4[port]),
+        .miss_block_i    (miss_block[port]),
+        .doom_i          (doom[port]),
+        .retry_pending_o (retry_pending[port]),
+        .pause_i         (pause),
+        .pend_set_o      (pend_set[port]),
+        .pend_clear_o    (pend_clear[port]),
+        .lane_hit_o      (lane_hit_o[LANE]),
+        .rq_hit_o        (rq_hit_o[LANE]),
+        .hit_evt_o       (hit_evt[LANE]),
+        .miss_evt_o      (miss_evt[LANE]),
+        .data_evt_o      (ras_data_evt_o[LANE]),
+        .par_evt_o       (ras_par_evt_o[LANE])
     );
   end
 
@@ -352,12 +372,28 @@ module mdl_pipe
     end
   end
 
+  // The completion of a line request for the sequencer goes to the sequencer
   always_comb begin
-    st_done_ready_o = 1'b0;
+    lane_done       = st_done_i;
+    lane_done.valid = st_done_i.valid && !amo_done_claim_i;
+    st_done_ready_o = amo_done_claim_i;
     for (int port = 0; port < NUM_ST_PORTS; port++) begin
-      if (st_done_i.port == PORT_W'(port)) begin
+      if ((st_done_i.port == PORT_W'(port)) && !amo_done_claim_i) begin
         st_done_ready_o = st_done_ready[port];
       end
+    end
+  end
+
+  // At most one store lane reports to the sequencer in a cycle, since an op for it
+  // kills every younger store
+  always_comb begin
+    amo_req_o        = st_amo_req[0];
+    amo_resp_ready_o = st_amo_ready[0];
+    if (st_amo_req[1].valid) begin
+      amo_req_o = st_amo_req[1];
+    end
+    if (amo_resp_i.port == PORT_W'(1)) begin
+      amo_resp_ready_o = st_amo_ready[1];
     end
   end
 
@@ -406,11 +442,11 @@ module mdl_pipe
       end
     end
 
-    doom[0][0] = any_blocker ||
-        (!s0_retried[0] && (pending_q || ((retry_q || retry_seen) && !s0_restart[0])));
+    doom[0][0] = any_blocker || (!s0_retried[0] && (pending_q || amo_busy_i ||
+                                                    ((retry_q || retry_seen) && !s0_restart[0])));
     restart_clear[0] = s0_store[0] && s0_restart[0] && retry_q && !doom[0][0];
     doom[1][0] = any_blocker || (s0_store[0] && doom[0][0]) ||
-        (!s0_retried[1] && (pending_q ||
+        (!s0_retried[1] && (pending_q || amo_busy_i ||
                             ((retry_seen || (retry_q && !restart_clear[0])) && !s0_restart[1])));
     restart_clear[1] = s0_store[1] && s0_restart[1] && retry_q && !doom[1][0];
   end
@@ -467,6 +503,8 @@ module mdl_pipe
   ) u_mlane (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .m_amo_req_i      (m_amo_req_i),
+      .m_amo_ready_o    (m_amo_ready_o),
       .m_fill_req_i     (m_fill_req_i),
       .m_fill_ready_o   (m_fill_ready_o),
       .m_snp_req_i      (m_snp_req_i),
@@ -489,6 +527,8 @@ module mdl_pipe
       .m_fill_act_i     (m_fill_act_i),
       .m_snp_act_i      (m_snp_act_i),
       .m_ras_act_i      (m_ras_act_i),
+      .m_amo_act_i      (m_amo_act_i),
+      .m_amo_word_i     (m_amo_word_i),
       .scrub_i          (m_scrub_i),
       .scrub_req_o      (m_scrub_req),
       .scrub_gnt_i      (m_scrub_gnt_o),
@@ -521,6 +561,8 @@ module mdl_pipe
       .fb_rd_slot_o(fb_rd_slot_o),
       .fb_rd_data_i(fb_rd_data_i),
       .line_rd_o   (line_rd_o),
+      .amo_wdata_i (amo_wdata_i),
+      .amo_rd_o    (amo_rd_o),
       .tag_wr_o    (tag_wr_o[1]),
       .plru_touch_o(lane_hit_o[LANE_M]),
       .done_o      (move_done)
@@ -697,6 +739,8 @@ module mdl_pipe
   `MDL_ASSERT(rq_inj_lane, rq_inj_i.valid |-> rq_inj_i.lane <= LANE_W'(NUM_LD_PORTS))
   `MDL_ASSERT(st_done_port, st_done_i.valid |-> st_done_i.port < PORT_W'(NUM_ST_PORTS))
   `MDL_ASSERT(st_done_for_pending, st_done_i.valid |-> pending_q)
+  `MDL_ASSERT(one_amo_report, !(st_amo_req[0].valid && st_amo_req[1].valid))
+  `MDL_ASSERT(amo_report_when_idle, amo_req_o.valid && !amo_req_o.line_op |-> !amo_busy_i)
   `MDL_ASSERT(single_pending_store, $onehot0(pend_set)
               && !(pending_q && (|pend_set) && !(|pend_clear)))
   `MDL_ASSERT(restart_port0_only, st_req_valid_i[0] && st_req_valid_i[1] |-> !st_req_i[1].restart)

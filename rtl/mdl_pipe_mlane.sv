@@ -1,4 +1,4 @@
-// The maintenance lane carries snoops, fills, scrubs and repairs, one pass a
+// The maintenance lane carries AMO passes, snoops, fills, scrubs and repairs, one pass a
 // cycle. A pass reads its set's tags and PLRU in S1, compares in S2 and is
 // offered to its owner in S3, whose answer we apply from S4: a tag write, a
 // release, a write-back slot, a scrub write, and a line move handed to the line
@@ -7,6 +7,7 @@ module mdl_pipe_mlane
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
   import mdl_ras_pkg::*;
+  import mdl_amo_pkg::*;
 #(
     parameter  int unsigned NUM_SETS = NUM_SETS_DEF,
     localparam int unsigned PTR_W    = $clog2(MOVE_DEPTH)
@@ -15,6 +16,8 @@ module mdl_pipe_mlane
     input logic rst_ni,
 
     // Requests
+    input  m_req_t m_amo_req_i,
+    output logic   m_amo_ready_o,
     input  m_req_t m_fill_req_i,
     output logic   m_fill_ready_o,
     input  m_req_t m_snp_req_i,
@@ -41,10 +44,12 @@ module mdl_pipe_mlane
     output tag_wr_t                   tag_wr_o,
 
     // Owners
-    output m_s3_t  m_s3_o,
-    input  m_act_t m_fill_act_i,
-    input  m_act_t m_snp_act_i,
-    input  m_act_t m_ras_act_i,
+    output m_s3_t m_s3_o,
+    input m_act_t m_fill_act_i,
+    input m_act_t m_snp_act_i,
+    input m_act_t m_ras_act_i,
+    input m_act_t m_amo_act_i,
+    input amo_word_t m_amo_word_i,
 
     // Scrub write, asked for in S3 and made in S4
     input  ras_scrub_wr_t scrub_i,
@@ -100,10 +105,11 @@ module mdl_pipe_mlane
   // The tags travel to S4, where the owner's read way picks the victim's tag. In
   // S3 that pick would sit behind the owner's victim choice.
   typedef struct packed {
-    pass_t                     pass;
-    m_act_t                    act;
-    tag_t [NUM_WAYS-1:0]       tags;
-    ras_scrub_wr_t             scrub;
+    pass_t               pass;
+    m_act_t              act;
+    amo_word_t           word;
+    tag_t [NUM_WAYS-1:0] tags;
+    ras_scrub_wr_t       scrub;
   } s4_t;
 
   logic active_q;
@@ -119,9 +125,11 @@ module mdl_pipe_mlane
   logic [MOVE_COUNT_W+1:0] held;
   logic [MOVE_COUNT_W-1:0] done_count;
   logic                    room;
+  logic                    amo_free;
   logic                    snp_free;
   logic                    fill_free;
   logic                    ras_free;
+  logic                    amo_take;
   logic                    snp_take;
   logic                    fill_take;
   logic                    ras_take;
@@ -163,27 +171,40 @@ module mdl_pipe_mlane
       (MOVE_COUNT_W + 2)'(move_inflight_i) + (MOVE_COUNT_W + 2)'(done_count);
   assign room = active_q && (held < (MOVE_COUNT_W + 2)'(MOVE_DEPTH));
 
+  assign amo_free = set_free(set_of_line(m_amo_req_i.line), holder_valid, holder_set);
   assign snp_free = set_free(set_of_line(m_snp_req_i.line), holder_valid, holder_set);
   assign fill_free = set_free(set_of_line(m_fill_req_i.line), holder_valid, holder_set);
   assign ras_free = set_free(set_of_line(m_ras_req_i.line), holder_valid, holder_set);
 
-  // Snoops first, then fills, then the error unit's scrubs and repairs. A fill
-  // yields to an error-unit pass for its own set, because it would only replay
-  // on the bad way and could keep the repair out for good.
+  // The AMO sequencer first, since its line is locked against snoops meanwhile,
+  // then snoops, fills, and the error unit's scrubs and repairs. A fill yields to
+  // an error-unit pass for its own set, because it would only replay on the bad
+  // way and could keep the repair out for good.
   logic ras_same_set;
 
-  assign ras_same_set = m_ras_req_i.valid &&
-      (set_of_line(m_ras_req_i.line) == set_of_line(m_fill_req_i.line));
-  assign m_snp_ready_o = room && snp_free;
+  assign ras_same_set = m_ras_req_i.valid && (set_of_line(
+      m_ras_req_i.line
+  ) == set_of_line(
+      m_fill_req_i.line
+  ));
+  assign m_amo_ready_o = room && amo_free;
+  assign amo_take = m_amo_req_i.valid && m_amo_ready_o;
+  assign m_snp_ready_o = room && snp_free && !amo_take;
   assign snp_take = m_snp_req_i.valid && m_snp_ready_o;
-  assign m_fill_ready_o = room && fill_free && !snp_take && !ras_same_set;
+  assign m_fill_ready_o = room && fill_free && !amo_take && !snp_take && !ras_same_set;
   assign fill_take = m_fill_req_i.valid && m_fill_ready_o;
-  assign m_ras_ready_o = room && ras_free && !snp_take && !fill_take;
+  assign m_ras_ready_o = room && ras_free && !amo_take && !snp_take && !fill_take;
   assign ras_take = m_ras_req_i.valid && m_ras_ready_o;
 
   always_comb begin
     s1_d = '0;
-    if (snp_take) begin
+    if (amo_take) begin
+      s1_d.valid = 1'b1;
+      s1_d.kind  = m_amo_req_i.kind;
+      s1_d.src   = m_amo_req_i.src;
+      s1_d.line  = m_amo_req_i.line;
+      s1_d.set   = set_of_line(m_amo_req_i.line);
+    end else if (snp_take) begin
       s1_d.valid = 1'b1;
       s1_d.kind  = m_snp_req_i.kind;
       s1_d.src   = m_snp_req_i.src;
@@ -244,8 +265,9 @@ module mdl_pipe_mlane
   // S3: offered to the owner
   // ---------------------------------------------------------------------------
 
-  m_act_t s3_act;
-  logic   s3_scrub;
+  m_act_t    s3_act;
+  amo_word_t s3_word;
+  logic      s3_scrub;
 
   always_comb begin
     m_s3_o         = '0;
@@ -264,8 +286,16 @@ module mdl_pipe_mlane
     case (s3_q.pass.kind)
       MOP_SNOOP:             s3_act = m_snp_act_i;
       MOP_SCRUB, MOP_REPAIR: s3_act = m_ras_act_i;
+      MOP_CBO:               s3_act = m_amo_act_i;
       default:               s3_act = m_fill_act_i;
     endcase
+  end
+
+  always_comb begin
+    s3_word = '0;
+    if (s3_q.pass.valid && (s3_q.pass.kind == MOP_CBO)) begin
+      s3_word = m_amo_word_i;
+    end
   end
 
   // The scrub's bank slot is granted in the same cycle, and a pass that gets
@@ -277,6 +307,7 @@ module mdl_pipe_mlane
   always_comb begin
     s4_d.pass        = s3_q.pass;
     s4_d.act         = s3_act;
+    s4_d.word        = s3_word;
     s4_d.scrub       = scrub_i;
     s4_d.scrub.valid = s3_scrub && scrub_gnt_i && !scrub_i.skip;
     for (int way = 0; way < NUM_WAYS; way++) begin
@@ -289,6 +320,7 @@ module mdl_pipe_mlane
   // ---------------------------------------------------------------------------
 
   logic s4_apply;
+  logic s4_word;
   logic s4_move;
   logic s4_done;
   tag_t s4_rd_tag;
@@ -303,7 +335,8 @@ module mdl_pipe_mlane
   end
 
   assign s4_apply = s4_q.pass.valid && !s4_q.act.replay;
-  assign s4_move  = s4_apply && (s4_q.act.rd_line || s4_q.act.wr_line);
+  assign s4_word  = s4_q.word.rd || (s4_q.word.wr_mask != '0);
+  assign s4_move  = s4_apply && (s4_q.act.rd_line || s4_q.act.wr_line || s4_word);
   assign s4_done  = s4_apply && !s4_move;
 
   always_comb begin
@@ -337,14 +370,17 @@ module mdl_pipe_mlane
     move_o            = '0;
     move_o.set        = s4_q.pass.set;
     move_o.rd_valid   = s4_q.act.rd_line;
-    move_o.rd_way     = s4_q.act.rd_way;
+    move_o.rd_way     = s4_word ? s4_q.word.way : s4_q.act.rd_way;
     move_o.rd_dest    = s4_q.act.rd_dest;
     move_o.rd_slot    = s4_q.act.rd_slot;
     move_o.wr_valid   = s4_q.act.wr_line;
     move_o.wr_slot    = s4_q.act.wr_slot;
-    move_o.wr_way     = s4_q.act.wr_way;
+    move_o.wr_way     = s4_word ? s4_q.word.way : s4_q.act.wr_way;
     move_o.wr_tag     = s4_q.act.wr_tag;
     move_o.plru_touch = s4_q.act.plru_touch;
+    move_o.word_rd    = s4_q.word.rd;
+    move_o.word_bank  = s4_q.word.rd_bank;
+    move_o.word_wr    = s4_q.word.wr_mask;
     move_o.kind       = s4_q.pass.kind;
     move_o.src        = s4_q.pass.src;
   end
@@ -456,13 +492,16 @@ module mdl_pipe_mlane
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  `MDL_ASSERT_HANDSHAKE(amo_req_hs, m_amo_req_i.valid, m_amo_ready_o, m_amo_req_i)
   `MDL_ASSERT_HANDSHAKE(snp_req_hs, m_snp_req_i.valid, m_snp_ready_o, m_snp_req_i)
   `MDL_ASSERT_HANDSHAKE(fill_req_hs, m_fill_req_i.valid, m_fill_ready_o, m_fill_req_i)
   `MDL_ASSERT_HANDSHAKE(ras_req_hs, m_ras_req_i.valid, m_ras_ready_o, m_ras_req_i)
   `MDL_ASSERT(snp_kind, m_snp_req_i.valid |-> m_snp_req_i.kind == MOP_SNOOP)
   `MDL_ASSERT(fill_kind, m_fill_req_i.valid |-> m_fill_req_i.kind == MOP_FILL)
   `MDL_ASSERT(ras_kind, m_ras_req_i.valid |-> m_ras_req_i.kind inside {MOP_SCRUB, MOP_REPAIR})
-  `MDL_ASSERT(one_entry, $onehot0({snp_take, fill_take, ras_take}))
+  `MDL_ASSERT(amo_kind, m_amo_req_i.valid |-> m_amo_req_i.kind == MOP_CBO)
+  `MDL_ASSERT(one_entry, $onehot0({amo_take, snp_take, fill_take, ras_take}))
+  `MDL_ASSERT(word_without_line_move, s4_word |-> !s4_q.act.rd_line && !s4_q.act.wr_line)
   `MDL_ASSERT(scrub_in_scrub_pass, scrub_acc_o.en |-> s4_q.pass.kind == MOP_SCRUB)
   `MDL_ASSERT(scrub_without_move, s4_q.scrub.valid |-> !s4_move)
   `MDL_ASSERT(done_no_overflow, done_count_q <= MOVE_COUNT_W'(MOVE_DEPTH))

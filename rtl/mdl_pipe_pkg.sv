@@ -25,7 +25,6 @@ package mdl_pipe_pkg;
     logic                 translated;
     logic                 from_fill;
     logic                 fill_error;
-    logic                 unsupported;
     logic                 entry_error;
     logic [REPLAYS_W-1:0] replays;
   } lane_op_t;
@@ -73,20 +72,25 @@ package mdl_pipe_pkg;
     miss_req_t req;
   } miss_cand_t;
 
-  // A line move taken from the maintenance lane in S4
+  // A line move taken from the maintenance lane in S4. An AMO pass moves one word
+  // instead: a read of one bank, or a write of the sequencer's code word to the
+  // banks in word_wr, both in way rd_way.
   typedef struct packed {
-    set_t                set;
-    logic                rd_valid;
-    way_t                rd_way;
-    rd_dest_e            rd_dest;
-    wb_idx_t             rd_slot;
-    logic                wr_valid;
-    fb_idx_t             wr_slot;
-    way_t                wr_way;
-    tag_entry_t          wr_tag;
-    logic                plru_touch;
-    mop_kind_e           kind;
-    logic [FB_IDX_W-1:0] src;
+    set_t                 set;
+    logic                 rd_valid;
+    way_t                 rd_way;
+    rd_dest_e             rd_dest;
+    wb_idx_t              rd_slot;
+    logic                 wr_valid;
+    fb_idx_t              wr_slot;
+    way_t                 wr_way;
+    tag_entry_t           wr_tag;
+    logic                 plru_touch;
+    logic                 word_rd;
+    logic [BANK_W-1:0]    word_bank;
+    logic [NUM_BANKS-1:0] word_wr;
+    mop_kind_e            kind;
+    logic [FB_IDX_W-1:0]  src;
   } move_t;
 
   // Tag compare of one set against a physical tag

@@ -3,10 +3,14 @@
 // store reads its word in S2/S3 and writes the merged word only over a clean or
 // poisoned one. A store that cannot be performed in its pass is answered RETRY,
 // and the order logic in mdl_pipe answers every younger store RETRY with it.
+// AMO, LR, SC and CBO requests take the same order and hazards as a store but
+// write nothing here: we look the line up, ask for it as a store miss with no
+// byte enabled where the op needs it, and hand the op to the AMO sequencer in S4.
 module mdl_pipe_store_lane
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
   import mdl_ras_pkg::*;
+  import mdl_amo_pkg::*;
 #(
     parameter int unsigned NUM_SETS = NUM_SETS_DEF,
     parameter int unsigned PORT     = 0
@@ -17,12 +21,14 @@ module mdl_pipe_store_lane
     // Core port
     input  logic     req_valid_i,
     output logic     req_ready_o,
-    // The AMO operation is for the AMO sequencer, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  st_req_t  req_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic     resp_valid_o,
     output st_resp_t resp_o,
+
+    // AMO sequencer: S4 report and the answer for this port
+    output amo_req_t  amo_req_o,
+    input  amo_resp_t amo_resp_i,
+    output logic      amo_resp_ready_o,
 
     // Retry queue and completion of the pending store miss
     input  logic     rq_valid_i,
@@ -121,12 +127,13 @@ module mdl_pipe_store_lane
     return found;
   endfunction
 
+  // Every op of store order: STORE, the ops for the sequencer and their line requests
   function automatic logic is_store(lane_op_t op);
-    return (op.op.kind == OP_STORE) && !op.unsupported;
+    return op.op.kind == OP_STORE;
   endfunction
 
   function automatic logic is_rfo(lane_op_t op);
-    return (op.op.kind == OP_RFO) && !op.unsupported;
+    return op.op.kind == OP_RFO;
   endfunction
 
   function automatic logic is_partial(lane_op_t op);
@@ -134,15 +141,33 @@ module mdl_pipe_store_lane
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // An op for the AMO sequencer, and the line request of one coming back from the
+  // retry queue (a retried STORE with no byte enabled)
+  typedef struct packed {
+    logic    valid;
+    logic    line_op;
+    st_op_e  op;
+    amo_op_e amo;
+  } atom_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic needs_line(atom_t atom);
+    return atom.line_op || (atom.op == ST_OP_AMO) || (atom.op == ST_OP_LR) ||
+        (atom.op == ST_OP_CBO_ZERO);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   typedef struct packed {
     logic     valid;
     lane_op_t op;
+    atom_t    atom;
     logic     retry;
   } s1_t;
 
   typedef struct packed {
     logic                      valid;
     lane_op_t                  op;
+    atom_t                     atom;
     logic                      retry;
     logic                      granted;
     logic                      tag_written;
@@ -152,8 +177,10 @@ module mdl_pipe_store_lane
   typedef struct packed {
     logic     valid;
     lane_op_t op;
+    atom_t    atom;
     logic     retry;
     logic     perform;
+    logic     held;
     logic     miss_path;
     logic     lost;
     logic     read;
@@ -167,8 +194,10 @@ module mdl_pipe_store_lane
   typedef struct packed {
     logic                    valid;
     lane_op_t                op;
+    atom_t                   atom;
     logic                    retry;
     logic                    perform;
+    logic                    held;
     logic                    written;
     logic                    miss_sent;
     logic [PORT_W-1:0]       miss_port;
@@ -196,6 +225,7 @@ module mdl_pipe_store_lane
   logic     active_q;
   logic     rq_wait_q;
   logic     done_wait_q;
+  logic     amo_wait_q;
 
   // ---------------------------------------------------------------------------
   // S0: source select
@@ -204,32 +234,46 @@ module mdl_pipe_store_lane
   lane_op_t core_op;
   lane_op_t rq_op;
   lane_op_t s0_op;
+  atom_t    core_atom;
+  atom_t    rq_atom;
+  atom_t    s0_atom;
   logic     s0_valid;
   logic     core_take;
   logic     rq_take;
 
   always_comb begin
-    core_op             = '0;
-    core_op.op.kind     = (req_i.op == ST_OP_RFO) ? OP_RFO : OP_STORE;
-    core_op.op.port     = PORT_W'(PORT);
-    core_op.op.tag      = req_i.tag;
-    core_op.op.paddr    = req_i.paddr;
-    core_op.op.size     = SIZE_D;
-    core_op.op.data     = req_i.data;
-    core_op.op.mask     = req_i.mask;
-    core_op.translated  = 1'b1;
-    core_op.unsupported = !((req_i.op == ST_OP_STORE) || (req_i.op == ST_OP_RFO));
+    core_op            = '0;
+    core_op.op.kind    = (req_i.op == ST_OP_RFO) ? OP_RFO : OP_STORE;
+    core_op.op.port    = PORT_W'(PORT);
+    core_op.op.tag     = req_i.tag;
+    core_op.op.paddr   = req_i.paddr;
+    core_op.op.size    = SIZE_D;
+    core_op.op.data    = req_i.data;
+    core_op.op.mask    = req_i.mask;
+    core_op.translated = 1'b1;
 
-    rq_op               = '0;
-    rq_op.op            = rq_op_i;
-    rq_op.op.retried    = 1'b1;
-    rq_op.translated    = 1'b1;
-    rq_op.entry_error   = rq_error_i;
+    core_atom          = '0;
+    core_atom.valid    = !((req_i.op == ST_OP_STORE) || (req_i.op == ST_OP_RFO));
+    core_atom.op       = req_i.op;
+    core_atom.amo      = req_i.amo;
+
+    rq_op              = '0;
+    rq_op.op           = rq_op_i;
+    rq_op.op.retried   = 1'b1;
+    rq_op.translated   = 1'b1;
+    rq_op.entry_error  = rq_error_i;
+
+    // While the sequencer waits for its line, the only store-lane op in the retry
+    // queue is its line request, so an entry that failed parity is taken for it
+    rq_atom            = '0;
+    rq_atom.valid      = (rq_op_i.mask == '0) || rq_error_i;
+    rq_atom.line_op    = (rq_op_i.mask == '0) || rq_error_i;
+    rq_atom.op         = ST_OP_STORE;
   end
 
   // The retry queue yields to a store the port has already taken, and the port
   // then pauses for a cycle, since its ready must come from flops
-  assign req_ready_o = active_q && !rq_wait_q && !done_wait_q && !pause_i;
+  assign req_ready_o = active_q && !rq_wait_q && !done_wait_q && !amo_wait_q && !pause_i;
   assign core_take = req_valid_i && req_ready_o;
 
   assign rq_ready_o = active_q && !core_take;
@@ -237,6 +281,7 @@ module mdl_pipe_store_lane
   assign rq_take = rq_valid_i && rq_ready_o;
   assign s0_valid = rq_take || core_take;
   assign s0_op = rq_take ? rq_op : core_op;
+  assign s0_atom = rq_take ? rq_atom : core_atom;
 
   assign s0_store_o = s0_valid && is_store(s0_op);
   assign s0_restart_o = core_take && req_i.restart;
@@ -257,6 +302,7 @@ module mdl_pipe_store_lane
   always_comb begin
     s1_d.valid = s0_valid;
     s1_d.op    = s0_op;
+    s1_d.atom  = s0_atom;
     s1_d.retry = is_store(s0_op) && doom_i[0];
   end
 
@@ -280,15 +326,16 @@ module mdl_pipe_store_lane
     end
   end
 
-  assign rd_req_o.valid = s1_live && is_partial(s1_q.op);
+  assign rd_req_o.valid = s1_live && !s1_q.atom.valid && is_partial(s1_q.op);
   assign rd_req_o.bank = bank_of(s1_q.op.op.paddr);
   assign rd_req_o.aged = 1'b0;
 
-  assign s1_fail = s1_live && (s1_m_conflict || (is_partial(s1_q.op) && !rd_gnt_i));
+  assign s1_fail = s1_live && (s1_m_conflict || (rd_req_o.valid && !rd_gnt_i));
 
   always_comb begin
     s2_d.valid       = s1_q.valid;
     s2_d.op          = s1_q.op;
+    s2_d.atom        = s1_q.atom;
     s2_d.retry       = s1_q.retry || (is_store(s1_q.op) && (s1_fail || doom_i[1]));
     s2_d.granted     = rd_gnt_i;
     s2_d.tag_written = tag_write_hits(tag_wr_i, s1_set);
@@ -308,6 +355,7 @@ module mdl_pipe_store_lane
   logic      s2_fail;
   logic      s2_miss_path;
   logic      s2_rfo_miss;
+  logic      s2_atom;
   set_t      s2_set;
 
   // A store near a lost way is answered ERROR and neither written nor sent,
@@ -320,29 +368,35 @@ module mdl_pipe_store_lane
   assign s2_lost_ways = lost_near(s2_q.ways, tag_of(s2_q.op.op.paddr));
   assign s2_lost = !s2_cmp.parity_error && (s2_lost_ways != '0);
   assign s2_fail = s2_live && s2_cmp.parity_error;
-  assign s2_miss_path = s2_live && !s2_cmp.parity_error && !s2_lost && !s2_writable;
+  assign s2_atom = s2_live && s2_q.atom.valid;
+  assign s2_miss_path = s2_live && !s2_cmp.parity_error && !s2_lost && !s2_writable &&
+      (!s2_q.atom.valid || needs_line(
+      s2_q.atom
+  ));
   assign s2_rfo_miss = s2_lookup && !s2_live && !s2_cmp.parity_error && !s2_lost && !s2_writable;
 
   always_comb begin
     rd_acc_o = '0;
-    rd_acc_o.en = s2_live && !s2_cmp.parity_error && s2_writable && is_partial(s2_q.op) &&
-        s2_q.granted;
+    rd_acc_o.en = s2_live && !s2_q.atom.valid && !s2_cmp.parity_error && s2_writable &&
+        is_partial(s2_q.op) && s2_q.granted;
     rd_acc_o.bank = bank_of(s2_q.op.op.paddr);
     rd_acc_o.row = row_of(s2_cmp.way, s2_set);
   end
 
   always_comb begin
-    s3_d.valid       = s2_q.valid;
-    s3_d.op          = s2_q.op;
-    s3_d.retry       = s2_q.retry || (is_store(s2_q.op) && (s2_fail || doom_i[2]));
-    s3_d.perform     = s2_live && !s2_cmp.parity_error && !s2_lost && s2_writable;
-    s3_d.miss_path   = s2_miss_path || s2_rfo_miss;
-    s3_d.lost        = s2_live && s2_lost;
-    s3_d.read        = rd_acc_o.en;
-    s3_d.hit         = s2_cmp.hit;
-    s3_d.hit_way     = s2_cmp.way;
-    s3_d.hit_dirty   = s2_cmp.state.dirty;
-    s3_d.row         = rd_acc_o.row;
+    s3_d.valid = s2_q.valid;
+    s3_d.op = s2_q.op;
+    s3_d.atom = s2_q.atom;
+    s3_d.retry = s2_q.retry || (is_store(s2_q.op) && (s2_fail || doom_i[2]));
+    s3_d.perform = s2_live && !s2_q.atom.valid && !s2_cmp.parity_error && !s2_lost && s2_writable;
+    s3_d.held = s2_atom && !s2_cmp.parity_error && !s2_lost && s2_writable;
+    s3_d.miss_path = s2_miss_path || s2_rfo_miss;
+    s3_d.lost = s2_live && s2_lost;
+    s3_d.read = rd_acc_o.en;
+    s3_d.hit = s2_cmp.hit;
+    s3_d.hit_way = s2_cmp.way;
+    s3_d.hit_dirty = s2_cmp.state.dirty;
+    s3_d.row = rd_acc_o.row;
     s3_d.tag_written = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
   end
 
@@ -392,17 +446,22 @@ module mdl_pipe_store_lane
     miss_cand_o.req.upgrade     = s3_q.hit;
     miss_cand_o.req.upgrade_way = s3_q.hit_way;
     miss_cand_o.req.op          = s3_q.op.op;
+    if (s3_q.atom.valid) begin
+      miss_cand_o.req.op.mask = '0;
+    end
   end
 
   assign s3_fail = s3_live && ((s3_q.perform && !wr_gnt_i) ||
                                (s3_q.miss_path && (s3_blocked || !miss_gnt_i)));
-  assign miss_evt_o = s3_offer && miss_gnt_i && is_store(s3_q.op);
+  assign miss_evt_o = s3_offer && miss_gnt_i && is_store(s3_q.op) && !s3_q.atom.valid;
 
   always_comb begin
     s4_d.valid     = s3_q.valid;
     s4_d.op        = s3_q.op;
+    s4_d.atom      = s3_q.atom;
     s4_d.retry     = s3_q.retry || (is_store(s3_q.op) && (s3_fail || doom_i[3]));
     s4_d.perform   = s3_q.perform;
+    s4_d.held      = s3_q.held;
     s4_d.written   = s3_q.perform && wr_gnt_i;
     s4_d.miss_sent = s3_offer && miss_gnt_i;
     s4_d.miss_port = miss_port_i;
@@ -434,6 +493,8 @@ module mdl_pipe_store_lane
   logic      s4_fail;
   logic      s4_write;
   logic      s4_pending;
+  logic      s4_atom_live;
+  logic      s4_line_held;
   miss_act_e s4_act;
   logic      s4_respond;
   status_e   s4_status;
@@ -488,6 +549,27 @@ module mdl_pipe_store_lane
   assign s4_write = s4_live && s4_q.written && !s4_fail && !doom_i[4];
   assign s4_pending = s4_live && s4_q.miss_sent && !s4_fail;
 
+  // The sequencer takes every op for it that the lane does not answer here
+  assign s4_atom_live = s4_live && s4_q.atom.valid && !s4_fail && !doom_i[4] && !s4_q.lost;
+  assign s4_line_held = s4_atom_live && s4_q.atom.line_op && s4_q.held;
+
+  always_comb begin
+    amo_req_o         = '0;
+    amo_req_o.valid   = s4_q.valid && s4_q.atom.valid && (s4_q.atom.line_op || s4_atom_live);
+    amo_req_o.line_op = s4_q.atom.line_op;
+    amo_req_o.op      = s4_q.atom.op;
+    amo_req_o.amo     = s4_q.atom.amo;
+    amo_req_o.port    = PORT_W'(PORT);
+    amo_req_o.tag     = s4_q.op.op.tag;
+    amo_req_o.paddr   = s4_q.op.op.paddr;
+    amo_req_o.data    = s4_q.op.op.data;
+    amo_req_o.mask    = s4_q.op.op.mask;
+    amo_req_o.held    = s4_atom_live && s4_q.held;
+    amo_req_o.way     = s4_q.hit_way;
+    amo_req_o.pending = s4_atom_live && s4_q.miss_sent;
+    amo_req_o.failed  = !s4_atom_live;
+  end
+
   always_comb begin
     wr_acc_o       = '0;
     wr_acc_o.en    = s4_write;
@@ -501,7 +583,7 @@ module mdl_pipe_store_lane
     s4_respond = 1'b0;
     s4_status  = STATUS_DONE;
     if (s4_q.valid) begin
-      if (s4_q.op.unsupported || s4_q.op.entry_error) begin
+      if (s4_q.op.entry_error) begin
         s4_respond = 1'b1;
         s4_status  = STATUS_ERROR;
       end else if (is_rfo(s4_q.op)) begin
@@ -518,11 +600,13 @@ module mdl_pipe_store_lane
     end
   end
 
-  assign pend_set_o   = s4_pending && !doom_i[4];
+  assign pend_set_o = s4_pending && !doom_i[4];
   // A retried store leaves its old pending state, whether answered or pending again
-  assign pend_clear_o = (s4_respond || s4_pending) && is_store(s4_q.op) && s4_q.op.op.retried;
-  assign rq_hit_o     = s4_respond && s4_q.op.op.retried;
-  assign hit_evt_o    = s4_write;
+  assign pend_clear_o = (s4_respond || s4_pending || s4_line_held) && is_store(
+      s4_q.op
+  ) && s4_q.op.op.retried;
+  assign rq_hit_o = (s4_respond || s4_line_held) && s4_q.op.op.retried;
+  assign hit_evt_o = s4_write;
 
   always_comb begin
     lane_hit_o           = '0;
@@ -634,10 +718,11 @@ module mdl_pipe_store_lane
   // Store order
   // ---------------------------------------------------------------------------
 
-  assign blocker_o[0] = s1_fail;
-  assign blocker_o[1] = s2_fail || s2_miss_path;
-  assign blocker_o[2] = s3_fail || (s3_live && s3_q.miss_path);
-  assign blocker_o[3] = s4_fail || (s4_live && s4_q.miss_sent);
+  // An op for the sequencer kills every younger store, as a miss does
+  assign blocker_o[0] = s1_fail || (s1_live && s1_q.atom.valid);
+  assign blocker_o[1] = s2_fail || s2_miss_path || s2_atom;
+  assign blocker_o[2] = s3_fail || (s3_live && (s3_q.miss_path || s3_q.atom.valid));
+  assign blocker_o[3] = s4_fail || (s4_live && (s4_q.miss_sent || s4_q.atom.valid));
 
   // Older stores that may still fail after a younger miss was sent
   assign risky_s3_o = s3_live && (s3_q.miss_path || (s3_q.perform && is_partial(s3_q.op)));
@@ -659,7 +744,11 @@ module mdl_pipe_store_lane
   // S5: response, or the completion of the pending store miss
   // ---------------------------------------------------------------------------
 
+  logic amo_valid;
+
   assign done_ready_o = active_q && !s4_q.valid;
+  assign amo_valid = amo_resp_i.valid && (amo_resp_i.port == PORT_W'(PORT));
+  assign amo_resp_ready_o = done_ready_o && !done_valid;
 
   always_comb begin
     resp_valid_d = 1'b0;
@@ -672,6 +761,11 @@ module mdl_pipe_store_lane
       resp_valid_d  = 1'b1;
       resp_d.tag    = done_i.tag;
       resp_d.status = done_i.status;
+    end else if (amo_valid && amo_resp_ready_o) begin
+      resp_valid_d  = 1'b1;
+      resp_d.tag    = amo_resp_i.tag;
+      resp_d.status = amo_resp_i.status;
+      resp_d.data   = amo_resp_i.data;
     end
   end
 
@@ -687,6 +781,7 @@ module mdl_pipe_store_lane
       active_q      <= 1'b0;
       rq_wait_q     <= 1'b0;
       done_wait_q   <= 1'b0;
+      amo_wait_q    <= 1'b0;
       s1_q          <= '0;
       s2_q          <= '0;
       s3_q          <= '0;
@@ -702,6 +797,7 @@ module mdl_pipe_store_lane
       active_q      <= 1'b1;
       rq_wait_q     <= rq_valid_i && !rq_ready_o;
       done_wait_q   <= done_valid && !done_ready_o;
+      amo_wait_q    <= amo_valid && !amo_resp_ready_o;
       s1_q          <= s1_d;
       s2_q          <= s2_d;
       s3_q          <= s3_d;
@@ -728,9 +824,14 @@ module mdl_pipe_store_lane
   `MDL_ASSERT(miss_rsp_valid, s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].valid)
   `MDL_ASSERT(store_not_dropped, s4_live && s4_q.miss_sent |-> s4_act != MISS_DROPPED)
   // A live store in S4 either writes, fails or waits for its miss
-  `MDL_ASSERT(store_has_outcome,
-              s4_live && !doom_i[4] |-> s4_write || s4_fail || s4_pending || s4_q.lost)
+  `MDL_ASSERT(
+      store_has_outcome,
+      s4_live && !doom_i[4] |-> s4_write || s4_fail || s4_pending || s4_q.lost || s4_atom_live)
   `MDL_ASSERT(lost_store_idle, s4_q.lost |-> !s4_q.perform && !s4_q.miss_sent)
+  `MDL_ASSERT(atom_never_written, s4_q.atom.valid |-> !s4_q.perform && !s4_q.written)
+  `MDL_ASSERT(atom_line_found, s4_atom_live && needs_line(s4_q.atom
+                               ) |-> s4_q.held != s4_q.miss_sent)
+  `MDL_ASSERT(answer_once, !(amo_valid && amo_resp_ready_o && (s4_respond || done_valid)))
   `MDL_ASSERT(write_reserved, wr_acc_o.en |-> s4_q.written)
   `MDL_ASSERT(scrub_word_correctable, scrub_hold_q.valid |-> $past(s4_ce))
   `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)

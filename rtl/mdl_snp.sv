@@ -6,6 +6,7 @@
 module mdl_snp
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
+  import mdl_amo_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -32,6 +33,9 @@ module mdl_snp
     input  m_done_t                  m_done_i,
     input  line_rd_t [NUM_BANKS-1:0] line_rd_i,
     output logic                     pending_o,
+
+    // Line locked by the AMO sequencer
+    input amo_lock_t lock_i,
 
     // Write-back buffer
     input  logic                           wb_hit_i,
@@ -146,10 +150,12 @@ module mdl_snp
   assign req_fire = req_valid_q && m_ready_i;
   assign req_load = !req_valid_q || req_fire;
 
+  // A snoop to the locked line stays queued until the lock ends
   always_comb begin
     for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
       req_candidates[entry] = queued[entry] && (block_q[entry] == '0) && !parity_wait_q[entry] &&
-        !(req_valid_q && (req_idx_q == entry_idx_t'(entry)));
+        !(req_valid_q && (req_idx_q == entry_idx_t'(entry))) &&
+        !(lock_i.valid && (snoop_q[entry].line == lock_i.line));
     end
   end
 
@@ -200,6 +206,7 @@ module mdl_snp
   logic        mark_buffer;
   logic        change_state;
   logic        set_parity_bad;
+  logic        s3_locked;
   logic        s3_replay;
 
   assign s3_mine        = m_s3_i.valid && (m_s3_i.kind == MOP_SNOOP);
@@ -208,7 +215,9 @@ module mdl_snp
 
   // A set with a bad tag or state is left alone until the error unit has repaired it
   assign set_parity_bad = (tag_parity_bad(m_s3_i.ways) | state_parity_bad(m_s3_i.ways)) != '0;
-  assign s3_replay      = s3_mine && set_parity_bad;
+  // A pass that entered before its line was locked goes back to the queue
+  assign s3_locked      = s3_mine && lock_i.valid && (m_s3_i.line == lock_i.line);
+  assign s3_replay      = s3_mine && (set_parity_bad || s3_locked);
 
   // Way numbers 12 to 15 select nothing
   always_comb begin
@@ -235,7 +244,7 @@ module mdl_snp
   // store has dirtied the line again.
   assign take_array = !set_parity_bad && !take_lost && m_s3_i.hit && hit_state.dirty;
   assign take_buffer = !set_parity_bad && !take_lost && !take_array && wb_hit_i;
-  assign mark_buffer = s3_mine && !set_parity_bad && wb_hit_i;
+  assign mark_buffer = s3_mine && !s3_replay && wb_hit_i;
 
   // SnpUnique drops any copy, SnpShared turns E or M into clean S
   assign change_state = !set_parity_bad && m_s3_i.hit &&
@@ -286,7 +295,7 @@ module mdl_snp
 
   always_comb begin
     parity_hold_d = parity_hold_q;
-    if (s3_replay) begin
+    if (s3_replay && !s3_locked) begin
       parity_hold_d = '1;
     end else if (parity_hold_q != '0) begin
       parity_hold_d = parity_hold_q - 1'b1;
@@ -294,7 +303,7 @@ module mdl_snp
     for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
       repaired[entry] = repair_s3 && (m_s3_i.set == parity_set_q[entry]);
       parity_wait_d[entry] = parity_wait_q[entry] && (parity_hold_q != '0) && !repaired[entry];
-      if (s3_replay && (s3_idx == entry_idx_t'(entry))) begin
+      if (s3_replay && !s3_locked && (s3_idx == entry_idx_t'(entry))) begin
         parity_wait_d[entry] = 1'b1;
       end
     end
@@ -308,7 +317,7 @@ module mdl_snp
     end else begin
       parity_wait_q <= parity_wait_d;
       parity_hold_q <= parity_hold_d;
-      if (s3_replay) begin
+      if (s3_replay && !s3_locked) begin
         parity_set_q[s3_idx] <= m_s3_i.set;
       end
     end
@@ -620,7 +629,9 @@ module mdl_snp
   `MDL_COVER(snoop_takes_unsent_writeback, wb_mark_o.valid && !wb_sent_i)
   `MDL_COVER(snoop_takes_sent_writeback, wb_mark_o.valid && wb_sent_i)
   `MDL_COVER(snoop_near_lost_way, s3_mine && take_lost)
-  `MDL_COVER(snoop_replays_on_parity, s3_replay)
+  `MDL_COVER(snoop_replays_on_parity, s3_replay && !s3_locked)
+  `MDL_COVER(snoop_replays_on_lock, s3_locked)
+  `MDL_COVER(snoop_waits_for_lock, lock_i.valid && ((queued & ~req_candidates) != '0))
   `MDL_COVER(snoop_near_lost_way_present, s3_mine && take_lost && (m_s3_i.hit || wb_hit_i))
   `MDL_COVER(snoop_in_array_and_buffer, s3_mine && m_s3_i.hit && wb_hit_i)
   `MDL_COVER(parity_wait_ended_by_repair, (parity_wait_q & repaired) != '0)
