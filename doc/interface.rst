@@ -258,6 +258,11 @@ LR reads its word like an AMO that writes nothing. It obtains the line in E or
 M (with READ_UNIQUE if needed), answers DONE with the value, sign-extended for
 a 32-bit word, and sets the *reservation* on its 64-byte line.
 
+An AMO, LR or CBO.ZERO that fetches its line installs it in M, like a STORE
+miss. After an LR that fetched its line and wrote nothing, the line is therefore
+dirty, and a snoop (SNP_SHARED or SNP_UNIQUE) or an eviction returns its
+unchanged data. An LR that finds its line in E leaves it in E.
+
 SC writes ``src`` to its word like an AMO SWAP, but only when it succeeds. It
 succeeds when the reservation is set, its line is the SC's line and the line
 is held in E or M at the SC's pass. It is then answered DONE with ``data`` 0.
