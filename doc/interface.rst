@@ -568,6 +568,13 @@ CBO.CLEAN is buffered, and the data then come from the buffer. A snoop to a
 line locked by an AMO, LR, SC or CBO.ZERO waits for the lock (see The line
 lock).
 
+A snoop's last response flit is sent within 40 cycles of the later of its
+acceptance and the end of the lock on its line, provided that no older snoop
+is still queued in the cache, no fill, write-back or CBO of this cache is in
+progress and ``srsp_ready_i`` stays high. The figure includes reading a dirty
+line. Under other traffic a snoop waits for the snoops ahead of it and for
+maintenance-lane room, and no bound is given.
+
 Home node obligations
 =====================
 
@@ -1073,10 +1080,12 @@ Errors at the ports
        on its own port and has no other effect (below).
    * - response missing for WD_LIMIT cycles
      - answered as an error response by the watchdog (below)
-   * - AMO, LR or SC whose word is uncorrectable or poisoned
-     - ERROR. Nothing is written, an LR sets no reservation and an SC's
+   * - AMO, LR, or SC whose reservation holds, with an uncorrectable or
+       poisoned word
+     - ERROR. Nothing is written, an LR sets no reservation and the SC's
        reservation is cleared. The word keeps its error, and no error record
-       is logged for it.
+       is logged for it. An SC that fails reads no word and is answered DONE
+       with ``data`` 1 whatever its word holds.
    * - AMO, LR or SC whose word has a single-bit error
      - the corrected value is the old value. An AMO or successful SC writes
        its new word with correct check bits. After an LR or a failed SC the
