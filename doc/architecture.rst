@@ -40,8 +40,16 @@ Block diagram
          |mdl_rq|  +->| mdl_link: request  |     |       | mdl_pf  |
          |retry |     | and response, IDs  |     |       | prefetch|
          +------+     +---------+----------+     |       +---------+
-                                |                |
+                                |                |       +---------+
+                                |                |       | mdl_amo |
+                                |                |       | atomics,|
+                                |                |       | CBOs    |
+                                |                |       +---------+
                        request / response   snoop / snoop response
+
+``mdl_amo`` sits beside the store lanes and the M lane: the lanes hand it
+their atomic and cache-block requests, it runs its passes through the M lane,
+and it sends its CMOs through ``mdl_link`` and locks its line in ``mdl_snp``.
 
 Key figures
 ===========
@@ -81,20 +89,21 @@ Unit            Role
 ``mdl_pf``      IP-stride prefetcher, prefetch queue, prefetch history table
 ``mdl_ras``     error records, scrub and repair passes, lost ways, watchdog, error
                 counters and interrupt causes
+``mdl_amo``     AMO, LR/SC and CBO sequencer, reservation, line lock and LR
+                hold-off
 ``mdl_csr``     APB4 registers, counters, interrupt
 ==============  =====================================================================
 
-The AMO and CBO sequencer (``mdl_amo``) is written but not yet part of the
-top, so AMOs, LR, SC and CBOs are answered ERROR. The shared types live in
-``mdl_pkg``. The SECDED encoder and decoder, the FIFO, the round-robin arbiter
-and the RAM wrapper are common modules.
+The shared types live in ``mdl_pkg``, and the sequencer's own in
+``mdl_amo_pkg``. The SECDED encoder and decoder, the FIFO, the round-robin
+arbiter and the RAM wrapper are common modules.
 
 Pipeline
 ========
 
 Each load lane serves one load port. The two store lanes serve the two store
-ports, port 0 being the older in a cycle. The M lane carries fills and snoops,
-one operation per cycle.
+ports, port 0 being the older in a cycle. The M lane carries fills, snoops,
+scrubs, repairs and the AMO sequencer's passes, one operation per cycle.
 
 =====  =====  ======================================================================
 Stage  Cycle  Work
@@ -177,6 +186,11 @@ write takes effect.
 7. Stores are performed in acceptance order. The retry state of the interface
    specification keeps a younger store from being performed before an older
    store that was answered RETRY.
+8. An AMO, LR, SC or CBO holds its set against the M lane from S1 to S4 like a
+   store, and a held op's lock starts at the edge after its S4. An M-lane pass
+   that enters S1 in that S4 cycle reaches S3 under the lock: a snoop replays
+   to its queue, and a fill's victim choice skips the locked way. An op for
+   the sequencer kills every younger store in S0 to S4, as a store miss does.
 
 Rules 3, 5 and 6 were settled with the pipeline model, which shows a
 counterexample for each weaker timing (see Protocol models).
@@ -269,8 +283,8 @@ CompAck leaves after the pass and after every merged load was returned.
 M lane
 ------
 
-Snoops enter the M lane ahead of fills, and fills ahead of the error unit's
-scrubs and repairs, except that a fill waits while the error unit asks for its
+AMO passes enter the M lane first, then snoops, then fills, and fills ahead of
+the error unit's scrubs and repairs, except that a fill waits while the error unit asks for its
 own set (see Errors). In S3 the lane offers ``m_s3`` (line,
 set, hit way, the 12 tag entries and the PLRU bits) to the owner of the
 operation, which answers ``m_act`` combinationally. From S4 the lane applies
@@ -305,6 +319,57 @@ poison on uncorrectable words. A line found only in the write-back buffer
 is answered from there. The queue tells the fill unit when a snoop to the
 fill's line is still waiting, and the fill then replays.
 
+AMO sequencer
+-------------
+
+The store lanes carry AMO, LR, SC and CBO requests through S0 to S4 with the
+order, set exclusion and parity checks of a store, but these ops never take a
+bank slot or write. A hit in E or M in S2 makes the op *held*. An AMO, LR or
+CBO.ZERO that is not held sends a store miss with no byte enabled, which the
+MSHR file keeps as the pending store miss in every miss mode. An SC and the
+other CBOs never miss. In S4 the lane reports the op on ``amo_req`` unless it
+answers the op itself (RETRY, or ERROR near a lost way). The op is a blocker
+in every stage, and while the sequencer is busy the S0 doom in ``mdl_pipe``
+kills new stores as the pending store does, so one op runs at a time in store
+order.
+
+The line comes back in one of two ways. A tracked fill completes the request
+on ``st_done``, which the sequencer claims (``done_claim``) while it waits. A
+request that went to the retry queue comes back as a retried STORE with mask 0
+on its own store lane, which reports only how the pass ended: held, pending
+again, or answered by the lane.
+
+With the line held, we lock it and run at most two M-lane passes of kind
+``MOP_CBO``. The read pass moves one code word through the line mover into the
+sequencer, and the write pass writes the tag as M and the new code word to one
+bank, or zeros to all eight for CBO.ZERO. In between, decode, the ALU
+(``mdl_amo_alu``) and encode take a register stage each, because an AMO's
+read-operate-write is about 4.3 ns. A word move is a line move with
+``word_rd`` or ``word_wr`` set, and the mover takes its write data from the
+sequencer, which holds it until the pass is done. CBO.CLEAN, CBO.FLUSH and
+CBO.INVAL take one pass, which moves a dirty line into a write-back slot
+(marked WRITE_CLEAN for CBO.CLEAN) and rewrites or clears the tag. They then
+wait until ``mdl_wb`` no longer holds the line, send the CMO through
+``mdl_link`` and wait for the CmoAck.
+
+The lock keeps ``mdl_snp`` from offering a snoop to the line, and a snoop pass
+that entered before the lock replays in S3 back to its queue. ``busy_ways``
+joins the MSHR file's upgrade ways in victim selection, so the locked way is
+never evicted. The lock starts at the edge after the S4 report of a held op,
+or in the S3 of the fill pass that installs the line writable, and ends when
+the write pass is done. After an LR it stays on for LR_HOLDOFF cycles, and a
+new op ends it. The reservation is one line register, cleared by every line
+release, every LR or SC taken, and reset.
+
+AMO passes enter the M lane ahead of snoops, fills and the error unit. A locked
+line holds its snoops, so its passes must not wait behind snoop and fill
+traffic. A pass still waits for its set to be free of other passes, line moves
+and stores, and for room in the line mover. Each of these is bounded: at most
+eight moves wait, and the stores that are killed meanwhile hold only S0. The
+lock bound of the interface specification (128 cycles) covers both passes
+with the line mover full ahead of each, but it is argued from these limits
+and not proven.
+
 Events and registers
 --------------------
 
@@ -316,8 +381,8 @@ LR hold-off, watchdog limit).
 Miss handling and the four policies
 ===================================
 
-A miss is a demand (load or STORE) or prefetch-class (RFO, and the prefetch
-queue once it exists). In S3 it searches the MSHR file, the ID table and the
+A miss is a demand (load, STORE, or the line request of an AMO, LR or
+CBO.ZERO) or prefetch-class (RFO, and the prefetch queue once it exists). In S3 it searches the MSHR file, the ID table and the
 write-back buffer. Up to three misses are decided a cycle and misses to one new
 line in a cycle share an entry. A load merges into a live entry for its line,
 up to eight loads. A demand that merges into a prefetch entry makes it a demand
@@ -550,9 +615,9 @@ Reset
 =====
 
 One active-low asynchronous reset clears every control flop, the valid bits of
-all tags, every queue and buffer, the MSHR file, the ID table, the credits and
-the registers. Data banks are not cleared. No port accepts a transfer while
-reset is asserted.
+all tags, every queue and buffer, the MSHR file, the ID table, the credits, the
+AMO sequencer with its lock and reservation, and the registers. Data banks are
+not cleared. No port accepts a transfer while reset is asserted.
 
 Protocol models
 ===============
@@ -774,6 +839,26 @@ from it as follows.
        waits in the retry queue for that read's ID and sends nothing.
      - A second read for the line would break the one-read-per-line rule,
        and the fill of the untracked read usually serves the retry as a hit.
+   * - CBO.INVAL writes a dirty line back before it invalidates, as
+       CBO.FLUSH does, and sends MAKE_INV.
+     - The block is coherent, so discarding dirty data gains nothing, and a
+       discard would leave memory with a value no reference model can
+       predict. The RISC-V CMO extension allows CBO.INVAL to act as a flush.
+   * - An AMO, LR or CBO.ZERO asks for its line as a STORE miss with no byte
+       enabled and becomes the pending store miss.
+     - The store miss already works in every miss mode, with reclaim,
+       adoption, the S-grant upgrade and the retry queue, so no new miss
+       type is needed.
+   * - AMO passes enter the M lane ahead of snoops.
+     - Snoops to the locked line wait for those passes, so the lock's length
+       must not depend on snoop traffic.
+   * - An AMO or LR that finds its line in E works on it in E, and an LR
+       leaves it there. Only the write pass makes the line M.
+     - Asking for M first would cost a pass or a request for nothing.
+   * - A parity error or lost way that the sequencer's own pass finds is
+       answered RETRY.
+     - The resend meets the error in the store lane, which reports it to the
+       error unit and answers RETRY or ERROR as for a store.
    * - An entry whose header is in the issue register is not reclaimed.
      - Its ID is known only at the handshake, so a reclaim in that cycle
        could lose the request that is being sent.
