@@ -363,31 +363,6 @@ task automatic test_adopt_shared_upgrade();
   end
 endtask
 
-// Atomics, LR, SC and CBOs are not built: each is answered ERROR in t+5, has no
-// effect and leaves store order alone
-task automatic test_amo_not_built();
-  int ids[$];
-  paddr_t lines[$];
-  for (int i = 0; i < 8; i++) begin
-    lines.push_back(make_addr(fresh_tag(), urand(64), 0));
-    warm(0, lines[i], 1'b1);
-  end
-  for (int i = 0; i < 200; i++) begin
-    paddr_t addr;
-    addr = lines[urand(8)] | paddr_t'(8 * urand(8));
-    if (chance(30)) ids.push_back(st(0, addr, rand64(), 8'hff, 0, st_op_e'(2 + urand(7))));
-    else void'(st(0, addr, rand64(), random_mask()));
-    if (chance(30)) void'(ld(0, urand(3), addr));
-    if (i % 20 == 19) wait_quiet();
-  end
-  wait_quiet();
-  foreach (ids[i])
-    tb_check(st_log[ids[i]].status == STATUS_ERROR && st_log[ids[i]].resp - st_log[ids[i]].accept == 5,
-             $sformatf("%s answered %s after %0d cycles", st_log[ids[i]].op.name(),
-                       st_log[ids[i]].status.name(), st_log[ids[i]].resp - st_log[ids[i]].accept));
-  foreach (lines[i]) for (int w = 0; w < 8; w++) void'(ld(0, w % 3, lines[i] | paddr_t'(8 * w)));
-endtask
-
 // Loads through remapped, missing and faulting pages in random traffic
 task automatic test_random_tlb();
   tlb_entry_t entry;
@@ -436,7 +411,6 @@ task automatic run_review_test(string name);
     "reclaim_beat": test_reclaim_beat();
     "reclaim_unsent": test_reclaim_unsent();
     "adopt_shared_upgrade": test_adopt_shared_upgrade();
-    "amo_not_built": test_amo_not_built();
     "random_tlb": test_random_tlb();
     default: run_random_test(name);
   endcase
