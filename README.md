@@ -64,8 +64,12 @@ The register header is `include/mdl_l1d_regs.h`.
   snoop data and on fills, tag and state parity with repair and lost ways,
   MSHR and retry-queue parity, error responses, a per-ID watchdog with
   quarantine, error records, counters, interrupt causes and error injection.
-- APB4 registers for the mode, the watermark, the prefetcher, the counters,
-  the error unit and injection.
+- RV64A AMOs, LR/SC with one reservation and an LR hold-off against snoops,
+  and the Zicbom and Zicboz operations (CBO.CLEAN, CBO.FLUSH, CBO.INVAL,
+  CBO.ZERO), performed at the cache in store order by one sequencer that locks
+  its line against snoops and eviction.
+- APB4 registers for the mode, the watermark, the prefetcher, the LR hold-off,
+  the counters, the error unit and injection.
 
 ## Measured results
 
@@ -135,10 +139,17 @@ it.
   S2 was built into the MSHR file and the link but is not enabled, because the
   pipeline does not yet give its S2 lines). The block therefore has no layout
   at full size.
-- The AMO, LR/SC and CBO sequencer (`rtl/mdl_amo.sv`) is built and passes its
-  unit testbench (`unit_amo`), but it is not connected in the top. The store
-  ports answer AMO, LR, SC and CBO requests ERROR, as the interface
-  specification states.
+- AMO, LR/SC and CBOs at the top are checked only by the sequencer's unit
+  testbench (`unit_amo`) and by the store, snoop and write-back tests that
+  still pass around them. The top-level tests and the reference model's
+  semantics for them are being written from the interface specification.
+- The lock bound of the interface specification (128 cycles) is argued from
+  the maintenance lane's limits and is neither proven nor measured under
+  load. An AMO's read of an uncorrectable word is answered ERROR but logs no
+  error record, and a correctable word that an LR reads is not scrubbed.
+- The top-level testbench's store model still expects every AMO, LR, SC and
+  CBO to be answered ERROR, so a test that sends one fails until the model
+  learns their semantics.
 - Six of the 30 mutants of `dv/mutants.tsv` survive their tests and are not run in CI:
   each row gives what the fault changes. None has a new test or an
   equivalence proof yet.
