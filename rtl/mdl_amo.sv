@@ -2,8 +2,9 @@
 // The store lanes hand us one atomic op or CBO at a time, in store order, with the line
 // either held in E or M or requested through the MSHR file. Once the line is held we lock
 // it against snoops and eviction, read the word in one maintenance-lane pass, compute in
-// stages of our own and write the full word back in a second pass. CBOs take one pass that
-// cleans or drops the line, then send their CMO and finish on its CmoAck.
+// stages of our own and write the full word back in a second pass. CBOs hold back reads of
+// their line at the link and wait until none is outstanding, take one pass that cleans or
+// drops the line, then send their CMO and finish on its CmoAck.
 module mdl_amo
   import mdl_pkg::*;
   import mdl_amo_pkg::*;
@@ -64,9 +65,11 @@ module mdl_amo
     /* verilator lint_on UNUSEDSIGNAL */
 
     // CMO requests
-    output cmo_req_t cmo_req_o,
-    input  logic     cmo_ready_i,
-    input  cmo_ack_t cmo_ack_i
+    output cmo_req_t    cmo_req_o,
+    input  logic        cmo_ready_i,
+    input  cmo_ack_t    cmo_ack_i,
+    output line_event_t cmo_hold_o,
+    input  logic        cmo_busy_i
 );
 
   `include "mdl_assert.svh"
@@ -87,7 +90,8 @@ module mdl_amo
     SEQ_DRAIN  = 4'd9,
     SEQ_CMO    = 4'd10,
     SEQ_ACK    = 4'd11,
-    SEQ_RESP   = 4'd12
+    SEQ_RESP   = 4'd12,
+    SEQ_HOLD   = 4'd13
   } seq_state_e;
 
   typedef enum logic [1:0] {
@@ -427,7 +431,7 @@ module mdl_amo
             answer_d = word_t'(1);
             unlock   = 1'b1;
           end else if (new_is_cbo) begin
-            state_d = SEQ_REQ;
+            state_d = SEQ_HOLD;
             pass_d  = PASS_CBO;
             unlock  = 1'b1;
           end else begin
@@ -485,6 +489,13 @@ module mdl_amo
             lock_take     = 1'b1;
             lock_take_way = m_s3_i.hit_way;
           end
+        end
+      end
+
+      // A read sent before the hold took effect would install the line after our pass
+      SEQ_HOLD: begin
+        if (!cmo_busy_i) begin
+          state_d = SEQ_REQ;
         end
       end
 
@@ -654,7 +665,11 @@ module mdl_amo
     cmo_req_o.line  = line_q;
   end
 
-  assign wb_line_o  = line_q;
+  assign cmo_hold_o.valid = (state_q != SEQ_IDLE) && (state_q != SEQ_RESP) &&
+      ((op_q == ST_OP_CBO_CLEAN) || (op_q == ST_OP_CBO_FLUSH) || (op_q == ST_OP_CBO_INVAL));
+  assign cmo_hold_o.line = line_q;
+
+  assign wb_line_o = line_q;
   assign wb_clean_o = clean_q;
 
   // ---------------------------------------------------------------------------
@@ -752,6 +767,7 @@ module mdl_amo
   `MDL_ASSERT(read_before_done,
               done_mine && pass_ok_q && (pass_q == PASS_READ) |-> raw_valid_q || rd_i.valid)
   `MDL_ASSERT(cmo_ack_expected, cmo_ack_i.valid |-> state_q == SEQ_ACK)
+  `MDL_ASSERT(cbo_pass_after_reads, m_req_o.valid && (pass_q == PASS_CBO) |-> cmo_hold_o.valid)
   `MDL_ASSERT(line_granted_before_done,
               done_take && (st_done_i.status == STATUS_DONE) |-> lock_valid_q || fill_grant)
   // With the lock held, only a parity error or a lost way can take the line away

@@ -119,6 +119,8 @@ module mdl_l1d
   logic                                                           cmo_ready;
   mdl_fill_pkg::link_cmo_t                                        link_cmo;
   mdl_fill_pkg::link_cmo_ack_t                                    cmo_ack;
+  line_event_t                                                    cmo_hold;
+  logic                                                           cmo_busy;
   logic                                                           wd_retire_ready;
   line_t                                                          wd_retire_line;
   logic                                                           ras_mapped;
@@ -433,6 +435,8 @@ module mdl_l1d
       .cmo_req_i        (link_cmo),
       .cmo_ready_o      (cmo_ready),
       .cmo_ack_o        (cmo_ack),
+      .cmo_hold_i       (cmo_hold),
+      .cmo_busy_o       (cmo_busy),
       .wd_retire_i      (wd_retire),
       .wd_retire_ready_o(wd_retire_ready),
       .wd_retire_line_o (wd_retire_line),
@@ -587,7 +591,9 @@ module mdl_l1d
       .wb_release_i   (wb_release),
       .cmo_req_o      (amo_cmo),
       .cmo_ready_i    (cmo_ready),
-      .cmo_ack_i      (cmo_ack_t'(cmo_ack))
+      .cmo_ack_i      (cmo_ack_t'(cmo_ack)),
+      .cmo_hold_o     (cmo_hold),
+      .cmo_busy_i     (cmo_busy)
   );
 
   // Prefetcher. Its history table sees the first beat of every data response

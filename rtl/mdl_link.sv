@@ -44,10 +44,13 @@ module mdl_link
     output logic        [            ID_W:0] free_ids_o,
     output id_event_t                        id_done_o,
 
-    // AMO sequencer
+    // AMO sequencer. While a CBO holds its line, no read of that line is sent, and the
+    // sequencer waits until none is outstanding before it acts on the line.
     input  link_cmo_t     cmo_req_i = '0,
     output logic          cmo_ready_o,
     output link_cmo_ack_t cmo_ack_o,
+    input  line_event_t   cmo_hold_i = '0,
+    output logic          cmo_busy_o,
 
     // Watchdog retirement and software release of quarantined IDs
     input  id_event_t wd_retire_i = '0,
@@ -143,7 +146,9 @@ module mdl_link
       .lane_search_o    (lane_search_o),
       .untracked_cnt_o  (untracked_cnt_o),
       .free_ids_o       (free_ids_o),
-      .id_done_o        (id_done_o)
+      .id_done_o        (id_done_o),
+      .hold_line_i      (cmo_hold_i.line),
+      .hold_busy_o      (cmo_busy_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -405,6 +410,7 @@ module mdl_link
   logic                     wb_take;
   logic                     cmo_take;
   logic                     mshr_take;
+  logic                     mshr_held;
   logic                     hdr_take;
   logic                     beat_take;
 
@@ -428,7 +434,9 @@ module mdl_link
   assign hdr_ok = flit_load && credit_ok && order_ok;
   assign wb_take = hdr_ok && wb_wants;
   assign cmo_take = hdr_ok && !wb_wants && cmo_req_i.valid && free_valid;
-  assign mshr_take = hdr_ok && !wb_wants && !cmo_req_i.valid && mshr_req_i.valid && free_valid;
+  assign mshr_held = cmo_hold_i.valid && (mshr_req_i.line == cmo_hold_i.line);
+  assign mshr_take = hdr_ok && !wb_wants && !cmo_req_i.valid && mshr_req_i.valid && free_valid &&
+      !mshr_held;
   assign hdr_take = wb_take || cmo_take || mshr_take;
   assign beat_take = flit_load && (beat1_pending_q || wb_take);
 
@@ -574,6 +582,8 @@ module mdl_link
       (mshr_take && (mshr_req_i.owner == OWNER_MSHR)) |-> (32'(mshr_req_i.entry) < MSHR_ENTRIES))
   `MDL_ASSERT(mshr_not_wb_owner, mshr_take |-> (mshr_req_i.owner != OWNER_WB))
   `MDL_ASSERT(mshr_not_write_back, mshr_take |-> (mshr_req_i.op != REQ_WRITE_BACK))
+  `MDL_ASSERT(cmo_after_reads,
+              cmo_take |-> cmo_hold_i.valid && (cmo_hold_i.line == cmo_req_i.line) && !cmo_busy_o)
   `MDL_ASSERT(cmo_op_is_cmo,
               cmo_take |-> (cmo_req_i.op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INV, REQ_MAKE_INV}))
   `MDL_ASSERT(retire_of_read_id, wd_retire_i.valid |-> (wd_retire_i.id < id_t'(WB_ID_BASE)))

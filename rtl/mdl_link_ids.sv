@@ -60,7 +60,11 @@ module mdl_link_ids
 
     output logic      [ID_W:0] untracked_cnt_o,
     output logic      [ID_W:0] free_ids_o,
-    output id_event_t          id_done_o
+    output id_event_t          id_done_o,
+
+    // A read of the line of a CBO, until its CompAck leaves
+    input  line_t hold_line_i,
+    output logic  hold_busy_o
 );
 
   `include "mdl_assert.svh"
@@ -459,6 +463,18 @@ module mdl_link_ids
       searchable[id] = outstanding(state_q[id]) && off_entry(owner_now[id]);
     end
   end
+
+  logic [READ_IDS-1:0] hold_match;
+
+  always_comb begin
+    for (int id = 0; id < READ_IDS; id++) begin
+      hold_match[id] = ((state_q[id] == ID_SENT) || (state_q[id] == ID_DATA) ||
+                        (state_q[id] == ID_ACKQ)) && table_q[id].read &&
+          (table_q[id].line == hold_line_i);
+    end
+  end
+
+  assign hold_busy_o = |hold_match;
 
   logic [READ_IDS-1:0] want_unique;
 

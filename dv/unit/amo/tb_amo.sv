@@ -44,6 +44,8 @@ module tb_amo #(
   line_event_t wb_release;
   cmo_req_t    cmo_req;
   logic        cmo_ready;
+  line_event_t cmo_hold;
+  logic        cmo_busy;
   cmo_ack_t    cmo_ack;
 
   mdl_amo u_dut (
@@ -76,6 +78,8 @@ module tb_amo #(
       .wb_release_i   (wb_release),
       .cmo_req_o      (cmo_req),
       .cmo_ready_i    (cmo_ready),
+      .cmo_hold_o     (cmo_hold),
+      .cmo_busy_i     (cmo_busy),
       .cmo_ack_i      (cmo_ack)
   );
 
@@ -1136,6 +1140,8 @@ module tb_amo #(
         if (lane != LANE_IDLE) fail("pass accepted while the lane was busy");
         if (m_req.kind != MOP_CBO) fail("sequencer pass of the wrong kind");
         if (m_req.line != cur_line) fail("sequencer pass for the wrong line");
+        if ((phase == PH_CBO) && (cmo_busy || !cmo_hold.valid || (cmo_hold.line != cur_line)))
+          fail("CBO pass while a read of its line may be outstanding");
         lane      = LANE_DUT;
         lane_line = m_req.line;
         lane_cnt  = 1;
@@ -1194,6 +1200,10 @@ module tb_amo #(
     ) != 0);
     resp_ready <= rst_n && ($urandom_range(3) != 0);
     cmo_ready <= rst_n && ($urandom_range(2) != 0);
+    // Reads of the held line sent before the hold may still be outstanding for a few
+    // cycles, and once they are gone no new one is sent until the hold ends
+    if (!cmo_hold.valid) cmo_busy <= $urandom_range(1);
+    else if ($urandom_range(3) == 0) cmo_busy <= 1'b0;
     begin
       victim_t value;
       value         = '0;
