@@ -347,7 +347,11 @@ bank, or zeros to all eight for CBO.ZERO. In between, decode, the ALU
 read-operate-write is about 4.3 ns. A word move is a line move with
 ``word_rd`` or ``word_wr`` set, and the mover takes its write data from the
 sequencer, which holds it until the pass is done. CBO.CLEAN, CBO.FLUSH and
-CBO.INVAL take one pass, which moves a dirty line into a write-back slot
+CBO.INVAL first set ``cmo_hold``, which stops the link from sending a read of
+the line, and wait until the link's ID table has no read of the line left
+(``cmo_busy``). A read already sent would otherwise install the line after our
+pass, and the home node would record the cache as not holding a line that it
+holds. Then they take one pass, which moves a dirty line into a write-back slot
 (marked WRITE_CLEAN for CBO.CLEAN) and rewrites or clears the tag. They then
 wait until ``mdl_wb`` no longer holds the line, send the CMO through
 ``mdl_link`` and wait for the CmoAck.

@@ -334,7 +334,10 @@ CBO.ZERO    all eight words written 0, M      line obtained as for an AMO, then 
                                               all eight words written 0, M
 ==========  ================================  ==================================  ================
 
-CBO.INVAL thus never discards dirty data. It behaves as CBO.FLUSH in this
+A CBO waits before it acts on the local copy until no read of its line is
+outstanding (see Coherent link), so a line being fetched when the CBO is taken
+is installed first and then cleaned or invalidated. CBO.INVAL thus never
+discards dirty data. It behaves as CBO.FLUSH in this
 cache, which the RISC-V CMO extension permits, and differs only in its CMO.
 Every invalidation gives a release on ``rel_valid_o``. A CBO whose line needs a
 write-back slot while the write-back buffer is full waits for a free slot.
@@ -464,7 +467,12 @@ read ID becomes free when the cache sends the CompAck of its Data response, or
 when its L2Ack or CmoAck arrives. A write-back ID becomes free at its WbAck.
 
 A CMO is sent only after every WRITE_BACK and WRITE_CLEAN of its line from this
-cache has been acknowledged. A WRITE_CLEAN follows the same rules as a
+cache has been acknowledged, and after the CompAck of every read of its line
+that the cache sent earlier. From the time a CBO.CLEAN, CBO.FLUSH or CBO.INVAL
+is taken until its CmoAck, the cache sends no read of that line, and a miss
+to it waits (other reads queued behind it at the link wait too). So at the
+home node every read of the line from this cache is either complete before
+the CMO arrives or sent after its CmoAck. A WRITE_CLEAN follows the same rules as a
 WRITE_BACK and uses the ID of its write-back slot.
 
 A WRITE_BACK's two data beats follow its header in order, beat 0 in the same
