@@ -751,6 +751,22 @@ module mdl_amo
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Lock bound of the interface specification, the LR hold-off aside
+  localparam int unsigned LOCK_LIMIT = 128;
+
+  int unsigned lock_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_age_q <= 0;
+    end else if (lock_o.valid && !hold_q) begin
+      lock_age_q <= lock_age_q + 1;
+    end else begin
+      lock_age_q <= 0;
+    end
+  end
+
+  `MDL_ASSERT(lock_bounded, lock_age_q <= LOCK_LIMIT)
   `MDL_ASSERT_HANDSHAKE(m_req_held, m_req_o.valid, m_ready_i, m_req_o)
   `MDL_ASSERT_HANDSHAKE(resp_held, resp_o.valid, resp_ready_i, resp_o)
   `MDL_ASSERT_HANDSHAKE(cmo_req_held, cmo_req_o.valid, cmo_ready_i, cmo_req_o)
