@@ -279,9 +279,8 @@ Store path
      - ``store_restart``
    * - RFO answered DONE in t+5 in every case, no memory effect
      - ``random_modes``, ``id_limit``
-   * - AMO sequencer alone: every AMO, LR/SC, CBO pass and its lock window
-       against a model of the lanes, M lane, write-back buffer and link
-     - ``unit_amo``
+   * - AMO, LR, SC and CBOs answered ERROR, no effect, store order untouched
+     - ``amo_not_built``
    * - Partial store over a correctable word RETRY until scrubbed, full store
        writes fresh check bits
      - ``ecc_partial_store_correctable``, ``ecc_full_store_correctable``
@@ -403,9 +402,9 @@ Each pair of the interface specification's section Where requests meet:
      - ``fill_stream``, ``release_after_old_loads``
    * - Error response and merged loads
      - ``error_response``, ``error_response_merged``
-   * - AMO or LR and snoop
+   * - AMO or LR and snoop (not built)
      - planned: ``lr_sc_snoop`` (a snoop between LR and SC), ``amo_lock_snoop``
-   * - CBO and store
+   * - CBO and store (not built)
      - planned: ``cbo_store_order``, ``cbo_clean_keeps_line``
 
 Errors
