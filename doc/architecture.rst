@@ -853,6 +853,12 @@ from it as follows.
      - The store miss already works in every miss mode, with reclaim,
        adoption, the S-grant upgrade and the retry queue, so no new miss
        type is needed.
+   * - A CBO.CLEAN, CBO.FLUSH or CBO.INVAL stops the link from sending reads
+       of its line until its CmoAck, and acts only once no read of the line
+       is outstanding.
+     - A read that crossed the CMO would install a line that the home node
+       records as gone. Reads of other lines queued behind a held one wait as
+       well, which costs only while a CBO is outstanding.
    * - AMO passes enter the M lane ahead of snoops.
      - Snoops to the locked line wait for those passes, so the lock's length
        must not depend on snoop traffic.
