@@ -1031,7 +1031,11 @@ CBO and pending miss to one line
   outstanding waits for that fill as a STORE does, then is performed on the
   line installed by its own READ_UNIQUE or by that fill if it granted E. Loads
   of the line follow the rule for a load and a store to one word, with
-  CBO.ZERO taken as a store to all eight words.
+  CBO.ZERO taken as a store to all eight words. A CBO.CLEAN, CBO.FLUSH or
+  CBO.INVAL whose line has a read outstanding (a load miss, a prefetch or an
+  RFO) waits until that read's CompAck is sent and then acts on the line as
+  the fill left it. A miss to the line while such a CBO is outstanding sends
+  its read only after the CmoAck.
 
 CBO and eviction
   A CBO.FLUSH or CBO.INVAL whose line was evicted dirty and is still in the
