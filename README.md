@@ -139,17 +139,12 @@ it.
   S2 was built into the MSHR file and the link but is not enabled, because the
   pipeline does not yet give its S2 lines). The block therefore has no layout
   at full size.
-- AMO, LR/SC and CBOs at the top are checked only by the sequencer's unit
-  testbench (`unit_amo`) and by the store, snoop and write-back tests that
-  still pass around them. The top-level tests and the reference model's
-  semantics for them are being written from the interface specification.
 - The lock bound of the interface specification (128 cycles) is argued from
-  the maintenance lane's limits and is neither proven nor measured under
-  load. An AMO's read of an uncorrectable word is answered ERROR but logs no
-  error record, and a correctable word that an LR reads is not scrubbed.
-- The top-level testbench's store model still expects every AMO, LR, SC and
-  CBO to be answered ERROR, so a test that sends one fails until the model
-  learns their semantics.
+  the maintenance lane's limits and checked by an assertion in the sequencer,
+  but not proven. An AMO's read of an uncorrectable word is answered ERROR but
+  logs no error record, and a correctable word that an LR reads is not
+  scrubbed. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a read of
+  its line waits at the link and holds back the reads queued behind it.
 - Six of the 30 mutants of `dv/mutants.tsv` survive their tests and are not run in CI:
   each row gives what the fault changes. None has a new test or an
   equivalence proof yet.
