@@ -784,6 +784,7 @@ module mdl_amo
               done_mine && pass_ok_q && (pass_q == PASS_READ) |-> raw_valid_q || rd_i.valid)
   `MDL_ASSERT(cmo_ack_expected, cmo_ack_i.valid |-> state_q == SEQ_ACK)
   `MDL_ASSERT(cbo_pass_after_reads, m_req_o.valid && (pass_q == PASS_CBO) |-> cmo_hold_o.valid)
+  `MDL_ASSERT(cmo_under_hold, cmo_req_o.valid |-> cmo_hold_o.valid)
   `MDL_ASSERT(line_granted_before_done,
               done_take && (st_done_i.status == STATUS_DONE) |-> lock_valid_q || fill_grant)
   // With the lock held, only a parity error or a lost way can take the line away

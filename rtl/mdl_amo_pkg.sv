@@ -55,10 +55,7 @@ package mdl_amo_pkg;
   } amo_rd_t;
 
   // Snoops to this line wait in the snoop queue, and a snoop pass that meets it replays
-  typedef struct packed {
-    logic  valid;
-    line_t line;
-  } amo_lock_t;
+  typedef line_event_t amo_lock_t;
 
   typedef struct packed {
     logic    valid;

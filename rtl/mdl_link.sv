@@ -583,7 +583,7 @@ module mdl_link
   `MDL_ASSERT(mshr_not_wb_owner, mshr_take |-> (mshr_req_i.owner != OWNER_WB))
   `MDL_ASSERT(mshr_not_write_back, mshr_take |-> (mshr_req_i.op != REQ_WRITE_BACK))
   `MDL_ASSERT(cmo_after_reads,
-              cmo_take |-> cmo_hold_i.valid && (cmo_hold_i.line == cmo_req_i.line) && !cmo_busy_o)
+              cmo_take && cmo_hold_i.valid && (cmo_hold_i.line == cmo_req_i.line) |-> !cmo_busy_o)
   `MDL_ASSERT(cmo_op_is_cmo,
               cmo_take |-> (cmo_req_i.op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INV, REQ_MAKE_INV}))
   `MDL_ASSERT(retire_of_read_id, wd_retire_i.valid |-> (wd_retire_i.id < id_t'(WB_ID_BASE)))

@@ -6,7 +6,6 @@
 module mdl_snp
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
-  import mdl_amo_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -35,7 +34,7 @@ module mdl_snp
     output logic                     pending_o,
 
     // Line locked by the AMO sequencer
-    input amo_lock_t lock_i,
+    input line_event_t lock_i = '0,
 
     // Write-back buffer
     input  logic                           wb_hit_i,
