@@ -356,6 +356,7 @@ module mdl_pipe_store_lane
   logic      s2_miss_path;
   logic      s2_rfo_miss;
   logic      s2_atom;
+  logic      s2_wants_line;
   set_t      s2_set;
 
   // A store near a lost way is answered ERROR and neither written nor sent,
@@ -369,10 +370,9 @@ module mdl_pipe_store_lane
   assign s2_lost = !s2_cmp.parity_error && (s2_lost_ways != '0);
   assign s2_fail = s2_live && s2_cmp.parity_error;
   assign s2_atom = s2_live && s2_q.atom.valid;
+  assign s2_wants_line = !s2_q.atom.valid || needs_line(s2_q.atom);
   assign s2_miss_path = s2_live && !s2_cmp.parity_error && !s2_lost && !s2_writable &&
-      (!s2_q.atom.valid || needs_line(
-      s2_q.atom
-  ));
+      s2_wants_line;
   assign s2_rfo_miss = s2_lookup && !s2_live && !s2_cmp.parity_error && !s2_lost && !s2_writable;
 
   always_comb begin
