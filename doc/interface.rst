@@ -301,9 +301,11 @@ the other traffic. A snoop that arrives while its line is locked is therefore
 answered within 128 cycles plus its own latency, or, after an LR, within the
 hold-off below.
 
-LR hold-off. After an LR is answered, the reserved line stays locked against
-snoops for LR_HOLDOFF cycles (reset 64), counted from the cycle of the LR's
-answer and using the register's value at that cycle. The hold-off lets a
+LR hold-off. After an LR, the reserved line stays locked against snoops for
+LR_HOLDOFF cycles (reset 64). The hold-off starts in the cycle before the LR's
+answer is given, or earlier when the answer waited for the port, and uses the
+register's value at its start. A snoop whose line is held off is performed
+from the cycle after the hold-off ends. The hold-off lets a
 constrained LR/SC loop finish against a competing cache. It ends early when the
 next AMO, LR, SC or CBO reaches the sequencer, or when the line is released. An
 SC that succeeds in the hold-off continues the lock into its own. With
