@@ -683,6 +683,11 @@ conflicts, the correctable-error slot, the replay slot (a replayed load simply
 leaves), merged-load returns through the lanes (loads are answered at the end
 of the fill's pass) and the other lanes.
 
+Neither model has AMOs, LR/SC, the line lock, the LR hold-off, CBOs, CMOs or
+WRITE_CLEAN. They were added after the models and have not been model-checked.
+The crossing of a read and a CMO of one line at the home node, which the CBO's
+hold on reads of its line prevents, was found by the top-level tests.
+
 What the models found
 ---------------------
 
