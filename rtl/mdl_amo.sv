@@ -774,7 +774,9 @@ module mdl_amo
   `MDL_ASSERT(new_op_is_atomic, new_op |-> !((req_i.op == ST_OP_STORE) || (req_i.op == ST_OP_RFO)))
   `MDL_ASSERT(new_op_has_line, new_op && new_needs_line |-> req_i.held != req_i.pending)
   `MDL_ASSERT(new_op_not_failed, new_op |-> !req_i.failed)
-  `MDL_ASSERT(report_while_waiting, line_report |-> state_q == SEQ_LINE)
+  // A retry-queue entry that failed parity is reported as a failed line request
+  // whatever it held, and is ignored unless we wait for our line
+  `MDL_ASSERT(report_while_waiting, line_report && !req_i.failed |-> state_q == SEQ_LINE)
   `MDL_ASSERT(report_one_outcome, line_report |-> $onehot({req_i.held, req_i.pending, req_i.failed}
                                                              ))
   `MDL_ASSERT(pass_expected, s3_mine |-> state_q == SEQ_S3)
