@@ -1114,6 +1114,10 @@ Errors at the ports
        answered RETRY with nothing written.
    * - CmoAck with ``error``
      - ERROR on the CBO. Its effect on the local copy has been made.
+   * - parity error in the retry-queue entry of the line request of an AMO,
+       LR or CBO.ZERO
+     - ERROR, with no effect, as for any operation whose retry-queue entry
+       fails parity
 
 Every error event is logged as a record in the error-record queue and counted
 per class (see Registers), and raises its IRQ_STATUS cause.
