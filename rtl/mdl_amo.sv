@@ -2,8 +2,9 @@
 // The store lanes hand us one atomic op or CBO at a time, in store order, with the line
 // either held in E or M or requested through the MSHR file. Once the line is held we lock
 // it against snoops and eviction, read the word in one maintenance-lane pass, compute in
-// stages of our own and write the full word back in a second pass. CBOs take one pass that
-// cleans or drops the line, then send their CMO and finish on its CmoAck.
+// stages of our own and write the full word back in a second pass. CBOs hold back reads of
+// their line at the link and wait until none is outstanding, take one pass that cleans or
+// drops the line, then send their CMO and finish on its CmoAck.
 module mdl_amo
   import mdl_pkg::*;
   import mdl_amo_pkg::*;
@@ -64,9 +65,11 @@ module mdl_amo
     /* verilator lint_on UNUSEDSIGNAL */
 
     // CMO requests
-    output cmo_req_t cmo_req_o,
-    input  logic     cmo_ready_i,
-    input  cmo_ack_t cmo_ack_i
+    output cmo_req_t    cmo_req_o,
+    input  logic        cmo_ready_i,
+    input  cmo_ack_t    cmo_ack_i,
+    output line_event_t cmo_hold_o,
+    input  logic        cmo_busy_i
 );
 
   `include "mdl_assert.svh"
@@ -87,7 +90,8 @@ module mdl_amo
     SEQ_DRAIN  = 4'd9,
     SEQ_CMO    = 4'd10,
     SEQ_ACK    = 4'd11,
-    SEQ_RESP   = 4'd12
+    SEQ_RESP   = 4'd12,
+    SEQ_HOLD   = 4'd13
   } seq_state_e;
 
   typedef enum logic [1:0] {
@@ -262,8 +266,8 @@ module mdl_amo
   assign hit_good = m_s3_i.hit && hit_state.valid && !hit_bad;
   assign hit_writable = hit_good && hit_state.writable;
 
-  assign needs_slot = hit_good && hit_state.dirty &&
-      ((op_q == ST_OP_CBO_CLEAN) || (op_q == ST_OP_CBO_FLUSH));
+  // CBO.INVAL writes a dirty line back like CBO.FLUSH
+  assign needs_slot = hit_good && hit_state.dirty && (op_q != ST_OP_CBO_ZERO);
   assign pass_replay = (pass_q == PASS_CBO) && needs_slot && !victim_i.wb_free;
   assign pass_fine = (pass_q == PASS_CBO) ? !hit_bad : hit_writable;
 
@@ -277,9 +281,10 @@ module mdl_amo
   end
 
   always_comb begin
-    m_act_o = '0;
-    word_o  = '0;
-    clean_d = '0;
+    m_act_o      = '0;
+    word_o       = '0;
+    word_o.wdata = code_q;
+    clean_d      = '0;
     if (s3_mine && (state_q == SEQ_S3)) begin
       word_o.way = m_s3_i.hit_way;
       case (pass_q)
@@ -292,7 +297,6 @@ module mdl_amo
           m_act_o.tag_wr  = hit_writable;
           m_act_o.tag_way = m_s3_i.hit_way;
           m_act_o.tag_val = make_tag_entry(hit_entry.tag, dirty_state);
-          word_o.wdata    = code_q;
           if (hit_writable) begin
             word_o.wr_mask = (op_q == ST_OP_CBO_ZERO) ? '1 : NUM_BANKS'(1) << bank_of(paddr_q);
           end
@@ -427,7 +431,7 @@ module mdl_amo
             answer_d = word_t'(1);
             unlock   = 1'b1;
           end else if (new_is_cbo) begin
-            state_d = SEQ_REQ;
+            state_d = SEQ_HOLD;
             pass_d  = PASS_CBO;
             unlock  = 1'b1;
           end else begin
@@ -478,13 +482,20 @@ module mdl_amo
       SEQ_S3: begin
         if (s3_mine) begin
           pass_ok_d   = pass_fine;
-          status_d    = hit_bad ? STATUS_ERROR : STATUS_RETRY;
+          status_d    = STATUS_RETRY;
           slot_seen_d = wb_release_i.valid;
           state_d     = pass_replay ? SEQ_SLOT : SEQ_DONE;
           if (clean_d.valid) begin
             lock_take     = 1'b1;
             lock_take_way = m_s3_i.hit_way;
           end
+        end
+      end
+
+      // A read sent before the hold took effect would install the line after our pass
+      SEQ_HOLD: begin
+        if (!cmo_busy_i) begin
+          state_d = SEQ_REQ;
         end
       end
 
@@ -654,7 +665,11 @@ module mdl_amo
     cmo_req_o.line  = line_q;
   end
 
-  assign wb_line_o  = line_q;
+  assign cmo_hold_o.valid = (state_q != SEQ_IDLE) && (state_q != SEQ_RESP) &&
+      ((op_q == ST_OP_CBO_CLEAN) || (op_q == ST_OP_CBO_FLUSH) || (op_q == ST_OP_CBO_INVAL));
+  assign cmo_hold_o.line = line_q;
+
+  assign wb_line_o = line_q;
   assign wb_clean_o = clean_q;
 
   // ---------------------------------------------------------------------------
@@ -736,6 +751,22 @@ module mdl_amo
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Lock bound of the interface specification, the LR hold-off aside
+  localparam int unsigned LOCK_LIMIT = 128;
+
+  int unsigned lock_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_age_q <= 0;
+    end else if (lock_o.valid && !hold_q) begin
+      lock_age_q <= lock_age_q + 1;
+    end else begin
+      lock_age_q <= 0;
+    end
+  end
+
+  `MDL_ASSERT(lock_bounded, lock_age_q <= LOCK_LIMIT)
   `MDL_ASSERT_HANDSHAKE(m_req_held, m_req_o.valid, m_ready_i, m_req_o)
   `MDL_ASSERT_HANDSHAKE(resp_held, resp_o.valid, resp_ready_i, resp_o)
   `MDL_ASSERT_HANDSHAKE(cmo_req_held, cmo_req_o.valid, cmo_ready_i, cmo_req_o)
@@ -743,7 +774,9 @@ module mdl_amo
   `MDL_ASSERT(new_op_is_atomic, new_op |-> !((req_i.op == ST_OP_STORE) || (req_i.op == ST_OP_RFO)))
   `MDL_ASSERT(new_op_has_line, new_op && new_needs_line |-> req_i.held != req_i.pending)
   `MDL_ASSERT(new_op_not_failed, new_op |-> !req_i.failed)
-  `MDL_ASSERT(report_while_waiting, line_report |-> state_q == SEQ_LINE)
+  // A retry-queue entry that failed parity is reported as a failed line request
+  // whatever it held, and is ignored unless we wait for our line
+  `MDL_ASSERT(report_while_waiting, line_report && !req_i.failed |-> state_q == SEQ_LINE)
   `MDL_ASSERT(report_one_outcome, line_report |-> $onehot({req_i.held, req_i.pending, req_i.failed}
                                                              ))
   `MDL_ASSERT(pass_expected, s3_mine |-> state_q == SEQ_S3)
@@ -752,6 +785,8 @@ module mdl_amo
   `MDL_ASSERT(read_before_done,
               done_mine && pass_ok_q && (pass_q == PASS_READ) |-> raw_valid_q || rd_i.valid)
   `MDL_ASSERT(cmo_ack_expected, cmo_ack_i.valid |-> state_q == SEQ_ACK)
+  `MDL_ASSERT(cbo_pass_after_reads, m_req_o.valid && (pass_q == PASS_CBO) |-> cmo_hold_o.valid)
+  `MDL_ASSERT(cmo_under_hold, cmo_req_o.valid |-> cmo_hold_o.valid)
   `MDL_ASSERT(line_granted_before_done,
               done_take && (st_done_i.status == STATUS_DONE) |-> lock_valid_q || fill_grant)
   // With the lock held, only a parity error or a lost way can take the line away
