@@ -2,6 +2,7 @@
 module mdl_tb
   import mdl_pkg::*;
   import mdl_tb_pkg::*;
+  import mdl_tb_amo_pkg::*;
 #(
     parameter int NUM_CACHES   = 1,
     parameter int NUM_SETS     = NUM_SETS_DEF,
@@ -420,6 +421,7 @@ module mdl_tb
   `include "model_tests.svh"
   `include "error_tests.svh"
   `include "stream_tests.svh"
+  `include "amo_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -467,7 +469,7 @@ module mdl_tb
       "ecc_double_bit": test_ecc_double_bit();
       "tlb_miss_fault": test_tlb_miss_fault();
       "apb_registers": test_apb_registers();
-      default: run_model_test(name);
+      default: run_amo_test(name);
     endcase
   endtask
 

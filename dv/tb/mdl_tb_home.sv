@@ -2,6 +2,7 @@
 module mdl_tb_home
   import mdl_pkg::*;
   import mdl_tb_pkg::*;
+  import mdl_tb_amo_pkg::*;
 #(
     parameter int NUM_CACHES = 1
 ) (
@@ -136,6 +137,7 @@ module mdl_tb_home
     end
     rel_checks.delete();
     if (refm != null) refm.reset_sync();
+    if (amo_ref != null) amo_ref.reset_sync();
   endfunction
 
   function automatic int read_latency(longint line);
@@ -291,6 +293,8 @@ module mdl_tb_home
       for (int d = 0; d < NUM_CACHES; d++) begin
         if (d != txn.cache && refm.dir_get(txn.line, d) != DIR_I) send_snoop(txn, d, SNP_UNIQUE);
       end
+    end else if (txn.op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INV, REQ_MAKE_INV}) begin
+      cmo_snoops(txn);
     end
     txn.state = (txn.snoops_left > 0) ? T_SNOOP : T_LATENCY;
     if (txn.state == T_LATENCY) schedule(txn);
@@ -384,7 +388,7 @@ module mdl_tb_home
           end
         end
       end
-      default: txn.rsp_op = RSP_CMO_ACK;
+      default: cmo_response(txn);
     endcase
   endfunction
 
@@ -454,6 +458,8 @@ module mdl_tb_home
     for (int c = 0; c < NUM_CACHES; c++) home_credits_avail[c] = credits_held[c];
   endfunction
 
+  `include "mdl_tb_home_cmo.svh"
+
   // ---------------------------------------------------------------------------
   // Snoop responses
   // ---------------------------------------------------------------------------
@@ -508,6 +514,7 @@ module mdl_tb_home
     rec.sent = s.sent;
     rec.done = cycle;
     snp_log.push_back(rec);
+    note_snoop(s);
     tb_info($sformatf(
             "cache %0d snoop %s line %h: shared %0d data %0d",
             c,
@@ -529,12 +536,13 @@ module mdl_tb_home
                s.shared,
                s.has_data
                ));
-    if (held == DIR_S && s.has_data)
+    if (held == DIR_S && s.has_data && !clean_buffered(c, s.line))
       tb_error($sformatf("cache %0d returned data for line %h held in S", c, s.line));
     if (held == DIR_E) begin
       if (!s.has_data && (refm.is_dirty(s.line, c) || refm.line_dirty(s.line)))
         tb_error($sformatf("cache %0d snoop of dirty line %h returned no data", c, s.line));
-      if (s.has_data && !refm.is_dirty(s.line, c) && !refm.store_inflight_line(c, s.line))
+      if (s.has_data && !refm.is_dirty(s.line, c) && !refm.store_inflight_line(c, s.line) &&
+          !clean_buffered(c, s.line))
         tb_error($sformatf("cache %0d snoop of clean line %h returned data", c, s.line));
     end
     if (s.has_data && held == DIR_E) begin
@@ -613,6 +621,7 @@ module mdl_tb_home
                   ));
           if (txn.rsp_op == RSP_DATA && !txn.error) rsp_data_beats++;
           if (rsp_beat[c] == 0) txn.beat0 = cycle;
+          note_response(c, txn, rsp_beat[c]);
           if (txn.rsp_op == RSP_DATA && !txn.error && rsp_beat[c] == 0) begin
             rsp_beat[c] = 1;
           end else begin

@@ -79,6 +79,7 @@ package mdl_tb_pkg;
   typedef struct {
     int         id;
     st_op_e     op;
+    amo_op_e    amo;
     paddr_t     paddr;
     word_t      data;
     logic [7:0] mask;
@@ -95,6 +96,7 @@ package mdl_tb_pkg;
     longint  resp;
     status_e status;
     int      attempts;
+    word_t   data;
   } st_log_t;
 
   typedef struct {

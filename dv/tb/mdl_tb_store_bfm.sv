@@ -2,6 +2,7 @@
 module mdl_tb_store_bfm
   import mdl_pkg::*;
   import mdl_tb_pkg::*;
+  import mdl_tb_amo_pkg::*;
 #(
     parameter int CACHE = 0
 ) (
@@ -108,6 +109,7 @@ module mdl_tb_store_bfm
           shown[p] = '0;
           shown[p].tag = tag[ST_TAG_W-1:0];
           shown[p].op = sb[idx].item.op;
+          shown[p].amo = sb[idx].item.amo;
           shown[p].paddr = sb[idx].item.paddr;
           shown[p].data = sb[idx].item.data;
           shown[p].mask = sb[idx].item.mask;
@@ -181,7 +183,7 @@ module mdl_tb_store_bfm
   function automatic void abandon();
     sb_entry_t keep[$];
     foreach (sb[i]) begin
-      if (sb[i].state == SB_UNSENT && sb[i].item.op == ST_OP_STORE) begin
+      if (sb[i].state == SB_UNSENT && (sb[i].item.op == ST_OP_STORE || amo_ref != null)) begin
         keep.push_back(sb[i]);
       end
     end
@@ -211,7 +213,7 @@ module mdl_tb_store_bfm
       idx = sb_index(shown_seq[port]);
       rec.item = sb[idx].item;
       // A resend overtakes the answer of its earlier attempt
-      if (sb[idx].state == SB_SENT) refm.store_dropped(sb[idx].handle);
+      if (sb[idx].state == SB_SENT) drop(sb[idx]);
       sb[idx].state = SB_SENT;
       sb[idx].attempt_tag = port * NUM_TAGS + int'(shown[port].tag);
       sb[idx].accept = cycle;
@@ -220,6 +222,8 @@ module mdl_tb_store_bfm
         sb[idx].handle = refm.store_accepted(
             CACHE, sb[idx].seq, sb[idx].item.paddr, sb[idx].item.data, sb[idx].item.mask, cycle
         );
+      else if (amo_ref != null)
+        sb[idx].handle = amo_ref.accepted(CACHE, sb[idx].seq, sb[idx].item, cycle);
     end
     tags[port][shown[port].tag] = rec;
     tb_info($sformatf(
@@ -236,7 +240,13 @@ module mdl_tb_store_bfm
             ));
   endfunction
 
-  function automatic void log_store(tag_t rec, int port, status_e status, int attempts);
+  function automatic void drop(sb_entry_t entry);
+    if (entry.item.op == ST_OP_STORE) refm.store_dropped(entry.handle);
+    else if (amo_ref != null) amo_ref.dropped(entry.handle);
+  endfunction
+
+  function automatic void log_store(tag_t rec, int port, status_e status, int attempts,
+                                    word_t data = '0);
     st_log_t done;
     done.id = rec.item.id;
     done.cache = CACHE;
@@ -247,6 +257,7 @@ module mdl_tb_store_bfm
     done.resp = cycle;
     done.status = status;
     done.attempts = attempts;
+    done.data = data;
     st_log[rec.item.id] = done;
   endfunction
 
@@ -298,8 +309,13 @@ module mdl_tb_store_bfm
     end
     sb[idx].attempt_tag = -1;
 
+    if (sb[idx].item.op != ST_OP_STORE && amo_ref != null) begin
+      sequenced(idx, rec, port, resp);
+      return;
+    end
+
     if (sb[idx].item.op != ST_OP_STORE) begin
-      // Atomics and CBOs are not built and must be answered ERROR
+      // Without the sequencer's model, atomics and CBOs must be answered ERROR
       tb_check(resp.status == STATUS_ERROR, $sformatf(
                "cache %0d %s id %0d: %s, expected ERROR",
                CACHE,
@@ -315,7 +331,7 @@ module mdl_tb_store_bfm
     case (resp.status)
       STATUS_DONE: begin
         for (int i = 0; i < idx; i++) begin
-          if (sb[i].state != SB_DONE && sb[i].item.op == ST_OP_STORE)
+          if (sb[i].state != SB_DONE && (sb[i].item.op == ST_OP_STORE || amo_ref != null))
             tb_error($sformatf(
                      "cache %0d store seq %0d (addr %h) answered DONE before older store seq %0d (addr %h)",
                      CACHE,
@@ -331,7 +347,7 @@ module mdl_tb_store_bfm
         log_store(rec, port, resp.status, sb[idx].attempts);
       end
       STATUS_RETRY: begin
-        refm.store_dropped(sb[idx].handle);
+        drop(sb[idx]);
         sb[idx].state = SB_UNSENT;
         stores_retried++;
         if (rec.seq < send_seq) begin
@@ -359,6 +375,38 @@ module mdl_tb_store_bfm
         sb[idx].state = SB_DONE;
       end
     endcase
+  endfunction
+
+  // Atomics, LR, SC and CBOs keep store order and are checked by their model
+  function automatic void sequenced(int idx, tag_t rec, int port, st_resp_t resp);
+    if (resp.status != STATUS_RETRY) begin
+      for (int i = 0; i < idx; i++) begin
+        if (sb[i].state != SB_DONE)
+          tb_error($sformatf(
+                   "cache %0d %s seq %0d answered %s before older %s seq %0d",
+                   CACHE,
+                   sb[idx].item.op.name(),
+                   rec.seq,
+                   resp.status.name(),
+                   sb[i].item.op.name(),
+                   sb[i].seq
+                   ));
+      end
+    end
+    amo_ref.answered(sb[idx].handle, resp.status, resp.data, cycle);
+    if (resp.status == STATUS_RETRY) begin
+      sb[idx].state = SB_UNSENT;
+      stores_retried++;
+      if (rec.seq < send_seq) begin
+        send_seq = rec.seq;
+        restart_due = 1'b1;
+        resend_at = cycle + 1 + urand(st_resend_delay_max + 1);
+      end
+      return;
+    end
+    sb[idx].state = SB_DONE;
+    stores_done++;
+    log_store(rec, port, resp.status, sb[idx].attempts, resp.data);
   endfunction
 
 endmodule
