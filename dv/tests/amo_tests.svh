@@ -1,0 +1,547 @@
+// Atomics, LR/SC and cache-block operations at the store ports
+
+function automatic logic [7:0] width_mask(paddr_t addr, bit word32);
+  if (!word32) return 8'hff;
+  return addr[2] ? 8'hf0 : 8'h0f;
+endfunction
+
+// Any request in store order; the operand sits in its byte lanes
+function automatic int seq_op(int c, st_op_e op, paddr_t addr, word_t data = '0,
+                              logic [7:0] mask = 8'hff, amo_op_e amo_op = AMO_SWAP,
+                              longint at = 0);
+  st_item_t item;
+  item.id = next_id++;
+  item.op = op;
+  item.amo = amo_op;
+  item.paddr = addr;
+  item.data = data;
+  item.mask = mask;
+  item.not_before = at;
+  st_q[c].push_back(item);
+  return item.id;
+endfunction
+
+function automatic int amo(int c, amo_op_e op, paddr_t addr, word_t operand, bit word32 = 1'b0,
+                           longint at = 0);
+  logic [7:0] mask;
+  mask = width_mask(addr, word32);
+  if (word32) operand = {operand[31:0], operand[31:0]};
+  return seq_op(c, ST_OP_AMO, addr, operand, mask, op, at);
+endfunction
+
+function automatic int lr(int c, paddr_t addr, bit word32 = 1'b0, longint at = 0);
+  return seq_op(c, ST_OP_LR, addr, '0, width_mask(addr, word32), AMO_SWAP, at);
+endfunction
+
+function automatic int sc(int c, paddr_t addr, word_t value, bit word32 = 1'b0, longint at = 0);
+  if (word32) value = {value[31:0], value[31:0]};
+  return seq_op(c, ST_OP_SC, addr, value, width_mask(addr, word32), AMO_SWAP, at);
+endfunction
+
+function automatic int cbo(int c, st_op_e op, paddr_t addr, longint at = 0);
+  return seq_op(c, op, addr, '0, 8'hff, AMO_SWAP, at);
+endfunction
+
+// Every test here checks the sequencer's answers against its model
+function automatic void amo_model_on();
+  if (amo_ref == null) amo_ref = new();
+endfunction
+
+function automatic bit store_status_is(int id, status_e status);
+  return st_log.exists(id) && st_log[id].status == status;
+endfunction
+
+// Operands that sit on the sign and carry edges of both widths
+function automatic word_t edge_operand();
+  case (urand(8))
+    0: return 64'h0;
+    1: return 64'hffff_ffff_ffff_ffff;
+    2: return 64'h8000_0000_0000_0000;
+    3: return 64'h7fff_ffff_ffff_ffff;
+    4: return 64'h0000_0000_8000_0000;
+    5: return 64'h0000_0000_7fff_ffff;
+    6: return 64'hffff_ffff_0000_0001;
+    default: return rand64();
+  endcase
+endfunction
+
+// Reads every word of a line from a cache, in every size and both signs
+task automatic read_line_all_sizes(int c, paddr_t line_addr);
+  for (int w = 0; w < WORDS_PER_LINE; w++) begin
+    int s;
+    s = urand(4);
+    void'(ld(c, w % NUM_LD_PORTS, line_addr | paddr_t'(8 * w + (urand(8) & ~((1 << s) - 1))),
+             size_e'(s), urand(2)));
+  end
+  wait_quiet();
+endtask
+
+// Gives a word of a line that no cache holds a chosen value at the home node
+function automatic void set_home_word(paddr_t addr, word_t value);
+  version_t ver;
+  refm.home_write(word_index(addr), value, 1'b0);
+  ver = refm.current(word_index(addr));
+  ver.value = value;
+  ver.poison = 1'b0;
+  ver.created = cycle;
+  ver.st_accept = cycle;
+  ver.cache = -1;
+  ver.seq = -1;
+  refm.add_version(word_index(addr), ver);
+endfunction
+
+function automatic int link_count(int c, longint line, req_op_e op, longint since, longint last);
+  int n;
+  n = 0;
+  foreach (req_log[i]) begin
+    if (req_log[i].cache == c && longint'(req_log[i].line) == line && req_log[i].op == op &&
+        req_log[i].at >= since && req_log[i].at <= last)
+      n++;
+  end
+  return n;
+endfunction
+
+function automatic int line_reads(int c, longint line, longint since, longint last);
+  return link_count(c, line, REQ_READ_SHARED, since, last) +
+      link_count(c, line, REQ_READ_UNIQUE, since, last) +
+      link_count(c, line, REQ_READ_L2, since, last);
+endfunction
+
+function automatic string state_name(int state);
+  case (state)
+    0: return "M";
+    1: return "E";
+    2: return "S";
+    3: return "absent";
+    default: return "absent, M in the other cache";
+  endcase
+endfunction
+
+// Puts a line in M, E, S, absent, or absent with the other cache holding it
+// in M, touching only words other than the one under test
+task automatic line_state(paddr_t line_addr, int word, int state);
+  paddr_t other;
+  other = line_addr | paddr_t'(8 * ((word + 1 + urand(7)) % 8));
+  case (state)
+    0: wait_store(st(0, other, rand64()));
+    1: wait_load(ld(0, urand(3), other));
+    2: begin
+      if (NUM_CACHES > 1) wait_load(ld(1, urand(3), other));
+      else home_grant_shared = 1'b1;
+      wait_load(ld(0, urand(3), other));
+      home_grant_shared = 1'b0;
+    end
+    4: if (NUM_CACHES > 1) wait_store(st(1, other, rand64()));
+    default: ;
+  endcase
+  wait_quiet();
+endtask
+
+// The example of the specification, then every operation and width on a line
+// in every state, then illegal masks and codes
+task automatic test_amo_ops();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  begin
+    paddr_t addr;
+    int id;
+    int id_load;
+    addr = make_addr(fresh_tag(), 3, 2);
+    set_home_word(addr, 64'hffff_ffff_1234_5678);
+    id = seq_op(0, ST_OP_AMO, addr, 64'h0000_0001_0000_0000, 8'hf0, AMO_ADD);
+    wait_store(id);
+    id_load = ld(0, 0, addr);
+    wait_load(id_load);
+    tb_check(store_status_is(id, STATUS_DONE) && st_log[id].data == 64'hffff_ffff_ffff_ffff &&
+             ld_log[id_load].data == 64'h0000_0000_1234_5678, $sformatf(
+             "AMO ADD example: answered %s %h, word now %h",
+             st_log[id].status.name(),
+             st_log[id].data,
+             ld_log[id_load].data
+             ));
+  end
+
+  for (int state = 0; state < 5; state++) begin
+    for (int op = 0; op <= int'(AMO_MAXU); op++) begin
+      for (int width = 0; width < 3; width++) begin
+        paddr_t line_addr;
+        paddr_t addr;
+        longint line;
+        longint since;
+        int word;
+        int id;
+        logic [7:0] mask;
+        line_addr = make_addr(fresh_tag(), urand(64), 0);
+        line = line_key(line_addr);
+        word = urand(8);
+        addr = line_addr | paddr_t'(8 * word);
+        mask = (width == 0) ? 8'hff : (width == 1) ? 8'h0f : 8'hf0;
+        set_home_word(addr, edge_operand());
+        line_state(line_addr, word, state);
+        since = cycle;
+        id = seq_op(0, ST_OP_AMO, addr, edge_operand(), mask, amo_op_e'(op));
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+                 "AMO %s mask %h on a line in %s answered %s",
+                 amo_op_e'(op),
+                 mask,
+                 state_name(
+                     state
+                 ),
+                 st_log[id].status.name()
+                 ));
+        if (state <= 1)
+          tb_check(line_reads(0, line, since, cycle) == 0, $sformatf(
+                   "AMO on a line in %s sent a read", state_name(state)));
+        else
+          tb_check(link_count(0, line, REQ_READ_UNIQUE, since, cycle) == 1 &&
+                   line_reads(0, line, since, cycle) == 1, $sformatf(
+                   "AMO on a line in %s sent %0d reads, %0d of them READ_UNIQUE",
+                   state_name(state),
+                   line_reads(0, line, since, cycle),
+                   link_count(0, line, REQ_READ_UNIQUE, since, cycle)
+                   ));
+        for (int c = 0; c < NUM_CACHES; c++) begin
+          for (int size = 0; size < 4; size++) begin
+            int offset;
+            offset = urand(8) & ~((1 << size) - 1);
+            void'(ld(c, size % 3, addr | paddr_t'(offset), size_e'(size), urand(2)));
+          end
+        end
+        wait_quiet();
+      end
+    end
+  end
+
+  for (int n = 0; n < 16; n++) begin
+    paddr_t addr;
+    int id;
+    logic [7:0] mask;
+    amo_op_e code;
+    st_op_e op;
+    addr = make_addr(fresh_tag(), urand(64), urand(8));
+    line_state(addr & ~paddr_t'(63), int'(addr[5:3]), n % 4);
+    op = (n % 3 == 0) ? ST_OP_AMO : (n % 3 == 1) ? ST_OP_LR : ST_OP_SC;
+    mask = 8'hff;
+    code = AMO_ADD;
+    if (n < 8 && op == ST_OP_AMO) code = amo_op_e'(9 + urand(7));
+    else mask = (n % 2) ? 8'h3c : 8'h01 << urand(8);
+    id = seq_op(0, op, addr, rand64(), mask, code);
+    wait_store(id);
+    tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
+             "illegal %s mask %h code %0d answered %s", op.name(), mask, code, st_log[id].status.name()
+             ));
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+    void'(ld(0, w % 3, (addr & ~paddr_t'(63)) | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
+localparam int SNOOP_OWN_LATENCY = 40;
+localparam int LOCK_BOUND = 128;
+
+function automatic int last_snoop(int c, longint line, int from);
+  for (int i = snp_log.size() - 1; i >= from; i--)
+  if (snp_log[i].cache == c && snp_log[i].line == line) return i;
+  return -1;
+endfunction
+
+// An AMO on a line in M or E meets a snoop of its line, swept one cycle at a
+// time from before its acceptance to past its lock. Either the snoop goes
+// first and the AMO fetches the line again, or the snoop returns the new value.
+task automatic test_amo_lock_snoop();
+  int first;
+  int after;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  first = 0;
+  after = 0;
+  for (int d = -4; d < 44; d++) begin
+    for (int variant = 0; variant < 4; variant++) begin
+      paddr_t line_addr;
+      paddr_t addr;
+      longint line;
+      longint at;
+      int word;
+      int id;
+      int snoops_before;
+      int rec;
+      longint refetch;
+      line_addr = make_addr(fresh_tag(), urand(64), 0);
+      line = line_key(line_addr);
+      word = urand(8);
+      addr = line_addr | paddr_t'(8 * word);
+      line_state(line_addr, word, variant / 2);
+      snoops_before = snp_log.size();
+      at = cycle + 4;
+      id = amo(0, amo_op_e'(urand(9)), addr, edge_operand(), urand(2), at);
+      snoop(0, addr, snp_op_e'(variant % 2), at + d);
+      wait_quiet();
+      rec = last_snoop(0, line, snoops_before);
+      if (rec < 0) begin
+        tb_error($sformatf("snoop of line %h never finished", line));
+        continue;
+      end
+      tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+               "AMO racing a snoop at %0d answered %s", d, st_log[id].status.name()));
+      tb_check(snp_log[rec].done - snp_log[rec].sent <= LOCK_BOUND + SNOOP_OWN_LATENCY, $sformatf(
+               "snoop of line %h took %0d cycles, past the lock bound",
+               line,
+               snp_log[rec].done - snp_log[rec].sent
+               ));
+      refetch = read_after(0, line, snp_log[rec].done);
+      if (refetch >= 0 && refetch <= st_log[id].resp) begin
+        first++;
+        continue;
+      end
+      after++;
+      tb_check(snp_log[rec].has_data &&
+               snoop_data[0][word_index(addr)] === refm.current(word_index(addr)).value, $sformatf(
+               "snoop of line %h after the AMO at offset %0d: data %0d, word %h, AMO wrote %h",
+               line,
+               d,
+               snp_log[rec].has_data,
+               snoop_data[0][word_index(addr)],
+               refm.current(
+                   word_index(addr)
+               ).value
+               ));
+    end
+  end
+  figure("amo_snoop_rounds_snoop_first", real'(first), "rounds");
+  figure("amo_snoop_rounds_amo_first", real'(after), "rounds");
+  tb_check(first > 0 && after > 0, "the sweep never put the snoop on both sides of the AMO");
+endtask
+
+// Brings a line in a random state and answers one LR on it
+task automatic lr_on(paddr_t addr, int state, output int id);
+  line_state(addr & ~paddr_t'(63), int'(addr[5:3]), state);
+  id = lr(0, addr, urand(2));
+  wait_store(id);
+  tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+           "LR on a line in %s answered %s", state_name(state), st_log[id].status.name()));
+endtask
+
+// Each LR/SC case of the specification, with the outcome it must have
+task automatic test_lr_sc();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 3; round++) begin
+    for (int kind = 0; kind < 16; kind++) begin
+      paddr_t addr;
+      paddr_t other;
+      paddr_t target;
+      longint line;
+      int id_lr;
+      int id_sc;
+      bit want_pass;
+      string what;
+      addr = make_addr(fresh_tag(), urand(64), urand(8));
+      line = line_key(addr);
+      other = make_addr(fresh_tag(), urand(64), urand(8));
+      target = addr;
+      apb_write(0, REG_LR_HOLDOFF, (kind inside {5, 6, 7}) ? 0 : 64);
+      want_pass = 1'b1;
+      if (kind != 2) lr_on(addr, (kind == 15) ? 3 : urand(3), id_lr);
+      case (kind)
+        0: what = "LR then SC";
+        1: begin
+          what = "SC to another word of the line";
+          target = addr ^ paddr_t'(8 * (1 + urand(7)));
+        end
+        2: begin
+          what = "SC without LR";
+          wait_store(sc(0, other, rand64()));
+          want_pass = 1'b0;
+        end
+        3: begin
+          what = "SC to another line";
+          line_state(other & ~paddr_t'(63), int'(other[5:3]), urand(2));
+          target = other;
+          want_pass = 1'b0;
+        end
+        4: begin
+          what = "LR to another line between";
+          wait_store(lr(0, other));
+          want_pass = 1'b0;
+        end
+        5, 6: begin
+          int snoops_before;
+          what = (kind == 5) ? "SNP_UNIQUE between" : "SNP_SHARED between";
+          snoops_before = snp_log.size();
+          snoop(0, addr, (kind == 5) ? SNP_UNIQUE : SNP_SHARED);
+          while (last_snoop(0, line, snoops_before) < 0) tick();
+          want_pass = 1'b0;
+        end
+        7: begin
+          what = "eviction between";
+          for (int i = 0; i < 3 * NUM_WAYS && last_release(0, line, st_log[id_lr].resp) < 0; i++)
+          wait_load(ld(0, i % 3, make_addr(fresh_tag(), int'(addr[11:6]), 0)));
+          tb_check(last_release(0, line, st_log[id_lr].resp) >= 0, $sformatf(
+                   "reserved line %h was never evicted", line));
+          want_pass = 1'b0;
+        end
+        8: begin
+          what = "store to the line between";
+          wait_store(st(0, addr ^ paddr_t'(8 * urand(8)), rand64(), random_mask()));
+        end
+        9: begin
+          what = "AMO to the line between";
+          wait_store(amo(0, amo_op_e'(urand(9)), addr ^ paddr_t'(8 * urand(8)), rand64()));
+        end
+        10: begin
+          what = "CBO.CLEAN between";
+          wait_store(cbo(0, ST_OP_CBO_CLEAN, addr));
+        end
+        11: begin
+          what = "CBO.FLUSH between";
+          wait_store(cbo(0, ST_OP_CBO_FLUSH, addr));
+          want_pass = 1'b0;
+        end
+        12: begin
+          what = "CBO.ZERO between";
+          wait_store(cbo(0, ST_OP_CBO_ZERO, addr));
+        end
+        13: begin
+          what = "snoop of another line between";
+          snoop(0, other, SNP_UNIQUE);
+          tick(40);
+        end
+        14: begin
+          what = "second SC";
+          wait_store(sc(0, addr, rand64()));
+          want_pass = 1'b0;
+        end
+        default: what = "LR on an absent line then SC";
+      endcase
+      id_sc = sc(0, target, rand64(), urand(2));
+      wait_store(id_sc);
+      tb_check(store_status_is(id_sc, STATUS_DONE) && st_log[id_sc].data == (want_pass ? 0 : 1),
+               $sformatf(
+               "%s: SC answered %s data %h, expected DONE %0d",
+               what,
+               st_log[id_sc].status.name(),
+               st_log[id_sc].data,
+               !want_pass
+               ));
+      tb_check(line_reads(0, line_key(target), st_log[id_sc].accept, st_log[id_sc].resp) == 0,
+               $sformatf("%s: the SC sent a read", what));
+      for (int w = 0; w < WORDS_PER_LINE; w++)
+      void'(ld(w % NUM_CACHES, w % 3, (target & ~paddr_t'(63)) | paddr_t'(8 * w)));
+      wait_quiet();
+    end
+  end
+endtask
+
+// A snoop of the reserved line waits for LR_HOLDOFF cycles after the LR's
+// answer, an SC within the hold-off succeeds ahead of it, and the next
+// ordered request ends the hold-off early
+task automatic test_lr_holdoff();
+  int holdoffs[4] = '{0, 8, 64, 300};
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  foreach (holdoffs[h]) begin
+    int holdoff;
+    holdoff = holdoffs[h];
+    apb_write(0, REG_LR_HOLDOFF, holdoff);
+    for (int round = 0; round < 3; round++) begin
+      paddr_t addr;
+      paddr_t other;
+      longint line;
+      longint answer;
+      int id_lr;
+      int id_sc;
+      int id_amo;
+      int snoops_before;
+      int rec;
+      addr = make_addr(fresh_tag(), urand(64), urand(8));
+      line = line_key(addr);
+
+      // The snoop waits out the hold-off, then the SC fails
+      lr_on(addr, urand(2), id_lr);
+      answer = st_log[id_lr].resp;
+      snoops_before = snp_log.size();
+      snoop(0, addr, snp_op_e'(round % 2));
+      while (last_snoop(0, line, snoops_before) < 0) tick();
+      rec = last_snoop(0, line, snoops_before);
+      tb_check(snp_log[rec].done >= answer + holdoff &&
+               snp_log[rec].done <= answer + holdoff + SNOOP_OWN_LATENCY, $sformatf(
+               "LR_HOLDOFF %0d: snoop answered %0d cycles after the LR",
+               holdoff,
+               snp_log[rec].done - answer
+               ));
+      id_sc = sc(0, addr, rand64());
+      wait_store(id_sc);
+      tb_check(store_status_is(id_sc, STATUS_DONE) && st_log[id_sc].data == 1, $sformatf(
+               "LR_HOLDOFF %0d: SC after the snoop answered %s %h",
+               holdoff,
+               st_log[id_sc].status.name(),
+               st_log[id_sc].data
+               ));
+      wait_quiet();
+
+      // An SC in the hold-off succeeds, and the snoop then sees its value
+      if (holdoff >= 64) begin
+        addr = make_addr(fresh_tag(), urand(64), urand(8));
+        line = line_key(addr);
+        lr_on(addr, urand(2), id_lr);
+        snoops_before = snp_log.size();
+        snoop(0, addr, SNP_UNIQUE);
+        id_sc = sc(0, addr, rand64(), 1'b0, cycle + 4);
+        while (last_snoop(0, line, snoops_before) < 0) tick();
+        wait_store(id_sc);
+        rec = last_snoop(0, line, snoops_before);
+        tb_check(store_status_is(id_sc, STATUS_DONE) && st_log[id_sc].data == 0, $sformatf(
+                 "LR_HOLDOFF %0d: SC within the hold-off answered %s %h",
+                 holdoff,
+                 st_log[id_sc].status.name(),
+                 st_log[id_sc].data
+                 ));
+        tb_check(snp_log[rec].has_data &&
+                 snoop_data[0][word_index(addr)] === refm.current(word_index(addr)).value,
+                 $sformatf("LR_HOLDOFF %0d: snoop after the SC missed its value", holdoff));
+        wait_quiet();
+      end
+
+      // The next ordered request ends the hold-off
+      if (holdoff >= 300) begin
+        addr = make_addr(fresh_tag(), urand(64), urand(8));
+        other = make_addr(fresh_tag(), urand(64), urand(8));
+        line = line_key(addr);
+        line_state(other & ~paddr_t'(63), int'(other[5:3]), 0);
+        lr_on(addr, urand(2), id_lr);
+        answer = st_log[id_lr].resp;
+        snoops_before = snp_log.size();
+        snoop(0, addr, SNP_UNIQUE);
+        id_amo = amo(0, AMO_ADD, other, 1, 1'b0, cycle + 10);
+        while (last_snoop(0, line, snoops_before) < 0) tick();
+        wait_store(id_amo);
+        rec = last_snoop(0, line, snoops_before);
+        tb_check(snp_log[rec].done < answer + holdoff &&
+                 snp_log[rec].done <= st_log[id_amo].accept + LOCK_BOUND + SNOOP_OWN_LATENCY,
+                 $sformatf(
+                 "LR_HOLDOFF %0d: snoop answered %0d cycles after the LR although an AMO followed in %0d",
+                 holdoff,
+                 snp_log[rec].done - answer,
+                 st_log[id_amo].accept - answer
+                 ));
+        wait_quiet();
+      end
+    end
+  end
+  apb_write(0, REG_LR_HOLDOFF, 64);
+endtask
+
+task automatic run_amo_test(string name);
+  case (name)
+    "amo_ops": test_amo_ops();
+    "amo_lock_snoop": test_amo_lock_snoop();
+    "lr_sc": test_lr_sc();
+    "lr_holdoff": test_lr_holdoff();
+    default: run_model_test(name);
+  endcase
+endtask
