@@ -536,12 +536,304 @@ task automatic test_lr_holdoff();
   apb_write(0, REG_LR_HOLDOFF, 64);
 endtask
 
+function automatic req_op_e cmo_of(st_op_e op);
+  case (op)
+    ST_OP_CBO_CLEAN: return REQ_CLEAN_SHARED;
+    ST_OP_CBO_FLUSH: return REQ_CLEAN_INV;
+    default: return REQ_MAKE_INV;
+  endcase
+endfunction
+
+// Each CBO on a line in every state, alone or after older stores to the line
+// that are still in flight, and with a younger store behind it. The home model
+// checks at each CmoAck that every older store reached it.
+task automatic test_cbo_states();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 3; round++) begin
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int state = 0; state < 5; state++) begin
+        paddr_t line_addr;
+        longint line;
+        longint since;
+        longint done_at;
+        st_op_e op;
+        int older;
+        int id;
+        int id_load;
+        bit held;
+        bit dirty;
+        string what;
+        op = st_op_e'(int'(ST_OP_CBO_CLEAN) + kind);
+        line_addr = make_addr(fresh_tag(), urand(64), 0);
+        line = line_key(line_addr);
+        line_state(line_addr, urand(8), state);
+        older = (round == 0) ? 0 : 1 + urand(3);
+        what = $sformatf("%s on a line in %s after %0d stores", op.name(), state_name(state), older
+                         );
+        since = cycle;
+        for (int i = 0; i < older; i++)
+        void'(st(0, line_addr | paddr_t'(8 * urand(8)), rand64(), random_mask()));
+        id = cbo(0, op, line_addr);
+        if (round == 2) void'(st(0, line_addr | paddr_t'(8 * urand(8)), rand64()));
+        wait_store(id);
+        done_at = st_log[id].resp;
+        wait_quiet();
+        held  = state <= 2 || older > 0;
+        dirty = state == 0 || older > 0;
+        tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+                 "%s: answered %s", what, st_log[id].status.name()));
+
+        // What went to the home node for the CBO
+        if (op == ST_OP_CBO_ZERO) begin
+          tb_check(link_count(0, line, REQ_READ_UNIQUE, since, done_at) ==
+                   ((state <= 1) ? 0 : 1) && line_reads(0, line, since, done_at) ==
+                   ((state <= 1) ? 0 : 1), $sformatf(
+                   "%s: %0d reads before the answer", what, line_reads(0, line, since, done_at)));
+          tb_check(link_count(0, line, REQ_CLEAN_SHARED, since, cycle) +
+                   link_count(0, line, REQ_CLEAN_INV, since, cycle) +
+                   link_count(0, line, REQ_MAKE_INV, since, cycle) == 0, $sformatf(
+                   "%s: sent a CMO", what));
+        end else begin
+          tb_check(link_count(0, line, cmo_of(op), since, done_at) == 1, $sformatf(
+                   "%s: %0d %s requests", what, link_count(0, line, cmo_of(op), since, done_at),
+                   cmo_of(op)));
+          tb_check(line_reads(0, line, since, done_at) == ((older > 0 && state >= 2) ? 1 : 0),
+                   $sformatf(
+                   "%s: %0d reads before the answer", what, line_reads(0, line, since, done_at)));
+          tb_check(link_count(0, line, REQ_WRITE_CLEAN, since, done_at) ==
+                   ((op == ST_OP_CBO_CLEAN && dirty) ? 1 : 0) &&
+                   link_count(0, line, REQ_WRITE_BACK, since, done_at) ==
+                   ((op != ST_OP_CBO_CLEAN && dirty) ? 1 : 0), $sformatf(
+                   "%s: %0d WRITE_CLEAN and %0d WRITE_BACK",
+                   what,
+                   link_count(0, line, REQ_WRITE_CLEAN, since, done_at),
+                   link_count(0, line, REQ_WRITE_BACK, since, done_at)
+                   ));
+          if (op != ST_OP_CBO_CLEAN && held)
+            tb_check(last_release(0, line, since) >= 0 && last_release(0, line, since) <= done_at,
+                     $sformatf("%s: no release of the line", what));
+        end
+
+        // The line is kept by CBO.CLEAN and CBO.ZERO, and gone after the others
+        if (round != 2) begin
+          since = cycle;
+          id_load = ld(0, urand(3), line_addr | paddr_t'(8 * urand(8)));
+          wait_load(id_load);
+          tb_check(line_reads(0, line, since, cycle) ==
+                   ((op inside {ST_OP_CBO_FLUSH, ST_OP_CBO_INVAL} || !held &&
+                     op == ST_OP_CBO_CLEAN) ? 1 : 0), $sformatf(
+                   "%s: a load after it sent %0d reads", what, line_reads(0, line, since, cycle)));
+        end
+        for (int c = 0; c < NUM_CACHES; c++)
+        for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(c, w % 3, line_addr | paddr_t'(8 * w)));
+        wait_quiet();
+      end
+    end
+  end
+endtask
+
+// CBO.ZERO in one cache, then every word from both caches, with the line held
+// by either cache and sometimes poisoned at the home node
+task automatic test_cbo_zero_loads();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 40; round++) begin
+    paddr_t line_addr;
+    int c;
+    int id;
+    int ids[$];
+    c = round % NUM_CACHES;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    if (round % 4 == 3) refm.poison_home_word(line_key(line_addr) * WORDS_PER_LINE + urand(8));
+    else begin
+      for (int h = 0; h < NUM_CACHES; h++) begin
+        if (chance(50)) wait_load(ld(h, urand(3), line_addr | paddr_t'(8 * urand(8))));
+      end
+      if (chance(30)) wait_store(st(urand(NUM_CACHES), line_addr | paddr_t'(8 * urand(8)), rand64()));
+    end
+    wait_quiet();
+    id = cbo(c, ST_OP_CBO_ZERO, line_addr);
+    wait_store(id);
+    tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+             "CBO.ZERO answered %s", st_log[id].status.name()));
+    for (int h = 0; h < NUM_CACHES; h++) begin
+      for (int w = 0; w < WORDS_PER_LINE; w++)
+      ids.push_back(ld((c + h) % NUM_CACHES, w % 3, line_addr | paddr_t'(8 * w)));
+    end
+    wait_quiet();
+    foreach (ids[i])
+    tb_check(ld_log[ids[i]].status == STATUS_DONE && ld_log[ids[i]].data == 0, $sformatf(
+             "load of line %h after CBO.ZERO: %s %h",
+             line_key(line_addr),
+             ld_log[ids[i]].status.name(),
+             ld_log[ids[i]].data
+             ));
+  end
+endtask
+
+// Reset falls while an AMO or a CBO is in flight, swept across its life. A
+// load and an ordered request of the same kind wait to be presented in the
+// first cycle after reset, and are answered as the model says.
+task automatic test_seq_reset(bit cbo_kind);
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int n = 0; n < 32; n++) begin
+    paddr_t line_addr;
+    paddr_t addr;
+    longint reset_start;
+    longint reset_end;
+    int id;
+    int id_ld;
+    int id_next;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    addr = line_addr | paddr_t'(8 * urand(8));
+    line_state(line_addr, int'(addr[5:3]), urand(4));
+    if (cbo_kind) id = cbo(0, st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(4)), addr);
+    else id = amo(0, amo_op_e'(urand(9)), addr, rand64(), urand(2));
+    if (chance(50)) void'(st(0, addr ^ 8, rand64()));
+    tick(1 + n);
+    @(posedge clk);
+    #3 rst_n = 1'b0;
+    reset_start = cycle;
+    id_ld = ld(0, urand(3), addr);
+    if (cbo_kind) id_next = cbo(0, st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(4)), addr);
+    else id_next = amo(0, amo_op_e'(urand(9)), addr, rand64(), urand(2));
+    tick(3 + urand(4));
+    #1 rst_n = 1'b1;
+    reset_end = cycle;
+    wait_load(id_ld);
+    wait_store(id_next);
+    if (st_log.exists(id))
+      tb_check(st_log[id].resp <= reset_start, $sformatf(
+               "request in flight at reset answered in %0d", st_log[id].resp));
+    tb_check(ld_log[id_ld].accept >= reset_end && st_log[id_next].accept >= reset_end,
+             "a request was accepted in reset");
+    tb_check(ld_log[id_ld].accept <= reset_end + 1 && st_log[id_next].accept <= reset_end + 1,
+             $sformatf(
+             "requests presented in the first cycle after reset accepted in %0d and %0d, reset ended %0d",
+             ld_log[id_ld].accept,
+             st_log[id_next].accept,
+             reset_end
+             ));
+    tb_check(ld_log[id_ld].status == STATUS_DONE && store_status_is(id_next, STATUS_DONE),
+             $sformatf(
+             "after reset: load %s, %s %s",
+             ld_log[id_ld].status.name(),
+             st_log[id_next].op.name(),
+             st_log[id_next].status.name()
+             ));
+    wait_quiet();
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, line_addr | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
+// Two caches mix AMOs, LR/SC pairs, CBOs, loads, stores, RFOs and snoops on a
+// few sets. The first words of the first lines are counters that both caches
+// only increment with AMO ADD, and each must end at its count of increments.
+task automatic test_random_atomics(int ops);
+  paddr_t counters[$];
+  word_t start_value[$];
+  int increments[$];
+  int mode;
+  amo_model_on();
+  home_lat_mode = 2;
+  make_pool(20, 3);
+  for (int k = 0; k < 4; k++) begin
+    counters.push_back(pool[k] | paddr_t'(8 * k));
+    start_value.push_back(refm.current(word_index(counters[k])).value);
+    increments.push_back(0);
+  end
+  if ($value$plusargs("MODE=%d", mode)) begin
+    for (int c = 0; c < NUM_CACHES; c++) apb_write(c, REG_MODE, mode);
+  end else begin
+    fork
+      mode_changer(400);
+    join_none
+  end
+  if ($test$plusargs("BACKPRESSURE")) set_backpressure(20);
+  fork
+    snoop_injector(80);
+  join_none
+  for (int i = 0; i < ops; i++) begin
+    int c;
+    int kind;
+    int line;
+    paddr_t addr;
+    c = urand(NUM_CACHES);
+    line = urand(pool.size());
+    addr = pool[line] | paddr_t'(8 * urand(8));
+    if (line < 4 && addr[5:3] == 3'(line)) addr = addr ^ 8;
+    kind = urand(100);
+    if (kind < 18) begin
+      int k;
+      k = urand(4);
+      void'(amo(c, AMO_ADD, counters[k], 1));
+      increments[k]++;
+    end else if (kind < 28) begin
+      void'(amo(c, amo_op_e'(urand(9)), addr, edge_operand(), urand(2)));
+    end else if (kind < 34) begin
+      void'(lr(c, addr, urand(2)));
+      void'(sc(c, addr, rand64(), urand(2)));
+    end else if (kind < 40) begin
+      st_op_e op;
+      op = st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(line < 4 ? 3 : 4));
+      void'(cbo(c, op, addr));
+    end else if (kind < 58) begin
+      void'(st(c, addr, rand64(), random_mask()));
+    end else if (kind < 63) begin
+      void'(rfo(c, addr));
+    end else begin
+      int size;
+      size = urand(4);
+      void'(ld(c, urand(3), addr | paddr_t'(urand(8) & ~((1 << size) - 1)), size_e'(size),
+               urand(2)));
+    end
+    if (i % 6 == 5) begin
+      while (queued(c) > 24 && !test_over) tick();
+      tick(urand(3));
+    end
+  end
+  wait_quiet();
+  set_backpressure(0);
+  for (int k = 0; k < 4; k++) begin
+    for (int c = 0; c < NUM_CACHES; c++) begin
+      int id;
+      id = ld(c, k % 3, counters[k]);
+      wait_load(id);
+      tb_check(ld_log[id].status == STATUS_DONE &&
+               ld_log[id].data == start_value[k] + word_t'(increments[k]), $sformatf(
+               "counter %0d in cache %0d reads %h after %0d increments from %h",
+               k,
+               c,
+               ld_log[id].data,
+               increments[k],
+               start_value[k]
+               ));
+    end
+  end
+  figure("random_atomics_sc_passed", real'(amo_ref.sc_passed), "SC");
+  figure("random_atomics_sc_failed", real'(amo_ref.sc_failed), "SC");
+  foreach (pool[i]) for (int w = 0; w < WORDS_PER_LINE; w++)
+  void'(ld(i % NUM_CACHES, w % 3, pool[i] | paddr_t'(8 * w)));
+  wait_quiet();
+endtask
+
 task automatic run_amo_test(string name);
   case (name)
     "amo_ops": test_amo_ops();
     "amo_lock_snoop": test_amo_lock_snoop();
     "lr_sc": test_lr_sc();
     "lr_holdoff": test_lr_holdoff();
+    "cbo_states": test_cbo_states();
+    "cbo_zero_loads": test_cbo_zero_loads();
+    "amo_reset": test_seq_reset(1'b0);
+    "cbo_reset": test_seq_reset(1'b1);
+    "random_atomics": test_random_atomics(4000);
     default: run_model_test(name);
   endcase
 endtask
