@@ -231,7 +231,7 @@ module mdl_tb_store_bfm
             CACHE,
             port,
             shown[port].tag,
-            rec.rfo ? "RFO" : "STORE",
+            rec.rfo ? "RFO" : rec.item.op.name(),
             rec.seq,
             rec.item.paddr,
             rec.item.data,
@@ -282,7 +282,7 @@ module mdl_tb_store_bfm
             CACHE,
             port,
             resp.tag,
-            rec.rfo ? "RFO" : "STORE",
+            rec.rfo ? "RFO" : rec.item.op.name(),
             rec.seq,
             resp.status.name()
             ));

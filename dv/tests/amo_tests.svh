@@ -258,7 +258,7 @@ task automatic test_amo_lock_snoop();
   home_lat_mode = 0;
   first = 0;
   after = 0;
-  for (int d = -4; d < 44; d++) begin
+  for (int d = -16; d < 44; d++) begin
     for (int variant = 0; variant < 4; variant++) begin
       paddr_t line_addr;
       paddr_t addr;
@@ -291,7 +291,7 @@ task automatic test_amo_lock_snoop();
                line,
                snp_log[rec].done - snp_log[rec].sent
                ));
-      refetch = read_after(0, line, snp_log[rec].done);
+      refetch = read_after(0, line, snp_log[rec].sent);
       if (refetch >= 0 && refetch <= st_log[id].resp) begin
         first++;
         continue;
