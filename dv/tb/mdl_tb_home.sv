@@ -190,7 +190,7 @@ module mdl_tb_home
       return;
     end
     checks++;
-    if (out_line[c].exists(line))
+    if (out_line[c].exists(line) && !read_after_cmo(c, line, flit.hdr_op))
       tb_error($sformatf(
                "cache %0d sent %s for line %h while ID %0d is outstanding for it",
                c,

@@ -65,3 +65,13 @@ function automatic void note_snoop(snoop_out s);
   for (int w = 0; w < WORDS_PER_LINE; w++)
   snoop_data[s.cache][s.line*WORDS_PER_LINE+w] = s.has_data ? s.data[w] : 'x;
 endfunction
+
+// A read may follow a CMO of its line, which the home node performs first.
+// A CMO sent while a read of its line is outstanding is still refused, because
+// the read's fill would be installed after the CMO's invalidation.
+function automatic bit read_after_cmo(int c, longint line, req_op_e op);
+  home_txn first;
+  first = id_txn[c][out_line[c][line]];
+  return first != null && first.op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INV, REQ_MAKE_INV} &&
+      op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2};
+endfunction
