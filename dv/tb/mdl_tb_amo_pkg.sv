@@ -434,6 +434,9 @@ package mdl_tb_amo_pkg;
                  op.cache,
                  op.item.paddr
                  ));
+      if (data == 0 && refm.current(word_index(op.item.paddr)).poison)
+        tb_error($sformatf(
+                 "cache %0d SC addr %h succeeded on a poisoned word", op.cache, op.item.paddr));
       if (data == 0) begin
         sc_passed++;
         write_owned(op, op.writes[0], now);

@@ -785,8 +785,13 @@ task automatic test_random_atomics(int ops);
     end else if (kind < 28) begin
       void'(amo(c, amo_op_e'(urand(9)), addr, edge_operand(), urand(2)));
     end else if (kind < 34) begin
-      void'(lr(c, addr, urand(2)));
-      void'(sc(c, addr, rand64(), urand(2)));
+      paddr_t target;
+      target = addr;
+      if (chance(20)) begin
+        target = pool[4+urand(pool.size()-4)] | paddr_t'(8 * urand(8));
+      end
+      if (chance(85)) void'(lr(c, addr, urand(2)));
+      void'(sc(c, target, rand64(), urand(2)));
     end else if (kind < 40) begin
       st_op_e op;
       op = st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(line < 4 ? 3 : 4));
@@ -831,6 +836,80 @@ task automatic test_random_atomics(int ops);
   wait_quiet();
 endtask
 
+// Poisoned words, error responses to the line's read and a CmoAck with error
+task automatic test_amo_errors();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 24; round++) begin
+    paddr_t line_addr;
+    paddr_t addr;
+    longint line;
+    int id;
+    int id_lr;
+    st_op_e op;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(line_addr);
+    addr = line_addr | paddr_t'(8 * urand(8));
+    case (round % 4)
+      // A poisoned word answers AMO, LR and SC with ERROR and keeps its poison
+      0: begin
+        refm.poison_home_word(word_index(addr));
+        op = (round % 12 == 0) ? ST_OP_AMO : (round % 12 == 4) ? ST_OP_LR : ST_OP_SC;
+        if (op == ST_OP_SC) wait_store(lr(0, addr ^ 8));
+        id = seq_op(0, op, addr, rand64(), width_mask(addr, urand(2)), amo_op_e'(urand(9)));
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
+                 "%s on a poisoned word answered %s", op.name(), st_log[id].status.name()));
+        if (op == ST_OP_LR) begin
+          id = sc(0, addr ^ 8, rand64());
+          wait_store(id);
+          tb_check(store_status_is(id, STATUS_DONE) && st_log[id].data == 1,
+                   "SC after an LR answered ERROR did not fail");
+        end
+      end
+      // An error response to the read of an AMO, LR or CBO.ZERO
+      1: begin
+        home_err_line[line] = 1;
+        op = (round % 12 == 1) ? ST_OP_AMO : (round % 12 == 5) ? ST_OP_LR : ST_OP_CBO_ZERO;
+        id = seq_op(0, op, addr, rand64(), 8'hff, amo_op_e'(urand(9)));
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
+                 "%s whose read met an error response answered %s", op.name(),
+                 st_log[id].status.name()));
+        home_err_line.delete();
+      end
+      // A CmoAck with error fails the CBO after its effect on the line
+      2: begin
+        line_state(line_addr, int'(addr[5:3]), urand(3));
+        cmo_err_line[line] = 1'b1;
+        op = st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(3));
+        id = cbo(0, op, addr);
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
+                 "%s with an error CmoAck answered %s", op.name(), st_log[id].status.name()));
+        cmo_err_line.delete();
+      end
+      // CBO.ZERO clears poison, and a full store after an AMO error still works
+      default: begin
+        refm.poison_home_word(word_index(addr));
+        id = amo(0, AMO_ADD, addr, 1);
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_ERROR), "AMO on a poisoned word not answered ERROR");
+        id = cbo(0, ST_OP_CBO_ZERO, addr);
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_DONE), "CBO.ZERO of a poisoned line not DONE");
+        id = amo(0, AMO_ADD, addr, 5);
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_DONE) && st_log[id].data == 0, $sformatf(
+                 "AMO after CBO.ZERO answered %s %h", st_log[id].status.name(), st_log[id].data));
+      end
+    endcase
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, line_addr | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
 task automatic run_amo_test(string name);
   case (name)
     "amo_ops": test_amo_ops();
@@ -842,6 +921,7 @@ task automatic run_amo_test(string name);
     "amo_reset": test_seq_reset(1'b0);
     "cbo_reset": test_seq_reset(1'b1);
     "random_atomics": test_random_atomics(4000);
+    "amo_errors": test_amo_errors();
     default: run_model_test(name);
   endcase
 endtask
