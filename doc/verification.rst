@@ -151,6 +151,13 @@ known-issues list (``dv/known_issues.list``) with its reason.
        ``mshr24_mode_trace_counters``,
        ``random_modes``, ``two_cache_modes``
      - test
+   * - Atomics and maintenance: directed and random tests,
+       including a snoop between LR and SC
+     - checkers above, the sequencer's model, shared AMO
+       counters equal to their increments
+     - ``amo_ops``, ``lr_sc``, ``lr_holdoff``,
+       ``cbo_states``, ``random_atomics_*``
+     - test
    * - Injection campaign: no silent corruption, no hang,
        records equal the model's
      - checkers above, error records
@@ -269,6 +276,15 @@ three load ports. ``<port>`` is a load port, 0 to 2.
    * - ``untracked_rfo_data_latency``
      - ``adopt_in_decision_cycle``
      - cycles from an RFO's acceptance to its first Data beat
+   * - ``amo_snoop_rounds_snoop_first``,
+       ``amo_snoop_rounds_amo_first``
+     - ``amo_lock_snoop``
+     - rounds of the sweep in which the snoop took the line before the AMO
+       held it, and rounds in which it waited for the lock
+   * - ``random_atomics_sc_passed``,
+       ``random_atomics_sc_failed``
+     - ``random_atomics_*``
+     - SCs that succeeded and failed under random traffic
 
 Features and rules
 ==================
@@ -325,8 +341,6 @@ Store path
      - ``store_restart``
    * - RFO answered DONE in t+5 in every case, no memory effect
      - ``random_modes``, ``id_limit``
-   * - AMO, LR, SC and CBOs answered ERROR, no effect, store order untouched
-     - ``amo_not_built``
    * - Partial store over a correctable word RETRY until scrubbed, full store
        writes fresh check bits
      - ``ecc_partial_store_correctable``, ``ecc_full_store_correctable``
@@ -448,10 +462,82 @@ Each pair of the interface specification's section Where requests meet:
      - ``fill_stream``, ``release_after_old_loads``
    * - Error response and merged loads
      - ``error_response``, ``error_response_merged``
-   * - AMO or LR and snoop (not built)
-     - planned: ``lr_sc_snoop`` (a snoop between LR and SC), ``amo_lock_snoop``
-   * - CBO and store (not built)
-     - planned: ``cbo_store_order``, ``cbo_clean_keeps_line``
+   * - AMO, LR, SC or CBO.ZERO and snoop
+     - ``amo_lock_snoop``, ``random_atomics_*``
+   * - LR, snoop and SC
+     - ``lr_sc``, ``lr_holdoff``
+   * - AMO and fill, AMO and load to one word
+     - ``amo_ops``, ``random_atomics_*``
+   * - Ordered requests and stores, CBO and pending miss
+     - ``cbo_states``, ``random_atomics_*``
+   * - CBO and snoop, CBO and eviction
+     - ``cbo_races``, ``random_atomics_*``
+
+Atomics, LR/SC and cache-block operations
+-----------------------------------------
+
+The reference model of the sequencer (``dv/tb/mdl_tb_amo_pkg.sv``) follows
+every AMO, LR, SC and CBO through the store ports. An AMO's answer must be the
+word as the older stores left it, sign-extended for a 32-bit word, and its new
+value is computed by the model and entered into the golden memory, so every
+later load checks it. The model keeps the reservation of each cache and
+decides whether an SC must succeed, must fail or may do either (a release of
+the line while the LR or the SC is in flight). Answers are checked against the
+timing of the specification: from t+6, within 160 cycles of acceptance or of
+the line's fill, and within 16 cycles of a CBO's CmoAck. The home model
+performs CLEAN_SHARED, CLEAN_INV and MAKE_INV as the specification's home node
+obligations say and checks, when it builds each CmoAck, that every store
+performed before the CMO has reached it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature or rule
+     - Tests
+   * - Every AMO operation in both widths and both halves, sign extension of
+       the old value, on lines in M, E, S, absent, and in M in the other cache,
+       one READ_UNIQUE for a line not held in E or M
+     - ``amo_ops``
+   * - Illegal masks and AMO codes answered ERROR with no effect
+     - ``amo_ops``
+   * - The line lock: a snoop swept across an AMO from before its acceptance
+       to past its write either goes first (and the AMO fetches again) or
+       returns the new value, within the lock bound
+     - ``amo_lock_snoop``
+   * - LR/SC success, SC without LR, SC to another line or after another LR,
+       SC after a snoop between (SNP_UNIQUE and SNP_SHARED), after eviction,
+       after CBO.FLUSH, a second SC, and the reservation kept by stores, AMOs,
+       CBO.CLEAN and CBO.ZERO; a failing SC sends no request
+     - ``lr_sc``
+   * - LR hold-off at 0, 8, 64 and 300 cycles, an SC in the hold-off ahead of
+       the snoop, and the hold-off ended by the next ordered request
+     - ``lr_holdoff``
+   * - Each CBO on lines in M, E, S, absent and in M in the other cache, alone,
+       after older stores still in flight, and with a younger store behind it;
+       WRITE_CLEAN, WRITE_BACK, CMO and release as in the specification's table
+     - ``cbo_states``
+   * - A snoop swept across CBO.CLEAN, CBO.FLUSH and CBO.INVAL of a dirty
+       line, and a CBO whose line's WRITE_BACK waits for its WbAck
+     - ``cbo_races``
+   * - CBO.ZERO read back from both caches, also over a poisoned word
+     - ``cbo_zero_loads``
+   * - AMO, LR and SC on a poisoned word, an error response to the read of an
+       AMO, LR or CBO.ZERO, a CmoAck with error
+     - ``amo_errors``
+   * - Reset during an AMO and during a CBO, with a load and a request of the
+       same kind waiting for the first cycle after reset
+     - ``amo_reset``, ``cbo_reset``
+   * - Two caches with AMOs, LR/SC, CBOs, loads, stores, RFOs and snoops in
+       each miss mode, with the mode changing under traffic and with
+       back-pressure; AMO ADD counters end at their count of increments
+     - ``random_atomics_standard``, ``random_atomics_homeless``,
+       ``random_atomics_d2p``, ``random_atomics_reclaim``,
+       ``random_atomics_modes``
+
+The tests use one snoop latency that the specification does not give: a snoop
+that waits for a lock or a hold-off is expected to finish within 40 cycles of
+the lock's end.
 
 Errors
 ------

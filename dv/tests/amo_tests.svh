@@ -910,6 +910,76 @@ task automatic test_amo_errors();
   end
 endtask
 
+// A snoop swept across CBO.CLEAN, CBO.FLUSH and CBO.INVAL of a dirty line, and
+// CBOs of a line whose write-back is waiting for its WbAck
+task automatic test_cbo_races();
+  bit written_back;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int d = -8; d < 40; d++) begin
+    paddr_t line_addr;
+    longint line;
+    longint at;
+    int id;
+    int snoops_before;
+    st_op_e op;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(line_addr);
+    op = st_op_e'(int'(ST_OP_CBO_CLEAN) + (d + 8) % 3);
+    line_state(line_addr, urand(8), (d % 4 == 0) ? 1 : 0);
+    snoops_before = snp_log.size();
+    at = cycle + 16;
+    id = cbo(0, op, line_addr, at);
+    snoop(0, line_addr, snp_op_e'(urand(2)), at + d);
+    wait_quiet();
+    tb_check(store_status_is(id, STATUS_DONE) && last_snoop(0, line, snoops_before) >= 0,
+             $sformatf("%s racing a snoop at %0d: answered %s", op.name(), d,
+                       st_log[id].status.name()));
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(w % NUM_CACHES, w % 3, line_addr | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+
+  for (int round = 0; round < 6; round++) begin
+    paddr_t target;
+    longint line;
+    longint since;
+    longint released;
+    int id;
+    st_op_e op;
+    target = make_addr(fresh_tag(), 9 + 5 * round, 0);
+    line = line_key(target);
+    op = st_op_e'(int'(ST_OP_CBO_CLEAN) + round % 3);
+    since = cycle;
+    warm(0, target | paddr_t'(8 * urand(8)), 1'b1);
+    wait_quiet();
+    u_home.hold_wback_ack[0] = 1'b1;
+    evict_by_loads(0, target, since, written_back);
+    if (!written_back) begin
+      tb_error($sformatf("line %h was never written back", line));
+      u_home.hold_wback_ack[0] = 1'b0;
+      continue;
+    end
+    id = cbo(0, op, target);
+    tick(60);
+    tb_check(link_count(0, line, cmo_of(op), since, cycle) == 0, $sformatf(
+             "%s sent its CMO while the line's WRITE_BACK waited for its WbAck", op.name()));
+    released = cycle;
+    u_home.hold_wback_ack[0] = 1'b0;
+    wait_store(id);
+    tb_check(store_status_is(id, STATUS_DONE) &&
+             link_count(0, line, cmo_of(op), released, cycle) == 1, $sformatf(
+             "%s after the WbAck: answered %s with %0d CMOs",
+             op.name(),
+             st_log[id].status.name(),
+             link_count(0, line, cmo_of(op), released, cycle)
+             ));
+    wait_quiet();
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
 task automatic run_amo_test(string name);
   case (name)
     "amo_ops": test_amo_ops();
@@ -922,6 +992,7 @@ task automatic run_amo_test(string name);
     "cbo_reset": test_seq_reset(1'b1);
     "random_atomics": test_random_atomics(4000);
     "amo_errors": test_amo_errors();
+    "cbo_races": test_cbo_races();
     default: run_model_test(name);
   endcase
 endtask
