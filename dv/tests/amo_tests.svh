@@ -924,7 +924,7 @@ task automatic test_cbo_races();
     int id;
     int snoops_before;
     st_op_e op;
-    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    line_addr = make_addr(fresh_tag(), 32 + urand(32), 0);
     line = line_key(line_addr);
     op = st_op_e'(int'(ST_OP_CBO_CLEAN) + (d + 8) % 3);
     line_state(line_addr, urand(8), (d % 4 == 0) ? 1 : 0);
@@ -947,7 +947,8 @@ task automatic test_cbo_races();
     longint released;
     int id;
     st_op_e op;
-    target = make_addr(fresh_tag(), 9 + 5 * round, 0);
+    // A set of its own, so the written line is the first way and the one evicted
+    target = make_addr(fresh_tag(), 2 + 5 * round, 0);
     line = line_key(target);
     op = st_op_e'(int'(ST_OP_CBO_CLEAN) + round % 3);
     since = cycle;
