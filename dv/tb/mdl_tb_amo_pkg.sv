@@ -120,6 +120,7 @@ package mdl_tb_amo_pkg;
     resv_t   resv[MAX_CACHES];
     bit      cmo_failed[longint];  // key: line * MAX_CACHES + cache, a CmoAck with error
     sc_expect_e sc_expected[MAX_CACHES];
+    longint  lr_fill[longint];  // key: line * MAX_CACHES + cache, the grant an LR installed dirty
 
     // Counts for the tests
     int      amo_done;
@@ -234,6 +235,8 @@ package mdl_tb_amo_pkg;
       if (op.item.op inside {ST_OP_AMO, ST_OP_LR, ST_OP_SC}) begin
         version_t ver;
         ver = refm.current(word_index(op.item.paddr));
+        // A failing SC reads no word
+        if (op.item.op == ST_OP_SC && sc_expected[op.cache] == SC_MUST_FAIL) return 1'b0;
         return ver.poison;
       end
       return 1'b0;
@@ -392,6 +395,9 @@ package mdl_tb_amo_pkg;
                      ver.value, op.item.mask
                  )
                  ));
+      if (refm.grant_time(line_key(op.item.paddr), op.cache) >= op.accept)
+        lr_fill[line_key(op.item.paddr)*MAX_CACHES+op.cache] =
+            refm.grant_time(line_key(op.item.paddr), op.cache);
       resv[op.cache].valid  = 1'b1;
       resv[op.cache].addr   = op.item.paddr;
       resv[op.cache].word32 = amo_is_word(op.item.mask);
@@ -451,6 +457,14 @@ package mdl_tb_amo_pkg;
       if (op.item.op == ST_OP_CBO_ZERO) foreach (op.writes[i]) write_owned(op, op.writes[i], now);
     endfunction
 
+    // The copy that an LR fetched, unless a later grant replaced it
+    function automatic bit lr_fetched(int cache, longint line);
+      longint key;
+      key = line * MAX_CACHES + cache;
+      return lr_fill.exists(key) && lr_fill[key] == refm.grant_time(line, cache) &&
+          refm.dir_get(line, cache) == DIR_E;
+    endfunction
+
     // A CBO.CLEAN in flight on the line, whose WRITE_CLEAN may answer snoops
     function automatic bit clean_outstanding(int cache, longint line);
       foreach (ops[h]) begin
@@ -463,6 +477,7 @@ package mdl_tb_amo_pkg;
 
     function automatic void reset_sync();
       ops.delete();
+      lr_fill.delete();
       for (int c = 0; c < MAX_CACHES; c++) resv[c].valid = 1'b0;
     endfunction
   endclass

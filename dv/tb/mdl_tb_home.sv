@@ -190,7 +190,7 @@ module mdl_tb_home
       return;
     end
     checks++;
-    if (out_line[c].exists(line) && !read_after_cmo(c, line, flit.hdr_op))
+    if (out_line[c].exists(line))
       tb_error($sformatf(
                "cache %0d sent %s for line %h while ID %0d is outstanding for it",
                c,
@@ -536,13 +536,13 @@ module mdl_tb_home
                s.shared,
                s.has_data
                ));
-    if (held == DIR_S && s.has_data && !clean_buffered(c, s.line))
+    if (held == DIR_S && s.has_data && !data_allowed(c, s.line))
       tb_error($sformatf("cache %0d returned data for line %h held in S", c, s.line));
     if (held == DIR_E) begin
       if (!s.has_data && (refm.is_dirty(s.line, c) || refm.line_dirty(s.line)))
         tb_error($sformatf("cache %0d snoop of dirty line %h returned no data", c, s.line));
       if (s.has_data && !refm.is_dirty(s.line, c) && !refm.store_inflight_line(c, s.line) &&
-          !clean_buffered(c, s.line))
+          !data_allowed(c, s.line))
         tb_error($sformatf("cache %0d snoop of clean line %h returned data", c, s.line));
     end
     if (s.has_data && held == DIR_E) begin

@@ -56,9 +56,11 @@ function automatic void note_response(int c, home_txn txn, int beat);
   if (txn.rsp_op == RSP_CMO_ACK) cmo_ack_at[c][txn.line] = cycle;
 endfunction
 
-// The WRITE_CLEAN of a CBO.CLEAN answers snoops from the write-back buffer
-function automatic bit clean_buffered(int c, longint line);
-  return amo_ref != null && amo_ref.clean_outstanding(c, line);
+// A clean line may still answer a snoop with data: the WRITE_CLEAN of a
+// CBO.CLEAN answers from the write-back buffer, and an LR that fetched its line
+// installed it dirty
+function automatic bit data_allowed(int c, longint line);
+  return amo_ref != null && (amo_ref.clean_outstanding(c, line) || amo_ref.lr_fetched(c, line));
 endfunction
 
 function automatic void note_snoop(snoop_out s);
@@ -66,12 +68,3 @@ function automatic void note_snoop(snoop_out s);
   snoop_data[s.cache][s.line*WORDS_PER_LINE+w] = s.has_data ? s.data[w] : 'x;
 endfunction
 
-// A read may follow a CMO of its line, which the home node performs first.
-// A CMO sent while a read of its line is outstanding is still refused, because
-// the read's fill would be installed after the CMO's invalidation.
-function automatic bit read_after_cmo(int c, longint line, req_op_e op);
-  home_txn first;
-  first = id_txn[c][out_line[c][line]];
-  return first != null && first.op inside {REQ_CLEAN_SHARED, REQ_CLEAN_INV, REQ_MAKE_INV} &&
-      op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_L2};
-endfunction
