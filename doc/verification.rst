@@ -513,6 +513,9 @@ performed before the CMO has reached it.
    * - LR hold-off at 0, 8, 64 and 300 cycles, an SC in the hold-off ahead of
        the snoop, and the hold-off ended by the next ordered request
      - ``lr_holdoff``
+   * - A STORE beside an ordered request and one behind it answered RETRY
+       and performed after it, for AMO, LR, SC and each CBO
+     - ``ordered_retry``
    * - Each CBO on lines in M, E, S, absent and in M in the other cache, alone,
        after older stores still in flight, and with a younger store behind it;
        WRITE_CLEAN, WRITE_BACK, CMO and release as in the specification's table
@@ -535,9 +538,10 @@ performed before the CMO has reached it.
        ``random_atomics_d2p``, ``random_atomics_reclaim``,
        ``random_atomics_modes``
 
-The tests use one snoop latency that the specification does not give: a snoop
-that waits for a lock or a hold-off is expected to finish within 40 cycles of
-the lock's end.
+A snoop that waits for a lock or a hold-off is expected to send its last
+response flit within the specification's 40 cycles of the lock's end. The
+directed tests keep the conditions of that bound (no other snoop queued,
+``srsp_ready_i`` high), and the random tests do not measure it.
 
 Errors
 ------

@@ -981,6 +981,51 @@ task automatic test_cbo_races();
   end
 endtask
 
+// An ordered request with stores beside and behind it: a STORE on port 1 in
+// its cycle and every STORE accepted while it is outstanding are answered
+// RETRY, and all of them are performed after it
+task automatic test_ordered_retry();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 48; round++) begin
+    paddr_t line_addr;
+    paddr_t addr;
+    longint at;
+    int id;
+    int id_same;
+    int id_other;
+    st_op_e op;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    addr = line_addr | paddr_t'(8 * urand(8));
+    line_state(line_addr, int'(addr[5:3]), round % 4);
+    at = cycle + 4;
+    case (round % 6)
+      0, 1: op = ST_OP_AMO;
+      2: op = ST_OP_LR;
+      3: op = ST_OP_SC;
+      default: op = st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(4));
+    endcase
+    id = seq_op(0, op, addr, rand64(), 8'hff, amo_op_e'(urand(9)), at);
+    id_same = st(0, addr ^ 8, rand64(), 8'hff, at);
+    id_other = st(0, make_addr(fresh_tag(), urand(64), urand(8)), rand64(), 8'hff, at);
+    wait_store(id);
+    wait_store(id_same);
+    wait_store(id_other);
+    tb_check(st_log[id_same].attempts > 1 && st_log[id_same].resp > st_log[id].resp &&
+             st_log[id_other].resp > st_log[id].resp, $sformatf(
+             "%s answered in %0d, the STORE beside it after %0d attempts in %0d, the next in %0d",
+             op.name(),
+             st_log[id].resp,
+             st_log[id_same].attempts,
+             st_log[id_same].resp,
+             st_log[id_other].resp
+             ));
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, line_addr | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
 task automatic run_amo_test(string name);
   case (name)
     "amo_ops": test_amo_ops();
@@ -994,6 +1039,7 @@ task automatic run_amo_test(string name);
     "random_atomics": test_random_atomics(4000);
     "amo_errors": test_amo_errors();
     "cbo_races": test_cbo_races();
+    "ordered_retry": test_ordered_retry();
     default: run_model_test(name);
   endcase
 endtask
