@@ -281,6 +281,10 @@ three load ports. ``<port>`` is a load port, 0 to 2.
      - ``amo_lock_snoop``
      - rounds of the sweep in which the snoop took the line before the AMO
        held it, and rounds in which it waited for the lock
+   * - ``amo_reset_rounds_in_flight``,
+       ``cbo_reset_rounds_in_flight``
+     - ``amo_reset``, ``cbo_reset``
+     - rounds in which reset fell before the request was answered
    * - ``random_atomics_sc_passed``,
        ``random_atomics_sc_failed``
      - ``random_atomics_*``

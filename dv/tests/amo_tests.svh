@@ -687,9 +687,11 @@ endtask
 // load and an ordered request of the same kind wait to be presented in the
 // first cycle after reset, and are answered as the model says.
 task automatic test_seq_reset(bit cbo_kind);
+  int in_flight;
   amo_model_on();
   prefetcher_off();
   home_lat_mode = 0;
+  in_flight = 0;
   for (int n = 0; n < 32; n++) begin
     paddr_t line_addr;
     paddr_t addr;
@@ -718,6 +720,7 @@ task automatic test_seq_reset(bit cbo_kind);
     if (st_log.exists(id))
       tb_check(st_log[id].resp <= reset_start, $sformatf(
                "request in flight at reset answered in %0d", st_log[id].resp));
+    else in_flight++;
     tb_check(ld_log[id_ld].accept >= reset_end && st_log[id_next].accept >= reset_end,
              "a request was accepted in reset");
     tb_check(ld_log[id_ld].accept <= reset_end + 16 && st_log[id_next].accept <= reset_end + 16,
@@ -738,6 +741,9 @@ task automatic test_seq_reset(bit cbo_kind);
     for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, line_addr | paddr_t'(8 * w)));
     wait_quiet();
   end
+  figure(cbo_kind ? "cbo_reset_rounds_in_flight" : "amo_reset_rounds_in_flight", real'(in_flight),
+         "rounds");
+  tb_check(in_flight > 0, "reset never fell while the request was in flight");
 endtask
 
 // Two caches mix AMOs, LR/SC pairs, CBOs, loads, stores, RFOs and snoops on a
