@@ -285,6 +285,10 @@ three load ports. ``<port>`` is a load port, 0 to 2.
        ``cbo_reset_rounds_in_flight``
      - ``amo_reset``, ``cbo_reset``
      - rounds in which reset fell before the request was answered
+   * - ``cbo_behind_read_rounds``
+     - ``cbo_races``
+     - CBO.FLUSH and CBO.INVAL rounds whose line's read was sent before the
+       CMO, so the fill was installed and then invalidated
    * - ``random_atomics_sc_passed``,
        ``random_atomics_sc_failed``
      - ``random_atomics_*``
@@ -525,7 +529,8 @@ performed before the CMO has reached it.
        WRITE_CLEAN, WRITE_BACK, CMO and release as in the specification's table
      - ``cbo_states``
    * - A snoop swept across CBO.CLEAN, CBO.FLUSH and CBO.INVAL of a dirty
-       line, and a CBO whose line's WRITE_BACK waits for its WbAck
+       line, a CBO whose line's WRITE_BACK waits for its WbAck, and a CBO
+       taken while a load or RFO read of its line is outstanding
      - ``cbo_races``
    * - CBO.ZERO read back from both caches, also over a poisoned word
      - ``cbo_zero_loads``

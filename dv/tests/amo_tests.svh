@@ -101,6 +101,15 @@ function automatic int link_count(int c, longint line, req_op_e op, longint sinc
   return n;
 endfunction
 
+function automatic longint first_of(int c, longint line, req_op_e op, longint since);
+  foreach (req_log[i]) begin
+    if (req_log[i].cache == c && longint'(req_log[i].line) == line && req_log[i].op == op &&
+        req_log[i].at >= since)
+      return req_log[i].at;
+  end
+  return -1;
+endfunction
+
 function automatic int line_reads(int c, longint line, longint since, longint last);
   return link_count(c, line, REQ_READ_SHARED, since, last) +
       link_count(c, line, REQ_READ_UNIQUE, since, last) +
@@ -920,6 +929,7 @@ endtask
 // CBOs of a line whose write-back is waiting for its WbAck
 task automatic test_cbo_races();
   bit written_back;
+  int behind_read;
   amo_model_on();
   prefetcher_off();
   home_lat_mode = 0;
@@ -985,6 +995,43 @@ task automatic test_cbo_races();
     for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
     wait_quiet();
   end
+
+  // A CBO taken while a load, prefetch-class or RFO read of its line is out,
+  // and loads of the line while the CBO waits. The home model refuses a CMO
+  // before the read's CompAck and a read before the CmoAck.
+  behind_read = 0;
+  for (int round = 0; round < 24; round++) begin
+    paddr_t line_addr;
+    longint line;
+    longint since;
+    int id;
+    int id_first;
+    int id_late;
+    st_op_e op;
+    line_addr = make_addr(fresh_tag(), 32 + urand(32), 0);
+    line = line_key(line_addr);
+    op = st_op_e'(int'(ST_OP_CBO_CLEAN) + round % 3);
+    since = cycle;
+    if (round % 2) void'(rfo(0, line_addr));
+    else id_first = ld(0, urand(3), line_addr | paddr_t'(8 * urand(8)));
+    id = cbo(0, op, line_addr, cycle + 1 + round / 8);
+    id_late = ld(0, urand(3), line_addr | paddr_t'(8 * urand(8)), SIZE_D, 1'b0, cycle + 6);
+    wait_store(id);
+    wait_quiet();
+    tb_check(store_status_is(id, STATUS_DONE) && link_count(0, line, cmo_of(op), since, cycle) == 1,
+             $sformatf("%s behind a read of its line: answered %s with %0d CMOs", op.name(),
+                       st_log[id].status.name(), link_count(0, line, cmo_of(op), since, cycle)));
+    // A read sent before the CMO was installed first and then invalidated
+    if (op != ST_OP_CBO_CLEAN && first_of(0, line, cmo_of(op), since) >= 0 &&
+        line_reads(0, line, since, first_of(0, line, cmo_of(op), since)) > 0) begin
+      behind_read++;
+      tb_check(last_release(0, line, since) >= 0 &&
+               last_release(0, line, since) <= first_of(0, line, cmo_of(op), since), $sformatf(
+               "%s behind a read of line %h gave no release before its CMO", op.name(), line));
+    end
+  end
+  figure("cbo_behind_read_rounds", real'(behind_read), "rounds");
+  tb_check(behind_read > 0, "no CBO.FLUSH or CBO.INVAL was taken behind a read already sent");
 endtask
 
 // An ordered request with stores beside and behind it: a STORE on port 1 in
