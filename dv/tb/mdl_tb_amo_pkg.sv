@@ -116,26 +116,26 @@ package mdl_tb_amo_pkg;
 
   class mdl_tb_amo_ref;
     seq_op_t ops[int];
-    int      next_handle;
-    resv_t   resv[MAX_CACHES];
-    bit      cmo_failed[longint];  // key: line * MAX_CACHES + cache, a CmoAck with error
+    int next_handle;
+    resv_t resv[MAX_CACHES];
+    bit cmo_failed[longint];  // key: line * MAX_CACHES + cache, a CmoAck with error
     sc_expect_e sc_expected[MAX_CACHES];
-    longint  lr_fill[longint];  // key: line * MAX_CACHES + cache, the grant an LR installed dirty
+    longint lr_fill[longint];  // key: line * MAX_CACHES + cache, the grant an LR installed dirty
 
     // Counts for the tests
-    int      amo_done;
-    int      lr_done;
-    int      sc_passed;
-    int      sc_failed;
-    int      cbo_done;
-    int      errors_seen;
-    int      retries_seen;
+    int amo_done;
+    int lr_done;
+    int sc_passed;
+    int sc_failed;
+    int cbo_done;
+    int errors_seen;
+    int retries_seen;
 
     function automatic int accepted(int cache, longint seq, st_item_t item, longint now);
       seq_op_t op;
-      op.cache  = cache;
-      op.seq    = seq;
-      op.item   = item;
+      op.cache = cache;
+      op.seq = seq;
+      op.item = item;
       op.accept = now;
       op.illegal = item.op inside {ST_OP_AMO, ST_OP_LR, ST_OP_SC} && !amo_mask_legal(item.mask) ||
           item.op == ST_OP_AMO && int'(item.amo) > int'(AMO_MAXU);
@@ -145,7 +145,7 @@ package mdl_tb_amo_pkg;
         ST_OP_CBO_ZERO: begin
           for (int w = 0; w < WORDS_PER_LINE; w++)
           op.writes.push_back(refm.store_accepted(
-              cache, seq, line_base(item.paddr) | paddr_t'(8 * w), '0, 8'hff, now));
+                              cache, seq, line_base(item.paddr) | paddr_t'(8 * w), '0, 8'hff, now));
         end
         default: ;
       endcase
@@ -396,8 +396,11 @@ package mdl_tb_amo_pkg;
                  )
                  ));
       if (refm.grant_time(line_key(op.item.paddr), op.cache) >= op.accept)
-        lr_fill[line_key(op.item.paddr)*MAX_CACHES+op.cache] =
-            refm.grant_time(line_key(op.item.paddr), op.cache);
+        lr_fill[line_key(
+            op.item.paddr
+        )*MAX_CACHES+op.cache] = refm.grant_time(
+            line_key(op.item.paddr), op.cache
+        );
       resv[op.cache].valid  = 1'b1;
       resv[op.cache].addr   = op.item.paddr;
       resv[op.cache].word32 = amo_is_word(op.item.mask);
@@ -427,7 +430,8 @@ package mdl_tb_amo_pkg;
       checks++;
       if (data !== 64'd0 && data !== 64'd1) begin
         tb_error($sformatf(
-                 "cache %0d SC addr %h: result %h, expected 0 or 1", op.cache, op.item.paddr, data));
+                 "cache %0d SC addr %h: result %h, expected 0 or 1", op.cache, op.item.paddr, data
+                 ));
         return;
       end
       if (want == SC_MUST_PASS && data != 0)
@@ -435,11 +439,9 @@ package mdl_tb_amo_pkg;
                  "cache %0d SC addr %h failed with its reservation intact", op.cache, op.item.paddr
                  ));
       if (want == SC_MUST_FAIL && data == 0)
-        tb_error($sformatf(
-                 "cache %0d SC addr %h succeeded without a valid reservation",
-                 op.cache,
-                 op.item.paddr
-                 ));
+        tb_error(
+            $sformatf(
+            "cache %0d SC addr %h succeeded without a valid reservation", op.cache, op.item.paddr));
       if (data == 0 && refm.current(word_index(op.item.paddr)).poison)
         tb_error($sformatf(
                  "cache %0d SC addr %h succeeded on a poisoned word", op.cache, op.item.paddr));
@@ -461,15 +463,21 @@ package mdl_tb_amo_pkg;
     function automatic bit lr_fetched(int cache, longint line);
       longint key;
       key = line * MAX_CACHES + cache;
-      return lr_fill.exists(key) && lr_fill[key] == refm.grant_time(line, cache) &&
-          refm.dir_get(line, cache) == DIR_E;
+      return lr_fill.exists(
+          key
+      ) && lr_fill[key] == refm.grant_time(
+          line, cache
+      ) && refm.dir_get(
+          line, cache
+      ) == DIR_E;
     endfunction
 
     // A CBO.CLEAN in flight on the line, whose WRITE_CLEAN may answer snoops
     function automatic bit clean_outstanding(int cache, longint line);
       foreach (ops[h]) begin
-        if (ops[h].cache == cache && ops[h].item.op == ST_OP_CBO_CLEAN &&
-            line_key(ops[h].item.paddr) == line)
+        if (ops[h].cache == cache && ops[h].item.op == ST_OP_CBO_CLEAN && line_key(
+                ops[h].item.paddr
+            ) == line)
           return 1'b1;
       end
       return 1'b0;

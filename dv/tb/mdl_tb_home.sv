@@ -541,8 +541,13 @@ module mdl_tb_home
     if (held == DIR_E) begin
       if (!s.has_data && (refm.is_dirty(s.line, c) || refm.line_dirty(s.line)))
         tb_error($sformatf("cache %0d snoop of dirty line %h returned no data", c, s.line));
-      if (s.has_data && !refm.is_dirty(s.line, c) && !refm.store_inflight_line(c, s.line) &&
-          !data_allowed(c, s.line))
+      if (s.has_data && !refm.is_dirty(
+              s.line, c
+          ) && !refm.store_inflight_line(
+              c, s.line
+          ) && !data_allowed(
+              c, s.line
+          ))
         tb_error($sformatf("cache %0d snoop of clean line %h returned data", c, s.line));
     end
     if (s.has_data && held == DIR_E) begin
