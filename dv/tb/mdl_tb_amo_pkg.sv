@@ -100,7 +100,6 @@ package mdl_tb_amo_pkg;
   typedef struct {
     bit     valid;
     paddr_t addr;
-    bit     word32;
     longint accept;  // the LR's acceptance and answer
     longint answer;
   } resv_t;
@@ -123,13 +122,8 @@ package mdl_tb_amo_pkg;
     longint lr_fill[longint];  // key: line * MAX_CACHES + cache, the grant an LR installed dirty
 
     // Counts for the tests
-    int amo_done;
-    int lr_done;
     int sc_passed;
     int sc_failed;
-    int cbo_done;
-    int errors_seen;
-    int retries_seen;
 
     function automatic int accepted(int cache, longint seq, st_item_t item, longint now);
       seq_op_t op;
@@ -195,11 +189,9 @@ package mdl_tb_amo_pkg;
           ops.delete(handle);
         end
         STATUS_RETRY: begin
-          retries_seen++;
           dropped(handle);
         end
         STATUS_ERROR: begin
-          errors_seen++;
           checks++;
           if (!error_allowed(op, now))
             tb_error($sformatf(
@@ -351,7 +343,6 @@ package mdl_tb_amo_pkg;
       version_t ver;
       int handle;
       ver = refm.current(word_index(op.item.paddr));
-      amo_done++;
       checks++;
       if (ver.poison)
         tb_error($sformatf(
@@ -381,7 +372,6 @@ package mdl_tb_amo_pkg;
     function automatic void lr_performed(seq_op_t op, word_t data, longint now);
       version_t ver;
       ver = refm.current(word_index(op.item.paddr));
-      lr_done++;
       need_ownership(op);
       checks++;
       if (data !== amo_old_value(ver.value, op.item.mask))
@@ -403,7 +393,6 @@ package mdl_tb_amo_pkg;
         );
       resv[op.cache].valid  = 1'b1;
       resv[op.cache].addr   = op.item.paddr;
-      resv[op.cache].word32 = amo_is_word(op.item.mask);
       resv[op.cache].accept = op.accept;
       resv[op.cache].answer = now;
     endfunction
@@ -455,7 +444,6 @@ package mdl_tb_amo_pkg;
 
     // The home model checks that a CMO finds every older store at the home node
     function automatic void cbo_performed(seq_op_t op, longint now);
-      cbo_done++;
       if (op.item.op == ST_OP_CBO_ZERO) foreach (op.writes[i]) write_owned(op, op.writes[i], now);
     endfunction
 
