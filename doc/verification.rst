@@ -516,7 +516,7 @@ performed before the CMO has reached it.
    * - LR/SC success, SC without LR, SC to another line or after another LR,
        SC after a snoop between (SNP_UNIQUE and SNP_SHARED), after eviction,
        after CBO.FLUSH, a second SC, and the reservation kept by stores, AMOs,
-       CBO.CLEAN and CBO.ZERO; a failing SC sends no request
+       CBO.CLEAN and CBO.ZERO. A failing SC sends no request.
      - ``lr_sc``
    * - LR hold-off at 0, 8, 64 and 300 cycles, an SC in the hold-off ahead of
        the snoop, and the hold-off ended by the next ordered request
@@ -525,8 +525,9 @@ performed before the CMO has reached it.
        and performed after it, for AMO, LR, SC and each CBO
      - ``ordered_retry``
    * - Each CBO on lines in M, E, S, absent and in M in the other cache, alone,
-       after older stores still in flight, and with a younger store behind it;
-       WRITE_CLEAN, WRITE_BACK, CMO and release as in the specification's table
+       after older stores still in flight, and with a younger store behind it.
+       WRITE_CLEAN, WRITE_BACK, CMO and release are those of the
+       specification's table.
      - ``cbo_states``
    * - A snoop swept across CBO.CLEAN, CBO.FLUSH and CBO.INVAL of a dirty
        line, a CBO whose line's WRITE_BACK waits for its WbAck, and a CBO
@@ -542,7 +543,7 @@ performed before the CMO has reached it.
      - ``amo_reset``, ``cbo_reset``
    * - Two caches with AMOs, LR/SC, CBOs, loads, stores, RFOs and snoops in
        each miss mode, with the mode changing under traffic and with
-       back-pressure; AMO ADD counters end at their count of increments
+       back-pressure. AMO ADD counters end at their count of increments.
      - ``random_atomics_standard``, ``random_atomics_homeless``,
        ``random_atomics_d2p``, ``random_atomics_reclaim``,
        ``random_atomics_modes``
@@ -551,6 +552,13 @@ A snoop that waits for a lock or a hold-off is expected to send its last
 response flit within the specification's 40 cycles of the lock's end. The
 directed tests keep the conditions of that bound (no other snoop queued,
 ``srsp_ready_i`` high), and the random tests do not measure it.
+
+The model takes the old value of an AMO or LR from the golden memory when the
+answer is given. A write by the other cache that falls between the AMO's
+write and its answer would therefore be reported as a wrong old value. The
+tests have not met that case, because the snoop that moves the line takes
+longer than the answer. After an LR that fetched its line, a snoop may return
+the line's data or none, although the specification installs that line in M.
 
 Errors
 ------
