@@ -557,8 +557,10 @@ The model takes the old value of an AMO or LR from the golden memory when the
 answer is given. A write by the other cache that falls between the AMO's
 write and its answer would therefore be reported as a wrong old value. The
 tests have not met that case, because the snoop that moves the line takes
-longer than the answer. After an LR that fetched its line, a snoop may return
-the line's data or none, although the specification installs that line in M.
+longer than the answer. An LR that fetched its line with its own READ_UNIQUE
+leaves it dirty in the model, as the specification says. After an LR that was
+served by a fill it waited for (a load's or a prefetch's), a snoop may return
+the line's data or none.
 
 Errors
 ------

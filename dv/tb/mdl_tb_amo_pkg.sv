@@ -371,6 +371,7 @@ package mdl_tb_amo_pkg;
 
     function automatic void lr_performed(seq_op_t op, word_t data, longint now);
       version_t ver;
+      longint   line;
       ver = refm.current(word_index(op.item.paddr));
       need_ownership(op);
       checks++;
@@ -385,12 +386,13 @@ package mdl_tb_amo_pkg;
                      ver.value, op.item.mask
                  )
                  ));
-      if (refm.grant_time(line_key(op.item.paddr), op.cache) >= op.accept)
-        lr_fill[line_key(
-            op.item.paddr
-        )*MAX_CACHES+op.cache] = refm.grant_time(
-            line_key(op.item.paddr), op.cache
-        );
+      // An LR that fetched its line with its own READ_UNIQUE installed it dirty.
+      // One served by a fill it waited for may have left it clean.
+      line = line_key(op.item.paddr);
+      if (refm.grant_time(line, op.cache) >= op.accept) begin
+        if (own_fetch(op.cache, line, op.accept)) refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
+        else lr_fill[line*MAX_CACHES+op.cache] = refm.grant_time(line, op.cache);
+      end
       resv[op.cache].valid  = 1'b1;
       resv[op.cache].addr   = op.item.paddr;
       resv[op.cache].accept = op.accept;
@@ -447,7 +449,17 @@ package mdl_tb_amo_pkg;
       if (op.item.op == ST_OP_CBO_ZERO) foreach (op.writes[i]) write_owned(op, op.writes[i], now);
     endfunction
 
-    // The copy that an LR fetched, unless a later grant replaced it
+    function automatic bit own_fetch(int cache, longint line, longint since);
+      foreach (req_log[i]) begin
+        if (req_log[i].cache == cache && longint'(req_log[i].line) == line &&
+            req_log[i].at >= since && req_log[i].op == REQ_READ_UNIQUE)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // The copy that an LR took from a fill it waited for, unless a later grant
+    // replaced it
     function automatic bit lr_fetched(int cache, longint line);
       longint key;
       key = line * MAX_CACHES + cache;
