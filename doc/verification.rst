@@ -547,6 +547,9 @@ performed before the CMO has reached it.
      - ``random_atomics_standard``, ``random_atomics_homeless``,
        ``random_atomics_d2p``, ``random_atomics_reclaim``,
        ``random_atomics_modes``
+   * - The same traffic on six lines of one set, and on 40 lines over two
+       sets so that reserved, locked and CBO lines meet evictions
+     - ``random_atomics_hot``, ``random_atomics_evict``
 
 A snoop that waits for a lock or a hold-off is expected to send its last
 response flit within the specification's 40 cycles of the lock's end. The

@@ -763,9 +763,15 @@ task automatic test_random_atomics(int ops);
   word_t start_value[$];
   int increments[$];
   int mode;
+  int lines;
+  int sets;
   amo_model_on();
   home_lat_mode = 2;
-  make_pool(20, 3);
+  // A hot pool, or one that overflows its sets, on request
+  if (!$value$plusargs("POOL_LINES=%d", lines)) lines = 20;
+  if (!$value$plusargs("POOL_SETS=%d", sets)) sets = 3;
+  if (lines < 6) lines = 6;
+  make_pool(lines, sets);
   for (int k = 0; k < 4; k++) begin
     counters.push_back(pool[k] | paddr_t'(8 * k));
     start_value.push_back(refm.current(word_index(counters[k])).value);
