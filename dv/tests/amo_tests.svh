@@ -65,17 +65,6 @@ function automatic word_t edge_operand();
   endcase
 endfunction
 
-// Reads every word of a line from a cache, in every size and both signs
-task automatic read_line_all_sizes(int c, paddr_t line_addr);
-  for (int w = 0; w < WORDS_PER_LINE; w++) begin
-    int s;
-    s = urand(4);
-    void'(ld(c, w % NUM_LD_PORTS, line_addr | paddr_t'(8 * w + (urand(8) & ~((1 << s) - 1))),
-             size_e'(s), urand(2)));
-  end
-  wait_quiet();
-endtask
-
 // Gives a word of a line that no cache holds a chosen value at the home node
 function automatic void set_home_word(paddr_t addr, word_t value);
   version_t ver;
