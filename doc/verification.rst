@@ -280,7 +280,7 @@ three load ports. ``<port>`` is a load port, 0 to 2.
        ``amo_snoop_rounds_amo_first``
      - ``amo_lock_snoop``
      - rounds of the sweep in which the snoop took the line before the AMO
-       held it, and rounds in which it waited for the lock
+       or CBO.ZERO held it, and rounds in which it waited for the lock
    * - ``amo_reset_rounds_in_flight``,
        ``cbo_reset_rounds_in_flight``
      - ``amo_reset``, ``cbo_reset``
@@ -509,9 +509,9 @@ performed before the CMO has reached it.
      - ``amo_ops``
    * - Illegal masks and AMO codes answered ERROR with no effect
      - ``amo_ops``
-   * - The line lock: a snoop swept across an AMO from before its acceptance
-       to past its write either goes first (and the AMO fetches again) or
-       returns the new value, within the lock bound
+   * - The line lock: a snoop swept across an AMO or a CBO.ZERO from before
+       its acceptance to past its write either goes first (and the operation
+       fetches again) or returns the new value, within the lock bound
      - ``amo_lock_snoop``
    * - LR/SC success, SC without LR, SC to another line or after another LR,
        SC after a snoop between (SNP_UNIQUE and SNP_SHARED), after eviction,

@@ -245,9 +245,10 @@ function automatic int last_snoop(int c, longint line, int from);
   return -1;
 endfunction
 
-// An AMO on a line in M or E meets a snoop of its line, swept one cycle at a
-// time from before its acceptance to past its lock. Either the snoop goes
-// first and the AMO fetches the line again, or the snoop returns the new value.
+// An AMO or a CBO.ZERO on a line in M or E meets a snoop of its line, swept
+// one cycle at a time from before its acceptance to past its lock. Either the
+// snoop goes first and the operation fetches the line again, or the snoop
+// returns the new value.
 task automatic test_amo_lock_snoop();
   int first;
   int after;
@@ -257,7 +258,7 @@ task automatic test_amo_lock_snoop();
   first = 0;
   after = 0;
   for (int d = -16; d < 44; d++) begin
-    for (int variant = 0; variant < 4; variant++) begin
+    for (int variant = 0; variant < 6; variant++) begin
       paddr_t line_addr;
       paddr_t addr;
       longint line;
@@ -271,10 +272,11 @@ task automatic test_amo_lock_snoop();
       line = line_key(line_addr);
       word = urand(8);
       addr = line_addr | paddr_t'(8 * word);
-      line_state(line_addr, word, variant / 2);
+      line_state(line_addr, word, (variant / 2) % 2);
       snoops_before = snp_log.size();
       at = cycle + 24;
-      id = amo(0, amo_op_e'(urand(9)), addr, edge_operand(), urand(2), at);
+      if (variant < 4) id = amo(0, amo_op_e'(urand(9)), addr, edge_operand(), urand(2), at);
+      else id = cbo(0, ST_OP_CBO_ZERO, addr, at);
       snoop(0, addr, snp_op_e'(variant % 2), at + d);
       wait_quiet();
       rec = last_snoop(0, line, snoops_before);
@@ -283,7 +285,8 @@ task automatic test_amo_lock_snoop();
         continue;
       end
       tb_check(store_status_is(id, STATUS_DONE), $sformatf(
-               "AMO racing a snoop at %0d answered %s", d, st_log[id].status.name()));
+               "%s racing a snoop at %0d answered %s", st_log[id].op.name(), d,
+               st_log[id].status.name()));
       tb_check(snp_log[rec].done - snp_log[rec].sent <= LOCK_BOUND + SNOOP_OWN_LATENCY, $sformatf(
                "snoop of line %h took %0d cycles, past the lock bound",
                line,
@@ -306,7 +309,7 @@ task automatic test_amo_lock_snoop();
       after++;
       tb_check(snp_log[rec].has_data &&
                snoop_data[0][word_index(addr)] === refm.current(word_index(addr)).value, $sformatf(
-               "snoop of line %h after the AMO at offset %0d: data %0d, word %h, AMO wrote %h",
+               "snoop of line %h after the operation at offset %0d: data %0d, word %h, it wrote %h",
                line,
                d,
                snp_log[rec].has_data,
