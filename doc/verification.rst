@@ -289,6 +289,9 @@ three load ports. ``<port>`` is a load port, 0 to 2.
      - ``cbo_races``
      - CBO.FLUSH and CBO.INVAL rounds whose line's read was sent before the
        CMO, so the fill was installed and then invalidated
+   * - ``lr_snoop_sweep_sc_failed``
+     - ``lr_snoop_sweep``
+     - rounds without the hold-off in which the snoop broke the reservation
    * - ``random_atomics_sc_passed``,
        ``random_atomics_sc_failed``
      - ``random_atomics_*``
@@ -473,7 +476,7 @@ Each pair of the interface specification's section Where requests meet:
    * - AMO, LR, SC or CBO.ZERO and snoop
      - ``amo_lock_snoop``, ``random_atomics_*``
    * - LR, snoop and SC
-     - ``lr_sc``, ``lr_holdoff``
+     - ``lr_sc``, ``lr_holdoff``, ``lr_snoop_sweep``
    * - AMO and fill, AMO and load to one word
      - ``amo_ops``, ``random_atomics_*``
    * - Ordered requests and stores, CBO and pending miss
@@ -521,6 +524,9 @@ performed before the CMO has reached it.
    * - LR hold-off at 0, 8, 64 and 300 cycles, an SC in the hold-off ahead of
        the snoop, and the hold-off ended by the next ordered request
      - ``lr_holdoff``
+   * - A snoop swept across an LR and its SC, with and without the hold-off.
+       With it every SC succeeds.
+     - ``lr_snoop_sweep``
    * - A STORE beside an ordered request and one behind it answered RETRY
        and performed after it, for AMO, LR, SC and each CBO
      - ``ordered_retry``

@@ -1077,12 +1077,61 @@ task automatic test_ordered_retry();
   end
 endtask
 
+// A snoop swept across an LR and its SC. With the hold-off the snoop either
+// goes before the LR's pass or waits for the SC, so every SC succeeds. Without
+// it, the model decides from the line's release whether the SC may succeed.
+task automatic test_lr_snoop_sweep();
+  int failed;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  failed = 0;
+  for (int pass = 0; pass < 2; pass++) begin
+    apb_write(0, REG_LR_HOLDOFF, pass ? 0 : 64);
+    for (int d = -8; d < 48; d++) begin
+      paddr_t addr;
+      longint line;
+      longint at;
+      int id_lr;
+      int id_sc;
+      int snoops_before;
+      addr = make_addr(fresh_tag(), urand(64), urand(8));
+      line = line_key(addr);
+      line_state(addr & ~paddr_t'(63), int'(addr[5:3]), urand(2));
+      snoops_before = snp_log.size();
+      at = cycle + 16;
+      id_lr = lr(0, addr, urand(2), at);
+      id_sc = sc(0, addr ^ paddr_t'(8 * urand(8)), rand64(), urand(2), at + 36);
+      snoop(0, addr, snp_op_e'(urand(2)), at + d);
+      wait_quiet();
+      tb_check(store_status_is(id_lr, STATUS_DONE) && store_status_is(id_sc, STATUS_DONE) &&
+               last_snoop(0, line, snoops_before) >= 0, $sformatf(
+               "LR_HOLDOFF %0d, snoop at %0d: LR %s, SC %s",
+               pass ? 0 : 64,
+               d,
+               st_log[id_lr].status.name(),
+               st_log[id_sc].status.name()
+               ));
+      if (pass == 0)
+        tb_check(st_log[id_sc].data == 0, $sformatf(
+                 "SC failed with the snoop at %0d inside the hold-off", d));
+      else if (st_log[id_sc].data != 0) failed++;
+      for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, (addr & ~paddr_t'(63)) | paddr_t'(8 * w)));
+      wait_quiet();
+    end
+  end
+  apb_write(0, REG_LR_HOLDOFF, 64);
+  figure("lr_snoop_sweep_sc_failed", real'(failed), "rounds");
+  tb_check(failed > 0, "no snoop fell between LR and SC without the hold-off");
+endtask
+
 task automatic run_amo_test(string name);
   case (name)
     "amo_ops": test_amo_ops();
     "amo_lock_snoop": test_amo_lock_snoop();
     "lr_sc": test_lr_sc();
     "lr_holdoff": test_lr_holdoff();
+    "lr_snoop_sweep": test_lr_snoop_sweep();
     "cbo_states": test_cbo_states();
     "cbo_zero_loads": test_cbo_zero_loads();
     "amo_reset": test_seq_reset(1'b0);
