@@ -463,6 +463,7 @@ task automatic test_lr_holdoff();
       paddr_t other;
       longint line;
       longint answer;
+      longint held_until;
       int id_lr;
       int id_sc;
       int id_amo;
@@ -478,8 +479,12 @@ task automatic test_lr_holdoff();
       snoop(0, addr, snp_op_e'(round % 2));
       while (last_snoop(0, line, snoops_before) < 0) tick();
       rec = last_snoop(0, line, snoops_before);
-      tb_check(snp_log[rec].done >= answer + holdoff &&
-               snp_log[rec].done <= answer + holdoff + SNOOP_OWN_LATENCY, $sformatf(
+      // The store port is idle, so the hold-off runs from the cycle before the
+      // answer to answer + LR_HOLDOFF - 2, and the snoop's pass starts after it
+      held_until = (holdoff > 0) ? answer + holdoff - 2 : answer;
+      if (snp_log[rec].sent > held_until) held_until = snp_log[rec].sent;
+      tb_check(snp_log[rec].done > answer + holdoff - 1 &&
+               snp_log[rec].done <= held_until + SNOOP_OWN_LATENCY, $sformatf(
                "LR_HOLDOFF %0d: snoop answered %0d cycles after the LR",
                holdoff,
                snp_log[rec].done - answer
