@@ -510,7 +510,8 @@ performed before the CMO has reached it.
        the old value, on lines in M, E, S, absent, and in M in the other cache,
        one READ_UNIQUE for a line not held in E or M
      - ``amo_ops``
-   * - Illegal masks and AMO codes answered ERROR with no effect
+   * - Illegal masks and AMO codes answered ERROR with no effect. An illegal
+       AMO or LR still fetches a line not held in E or M, an illegal SC never.
      - ``amo_ops``
    * - The line lock: a snoop swept across an AMO or a CBO.ZERO from before
        its acceptance to past its write either goes first (and the operation

@@ -212,14 +212,18 @@ task automatic test_amo_ops();
     end
   end
 
-  for (int n = 0; n < 16; n++) begin
+  for (int n = 0; n < 24; n++) begin
     paddr_t addr;
+    longint since;
     int id;
+    int state;
     logic [7:0] mask;
     amo_op_e code;
     st_op_e op;
     addr = make_addr(fresh_tag(), urand(64), urand(8));
-    line_state(addr & ~paddr_t'(63), int'(addr[5:3]), n % 4);
+    state = n % 4;
+    line_state(addr & ~paddr_t'(63), int'(addr[5:3]), state);
+    since = cycle;
     op = (n % 3 == 0) ? ST_OP_AMO : (n % 3 == 1) ? ST_OP_LR : ST_OP_SC;
     mask = 8'hff;
     code = AMO_ADD;
@@ -229,6 +233,15 @@ task automatic test_amo_ops();
     wait_store(id);
     tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
              "illegal %s mask %h code %0d answered %s", op.name(), mask, code, st_log[id].status.name()
+             ));
+
+    // An illegal AMO or LR still fetches a line not held in E or M, an SC never
+    tb_check(line_reads(0, line_key(addr), since, cycle) ==
+             ((op != ST_OP_SC && state >= 2) ? 1 : 0), $sformatf(
+             "illegal %s on a line in %s sent %0d reads",
+             op.name(),
+             state_name(state),
+             line_reads(0, line_key(addr), since, cycle)
              ));
     for (int w = 0; w < WORDS_PER_LINE; w++)
     void'(ld(0, w % 3, (addr & ~paddr_t'(63)) | paddr_t'(8 * w)));
