@@ -1,0 +1,1163 @@
+// Atomics, LR/SC and cache-block operations at the store ports
+
+function automatic logic [7:0] width_mask(paddr_t addr, bit word32);
+  if (!word32) return 8'hff;
+  return addr[2] ? 8'hf0 : 8'h0f;
+endfunction
+
+// Any request in store order; the operand sits in its byte lanes
+function automatic int seq_op(int c, st_op_e op, paddr_t addr, word_t data = '0,
+                              logic [7:0] mask = 8'hff, amo_op_e amo_op = AMO_SWAP,
+                              longint at = 0);
+  st_item_t item;
+  item.id = next_id++;
+  item.op = op;
+  item.amo = amo_op;
+  item.paddr = addr;
+  item.data = data;
+  item.mask = mask;
+  item.not_before = at;
+  st_q[c].push_back(item);
+  return item.id;
+endfunction
+
+function automatic int amo(int c, amo_op_e op, paddr_t addr, word_t operand, bit word32 = 1'b0,
+                           longint at = 0);
+  logic [7:0] mask;
+  mask = width_mask(addr, word32);
+  if (word32) operand = {operand[31:0], operand[31:0]};
+  return seq_op(c, ST_OP_AMO, addr, operand, mask, op, at);
+endfunction
+
+function automatic int lr(int c, paddr_t addr, bit word32 = 1'b0, longint at = 0);
+  return seq_op(c, ST_OP_LR, addr, '0, width_mask(addr, word32), AMO_SWAP, at);
+endfunction
+
+function automatic int sc(int c, paddr_t addr, word_t value, bit word32 = 1'b0, longint at = 0);
+  if (word32) value = {value[31:0], value[31:0]};
+  return seq_op(c, ST_OP_SC, addr, value, width_mask(addr, word32), AMO_SWAP, at);
+endfunction
+
+function automatic int cbo(int c, st_op_e op, paddr_t addr, longint at = 0);
+  return seq_op(c, op, addr, '0, 8'hff, AMO_SWAP, at);
+endfunction
+
+// Every test here checks the sequencer's answers against its model
+function automatic void amo_model_on();
+  if (amo_ref == null) amo_ref = new();
+endfunction
+
+function automatic bit store_status_is(int id, status_e status);
+  return st_log.exists(id) && st_log[id].status == status;
+endfunction
+
+// Operands that sit on the sign and carry edges of both widths
+function automatic word_t edge_operand();
+  case (urand(8))
+    0: return 64'h0;
+    1: return 64'hffff_ffff_ffff_ffff;
+    2: return 64'h8000_0000_0000_0000;
+    3: return 64'h7fff_ffff_ffff_ffff;
+    4: return 64'h0000_0000_8000_0000;
+    5: return 64'h0000_0000_7fff_ffff;
+    6: return 64'hffff_ffff_0000_0001;
+    default: return rand64();
+  endcase
+endfunction
+
+// Gives a word of a line that no cache holds a chosen value at the home node
+function automatic void set_home_word(paddr_t addr, word_t value);
+  version_t ver;
+  refm.home_write(word_index(addr), value, 1'b0);
+  ver = refm.current(word_index(addr));
+  ver.value = value;
+  ver.poison = 1'b0;
+  ver.created = cycle;
+  ver.st_accept = cycle;
+  ver.cache = -1;
+  ver.seq = -1;
+  refm.add_version(word_index(addr), ver);
+endfunction
+
+function automatic int link_count(int c, longint line, req_op_e op, longint since, longint last);
+  int n;
+  n = 0;
+  foreach (req_log[i]) begin
+    if (req_log[i].cache == c && longint'(req_log[i].line) == line && req_log[i].op == op &&
+        req_log[i].at >= since && req_log[i].at <= last)
+      n++;
+  end
+  return n;
+endfunction
+
+function automatic longint first_of(int c, longint line, req_op_e op, longint since);
+  foreach (req_log[i]) begin
+    if (req_log[i].cache == c && longint'(req_log[i].line) == line && req_log[i].op == op &&
+        req_log[i].at >= since)
+      return req_log[i].at;
+  end
+  return -1;
+endfunction
+
+function automatic int line_reads(int c, longint line, longint since, longint last);
+  return link_count(c, line, REQ_READ_SHARED, since, last) +
+      link_count(c, line, REQ_READ_UNIQUE, since, last) +
+      link_count(c, line, REQ_READ_L2, since, last);
+endfunction
+
+function automatic string state_name(int state);
+  case (state)
+    0: return "M";
+    1: return "E";
+    2: return "S";
+    3: return "absent";
+    default: return "absent, M in the other cache";
+  endcase
+endfunction
+
+// Puts a line in M, E, S, absent, or absent with the other cache holding it
+// in M, touching only words other than the one under test
+task automatic line_state(paddr_t line_addr, int word, int state);
+  paddr_t other;
+  other = line_addr | paddr_t'(8 * ((word + 1 + urand(7)) % 8));
+  case (state)
+    0: wait_store(st(0, other, rand64()));
+    1: wait_load(ld(0, urand(3), other));
+    2: begin
+      if (NUM_CACHES > 1) wait_load(ld(1, urand(3), other));
+      else home_grant_shared = 1'b1;
+      wait_load(ld(0, urand(3), other));
+      home_grant_shared = 1'b0;
+    end
+    4: if (NUM_CACHES > 1) wait_store(st(1, other, rand64()));
+    default: ;
+  endcase
+  wait_quiet();
+endtask
+
+// The example of the specification, then every operation and width on a line
+// in every state, then illegal masks and codes
+task automatic test_amo_ops();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  begin
+    paddr_t addr;
+    int id;
+    int id_load;
+    addr = make_addr(fresh_tag(), 3, 2);
+    set_home_word(addr, 64'hffff_ffff_1234_5678);
+    id = seq_op(0, ST_OP_AMO, addr, 64'h0000_0001_0000_0000, 8'hf0, AMO_ADD);
+    wait_store(id);
+    id_load = ld(0, 0, addr);
+    wait_load(id_load);
+    tb_check(store_status_is(id, STATUS_DONE) && st_log[id].data == 64'hffff_ffff_ffff_ffff &&
+             ld_log[id_load].data == 64'h0000_0000_1234_5678, $sformatf(
+             "AMO ADD example: answered %s %h, word now %h",
+             st_log[id].status.name(),
+             st_log[id].data,
+             ld_log[id_load].data
+             ));
+  end
+
+  for (int state = 0; state < 5; state++) begin
+    for (int op = 0; op <= int'(AMO_MAXU); op++) begin
+      for (int width = 0; width < 3; width++) begin
+        paddr_t line_addr;
+        paddr_t addr;
+        longint line;
+        longint since;
+        int word;
+        int id;
+        logic [7:0] mask;
+        line_addr = make_addr(fresh_tag(), urand(64), 0);
+        line = line_key(line_addr);
+        word = urand(8);
+        addr = line_addr | paddr_t'(8 * word);
+        mask = (width == 0) ? 8'hff : (width == 1) ? 8'h0f : 8'hf0;
+        set_home_word(addr, edge_operand());
+        line_state(line_addr, word, state);
+        since = cycle;
+        id = seq_op(0, ST_OP_AMO, addr, edge_operand(), mask, amo_op_e'(op));
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+                 "AMO %s mask %h on a line in %s answered %s",
+                 amo_op_e'(op),
+                 mask,
+                 state_name(
+                     state
+                 ),
+                 st_log[id].status.name()
+                 ));
+        if (state <= 1)
+          tb_check(line_reads(0, line, since, cycle) == 0, $sformatf(
+                   "AMO on a line in %s sent a read", state_name(state)));
+        else
+          tb_check(link_count(0, line, REQ_READ_UNIQUE, since, cycle) == 1 &&
+                   line_reads(0, line, since, cycle) == 1, $sformatf(
+                   "AMO on a line in %s sent %0d reads, %0d of them READ_UNIQUE",
+                   state_name(state),
+                   line_reads(0, line, since, cycle),
+                   link_count(0, line, REQ_READ_UNIQUE, since, cycle)
+                   ));
+        for (int c = 0; c < NUM_CACHES; c++) begin
+          for (int size = 0; size < 4; size++) begin
+            int offset;
+            offset = urand(8) & ~((1 << size) - 1);
+            void'(ld(c, size % 3, addr | paddr_t'(offset), size_e'(size), urand(2)));
+          end
+        end
+        wait_quiet();
+      end
+    end
+  end
+
+  for (int n = 0; n < 24; n++) begin
+    paddr_t addr;
+    longint since;
+    int id;
+    int state;
+    logic [7:0] mask;
+    amo_op_e code;
+    st_op_e op;
+    addr = make_addr(fresh_tag(), urand(64), urand(8));
+    state = n % 4;
+    line_state(addr & ~paddr_t'(63), int'(addr[5:3]), state);
+    since = cycle;
+    op = (n % 3 == 0) ? ST_OP_AMO : (n % 3 == 1) ? ST_OP_LR : ST_OP_SC;
+    mask = 8'hff;
+    code = AMO_ADD;
+    if (n < 8 && op == ST_OP_AMO) code = amo_op_e'(9 + urand(7));
+    else mask = (n % 2) ? 8'h3c : 8'h01 << urand(8);
+    id = seq_op(0, op, addr, rand64(), mask, code);
+    wait_store(id);
+    tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
+             "illegal %s mask %h code %0d answered %s", op.name(), mask, code, st_log[id].status.name()
+             ));
+
+    // An illegal AMO or LR still fetches a line not held in E or M, an SC never
+    tb_check(line_reads(0, line_key(addr), since, cycle) ==
+             ((op != ST_OP_SC && state >= 2) ? 1 : 0), $sformatf(
+             "illegal %s on a line in %s sent %0d reads",
+             op.name(),
+             state_name(state),
+             line_reads(0, line_key(addr), since, cycle)
+             ));
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+    void'(ld(0, w % 3, (addr & ~paddr_t'(63)) | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
+localparam int SNOOP_OWN_LATENCY = 40;
+localparam int LOCK_BOUND = 128;
+
+function automatic int last_snoop(int c, longint line, int from);
+  for (int i = snp_log.size() - 1; i >= from; i--)
+  if (snp_log[i].cache == c && snp_log[i].line == line) return i;
+  return -1;
+endfunction
+
+// An AMO or a CBO.ZERO on a line in M or E meets a snoop of its line, swept
+// one cycle at a time from before its acceptance to past its lock. Either the
+// snoop goes first and the operation fetches the line again, or the snoop
+// returns the new value.
+task automatic test_amo_lock_snoop();
+  int first;
+  int after;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  first = 0;
+  after = 0;
+  for (int d = -16; d < 44; d++) begin
+    for (int variant = 0; variant < 6; variant++) begin
+      paddr_t line_addr;
+      paddr_t addr;
+      longint line;
+      longint at;
+      int word;
+      int id;
+      int snoops_before;
+      int rec;
+      longint refetch;
+      line_addr = make_addr(fresh_tag(), urand(64), 0);
+      line = line_key(line_addr);
+      word = urand(8);
+      addr = line_addr | paddr_t'(8 * word);
+      line_state(line_addr, word, (variant / 2) % 2);
+      snoops_before = snp_log.size();
+      at = cycle + 24;
+      if (variant < 4) id = amo(0, amo_op_e'(urand(9)), addr, edge_operand(), urand(2), at);
+      else id = cbo(0, ST_OP_CBO_ZERO, addr, at);
+      snoop(0, addr, snp_op_e'(variant % 2), at + d);
+      wait_quiet();
+      rec = last_snoop(0, line, snoops_before);
+      if (rec < 0) begin
+        tb_error($sformatf("snoop of line %h never finished", line));
+        continue;
+      end
+      tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+               "%s racing a snoop at %0d answered %s", st_log[id].op.name(), d,
+               st_log[id].status.name()));
+      tb_check(snp_log[rec].done - snp_log[rec].sent <= LOCK_BOUND + SNOOP_OWN_LATENCY, $sformatf(
+               "snoop of line %h took %0d cycles, past the lock bound",
+               line,
+               snp_log[rec].done - snp_log[rec].sent
+               ));
+      refetch = read_after(0, line, snp_log[rec].sent);
+      tb_info($sformatf(
+              "offset %0d: snoop sent %0d done %0d, AMO accepted %0d answered %0d, read %0d",
+              d,
+              snp_log[rec].sent,
+              snp_log[rec].done,
+              st_log[id].accept,
+              st_log[id].resp,
+              refetch
+              ));
+      if (refetch >= 0 && refetch <= st_log[id].resp) begin
+        first++;
+        continue;
+      end
+      after++;
+      tb_check(snp_log[rec].has_data &&
+               snoop_data[0][word_index(addr)] === refm.current(word_index(addr)).value, $sformatf(
+               "snoop of line %h after the operation at offset %0d: data %0d, word %h, it wrote %h",
+               line,
+               d,
+               snp_log[rec].has_data,
+               snoop_data[0][word_index(addr)],
+               refm.current(
+                   word_index(addr)
+               ).value
+               ));
+    end
+  end
+  figure("amo_snoop_rounds_snoop_first", real'(first), "rounds");
+  figure("amo_snoop_rounds_amo_first", real'(after), "rounds");
+  tb_check(first > 0 && after > 0, "the sweep never put the snoop on both sides of the AMO");
+endtask
+
+// Brings a line in a random state and answers one LR on it
+task automatic lr_on(paddr_t addr, int state, output int id);
+  line_state(addr & ~paddr_t'(63), int'(addr[5:3]), state);
+  id = lr(0, addr, urand(2));
+  wait_store(id);
+  tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+           "LR on a line in %s answered %s", state_name(state), st_log[id].status.name()));
+endtask
+
+// Each LR/SC case of the specification, with the outcome it must have
+task automatic test_lr_sc();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 3; round++) begin
+    for (int kind = 0; kind < 16; kind++) begin
+      paddr_t addr;
+      paddr_t other;
+      paddr_t target;
+      longint line;
+      int id_lr;
+      int id_sc;
+      bit want_pass;
+      string what;
+      addr = make_addr(fresh_tag(), urand(64), urand(8));
+      line = line_key(addr);
+      other = make_addr(fresh_tag(), urand(64), urand(8));
+      target = addr;
+      apb_write(0, REG_LR_HOLDOFF, (kind inside {5, 6, 7}) ? 0 : 64);
+      want_pass = 1'b1;
+      if (kind != 2) lr_on(addr, (kind == 15) ? 3 : urand(3), id_lr);
+      case (kind)
+        0: what = "LR then SC";
+        1: begin
+          what = "SC to another word of the line";
+          target = addr ^ paddr_t'(8 * (1 + urand(7)));
+        end
+        2: begin
+          what = "SC without LR";
+          wait_store(sc(0, other, rand64()));
+          want_pass = 1'b0;
+        end
+        3: begin
+          what = "SC to another line";
+          line_state(other & ~paddr_t'(63), int'(other[5:3]), urand(2));
+          target = other;
+          want_pass = 1'b0;
+        end
+        4: begin
+          what = "LR to another line between";
+          wait_store(lr(0, other));
+          want_pass = 1'b0;
+        end
+        5, 6: begin
+          int snoops_before;
+          what = (kind == 5) ? "SNP_UNIQUE between" : "SNP_SHARED between";
+          snoops_before = snp_log.size();
+          snoop(0, addr, (kind == 5) ? SNP_UNIQUE : SNP_SHARED);
+          while (last_snoop(0, line, snoops_before) < 0) tick();
+          want_pass = 1'b0;
+        end
+        7: begin
+          what = "eviction between";
+          for (int i = 0; i < 3 * NUM_WAYS && last_release(0, line, st_log[id_lr].resp) < 0; i++)
+          wait_load(ld(0, i % 3, make_addr(fresh_tag(), int'(addr[11:6]), 0)));
+          tb_check(last_release(0, line, st_log[id_lr].resp) >= 0, $sformatf(
+                   "reserved line %h was never evicted", line));
+          want_pass = 1'b0;
+        end
+        8: begin
+          what = "store to the line between";
+          wait_store(st(0, addr ^ paddr_t'(8 * urand(8)), rand64(), random_mask()));
+        end
+        9: begin
+          what = "AMO to the line between";
+          wait_store(amo(0, amo_op_e'(urand(9)), addr ^ paddr_t'(8 * urand(8)), rand64()));
+        end
+        10: begin
+          what = "CBO.CLEAN between";
+          wait_store(cbo(0, ST_OP_CBO_CLEAN, addr));
+        end
+        11: begin
+          what = "CBO.FLUSH between";
+          wait_store(cbo(0, ST_OP_CBO_FLUSH, addr));
+          want_pass = 1'b0;
+        end
+        12: begin
+          what = "CBO.ZERO between";
+          wait_store(cbo(0, ST_OP_CBO_ZERO, addr));
+        end
+        13: begin
+          what = "snoop of another line between";
+          snoop(0, other, SNP_UNIQUE);
+          tick(40);
+        end
+        14: begin
+          what = "second SC";
+          wait_store(sc(0, addr, rand64()));
+          want_pass = 1'b0;
+        end
+        default: what = "LR on an absent line then SC";
+      endcase
+      id_sc = sc(0, target, rand64(), urand(2));
+      wait_store(id_sc);
+      tb_check(store_status_is(id_sc, STATUS_DONE) && st_log[id_sc].data == (want_pass ? 0 : 1),
+               $sformatf(
+               "%s: SC answered %s data %h, expected DONE %0d",
+               what,
+               st_log[id_sc].status.name(),
+               st_log[id_sc].data,
+               !want_pass
+               ));
+      tb_check(line_reads(0, line_key(target), st_log[id_sc].accept, st_log[id_sc].resp) == 0,
+               $sformatf("%s: the SC sent a read", what));
+      for (int w = 0; w < WORDS_PER_LINE; w++)
+      void'(ld(w % NUM_CACHES, w % 3, (target & ~paddr_t'(63)) | paddr_t'(8 * w)));
+      wait_quiet();
+    end
+  end
+endtask
+
+// A snoop of the reserved line waits for LR_HOLDOFF cycles after the LR's
+// answer, an SC within the hold-off succeeds ahead of it, and the next
+// ordered request ends the hold-off early
+task automatic test_lr_holdoff();
+  int holdoffs[4] = '{0, 8, 64, 300};
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  foreach (holdoffs[h]) begin
+    int holdoff;
+    holdoff = holdoffs[h];
+    apb_write(0, REG_LR_HOLDOFF, holdoff);
+    for (int round = 0; round < 3; round++) begin
+      paddr_t addr;
+      paddr_t other;
+      longint line;
+      longint answer;
+      longint held_until;
+      int id_lr;
+      int id_sc;
+      int id_amo;
+      int snoops_before;
+      int rec;
+      addr = make_addr(fresh_tag(), urand(64), urand(8));
+      line = line_key(addr);
+
+      // The snoop waits out the hold-off, then the SC fails
+      lr_on(addr, urand(2), id_lr);
+      answer = st_log[id_lr].resp;
+      snoops_before = snp_log.size();
+      snoop(0, addr, snp_op_e'(round % 2));
+      while (last_snoop(0, line, snoops_before) < 0) tick();
+      rec = last_snoop(0, line, snoops_before);
+      // The store port is idle, so the hold-off runs from the cycle before the
+      // answer to answer + LR_HOLDOFF - 2, and the snoop's pass starts after it
+      held_until = (holdoff > 0) ? answer + holdoff - 2 : answer;
+      if (snp_log[rec].sent > held_until) held_until = snp_log[rec].sent;
+      tb_check(snp_log[rec].done > answer + holdoff - 1 &&
+               snp_log[rec].done <= held_until + SNOOP_OWN_LATENCY, $sformatf(
+               "LR_HOLDOFF %0d: snoop answered %0d cycles after the LR",
+               holdoff,
+               snp_log[rec].done - answer
+               ));
+      id_sc = sc(0, addr, rand64());
+      wait_store(id_sc);
+      tb_check(store_status_is(id_sc, STATUS_DONE) && st_log[id_sc].data == 1, $sformatf(
+               "LR_HOLDOFF %0d: SC after the snoop answered %s %h",
+               holdoff,
+               st_log[id_sc].status.name(),
+               st_log[id_sc].data
+               ));
+      wait_quiet();
+
+      // An SC in the hold-off succeeds, and the snoop then sees its value
+      if (holdoff >= 64) begin
+        addr = make_addr(fresh_tag(), urand(64), urand(8));
+        line = line_key(addr);
+        lr_on(addr, urand(2), id_lr);
+        snoops_before = snp_log.size();
+        snoop(0, addr, SNP_UNIQUE);
+        id_sc = sc(0, addr, rand64(), 1'b0, cycle + 4);
+        while (last_snoop(0, line, snoops_before) < 0) tick();
+        wait_store(id_sc);
+        rec = last_snoop(0, line, snoops_before);
+        tb_check(store_status_is(id_sc, STATUS_DONE) && st_log[id_sc].data == 0, $sformatf(
+                 "LR_HOLDOFF %0d: SC within the hold-off answered %s %h",
+                 holdoff,
+                 st_log[id_sc].status.name(),
+                 st_log[id_sc].data
+                 ));
+        tb_check(snp_log[rec].has_data &&
+                 snoop_data[0][word_index(addr)] === refm.current(word_index(addr)).value,
+                 $sformatf("LR_HOLDOFF %0d: snoop after the SC missed its value", holdoff));
+        wait_quiet();
+      end
+
+      // The next ordered request ends the hold-off
+      if (holdoff >= 300) begin
+        addr = make_addr(fresh_tag(), urand(64), urand(8));
+        other = make_addr(fresh_tag(), urand(64), urand(8));
+        line = line_key(addr);
+        line_state(other & ~paddr_t'(63), int'(other[5:3]), 0);
+        lr_on(addr, urand(2), id_lr);
+        answer = st_log[id_lr].resp;
+        snoops_before = snp_log.size();
+        snoop(0, addr, SNP_UNIQUE);
+        id_amo = amo(0, AMO_ADD, other, 1, 1'b0, cycle + 10);
+        while (last_snoop(0, line, snoops_before) < 0) tick();
+        wait_store(id_amo);
+        rec = last_snoop(0, line, snoops_before);
+        tb_check(snp_log[rec].done < answer + holdoff &&
+                 snp_log[rec].done <= st_log[id_amo].accept + LOCK_BOUND + SNOOP_OWN_LATENCY,
+                 $sformatf(
+                 "LR_HOLDOFF %0d: snoop answered %0d cycles after the LR although an AMO followed in %0d",
+                 holdoff,
+                 snp_log[rec].done - answer,
+                 st_log[id_amo].accept - answer
+                 ));
+        wait_quiet();
+      end
+    end
+  end
+  apb_write(0, REG_LR_HOLDOFF, 64);
+endtask
+
+function automatic req_op_e cmo_of(st_op_e op);
+  case (op)
+    ST_OP_CBO_CLEAN: return REQ_CLEAN_SHARED;
+    ST_OP_CBO_FLUSH: return REQ_CLEAN_INV;
+    default: return REQ_MAKE_INV;
+  endcase
+endfunction
+
+// Each CBO on a line in every state, alone or after older stores to the line
+// that are still in flight, and with a younger store behind it. The home model
+// checks at each CmoAck that every older store reached it.
+task automatic test_cbo_states();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 3; round++) begin
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int state = 0; state < 5; state++) begin
+        paddr_t line_addr;
+        longint line;
+        longint since;
+        longint done_at;
+        st_op_e op;
+        int older;
+        int id;
+        int id_load;
+        bit held;
+        bit dirty;
+        string what;
+        op = st_op_e'(int'(ST_OP_CBO_CLEAN) + kind);
+        line_addr = make_addr(fresh_tag(), urand(64), 0);
+        line = line_key(line_addr);
+        line_state(line_addr, urand(8), state);
+        older = (round == 0) ? 0 : 1 + urand(3);
+        what = $sformatf("%s on a line in %s after %0d stores", op.name(), state_name(state), older
+                         );
+        since = cycle;
+        for (int i = 0; i < older; i++)
+        void'(st(0, line_addr | paddr_t'(8 * urand(8)), rand64(), random_mask()));
+        id = cbo(0, op, line_addr);
+        if (round == 2) void'(st(0, line_addr | paddr_t'(8 * urand(8)), rand64()));
+        wait_store(id);
+        done_at = st_log[id].resp;
+        wait_quiet();
+        held  = state <= 2 || older > 0;
+        dirty = state == 0 || older > 0;
+        tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+                 "%s: answered %s", what, st_log[id].status.name()));
+
+        // What went to the home node for the CBO
+        if (op == ST_OP_CBO_ZERO) begin
+          tb_check(link_count(0, line, REQ_READ_UNIQUE, since, done_at) ==
+                   ((state <= 1) ? 0 : 1) && line_reads(0, line, since, done_at) ==
+                   ((state <= 1) ? 0 : 1), $sformatf(
+                   "%s: %0d reads before the answer", what, line_reads(0, line, since, done_at)));
+          tb_check(link_count(0, line, REQ_CLEAN_SHARED, since, cycle) +
+                   link_count(0, line, REQ_CLEAN_INV, since, cycle) +
+                   link_count(0, line, REQ_MAKE_INV, since, cycle) == 0, $sformatf(
+                   "%s: sent a CMO", what));
+        end else begin
+          tb_check(link_count(0, line, cmo_of(op), since, done_at) == 1, $sformatf(
+                   "%s: %0d %s requests", what, link_count(0, line, cmo_of(op), since, done_at),
+                   cmo_of(op)));
+          tb_check(line_reads(0, line, since, done_at) == ((older > 0 && state >= 2) ? 1 : 0),
+                   $sformatf(
+                   "%s: %0d reads before the answer", what, line_reads(0, line, since, done_at)));
+          tb_check(link_count(0, line, REQ_WRITE_CLEAN, since, done_at) ==
+                   ((op == ST_OP_CBO_CLEAN && dirty) ? 1 : 0) &&
+                   link_count(0, line, REQ_WRITE_BACK, since, done_at) ==
+                   ((op != ST_OP_CBO_CLEAN && dirty) ? 1 : 0), $sformatf(
+                   "%s: %0d WRITE_CLEAN and %0d WRITE_BACK",
+                   what,
+                   link_count(0, line, REQ_WRITE_CLEAN, since, done_at),
+                   link_count(0, line, REQ_WRITE_BACK, since, done_at)
+                   ));
+          if (op != ST_OP_CBO_CLEAN && held)
+            tb_check(last_release(0, line, since) >= 0 && last_release(0, line, since) <= done_at,
+                     $sformatf("%s: no release of the line", what));
+        end
+
+        // The line is kept by CBO.CLEAN and CBO.ZERO, and gone after the others
+        if (round != 2) begin
+          since = cycle;
+          id_load = ld(0, urand(3), line_addr | paddr_t'(8 * urand(8)));
+          wait_load(id_load);
+          tb_check(line_reads(0, line, since, cycle) ==
+                   ((op inside {ST_OP_CBO_FLUSH, ST_OP_CBO_INVAL} || !held &&
+                     op == ST_OP_CBO_CLEAN) ? 1 : 0), $sformatf(
+                   "%s: a load after it sent %0d reads", what, line_reads(0, line, since, cycle)));
+        end
+        for (int c = 0; c < NUM_CACHES; c++)
+        for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(c, w % 3, line_addr | paddr_t'(8 * w)));
+        wait_quiet();
+      end
+    end
+  end
+endtask
+
+// CBO.ZERO in one cache, then every word from both caches, with the line held
+// by either cache and sometimes poisoned at the home node
+task automatic test_cbo_zero_loads();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 40; round++) begin
+    paddr_t line_addr;
+    int c;
+    int id;
+    int ids[$];
+    c = round % NUM_CACHES;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    if (round % 4 == 3) refm.poison_home_word(line_key(line_addr) * WORDS_PER_LINE + urand(8));
+    else begin
+      for (int h = 0; h < NUM_CACHES; h++) begin
+        if (chance(50)) wait_load(ld(h, urand(3), line_addr | paddr_t'(8 * urand(8))));
+      end
+      if (chance(30)) wait_store(st(urand(NUM_CACHES), line_addr | paddr_t'(8 * urand(8)), rand64()));
+    end
+    wait_quiet();
+    id = cbo(c, ST_OP_CBO_ZERO, line_addr);
+    wait_store(id);
+    tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+             "CBO.ZERO answered %s", st_log[id].status.name()));
+    for (int h = 0; h < NUM_CACHES; h++) begin
+      for (int w = 0; w < WORDS_PER_LINE; w++)
+      ids.push_back(ld((c + h) % NUM_CACHES, w % 3, line_addr | paddr_t'(8 * w)));
+    end
+    wait_quiet();
+    foreach (ids[i])
+    tb_check(ld_log[ids[i]].status == STATUS_DONE && ld_log[ids[i]].data == 0, $sformatf(
+             "load of line %h after CBO.ZERO: %s %h",
+             line_key(line_addr),
+             ld_log[ids[i]].status.name(),
+             ld_log[ids[i]].data
+             ));
+  end
+endtask
+
+// Reset falls while an AMO or a CBO is in flight, swept across its life. A
+// load and an ordered request of the same kind wait to be presented in the
+// first cycle after reset, and are answered as the model says.
+task automatic test_seq_reset(bit cbo_kind);
+  int in_flight;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  in_flight = 0;
+  for (int n = 0; n < 32; n++) begin
+    paddr_t line_addr;
+    paddr_t addr;
+    longint reset_start;
+    longint reset_end;
+    int id;
+    int id_ld;
+    int id_next;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    addr = line_addr | paddr_t'(8 * urand(8));
+    line_state(line_addr, int'(addr[5:3]), urand(4));
+    if (cbo_kind) id = cbo(0, st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(4)), addr);
+    else id = amo(0, amo_op_e'(urand(9)), addr, rand64(), urand(2));
+    tick(1 + n);
+    @(posedge clk);
+    #3 rst_n = 1'b0;
+    reset_start = cycle;
+    id_ld = ld(0, urand(3), addr);
+    if (cbo_kind) id_next = cbo(0, st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(4)), addr);
+    else id_next = amo(0, amo_op_e'(urand(9)), addr, rand64(), urand(2));
+    tick(3 + urand(4));
+    #1 rst_n = 1'b1;
+    reset_end = cycle;
+    wait_load(id_ld);
+    wait_store(id_next);
+    if (st_log.exists(id))
+      tb_check(st_log[id].resp <= reset_start, $sformatf(
+               "request in flight at reset answered in %0d", st_log[id].resp));
+    else in_flight++;
+    tb_check(ld_log[id_ld].accept >= reset_end && st_log[id_next].accept >= reset_end,
+             "a request was accepted in reset");
+    tb_check(ld_log[id_ld].accept <= reset_end + 16 && st_log[id_next].accept <= reset_end + 16,
+             $sformatf(
+             "requests waiting for the first cycle after reset accepted in %0d and %0d, reset ended %0d",
+             ld_log[id_ld].accept,
+             st_log[id_next].accept,
+             reset_end
+             ));
+    tb_check(ld_log[id_ld].status == STATUS_DONE && store_status_is(id_next, STATUS_DONE),
+             $sformatf(
+             "after reset: load %s, %s %s",
+             ld_log[id_ld].status.name(),
+             st_log[id_next].op.name(),
+             st_log[id_next].status.name()
+             ));
+    wait_quiet();
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, line_addr | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+  figure(cbo_kind ? "cbo_reset_rounds_in_flight" : "amo_reset_rounds_in_flight", real'(in_flight),
+         "rounds");
+  tb_check(in_flight > 0, "reset never fell while the request was in flight");
+endtask
+
+// Two caches mix AMOs, LR/SC pairs, CBOs, loads, stores, RFOs and snoops on a
+// few sets. The first words of the first lines are counters that both caches
+// only increment with AMO ADD, and each must end at its count of increments.
+task automatic test_random_atomics(int ops);
+  paddr_t counters[$];
+  word_t start_value[$];
+  int increments[$];
+  int mode;
+  int lines;
+  int sets;
+  amo_model_on();
+  home_lat_mode = 2;
+  // A hot pool, or one that overflows its sets, on request
+  if (!$value$plusargs("POOL_LINES=%d", lines)) lines = 20;
+  if (!$value$plusargs("POOL_SETS=%d", sets)) sets = 3;
+  if (lines < 6) lines = 6;
+  make_pool(lines, sets);
+  for (int k = 0; k < 4; k++) begin
+    counters.push_back(pool[k] | paddr_t'(8 * k));
+    start_value.push_back(refm.current(word_index(counters[k])).value);
+    increments.push_back(0);
+  end
+  if ($value$plusargs("MODE=%d", mode)) begin
+    for (int c = 0; c < NUM_CACHES; c++) apb_write(c, REG_MODE, mode);
+  end else begin
+    fork
+      mode_changer(400);
+    join_none
+  end
+  if ($test$plusargs("BACKPRESSURE")) set_backpressure(20);
+  fork
+    snoop_injector(80);
+  join_none
+  for (int i = 0; i < ops; i++) begin
+    int c;
+    int kind;
+    int line;
+    paddr_t addr;
+    c = urand(NUM_CACHES);
+    line = urand(pool.size());
+    addr = pool[line] | paddr_t'(8 * urand(8));
+    if (line < 4 && addr[5:3] == 3'(line)) addr = addr ^ 8;
+    kind = urand(100);
+    if (kind < 18) begin
+      int k;
+      k = urand(4);
+      void'(amo(c, AMO_ADD, counters[k], 1));
+      increments[k]++;
+    end else if (kind < 28) begin
+      void'(amo(c, amo_op_e'(urand(9)), addr, edge_operand(), urand(2)));
+    end else if (kind < 34) begin
+      paddr_t target;
+      target = addr;
+      if (chance(20)) begin
+        target = pool[4+urand(pool.size()-4)] | paddr_t'(8 * urand(8));
+      end
+      if (chance(85)) void'(lr(c, addr, urand(2)));
+      void'(sc(c, target, rand64(), urand(2)));
+    end else if (kind < 40) begin
+      st_op_e op;
+      op = st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(line < 4 ? 3 : 4));
+      void'(cbo(c, op, addr));
+    end else if (kind < 58) begin
+      void'(st(c, addr, rand64(), random_mask()));
+    end else if (kind < 63) begin
+      void'(rfo(c, addr));
+    end else begin
+      int size;
+      size = urand(4);
+      void'(ld(c, urand(3), addr | paddr_t'(urand(8) & ~((1 << size) - 1)), size_e'(size),
+               urand(2)));
+    end
+    if (i % 6 == 5) begin
+      while (queued(c) > 24 && !test_over) tick();
+      tick(urand(3));
+    end
+  end
+  wait_quiet();
+  set_backpressure(0);
+  for (int k = 0; k < 4; k++) begin
+    for (int c = 0; c < NUM_CACHES; c++) begin
+      int id;
+      id = ld(c, k % 3, counters[k]);
+      wait_load(id);
+      tb_check(ld_log[id].status == STATUS_DONE &&
+               ld_log[id].data == start_value[k] + word_t'(increments[k]), $sformatf(
+               "counter %0d in cache %0d reads %h after %0d increments from %h",
+               k,
+               c,
+               ld_log[id].data,
+               increments[k],
+               start_value[k]
+               ));
+    end
+  end
+  figure("random_atomics_sc_passed", real'(amo_ref.sc_passed), "SC");
+  figure("random_atomics_sc_failed", real'(amo_ref.sc_failed), "SC");
+  foreach (pool[i]) for (int w = 0; w < WORDS_PER_LINE; w++)
+  void'(ld(i % NUM_CACHES, w % 3, pool[i] | paddr_t'(8 * w)));
+  wait_quiet();
+endtask
+
+// Poisoned words, error responses to the line's read and a CmoAck with error
+task automatic test_amo_errors();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 24; round++) begin
+    paddr_t line_addr;
+    paddr_t addr;
+    longint line;
+    int id;
+    int id_lr;
+    st_op_e op;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(line_addr);
+    addr = line_addr | paddr_t'(8 * urand(8));
+    case (round % 4)
+      // A poisoned word answers AMO, LR and SC with ERROR and keeps its poison
+      0: begin
+        refm.poison_home_word(word_index(addr));
+        op = (round % 12 == 0) ? ST_OP_AMO : (round % 12 == 4) ? ST_OP_LR : ST_OP_SC;
+        if (op == ST_OP_SC) wait_store(lr(0, addr ^ 8));
+        id = seq_op(0, op, addr, rand64(), width_mask(addr, urand(2)), amo_op_e'(urand(9)));
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
+                 "%s on a poisoned word answered %s", op.name(), st_log[id].status.name()));
+        if (op == ST_OP_LR) begin
+          id = sc(0, addr ^ 8, rand64());
+          wait_store(id);
+          tb_check(store_status_is(id, STATUS_DONE) && st_log[id].data == 1,
+                   "SC after an LR answered ERROR did not fail");
+        end
+      end
+      // An error response to the read of an AMO, LR or CBO.ZERO
+      1: begin
+        home_err_line[line] = 1;
+        op = (round % 12 == 1) ? ST_OP_AMO : (round % 12 == 5) ? ST_OP_LR : ST_OP_CBO_ZERO;
+        id = seq_op(0, op, addr, rand64(), 8'hff, amo_op_e'(urand(9)));
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
+                 "%s whose read met an error response answered %s", op.name(),
+                 st_log[id].status.name()));
+        home_err_line.delete();
+      end
+      // A CmoAck with error fails the CBO after its effect on the line
+      2: begin
+        line_state(line_addr, int'(addr[5:3]), urand(3));
+        cmo_err_line[line] = 1'b1;
+        op = st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(3));
+        id = cbo(0, op, addr);
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
+                 "%s with an error CmoAck answered %s", op.name(), st_log[id].status.name()));
+        cmo_err_line.delete();
+      end
+      // CBO.ZERO clears poison, and a full store after an AMO error still works
+      default: begin
+        refm.poison_home_word(word_index(addr));
+        id = amo(0, AMO_ADD, addr, 1);
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_ERROR), "AMO on a poisoned word not answered ERROR");
+        id = cbo(0, ST_OP_CBO_ZERO, addr);
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_DONE), "CBO.ZERO of a poisoned line not DONE");
+        id = amo(0, AMO_ADD, addr, 5);
+        wait_store(id);
+        tb_check(store_status_is(id, STATUS_DONE) && st_log[id].data == 0, $sformatf(
+                 "AMO after CBO.ZERO answered %s %h", st_log[id].status.name(), st_log[id].data));
+      end
+    endcase
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, line_addr | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
+// A snoop swept across CBO.CLEAN, CBO.FLUSH and CBO.INVAL of a dirty line, and
+// CBOs of a line whose write-back is waiting for its WbAck
+task automatic test_cbo_races();
+  bit written_back;
+  int behind_read;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int d = -8; d < 40; d++) begin
+    paddr_t line_addr;
+    longint line;
+    longint at;
+    int id;
+    int snoops_before;
+    st_op_e op;
+    line_addr = make_addr(fresh_tag(), 32 + urand(32), 0);
+    line = line_key(line_addr);
+    op = st_op_e'(int'(ST_OP_CBO_CLEAN) + (d + 8) % 3);
+    line_state(line_addr, urand(8), (d % 4 == 0) ? 1 : 0);
+    snoops_before = snp_log.size();
+    at = cycle + 16;
+    id = cbo(0, op, line_addr, at);
+    snoop(0, line_addr, snp_op_e'(urand(2)), at + d);
+    wait_quiet();
+    tb_check(store_status_is(id, STATUS_DONE) && last_snoop(0, line, snoops_before) >= 0,
+             $sformatf("%s racing a snoop at %0d: answered %s", op.name(), d,
+                       st_log[id].status.name()));
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(w % NUM_CACHES, w % 3, line_addr | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+
+  for (int round = 0; round < 6; round++) begin
+    paddr_t target;
+    longint line;
+    longint since;
+    longint released;
+    int id;
+    st_op_e op;
+    // A set of its own, so the written line is the first way and the one evicted
+    target = make_addr(fresh_tag(), 2 + 5 * round, 0);
+    line = line_key(target);
+    op = st_op_e'(int'(ST_OP_CBO_CLEAN) + round % 3);
+    since = cycle;
+    warm(0, target | paddr_t'(8 * urand(8)), 1'b1);
+    wait_quiet();
+    u_home.hold_wback_ack[0] = 1'b1;
+    evict_by_loads(0, target, since, written_back);
+    if (!written_back) begin
+      tb_error($sformatf("line %h was never written back", line));
+      u_home.hold_wback_ack[0] = 1'b0;
+      continue;
+    end
+    id = cbo(0, op, target);
+    tick(60);
+    tb_check(link_count(0, line, cmo_of(op), since, cycle) == 0, $sformatf(
+             "%s sent its CMO while the line's WRITE_BACK waited for its WbAck", op.name()));
+    released = cycle;
+    u_home.hold_wback_ack[0] = 1'b0;
+    wait_store(id);
+    tb_check(store_status_is(id, STATUS_DONE) &&
+             link_count(0, line, cmo_of(op), released, cycle) == 1, $sformatf(
+             "%s after the WbAck: answered %s with %0d CMOs",
+             op.name(),
+             st_log[id].status.name(),
+             link_count(0, line, cmo_of(op), released, cycle)
+             ));
+    wait_quiet();
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+
+  // A CBO taken while a load, prefetch-class or RFO read of its line is out,
+  // and loads of the line while the CBO waits. The home model refuses a CMO
+  // before the read's CompAck and a read before the CmoAck.
+  behind_read = 0;
+  for (int round = 0; round < 24; round++) begin
+    paddr_t line_addr;
+    longint line;
+    longint since;
+    int id;
+    int id_first;
+    int id_late;
+    st_op_e op;
+    line_addr = make_addr(fresh_tag(), 32 + urand(32), 0);
+    line = line_key(line_addr);
+    op = st_op_e'(int'(ST_OP_CBO_CLEAN) + round % 3);
+    since = cycle;
+    if (round % 2) void'(rfo(0, line_addr));
+    else id_first = ld(0, urand(3), line_addr | paddr_t'(8 * urand(8)));
+    id = cbo(0, op, line_addr, cycle + 1 + round / 8);
+    id_late = ld(0, urand(3), line_addr | paddr_t'(8 * urand(8)), SIZE_D, 1'b0, cycle + 6);
+    wait_store(id);
+    wait_quiet();
+    tb_check(store_status_is(id, STATUS_DONE) && link_count(0, line, cmo_of(op), since, cycle) == 1,
+             $sformatf("%s behind a read of its line: answered %s with %0d CMOs", op.name(),
+                       st_log[id].status.name(), link_count(0, line, cmo_of(op), since, cycle)));
+    // A read sent before the CMO was installed first and then invalidated
+    if (op != ST_OP_CBO_CLEAN && first_of(0, line, cmo_of(op), since) >= 0 &&
+        line_reads(0, line, since, first_of(0, line, cmo_of(op), since)) > 0) begin
+      behind_read++;
+      tb_check(last_release(0, line, since) >= 0 &&
+               last_release(0, line, since) <= first_of(0, line, cmo_of(op), since), $sformatf(
+               "%s behind a read of line %h gave no release before its CMO", op.name(), line));
+    end
+  end
+  figure("cbo_behind_read_rounds", real'(behind_read), "rounds");
+  tb_check(behind_read > 0, "no CBO.FLUSH or CBO.INVAL was taken behind a read already sent");
+endtask
+
+// An ordered request with stores beside and behind it: a STORE on port 1 in
+// its cycle and every STORE accepted while it is outstanding are answered
+// RETRY, and all of them are performed after it
+task automatic test_ordered_retry();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 48; round++) begin
+    paddr_t line_addr;
+    paddr_t addr;
+    longint at;
+    int id;
+    int id_same;
+    int id_other;
+    st_op_e op;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    addr = line_addr | paddr_t'(8 * urand(8));
+    line_state(line_addr, int'(addr[5:3]), round % 4);
+    at = cycle + 4;
+    case (round % 6)
+      0, 1: op = ST_OP_AMO;
+      2: op = ST_OP_LR;
+      3: op = ST_OP_SC;
+      default: op = st_op_e'(int'(ST_OP_CBO_CLEAN) + urand(4));
+    endcase
+    id = seq_op(0, op, addr, rand64(), 8'hff, amo_op_e'(urand(9)), at);
+    id_same = st(0, addr ^ 8, rand64(), 8'hff, at);
+    id_other = st(0, make_addr(fresh_tag(), urand(64), urand(8)), rand64(), 8'hff, at);
+    wait_store(id);
+    wait_store(id_same);
+    wait_store(id_other);
+    tb_check(st_log[id_same].attempts > 1 && st_log[id_same].resp > st_log[id].resp &&
+             st_log[id_other].resp > st_log[id].resp, $sformatf(
+             "%s answered in %0d, the STORE beside it after %0d attempts in %0d, the next in %0d",
+             op.name(),
+             st_log[id].resp,
+             st_log[id_same].attempts,
+             st_log[id_same].resp,
+             st_log[id_other].resp
+             ));
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, line_addr | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
+// A snoop swept across an LR and its SC. With the hold-off the snoop either
+// goes before the LR's pass or waits for the SC, so every SC succeeds. Without
+// it, the model decides from the line's release whether the SC may succeed.
+task automatic test_lr_snoop_sweep();
+  int failed;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  failed = 0;
+  for (int pass = 0; pass < 2; pass++) begin
+    apb_write(0, REG_LR_HOLDOFF, pass ? 0 : 64);
+    for (int d = -8; d < 48; d++) begin
+      paddr_t addr;
+      longint line;
+      longint at;
+      int id_lr;
+      int id_sc;
+      int snoops_before;
+      addr = make_addr(fresh_tag(), urand(64), urand(8));
+      line = line_key(addr);
+      line_state(addr & ~paddr_t'(63), int'(addr[5:3]), urand(2));
+      snoops_before = snp_log.size();
+      at = cycle + 16;
+      id_lr = lr(0, addr, urand(2), at);
+      id_sc = sc(0, addr ^ paddr_t'(8 * urand(8)), rand64(), urand(2), at + 36);
+      snoop(0, addr, snp_op_e'(urand(2)), at + d);
+      wait_quiet();
+      tb_check(store_status_is(id_lr, STATUS_DONE) && store_status_is(id_sc, STATUS_DONE) &&
+               last_snoop(0, line, snoops_before) >= 0, $sformatf(
+               "LR_HOLDOFF %0d, snoop at %0d: LR %s, SC %s",
+               pass ? 0 : 64,
+               d,
+               st_log[id_lr].status.name(),
+               st_log[id_sc].status.name()
+               ));
+      if (pass == 0)
+        tb_check(st_log[id_sc].data == 0, $sformatf(
+                 "SC failed with the snoop at %0d inside the hold-off", d));
+      else if (st_log[id_sc].data != 0) failed++;
+      for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, (addr & ~paddr_t'(63)) | paddr_t'(8 * w)));
+      wait_quiet();
+    end
+  end
+  apb_write(0, REG_LR_HOLDOFF, 64);
+  figure("lr_snoop_sweep_sc_failed", real'(failed), "rounds");
+  tb_check(failed > 0, "no snoop fell between LR and SC without the hold-off");
+endtask
+
+task automatic run_amo_test(string name);
+  case (name)
+    "amo_ops": test_amo_ops();
+    "amo_lock_snoop": test_amo_lock_snoop();
+    "lr_sc": test_lr_sc();
+    "lr_holdoff": test_lr_holdoff();
+    "lr_snoop_sweep": test_lr_snoop_sweep();
+    "cbo_states": test_cbo_states();
+    "cbo_zero_loads": test_cbo_zero_loads();
+    "amo_reset": test_seq_reset(1'b0);
+    "cbo_reset": test_seq_reset(1'b1);
+    "random_atomics": test_random_atomics(4000);
+    "amo_errors": test_amo_errors();
+    "cbo_races": test_cbo_races();
+    "ordered_retry": test_ordered_retry();
+    default: run_model_test(name);
+  endcase
+endtask
