@@ -139,9 +139,8 @@ module mdl_l1d
   // Misses
   miss_req_t                   [NUM_MISS_PORTS-1:0]               miss_req;
   miss_rsp_t                   [NUM_MISS_PORTS-1:0]               miss_rsp;
-  line_t                       [NUM_MISS_PORTS-1:0]               miss_line;
-  id_search_t                  [NUM_MISS_PORTS-1:0]               id_search;
-  logic                        [NUM_MISS_PORTS-1:0]               wb_search_hit;
+  line_event_t                 [NUM_CORE_LANES-1:0]               lane_line;
+  logic                        [NUM_CORE_LANES-1:0]               wb_lane_hit;
   logic                        [NUM_CORE_LANES-1:0]               rq_hit;
 
   // Retry queue
@@ -220,16 +219,10 @@ module mdl_l1d
 
   logic                                                           rq_inj_error;
 
-  // Outputs for the MSHR file's early search and for the AMO sequencer, which
-  // no unit takes yet
+  // Output for the AMO sequencer, which no unit takes yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        [NUM_CORE_LANES-1:0]               wb_lane_hit;
   logic                                                           wb_amo_hit;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
-    assign miss_line[port] = line_of(miss_req[port].op.paddr);
-  end
 
   mdl_pipe #(
       .NUM_SETS(NUM_SETS)
@@ -260,6 +253,7 @@ module mdl_l1d
       .bank_req_o     (bank_req),
       .bank_watch_o   (bank_watch),
       .bank_rdata_i   (bank_rdata),
+      .lane_line_o    (lane_line),
       .miss_req_o     (miss_req),
       .miss_rsp_i     (miss_rsp),
       .rq_hit_o       (rq_hit),
@@ -324,9 +318,9 @@ module mdl_l1d
       .cfg_i           (cfg),
       .miss_req_i      (miss_req),
       .miss_rsp_o      (miss_rsp),
-      .id_search_i     (id_search),
-      .wb_hit_i        (wb_search_hit),
+      .lane_line_i     (lane_line),
       .lane_id_search_i(lane_id_search),
+      .lane_wb_hit_i   (wb_lane_hit),
       .ack_queued_i    (ack_queued),
       .rq_hit_i        (rq_hit),
       .rq_push_o       (rq_push),
@@ -394,9 +388,7 @@ module mdl_l1d
       .req_sent_o       (req_sent),
       .beat_arrive_o    (beat_arrive),
       .id_update_i      (id_update),
-      .search_line_i    (miss_line),
-      .search_o         (id_search),
-      .lane_line_i      ('0),
+      .lane_line_i      (lane_line),
       .lane_search_o    (lane_id_search),
       .ack_queued_o     (ack_queued),
       .untracked_cnt_o  (untracked_cnt),
@@ -468,8 +460,7 @@ module mdl_l1d
       .victim_o     (victim),
       .alloc_i      (wb_alloc),
       .line_rd_i    (line_rd),
-      .search_line_i(miss_line),
-      .search_hit_o (wb_search_hit),
+      .lane_line_i  (lane_line),
       .lane_hit_o   (wb_lane_hit),
       .snp_hit_o    (wb_snp_hit),
       .snp_slot_o   (wb_snp_slot),

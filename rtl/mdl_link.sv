@@ -10,10 +10,7 @@ module mdl_link
   import mdl_pkg::*;
   import mdl_fill_pkg::*;
 #(
-    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    // Search the ID table with the S2 lines of the core lanes instead of the S3 lines of the
-    // miss ports, as the MSHR file does with its own early search
-    parameter bit          EARLY_SEARCH = 1'b0
+    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,9 +32,7 @@ module mdl_link
     output req_sent_t                        req_sent_o,
     output req_sent_t                        beat_arrive_o,
     input  id_update_t  [NUM_MISS_PORTS-1:0] id_update_i,
-    input  line_t       [NUM_MISS_PORTS-1:0] search_line_i,
-    output id_search_t  [NUM_MISS_PORTS-1:0] search_o,
-    input  line_event_t [NUM_CORE_LANES-1:0] lane_line_i = '0,
+    input  line_event_t [NUM_CORE_LANES-1:0] lane_line_i,
     output id_search_t  [NUM_CORE_LANES-1:0] lane_search_o,
     output id_event_t                        ack_queued_o,
     output logic        [            ID_W:0] untracked_cnt_o,
@@ -107,8 +102,7 @@ module mdl_link
   logic      ack_wire;
 
   mdl_link_ids #(
-      .MSHR_ENTRIES(MSHR_ENTRIES),
-      .EARLY_SEARCH(EARLY_SEARCH)
+      .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_ids (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -137,8 +131,6 @@ module mdl_link
       .retire_i         (retire_event),
       .late_i           (late_event),
       .release_i        (wd_release_i),
-      .search_line_i    (search_line_i),
-      .search_o         (search_o),
       .lane_line_i      (lane_line_i),
       .lane_search_o    (lane_search_o),
       .untracked_cnt_o  (untracked_cnt_o),

@@ -9,8 +9,7 @@ module mdl_link_ids
   import mdl_pkg::*;
   import mdl_fill_pkg::*;
 #(
-    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    parameter bit          EARLY_SEARCH = 1'b0
+    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -51,10 +50,7 @@ module mdl_link_ids
     input late_rsp_t late_i,
     input id_event_t release_i,
 
-    // Searches over untracked and L2-only requests: S3 lines of the miss ports, or S2
-    // lines of the core lanes with the early search
-    input  line_t       [NUM_MISS_PORTS-1:0] search_line_i,
-    output id_search_t  [NUM_MISS_PORTS-1:0] search_o,
+    // Searches over untracked and L2-only requests with the S2 lines of the core lanes
     input  line_event_t [NUM_CORE_LANES-1:0] lane_line_i,
     output id_search_t  [NUM_CORE_LANES-1:0] lane_search_o,
 
@@ -303,10 +299,11 @@ module mdl_link_ids
   );
 
   // An update always moves an ID between an MSHR entry and the untracked class (adopt or
-  // reclaim), so the new owner alone tells the change
+  // reclaim), so the new owner alone tells the change. The count takes it from the register,
+  // with the table write, because the decision sends it too late in the cycle for the select.
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_update
-    assign untracked_gain[port] = update_i[port].valid && off_entry(update_i[port].owner);
-    assign untracked_loss[port] = update_i[port].valid && !off_entry(update_i[port].owner);
+    assign untracked_gain[port] = update_q[port].valid && off_entry(update_q[port].owner);
+    assign untracked_loss[port] = update_q[port].valid && !off_entry(update_q[port].owner);
   end
 
   assign read_alloc = alloc_valid_i && (alloc_id_i < id_t'(READ_IDS));
@@ -487,52 +484,25 @@ module mdl_link_ids
     return result;
   endfunction
 
-  logic [NUM_MISS_PORTS-1:0][READ_IDS-1:0] search_match;
+  // The results are registered in the MSHR file and used one cycle later, so an ID that a
+  // response frees in this cycle is not found
   logic [NUM_CORE_LANES-1:0][READ_IDS-1:0] lane_match;
+  logic [      READ_IDS-1:0]               freeing;
 
-  if (!EARLY_SEARCH) begin : g_late_search
-    for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_port
-      always_comb begin
-        for (int id = 0; id < READ_IDS; id++) begin
-          search_match[port][id] = searchable[id] && (table_q[id].line == search_line_i[port]);
-        end
-        search_o[port] = search_result(search_match[port], owner_now, want_unique);
-      end
+  always_comb begin
+    for (int id = 0; id < READ_IDS; id++) begin
+      freeing[id] = rsp_free_i.valid && (rsp_free_i.id == id_t'(id));
     end
-    assign lane_match    = '0;
-    assign lane_search_o = '0;
+  end
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    line_event_t [NUM_CORE_LANES-1:0] unused_lane_line;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_lane_line = lane_line_i;
-  end else begin : g_early_search
-    // The results are registered in the MSHR file and used one cycle later, so an ID that
-    // a response frees in this cycle is not found
-    logic [READ_IDS-1:0] freeing;
-
+  for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_lane
     always_comb begin
       for (int id = 0; id < READ_IDS; id++) begin
-        freeing[id] = rsp_free_i.valid && (rsp_free_i.id == id_t'(id));
+        lane_match[lane][id] = lane_line_i[lane].valid && searchable[id] && !freeing[id]
+                            && (table_q[id].line == lane_line_i[lane].line);
       end
+      lane_search_o[lane] = search_result(lane_match[lane], owner_now, want_unique);
     end
-
-    for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_lane
-      always_comb begin
-        for (int id = 0; id < READ_IDS; id++) begin
-          lane_match[lane][id] = lane_line_i[lane].valid && searchable[id] && !freeing[id]
-                              && (table_q[id].line == lane_line_i[lane].line);
-        end
-        lane_search_o[lane] = search_result(lane_match[lane], owner_now, want_unique);
-      end
-    end
-    assign search_match = '0;
-    assign search_o     = '0;
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    line_t [NUM_MISS_PORTS-1:0] unused_search_line;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_search_line = search_line_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -550,7 +520,7 @@ module mdl_link_ids
     for (int id = 0; id < NUM_IDS; id++) begin
       duplicate_read[id] = outstanding(state_q[id]) && table_q[id].read && alloc_entry_i.read &&
           (table_q[id].line == alloc_entry_i.line);
-      if ((state_q[id] != ID_FREE) && off_entry(owner_now[id])) begin
+      if ((state_q[id] != ID_FREE) && off_entry(table_q[id].owner)) begin
         untracked_count = untracked_count + 1'b1;
       end
       if ((state_q[id] == ID_FREE) && (id < READ_IDS)) begin
@@ -559,9 +529,6 @@ module mdl_link_ids
     end
   end
 
-  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_search_check
-    `MDL_ASSERT(search_one_hit, $onehot0(search_match[port]))
-  end
   for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_lane_check
     `MDL_ASSERT(lane_search_one_hit, $onehot0(lane_match[lane]))
   end

@@ -1,18 +1,17 @@
 // MSHR file: the entries of outstanding line misses, their merged loads and the pending store.
-// The misses of a cycle are decided in their S3 by mdl_mshr_decide and written at the end of
-// that cycle, so the next cycle's searches already see them, while the answer to the pipe is
-// registered into S4. Requests leave through mdl_mshr_issue. A freed entry is held for the
-// oldest demand in the retry queue until a retried miss takes it or the hold times out.
+// Every core lane's S2 line is searched here and in the link and the write-back buffer, and the
+// misses of a cycle are decided in their S3 by mdl_mshr_decide from the registered results,
+// corrected by records of the previous cycle's decisions. An entry's valid, line and class are
+// written at the S3/S4 edge, and its merged loads and the pending store one cycle later.
+// Requests leave through mdl_mshr_issue. A freed entry is held for the oldest demand in the
+// retry queue until a retried miss takes it or the hold times out.
 module mdl_mshr
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
 #(
     parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
     parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF,
-    // Search the file, the one-shot queue, the ID table and the write-back buffer with the S2
-    // lines of the lanes and register the results, instead of searching in S3
-    parameter bit          EARLY_SEARCH = 1'b0
+    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,18 +26,12 @@ module mdl_mshr
     output miss_rsp_t [NUM_MISS_PORTS-1:0] miss_rsp_o,
     input  logic      [NUM_CORE_LANES-1:0] rq_hit_i,
 
-    // S3 searches, used without the early search
-    /* verilator lint_off UNUSEDSIGNAL */
-    input id_search_t [NUM_MISS_PORTS-1:0] id_search_i = '0,
-    input logic       [NUM_MISS_PORTS-1:0] wb_hit_i = '0,
-
-    // S2 line of every core lane and its searches in the ID table and the write-back buffer,
-    // and the CompAck queued in the link, used with the early search
-    input line_event_t [NUM_CORE_LANES-1:0] lane_line_i = '0,
-    input id_search_t  [NUM_CORE_LANES-1:0] lane_id_search_i = '0,
-    input logic        [NUM_CORE_LANES-1:0] lane_wb_hit_i = '0,
-    input id_event_t                        ack_queued_i = '0,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // S2 line of every core lane, its searches in the ID table and the write-back buffer, and
+    // the CompAck queued in the link
+    input line_event_t [NUM_CORE_LANES-1:0] lane_line_i,
+    input id_search_t  [NUM_CORE_LANES-1:0] lane_id_search_i,
+    input logic        [NUM_CORE_LANES-1:0] lane_wb_hit_i,
+    input id_event_t                        ack_queued_i,
 
     // Retry queue
     output rq_push_t  [NUM_MISS_PORTS-1:0] rq_push_o,
@@ -138,6 +131,20 @@ module mdl_mshr
     return mask;
   endfunction
 
+  // Only the fields of a merged load are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic merged_ld_t merged_load(mem_op_t op);
+    merged_ld_t load;
+    load.port   = op.port;
+    load.tag    = op.tag;
+    load.word   = op.paddr[LINE_OFF_W-1:WORD_OFF_W];
+    load.offset = op.paddr[WORD_OFF_W-1:0];
+    load.size   = op.size;
+    load.sign   = op.sign;
+    return load;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Entry summaries
   logic  [MSHR_ENTRIES-1:0] valid;
   logic  [MSHR_ENTRIES-1:0] demand;
@@ -192,18 +199,36 @@ module mdl_mshr
     end
   end
 
-  // Fields the decision reads
+  // Merges of the previous cycle, written into the entries and the pending store at this edge
+  logic      [NUM_MISS_PORTS-1:0]      merge_load_q;
+  logic      [NUM_MISS_PORTS-1:0]      merge_store_q;
+  mshr_idx_t [NUM_MISS_PORTS-1:0]      merge_entry_q;
+  logic      [NUM_MISS_PORTS-1:0][2:0] merge_slot_q;
+  mem_op_t   [NUM_MISS_PORTS-1:0]      merge_op_q;
+  logic      [  MSHR_ENTRIES-1:0]      merge_pending;
+
+  // Fields the decision reads, with the loads still to be written
   logic [MSHR_ENTRIES-1:0]                   entry_sent;
   logic [MSHR_ENTRIES-1:0]                   entry_waiting;
   id_t  [MSHR_ENTRIES-1:0]                   entry_id;
   logic [MSHR_ENTRIES-1:0][MERGED_CNT_W-1:0] entry_loads;
 
   always_comb begin
+    merge_pending = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      merge_pending = merge_pending |
+          onehot_of(merge_load_q[port] || merge_store_q[port], merge_entry_q[port]);
+    end
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       entry_sent[idx]    = entry_q[idx].phase == PHASE_SENT;
       entry_waiting[idx] = entry_q[idx].phase inside {PHASE_SENT, PHASE_ARRIVE};
       entry_id[idx]      = entry_q[idx].id;
       entry_loads[idx]   = entry_q[idx].num_loads;
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if (merge_load_q[port] && (32'(merge_entry_q[port]) == idx)) begin
+          entry_loads[idx] = entry_loads[idx] + 1'b1;
+        end
+      end
     end
   end
 
@@ -219,25 +244,23 @@ module mdl_mshr
   end
 
   // Request issue
-  mshr_req_t [ NUM_MISS_PORTS-1:0]      oneshot_push;
-  // Miss port of each one-shot push, read only by the early search
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [ NUM_MISS_PORTS-1:0][1:0] oneshot_port;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [ONESHOT_ENTRIES-1:0]      oneshot_cancel;
-  logic      [ONESHOT_ENTRIES-1:0]      oneshot_valid;
-  logic      [ONESHOT_ENTRIES-1:0]      oneshot_busy;
-  line_t     [ONESHOT_ENTRIES-1:0]      oneshot_line;
-  logic      [  ONESHOT_CNT_W-1:0]      oneshot_free;
-  // Slots written at the edge, read only by the early search
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [ONESHOT_ENTRIES-1:0]      oneshot_pushed;
-  logic      [ONESHOT_ENTRIES-1:0][1:0] oneshot_push_port;
-  /* verilator lint_on UNUSEDSIGNAL */
-  req_sent_t                            sent;
-  logic                                 untracked_sent;
-  logic                                 l2_sent;
-  logic                                 d2p_sent;
+  mshr_req_t [ NUM_MISS_PORTS-1:0] oneshot_push;
+  logic      [ONESHOT_ENTRIES-1:0] oneshot_cancel;
+  logic      [ONESHOT_ENTRIES-1:0] oneshot_valid;
+  logic      [ONESHOT_ENTRIES-1:0] oneshot_busy;
+  line_t     [ONESHOT_ENTRIES-1:0] oneshot_line;
+  logic      [  ONESHOT_CNT_W-1:0] oneshot_free;
+  logic      [ONESHOT_ENTRIES-1:0] oneshot_pushed;
+  req_sent_t                       sent;
+  logic                            untracked_sent;
+  logic                            l2_sent;
+  logic                            d2p_sent;
+
+  // Miss lines and the decision outputs that the records keep
+  line_t     [NUM_MISS_PORTS-1:0] miss_line;
+  miss_rsp_t [NUM_MISS_PORTS-1:0] decide_rsp;
+  logic      [NUM_MISS_PORTS-1:0] take;
+  logic      [NUM_MISS_PORTS-1:0] reclaim;
 
   mdl_mshr_issue #(
       .MSHR_ENTRIES   (MSHR_ENTRIES),
@@ -258,7 +281,6 @@ module mdl_mshr
       .oneshot_line_o     (oneshot_line),
       .oneshot_free_o     (oneshot_free),
       .oneshot_pushed_o   (oneshot_pushed),
-      .oneshot_push_port_o(oneshot_push_port),
       .mshr_req_o         (mshr_req_o),
       .mshr_req_ready_i   (mshr_req_ready_i),
       .req_sent_i         (req_sent_i),
@@ -268,7 +290,120 @@ module mdl_mshr
       .d2p_sent_o         (d2p_sent)
   );
 
-  // IDs held outside demand entries, counting one-shots still in the queue
+  // S2 searches. Every core lane's S2 line is compared with the file, the one-shot queue, the
+  // ID table and the write-back buffer, and the results are registered for the lane's S3.
+  // Events that a registered input already shows are folded in here: an ID whose CompAck is
+  // queued is no longer found, and a one-shot header sent now is found by its new ID.
+  line_event_t [NUM_CORE_LANES-1:0]                      lane_line_q;
+  logic        [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_q;
+  logic        [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_d;
+  logic        [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_q;
+  logic        [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_d;
+  id_search_t  [NUM_CORE_LANES-1:0]                      lane_id_q;
+  id_search_t  [NUM_CORE_LANES-1:0]                      lane_id_d;
+  logic        [NUM_CORE_LANES-1:0]                      lane_wb_q;
+  logic        [NUM_CORE_LANES-1:0]                      lane_wb_d;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      logic lane_valid;
+      lane_valid = lane_line_i[lane].valid;
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        lane_entry_d[lane][idx] = lane_valid && valid[idx] && (line[idx] == lane_line_i[lane].line);
+      end
+      for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+        lane_oneshot_d[lane][slot] = lane_valid && oneshot_valid[slot]
+                                  && (oneshot_line[slot] == lane_line_i[lane].line);
+      end
+
+      lane_id_d[lane] = lane_id_search_i[lane];
+      if (ack_queued_i.valid && (ack_queued_i.id == lane_id_search_i[lane].id)) begin
+        lane_id_d[lane].hit = 1'b0;
+      end
+      if (req_sent_i.valid && (mshr_req_o.owner != OWNER_MSHR)
+          && (mshr_req_o.line == lane_line_i[lane].line)) begin
+        lane_id_d[lane]              = '0;
+        lane_id_d[lane].hit          = 1'b1;
+        lane_id_d[lane].id           = req_sent_i.id;
+        lane_id_d[lane].owner        = mshr_req_o.owner;
+        lane_id_d[lane].grant_unique = mshr_req_o.op == REQ_READ_UNIQUE;
+      end
+      lane_id_d[lane].hit = lane_id_d[lane].hit && lane_valid;
+      lane_wb_d[lane]     = lane_valid && lane_wb_hit_i[lane];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_line_q    <= '0;
+      lane_entry_q   <= '0;
+      lane_oneshot_q <= '0;
+      lane_id_q      <= '0;
+      lane_wb_q      <= '0;
+    end else begin
+      lane_line_q    <= lane_line_i;
+      lane_entry_q   <= lane_entry_d;
+      lane_oneshot_q <= lane_oneshot_d;
+      lane_id_q      <= lane_id_d;
+      lane_wb_q      <= lane_wb_d;
+    end
+  end
+
+  // Records of the previous cycle's decisions. The S2 search ran before these were written,
+  // so the S3 decision corrects its results with them instead of searching again: an entry
+  // taken then is found by the line of the miss that took it, a hit on a reclaimed prefetch
+  // becomes a hit on its now untracked ID, and a one-shot pushed then is found by its line.
+  logic      [NUM_MISS_PORTS-1:0] rec_take_q;
+  logic      [NUM_MISS_PORTS-1:0] rec_reclaim_q;
+  mshr_idx_t [NUM_MISS_PORTS-1:0] rec_entry_q;
+  line_t     [NUM_MISS_PORTS-1:0] rec_line_q;
+  logic      [NUM_MISS_PORTS-1:0] rec_victim_sent_q;
+  id_t       [NUM_MISS_PORTS-1:0] rec_victim_id_q;
+  logic      [NUM_MISS_PORTS-1:0] rec_victim_write_q;
+  logic      [NUM_MISS_PORTS-1:0] rec_take_d;
+  logic      [NUM_MISS_PORTS-1:0] rec_reclaim_d;
+  logic      [NUM_MISS_PORTS-1:0] rec_victim_sent_d;
+  id_t       [NUM_MISS_PORTS-1:0] rec_victim_id_d;
+  logic      [NUM_MISS_PORTS-1:0] rec_victim_write_d;
+  logic      [ONESHOT_ENTRIES-1:0] rec_pushed_q;
+
+  always_comb begin
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      rec_take_d[port]         = take[port];
+      rec_reclaim_d[port]      = take[port] && reclaim[port];
+      rec_victim_sent_d[port]  = take[port] && reclaim[port] && id_update_o[port].valid;
+      rec_victim_id_d[port]    = id_update_o[port].id;
+      rec_victim_write_d[port] = write[int'(decide_rsp[port].entry)];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_take_q         <= '0;
+      rec_reclaim_q      <= '0;
+      rec_entry_q        <= '0;
+      rec_line_q         <= '0;
+      rec_victim_sent_q  <= '0;
+      rec_victim_id_q    <= '0;
+      rec_victim_write_q <= '0;
+      rec_pushed_q       <= '0;
+    end else begin
+      rec_take_q         <= rec_take_d;
+      rec_reclaim_q      <= rec_reclaim_d;
+      rec_victim_sent_q  <= rec_victim_sent_d;
+      rec_victim_id_q    <= rec_victim_id_d;
+      rec_victim_write_q <= rec_victim_write_d;
+      rec_pushed_q       <= oneshot_pushed;
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        rec_entry_q[port] <= decide_rsp[port].entry;
+        rec_line_q[port]  <= miss_line[port];
+      end
+    end
+  end
+
+  // IDs held outside demand entries, counting one-shots still in the queue. The link counts an
+  // owner change a cycle after the decision, so last cycle's reclaims are added here. Its
+  // adoptions are left out, which only overstates the count.
   logic [    ID_W:0] oneshot_count;
   logic [    ID_W:0] prefetch_ids;
   logic [    ID_W:0] untracked_ids;
@@ -280,6 +415,9 @@ module mdl_mshr
       oneshot_count = oneshot_count + (ID_W + 1)'(oneshot_valid[slot]);
     end
     untracked_ids = untracked_cnt_i + oneshot_count;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      untracked_ids = untracked_ids + (ID_W + 1)'(rec_victim_sent_q[port]);
+    end
     prefetch_ids = untracked_ids + prefetch_entries;
 
     // The retry queue's count does not yet hold the pushes of the previous decision
@@ -289,21 +427,14 @@ module mdl_mshr
     end
   end
 
-  // Searches of each miss port
-  line_t      [NUM_MISS_PORTS-1:0]                      miss_line;
-  logic       [NUM_MISS_PORTS-1:0][   MSHR_ENTRIES-1:0] port_entry_hit;
-  logic       [NUM_MISS_PORTS-1:0][ONESHOT_ENTRIES-1:0] port_oneshot_hit;
-  logic       [NUM_MISS_PORTS-1:0][ NUM_MISS_PORTS-1:0] port_same_line;
-  logic       [NUM_MISS_PORTS-1:0]                      port_fill_race;
-  id_search_t [NUM_MISS_PORTS-1:0]                      port_id_search;
-  logic       [NUM_MISS_PORTS-1:0]                      port_wb_hit;
-  logic       [  MSHR_ENTRIES-1:0]                      victim_mask;
+  // S3 results of each lane, corrected by the records
+  logic       [  MSHR_ENTRIES-1:0]                      rewritten;
+  logic       [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_hit;
+  logic       [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_hit;
+  id_search_t [NUM_CORE_LANES-1:0]                      lane_id_hit;
+  logic       [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_line;
+  logic       [NUM_CORE_LANES-1:0]                      lane_fill_race;
   logic                                                 fill_in_s3;
-
-  // Decision outputs that the early search bypasses
-  miss_rsp_t  [NUM_MISS_PORTS-1:0]                      decide_rsp;
-  logic       [NUM_MISS_PORTS-1:0]                      take;
-  logic       [NUM_MISS_PORTS-1:0]                      reclaim;
 
   assign fill_in_s3 = m_s3_i.valid && (m_s3_i.kind == MOP_FILL);
 
@@ -311,206 +442,119 @@ module mdl_mshr
     assign miss_line[port] = line_of(miss_req_i[port].op.paddr);
   end
 
-  if (EARLY_SEARCH) begin : g_early
-    // Registered S2 lines of the lanes and what they found, as the file will be after the
-    // edge: entries and one-shots written at the edge are matched against the line of the
-    // miss that wrote them, a reclaimed or just sent request is found by its line, and an ID
-    // whose CompAck was queued is no longer found.
-    line_event_t [NUM_CORE_LANES-1:0]                      lane_line_q;
-    logic        [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_q;
-    logic        [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_d;
-    logic        [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_q;
-    logic        [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_d;
-    id_search_t  [NUM_CORE_LANES-1:0]                      lane_id_q;
-    id_search_t  [NUM_CORE_LANES-1:0]                      lane_id_d;
-    logic        [NUM_CORE_LANES-1:0]                      lane_wb_q;
-    logic        [  MSHR_ENTRIES-1:0][ NUM_MISS_PORTS-1:0] taken_by;
-    logic        [NUM_CORE_LANES-1:0]                      lane_valid_now;
+  always_comb begin
+    rewritten = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      rewritten = rewritten | onehot_of(rec_take_q[port], rec_entry_q[port]);
+    end
 
-    always_comb begin
-      taken_by = '0;
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      lane_entry_hit[lane] = lane_entry_q[lane] & valid & ~rewritten;
+      lane_id_hit[lane]    = lane_id_q[lane];
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-          if (take[port] && (32'(decide_rsp[port].entry) == idx)) begin
-            taken_by[idx][port] = 1'b1;
+        if (rec_take_q[port] && (rec_line_q[port] == lane_line_q[lane].line)) begin
+          lane_entry_hit[lane] = lane_entry_hit[lane] | onehot_of(1'b1, rec_entry_q[port]);
+        end
+        if (rec_reclaim_q[port] && lane_entry_q[lane][int'(rec_entry_q[port])]) begin
+          lane_id_hit[lane] = '0;
+          if (rec_victim_sent_q[port]) begin
+            lane_id_hit[lane].hit          = 1'b1;
+            lane_id_hit[lane].id           = rec_victim_id_q[port];
+            lane_id_hit[lane].owner        = OWNER_UNTRACKED;
+            lane_id_hit[lane].grant_unique = rec_victim_write_q[port];
           end
         end
       end
+
+      for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+        lane_oneshot_hit[lane][slot] = oneshot_valid[slot] && (rec_pushed_q[slot]
+            ? (lane_line_q[lane].valid && (oneshot_line[slot] == lane_line_q[lane].line))
+            : lane_oneshot_q[lane][slot]);
+      end
+
+      lane_fill_race[lane] = fill_in_s3 && (m_s3_i.line == lane_line_q[lane].line);
+      for (int other = 0; other < NUM_CORE_LANES; other++) begin
+        lane_same_line[lane][other] = lane_line_q[lane].line == lane_line_q[other].line;
+      end
+    end
+  end
+
+  // Each port takes its lane's results. Every lane's hits are kept from reclaim, whether or
+  // not its op misses.
+  logic       [NUM_MISS_PORTS-1:0][   MSHR_ENTRIES-1:0] port_entry_hit;
+  logic       [NUM_MISS_PORTS-1:0][ONESHOT_ENTRIES-1:0] port_oneshot_hit;
+  logic       [NUM_MISS_PORTS-1:0][ NUM_MISS_PORTS-1:0] port_same_line;
+  logic       [NUM_MISS_PORTS-1:0]                      port_fill_race;
+  id_search_t [NUM_MISS_PORTS-1:0]                      port_id_search;
+  logic       [NUM_MISS_PORTS-1:0]                      port_wb_hit;
+  logic       [NUM_MISS_PORTS-1:0][ NUM_CORE_LANES-1:0] port_lane;
+  logic       [  MSHR_ENTRIES-1:0]                      victim_mask;
+
+  always_comb begin
+    victim_mask = reclaimable;
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      victim_mask = victim_mask & ~lane_entry_hit[lane];
     end
 
-    always_comb begin
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-        lane_valid_now[lane] = lane_line_i[lane].valid;
+        port_lane[port][lane] = miss_req_i[port].lane == LANE_W'(lane);
       end
-    end
-
-    always_comb begin
+      port_entry_hit[port]   = '0;
+      port_oneshot_hit[port] = '0;
+      port_fill_race[port]   = 1'b0;
+      port_id_search[port]   = '0;
+      port_wb_hit[port]      = 1'b0;
       for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-        logic                      lane_valid;
-        logic [NUM_MISS_PORTS-1:0] port_match;
-        logic [  MSHR_ENTRIES-1:0] line_match;
-        lane_valid = lane_line_i[lane].valid;
-        for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-          port_match[port] = miss_line[port] == lane_line_i[lane].line;
+        if (port_lane[port][lane]) begin
+          port_entry_hit[port]   = port_entry_hit[port] | lane_entry_hit[lane];
+          port_oneshot_hit[port] = port_oneshot_hit[port] | lane_oneshot_hit[lane];
+          port_fill_race[port]   = port_fill_race[port] | lane_fill_race[lane];
+          port_id_search[port]   = port_id_search[port] | lane_id_hit[lane];
+          port_wb_hit[port]      = port_wb_hit[port] | lane_wb_q[lane];
         end
-        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-          line_match[idx] = line[idx] == lane_line_i[lane].line;
-          lane_entry_d[lane][idx] = lane_valid && ((taken_by[idx] != '0)
-                                                   ? ((taken_by[idx] & port_match) != '0)
-                                                   : line_match[idx]);
-        end
-        for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
-          lane_oneshot_d[lane][slot] = lane_valid && (oneshot_pushed[slot]
-              ? port_match[oneshot_port[oneshot_push_port[slot]]]
-              : (oneshot_line[slot] == lane_line_i[lane].line));
-        end
-
-        lane_id_d[lane] = lane_id_search_i[lane];
-        if (ack_queued_i.valid && (ack_queued_i.id == lane_id_search_i[lane].id)) begin
-          lane_id_d[lane].hit = 1'b0;
-        end
-        for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-          if (id_update_o[port].valid && reclaim[port] && ((onehot_of(
-                  1'b1, decide_rsp[port].entry
-              ) & line_match) != '0)) begin
-            lane_id_d[lane]              = '0;
-            lane_id_d[lane].hit          = 1'b1;
-            lane_id_d[lane].id           = id_update_o[port].id;
-            lane_id_d[lane].owner        = OWNER_UNTRACKED;
-            lane_id_d[lane].grant_unique = write[int'(decide_rsp[port].entry)];
-          end
-        end
-        if (req_sent_i.valid && (mshr_req_o.owner != OWNER_MSHR)
-            && (mshr_req_o.line == lane_line_i[lane].line)) begin
-          lane_id_d[lane]              = '0;
-          lane_id_d[lane].hit          = 1'b1;
-          lane_id_d[lane].id           = req_sent_i.id;
-          lane_id_d[lane].owner        = mshr_req_o.owner;
-          lane_id_d[lane].grant_unique = mshr_req_o.op == REQ_READ_UNIQUE;
-        end
-        lane_id_d[lane].hit = lane_id_d[lane].hit && lane_valid;
       end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lane_line_q    <= '0;
-        lane_entry_q   <= '0;
-        lane_oneshot_q <= '0;
-        lane_id_q      <= '0;
-        lane_wb_q      <= '0;
-      end else begin
-        lane_line_q    <= lane_line_i;
-        lane_entry_q   <= lane_entry_d;
-        lane_oneshot_q <= lane_oneshot_d;
-        lane_id_q      <= lane_id_d;
-        lane_wb_q      <= lane_wb_hit_i & lane_valid_now;
-      end
-    end
-
-    // In S3 only live entries and one-shots count, and each port takes its lane's results
-    logic [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_hit;
-    logic [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_hit;
-    logic [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_line;
-    logic [NUM_CORE_LANES-1:0]                      lane_fill_race;
-    logic [NUM_MISS_PORTS-1:0][ NUM_CORE_LANES-1:0] port_lane;
-
-    always_comb begin
-      victim_mask = reclaimable;
-      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-        lane_entry_hit[lane]   = lane_entry_q[lane] & valid;
-        lane_oneshot_hit[lane] = lane_oneshot_q[lane] & oneshot_valid;
-        lane_fill_race[lane]   = fill_in_s3 && (m_s3_i.line == lane_line_q[lane].line);
-        for (int other = 0; other < NUM_CORE_LANES; other++) begin
-          lane_same_line[lane][other] = lane_line_q[lane].line == lane_line_q[other].line;
-        end
-        // Every lane's hits are kept from reclaim, whether or not its op misses
-        victim_mask = victim_mask & ~lane_entry_hit[lane];
-      end
-
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      for (int other = 0; other < NUM_MISS_PORTS; other++) begin
+        port_same_line[port][other] = 1'b0;
         for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-          port_lane[port][lane] = miss_req_i[port].lane == LANE_W'(lane);
-        end
-        port_entry_hit[port]   = '0;
-        port_oneshot_hit[port] = '0;
-        port_fill_race[port]   = 1'b0;
-        port_id_search[port]   = '0;
-        port_wb_hit[port]      = 1'b0;
-        for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-          if (port_lane[port][lane]) begin
-            port_entry_hit[port]   = port_entry_hit[port] | lane_entry_hit[lane];
-            port_oneshot_hit[port] = port_oneshot_hit[port] | lane_oneshot_hit[lane];
-            port_fill_race[port]   = port_fill_race[port] | lane_fill_race[lane];
-            port_id_search[port]   = port_id_search[port] | lane_id_q[lane];
-            port_wb_hit[port]      = port_wb_hit[port] | lane_wb_q[lane];
-          end
-        end
-        for (int other = 0; other < NUM_MISS_PORTS; other++) begin
-          port_same_line[port][other] = 1'b0;
-          for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-            for (int other_lane = 0; other_lane < NUM_CORE_LANES; other_lane++) begin
-              if (port_lane[port][lane] && port_lane[other][other_lane]
-                  && lane_same_line[lane][other_lane]) begin
-                port_same_line[port][other] = 1'b1;
-              end
+          for (int other_lane = 0; other_lane < NUM_CORE_LANES; other_lane++) begin
+            if (port_lane[port][lane] && port_lane[other][other_lane]
+                && lane_same_line[lane][other_lane]) begin
+              port_same_line[port][other] = 1'b1;
             end
           end
         end
       end
     end
-
-`ifndef SYNTHESIS
-    // The early results equal an S3 search of the miss's own line
-    for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_check
-      logic [   MSHR_ENTRIES-1:0] direct_entry;
-      logic [ONESHOT_ENTRIES-1:0] direct_oneshot;
-      logic [         LANE_W-1:0] lane_of_port;
-
-      assign lane_of_port = miss_req_i[port].lane;
-
-      always_comb begin
-        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-          direct_entry[idx] = valid[idx] && (line[idx] == miss_line[port]);
-        end
-        for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
-          direct_oneshot[slot] = oneshot_valid[slot] && (oneshot_line[slot] == miss_line[port]);
-        end
-      end
-
-      `MDL_ASSERT(lane_line_known,
-                  miss_req_i[port].valid |-> lane_line_q[lane_of_port].valid
-                                             && (lane_line_q[lane_of_port].line == miss_line[port]))
-      `MDL_ASSERT(early_entry_search,
-                  miss_req_i[port].valid |-> (port_entry_hit[port] == direct_entry))
-      `MDL_ASSERT(early_oneshot_search,
-                  miss_req_i[port].valid |-> (port_oneshot_hit[port] == direct_oneshot))
-    end
-`endif
-  end else begin : g_late
-    // Searches with the lines of the misses in their S3
-    always_comb begin
-      victim_mask = reclaimable;
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-          port_entry_hit[port][idx] = miss_req_i[port].valid && valid[idx]
-                                   && (line[idx] == miss_line[port]);
-        end
-        for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
-          port_oneshot_hit[port][slot] = oneshot_valid[slot]
-                                      && (oneshot_line[slot] == miss_line[port]);
-        end
-        for (int other = 0; other < NUM_MISS_PORTS; other++) begin
-          port_same_line[port][other] = miss_line[port] == miss_line[other];
-        end
-        port_fill_race[port] = fill_in_s3 && (m_s3_i.line == miss_line[port]);
-        port_id_search[port] = id_search_i[port];
-        port_wb_hit[port]    = wb_hit_i[port];
-        victim_mask          = victim_mask & ~port_entry_hit[port];
-      end
-    end
   end
 
+`ifndef SYNTHESIS
+  // The corrected results equal a search of the file as it is now
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_search_check
+    logic [   MSHR_ENTRIES-1:0] direct_entry;
+    logic [ONESHOT_ENTRIES-1:0] direct_oneshot;
+    logic [         LANE_W-1:0] lane_of_port;
+
+    assign lane_of_port = miss_req_i[port].lane;
+
+    always_comb begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        direct_entry[idx] = valid[idx] && (line[idx] == miss_line[port]);
+      end
+      for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+        direct_oneshot[slot] = oneshot_valid[slot] && (oneshot_line[slot] == miss_line[port]);
+      end
+    end
+
+    `MDL_ASSERT(lane_line_known,
+                miss_req_i[port].valid |-> lane_line_q[lane_of_port].valid
+                                           && (lane_line_q[lane_of_port].line == miss_line[port]))
+    `MDL_ASSERT(corrected_entry_search,
+                miss_req_i[port].valid |-> (port_entry_hit[port] == direct_entry))
+    `MDL_ASSERT(corrected_oneshot_search,
+                miss_req_i[port].valid |-> (port_oneshot_hit[port] == direct_oneshot))
+  end
+`endif
   // What each port's line holds in the file
   logic      [NUM_MISS_PORTS-1:0]                   hit;
   mshr_idx_t [NUM_MISS_PORTS-1:0]                   hit_idx;
@@ -588,7 +632,6 @@ module mdl_mshr
       .id_update_o     (id_update_o),
       .rq_push_o       (decide_push),
       .oneshot_push_o  (oneshot_push),
-      .oneshot_port_o  (oneshot_port),
       .oneshot_cancel_o(oneshot_cancel),
       .release_o       (release_request),
       .reclaim_cnt_o   (reclaim_cnt),
@@ -606,6 +649,8 @@ module mdl_mshr
     end
   end
 
+  // Entry updates: link and fill events, the merges of the previous cycle, then the takes and
+  // class changes of this cycle's misses
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       logic [MERGED_CNT_W-1:0] added;
@@ -632,10 +677,21 @@ module mdl_mshr
       end
 
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        if (merge_load_q[port] && (32'(merge_entry_q[port]) == idx)) begin
+          entry_d[idx].loads[merge_slot_q[port]] = merged_load(merge_op_q[port]);
+          added = added + 1'b1;
+        end
+        if (merge_store_q[port] && (32'(merge_entry_q[port]) == idx)) begin
+          entry_d[idx].has_store = 1'b1;
+        end
+      end
+      entry_d[idx].num_loads = entry_d[idx].num_loads + added;
+
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         if (take[port] && (32'(decide_rsp[port].entry) == idx)) begin
           entry_d[idx]             = '0;
           entry_d[idx].valid       = 1'b1;
-          entry_d[idx].line        = line_of(miss_req_i[port].op.paddr);
+          entry_d[idx].line        = miss_line[port];
           entry_d[idx].demand      = miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE};
           entry_d[idx].write       = miss_req_i[port].write;
           entry_d[idx].upgrade     = miss_req_i[port].upgrade;
@@ -653,19 +709,8 @@ module mdl_mshr
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         if ((add_load[port] || add_store[port]) && (32'(decide_rsp[port].entry) == idx)) begin
           entry_d[idx].demand = 1'b1;
-          if (add_load[port]) begin
-            entry_d[idx].loads[load_slot[port]].port = miss_req_i[port].op.port;
-            entry_d[idx].loads[load_slot[port]].tag = miss_req_i[port].op.tag;
-            entry_d[idx].loads[load_slot[port]].word   =
-                miss_req_i[port].op.paddr[LINE_OFF_W-1:WORD_OFF_W];
-            entry_d[idx].loads[load_slot[port]].offset = miss_req_i[port].op.paddr[WORD_OFF_W-1:0];
-            entry_d[idx].loads[load_slot[port]].size = miss_req_i[port].op.size;
-            entry_d[idx].loads[load_slot[port]].sign = miss_req_i[port].op.sign;
-            added = added + 1'b1;
-          end
           if (add_store[port]) begin
-            entry_d[idx].has_store = 1'b1;
-            entry_d[idx].write     = 1'b1;
+            entry_d[idx].write = 1'b1;
           end
           if (miss_req_i[port].upgrade && !entry_d[idx].upgrade) begin
             entry_d[idx].upgrade     = 1'b1;
@@ -673,14 +718,31 @@ module mdl_mshr
           end
         end
       end
-      entry_d[idx].num_loads = entry_d[idx].num_loads + added;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_load_q  <= '0;
+      merge_store_q <= '0;
+      merge_entry_q <= '0;
+      merge_slot_q  <= '0;
+      merge_op_q    <= '0;
+    end else begin
+      merge_load_q  <= add_load;
+      merge_store_q <= add_store;
+      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        merge_entry_q[port] <= decide_rsp[port].entry;
+        merge_slot_q[port]  <= load_slot[port];
+        merge_op_q[port]    <= miss_req_i[port].op;
+      end
     end
   end
 
   // The check bit of an entry is computed from the entry in the cycle after it was written,
   // which keeps the parity tree off the decision path. The entry goes unchecked in that cycle.
   always_comb begin
-    written_d = taken | claim_now | reissue_now | retire_now | arrive_now |
+    written_d = taken | claim_now | reissue_now | retire_now | arrive_now | merge_pending |
         onehot_of(sent.valid, sent.entry);
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       written_d = written_d | onehot_of(add_load[port] || add_store[port], decide_rsp[port].entry);
@@ -821,21 +883,21 @@ module mdl_mshr
   assign entry_bad    = errored_q | parity_bad;
   assign view_error_o = entry_bad[int'(view_idx_i)];
 
-  // Pending store miss
+  // Pending store miss, written with the merge a cycle after the decision
   always_comb begin
     pend_d = pend_q;
     if (fill_retire_i.valid && (fill_retire_i.idx == pend_q.entry)) begin
       pend_d.valid = 1'b0;
     end
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      if (add_store[port]) begin
+      if (merge_store_q[port]) begin
         pend_d.valid = 1'b1;
-        pend_d.entry = decide_rsp[port].entry;
-        pend_d.port  = miss_req_i[port].op.port;
-        pend_d.tag   = miss_req_i[port].op.tag;
-        pend_d.paddr = miss_req_i[port].op.paddr;
-        pend_d.data  = miss_req_i[port].op.data;
-        pend_d.mask  = miss_req_i[port].op.mask;
+        pend_d.entry = merge_entry_q[port];
+        pend_d.port  = merge_op_q[port].port;
+        pend_d.tag   = merge_op_q[port].tag;
+        pend_d.paddr = merge_op_q[port].paddr;
+        pend_d.data  = merge_op_q[port].data;
+        pend_d.mask  = merge_op_q[port].mask;
       end
     end
   end
@@ -897,7 +959,6 @@ module mdl_mshr
 
   assign miss_rsp_o = rsp_q;
   assign rq_push_o  = push_q;
-  assign pend_st_o  = pend_q;
   assign perf_o     = perf_q;
   assign ras_par_o  = ras_par_q;
 
@@ -917,7 +978,27 @@ module mdl_mshr
     end
   end
 
-  assign view_o = entry_q[int'(view_idx_i)];
+  // The fill unit may view and claim an entry while last cycle's merge into it is still on its
+  // way, so the view and the pending store show the merges that land at this edge
+  always_comb begin
+    logic [MERGED_CNT_W-1:0] added;
+    view_o    = entry_q[int'(view_idx_i)];
+    pend_st_o = pend_q;
+    added     = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (merge_load_q[port] && (merge_entry_q[port] == view_idx_i)) begin
+        view_o.loads[merge_slot_q[port]] = merged_load(merge_op_q[port]);
+        added = added + 1'b1;
+      end
+      if (merge_store_q[port] && (merge_entry_q[port] == view_idx_i)) begin
+        view_o.has_store = 1'b1;
+      end
+      if (merge_store_q[port]) begin
+        pend_st_o = pend_d;
+      end
+    end
+    view_o.num_loads = view_o.num_loads + added;
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -969,7 +1050,10 @@ module mdl_mshr
       beat_arrive_i.valid && ((arrive_now & valid & ~entry_bad) != '0) |-> (entry_q[int'(beat_arrive_i.entry)].id == beat_arrive_i.id) && (entry_q[int'(beat_arrive_i.entry)].phase == PHASE_SENT))
   `MDL_ASSERT(sent_entry_unsent, sent.valid |-> ((unsent & onehot_of(1'b1, sent.entry)) != '0))
   `MDL_ASSERT(taken_not_busy_elsewhere, (taken & (claim_now | arrive_now | retire_now)) == '0)
-  `MDL_ASSERT(single_store_miss, (add_store != '0) |-> !pend_q.valid)
+  `MDL_ASSERT(single_store_miss, (add_store != '0) |-> !pend_q.valid && (merge_store_q == '0))
+  `MDL_ASSERT(merge_lands_before_take, (merge_pending & taken) == '0)
+  `MDL_ASSERT(merge_lands_before_reissue, (merge_pending & reissue_now) == '0)
+  `MDL_ASSERT(merge_lands_before_retire, (merge_pending & retire_now) == '0)
   `MDL_ASSERT(one_store_a_cycle, $onehot0(add_store))
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_port_checks

@@ -58,7 +58,6 @@ module mdl_mshr_decide
     output id_update_t [ NUM_MISS_PORTS-1:0]      id_update_o,
     output rq_push_t   [ NUM_MISS_PORTS-1:0]      rq_push_o,
     output mshr_req_t  [ NUM_MISS_PORTS-1:0]      oneshot_push_o,
-    output logic       [ NUM_MISS_PORTS-1:0][1:0] oneshot_port_o,
     output logic       [ONESHOT_ENTRIES-1:0]      oneshot_cancel_o,
     output logic                                  release_o,
 
@@ -209,7 +208,6 @@ module mdl_mshr_decide
     id_update_o      = '0;
     rq_push_o        = '0;
     oneshot_push_o   = '0;
-    oneshot_port_o   = '0;
     oneshot_cancel_o = '0;
     release_o        = 1'b0;
     reclaim_cnt_o    = '0;
@@ -449,7 +447,6 @@ module mdl_mshr_decide
 
         if (bypassed) begin
           oneshot_push_o[used_oneshot] = oneshot;
-          oneshot_port_o[used_oneshot] = 2'(port);
           used_oneshot                 = used_oneshot + 1'b1;
           prefetch_added               = prefetch_added + 1'b1;
         end

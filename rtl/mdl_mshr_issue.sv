@@ -30,7 +30,6 @@ module mdl_mshr_issue
     output line_t     [ONESHOT_ENTRIES-1:0]      oneshot_line_o,
     output logic      [  ONESHOT_CNT_W-1:0]      oneshot_free_o,
     output logic      [ONESHOT_ENTRIES-1:0]      oneshot_pushed_o,
-    output logic      [ONESHOT_ENTRIES-1:0][1:0] oneshot_push_port_o,
 
     // Link
     output mshr_req_t          mshr_req_o,
@@ -314,7 +313,6 @@ module mdl_mshr_issue
 
   assign mshr_req_o          = req_q;
   assign oneshot_pushed_o    = pushed;
-  assign oneshot_push_port_o = push_order;
 
   always_comb begin
     sent_o       = '0;

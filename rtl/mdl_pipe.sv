@@ -47,6 +47,7 @@ module mdl_pipe
     input  code_t      [NUM_BANKS-1:0]               bank_rdata_i,
 
     // Misses and the retry queue
+    output line_event_t [NUM_CORE_LANES-1:0] lane_line_o,
     output miss_req_t   [NUM_MISS_PORTS-1:0] miss_req_o,
     input  miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp_i,
     output logic        [NUM_CORE_LANES-1:0] rq_hit_o,
@@ -245,6 +246,7 @@ module mdl_pipe
         .st_s4_i        (st_s4),
         .st_s5_i        (st_s5),
         .fill_busy_i    (fill_busy_i),
+        .s2_line_o      (lane_line_o[port]),
         .miss_cand_o    (miss_cand[port]),
         .miss_gnt_i     (miss_gnt[port]),
         .miss_port_i    (miss_port[port]),
@@ -311,6 +313,7 @@ module mdl_pipe
         .st_s4_o        (st_s4[port]),
         .st_s5_o        (st_s5[port]),
         .fill_busy_i    (fill_busy_i),
+        .s2_line_o      (lane_line_o[LANE]),
         .miss_cand_o    (miss_cand[LANE]),
         .miss_gnt_i     (miss_gnt[LANE]),
         .miss_port_i    (miss_port[LANE]),

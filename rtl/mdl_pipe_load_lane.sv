@@ -57,6 +57,7 @@ module mdl_pipe_load_lane
 
     // Misses
     input  line_event_t [    FB_ENTRIES-1:0] fill_busy_i,
+    output line_event_t                      s2_line_o,
     output miss_cand_t                       miss_cand_o,
     input  logic                             miss_gnt_i,
     input  logic        [        PORT_W-1:0] miss_port_i,
@@ -449,6 +450,13 @@ module mdl_pipe_load_lane
   end
 
   assign par_evt_o = par_evt_q;
+
+  // Line searched by the MSHR file, the link and the write-back buffer for a miss in S3
+  always_comb begin
+    s2_line_o       = '0;
+    s2_line_o.valid = s2_q.valid;
+    s2_line_o.line  = line_of(s2_q.op.op.paddr);
+  end
 
   // ---------------------------------------------------------------------------
   // S3: bank data, miss request

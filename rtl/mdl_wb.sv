@@ -20,10 +20,8 @@ module mdl_wb
     input  wb_event_t                 clean_i = '0,
     input  line_rd_t  [NUM_BANKS-1:0] line_rd_i,
 
-    // Miss search in S3, and the early search with the S2 lines of the core lanes
-    input  line_t       [NUM_MISS_PORTS-1:0] search_line_i,
-    output logic        [NUM_MISS_PORTS-1:0] search_hit_o,
-    input  line_event_t [NUM_CORE_LANES-1:0] lane_line_i = '0,
+    // Miss search with the S2 lines of the core lanes
+    input  line_event_t [NUM_CORE_LANES-1:0] lane_line_i,
     output logic        [NUM_CORE_LANES-1:0] lane_hit_o,
 
     // Snoops
@@ -339,18 +337,6 @@ module mdl_wb
 
     assign beat_data_o[word*WORD_W+:WORD_W] = uncorrectable ? code[WORD_W-1:0] : corrected;
     assign beat_poison_o[word]              = uncorrectable;
-  end
-
-  // Miss search
-  always_comb begin
-    for (int unsigned port = 0; port < NUM_MISS_PORTS; port++) begin
-      search_hit_o[port] = alloc_i.valid && (alloc_i.line == search_line_i[port]);
-      for (int unsigned slot = 0; slot < WB_ENTRIES; slot++) begin
-        if (busy[slot] && !release_gnt[slot] && (line_q[slot] == search_line_i[port])) begin
-          search_hit_o[port] = 1'b1;
-        end
-      end
-    end
   end
 
   // A line leaving in this cycle is no longer found. One allocated in S3 of a lane op, after

@@ -1,9 +1,6 @@
 // Link and fill unit against behavioural MSHR file, maintenance lane, home node, write-back
 // buffer, watchdog and AMO sequencer
-module tb_fill #(
-    // The ID table is searched with the lanes' S2 lines, else with the miss ports' S3 lines
-    parameter bit EARLY_SEARCH = 1'b1
-);
+module tb_fill;
 
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -60,8 +57,6 @@ module tb_fill #(
   req_sent_t                          req_sent;
   req_sent_t                          beat_arrive;
   id_update_t    [NUM_MISS_PORTS-1:0] id_update;
-  line_t         [NUM_MISS_PORTS-1:0] search_line;
-  id_search_t    [NUM_MISS_PORTS-1:0] search;
   logic          [            ID_W:0] untracked_cnt;
   logic          [            ID_W:0] free_ids;
   id_event_t                          id_done;
@@ -112,9 +107,7 @@ module tb_fill #(
   id_event_t                          wd_release;
   logic                               view_error;
 
-  mdl_link #(
-      .EARLY_SEARCH(EARLY_SEARCH)
-  ) u_link (
+  mdl_link u_link (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .req_valid_o      (req_valid),
@@ -129,8 +122,6 @@ module tb_fill #(
       .req_sent_o       (req_sent),
       .beat_arrive_o    (beat_arrive),
       .id_update_i      (id_update),
-      .search_line_i    (search_line),
-      .search_o         (search),
       .lane_line_i      (lane_line),
       .lane_search_o    (lane_search),
       .ack_queued_o     (ack_queued),
@@ -592,7 +583,9 @@ module tb_fill #(
     int unsigned sure = 0;
     int unsigned maybe = 0;
     for (int id = 0; id < int'(WB_ID_BASE); id++) begin
-      if ((ref_alloc[id] >= 0) && (ref_alloc[id] < step) && off_entry(ref_owner_at(id, step))) begin
+      // The count takes an owner change one step after the searches do
+      if ((ref_alloc[id] >= 0) && (ref_alloc[id] < step) && off_entry(ref_owner_at(id, step - 1)))
+      begin
         if (ref_uncertain[id]) maybe++;
         else if (step < ref_free[id]) sure++;
       end
@@ -627,7 +620,7 @@ module tb_fill #(
     if (index >= 0) line_held[index] = 1'b1;
     if (home_id_kind[id] == KIND_DATA) fake_live[id] = 1'b1;
     // A retired L2-only read is answered at once, and the ID leaves the searches
-    if (home_id_kind[id] == KIND_L2) ref_gone_from(id, EARLY_SEARCH ? cycle + 1 : cycle + 2);
+    if (home_id_kind[id] == KIND_L2) ref_gone_from(id, cycle + 1);
     for (int index = 0; index < home_queue.size(); index++) begin
       if (home_queue[index].id == id) queued = index;
     end
@@ -944,7 +937,7 @@ module tb_fill #(
         if (rsp_flit.op == RSP_L2_ACK) l2_done++;
         if (retired[id]) resolve(id);
         else if (rsp_flit.op == RSP_L2_ACK)
-          ref_gone_from(int'(id), EARLY_SEARCH ? cycle + 1 : cycle + 2);
+          ref_gone_from(int'(id), cycle + 1);
       end
     end
     if (!rsp_busy) begin
@@ -1239,8 +1232,8 @@ module tb_fill #(
       id_search_t                      found;
       line_t                           found_line;
       updates    = '0;
-      found      = EARLY_SEARCH ? lane_search[0] : search[0];
-      found_line = EARLY_SEARCH ? lane_line[0].line : search_line[0];
+      found      = lane_search[0];
+      found_line = lane_line[0].line;
       if (found.hit && (found.owner == OWNER_UNTRACKED) && !line_filling(
               found_line
           ) && !entry_on_line(
@@ -1363,18 +1356,10 @@ module tb_fill #(
     // -------------------------------------------------------------- searches and count
     // Every search port and the count against the reference table, then new search lines.
     // Lane 0 looks for lines to adopt, the other ports for any line of the pool.
-    if (EARLY_SEARCH) begin
-      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-        if (lane_line[lane].valid)
-          check_search("lane", lane_line[lane].line, lane_search[lane], cycle);
-        else if (lane_search[lane].hit) fail("search hit without a line");
-      end
-      if (search != '0) fail("miss-port search used with the early search");
-    end else begin
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        check_search("port", search_line[port], search[port], cycle);
-      end
-      if (lane_search != '0) fail("lane search used without the early search");
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      if (lane_line[lane].valid)
+        check_search("lane", lane_line[lane].line, lane_search[lane], cycle);
+      else if (lane_search[lane].hit) fail("search hit without a line");
     end
     check_count(cycle);
 
@@ -1383,9 +1368,6 @@ module tb_fill #(
       next.valid = (lane == 0) || ($urandom_range(0, 1) == 1);
       next.line  = pool[$urandom_range(0, LINE_POOL-1)];
       lane_line[lane] <= next;
-    end
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      search_line[port] <= pool[$urandom_range(0, LINE_POOL-1)];
     end
   endtask
 
@@ -1687,7 +1669,6 @@ module tb_fill #(
     wb_hdr        = '0;
     mshr_req      = '0;
     id_update     = '0;
-    search_line   = '0;
     lane_line     = '0;
     cmo_req       = '0;
     wb_hdr_clean  = 1'b0;

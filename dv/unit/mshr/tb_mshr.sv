@@ -4,9 +4,7 @@ module tb_mshr
   import mdl_ras_pkg::*;
 #(
     parameter int unsigned MSHR_ENTRIES = 16,
-    parameter int unsigned RQ_ENTRIES   = 32,
-    // The misses are shown to the file one cycle early, as the lanes' S2 lines
-    parameter bit          EARLY_SEARCH = 1'b0
+    parameter int unsigned RQ_ENTRIES   = 32
 );
 
 
@@ -82,16 +80,13 @@ module tb_mshr
   mdl_mshr #(
       .NUM_SETS    (NUM_SETS_DEF),
       .MSHR_ENTRIES(MSHR_ENTRIES),
-      .RQ_ENTRIES  (RQ_ENTRIES),
-      .EARLY_SEARCH(EARLY_SEARCH)
+      .RQ_ENTRIES  (RQ_ENTRIES)
   ) u_mshr (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
       .miss_req_i      (miss_req),
       .miss_rsp_o      (miss_rsp),
-      .id_search_i     (id_search),
-      .wb_hit_i        (wb_hit),
       .lane_line_i     (lane_line),
       .lane_id_search_i(lane_id_search),
       .lane_wb_hit_i   (lane_wb_hit),
@@ -481,6 +476,16 @@ module tb_mshr
         free_ids++;
       end
     end
+    // The link counts an owner change one cycle after it takes it
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (updates_q[port].valid && link_ids[int'(updates_q[port].id)].busy) begin
+        if (off_entry(updates_q[port].owner)) begin
+          untracked_cnt--;
+        end else begin
+          untracked_cnt++;
+        end
+      end
+    end
 
     // Header channel
     mshr_req_ready = ($urandom_range(99) < ready_percent) && (lowest_free_id() >= 0);
@@ -658,9 +663,7 @@ module tb_mshr
       end
     end
 
-    if (EARLY_SEARCH) begin
-      show_early();
-    end
+    show_early();
   endtask
 
   // The misses made in this cycle are the lanes' S2 operations, searched now, and reach the
@@ -681,6 +684,20 @@ module tb_mshr
         line_t line;
         lane = int'(miss_req[port].lane);
         line = line_of(miss_req[port].op.paddr);
+        // A miss whose lane is taken moves to a free lane of its kind, so that directed tests
+        // keep their misses in one cycle
+        if (lane_line[lane].valid) begin
+          int first;
+          int last;
+          first = (lane < NUM_LD_PORTS) ? 0 : NUM_LD_PORTS;
+          last  = (lane < NUM_LD_PORTS) ? NUM_LD_PORTS - 1 : NUM_CORE_LANES - 1;
+          for (int other = first; other <= last; other++) begin
+            if (lane_line[lane].valid && !lane_line[other].valid) begin
+              lane = other;
+            end
+          end
+          miss_req[port].lane = LANE_W'(lane);
+        end
         if (lane_line[lane].valid) begin
           if (miss_req[port].op.kind inside {OP_LOAD, OP_STORE}) begin
             resend_t again;
@@ -1808,7 +1825,12 @@ module tb_mshr
     end
   end
 
+  // Staged misses are searched in the first cycle and decided in the second, so a test reads
+  // their answers after one call, as with any other step
   task automatic run_cycle();
+    if (staged_any) begin
+      @(cycle_done);
+    end
     @(cycle_done);
   endtask
 
@@ -2108,7 +2130,7 @@ module tb_mshr
     if (beat_race) begin
       race_entry   = 0;
       forced_id    = int'(entries[0].id);
-      forced_cycle = cycle;
+      forced_cycle = cycle + 1;
     end
 
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
@@ -2167,10 +2189,11 @@ module tb_mshr
     stage(0, make_miss(OP_PREFETCH, test_line(line_index), 0, 1'b0));
     line_index++;
     run_cycle();
+    run_cycle();
+    expect_act(0, MISS_DROPPED);
     stage(0, make_miss(OP_RFO, test_line(line_index), 0, 1'b0));
     line_index++;
     run_cycle();
-    expect_act(0, MISS_DROPPED);
     run(20);
     expect_oneshots(mode == MODE_STANDARD ? 0 : 2, oneshots_before);
 
