@@ -666,6 +666,15 @@ module tb_mshr
     show_early();
   endtask
 
+  function automatic bit line_filling(line_t line);
+    foreach (fills[index]) begin
+      if (fills[index].line == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // The misses made in this cycle are the lanes' S2 operations, searched now, and reach the
   // file as misses in the next cycle. A lane holds one operation, so a second miss for a lane
   // goes back to the resend list, or is dropped if it is a prefetch or an RFO.
@@ -698,7 +707,9 @@ module tb_mshr
           end
           miss_req[port].lane = LANE_W'(lane);
         end
-        if (lane_line[lane].valid) begin
+        // A lane op whose line has a fill under way replays, as the pipe does from the pass's S1
+        // until the CompAck
+        if (lane_line[lane].valid || line_filling(line)) begin
           if (miss_req[port].op.kind inside {OP_LOAD, OP_STORE}) begin
             resend_t again;
             again.ready_at = cycle + 1;
