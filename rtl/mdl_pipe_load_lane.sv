@@ -152,6 +152,7 @@ module mdl_pipe_load_lane
     logic     hit_dirty;
     row_t     row;
     logic     tag_written;
+    logic     fill_busy;
   } s3_t;
 
   typedef struct packed {
@@ -438,6 +439,7 @@ module mdl_pipe_load_lane
     s3_d.hit_dirty    = s2_cmp.state.dirty;
     s3_d.row          = rd_acc_o.row;
     s3_d.tag_written  = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
+    s3_d.fill_busy    = fill_busy_hits(fill_busy_i, line_of(s2_q.op.op.paddr));
   end
 
   // Parity events
@@ -469,12 +471,13 @@ module mdl_pipe_load_lane
   assign s3_miss = s3_q.valid && !s3_q.op.from_fill && (s3_q.status == STATUS_DONE) && !s3_q.hit;
 
   // A miss whose tag read may predate an install, or whose line is being
-  // installed, must not reach the MSHR file, or the line could be asked twice
+  // installed, must not reach the MSHR file, or the line could be asked twice.
+  // The busy line is taken with the S2 search, so a miss that searched in the
+  // fill's S0 cycle still allocates, and its writes land just before the
+  // fill's S3 search.
   assign s3_blocked = s3_q.tag_written || tag_write_hits(
       tag_wr_i, set_of(s3_q.op.op.paddr)
-  ) || fill_busy_hits(
-      fill_busy_i, line_of(s3_q.op.op.paddr)
-  );
+  ) || s3_q.fill_busy;
 
   always_comb begin
     miss_cand_o           = '0;

@@ -163,6 +163,7 @@ module mdl_pipe_store_lane
     logic     hit_dirty;
     row_t     row;
     logic     tag_written;
+    logic     fill_busy;
   } s3_t;
 
   typedef struct packed {
@@ -345,6 +346,7 @@ module mdl_pipe_store_lane
     s3_d.hit_dirty   = s2_cmp.state.dirty;
     s3_d.row         = rd_acc_o.row;
     s3_d.tag_written = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
+    s3_d.fill_busy   = fill_busy_hits(fill_busy_i, line_of(s2_q.op.op.paddr));
   end
 
   always_comb begin
@@ -382,9 +384,7 @@ module mdl_pipe_store_lane
   // once sent it cannot be answered RETRY
   assign s3_blocked = s3_q.tag_written || tag_write_hits(
       tag_wr_i, set_of(s3_q.op.op.paddr)
-  ) || fill_busy_hits(
-      fill_busy_i, line_of(s3_q.op.op.paddr)
-  ) || (is_store(
+  ) || s3_q.fill_busy || (is_store(
       s3_q.op
   ) && miss_block_i);
 
