@@ -233,13 +233,13 @@ module mdl_mshr
   end
 
   // A prefetch entry can be reclaimed until its first beat arrives, but not while its header
-  // is in the issue register or its entry failed its parity check
+  // is in the issue register or its entry failed its parity check. The decision leaves out the
+  // entry whose first beat arrives in this cycle after its pick.
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       reclaimable[idx] = valid[idx] && !demand[idx]
                       && (entry_q[idx].phase inside {PHASE_UNSENT, PHASE_SENT})
-                      && !arrive_now[idx] && !fill_pass[idx] && !issue_busy[idx]
-                      && !errored_q[idx];
+                      && !fill_pass[idx] && !issue_busy[idx] && !errored_q[idx];
     end
   end
 
@@ -614,6 +614,7 @@ module mdl_mshr
       .free_open_i     (free_open),
       .free_reserved_i (free_reserved),
       .victims_i       (victim_mask),
+      .arriving_i      (arrive_now),
       .entry_sent_i    (entry_sent),
       .entry_id_i      (entry_id),
       .busy_i          (busy),
@@ -1051,6 +1052,37 @@ module mdl_mshr
   `MDL_ASSERT(sent_entry_unsent, sent.valid |-> ((unsent & onehot_of(1'b1, sent.entry)) != '0))
   `MDL_ASSERT(taken_not_busy_elsewhere, (taken & (claim_now | arrive_now | retire_now)) == '0)
   `MDL_ASSERT(single_store_miss, (add_store != '0) |-> !pend_q.valid && (merge_store_q == '0))
+  // No allocation or merge for a line lands after the S3 search of that line's fill
+  logic  [1:0] fill_seen_q;
+  line_t [1:0] fill_seen_line_q;
+  logic        merge_on_fill_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_seen_q      <= '0;
+      fill_seen_line_q <= '0;
+    end else begin
+      fill_seen_q      <= {fill_seen_q[0], fill_in_s3};
+      fill_seen_line_q <= {fill_seen_line_q[0], m_s3_i.line};
+    end
+  end
+
+  always_comb begin
+    merge_on_fill_line = 1'b0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      if (merge_pending[idx] && (line[idx] == m_s3_i.line)) begin
+        merge_on_fill_line = 1'b1;
+      end
+    end
+  end
+
+  `MDL_ASSERT(merge_lands_before_fill_search, fill_in_s3 |-> !merge_on_fill_line)
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_fill_order
+    for (genvar back = 0; back < 2; back++) begin : g_back
+      `MDL_ASSERT(allocation_lands_before_fill_search,
+                  take[port] |-> !(fill_seen_q[back] && (fill_seen_line_q[back] == miss_line[port])))
+    end
+  end
   `MDL_ASSERT(merge_lands_before_take, (merge_pending & taken) == '0)
   `MDL_ASSERT(merge_lands_before_reissue, (merge_pending & reissue_now) == '0)
   `MDL_ASSERT(merge_lands_before_retire, (merge_pending & retire_now) == '0)

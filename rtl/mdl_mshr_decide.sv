@@ -33,6 +33,7 @@ module mdl_mshr_decide
     input logic [MSHR_ENTRIES-1:0] free_open_i,
     input logic [MSHR_ENTRIES-1:0] free_reserved_i,
     input logic [MSHR_ENTRIES-1:0] victims_i,
+    input logic [MSHR_ENTRIES-1:0] arriving_i,
     input logic [MSHR_ENTRIES-1:0] entry_sent_i,
     input id_t  [MSHR_ENTRIES-1:0] entry_id_i,
     input logic [      BUSY_W-1:0] busy_i,
@@ -83,12 +84,12 @@ module mdl_mshr_decide
     mshr_idx_t [SLOTS-1:0] idx;
   } pick_t;
 
-  function automatic pick_t pick_lowest(logic [MSHR_ENTRIES-1:0] mask);
+  function automatic pick_t pick_lowest(logic [MSHR_ENTRIES-1:0] mask, int unsigned picks);
     pick_t                    pick;
     logic  [MSHR_ENTRIES-1:0] rest;
     pick = '0;
     rest = mask;
-    for (int n = 0; n < PICKS; n++) begin
+    for (int n = 0; n < picks; n++) begin
       for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
         if (rest[idx]) begin
           pick.found[n] = 1'b1;
@@ -106,6 +107,9 @@ module mdl_mshr_decide
   pick_t             open_pick;
   pick_t             reserved_pick;
   pick_t             victim_pick;
+  pick_t             victim_early;
+  logic  [SLOTS-1:0] victim_early_sent;
+  id_t   [SLOTS-1:0] victim_early_id;
   logic  [SLOTS-1:0] victim_sent;
   id_t   [SLOTS-1:0] victim_id;
   logic  [SLOTS-1:0] below_watermark;
@@ -115,21 +119,48 @@ module mdl_mshr_decide
   logic  [SLOTS-1:0] rq_slot;
   logic  [SLOTS-1:0] oneshot_slot;
 
-  assign open_pick     = pick_lowest(free_open_i);
-  assign reserved_pick = pick_lowest(free_reserved_i);
-  assign victim_pick   = pick_lowest(victims_i);
+  assign open_pick     = pick_lowest(free_open_i, PICKS);
+  assign reserved_pick = pick_lowest(free_reserved_i, PICKS);
+  assign victim_early  = pick_lowest(victims_i, SLOTS);
+
+  // The entry whose first beat arrives in this cycle leaves the victims only after the pick,
+  // because the beat is known late in the cycle. A later pick moves up past it.
+  always_comb begin
+    logic passed;
+    victim_early_sent = '0;
+    victim_early_id   = '0;
+    for (int n = 0; n < SLOTS; n++) begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (victim_early.found[n] && (victim_early.idx[n] == mshr_idx_t'(idx))) begin
+          victim_early_sent[n] = entry_sent_i[idx];
+          victim_early_id[n]   = entry_id_i[idx];
+        end
+      end
+    end
+
+    victim_pick = '0;
+    victim_sent = '0;
+    victim_id   = '0;
+    passed      = 1'b0;
+    for (int n = 0; n < PICKS; n++) begin
+      passed = passed || (victim_early.found[n] && arriving_i[int'(victim_early.idx[n])]);
+      if (passed) begin
+        victim_pick.found[n] = victim_early.found[n+1];
+        victim_pick.idx[n]   = victim_early.idx[n+1];
+        victim_sent[n]       = victim_early_sent[n+1];
+        victim_id[n]         = victim_early_id[n+1];
+      end else begin
+        victim_pick.found[n] = victim_early.found[n];
+        victim_pick.idx[n]   = victim_early.idx[n];
+        victim_sent[n]       = victim_early_sent[n];
+        victim_id[n]         = victim_early_id[n];
+      end
+    end
+  end
 
   // Entry n of each count is whether n earlier takers still leave room
   always_comb begin
-    victim_sent = '0;
-    victim_id   = '0;
     for (int n = 0; n < SLOTS; n++) begin
-      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-        if (victim_pick.found[n] && (victim_pick.idx[n] == mshr_idx_t'(idx))) begin
-          victim_sent[n] = entry_sent_i[idx];
-          victim_id[n]   = entry_id_i[idx];
-        end
-      end
       below_watermark[n]   = COUNT_W'(busy_i) + COUNT_W'(n) + 1'b1 <= COUNT_W'(watermark_i);
       prefetch_id_room[n]  = CAP_W'(prefetch_ids_i) + CAP_W'(n) + 1'b1 <= PREFETCH_ID_CAP;
       untracked_id_room[n] = CAP_W'(untracked_ids_i) + CAP_W'(n) + 1'b1 <= UNTRACKED_ID_CAP;
