@@ -102,6 +102,22 @@ module mdl_link_ids
   // Owners
   // ---------------------------------------------------------------------------
 
+  // An allocation is decided by the channel's ready, too late to fan out to the whole table, so
+  // it is registered and written one cycle later. The searches take it from the register until
+  // then. No response, CompAck, retirement or free can name an ID in the cycle after its header
+  // left, so the single reads use the table alone.
+  logic                      alloc_valid_q;
+  id_t                       alloc_id_q;
+  id_entry_t                 alloc_entry_q;
+  id_entry_t [NUM_IDS-1:0]   table_now;
+
+  always_comb begin
+    table_now = table_q;
+    if (alloc_valid_q) begin
+      table_now[alloc_id_q] = alloc_entry_q;
+    end
+  end
+
   // Owner changes arrive late in the cycle from the miss decision. They are registered and
   // reach the table one cycle later, and until then every read of the table takes them from
   // the register. A single read compares its ID with the register beside the table read.
@@ -109,7 +125,7 @@ module mdl_link_ids
 
   always_comb begin
     for (int id = 0; id < NUM_IDS; id++) begin
-      owner_now[id] = table_q[id].owner;
+      owner_now[id] = table_now[id].owner;
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         if (update_q[port].valid && (update_q[port].id == id_t'(id))) begin
           owner_now[id] = update_q[port].owner;
@@ -429,14 +445,26 @@ module mdl_link_ids
 
   // Table, valid only while the ID is not free
   always_ff @(posedge clk_i) begin
+    if (alloc_valid_q) begin
+      table_q[alloc_id_q] <= alloc_entry_q;
+    end
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       if (update_q[port].valid) begin
         table_q[update_q[port].id].owner <= update_q[port].owner;
         table_q[update_q[port].id].entry <= update_q[port].entry;
       end
     end
-    if (alloc_valid_i) begin
-      table_q[alloc_id_i] <= alloc_entry_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+      alloc_id_q    <= '0;
+      alloc_entry_q <= '0;
+    end else begin
+      alloc_valid_q <= alloc_valid_i;
+      alloc_id_q    <= alloc_id_i;
+      alloc_entry_q <= alloc_entry_i;
     end
   end
 
@@ -461,7 +489,7 @@ module mdl_link_ids
 
   always_comb begin
     for (int id = 0; id < READ_IDS; id++) begin
-      want_unique[id] = table_q[id].want_unique;
+      want_unique[id] = table_now[id].want_unique;
     end
   end
 
@@ -499,7 +527,7 @@ module mdl_link_ids
     always_comb begin
       for (int id = 0; id < READ_IDS; id++) begin
         lane_match[lane][id] = lane_line_i[lane].valid && searchable[id] && !freeing[id]
-                            && (table_q[id].line == lane_line_i[lane].line);
+                            && (table_now[id].line == lane_line_i[lane].line);
       end
       lane_search_o[lane] = search_result(lane_match[lane], owner_now, want_unique);
     end
@@ -518,9 +546,9 @@ module mdl_link_ids
     untracked_count = '0;
     free_count      = '0;
     for (int id = 0; id < NUM_IDS; id++) begin
-      duplicate_read[id] = outstanding(state_q[id]) && table_q[id].read && alloc_entry_i.read &&
-          (table_q[id].line == alloc_entry_i.line);
-      if ((state_q[id] != ID_FREE) && off_entry(table_q[id].owner)) begin
+      duplicate_read[id] = outstanding(state_q[id]) && table_now[id].read && alloc_entry_i.read &&
+          (table_now[id].line == alloc_entry_i.line);
+      if ((state_q[id] != ID_FREE) && off_entry(table_now[id].owner)) begin
         untracked_count = untracked_count + 1'b1;
       end
       if ((state_q[id] == ID_FREE) && (id < READ_IDS)) begin
@@ -534,6 +562,9 @@ module mdl_link_ids
   end
 
   `MDL_ASSERT(no_second_read_for_line, alloc_valid_i |-> (duplicate_read == '0))
+  `MDL_ASSERT(
+      no_single_read_of_new_id,
+      alloc_valid_q |-> !(data_i.valid && (data_i.id == alloc_id_q)) && !(retire_i.valid && (retire_i.id == alloc_id_q)) && !(ack_sent_i.valid && (ack_sent_i.id == alloc_id_q)) && !(rsp_free_i.valid && (rsp_free_i.id == alloc_id_q)) && !(release_i.valid && (release_i.id == alloc_id_q)))
   `MDL_ASSERT(alloc_of_free_id, alloc_valid_i |-> (state_q[alloc_id_i] == ID_FREE))
   `MDL_ASSERT(data_for_sent_id, data_i.valid |-> (state_q[data_i.id] == ID_SENT))
   `MDL_ASSERT(ack_queued_after_data, ack_queued_i.valid |-> (state_q[ack_queued_i.id] == ID_DATA))
