@@ -11,6 +11,12 @@ const
   BUSY_IN_DECISION: true;
   -- fill_busy holds until the CompAck rather than the final tag write
   BUSY_UNTIL_ACK: true;
+  -- A lane op takes the busy flag with its S2 search, and the pass counts
+  -- as busy from its S1
+  BUSY_AT_SEARCH: true;
+  -- An entry's merged loads and store are written one edge after the
+  -- decision, its valid bit and line at the decision's edge
+  MERGE_WRITE_LATE: true;
   NUM_LINES: 2;
   NUM_WAYS: 2;
   NUM_ENTRIES: 2;
@@ -53,6 +59,7 @@ type
     stale_ok: boolean;
     doomed: boolean;
     old_copy: boolean;
+    busy: boolean;
   end;
 
   StoreKind: enum { STORE, RFO };
@@ -66,6 +73,7 @@ type
     hit: boolean;
     way: Way;
     writable: boolean;
+    busy: boolean;
   end;
 
   Mshr: record
@@ -75,6 +83,13 @@ type
     claimed: boolean;
     loads: boolean;
     store: boolean;
+  end;
+
+  -- A merge into an entry waiting for its late write: from the load lane
+  -- (0) or the store lane (1)
+  Merge: record
+    valid: boolean;
+    entry: Entry;
   end;
 
   Owner: enum { NO_ID, TRACKED, UNTRACKED };
@@ -144,6 +159,9 @@ var
   loads: array [Stage] of Load;
   stores: array [StoreStage] of Store;
   mshr: array [Entry] of Mshr;
+  merges: array [0..1] of Merge;
+  -- merges decided in the current step, empty between steps
+  new_merge: array [0..1] of Merge;
   ids: array [Line] of IdEntry;
   fill: Fill;
   mop: MOp;
@@ -171,6 +189,7 @@ begin
   undefine op.stale_ok;
   undefine op.doomed;
   undefine op.old_copy;
+  undefine op.busy;
 end;
 
 procedure clear_store(var op: Store);
@@ -182,6 +201,7 @@ begin
   undefine op.hit;
   undefine op.way;
   undefine op.writable;
+  undefine op.busy;
 end;
 
 procedure clear_mshr(e: Entry);
@@ -270,6 +290,27 @@ begin
   return n;
 end;
 
+procedure clear_merge(k: 0..1);
+begin
+  merges[k].valid := false;
+  undefine merges[k].entry;
+  new_merge[k].valid := false;
+  undefine new_merge[k].entry;
+end;
+
+-- The late write of a merge, or its write at the decision's edge
+procedure note_merge(e: Entry; is_store: boolean);
+begin
+  if MERGE_WRITE_LATE then
+    new_merge[is_store ? 1 : 0].valid := true;
+    new_merge[is_store ? 1 : 0].entry := e;
+  elsif is_store then
+    mshr[e].store := true;
+  else
+    mshr[e].loads := true;
+  end;
+end;
+
 function free_entry(): boolean;
 begin
   return exists e: Entry do !mshr[e].valid end;
@@ -310,8 +351,8 @@ begin
       mshr[e].line := l;
       mshr[e].demand := demand;
       mshr[e].claimed := false;
-      mshr[e].loads := has_loads;
-      mshr[e].store := has_store;
+      mshr[e].loads := has_loads & !MERGE_WRITE_LATE;
+      mshr[e].store := has_store & !MERGE_WRITE_LATE;
       if !adopt then
         send_request(l, TRACKED, has_store | !demand);
       end;
@@ -323,8 +364,9 @@ begin
 end;
 
 -- A load miss or the store miss, decided in S3 from the state of earlier
--- edges (claimed: the claims of earlier edges) and written at the edge.
--- done is false when the op must replay.
+-- edges (claimed: the claims of earlier edges). The entry is written at the
+-- edge and its load or store by note_merge. done is false when the op must
+-- replay.
 procedure lane_miss(l: Line; is_store: boolean; fill_busy: boolean;
                     claimed: array [Entry] of boolean; var done: boolean);
 var merged: boolean;
@@ -338,11 +380,7 @@ begin
         if !claimed[e] then
           done := true;
           mshr[e].demand := true;
-          if is_store then
-            mshr[e].store := true;
-          else
-            mshr[e].loads := true;
-          end;
+          note_merge(e, is_store);
         end;
       end;
     end;
@@ -354,6 +392,7 @@ begin
       else
         error "miss meets a tracked ID without its entry";
       end;
+      note_merge(ids[l].entry, is_store);
       done := true;
     end;
   end;
@@ -464,6 +503,7 @@ ruleset victim: Way; keep: boolean; load: 0..NUM_LINES;
       decision: boolean;
       claimed: array [Entry] of boolean;
       busy_before: boolean;
+      busy_search: boolean;
       store_busy: boolean;
       op: Load;
       st: Store;
@@ -483,6 +523,7 @@ ruleset victim: Way; keep: boolean; load: 0..NUM_LINES;
     else
       busy_before := fill.phase = F_BUSY;
     end;
+    busy_search := busy_before | (BUSY_AT_SEARCH & fill.phase = F_PASS);
     decision := false;
 
     -- S5 load responses
@@ -538,6 +579,9 @@ ruleset victim: Way; keep: boolean; load: 0..NUM_LINES;
               fill.tracked := true;
               fill.entry := v;
               mshr[v].claimed := true;
+              if exists k: 0..1 do merges[k].valid & merges[k].entry = v end then
+                error "a merge lands after the fill's S3 search";
+              end;
             end;
           end;
           if !fill.tracked then
@@ -604,7 +648,11 @@ ruleset victim: Way; keep: boolean; load: 0..NUM_LINES;
           error "load read a way that no longer holds its line";
         end;
       else
-        m_busy := (busy_before | (BUSY_IN_DECISION & decision)) & fill.line = loads[3].line;
+        if BUSY_AT_SEARCH then
+          m_busy := loads[3].busy | (BUSY_IN_DECISION & decision & fill.line = loads[3].line);
+        else
+          m_busy := (busy_before | (BUSY_IN_DECISION & decision)) & fill.line = loads[3].line;
+        end;
         -- merged loads are answered by the fill, replayed ones come again
         lane_miss(loads[3].line, false, m_busy, claimed, ok);
         clear_load(loads[3]);
@@ -614,7 +662,11 @@ ruleset victim: Way; keep: boolean; load: 0..NUM_LINES;
     -- Store lane S3 and S4
     if stores[3].valid then
       if stores[3].kind = STORE & !stores[3].writable then
-        m_busy := (busy_before | (BUSY_IN_DECISION & decision)) & fill.line = stores[3].line;
+        if BUSY_AT_SEARCH then
+          m_busy := stores[3].busy | (BUSY_IN_DECISION & decision & fill.line = stores[3].line);
+        else
+          m_busy := (busy_before | (BUSY_IN_DECISION & decision)) & fill.line = stores[3].line;
+        end;
         if !pending_store then
           lane_miss(stores[3].line, true, m_busy, claimed, ok);
           if ok then
@@ -771,6 +823,37 @@ ruleset victim: Way; keep: boolean; load: 0..NUM_LINES;
       fill.phase := F_ACK;
     end;
 
+    -- S2 searches take the busy flag of earlier edges
+    if loads[2].valid then
+      loads[2].busy := busy_search & fill.phase != F_NONE & fill.line = loads[2].line;
+    end;
+    if stores[2].valid then
+      stores[2].busy := busy_search & fill.phase != F_NONE & fill.line = stores[2].line;
+    end;
+
+    -- Late writes of the last decision's merges
+    for k: 0..1 do
+      if merges[k].valid then
+        if !mshr[merges[k].entry].valid then
+          error "a merge lands on a freed entry";
+        end;
+        if k = 1 then
+          mshr[merges[k].entry].store := true;
+        else
+          mshr[merges[k].entry].loads := true;
+        end;
+      end;
+      if new_merge[k].valid then
+        merges[k].valid := true;
+        merges[k].entry := new_merge[k].entry;
+        new_merge[k].valid := false;
+        undefine new_merge[k].entry;
+      else
+        merges[k].valid := false;
+        undefine merges[k].entry;
+      end;
+    end;
+
     -- Shift the lanes
     for s := 5 to 2 by -1 do
       loads[s] := loads[s - 1];
@@ -860,6 +943,9 @@ begin
   end;
   for e: Entry do
     clear_mshr(e);
+  end;
+  for k: 0..1 do
+    clear_merge(k);
   end;
   for l: Line do
     clear_id(l);
