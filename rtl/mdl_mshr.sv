@@ -190,12 +190,12 @@ module mdl_mshr
     end
   end
 
-  // The fill pass in S3 may claim the entry it views, so that entry stops merging now. The
-  // view index comes back from the fill unit, which forms it from the search below.
+  // The fill pass in S3 may claim the entry of its line, so that entry stops merging now. The
+  // fill unit views the same entry, but its view index comes back too late for the decision.
   always_comb begin
-    fill_pass = onehot_of(m_s3_i.valid && (m_s3_i.kind == MOP_FILL), view_idx_i);
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      fill_pass[idx] = fill_pass[idx] && (entry_q[idx].line == m_s3_i.line);
+      fill_pass[idx] = m_s3_i.valid && (m_s3_i.kind == MOP_FILL)
+                    && (entry_q[idx].line == m_s3_i.line);
     end
   end
 
@@ -713,7 +713,7 @@ module mdl_mshr
           if (add_store[port]) begin
             entry_d[idx].write = 1'b1;
           end
-          if (miss_req_i[port].upgrade && !entry_d[idx].upgrade) begin
+          if (miss_req_i[port].upgrade && !entry_q[idx].upgrade && !take[port]) begin
             entry_d[idx].upgrade     = 1'b1;
             entry_d[idx].upgrade_way = miss_req_i[port].upgrade_way;
           end
