@@ -103,11 +103,13 @@ S0     t      lane source selected, TLB request for a core load
 S1     t+1    tags and states of the set read from flops, TLB answer captured, bank
               arbitration for the S2 slot
 S2     t+2    tag compare with the physical tag, parity of all 12 ways, hit way,
-              bank address
-S3     t+3    bank read. A miss searches the MSHR file, the ID table and the
-              write-back buffer, and the policy decides.
-S4     t+4    syndrome, alignment and sign extension. MSHR allocations and merges are
-              written at the S3/S4 edge. Store writes go to the bank.
+              bank address. The line is searched in the MSHR file, the one-shot
+              queue, the ID table, the write-back buffer and the busy fill slots.
+S3     t+3    bank read. A miss is decided from the registered S2 searches,
+              corrected by records of the previous cycle's decisions.
+S4     t+4    syndrome, alignment and sign extension. An MSHR entry's valid bit,
+              line and class are written at the S3/S4 edge, its merged loads and
+              the pending store at the S4/S5 edge. Store writes go to the bank.
 S5     t+5    response registered at the port
 =====  =====  ======================================================================
 
@@ -166,20 +168,31 @@ write takes effect.
    earlier than two cycles later, so every load that matched the old tag has
    read its word. A fill's tag becomes valid in the cycle its last data word
    is written.
-5. A fill slot is *busy* from the S0 of its M-lane pass until its CompAck is
+5. A fill slot is *busy* from the S1 of its M-lane pass until its CompAck is
    queued, and an ID whose CompAck is queued is no longer found by the lane
-   searches. A lane miss on a busy line replays in S3 and never reaches the
-   MSHR file. The busy window must include the cycle of the fill's install
-   decision and last until the ID can no longer be adopted.
+   searches. A lane op compares its line with the busy lines in S2, together
+   with its MSHR search, and a miss on a busy line replays in S3 and never
+   reaches the MSHR file. A miss on the fill's line in the same cycle as the
+   fill's S3 also replays. The window has no cycle to spare: a miss that
+   searched in the fill's S0 cycle decides in the fill's S1 cycle, its entry
+   lands at the end of that cycle and its merged load at the end of the
+   fill's S2, just before the fill's S3 search. An assertion in the MSHR file checks that no allocation
+   or merge for a line lands after the S3 search of that line's fill.
 6. The line release of an invalidation, eviction or downgrade is given in the
    cycle of its tag write. By rule 3, every load that read the old copy has
    been answered by then or replays.
 7. Stores are performed in acceptance order. The retry state of the interface
    specification keeps a younger store from being performed before an older
    store that was answered RETRY.
+8. A miss is decided one cycle after its search. The decision sees the entry
+   valid bits, classes and phases of earlier edges, and corrects its search
+   results with registered records of the previous cycle's decisions and
+   events only, never by searching again (see Misses). Counts and limits that
+   lag the decision count the pending changes so that no limit is exceeded.
 
 Rules 3, 5 and 6 were settled with the pipeline model, which shows a
-counterexample for each weaker timing (see Protocol models).
+counterexample for each weaker timing (see Protocol models). Rule 8 is checked
+by assertions that compare the corrected results with the file as it is.
 
 Unit interfaces
 ===============
@@ -204,11 +217,14 @@ write to its target and pulses ``inj_done_o``.
 Misses
 ------
 
-A missing operation raises ``miss_req_o`` in its S3, at most three a cycle,
-demands first. A fourth miss replays. ``write`` marks a STORE or RFO and
-``upgrade`` a line present in S. The ID table and the write-back buffer are
-searched combinationally with the line in the same cycle. ``mdl_mshr``
-registers one answer per request, valid in S4:
+Every core lane offers the line of its S2 operation on ``lane_line_o``. The
+MSHR file compares it with its entries and its one-shot queue, the link with
+its ID table and the write-back buffer with its slots, and the MSHR file
+registers all four results for S3. A missing operation raises ``miss_req_o``
+in its S3, at most three a cycle, demands first, and ``lane`` names the lane
+whose results it takes. A fourth miss replays. ``write`` marks a STORE or RFO
+and ``upgrade`` a line present in S. ``mdl_mshr`` registers one answer per
+request, valid in S4:
 
 =================  ===============================================================
 Answer             Meaning
@@ -223,6 +239,46 @@ MISS_DROPPED       prefetch-class operation dropped (an RFO is still answered DO
 
 ``rq_hit_o`` pulses in S4 when a retried operation completes without a miss,
 so the MSHR file can release an entry reserved for it.
+
+The S2 results are one cycle old when the miss is decided. The decision never
+searches again. It corrects them with registers that record what the previous
+cycle did, and with the state of earlier edges:
+
+=================================  ==============================================
+Change since the search            Correction in S3
+=================================  ==============================================
+entry taken (allocated, adopted    a hit on that entry index is dropped, and the
+or reclaimed) by a miss            miss's line in the record is matched instead
+prefetch entry reclaimed           a hit on it becomes a hit on its ID, now
+                                   untracked, which a demand adopts; an unsent
+                                   victim leaves no hit
+entry retired                      the valid bit of the current file masks it
+one-shot pushed                    the pushed slots' lines are matched instead
+one-shot header sent               the ID and owner of ``req_sent`` replace the
+                                   ID-table result at the search edge
+CompAck queued                     the ID result is cleared at the search edge
+response frees an ID               the ID is not found by the search
+write-back slot releases           a slot releasing in the search cycle is not
+                                   found, and a retry-queue push checks the
+                                   releases of its own and the previous cycle
+ID completes                       a retry-queue push checks ``id_done`` of its
+                                   own and the previous cycle
+entry freed after the decision     a retry-queue push checks the freed entry of
+                                   its own cycle
+=================================  ==============================================
+
+The file writes a decision in two steps. At the S3/S4 edge it writes an
+entry's valid bit, line, class (demand, write, upgrade), phase and adopted ID,
+so the next decision sees the entry, a first beat or header in the next cycle
+meets the entry whole, and a reclaimed victim at once leaves the issue choice
+and the fill claims while the link treats its ID as untracked. The merged
+load fields, the pending store and the store's ``has_store`` bit are written
+at the next edge from registers. Until then the decision adds the pending loads
+to an entry's load count, and the fill unit's view shows them. The link takes
+the owner updates at the S3/S4 edge and counts them in its untracked count one
+cycle later, so the decision adds last cycle's reclaims to that count. A first
+beat accepted in the decision cycle removes its entry from the reclaim victims
+after the pick, and the next victim moves up.
 
 Retry queue
 -----------
@@ -317,8 +373,9 @@ Miss handling and the four policies
 ===================================
 
 A miss is a demand (load or STORE) or prefetch-class (RFO, and the prefetch
-queue once it exists). In S3 it searches the MSHR file, the ID table and the
-write-back buffer. Up to three misses are decided a cycle and misses to one new
+queue once it exists). Its line is searched in S2 in the MSHR file, the ID
+table and the write-back buffer, and it is decided in S3. Up to three misses
+are decided a cycle and misses to one new
 line in a cycle share an entry. A load merges into a live entry for its line,
 up to eight loads. A demand that merges into a prefetch entry makes it a demand
 entry. A demand whose line has an untracked request outstanding adopts it and
@@ -592,17 +649,19 @@ The pipeline model
 one load lane (S1 to S5), one store lane for STOREs and RFOs, the M lane, a
 two-entry MSHR file, the ID table, one fill slot, one write-back slot and one
 snoop slot. It has exactly the stalls and replays of the hazard rules above.
-Lane decisions in S3 see the MSHR file and the busy flags of earlier edges,
-and the fill's CAM in M-lane S3 does not see allocations made in the same
-cycle. The home node's answers, snoops and write-back acknowledgements come at
+Lane ops take the busy flag with their S2 search, lane decisions in S3 see the
+MSHR file of earlier edges, an entry's merged load or store lands one edge
+after its decision, and the fill's CAM in M-lane S3 does not see allocations
+made in the same cycle. It reports an error when a merge lands after the S3
+search of its line's fill. The home node's answers, snoops and write-back acknowledgements come at
 any time, and victim choice and the drop of a fill are free. The model checks
 at most one copy per set, at most one MSHR entry per line, that no second
 request for a line and no read for a present line is sent, that every entry
 has its request outstanding (an entry without one would hang its loads or lose
 its store), that every valid copy holds the last write (so no store is lost),
 that stores and loads use a way that still holds their line, and that no load
-is answered after the release of the copy it read. It explores about 1.05
-million states in about a minute.
+is answered after the release of the copy it read. It explores about 1.26
+million states in about two minutes.
 
 To stay within five minutes the model keeps one load and one store operation
 in flight. STOREs and snoops go to one of the two lines, and the other line
@@ -651,6 +710,14 @@ What the models found
        that was dropped, and its entry then waits forever.
      - The busy flag holds until the CompAck is queued, and a queued
        CompAck's ID is no longer searchable (hazard rule 5).
+   * - 5
+     - With the busy flag taken at the S2 search and merges written one edge
+       after the decision, a busy flag that starts one cycle after the pass's
+       S1 lets a miss decide in the pass's S2 cycle, and its merged load lands
+       after the fill's S3 search. The fill misses the load, which is never
+       answered.
+     - The busy flag starts at the pass's S1 (hazard rule 5), which leaves no
+       cycle to spare.
 
 Each finding was confirmed on a copy of the model with the weaker rule, and
 each such copy fails within seconds, which also shows that the checks can

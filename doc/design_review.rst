@@ -210,3 +210,76 @@ Prefetcher review
      - ``prefetch_port_wait`` (all three ports load in every cycle under a
        trained stream, and each port's longest wait is printed and checked
        against its bound)
+
+Review of the pipelined miss path
+=================================
+
+The miss path was later split over two stages to meet the clock: the searches
+moved to S2, the decision stayed in S3, and part of each write moved one cycle
+later (see *Meadowlands-L1D architecture*, Misses). That change was reviewed in
+the same way, and the four faults it found are numbered on from the first
+review. The review also worked through, and found safe, two misses to one new
+line in one cycle or in consecutive cycles, a fill that retires an entry or an
+ID, a queued CompAck or an adoption inside the window between search and
+decision, the room counts of the retry queue and the watermark under
+conservative counting, and the replay after a tag write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 14 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - Every entry holds a prefetch. Demand A (line L) reclaims entry 0 in
+       cycle c+1. Demand B searched in c+1, before A's write, and decides in
+       c+2. If B's line is new, nothing tells it that entry 0 changed, so B
+       reclaims entry 0 as well and overwrites A. If B's line is the
+       prefetch's line P, B merges into entry 0, which now holds L, and is
+       answered with L's word.
+     - Data corruption, lost miss
+     - The entry's valid bit, line and class are written at the S3/S4 edge,
+       so the next decision picks from current vectors. The decision corrects
+       its S2 results from records of the previous cycle's takes: a hit on a
+       rewritten entry is dropped, the record's line is matched instead, and
+       a hit on a reclaimed prefetch becomes a hit on its ID, now untracked,
+       which the demand adopts.
+     - ``unit_mshr_reclaim_burst``, ``unit_mshr_random`` (the assertions
+       ``corrected_entry_search`` and ``distinct_takes``),
+       ``window_last_free_entry``, ``window_last_reclaimable_entry``,
+       ``window_miss_after_reclaim``
+   * - 14
+     - A reclaim decided in c+1 would land at the end of c+2, but the
+       prefetch's first beat is accepted in c+2 and the fill unit records
+       entry 0 as its owner. Or the prefetch's header leaves in c+2 with its
+       ID while the entry is rewritten as an unsent demand.
+     - Data corruption or hang
+     - The reclaim's one-bit effects are written at the S3/S4 edge with the
+       entry: the victim leaves the issue choice and the fill claims, and the
+       link treats its ID as untracked from the next cycle. A first beat in
+       the decision cycle still removes its entry from the victims.
+     - ``reclaim_beat``, ``unit_mshr_reclaim_race``,
+       ``window_reclaim_sweep``
+   * - 15
+     - A load finds its line in a sent write-back slot in cycle c, the WbAck
+       releases the slot between c and c+2, and the load enters the retry
+       queue at the end of c+2, where it waits for a release that has
+       already happened.
+     - Hang
+     - A slot releasing in the search cycle is not found. A retry-queue push
+       is checked against the releases of its own cycle and the cycle before,
+       which covers every later release since the search, and enters awake
+       when its line was released.
+     - ``snoop_wb_buffer``, ``window_wb_ack_release``
+   * - 16
+     - With every write of the decision in S4, a demand that reclaims
+       allocates three cycles after its tag result, past the two-cycle
+       target.
+     - Target missed
+     - The entry is written at the S3/S4 edge, and only the merged-load
+       fields and the pending store one cycle later.
+     - ``reclaim_three`` (``reclaim_extra_latency``), ``unit_mshr_reclaim_burst``,
+       ``reclaim_alloc_latency``

@@ -433,7 +433,9 @@ A miss is a *demand* (load or STORE, and later AMO, LR, SC and CBO) or
 mode, at most one read request per line is outstanding from the cache. A read for a line
 is never sent while a WRITE_BACK of that line is waiting in the cache or has
 been sent and not acknowledged. A read for a line that has an outstanding
-READ_L2 waits for the L2Ack. A load asks for READ_SHARED and a store for
+READ_L2 waits for the L2Ack: a demand for such a line takes no MSHR entry and
+sends nothing, waits in the retry queue for the L2Ack and then misses again
+(answered RETRY when the retry queue is full). A load asks for READ_SHARED and a store for
 READ_UNIQUE. A prefetch asks for READ_SHARED and an RFO for READ_UNIQUE.
 
 A miss whose line already has a read outstanding sends nothing and waits for
@@ -1087,7 +1089,8 @@ and all are counted. The counters are cleared by reset and by CNT_CLEAR.
 =====  =====================  ===================================================================
 Index  Name (``counter_e``)   Counts
 =====  =====================  ===================================================================
-0      CNT_MSHR_FULL          cycles in which every MSHR entry is busy
+0      CNT_MSHR_FULL          cycles in which every MSHR entry is busy. The entry of a load
+                              accepted in t that misses without a replay is busy from t+4
 1      CNT_UNTRACKED          untracked read headers sent (prefetch-class and demand)
 2      CNT_L2_ONLY            READ_L2 headers sent
 3      CNT_RECLAIM            prefetch entries reclaimed by a demand
