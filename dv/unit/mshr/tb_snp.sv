@@ -39,7 +39,6 @@ module tb_snp;
   victim_t                          victim;
   wb_alloc_t                        alloc;
   wb_event_t                        clean;
-  logic        [NUM_MISS_PORTS-1:0] search_hit;
   logic        [NUM_CORE_LANES-1:0] lane_hit;
   logic                             wb_snp_hit;
   wb_idx_t                          wb_snp_slot;
@@ -93,8 +92,7 @@ module tb_snp;
       .alloc_i      (alloc),
       .clean_i      (clean),
       .line_rd_i    (line_rd),
-      .search_line_i('0),
-      .search_hit_o (search_hit),
+      .lane_line_i  ('0),
       .lane_hit_o   (lane_hit),
       .snp_hit_o    (wb_snp_hit),
       .snp_slot_o   (wb_snp_slot),
