@@ -234,12 +234,14 @@ module mdl_mshr
 
   // A prefetch entry can be reclaimed until its first beat arrives, but not while its header
   // is in the issue register or its entry failed its parity check. The decision leaves out the
-  // entry whose first beat arrives in this cycle after its pick.
+  // entry whose first beat arrives in this cycle after its pick. A fill pass never meets a
+  // reclaimable entry, because a tracked fill's entry has seen its first beat and an untracked
+  // read keeps a prefetch of its line from allocating, so the pass is not waited for here.
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       reclaimable[idx] = valid[idx] && !demand[idx]
                       && (entry_q[idx].phase inside {PHASE_UNSENT, PHASE_SENT})
-                      && !fill_pass[idx] && !issue_busy[idx] && !errored_q[idx];
+                      && !issue_busy[idx] && !errored_q[idx];
     end
   end
 
@@ -689,9 +691,12 @@ module mdl_mshr
       entry_d[idx].num_loads = entry_d[idx].num_loads + added;
 
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+        // A take leaves the merged-load slots alone, which keeps its fan-out small. Slots at
+        // and above the load count are never read.
         if (take[port] && (32'(decide_rsp[port].entry) == idx)) begin
-          entry_d[idx]             = '0;
           entry_d[idx].valid       = 1'b1;
+          entry_d[idx].num_loads   = '0;
+          entry_d[idx].has_store   = 1'b0;
           entry_d[idx].line        = miss_line[port];
           entry_d[idx].demand      = miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE};
           entry_d[idx].write       = miss_req_i[port].write;
@@ -1084,6 +1089,7 @@ module mdl_mshr
     end
   end
   `MDL_ASSERT(merge_lands_before_take, (merge_pending & taken) == '0)
+  `MDL_ASSERT(fill_pass_not_reclaimable, (fill_pass & reclaimable) == '0)
   `MDL_ASSERT(merge_lands_before_reissue, (merge_pending & reissue_now) == '0)
   `MDL_ASSERT(merge_lands_before_retire, (merge_pending & retire_now) == '0)
   `MDL_ASSERT(one_store_a_cycle, $onehot0(add_store))
