@@ -190,12 +190,12 @@ module mdl_mshr
     end
   end
 
-  // The fill pass in S3 may claim the entry of its line, so that entry stops merging now. The
-  // fill unit views the same entry, but its view index comes back too late for the decision.
+  // The fill pass in S3 may claim the entry it views, so that entry stops merging now. The
+  // view index comes back from the fill unit, which forms it from the search below.
   always_comb begin
+    fill_pass = onehot_of(m_s3_i.valid && (m_s3_i.kind == MOP_FILL), view_idx_i);
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      fill_pass[idx] = m_s3_i.valid && (m_s3_i.kind == MOP_FILL)
-                    && (entry_q[idx].line == m_s3_i.line);
+      fill_pass[idx] = fill_pass[idx] && (entry_q[idx].line == m_s3_i.line);
     end
   end
 
@@ -234,14 +234,12 @@ module mdl_mshr
 
   // A prefetch entry can be reclaimed until its first beat arrives, but not while its header
   // is in the issue register or its entry failed its parity check. The decision leaves out the
-  // entry whose first beat arrives in this cycle after its pick. A fill pass never meets a
-  // reclaimable entry, because a tracked fill's entry has seen its first beat and an untracked
-  // read keeps a prefetch of its line from allocating, so the pass is not waited for here.
+  // entry whose first beat arrives in this cycle after its pick.
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       reclaimable[idx] = valid[idx] && !demand[idx]
                       && (entry_q[idx].phase inside {PHASE_UNSENT, PHASE_SENT})
-                      && !issue_busy[idx] && !errored_q[idx];
+                      && !fill_pass[idx] && !issue_busy[idx] && !errored_q[idx];
     end
   end
 
@@ -691,12 +689,9 @@ module mdl_mshr
       entry_d[idx].num_loads = entry_d[idx].num_loads + added;
 
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        // A take leaves the merged-load slots alone, which keeps its fan-out small. Slots at
-        // and above the load count are never read.
         if (take[port] && (32'(decide_rsp[port].entry) == idx)) begin
+          entry_d[idx]             = '0;
           entry_d[idx].valid       = 1'b1;
-          entry_d[idx].num_loads   = '0;
-          entry_d[idx].has_store   = 1'b0;
           entry_d[idx].line        = miss_line[port];
           entry_d[idx].demand      = miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE};
           entry_d[idx].write       = miss_req_i[port].write;
@@ -718,7 +713,7 @@ module mdl_mshr
           if (add_store[port]) begin
             entry_d[idx].write = 1'b1;
           end
-          if (miss_req_i[port].upgrade && !entry_q[idx].upgrade && !take[port]) begin
+          if (miss_req_i[port].upgrade && !entry_d[idx].upgrade) begin
             entry_d[idx].upgrade     = 1'b1;
             entry_d[idx].upgrade_way = miss_req_i[port].upgrade_way;
           end
@@ -1089,7 +1084,6 @@ module mdl_mshr
     end
   end
   `MDL_ASSERT(merge_lands_before_take, (merge_pending & taken) == '0)
-  `MDL_ASSERT(fill_pass_not_reclaimable, (fill_pass & reclaimable) == '0)
   `MDL_ASSERT(merge_lands_before_reissue, (merge_pending & reissue_now) == '0)
   `MDL_ASSERT(merge_lands_before_retire, (merge_pending & retire_now) == '0)
   `MDL_ASSERT(one_store_a_cycle, $onehot0(add_store))
