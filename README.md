@@ -82,8 +82,8 @@ their row, on the design as committed.
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -270 ps (known issue) | `make synth` |
-| Cells and area, full size | | 534,627 cells, 99,401 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -215 ps (known issue) | `make synth` |
+| Cells and area, full size | | 539,301 cells, 101,861 um2 | `make synth` |
 | Mutants killed | 30, at most 2 waived | 24 killed, 6 survive (known issue) | `make mutants` |
 
 The formal proofs (`formal/`, `make -C formal`),
@@ -128,15 +128,15 @@ it.
   crossing restarts the prefetcher's run. The figure holds only with forced
   prefetch slots every other cycle, which can lower each load port's ready in
   one cycle of six.
-- Timing: `make synth` misses 400 MHz by 270 ps at the slow corner. The miss
+- Timing: `make synth` misses 400 MHz by 215 ps at the slow corner. The miss
   path was split into an S2 search and an S3 decision with its writes in two
-  steps, which took the worst path from -803 ps to -270 ps and the link's
-  untracked count off the list. The worst paths still run from a store lane's
-  S3 (store order and miss-port choice) through the three-port decision into
-  the MSHR entries and the reservation bits, and from the MSHR entries through
-  the reclaim victim pick into the link's owner-update register (-151 ps). The
-  watchdog, the lanes' replay queues and the maintenance lane's S4 also miss
-  by up to 260 ps in some runs. The block therefore has no layout at full size.
+  steps, which took the worst path from -803 ps to -215 ps and the link's
+  untracked count off the list. The paths that still fail run from the
+  maintenance lane's S3 (a fill pass keeps the entry of its line from being
+  reclaimed) through the reclaim victim pick and the three-port decision into
+  the MSHR entries (-215 ps) and into the link's owner-update register
+  (-105 ps). Every other unit meets the clock. The block therefore has no
+  layout at full size.
 - The AMO, LR/SC and CBO sequencer (`rtl/mdl_amo.sv`) is built and passes its
   unit testbench (`unit_amo`), but it is not connected in the top. The store
   ports answer AMO, LR, SC and CBO requests ERROR, as the interface
