@@ -9,8 +9,7 @@ module mdl_link_ids
   import mdl_pkg::*;
   import mdl_fill_pkg::*;
 #(
-    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    parameter bit          EARLY_SEARCH = 1'b0
+    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -51,10 +50,7 @@ module mdl_link_ids
     input late_rsp_t late_i,
     input id_event_t release_i,
 
-    // Searches over untracked and L2-only requests: S3 lines of the miss ports, or S2
-    // lines of the core lanes with the early search
-    input  line_t       [NUM_MISS_PORTS-1:0] search_line_i,
-    output id_search_t  [NUM_MISS_PORTS-1:0] search_o,
+    // Searches over untracked and L2-only requests with the S2 lines of the core lanes
     input  line_event_t [NUM_CORE_LANES-1:0] lane_line_i,
     output id_search_t  [NUM_CORE_LANES-1:0] lane_search_o,
 
@@ -110,6 +106,22 @@ module mdl_link_ids
   // Owners
   // ---------------------------------------------------------------------------
 
+  // An allocation is decided by the channel's ready, too late to fan out to the whole table, so
+  // it is registered and written one cycle later. The searches take it from the register until
+  // then. No response, CompAck, retirement or free can name an ID in the cycle after its header
+  // left, so the single reads use the table alone.
+  logic                      alloc_valid_q;
+  id_t                       alloc_id_q;
+  id_entry_t                 alloc_entry_q;
+  id_entry_t [NUM_IDS-1:0]   table_now;
+
+  always_comb begin
+    table_now = table_q;
+    if (alloc_valid_q) begin
+      table_now[alloc_id_q] = alloc_entry_q;
+    end
+  end
+
   // Owner changes arrive late in the cycle from the miss decision. They are registered and
   // reach the table one cycle later, and until then every read of the table takes them from
   // the register. A single read compares its ID with the register beside the table read.
@@ -117,7 +129,7 @@ module mdl_link_ids
 
   always_comb begin
     for (int id = 0; id < NUM_IDS; id++) begin
-      owner_now[id] = table_q[id].owner;
+      owner_now[id] = table_now[id].owner;
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         if (update_q[port].valid && (update_q[port].id == id_t'(id))) begin
           owner_now[id] = update_q[port].owner;
@@ -307,10 +319,11 @@ module mdl_link_ids
   );
 
   // An update always moves an ID between an MSHR entry and the untracked class (adopt or
-  // reclaim), so the new owner alone tells the change
+  // reclaim), so the new owner alone tells the change. The count takes it from the register,
+  // with the table write, because the decision sends it too late in the cycle for the select.
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_update
-    assign untracked_gain[port] = update_i[port].valid && off_entry(update_i[port].owner);
-    assign untracked_loss[port] = update_i[port].valid && !off_entry(update_i[port].owner);
+    assign untracked_gain[port] = update_q[port].valid && off_entry(update_q[port].owner);
+    assign untracked_loss[port] = update_q[port].valid && !off_entry(update_q[port].owner);
   end
 
   assign read_alloc = alloc_valid_i && (alloc_id_i < id_t'(READ_IDS));
@@ -436,14 +449,26 @@ module mdl_link_ids
 
   // Table, valid only while the ID is not free
   always_ff @(posedge clk_i) begin
+    if (alloc_valid_q) begin
+      table_q[alloc_id_q] <= alloc_entry_q;
+    end
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       if (update_q[port].valid) begin
         table_q[update_q[port].id].owner <= update_q[port].owner;
         table_q[update_q[port].id].entry <= update_q[port].entry;
       end
     end
-    if (alloc_valid_i) begin
-      table_q[alloc_id_i] <= alloc_entry_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+      alloc_id_q    <= '0;
+      alloc_entry_q <= '0;
+    end else begin
+      alloc_valid_q <= alloc_valid_i;
+      alloc_id_q    <= alloc_id_i;
+      alloc_entry_q <= alloc_entry_i;
     end
   end
 
@@ -480,7 +505,7 @@ module mdl_link_ids
 
   always_comb begin
     for (int id = 0; id < READ_IDS; id++) begin
-      want_unique[id] = table_q[id].want_unique;
+      want_unique[id] = table_now[id].want_unique;
     end
   end
 
@@ -503,52 +528,25 @@ module mdl_link_ids
     return result;
   endfunction
 
-  logic [NUM_MISS_PORTS-1:0][READ_IDS-1:0] search_match;
+  // The results are registered in the MSHR file and used one cycle later, so an ID that a
+  // response frees in this cycle is not found
   logic [NUM_CORE_LANES-1:0][READ_IDS-1:0] lane_match;
+  logic [      READ_IDS-1:0]               freeing;
 
-  if (!EARLY_SEARCH) begin : g_late_search
-    for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_port
-      always_comb begin
-        for (int id = 0; id < READ_IDS; id++) begin
-          search_match[port][id] = searchable[id] && (table_q[id].line == search_line_i[port]);
-        end
-        search_o[port] = search_result(search_match[port], owner_now, want_unique);
-      end
+  always_comb begin
+    for (int id = 0; id < READ_IDS; id++) begin
+      freeing[id] = rsp_free_i.valid && (rsp_free_i.id == id_t'(id));
     end
-    assign lane_match    = '0;
-    assign lane_search_o = '0;
+  end
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    line_event_t [NUM_CORE_LANES-1:0] unused_lane_line;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_lane_line = lane_line_i;
-  end else begin : g_early_search
-    // The results are registered in the MSHR file and used one cycle later, so an ID that
-    // a response frees in this cycle is not found
-    logic [READ_IDS-1:0] freeing;
-
+  for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_lane
     always_comb begin
       for (int id = 0; id < READ_IDS; id++) begin
-        freeing[id] = rsp_free_i.valid && (rsp_free_i.id == id_t'(id));
+        lane_match[lane][id] = lane_line_i[lane].valid && searchable[id] && !freeing[id]
+                            && (table_now[id].line == lane_line_i[lane].line);
       end
+      lane_search_o[lane] = search_result(lane_match[lane], owner_now, want_unique);
     end
-
-    for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_lane
-      always_comb begin
-        for (int id = 0; id < READ_IDS; id++) begin
-          lane_match[lane][id] = lane_line_i[lane].valid && searchable[id] && !freeing[id]
-                              && (table_q[id].line == lane_line_i[lane].line);
-        end
-        lane_search_o[lane] = search_result(lane_match[lane], owner_now, want_unique);
-      end
-    end
-    assign search_match = '0;
-    assign search_o     = '0;
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    line_t [NUM_MISS_PORTS-1:0] unused_search_line;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_search_line = search_line_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -564,9 +562,9 @@ module mdl_link_ids
     untracked_count = '0;
     free_count      = '0;
     for (int id = 0; id < NUM_IDS; id++) begin
-      duplicate_read[id] = outstanding(state_q[id]) && table_q[id].read && alloc_entry_i.read &&
-          (table_q[id].line == alloc_entry_i.line);
-      if ((state_q[id] != ID_FREE) && off_entry(owner_now[id])) begin
+      duplicate_read[id] = outstanding(state_q[id]) && table_now[id].read && alloc_entry_i.read &&
+          (table_now[id].line == alloc_entry_i.line);
+      if ((state_q[id] != ID_FREE) && off_entry(table_now[id].owner)) begin
         untracked_count = untracked_count + 1'b1;
       end
       if ((state_q[id] == ID_FREE) && (id < READ_IDS)) begin
@@ -575,14 +573,14 @@ module mdl_link_ids
     end
   end
 
-  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_search_check
-    `MDL_ASSERT(search_one_hit, $onehot0(search_match[port]))
-  end
   for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_lane_check
     `MDL_ASSERT(lane_search_one_hit, $onehot0(lane_match[lane]))
   end
 
   `MDL_ASSERT(no_second_read_for_line, alloc_valid_i |-> (duplicate_read == '0))
+  `MDL_ASSERT(
+      no_single_read_of_new_id,
+      alloc_valid_q |-> !(data_i.valid && (data_i.id == alloc_id_q)) && !(retire_i.valid && (retire_i.id == alloc_id_q)) && !(ack_sent_i.valid && (ack_sent_i.id == alloc_id_q)) && !(rsp_free_i.valid && (rsp_free_i.id == alloc_id_q)) && !(release_i.valid && (release_i.id == alloc_id_q)))
   `MDL_ASSERT(alloc_of_free_id, alloc_valid_i |-> (state_q[alloc_id_i] == ID_FREE))
   `MDL_ASSERT(data_for_sent_id, data_i.valid |-> (state_q[data_i.id] == ID_SENT))
   `MDL_ASSERT(ack_queued_after_data, ack_queued_i.valid |-> (state_q[ack_queued_i.id] == ID_DATA))

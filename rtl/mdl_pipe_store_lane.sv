@@ -69,6 +69,7 @@ module mdl_pipe_store_lane
 
     // Misses
     input  line_event_t [    FB_ENTRIES-1:0] fill_busy_i,
+    output line_event_t                      s2_line_o,
     output miss_cand_t                       miss_cand_o,
     input  logic                             miss_gnt_i,
     input  logic        [        PORT_W-1:0] miss_port_i,
@@ -189,6 +190,7 @@ module mdl_pipe_store_lane
     logic     hit_dirty;
     row_t     row;
     logic     tag_written;
+    logic     fill_busy;
   } s3_t;
 
   typedef struct packed {
@@ -398,6 +400,7 @@ module mdl_pipe_store_lane
     s3_d.hit_dirty = s2_cmp.state.dirty;
     s3_d.row = rd_acc_o.row;
     s3_d.tag_written = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
+    s3_d.fill_busy   = fill_busy_hits(fill_busy_i, line_of(s2_q.op.op.paddr));
   end
 
   always_comb begin
@@ -409,6 +412,13 @@ module mdl_pipe_store_lane
   end
 
   assign par_evt_o = par_evt_q;
+
+  // Line searched by the MSHR file, the link and the write-back buffer for a miss in S3
+  always_comb begin
+    s2_line_o       = '0;
+    s2_line_o.valid = s2_q.valid;
+    s2_line_o.line  = line_of(s2_q.op.op.paddr);
+  end
 
   // ---------------------------------------------------------------------------
   // S3: write slot, miss request, forwarding match
@@ -428,9 +438,7 @@ module mdl_pipe_store_lane
   // once sent it cannot be answered RETRY
   assign s3_blocked = s3_q.tag_written || tag_write_hits(
       tag_wr_i, set_of(s3_q.op.op.paddr)
-  ) || fill_busy_hits(
-      fill_busy_i, line_of(s3_q.op.op.paddr)
-  ) || (is_store(
+  ) || s3_q.fill_busy || (is_store(
       s3_q.op
   ) && miss_block_i);
 
