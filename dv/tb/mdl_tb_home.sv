@@ -277,6 +277,33 @@ module mdl_tb_home
     txn.snoops_left++;
   endfunction
 
+  // A snoop for another agent's transaction that the home node orders ahead of
+  // the cache's own read of the line, whose response waits for it. No Data for
+  // the line may be on its way to the cache (obligation 3).
+  function automatic void snoop_ahead(int c, longint line, snp_op_e op);
+    home_txn txn;
+    foreach (txns[i]) begin
+      if (txns[i].cache == c && txns[i].line == line && !txns[i].external) begin
+        if (txns[i].state inside {T_QUEUED, T_ACK_WAIT})
+          tb_error($sformatf("snoop ahead of line %h with its Data already sent to cache %0d", line,
+                             c));
+        else if (txns[i].state == T_LATENCY && txn == null) txn = txns[i];
+      end
+    end
+    if (txn == null) begin
+      txn = new();
+      txn.cache = c;
+      txn.line = line;
+      txn.external = 1'b1;
+      txn.ext_op = op;
+      txn.arrive = cycle;
+      txn.line_freed = 1'b1;
+      txns.push_back(txn);
+    end
+    txn.state = T_SNOOP;
+    send_snoop(txn, c, op);
+  endfunction
+
   function automatic void start(home_txn txn);
     line_busy[txn.line] = 1'b1;
     txn.snoops_left = 0;
