@@ -420,6 +420,8 @@ module mdl_tb
   `include "model_tests.svh"
   `include "error_tests.svh"
   `include "stream_tests.svh"
+  `include "corner_tests.svh"
+  `include "window_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -467,7 +469,7 @@ module mdl_tb
       "ecc_double_bit": test_ecc_double_bit();
       "tlb_miss_fault": test_tlb_miss_fault();
       "apb_registers": test_apb_registers();
-      default: run_model_test(name);
+      default: run_corner_test(name);
     endcase
   endtask
 
