@@ -690,6 +690,266 @@ task automatic test_partial_store_bank_loss();
   tb_check(retried > 0, "no partial store on port 1 lost its bank to port 0");
 endtask
 
+// ---------------------------------------------------------------------------
+// Retry-queue parity
+// ---------------------------------------------------------------------------
+
+// Standard mode with every entry held by a demand, so misses wait in the retry
+// queue and send nothing. The injection lands on the next push.
+//
+// Loads: three loads wait, the flip on the second. As entries free one at a
+// time, the second is answered ERROR on its own port with no read, the others
+// miss and are answered DONE, and one record names its line.
+//
+// Store: a store miss waits in the queue as the pending store miss, and the
+// younger stores behind it, to a line held in M, are answered RETRY. The flip
+// ends the pending store miss with ERROR and the store is not performed. The
+// younger stores are resent with restart, starting with the oldest, and are
+// performed in order.
+task automatic test_rq_parity_error();
+  home_lat_mode = 0;
+  for (int round = 0; round < 4; round++) begin
+    paddr_t fillers[$];
+    paddr_t targets[$];
+    paddr_t hot;
+    longint since;
+    int ids[$];
+    int bad;
+    string what;
+    err_record_t got[$];
+    bit store_round;
+    store_round = round % 2;
+    what = $sformatf("retry-queue parity round %0d (%s)", round, store_round ? "store" : "loads");
+    fresh_error_case();
+    apb_write(0, REG_MODE, 32'(MODE_STANDARD));
+    hot = make_addr(fresh_tag(), urand(64), 0);
+    if (store_round) warm(0, hot, 1'b1);
+    wait_quiet();
+    hold_demands(MSHR_ENTRIES, fillers);
+    tick(40);
+    since = cycle;
+
+    if (!store_round) begin
+      for (int i = 0; i < 3; i++) targets.push_back(make_addr(fresh_tag(), urand(64), 0));
+      bad = 1;
+      ids.push_back(ld(0, 0, targets[0] | 8));
+      tick(20);
+      refm.error_response(line_key(targets[bad]), 0, cycle);
+      arm_queue_injection(QUEUE_RETRY, 0, 1'b0);
+      ids.push_back(ld(0, 1, targets[1] | 16));
+      wait_injected(0);
+      ids.push_back(ld(0, 2, targets[2] | 24));
+      tick(20);
+      foreach (ids[i]) tb_check(!ld_log.exists(ids[i]), $sformatf(
+                                "%s: load %0d answered while every entry is busy", what, i));
+      for (int i = 0; i < 3; i++) begin
+        home_hold_line.delete(line_key(fillers[i]));
+        tick(30);
+      end
+      home_hold_line.delete();
+      wait_quiet();
+      refm.error_acked(line_key(targets[bad]), 0, cycle);
+      foreach (ids[i]) begin
+        status_e want;
+        want = (i == bad) ? STATUS_ERROR : STATUS_DONE;
+        tb_check(ld_log.exists(ids[i]) && ld_log[ids[i]].status == want, $sformatf(
+                 "%s: load %0d answered %s, expected %s", what, i, ld_log.exists(ids[i]) ?
+                 ld_log[ids[i]].status.name() : "nothing", want.name()));
+        tb_check(reads_since(0, line_key(targets[i]), since) == (i == bad ? 0 : 1), $sformatf(
+                 "%s: load %0d's line has %0d reads", what, i,
+                 reads_since(0, line_key(targets[i]), since)));
+      end
+      expect_record(1 << CLASS_RQ_PARITY, 1 << UNIT_RETRY_QUEUE, line_key(targets[bad]), 0, 0, 1'b0,
+                    -1, 1'b0, "the failed retry-queue entry");
+    end else begin
+      int store_id;
+      int younger[$];
+      targets.push_back(make_addr(fresh_tag(), urand(64), 0));
+      refm.error_response(line_key(targets[0]), 0, cycle);
+      arm_queue_injection(QUEUE_RETRY, 0, 1'b0);
+      store_id = st(0, targets[0] | paddr_t'(8 * urand(8)), rand64(), (round % 4 == 1) ? 8'hff : 8'h3c);
+      for (int i = 0; i < 3; i++) younger.push_back(st(0, hot | paddr_t'(8 * i), rand64(), 8'hff));
+      wait_injected(0);
+      tick(30);
+      tb_check(!st_log.exists(store_id), $sformatf("%s: the store was answered while it waited", what));
+      home_hold_line.delete(line_key(fillers[0]));
+      wait_store(store_id);
+      foreach (younger[i]) wait_store(younger[i]);
+      home_hold_line.delete();
+      wait_quiet();
+      refm.error_acked(line_key(targets[0]), 0, cycle);
+      tb_check(st_log[store_id].status == STATUS_ERROR, $sformatf("%s: the store answered %s", what,
+                                                                  st_log[store_id].status.name()));
+      tb_check(reads_since(0, line_key(targets[0]), since) == 0, $sformatf(
+               "%s: the failed store sent a read", what));
+      foreach (younger[i])
+        tb_check(st_log[younger[i]].status == STATUS_DONE && st_log[younger[i]].attempts >= 2, $sformatf(
+                 "%s: younger store %0d answered %s after %0d attempts, expected DONE on a resend", what,
+                 i, st_log[younger[i]].status.name(), st_log[younger[i]].attempts));
+      expect_record(1 << CLASS_RQ_PARITY, 1 << UNIT_RETRY_QUEUE, line_key(targets[0]), 0, 0, 1'b0, 0,
+                    1'b0, "the failed pending store");
+      // The store had no effect
+      for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, targets[0] | paddr_t'(8 * w)));
+      for (int w = 0; w < 3; w++) void'(ld(0, w % 3, hot | paddr_t'(8 * w)));
+      wait_quiet();
+    end
+    check_error_records(0, what, got);
+    foreach (got[g])
+      if (got[g].cls == CLASS_RQ_PARITY)
+        tb_check(got[g].info < RQ_ENTRIES && got[g].addr[LINE_OFF_W-1:0] == 0, $sformatf(
+                 "%s: record %s", what, show_record(got[g])));
+    apb_write(0, REG_MODE, 32'(MODE_RECLAIM));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Repair of a set under a fill stream
+// ---------------------------------------------------------------------------
+
+// Loads of new lines in one set miss and their Data are held. A clean line of
+// the set is then installed with a bad state, and the held Data are let go, so
+// fills stream into the set and the first fill pass that meets the bad state
+// asks for the repair. The repair invalidates the line, which gives its release.
+// Fills to the set may not go ahead of the repair once it is asked for, so it
+// waits at most for the pass or line move already holding the set: one M-lane
+// pass (S0 to S4) and the eight words of its line move, plus the repair's own
+// pass. The delay from the first fill's beat to the release is measured with one
+// fill and with the stream, and the stream may add no more than that.
+localparam int MAINT_PASS_CYCLES = 5;
+
+task automatic repair_round(int set, int fills, output int delay);
+  paddr_t target;
+  longint line;
+  longint since;
+  longint first_beat;
+  longint released;
+  paddr_t stream[$];
+  err_record_t got[$];
+  fresh_error_case();
+  for (int i = 0; i < fills; i++) begin
+    stream.push_back(make_addr(fresh_tag(), set, 0));
+    home_hold_line[line_key(stream[i])] = 1'b1;
+    void'(ld(0, 1 + i % 2, stream[i] | paddr_t'(8 * urand(8))));
+  end
+  tick(20);
+  target = make_addr(fresh_tag(), set, 0);
+  line = line_key(target);
+  arm_injection(INJ_STATE, 0, 1'b0);
+  wait_load(ld(0, 0, target | 8));
+  wait_injected(0);
+  tick(10);
+  since = cycle;
+  home_hold_line.delete();
+  wait_quiet();
+  first_beat = -1;
+  foreach (ack_log[i]) begin
+    foreach (stream[k]) begin
+      if (ack_log[i].line == line_key(stream[k]) && ack_log[i].beat0 >= since &&
+          (first_beat < 0 || ack_log[i].beat0 < first_beat))
+        first_beat = ack_log[i].beat0;
+    end
+  end
+  released = last_release(0, line, since);
+  tb_check(first_beat >= 0 && released >= first_beat, $sformatf(
+           "repair with %0d fills: first beat %0d, release of the bad line %0d", fills, first_beat,
+           released));
+  delay = (first_beat >= 0 && released >= 0) ? int'(released - first_beat) : 1 << 20;
+  expect_record(1 << CLASS_STATE_PARITY, 0, -1, set, -1, 1'b0, -1, 1'b0, "the bad state");
+  check_error_records(0, $sformatf("repair with %0d fills", fills), got);
+endtask
+
+task automatic test_repair_under_fill_stream();
+  int alone;
+  int worst;
+  home_lat_mode = 0;
+  worst = 0;
+  for (int round = 0; round < 6; round++) begin
+    int set;
+    int delay;
+    set = urand(64);
+    repair_round(set, 1, alone);
+    repair_round(set, MSHR_ENTRIES - 1, delay);
+    if (delay - alone > worst) worst = delay - alone;
+    tb_check(delay <= alone + 2 * MAINT_PASS_CYCLES + WORDS_PER_LINE, $sformatf(
+             "set %0d: the repair came %0d cycles after the first fill's beat under a stream, %0d alone",
+             set, delay, alone));
+  end
+  figure("repair_delay_under_fill_stream", real'(worst), "cycles over a single fill");
+endtask
+
+// ---------------------------------------------------------------------------
+// An MSHR entry that fails parity and is freed and used again
+// ---------------------------------------------------------------------------
+
+// In standard mode every entry holds a load miss with its Data held, and a
+// load to a new line waits in the retry queue for an entry. The injection is
+// armed at a swept offset from the release of the first miss's Data, so the
+// flip lands on that entry just before, as or after it is freed and taken by
+// the waiting load. Whichever entry fails, its loads alone are answered ERROR,
+// and the one MSHR record names the line whose loads those were.
+task automatic test_mshr_parity_reuse();
+  home_lat_mode = 0;
+  for (int round = 0; round < 16; round++) begin
+    paddr_t fillers[$];
+    paddr_t waiting;
+    longint released;
+    longint since;
+    int gap;
+    int waiting_id;
+    int failed;
+    longint failed_line;
+    string what;
+    err_record_t got[$];
+    gap = round - 6;
+    what = $sformatf("MSHR parity round %0d, armed %0d cycles after the release", round, gap);
+    fresh_error_case();
+    apb_write(0, REG_MODE, 32'(MODE_STANDARD));
+    hold_demands(MSHR_ENTRIES, fillers);
+    tick(40);
+    waiting = make_addr(fresh_tag(), urand(64), 0);
+    waiting_id = ld(0, 0, waiting | 8);
+    tick(20);
+    foreach (fillers[i]) refm.error_response(line_key(fillers[i]), 0, cycle);
+    refm.error_response(line_key(waiting), 0, cycle);
+    since = cycle;
+    released = cycle + 8;
+    if (gap < 0) begin
+      while (cycle < released + gap) tick();
+      arm_queue_injection(QUEUE_MSHR, 0, 1'b0);
+      while (cycle < released) tick();
+      home_hold_line.delete(line_key(fillers[0]));
+    end else begin
+      while (cycle < released) tick();
+      home_hold_line.delete(line_key(fillers[0]));
+      tick(gap);
+      arm_queue_injection(QUEUE_MSHR, 0, 1'b0);
+    end
+    wait_injected(0);
+    tick(20);
+    home_hold_line.delete();
+    wait_quiet();
+    foreach (fillers[i]) refm.error_acked(line_key(fillers[i]), 0, cycle);
+    refm.error_acked(line_key(waiting), 0, cycle);
+
+    // The loads answered ERROR name the failed entry's line
+    failed = 0;
+    failed_line = -1;
+    foreach (ld_log[i]) begin
+      if (ld_log[i].accept < since - 80 || ld_log[i].status != STATUS_ERROR) continue;
+      if (failed_line >= 0 && line_key(ld_log[i].paddr) != failed_line) failed++;
+      failed_line = line_key(ld_log[i].paddr);
+      if (failed == 0) failed = 1;
+    end
+    tb_check(failed == 1, $sformatf("%s: loads of %0d lines answered ERROR, expected one line", what,
+                                    failed));
+    tb_check(ld_log.exists(waiting_id), $sformatf("%s: the waiting load was never answered", what));
+    expect_record(1 << CLASS_MSHR_PARITY, 1 << UNIT_MSHR, failed_line, 0, 0, 1'b0, -1, 1'b0,
+                  "the failed entry, with its own line");
+    check_error_records(0, what, got);
+    apb_write(0, REG_MODE, 32'(MODE_RECLAIM));
+  end
+endtask
+
 task automatic run_corner_test(string name);
   case (name)
     "untracked_fill_after_alloc": test_untracked_fill_after_alloc();
@@ -699,6 +959,9 @@ task automatic run_corner_test(string name);
     "lost_way": test_lost_way();
     "store_meets_install": test_store_meets_install();
     "partial_store_bank_loss": test_partial_store_bank_loss();
+    "rq_parity_error": test_rq_parity_error();
+    "repair_under_fill_stream": test_repair_under_fill_stream();
+    "mshr_parity_reuse": test_mshr_parity_reuse();
     default: run_window_test(name);
   endcase
 endtask

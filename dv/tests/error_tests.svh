@@ -22,6 +22,8 @@ localparam int CLASS_UE_DIRTY = 1;
 localparam int CLASS_UE_CLEAN = 2;
 localparam int CLASS_TAG_PARITY = 3;
 localparam int CLASS_STATE_PARITY = 4;
+localparam int CLASS_MSHR_PARITY = 5;
+localparam int CLASS_RQ_PARITY = 6;
 localparam int CLASS_LOST_WAY = 7;
 localparam int CLASS_ERROR_RESPONSE = 8;
 localparam int CLASS_WATCHDOG = 9;
@@ -29,6 +31,9 @@ localparam int CLASS_POISON_OUT = 10;
 
 // Record units
 localparam int UNIT_STORE_LANE = 3;
+localparam int UNIT_MAINTENANCE = 5;
+localparam int UNIT_MSHR = 6;
+localparam int UNIT_RETRY_QUEUE = 7;
 localparam int UNIT_LINK = 8;
 localparam int UNIT_WRITE_BACK = 9;
 localparam int UNIT_SNOOP = 10;
@@ -240,6 +245,18 @@ endtask
 
 task automatic arm_injection(int target, int bank, bit double_bit);
   apb_write(0, REG_INJ_CTRL, 32'(1 | (target << 1) | (bank << 3) | (int'(double_bit) << 6)));
+endtask
+
+// TARGET 3 and its QUEUE field
+localparam int INJ_TARGET_QUEUE = 3;
+localparam int QUEUE_MSHR = 0;
+localparam int QUEUE_RETRY = 1;
+localparam int QUEUE_FILL_BUFFER = 2;
+localparam int QUEUE_WB_BUFFER = 3;
+
+task automatic arm_queue_injection(int queue, int word, bit double_bit);
+  apb_write(0, REG_INJ_CTRL, 32'(1 | (INJ_TARGET_QUEUE << 1) | (word << 3) | (int'(double_bit) << 6) |
+                                 (queue << 8)));
 endtask
 
 // Loads new lines of the line's set until the line is released
@@ -667,6 +684,281 @@ task automatic test_injection_campaign();
 endtask
 
 // ---------------------------------------------------------------------------
+// Injection campaign over the queues
+// ---------------------------------------------------------------------------
+
+// A flip in the entry of a load miss, with merged loads and in every other round
+// the pending store. At the Data response each of them is answered ERROR, nothing
+// is installed and one MSHR parity record names the line. The line is then read
+// again under a new request.
+task automatic injection_mshr_case(bit with_store, bit double_bit);
+  paddr_t target;
+  longint line;
+  longint since;
+  int ids[$];
+  int store_id;
+  string what;
+  err_record_t got[$];
+  what = $sformatf("MSHR entry flip%s", with_store ? " under a pending store" : "");
+  fresh_error_case();
+  target = make_addr(fresh_tag(), urand(64), 0);
+  line = line_key(target);
+  home_hold_line[line] = 1'b1;
+  refm.error_response(line, 0, cycle);
+  arm_queue_injection(QUEUE_MSHR, 0, double_bit);
+  since = cycle;
+  for (int i = 0; i < 4; i++) ids.push_back(ld(0, i % 3, target | paddr_t'(8 * i), SIZE_D, 1'b0,
+                                                cycle + i / 3));
+  store_id = with_store ? st(0, target | 56, rand64(), 8'hff, cycle + 2) : -1;
+  wait_injected(0);
+  tick(20);
+  home_hold_line.delete();
+  wait_quiet();
+  refm.error_acked(line, 0, cycle);
+  foreach (ids[i])
+    tb_check(ld_log.exists(ids[i]) && ld_log[ids[i]].status == STATUS_ERROR, $sformatf(
+             "%s: load %0d answered %s", what, i, ld_log.exists(ids[i]) ? ld_log[ids[i]].status.name() :
+             "nothing"));
+  if (with_store)
+    tb_check(st_log.exists(store_id) && st_log[store_id].status == STATUS_ERROR, $sformatf(
+             "%s: pending store answered %s", what, st_log.exists(store_id) ?
+             st_log[store_id].status.name() : "nothing"));
+  expect_record(1 << CLASS_MSHR_PARITY, 1 << UNIT_MSHR, line, 0, 0, 1'b0, -1, 1'b0, "the MSHR entry");
+  check_error_records(0, what, got);
+  foreach (got[g])
+    if (got[g].cls == CLASS_MSHR_PARITY)
+      tb_check(got[g].info < MSHR_ENTRIES && got[g].way == 0 && got[g].syndrome == 0 &&
+               got[g].addr[LINE_OFF_W-1:0] == 0, $sformatf("%s: record %s", what, show_record(got[g])));
+
+  // Nothing was installed
+  since = cycle;
+  ids.delete();
+  for (int w = 0; w < WORDS_PER_LINE; w++) ids.push_back(ld(0, w % 3, target | paddr_t'(8 * w)));
+  wait_quiet();
+  foreach (ids[i])
+    tb_check(ld_log[ids[i]].status == STATUS_DONE, $sformatf("%s: reload of word %0d answered %s", what,
+                                                             i, ld_log[ids[i]].status.name()));
+  tb_check(reads_since(0, line, since) == 1, $sformatf("%s: %0d reads after the failed entry", what,
+                                                       reads_since(0, line, since)));
+  check_error_records(0, {what, ", reload"}, got);
+endtask
+
+// A flip in the retry-queue entry of a load that waits for an entry, with every
+// entry held by a demand in standard mode. When an entry frees, the load leaves
+// the queue and is answered ERROR without a read, and a record of its line
+// gives its position 0, since it is the only one waiting.
+task automatic injection_rq_load_case(bit double_bit);
+  paddr_t fillers[$];
+  paddr_t target;
+  longint line;
+  longint since;
+  int id;
+  string what;
+  err_record_t got[$];
+  what = "retry-queue entry flip, load";
+  fresh_error_case();
+  apb_write(0, REG_MODE, 32'(MODE_STANDARD));
+  hold_demands(MSHR_ENTRIES, fillers);
+  tick(40);
+  target = make_addr(fresh_tag(), urand(64), 0);
+  line = line_key(target);
+  refm.error_response(line, 0, cycle);
+  arm_queue_injection(QUEUE_RETRY, 0, double_bit);
+  since = cycle;
+  id = ld(0, 1, target | 8);
+  wait_injected(0);
+  tick(20);
+  tb_check(!ld_log.exists(id), $sformatf("%s: the load was answered before an entry was free", what));
+  home_hold_line.delete(line_key(fillers[0]));
+  wait_load(id);
+  refm.error_acked(line, 0, cycle);
+  home_hold_line.delete();
+  wait_quiet();
+  tb_check(ld_log[id].status == STATUS_ERROR, $sformatf("%s: answered %s", what,
+                                                        ld_log[id].status.name()));
+  tb_check(reads_since(0, line, since) == 0, $sformatf("%s: the failed load sent a read", what));
+  expect_record(1 << CLASS_RQ_PARITY, 1 << UNIT_RETRY_QUEUE, line, 0, 0, 1'b0, 0, 1'b0,
+                "the retry-queue entry");
+  check_error_records(0, what, got);
+  id = ld(0, 2, target | 8);
+  wait_load(id);
+  tb_check(ld_log[id].status == STATUS_DONE, $sformatf("%s: load after the error answered %s", what,
+                                                       ld_log[id].status.name()));
+  apb_write(0, REG_MODE, 32'(MODE_RECLAIM));
+endtask
+
+// A flip in word BANK of the next Data beat. The load of that word waiting on
+// the fill gets the corrected word (single) or ERROR (double). The line installs
+// with the flip, so a later load of the word is corrected in t+6 and logged, or
+// finds an uncorrectable word in a clean line, which is refetched.
+task automatic injection_fill_buffer_case(int word, bit double_bit);
+  paddr_t target;
+  longint line;
+  longint since;
+  int set;
+  int port;
+  int ids[WORDS_PER_LINE];
+  int id;
+  string what;
+  err_record_t got[$];
+  what = $sformatf("fill-buffer word %0d %s flip", word, double_bit ? "double" : "single");
+  fresh_error_case();
+  set = urand(64);
+  target = make_addr(fresh_tag(), set, 0);
+  line = line_key(target);
+  if (double_bit) refm.error_response(line, 0, cycle);
+  arm_queue_injection(QUEUE_FILL_BUFFER, word, double_bit);
+  since = cycle;
+  for (int w = 0; w < WORDS_PER_LINE; w++)
+    ids[w] = ld(0, w % 3, target | paddr_t'(8 * w), SIZE_D, 1'b0, cycle + w / 3);
+  wait_injected(0);
+  wait_quiet();
+  if (double_bit) refm.error_acked(line, 0, cycle);
+  for (int w = 0; w < WORDS_PER_LINE; w++) begin
+    status_e want;
+    want = (double_bit && w == word) ? STATUS_ERROR : STATUS_DONE;
+    tb_check(ld_log[ids[w]].status == want, $sformatf("%s: merged load of word %0d answered %s", what,
+                                                     w, ld_log[ids[w]].status.name()));
+  end
+  check_error_records(0, {what, ", at the fill"}, got);
+
+  // The installed word
+  port = word % 3;
+  since = cycle;
+  id = ld(0, port, target | paddr_t'(8 * word));
+  wait_load(id);
+  wait_quiet();
+  tb_check(ld_log[id].status == STATUS_DONE, $sformatf("%s: load of the installed word answered %s",
+                                                      what, ld_log[id].status.name()));
+  if (double_bit) begin
+    tb_check(reads_since(0, line, since) == 1, $sformatf("%s: %0d reads after the uncorrectable word",
+                                                         what, reads_since(0, line, since)));
+    expect_record(1 << CLASS_UE_CLEAN, 1 << port, line, set, 0, 1'b1, -1, 1'b0,
+                  "the installed uncorrectable word");
+  end else begin
+    tb_check(ld_log[id].resp - ld_log[id].accept == 6, $sformatf(
+             "%s: load of the installed word after %0d cycles, expected 6", what,
+             ld_log[id].resp - ld_log[id].accept));
+    expect_record(1 << CLASS_CORRECTABLE, 1 << port, line, set, 0, 1'b1, -1, 1'b0,
+                  "the installed correctable word");
+  end
+  for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
+  wait_quiet();
+  check_error_records(0, what, got);
+endtask
+
+// A flip in word BANK of the next dirty line read into the write-back buffer.
+// A single flip is corrected on the way out, and the home model checks the
+// data. A double flip leaves with its poison bit, logged as poison sent out by
+// the write-back buffer, or by the snoop unit when a snoop takes the data of
+// an unsent slot. The line read back has that word alone answered ERROR.
+task automatic injection_wb_buffer_case(int word, bit double_bit, bit by_snoop);
+  paddr_t target;
+  paddr_t lines[$];
+  longint line;
+  longint since;
+  int set;
+  int ids[WORDS_PER_LINE];
+  string what;
+  err_record_t got[$];
+  what = $sformatf("write-back-buffer word %0d %s flip, %s", word, double_bit ? "double" : "single",
+                   by_snoop ? "taken by a snoop" : "written back");
+  if (by_snoop) begin
+    home_credits = NUM_WAYS + 1;
+    home_credit_hold = 1'b1;
+  end
+  fresh_error_case();
+  set = urand(64);
+  since = cycle;
+  line = -1;
+  if (by_snoop) begin
+    // Twelve dirty lines take the credits, the thirteenth read evicts one of
+    // them into the buffer, and its WRITE_BACK waits for a credit
+    for (int i = 0; i < NUM_WAYS; i++) begin
+      lines.push_back(make_addr(fresh_tag(), set, 0));
+      wait_store(st(0, lines[i] | paddr_t'(8 * ((word + 1) % WORDS_PER_LINE)), rand64()));
+    end
+    wait_quiet();
+    arm_queue_injection(QUEUE_WB_BUFFER, word, double_bit);
+    since = cycle;
+    wait_load(ld(0, 0, make_addr(fresh_tag(), set, 0)));
+    for (int t = 0; t < 200 && line < 0; t++) begin
+      foreach (lines[i]) if (last_release(0, line_key(lines[i]), since) >= 0) line = line_key(lines[i]);
+      tick();
+    end
+    tb_check(line >= 0, $sformatf("%s: no dirty line was evicted", what));
+    if (line < 0) begin
+      home_credit_hold = 1'b0;
+      home_credits = 16;
+      return;
+    end
+    target = {line[LINE_W-1:0], 6'b0};
+    wait_injected(0);
+    if (double_bit) refm.mark_poison(line * WORDS_PER_LINE + word);
+    snoop(0, target, SNP_UNIQUE);
+    for (int t = 0; t < 400 && refm.dir_get(line, 0) != DIR_I; t++) tick();
+    home_credit_hold = 1'b0;
+    wait_quiet();
+    home_credits = 16;
+  end else begin
+    target = make_addr(fresh_tag(), set, 0);
+    line = line_key(target);
+    warm(0, target | paddr_t'(8 * ((word + 1) % WORDS_PER_LINE)), 1'b1);
+    wait_quiet();
+    arm_queue_injection(QUEUE_WB_BUFFER, word, double_bit);
+    if (double_bit) refm.mark_poison(line * WORDS_PER_LINE + word);
+    since = cycle;
+    evict_line(target, since);
+    wait_injected(0);
+    tb_check(saw_request(0, line, REQ_WRITE_BACK, since), $sformatf(
+             "%s: the line left without a write-back", what));
+  end
+  if (double_bit) begin
+    expect_record(1 << CLASS_POISON_OUT, 1 << (by_snoop ? UNIT_SNOOP : UNIT_WRITE_BACK), line, -1, -1,
+                  1'b0, -1, 1'b0, "the poisoned word sent out");
+    expect_record(1 << CLASS_POISON_OUT, 1 << (by_snoop ? UNIT_SNOOP : UNIT_WRITE_BACK), line, -1, -1,
+                  1'b0, -1, 1'b1, "the poisoned word sent out, second beat");
+  end
+  check_error_records(0, what, got);
+
+  // The line read back from the home node
+  for (int w = 0; w < WORDS_PER_LINE; w++) ids[w] = ld(0, w % 3, target | paddr_t'(8 * w));
+  wait_quiet();
+  for (int w = 0; w < WORDS_PER_LINE; w++) begin
+    status_e want;
+    want = (double_bit && w == word) ? STATUS_ERROR : STATUS_DONE;
+    tb_check(ld_log[ids[w]].status == want, $sformatf("%s: load of word %0d answered %s", what, w,
+                                                     ld_log[ids[w]].status.name()));
+  end
+  if (double_bit) begin
+    for (int i = 0; i < 2; i++)
+      expect_record(1 << CLASS_UE_DIRTY, 0, line, -1, -1, 1'b0, -1, 1'b1,
+                    "a load of the word poisoned at the home node");
+    wait_store(st(0, target | paddr_t'(8 * word), rand64()));
+    ids[0] = ld(0, 1, target | paddr_t'(8 * word));
+    wait_load(ids[0]);
+    tb_check(ld_log[ids[0]].status == STATUS_DONE, $sformatf("%s: a full store left the word poisoned",
+                                                            what));
+  end
+  wait_quiet();
+  check_error_records(0, {what, ", read back"}, got);
+endtask
+
+task automatic test_injection_campaign_queues();
+  home_lat_mode = 0;
+  for (int i = 0; i < 4; i++) injection_mshr_case(i % 2, i / 2);
+  for (int i = 0; i < 2; i++) injection_rq_load_case(i);
+  for (int word = 0; word < WORDS_PER_LINE; word++) begin
+    injection_fill_buffer_case(word, 1'b0);
+    injection_fill_buffer_case(word, 1'b1);
+  end
+  for (int word = 0; word < WORDS_PER_LINE; word++) begin
+    injection_wb_buffer_case(word, word % 2, 1'b0);
+    injection_wb_buffer_case(word, (word + 1) % 2, 1'b1);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
 // Watchdog
 // ---------------------------------------------------------------------------
 
@@ -834,6 +1126,7 @@ endtask
 task automatic run_error_test(string name);
   case (name)
     "injection_campaign": test_injection_campaign();
+    "injection_campaign_queues": test_injection_campaign_queues();
     "watchdog_missing_response": test_watchdog_missing_response();
     "error_response_merged": test_error_response_merged();
     default: run_stream_test(name);
