@@ -886,7 +886,8 @@ endtask
 // armed at a swept offset from the release of the first miss's Data, so the
 // flip lands on that entry just before, as or after it is freed and taken by
 // the waiting load. Whichever entry fails, its loads alone are answered ERROR,
-// and the one MSHR record names the line whose loads those were.
+// and the one MSHR record names the line whose loads those were, never the line
+// of the load that took the entry after it.
 task automatic test_mshr_parity_reuse();
   home_lat_mode = 0;
   for (int round = 0; round < 16; round++) begin
@@ -931,21 +932,30 @@ task automatic test_mshr_parity_reuse();
     foreach (fillers[i]) refm.error_acked(line_key(fillers[i]), 0, cycle);
     refm.error_acked(line_key(waiting), 0, cycle);
 
-    // The loads answered ERROR name the failed entry's line
+    // Loads answered ERROR belong to the failed entry's line, and the record
+    // names that line. An entry that fails after its Data response has arrived
+    // may still answer its loads from the fill, so no load need fail.
     failed = 0;
     failed_line = -1;
     foreach (ld_log[i]) begin
       if (ld_log[i].accept < since - 80 || ld_log[i].status != STATUS_ERROR) continue;
-      if (failed_line >= 0 && line_key(ld_log[i].paddr) != failed_line) failed++;
+      if (line_key(ld_log[i].paddr) != failed_line) failed++;
       failed_line = line_key(ld_log[i].paddr);
-      if (failed == 0) failed = 1;
     end
-    tb_check(failed == 1, $sformatf("%s: loads of %0d lines answered ERROR, expected one line", what,
-                                    failed));
+    tb_check(failed <= 1, $sformatf("%s: loads of %0d lines answered ERROR, expected one line at most",
+                                    what, failed));
     tb_check(ld_log.exists(waiting_id), $sformatf("%s: the waiting load was never answered", what));
     expect_record(1 << CLASS_MSHR_PARITY, 1 << UNIT_MSHR, failed_line, 0, 0, 1'b0, -1, 1'b0,
                   "the failed entry, with its own line");
     check_error_records(0, what, got);
+    foreach (got[g]) begin
+      bit known;
+      if (got[g].cls != CLASS_MSHR_PARITY) continue;
+      known = longint'(got[g].addr[PA_W-1:LINE_OFF_W]) == line_key(waiting);
+      foreach (fillers[i]) if (longint'(got[g].addr[PA_W-1:LINE_OFF_W]) == line_key(fillers[i])) known = 1'b1;
+      tb_check(known && got[g].info < MSHR_ENTRIES, $sformatf(
+               "%s: record %s names no line of an entry", what, show_record(got[g])));
+    end
     apb_write(0, REG_MODE, 32'(MODE_RECLAIM));
   end
 endtask
