@@ -113,8 +113,9 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - test
    * - A demand allocates within 2 cycles of its tag result
        with every entry held by a prefetch
-     - ``reclaim_extra_latency`` <= 2 cycles
-     - ``reclaim_three``,
+     - ``demand_alloc_latency_all_prefetch`` <= 2 cycles,
+       ``reclaim_extra_latency``
+     - ``reclaim_alloc_latency``, ``reclaim_three``,
        ``mshr8_reclaim_three``
      - test
    * - Fill channel at least 90% busy at one line per two
@@ -154,8 +155,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
    * - Injection campaign: no silent corruption, no hang,
        records equal the model's
      - checkers above, error records
-     - ``injection_campaign``, ``random_errors``,
-       ``two_cache_errors``
+     - ``injection_campaign``, ``injection_campaign_queues``,
+       ``random_errors``, ``two_cache_errors``
      - test
    * - Single writer and no deadlock for two caches,
        transient states included
@@ -269,6 +270,31 @@ three load ports. ``<port>`` is a load port, 0 to 2.
    * - ``untracked_rfo_data_latency``
      - ``adopt_in_decision_cycle``
      - cycles from an RFO's acceptance to its first Data beat
+   * - ``load_miss_data_latency``
+     - ``store_meets_install``, ``window_miss_meets_retire``
+     - cycles from a load miss's acceptance to its first Data beat, the
+       centre of the swept offsets
+   * - ``free_entry_read_latency``
+     - ``reclaim_alloc_latency``
+     - cycles from acceptance to the read header of a miss with a free entry
+   * - ``reset_first_load_accept_round_<n>``
+     - ``reset_with_misses_in_flight``
+     - cycles from the end of reset to the acceptance of the load presented
+       in the first cycle
+   * - ``partial_store_bank_loss_rounds``
+     - ``partial_store_bank_loss``
+     - rounds in which the partial store on port 1 lost its bank
+   * - ``repair_delay_under_fill_stream``
+     - ``repair_under_fill_stream``
+     - cycles a fill stream adds to a repair, over a single fill
+
+The allocation of an MSHR entry is not seen at the ports, so
+``demand_alloc_latency_all_prefetch`` is measured through the read it sends.
+A miss with a free entry is written at the S3/S4 edge, one cycle after its S2
+tag result (architecture description, Pipeline). A demand that reclaims is
+counted as that one cycle plus the delay of its read header over the
+free-entry read header, both from acceptance, for one, two and three demands
+in a cycle. The worst round is printed.
 
 Features and rules
 ==================
@@ -330,6 +356,11 @@ Store path
    * - Partial store over a correctable word RETRY until scrubbed, full store
        writes fresh check bits
      - ``ecc_partial_store_correctable``, ``ecc_full_store_correctable``
+   * - Partial store whose read loses its bank to the other port: RETRY,
+       younger stores resent in order
+     - ``partial_store_bank_loss``
+   * - Store meeting the install of its own line, with an E and an S grant
+     - ``store_meets_install``
 
 Miss handling and modes
 -----------------------
@@ -363,7 +394,10 @@ Miss handling and modes
      - ``adopt_untracked``, ``adopt_untracked_2``, ``adopt_shared_upgrade``,
        ``adopt_in_decision_cycle``
    * - No read while the line's write-back is waiting or unacknowledged
-     - ``dirty_evict``, ``snoop_wb_buffer``
+     - ``dirty_evict``, ``snoop_wb_buffer``, ``window_wb_ack_release``
+   * - RFOs deciding in the cycle of other misses, two RFOs a cycle above the
+       watermark
+     - ``window_rfo_misses`` (known issue)
 
 Fills, write-backs and the link
 -------------------------------
@@ -441,9 +475,9 @@ Each pair of the interface specification's section Where requests meet:
    * - Load and fill to one line
      - ``load_meets_install``, ``adopt_untracked``
    * - Reclaim and fill
-     - ``reclaim_beat``
+     - ``reclaim_beat``, ``window_reclaim_sweep``, ``snoop_after_reclaim``
    * - Write-back and miss, write-back and snoop
-     - ``snoop_wb_buffer``, ``dirty_evict``
+     - ``snoop_wb_buffer``, ``dirty_evict``, ``window_wb_ack_release``
    * - Eviction and load hit
      - ``fill_stream``, ``release_after_old_loads``
    * - Error response and merged loads
@@ -473,8 +507,20 @@ Errors
    * - Clean line with an uncorrectable word refetched
      - error unit testbench (``dv/unit/ras``); planned: ``ecc_clean_refetch``
    * - Tag and state parity repair, lost way and its release
-     - error unit testbench, ``injection_campaign``; planned: ``lost_way``,
+     - error unit testbench, ``injection_campaign``, ``lost_way``; planned:
        ``tag_parity_clean``
+   * - Repair of a set ahead of a stream of fills to it
+     - ``repair_under_fill_stream``
+   * - MSHR entry parity: loads and store answered ERROR, nothing installed,
+       the record keeps the failing entry's line when the entry is freed and
+       used again
+     - ``injection_campaign_queues``, ``mshr_parity_reuse``
+   * - Retry-queue entry parity: a load answered ERROR without a read, a
+       pending store ended with ERROR under the store-port retry rules
+     - ``injection_campaign_queues``, ``rq_parity_error``
+   * - Flips in fill-buffer and write-back-buffer words: corrected or
+       poisoned on the way, the installed word read as an array error
+     - ``injection_campaign_queues``
    * - Scrub of corrected words
      - ``ecc_partial_store_correctable``; planned: ``scrub_after_correct``
    * - Error records, error counters, overflow and interrupt causes match the
@@ -539,16 +585,64 @@ Corner cases of the requirements
      - Tests
    * - An untracked fill arrives after a demand has allocated an MSHR for the
        line
-     - ``adopt_untracked``, ``adopt_untracked_2``
+     - ``untracked_fill_after_alloc``, ``adopt_untracked``,
+       ``adopt_untracked_2``
    * - A snoop invalidate falls between a reclaim and the arrival of its
        untracked fill
-     - ``two_cache_hot``; planned: ``snoop_after_reclaim``
+     - ``snoop_after_reclaim``, ``two_cache_hot``
    * - An uncorrectable error hits a dirty victim during eviction
-     - ``ecc_double_bit``
+     - ``dirty_victim_uncorrectable``, ``ecc_double_bit``
    * - An error response returns for a line with merged secondary misses
      - ``error_response``, ``error_response_merged``
    * - Reset arrives with 16 misses and 20 untracked fills in flight
-     - ``reset_mid_traffic``
+     - ``reset_with_misses_in_flight``, ``reset_mid_traffic
+
+Correction windows of the miss path
+-----------------------------------
+
+A miss searches the MSHR file, the ID table and the write-back buffer and is
+decided a stage later, so whatever changes in between must be seen by the
+decision. Each test below sweeps the event that changes across that window,
+one cycle at a time. The reference model checks every load, and the home
+model checks that no line and no ID has two requests outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Window
+     - Test
+   * - Two misses to one new line on different lanes, in one cycle and one
+       to three cycles apart, a load and a store among them
+     - ``window_same_line_misses``
+   * - Two misses to new lines with one free entry left, both picking the
+       same index, in reclaim and standard mode
+     - ``window_last_free_entry``
+   * - The same with one reclaimable prefetch entry left
+     - ``window_last_reclaimable_entry``
+   * - A miss to the line of the prefetch entry reclaimed in the cycle before
+     - ``window_miss_after_reclaim``
+   * - A miss meeting the retirement of its line's entry and, with the
+       CompAck held, of its ID
+     - ``window_miss_meets_retire``
+   * - A reclaim in each cycle around the prefetch's header leaving and
+       around its first beat
+     - ``window_reclaim_sweep``
+   * - A load finding its line in the write-back buffer as the WbAck releases
+       the slot
+     - ``window_wb_ack_release``
+   * - Adoption of an untracked read around its issue, with and without
+       header credits
+     - ``window_adopt_untracked``
+   * - Allocation latency with every entry held by a prefetch
+     - ``reclaim_alloc_latency``
+   * - RFOs deciding with other misses
+     - ``window_rfo_misses`` (known issue)
+
+For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
+ahead of the cache's own held read of the line, which obligation 1 allows
+because no Data for the line has been sent yet. The read's response is built
+only after the snoop's answer.
 
 Model counterexamples
 ---------------------
