@@ -240,8 +240,11 @@ task automatic test_snoop_after_reclaim();
       tb_check(rec.line == line && !rec.shared && !rec.has_data, $sformatf(
                "%s: snoop answered shared %0d data %0d", what, rec.shared, rec.has_data));
       if (held_shared)
-        tb_check(last_release(0, line, snooped) >= 0, $sformatf(
-                 "%s: the S copy was not released by the snoop", what));
+        tb_check(last_release(0, line, snooped) >= 0 && last_release(0, line, snooped) <= rec.done,
+                 $sformatf("%s: the S copy was not released by the snoop", what));
+      else
+        tb_check(last_release(0, line, snooped) < 0 || last_release(0, line, snooped) > rec.done,
+                 $sformatf("%s: a snoop of an absent line gave a release", what));
     end
     home_hold_line.delete();
     wait_quiet();
@@ -465,11 +468,12 @@ endtask
 // ---------------------------------------------------------------------------
 
 // The install of a dirty line takes a single tag flip, so the line becomes a
-// lost way. A load and a store of the line are answered ERROR, stores to other
-// lines go on, and the home node takes the poisoned data with a snoop. An RFO
-// then fills the line again and new lines fill the set, none of them over the
-// lost way, and the line still answers ERROR. After software releases the way,
-// full stores clean the line.
+// lost way. A load and a store of the line are answered ERROR without a read,
+// stores to other lines go on, and the home node takes the poisoned data with a
+// snoop. An RFO of the line is answered DONE, and new lines fill the set, none
+// of them over the lost way, while the line still answers ERROR. After software
+// releases the way, a load fills the line from the home node's poisoned copy
+// and is answered ERROR, and full stores clean it.
 task automatic test_lost_way();
   home_lat_mode = 0;
   for (int round = 0; round < 4; round++) begin
@@ -564,7 +568,13 @@ task automatic test_lost_way();
     end
     refm.error_acked(line, 0, cycle);
 
-    // The home copy is poisoned, and full stores clean it
+    // The home copy is poisoned: a fill of the line, then full stores clean it
+    since = cycle;
+    id = ld(0, port, target | 16);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_ERROR && reads_since(0, line, since) == 1, $sformatf(
+             "%s: load after the release answered %s with %0d reads, expected ERROR from a fill", what,
+             ld_log[id].status.name(), reads_since(0, line, since)));
     for (int w = 0; w < WORDS_PER_LINE; w++) wait_store(st(0, target | paddr_t'(8 * w), rand64()));
     for (int w = 0; w < WORDS_PER_LINE; w++) ids_check_done(ld(0, w % 3, target | paddr_t'(8 * w)), what);
     wait_quiet();
@@ -890,7 +900,7 @@ endtask
 // of the load that took the entry after it.
 task automatic test_mshr_parity_reuse();
   home_lat_mode = 0;
-  for (int round = 0; round < 16; round++) begin
+  for (int round = 0; round < 28; round++) begin
     paddr_t fillers[$];
     paddr_t waiting;
     longint released;
