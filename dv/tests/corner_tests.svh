@@ -956,7 +956,9 @@ task automatic test_mshr_parity_reuse();
                                     what, failed));
     tb_check(ld_log.exists(waiting_id), $sformatf("%s: the waiting load was never answered", what));
     expect_record(1 << CLASS_MSHR_PARITY, 1 << UNIT_MSHR, failed_line, 0, 0, 1'b0, -1, 1'b0,
-                  "the failed entry, with its own line");
+                  failed_line < 0 ? "the failed entry, whose loads were all answered DONE" :
+                  $sformatf("the failed entry, with the line %h of its loads answered ERROR",
+                            failed_line));
     check_error_records(0, what, got);
     foreach (got[g]) begin
       bit known;
