@@ -115,8 +115,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
        with every entry held by a prefetch
      - ``demand_alloc_latency_all_prefetch`` <= 2 cycles,
        ``reclaim_extra_latency``
-     - ``reclaim_alloc_latency``, ``reclaim_three``,
-       ``mshr8_reclaim_three``
+     - ``reclaim_alloc_latency``, ``mshr8_reclaim_alloc_latency``,
+       ``reclaim_three``, ``mshr8_reclaim_three``
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
