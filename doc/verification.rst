@@ -284,6 +284,9 @@ three load ports. ``<port>`` is a load port, 0 to 2.
    * - ``partial_store_bank_loss_rounds``
      - ``partial_store_bank_loss``
      - rounds in which the partial store on port 1 lost its bank
+   * - ``window_eviction_rounds_written_back``
+     - ``window_miss_meets_eviction``
+     - rounds in which the swept line was the victim and was written back
    * - ``repair_delay_under_fill_stream``
      - ``repair_under_fill_stream``
      - cycles a fill stream adds to a repair, over a single fill
@@ -631,6 +634,9 @@ model checks that no line and no ID has two requests outstanding.
    * - A load finding its line in the write-back buffer as the WbAck releases
        the slot
      - ``window_wb_ack_release``
+   * - Loads and a store of a dirty line as its eviction moves it to the
+       write-back buffer
+     - ``window_miss_meets_eviction``
    * - Adoption of an untracked read around its issue, with and without
        header credits
      - ``window_adopt_untracked``

@@ -572,6 +572,66 @@ task automatic test_window_rfo_misses();
   end
 endtask
 
+// ---------------------------------------------------------------------------
+// A miss to a dirty line as it moves to the write-back buffer
+// ---------------------------------------------------------------------------
+
+// A dirty line is the least recently used way of a full set, and a load of a
+// new line in the set evicts it. Loads and a store of the dirty line are swept
+// across the eviction, from a little before the fill's arrival (an earlier
+// hit would make another way the victim), so that some search after its tag is gone and before its
+// write-back slot is seen. In every other round the WbAck is held for a while.
+// No read of the line may leave before the WbAck (the home model checks it and
+// the data of the write-back), and every load returns the model's value.
+task automatic test_window_miss_meets_eviction();
+  int evicted;
+  int arrival;
+  home_lat_mode = 0;
+  prefetcher_off();
+  calibrate_fill(arrival);
+  evicted = 0;
+  for (int round = 0; round < 2; round++) begin
+    for (int d = arrival - 6; d < arrival + 22; d++) begin
+      paddr_t target;
+      int set;
+      int ids[$];
+      int store_id;
+      longint since;
+      longint start;
+      string what;
+      what = $sformatf("loads of the victim %0d cycles after the fill's load%s", d,
+                       round ? ", WbAck held" : "");
+      set = (d + 32 * round + 64) % 64;
+      target = make_addr(fresh_tag(), set, 0);
+      wait_store(st(0, target | paddr_t'(8 * urand(8)), rand64()));
+      for (int i = 0; i < NUM_WAYS - 1; i++) wait_load(ld(0, i % 3, make_addr(fresh_tag(), set, 0)));
+      wait_quiet();
+      since = cycle;
+      start = cycle + 4;
+      home_hold_wback = round;
+      void'(ld(0, 0, make_addr(fresh_tag(), set, 0), SIZE_D, 1'b0, start));
+      for (int p = 0; p < NUM_LD_PORTS; p++)
+        ids.push_back(ld(0, p, target | paddr_t'(8 * spread_word(p)), SIZE_D, 1'b0, start + d + p));
+      store_id = st(0, target | 56, rand64(), 8'h3c, start + d + 1);
+      if (round) begin
+        tick(d + 60);
+        home_hold_wback = 1'b0;
+      end
+      wait_quiet();
+      foreach (ids[i]) check_done(ids[i], what);
+      tb_check(st_log[store_id].status == STATUS_DONE, $sformatf("%s: store answered %s", what,
+                                                                 st_log[store_id].status.name()));
+      tb_check(reads_since(0, line_key(target), since) <= 1, $sformatf(
+               "%s: %0d reads of the victim", what, reads_since(0, line_key(target), since)));
+      if (saw_request(0, line_key(target), REQ_WRITE_BACK, since)) evicted++;
+      for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
+      wait_quiet();
+    end
+  end
+  figure("window_eviction_rounds_written_back", real'(evicted), "rounds of 56");
+  tb_check(evicted >= 28, $sformatf("the dirty line was written back in %0d rounds of 56", evicted));
+endtask
+
 task automatic run_window_test(string name);
   case (name)
     "window_same_line_misses": test_window_same_line_misses();
@@ -584,6 +644,7 @@ task automatic run_window_test(string name);
     "window_adopt_untracked": test_window_adopt_untracked();
     "reclaim_alloc_latency": test_reclaim_alloc_latency();
     "window_rfo_misses": test_window_rfo_misses();
+    "window_miss_meets_eviction": test_window_miss_meets_eviction();
     default: run_model_test(name);
   endcase
 endtask
