@@ -284,6 +284,18 @@ three load ports. ``<port>`` is a load port, 0 to 2.
    * - ``partial_store_bank_loss_rounds``
      - ``partial_store_bank_loss``
      - rounds in which the partial store on port 1 lost its bank
+   * - ``reclaim_sweep_header_first``, ``_last``,
+       ``reclaim_sweep_beat_first``, ``_last``
+     - ``window_reclaim_sweep``
+     - the earliest and latest demand S3 of the sweep, from the prefetch's
+       header or first beat. Each sweep must span its event.
+   * - ``wb_ack_sweep_first``, ``_last``
+     - ``window_wb_ack_release``
+     - the same from the WbAck to the load's S3
+   * - ``adopt_sweep_first``, ``_last``,
+       ``adopt_sweep_credits_held_first``, ``_last``
+     - ``window_adopt_untracked``
+     - the same from the untracked read's header to the load's S3
    * - ``window_eviction_rounds_written_back``
      - ``window_miss_meets_eviction``
      - rounds in which the swept line was the victim and was written back

@@ -247,6 +247,10 @@ endtask
 // beat. A beat in the cycle of the decision keeps the entry.
 task automatic test_window_reclaim_sweep();
   for (int phase = 0; phase < 2; phase++) begin
+    int nearest;
+    int farthest;
+    nearest  = 1 << 20;
+    farthest = -(1 << 20);
     for (int d = -6; d <= 6; d++) begin
       paddr_t rfo_lines[$];
       paddr_t demand;
@@ -305,9 +309,30 @@ task automatic test_window_reclaim_sweep();
                  "%s: %0d RFO reads", what, rfo_reads));
       else
         tb_check(rfo_reads == MSHR_ENTRIES, $sformatf("%s: %0d RFO reads", what, rfo_reads));
+      // Where the demand's S3 fell against the header or the first beat
+      begin
+        longint event_at;
+        int offset;
+        event_at = -1;
+        if (phase == 0) event_at = read_after(0, line_key(rfo_lines[0]), mark);
+        else
+          foreach (ack_log[i])
+            if (ack_log[i].line == line_key(rfo_lines[0]) && ack_log[i].beat0 >= mark) event_at = ack_log[i].beat0;
+        tb_check(event_at >= 0, $sformatf("%s: no %s for the first RFO", what, phase ? "beat" : "header"));
+        offset = int'(ld_log[id].accept + 3 - event_at);
+        if (event_at >= 0 && offset < nearest) nearest = offset;
+        if (event_at >= 0 && offset > farthest) farthest = offset;
+      end
       for (int i = 0; i < 3; i++) void'(ld(0, i, rfo_lines[i] | paddr_t'(8 * i)));
       wait_quiet();
     end
+    figure(phase ? "reclaim_sweep_beat_first" : "reclaim_sweep_header_first", real'(nearest),
+           "cycles from the event to the demand's S3");
+    figure(phase ? "reclaim_sweep_beat_last" : "reclaim_sweep_header_last", real'(farthest),
+           "cycles from the event to the demand's S3");
+    tb_check(nearest < 0 && farthest > 0, $sformatf(
+             "the %s sweep ran from %0d to %0d cycles, not across the event", phase ? "beat" : "header",
+             nearest, farthest));
   end
   home_credits = 16;
   home_credit_hold = 1'b0;
@@ -323,8 +348,12 @@ endtask
 // decision. The load is answered with the written-back data from a read that
 // leaves after the WbAck.
 task automatic test_window_wb_ack_release();
+  int nearest;
+  int farthest;
   home_lat_mode = 0;
   prefetcher_off();
+  nearest  = 1 << 20;
+  farthest = -(1 << 20);
   for (int d = -4; d <= 12; d++) begin
     paddr_t target;
     longint line;
@@ -371,7 +400,17 @@ task automatic test_window_wb_ack_release();
     if (reads.size() > 0 && acked_at >= 0)
       tb_check(reads[0].at > acked_at, $sformatf("%s: read in %0d, WbAck in %0d", what, reads[0].at,
                                                  acked_at));
+    if (acked_at >= 0) begin
+      int offset;
+      offset = int'(ld_log[id].accept + 3 - acked_at);
+      if (offset < nearest) nearest = offset;
+      if (offset > farthest) farthest = offset;
+    end
   end
+  figure("wb_ack_sweep_first", real'(nearest), "cycles from the WbAck to the load's S3");
+  figure("wb_ack_sweep_last", real'(farthest), "cycles from the WbAck to the load's S3");
+  tb_check(nearest < 0 && farthest > 0, $sformatf(
+           "the WbAck sweep ran from %0d to %0d cycles, not across the load's S3", nearest, farthest));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -384,6 +423,10 @@ endtask
 // round the header waits for a credit. One read per line.
 task automatic test_window_adopt_untracked();
   for (int round = 0; round < 2; round++) begin
+    int nearest;
+    int farthest;
+    nearest  = 1 << 20;
+    farthest = -(1 << 20);
     for (int d = -2; d <= 12; d++) begin
       paddr_t target;
       longint since;
@@ -416,7 +459,20 @@ task automatic test_window_adopt_untracked();
       if (d > 0)
         tb_check(saw_request(0, line_key(target), REQ_READ_UNIQUE, since), $sformatf(
                  "%s: the RFO sent no READ_UNIQUE", what));
+      if (read_after(0, line_key(target), since) >= 0) begin
+        int offset;
+        offset = int'(ld_log[ids[0]].accept + 3 - read_after(0, line_key(target), since));
+        if (offset < nearest) nearest = offset;
+        if (offset > farthest) farthest = offset;
+      end
     end
+    figure(round ? "adopt_sweep_credits_held_first" : "adopt_sweep_first", real'(nearest),
+           "cycles from the read header to the load's S3");
+    figure(round ? "adopt_sweep_credits_held_last" : "adopt_sweep_last", real'(farthest),
+           "cycles from the read header to the load's S3");
+    tb_check(nearest < 0 && farthest > 0, $sformatf(
+             "the adoption sweep ran from %0d to %0d cycles, not across the read header", nearest,
+             farthest));
   end
   home_credits = 16;
   home_credit_hold = 1'b0;
