@@ -32,6 +32,7 @@ package mdl_tb_pkg;
   int st_gap_pct;
   int st_resend_delay_max = 4;
   bit ld_reissue_retry = 1'b1;
+  bit st_drop_restart;  // the next first resend goes without restart, once
 
   int home_l2_lat = 15;
   int home_llc_lat = 60;

@@ -111,7 +111,8 @@ module mdl_tb_store_bfm
           shown[p].paddr = sb[idx].item.paddr;
           shown[p].data = sb[idx].item.data;
           shown[p].mask = sb[idx].item.mask;
-          shown[p].restart = restart_due;
+          shown[p].restart = restart_due && !st_drop_restart;
+          if (restart_due) st_drop_restart = 1'b0;
           shown_rfo[p] = 1'b0;
           shown_seq[p] = send_seq;
           present[p] = 1'b1;

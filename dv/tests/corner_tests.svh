@@ -714,8 +714,9 @@ endtask
 // Store: a store miss waits in the queue as the pending store miss, and the
 // younger stores behind it, to a line held in M, are answered RETRY. The flip
 // ends the pending store miss with ERROR and the store is not performed. The
-// younger stores are resent with restart, starting with the oldest, and are
-// performed in order.
+// cache is still in the retry state, so the oldest younger store resent
+// without restart is answered RETRY again. Resent with restart, the younger
+// stores are performed in order.
 task automatic test_rq_parity_error();
   home_lat_mode = 0;
   for (int round = 0; round < 4; round++) begin
@@ -777,6 +778,8 @@ task automatic test_rq_parity_error();
       targets.push_back(make_addr(fresh_tag(), urand(64), 0));
       refm.error_response(line_key(targets[0]), 0, cycle);
       arm_queue_injection(QUEUE_RETRY, 0, 1'b0);
+      // The younger stores are resent only after the pending store has ended
+      st_resend_delay_max = 100000;
       store_id = st(0, targets[0] | paddr_t'(8 * urand(8)), rand64(), (round % 4 == 1) ? 8'hff : 8'h3c);
       for (int i = 0; i < 3; i++) younger.push_back(st(0, hot | paddr_t'(8 * i), rand64(), 8'hff));
       wait_injected(0);
@@ -784,7 +787,16 @@ task automatic test_rq_parity_error();
       tb_check(!st_log.exists(store_id), $sformatf("%s: the store was answered while it waited", what));
       home_hold_line.delete(line_key(fillers[0]));
       wait_store(store_id);
+
+      // The cache stays in the retry state: the oldest resend without restart
+      // is answered RETRY, and again with restart it is performed
+      st_resend_delay_max = 4;
+      st_drop_restart = 1'b1;
+      g_cache[0].u_store.resend_at = cycle;
       foreach (younger[i]) wait_store(younger[i]);
+      tb_check(st_log[younger[0]].attempts == 3, $sformatf(
+               "%s: the oldest younger store took %0d attempts, expected RETRY while the pending store waited, RETRY without restart, DONE with it",
+               what, st_log[younger[0]].attempts));
       home_hold_line.delete();
       wait_quiet();
       refm.error_acked(line_key(targets[0]), 0, cycle);
