@@ -906,10 +906,11 @@ endtask
 // In standard mode every entry holds a load miss with its Data held, and a
 // load to a new line waits in the retry queue for an entry. The injection is
 // armed at a swept offset from the release of the first miss's Data, so the
-// flip lands on that entry just before, as or after it is freed and taken by
-// the waiting load. Whichever entry fails, its loads alone are answered ERROR,
-// and the one MSHR record names the line whose loads those were, never the line
-// of the load that took the entry after it.
+// flip lands on that entry before its Data, or, once they arrive, on the next
+// entry or on the entry after the waiting load has taken it. Whichever entry
+// fails, its loads alone are answered ERROR, and the one MSHR record names the
+// line whose loads those were, never the line of a load that took the entry
+// after it.
 task automatic test_mshr_parity_reuse();
   home_lat_mode = 0;
   for (int round = 0; round < 28; round++) begin
@@ -954,9 +955,8 @@ task automatic test_mshr_parity_reuse();
     foreach (fillers[i]) refm.error_acked(line_key(fillers[i]), 0, cycle);
     refm.error_acked(line_key(waiting), 0, cycle);
 
-    // Loads answered ERROR belong to the failed entry's line, and the record
-    // names that line. An entry that fails after its Data response has arrived
-    // may still answer its loads from the fill, so no load need fail.
+    // The injection takes only an entry whose Data has not begun to arrive, so
+    // the loads of exactly one line are answered ERROR, and the record names it
     failed = 0;
     failed_line = -1;
     foreach (ld_log[i]) begin
@@ -964,11 +964,10 @@ task automatic test_mshr_parity_reuse();
       if (line_key(ld_log[i].paddr) != failed_line) failed++;
       failed_line = line_key(ld_log[i].paddr);
     end
-    tb_check(failed <= 1, $sformatf("%s: loads of %0d lines answered ERROR, expected one line at most",
-                                    what, failed));
+    tb_check(failed == 1, $sformatf("%s: loads of %0d lines answered ERROR, expected one line", what,
+                                    failed));
     tb_check(ld_log.exists(waiting_id), $sformatf("%s: the waiting load was never answered", what));
     expect_record(1 << CLASS_MSHR_PARITY, 1 << UNIT_MSHR, failed_line, 0, 0, 1'b0, -1, 1'b0,
-                  failed_line < 0 ? "the failed entry, whose loads were all answered DONE" :
                   $sformatf("the failed entry, with the line %h of its loads answered ERROR",
                             failed_line));
     check_error_records(0, what, got);
