@@ -373,9 +373,11 @@ task automatic test_reset_with_misses_in_flight();
     int store_id;
     logic [APB_DATA_W-1:0] block_id;
     bit apb_done;
+    int untracked_before;
     string what;
     what = $sformatf("reset round %0d", round);
     prefetcher_off();
+    read_counter(0, CNT_UNTRACKED, untracked_before);
     since = cycle;
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
       demands.push_back(make_addr(fresh_tag(), urand(64), 0));
@@ -391,6 +393,13 @@ task automatic test_reset_with_misses_in_flight();
     end
     for (int t = 0; t < 400 && count_requests(0, REQ_READ_UNIQUE, since) < RESET_UNTRACKED; t++)
       tick();
+    begin
+      int untracked;
+      read_counter(0, CNT_UNTRACKED, untracked);
+      tb_check(untracked - untracked_before == RESET_UNTRACKED, $sformatf(
+               "%s: CNT_UNTRACKED counted %0d untracked reads, expected %0d", what,
+               untracked - untracked_before, RESET_UNTRACKED));
+    end
 
     // Let a few fills go just ahead of reset
     for (int i = 0; i < round; i++) begin
