@@ -638,7 +638,7 @@ model checks that no line and no ID has two requests outstanding.
    * - A miss to the line of the prefetch entry reclaimed in the cycle before
      - ``window_miss_after_reclaim``
    * - A miss meeting the retirement of its line's entry and, with the
-       CompAck held, of its ID
+       CompAck held, of its ID, for a load miss and an untracked RFO
      - ``window_miss_meets_retire``
    * - A reclaim in each cycle around the prefetch's header leaving and
        around its first beat

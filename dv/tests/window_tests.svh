@@ -198,30 +198,34 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Loads of a line come at swept offsets across the arrival of its fill, the
-// retirement of its entry and the CompAck that frees its ID. In every other
-// round the request channel is held for a while after the fill, so the ID stays
-// in use after the entry has retired. The line is installed, so it is read once.
+// retirement of its entry and the CompAck that frees its ID. The read is a load
+// miss's or, in the last two rounds, an untracked RFO's. In every other round
+// the request channel is held for a while after the fill, so the ID stays in
+// use after the entry has retired. The line is installed, so it is read once.
 task automatic test_window_miss_meets_retire();
   int arrival;
   home_lat_mode = 0;
   prefetcher_off();
   calibrate_fill(arrival);
-  for (int round = 0; round < 2; round++) begin
+  for (int round = 0; round < 4; round++) begin
+    apb_write(0, REG_WATERMARK, round < 2 ? 32'((MSHR_ENTRIES * 7) / 10) : 32'h0);
     for (int d = arrival - 4; d <= arrival + 20; d++) begin
       paddr_t target;
       longint since;
       longint at;
       int ids[$];
       string what;
-      what = $sformatf("loads %0d cycles after the miss%s", d, round ? ", CompAck held" : "");
+      what = $sformatf("loads %0d cycles after the %s%s", d, round < 2 ? "miss" : "untracked RFO",
+                       round % 2 ? ", CompAck held" : "");
       target = make_addr(fresh_tag(), urand(64), 0);
       since = cycle;
       at = cycle + 3;
-      ids.push_back(ld(0, 0, target, SIZE_D, 1'b0, at));
+      if (round < 2) ids.push_back(ld(0, 0, target, SIZE_D, 1'b0, at));
+      else void'(rfo(0, target, at));
       ids.push_back(ld(0, 1, target | paddr_t'(8 * urand(8)), SIZE_D, 1'b0, at + d));
       ids.push_back(ld(0, 2, target | paddr_t'(8 * urand(8)), SIZE_D, 1'b0, at + d + 1));
       ids.push_back(ld(0, 0, target | paddr_t'(8 * urand(8)), SIZE_D, 1'b0, at + d + 3));
-      if (round) begin
+      if (round % 2) begin
         while (cycle < at + arrival) tick();
         home_req_bp_pct = 100;
         tick(12);
