@@ -990,6 +990,54 @@ task automatic test_mshr_parity_reuse();
     end
     apb_write(0, REG_MODE, 32'(MODE_RECLAIM));
   end
+  // Every entry holds a sent RFO, and a demand to a new line reclaims the lowest
+  // entry at a swept offset from the injection, so the flip may land on the
+  // entry just before the demand is written into it. If the record names the
+  // demand's line, the demand is answered ERROR, and otherwise DONE.
+  for (int round = 0; round < 14; round++) begin
+    paddr_t rfo_lines[$];
+    paddr_t demand;
+    longint mark;
+    int gap;
+    int id;
+    int reclaims;
+    bit named;
+    string what;
+    err_record_t got[$];
+    gap = round - 7;
+    what = $sformatf("MSHR parity under a reclaim, demand %0d cycles after the injection", gap);
+    fresh_error_case();
+    apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+    hold_rfos(MSHR_ENTRIES, rfo_lines);
+    tick(2 * MSHR_ENTRIES + 20);
+    demand = make_addr(fresh_tag(), urand(64), 0);
+    refm.error_response(line_key(demand), 0, cycle);
+    mark = cycle + 12;
+    id = ld(0, 0, demand | 8, SIZE_D, 1'b0, mark + gap);
+    while (cycle < mark - 3) tick();
+    arm_queue_injection(QUEUE_MSHR, 0, 1'b0);
+    wait_injected(0);
+    tick(30);
+    home_hold_line.delete();
+    wait_quiet();
+    refm.error_acked(line_key(demand), 0, cycle);
+    read_counter(0, CNT_RECLAIM, reclaims);
+    tb_check(reclaims == 1, $sformatf("%s: %0d reclaims", what, reclaims));
+    expect_record(1 << CLASS_MSHR_PARITY, 1 << UNIT_MSHR, -1, 0, 0, 1'b0, -1, 1'b0, "the failed entry");
+    check_error_records(0, what, got);
+    named = 1'b0;
+    foreach (got[g]) begin
+      bit known;
+      if (got[g].cls != CLASS_MSHR_PARITY) continue;
+      named = longint'(got[g].addr[PA_W-1:LINE_OFF_W]) == line_key(demand);
+      known = named;
+      foreach (rfo_lines[i]) if (longint'(got[g].addr[PA_W-1:LINE_OFF_W]) == line_key(rfo_lines[i])) known = 1'b1;
+      tb_check(known, $sformatf("%s: record %s names no line of an entry", what, show_record(got[g])));
+    end
+    tb_check(ld_log.exists(id) && ld_log[id].status == (named ? STATUS_ERROR : STATUS_DONE), $sformatf(
+             "%s: the demand answered %s, and the record %s its line", what,
+             ld_log.exists(id) ? ld_log[id].status.name() : "nothing", named ? "names" : "does not name"));
+  end
 endtask
 
 task automatic run_corner_test(string name);
