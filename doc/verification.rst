@@ -155,7 +155,7 @@ known-issues list (``dv/known_issues.list``) with its reason.
    * - Injection campaign: no silent corruption, no hang,
        records equal the model's
      - checkers above, error records
-     - ``injection_campaign``, ``injection_campaign_queues`` (known issue),
+     - ``injection_campaign``, ``injection_campaign_queues``,
        ``random_errors``, ``two_cache_errors``
      - test
    * - Single writer and no deadlock for two caches,
@@ -525,19 +525,17 @@ Errors
      - error unit testbench, ``injection_campaign``, ``lost_way``; planned:
        ``tag_parity_clean``
    * - Repair of a set ahead of a stream of fills to it
-     - ``repair_under_fill_stream`` (known issue)
+     - ``repair_under_fill_stream``
    * - MSHR entry parity: loads and store answered ERROR, nothing installed,
        the record keeps the failing entry's line when the entry is freed and
        used again
-     - ``injection_campaign_queues``, ``mshr_parity_reuse`` (both known
-       issues)
+     - ``injection_campaign_queues``, ``mshr_parity_reuse`` (known issue)
    * - Retry-queue entry parity: a load answered ERROR without a read, a
        pending store ended with ERROR under the store-port retry rules
-     - ``injection_campaign_queues``, ``rq_parity_error`` (both known
-       issues)
+     - ``injection_campaign_queues``, ``rq_parity_error``
    * - Flips in fill-buffer and write-back-buffer words: corrected or
        poisoned on the way, the installed word read as an array error
-     - ``injection_campaign_queues`` (known issue)
+     - ``injection_campaign_queues``
    * - Scrub of corrected words
      - ``ecc_partial_store_correctable``; planned: ``scrub_after_correct``
    * - Error records, error counters, overflow and interrupt causes match the
