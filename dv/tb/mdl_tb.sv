@@ -421,6 +421,8 @@ module mdl_tb
   `include "model_tests.svh"
   `include "error_tests.svh"
   `include "stream_tests.svh"
+  `include "corner_tests.svh"
+  `include "window_tests.svh"
   `include "amo_tests.svh"
 
   // ---------------------------------------------------------------------------

@@ -1158,6 +1158,6 @@ task automatic run_amo_test(string name);
     "amo_errors": test_amo_errors();
     "cbo_races": test_cbo_races();
     "ordered_retry": test_ordered_retry();
-    default: run_model_test(name);
+    default: run_corner_test(name);
   endcase
 endtask
