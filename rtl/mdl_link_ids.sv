@@ -494,8 +494,8 @@ module mdl_link_ids
   always_comb begin
     for (int id = 0; id < READ_IDS; id++) begin
       hold_match[id] = ((state_q[id] == ID_SENT) || (state_q[id] == ID_DATA) ||
-                        (state_q[id] == ID_ACKQ)) && table_q[id].read &&
-          (table_q[id].line == hold_line_i);
+                        (state_q[id] == ID_ACKQ)) && table_now[id].read &&
+          (table_now[id].line == hold_line_i);
     end
   end
 
