@@ -44,6 +44,13 @@ module mdl_tb_load_bfm
       if (!rst_n) begin
         tlb_resp[p] <= '0;
       end else begin
+        // One request for each core load taken, in that cycle, and no other
+        if (tlb_req_valid[p] !== (ld_req_valid[p] && (ld_req_ready[p] === 1'b1)))
+          tb_error($sformatf("cache %0d tlb_req_valid[%0d] is %b with load taken %b", CACHE, p,
+                             tlb_req_valid[p], ld_req_valid[p] && (ld_req_ready[p] === 1'b1)));
+        else if (tlb_req_valid[p] && (tlb_req[p].vpn !== ld_req[p].vaddr[VA_W-1:PAGE_OFF_W]))
+          tb_error($sformatf("cache %0d tlb_req[%0d].vpn %h, load taken at page %h", CACHE, p,
+                             tlb_req[p].vpn, ld_req[p].vaddr[VA_W-1:PAGE_OFF_W]));
         entry = tlb_lookup(CACHE, tlb_req[p].vpn);
         tlb_resp[p].hit   <= entry.hit;
         tlb_resp[p].fault <= entry.fault;
