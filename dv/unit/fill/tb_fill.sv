@@ -483,6 +483,8 @@ module tb_fill #(
   int unsigned late_responses;
   int unsigned id_releases;
   int unsigned cmos_done;
+  int unsigned cmos_retired;
+  int unsigned min_cmos_retired;
   int unsigned clean_wbs;
   int unsigned bad_entries;
   int unsigned bad_fills;
@@ -1348,6 +1350,7 @@ module tb_fill #(
       if (!cmo_busy || !cmo_sent) fail("CmoAck without a CMO");
       else if (cmo_ack.error != (retired[cmo_id] || home_id_answer_err[cmo_id]))
         fail("CmoAck error");
+      else if (retired[cmo_id]) cmos_retired++;
       cmo_busy = 1'b0;
       cmo_sent = 1'b0;
       cmos_done++;
@@ -1671,6 +1674,9 @@ module tb_fill #(
     void'($value$plusargs("txn=%d", num_txn));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("rate_cmo=%d", rate_cmo));
+    void'($value$plusargs("rate_retire=%d", rate_retire));
+    void'($value$plusargs("min_cmos_retired=%d", min_cmos_retired));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     for (int index = 0; index < LINE_POOL; index++) begin
@@ -1725,6 +1731,9 @@ module tb_fill #(
     if (free_ids != (ID_W + 1)'(WB_ID_BASE))
       fail($sformatf("%0d read IDs free at the end", free_ids));
     if (untracked_cnt != '0) fail("untracked IDs left at the end");
+    if (cmos_retired < min_cmos_retired)
+      fail($sformatf("%0d CMOs answered by a retirement, %0d wanted", cmos_retired,
+                     min_cmos_retired));
     for (int slot = 0; slot < FB_ENTRIES; slot++) begin
       if (fill_busy[slot].valid) fail($sformatf("slot %0d busy at the end", slot));
     end
@@ -1741,6 +1750,7 @@ module tb_fill #(
              resets);
     $display("retirements %0d, late responses %0d, releases %0d, CMOs %0d, WRITE_CLEANs %0d",
              retirements, late_responses, id_releases, cmos_done, clean_wbs);
+    $display("CMOs answered by a retirement %0d", cmos_retired);
     $display(
         "bad entries %0d, their fills %0d, parity replays %0d, lost-way fills %0d, reclaims %0d",
         bad_entries, bad_fills, parity_replays, lost_fills, reclaims);
