@@ -29,7 +29,7 @@ PARAMS_sets2   := NUM_SETS=2
 check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \
   { echo "FAILED   $(1), see $(BUILD)/log/$(1).log"; tail -n 20 $(BUILD)/log/$(1).log; exit 1; }
 
-.PHONY: all lint test elab coverage model synth mutants pnr clean
+.PHONY: all lint test elab coverage model synth mutants mutant-proofs pnr clean
 
 all: lint test elab
 
@@ -64,6 +64,10 @@ mutants: SIM_TIMEOUT := 300
 mutants:
 	@$(PYTHON) scripts/run_mutants.py --table $(MUTANTS) --out $(BUILD)/mutants \
 	  --jobs $(JOBS) $(if $(MUTANTS_ALL),--all)
+
+# Equivalence proofs of the rows marked equivalent
+mutant-proofs:
+	@$(PYTHON) scripts/prove_mutants.py --table $(MUTANTS) --out $(BUILD)/mutant_proofs
 
 # Line, branch and cover-point coverage of the test list in Verilator
 coverage:
