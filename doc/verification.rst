@@ -68,6 +68,9 @@ Make targets
    * - ``make mutants``
      - the 30 one-line RTL faults of ``dv/mutants.tsv``
      - yes, per landed unit
+   * - ``make mutant-proofs``
+     - Yosys equivalence proofs of the mutant rows marked equivalent
+     - no
    * - ``make model``
      - the two Murphi models in ``dv/model``
      - no
@@ -775,6 +778,41 @@ release order of loads. Each model has been run on copies with the weaker
 timing of each finding, and each such copy fails, which shows that the checks
 can fail.
 
+Mutants
+=======
+
+Every row of ``dv/mutants.tsv`` is applied to a copy of ``rtl/`` and run
+against the test that it names. A row whose fault cannot change anything at
+the ports is proved equivalent instead, and the reason stands in its status.
+``make mutant-proofs`` gives the proof for each such row. It reads the
+mutated module and the unchanged one, flattens both, matches registers by
+name and proves every port and register equal by induction. The mutated
+signal itself is left out of the matching when it is internal, because it
+differs by design. The SECDED coders are black boxes whose inputs are
+compared, since the front end does not take ``$onehot``.
+
+Two of the rows that survived their first tests are now caught by checks
+added for them:
+
+- A TLB request outside a core load (load lane) is caught by the load
+  testbench's TLB model, which checks in ``hit_latency`` and every other
+  top-level test that ``tlb_req_valid_o`` is asserted exactly in the cycle a
+  core load is taken, with that load's page. This is stricter than the
+  interface specification, which still allows a replayed load to ask again.
+  The design makes no such request.
+- A write-back or CMO ID marked as a read in the link's ID table changes only
+  the made-up answer of a retirement. Write-back IDs are never timed by the
+  watchdog, but a retired CMO is then answered as a Data error instead of a
+  CmoAck, which lands on MSHR entry 0. The fill unit row
+  ``unit_fill_cmo_retire`` runs with many CMOs and retirements and requires
+  at least 20 CMOs answered by a retirement. At the top level the CMO input of
+  the link is not yet connected.
+
+Two rows are proved equivalent: the cleared tag write of the maintenance lane,
+whose every field is assigned again below it, and the lost flag of the store
+lane's tag compare, which stays clear because a lost way never hits, and
+which the lane never reads.
+
 What was run
 ============
 
@@ -815,3 +853,12 @@ Some prefetcher checks are bounds rather than exact values, for these reasons:
   specification does not give, the first value is bounded within two cycles.
   After the release only bounds are checked, because the retry queue's
   wake-ups are left to the design.
+
+The four mutant rows of the load lane, the maintenance lane, the store lane's
+tag compare and the link were run with ``make mutants`` on a copy of the table
+holding only them. The two with new checks are killed, and ``make
+mutant-proofs`` proves the two equivalent rows. The proof was also run on a
+copy of a row that is not equivalent (the store lane's inverted S2 retry), and
+it fails there, which shows that it can fail. Two store lane rows (the granted
+bank read of a partial store and the check for a line being installed) still
+survive and are not run in CI.

@@ -88,7 +88,7 @@ their row, on the design as committed.
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | -807 ps (known issue) | `make synth` |
 | Cells and area, full size | | 510,435 cells, 96,521 um2 | `make synth` |
-| Mutants killed | 30, at most 2 waived | 24 killed, 6 survive (known issue) | `make mutants` |
+| Mutants killed | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 survive (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`formal/`, `make -C formal`),
 the Murphi models (`make model`) and the layout (`make pnr`) are outside CI.
@@ -114,7 +114,7 @@ The other targets are `make lint` (Verilator and slang on each shipped
 parameter set, with the waivers in `lint/`), `make elab` (synthesis reads the
 whole design and refuses latches, combinational loops and undriven or
 multiply driven nets), `make synth` (full-size synthesis with reports in
-`build/synth`), `make mutants`, `make coverage`, `make pnr` (synthesis, place
+`build/synth`), `make mutants`, `make mutant-proofs`, `make coverage`, `make pnr` (synthesis, place
 and route and an equivalence proof of the routed netlist, at the top
 parameters given in `PNR_PARAMS`), `make model` (the Murphi models, which need
 the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
@@ -145,9 +145,15 @@ it.
   logs no error record, and a correctable word that an LR reads is not
   scrubbed. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a read of
   its line waits at the link and holds back the reads queued behind it.
-- Six of the 30 mutants of `dv/mutants.tsv` survive their tests and are not run in CI:
-  each row gives what the fault changes. None has a new test or an
-  equivalence proof yet.
+- Two of the 30 mutants of `dv/mutants.tsv` survive their tests and are not
+  run in CI, both in the store lane: every partial-store read granted, and a
+  wrong answer from the check for a line being installed. Each row gives what
+  the fault changes. Two other rows are proved equivalent (`make
+  mutant-proofs`), and two are caught by checks added for them.
+- The testbench's TLB model accepts a TLB request only in the cycle a core
+  load is taken. The interface specification still allows a replayed load to
+  ask again, which the design never does, so the check is stricter than the
+  specification.
 - `make coverage` (outside CI) measured 99.3% of lines and 98.3% of branches
   over `rtl/`, with the exclusions and their reasons in
   `dv/coverage_exclusions.txt`, but it fails: none of the 40 cover points of
@@ -168,6 +174,9 @@ it.
 test named in its row. A joined row that the test does not catch fails `make
 mutants`. The rows were drawn by `scripts/draw_mutants.py`, and later draws
 only add rows.
+A row that is marked equivalent is not run but proved, by `make
+mutant-proofs` (Yosys, `scripts/prove_mutants.py`), which shows every port and
+register of the mutated module equal to the unchanged one.
 
 ## Tools
 
