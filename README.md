@@ -114,8 +114,8 @@ The other targets are `make lint` (Verilator and slang on each shipped
 parameter set, with the waivers in `lint/`), `make elab` (synthesis reads the
 whole design and refuses latches, combinational loops and undriven or
 multiply driven nets), `make synth` (full-size synthesis with reports in
-`build/synth`), `make mutants`, `make mutant-proofs`, `make coverage`, `make pnr` (synthesis, place
-and route and an equivalence proof of the routed netlist, at the top
+`build/synth`), `make mutants`, `make mutant-proofs`, `make coverage`, `make
+pnr` (synthesis, place and route and an equivalence proof of the routed netlist, at the top
 parameters given in `PNR_PARAMS`), `make model` (the Murphi models, which need
 the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
 lint, test, elab and the mutants that have joined.
