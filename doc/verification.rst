@@ -324,7 +324,8 @@ Load path
      - ``hit_bandwidth``, ``bank_conflict``
    * - Correctable word answered corrected in t+6, next lane op replays
      - ``ecc_load_correctable``
-   * - TLB request in the acceptance cycle, answer next cycle, TLB_MISS and
+   * - TLB request in the acceptance cycle and in no other (the TLB model
+       checks it in every top-level test), answer next cycle, TLB_MISS and
        TLB_FAULT (fault first), remapped pages
      - ``tlb_miss_fault``, ``random_tlb``
    * - Secondary misses merge (up to eight), the ninth waits
@@ -604,6 +605,8 @@ Errors
      - error unit testbench, ``injection_campaign``
    * - Watchdog retires a missing response (not built)
      - ``watchdog_missing_response`` (known issue)
+   * - A retired CMO is answered CmoAck with error
+     - ``unit_fill_cmo_retire``
    * - Prefetcher: training, degree three within the page, useful and late
        counts, PF_CTRL
      - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``,
