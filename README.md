@@ -173,10 +173,9 @@ it.
 `rtl/` under `build/mutants` and never to the design, each run against the
 test named in its row. A joined row that the test does not catch fails `make
 mutants`. The rows were drawn by `scripts/draw_mutants.py`, and later draws
-only add rows.
-A row that is marked equivalent is not run but proved, by `make
-mutant-proofs` (Yosys, `scripts/prove_mutants.py`), which shows every port and
-register of the mutated module equal to the unchanged one.
+only add rows. A row that is marked equivalent is not run but proved by `make
+mutant-proofs` (Yosys, `scripts/prove_mutants.py`), which shows that the
+mutated module's ports and registers equal those of the unchanged one.
 
 ## Tools
 
