@@ -9,7 +9,8 @@ from pathlib import Path
 
 from run_mutants import read_table
 
-# Slang's front end takes no $onehot, so the SECDED coders stay black boxes with their inputs compared
+# The slang front end takes no $onehot, so the SECDED coders stay black boxes, whose
+# inputs are compared
 BLACKBOX = "--blackboxed-module mdl_secded_dec --blackboxed-module mdl_secded_enc"
 
 # The changed module against the unchanged one, flattened, with its registers matched by name.
