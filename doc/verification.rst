@@ -808,8 +808,9 @@ added for them:
   watchdog, but a retired CMO is then answered as a Data error instead of a
   CmoAck, which lands on MSHR entry 0. The fill unit row
   ``unit_fill_cmo_retire`` runs with many CMOs and retirements and requires
-  at least 20 CMOs answered by a retirement. At the top level the CMO input of
-  the link is not yet connected.
+  at least 20 CMOs answered by a retirement. No top-level test has a CMO
+  retired yet, because the atomics' reference model expects every CBO answer
+  after a CmoAck seen at the port.
 
 Two rows are proved equivalent: the cleared tag write of the maintenance lane,
 whose every field is assigned again below it, and the lost flag of the store
