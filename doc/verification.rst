@@ -68,6 +68,9 @@ Make targets
    * - ``make mutants``
      - the 30 one-line RTL faults of ``dv/mutants.tsv``
      - yes, per landed unit
+   * - ``make mutant-proofs``
+     - Yosys equivalence proofs of the mutant rows marked equivalent
+     - no
    * - ``make model``
      - the two Murphi models in ``dv/model``
      - no
@@ -362,7 +365,8 @@ Load path
      - ``hit_bandwidth``, ``bank_conflict``
    * - Correctable word answered corrected in t+6, next lane op replays
      - ``ecc_load_correctable``
-   * - TLB request in the acceptance cycle, answer next cycle, TLB_MISS and
+   * - TLB request in the acceptance cycle and in no other (the TLB model
+       checks it in every top-level test), answer next cycle, TLB_MISS and
        TLB_FAULT (fault first), remapped pages
      - ``tlb_miss_fault``, ``random_tlb``
    * - Secondary misses merge (up to eight), the ninth waits
@@ -662,6 +666,8 @@ Errors
      - error unit testbench, ``injection_campaign``
    * - Watchdog retires a missing response (not built)
      - ``watchdog_missing_response`` (known issue)
+   * - A retired CMO is answered CmoAck with error
+     - ``unit_fill_cmo_retire``
    * - Prefetcher: training, degree three within the page, useful and late
        counts, PF_CTRL
      - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``,
@@ -887,6 +893,42 @@ release order of loads. Each model has been run on copies with the weaker
 timing of each finding, and each such copy fails, which shows that the checks
 can fail.
 
+Mutants
+=======
+
+Every row of ``dv/mutants.tsv`` is applied to a copy of ``rtl/`` and run
+against the test that it names. A row whose fault cannot change anything at
+the ports is proved equivalent instead, and the reason stands in its status.
+``make mutant-proofs`` gives the proof for each such row. It reads the
+mutated module and the unchanged one, flattens both, matches registers by
+name and proves every port and register equal by induction. The mutated
+signal itself is left out of the matching when it is internal, because it
+differs by design. The SECDED coders are black boxes whose inputs are
+compared, since the front end does not take ``$onehot``.
+
+Two of the rows that survived their first tests are now caught by checks
+added for them:
+
+- A TLB request outside a core load (load lane) is caught by the load
+  testbench's TLB model, which checks in ``hit_latency`` and every other
+  top-level test that ``tlb_req_valid_o`` is asserted exactly in the cycle a
+  core load is taken, with that load's page. This is stricter than the
+  interface specification, which still allows a replayed load to ask again.
+  The design makes no such request.
+- A write-back or CMO ID marked as a read in the link's ID table changes only
+  the made-up answer of a retirement. Write-back IDs are never timed by the
+  watchdog, but a retired CMO is then answered as a Data error instead of a
+  CmoAck, which lands on MSHR entry 0. The fill unit row
+  ``unit_fill_cmo_retire`` runs with many CMOs and retirements and requires
+  at least 20 CMOs answered by a retirement. No top-level test has a CMO
+  retired yet, because the atomics' reference model expects every CBO answer
+  after a CmoAck seen at the port.
+
+Two rows are proved equivalent: the cleared tag write of the maintenance lane,
+whose every field is assigned again below it, and the lost flag of the store
+lane's tag compare, which stays clear because a lost way never hits, and
+which the lane never reads.
+
 What was run
 ============
 
@@ -927,3 +969,12 @@ Some prefetcher checks are bounds rather than exact values, for these reasons:
   specification does not give, the first value is bounded within two cycles.
   After the release only bounds are checked, because the retry queue's
   wake-ups are left to the design.
+
+The four mutant rows of the load lane, the maintenance lane, the store lane's
+tag compare and the link were run with ``make mutants`` on a copy of the table
+holding only them. The two with new checks are killed, and ``make
+mutant-proofs`` proves the two equivalent rows. The proof was also run on a
+copy of a row that is not equivalent (the store lane's inverted S2 retry), and
+it fails there, which shows that it can fail. Two store lane rows (the granted
+bank read of a partial store and the check for a line being installed) still
+survive and are not run in CI.
