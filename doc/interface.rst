@@ -92,9 +92,10 @@ unique, but a testbench will want them unique per port among loads in flight.
 The TLB port
 ------------
 
-The cache asserts ``tlb_req_valid_o[p]`` with the page number in every cycle in
-which lane *p* needs a translation. This is the cycle a load is accepted, and a
-replayed load may ask again. The TLB answers every request in the next cycle on
+The cache asserts ``tlb_req_valid_o[p]``, with the load's page number, exactly
+in the cycle a core load is accepted on port *p*, and in no other cycle.
+Replayed loads, fill returns and prefetches carry their physical address and
+never ask. The TLB answers every request in the next cycle on
 ``tlb_resp_i[p]``, with no valid and no back-pressure, so the testbench TLB
 answers from a register of the request. The physical address is
 ``{ppn, vaddr[11:0]}``. When ``fault`` is set the load is answered TLB_FAULT.

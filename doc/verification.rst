@@ -912,9 +912,8 @@ added for them:
 - A TLB request outside a core load (load lane) is caught by the load
   testbench's TLB model, which checks in ``hit_latency`` and every other
   top-level test that ``tlb_req_valid_o`` is asserted exactly in the cycle a
-  core load is taken, with that load's page. This is stricter than the
-  interface specification, which still allows a replayed load to ask again.
-  The design makes no such request.
+  core load is taken, with that load's page, as the interface specification
+  requires (The TLB port).
 - A write-back or CMO ID marked as a read in the link's ID table changes only
   the made-up answer of a retirement. Write-back IDs are never timed by the
   watchdog, but a retired CMO is then answered as a Data error instead of a

@@ -152,10 +152,6 @@ it.
   wrong answer from the check for a line being installed. Each row gives what
   the fault changes. Two other rows are proved equivalent (`make
   mutant-proofs`), and two are caught by checks added for them.
-- The testbench's TLB model accepts a TLB request only in the cycle a core
-  load is taken. The interface specification still allows a replayed load to
-  ask again, which the design never does, so the check is stricter than the
-  specification.
 - `make coverage` (outside CI) measured 99.3% of lines and 98.3% of branches
   over `rtl/`, with the exclusions and their reasons in
   `dv/coverage_exclusions.txt`, but it fails: none of the 40 cover points of
