@@ -403,6 +403,8 @@ module tb_fill;
   owner_e   ref_owner     [   NUM_IDS];
   owner_e   ref_owner_next[   NUM_IDS];
   int       ref_owner_from[   NUM_IDS];
+  owner_e   ref_shown     [   NUM_IDS];
+  int       ref_shown_from[   NUM_IDS];
   line_t    ref_line      [   NUM_IDS];
   bit       ref_unique    [   NUM_IDS];
   int       ref_gone      [   NUM_IDS];
@@ -533,9 +535,13 @@ module tb_fill;
     return 0;
   endfunction
 
-  // Owner of an ID in the reference table as the link shows it in a step
+  // Owner of an ID in the reference table as the link shows it in a step. The count looks
+  // one step further back than the searches, so an ID adopted two steps after its reclaim
+  // still needs its owner from before the reclaim, and that owner is kept apart.
   function automatic owner_e ref_owner_at(int id, int step);
-    return (step >= ref_owner_from[id]) ? ref_owner_next[id] : ref_owner[id];
+    if (step >= ref_owner_from[id]) return ref_owner_next[id];
+    if (step >= ref_shown_from[id]) return ref_shown[id];
+    return ref_owner[id];
   endfunction
 
   function automatic bit off_entry(owner_e owner);
@@ -1030,6 +1036,7 @@ module tb_fill;
       ref_alloc[req_sent.id]      = cycle;
       ref_owner[req_sent.id]      = mshr_req.owner;
       ref_owner_from[req_sent.id] = NEVER;
+      ref_shown_from[req_sent.id] = NEVER;
       ref_line[req_sent.id]       = mshr_req.line;
       ref_unique[req_sent.id]     = mshr_req.op == REQ_READ_UNIQUE;
       ref_gone[req_sent.id]       = NEVER;
@@ -1281,9 +1288,16 @@ module tb_fill;
 
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         if (updates[port].valid) begin
-          ref_owner[updates[port].id]      = ref_owner_at(int'(updates[port].id), cycle);
-          ref_owner_next[updates[port].id] = updates[port].owner;
-          ref_owner_from[updates[port].id] = cycle + 2;
+          int id = int'(updates[port].id);
+          // The table holds three owners, which is enough only while the searches already
+          // show an ID's previous change when the next one comes
+          if ((ref_owner_from[id] != NEVER) && (ref_owner_from[id] > cycle))
+            fail($sformatf("owner of ID %0d changed again before the searches showed it", id));
+          ref_owner[id]      = ref_owner_at(id, cycle - 1);
+          ref_shown[id]      = ref_owner_at(id, cycle);
+          ref_shown_from[id] = cycle;
+          ref_owner_next[id] = updates[port].owner;
+          ref_owner_from[id] = cycle + 2;
         end
       end
       id_update <= updates;
