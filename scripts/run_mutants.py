@@ -99,7 +99,8 @@ def main():
     for index, row in enumerate(rows, 1):
         place = f"m{index:02d} {row['file']}:{row['line']} ({row['test']})"
         if index in reasons:
-            print(f"waived   {place}: {reasons[index]}")
+            kind = reasons[index].split(":", 1)[0]
+            print(f"{kind:<8} {place}: {reasons[index].split(':', 1)[-1].strip()}")
             result = reasons[index]
         elif index in results:
             result = results[index]
