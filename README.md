@@ -56,14 +56,18 @@ The register header is `include/mdl_l1d_regs.h`.
 - MESI coherence with SnpShared and SnpUnique, snoops served from the
   write-back buffer, and a line-release port for every invalidation,
   eviction, downgrade and uninstalled fill.
-- IP-stride prefetcher (1,024 entries, degree 3) with a 16-entry prefetch
-  queue (8 to 16) and a 16-entry prefetch history table for useful and late
-  counts.
+- IP-stride prefetcher (1,024 entries, degree 3) that runs a programmable
+  distance ahead of the stream, trained by every accepted load through a
+  training queue, with a 16-entry prefetch queue (8 to 16), forced issue slots
+  that rotate across the load ports, and a 16-entry prefetch history table for
+  useful and late counts.
 - SECDED per 64-bit word with correction at one extra cycle and scrub, clean
   lines refetched on an uncorrectable error, poison carried on write-back and
   snoop data and on fills, tag and state parity with repair and lost ways,
   MSHR and retry-queue parity, error responses, a per-ID watchdog with
-  quarantine, error records, counters, interrupt causes and error injection.
+  quarantine, error records, counters, interrupt causes and error injection
+  into the data banks, tags, states, MSHR and retry-queue entries and the
+  words of the fill and write-back buffers.
 - RV64A AMOs, LR/SC with one reservation and an LR hold-off against snoops,
   and the Zicbom and Zicboz operations (CBO.CLEAN, CBO.FLUSH, CBO.INVAL,
   CBO.ZERO), performed at the cache in store order by one sequencer that locks
@@ -81,13 +85,13 @@ their row, on the design as committed.
 | Load-to-use latency on a hit | 5 cycles | 5 cycles (`hit_latency`) | `make test` |
 | Loads per cycle to different banks | 3 | 3.00 (`hit_bandwidth`) | `make test` |
 | Load latency with a correctable error | at most 7 cycles | 6 cycles (`ecc_load_correctable`) | `make test` |
-| Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | checked in `unit_mshr_reclaim_burst`; a reclaiming demand's read leaves 0 cycles later than a free-entry miss (`reclaim_three`) | `make test` |
+| Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | 1 cycle, measured through the read header of one to three reclaiming demands (`reclaim_alloc_latency`), and checked in `unit_mshr_reclaim_burst` | `make test` |
 | Fill channel busy on a strided stream, 15-cycle L2 | 90% | 93.0% at a one-line stride, 93.8% and 94.2% at two and three lines (`prefetch_stream`) | `make test` |
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -215 ps (known issue) | `make synth` |
-| Cells and area, full size | | 539,301 cells, 101,861 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -300 ps (known issue) | `make synth` |
+| Cells and area, full size | | 549,566 cells, 103,196 um2 | `make synth` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 survive (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`formal/`, `make -C formal`),
@@ -132,15 +136,23 @@ it.
   crossing restarts the prefetcher's run. The figure holds only with forced
   prefetch slots every other cycle, which can lower each load port's ready in
   one cycle of six.
-- Timing: `make synth` misses 400 MHz by 215 ps at the slow corner. The miss
+- Timing: `make synth` misses 400 MHz by 300 ps at the slow corner. The miss
   path was split into an S2 search and an S3 decision with its writes in two
-  steps, which took the worst path from -803 ps to -215 ps and the link's
-  untracked count off the list. The paths that still fail run from the
-  maintenance lane's S3 (a fill pass keeps the entry of its line from being
-  reclaimed) through the reclaim victim pick and the three-port decision into
-  the MSHR entries (-215 ps) and into the link's owner-update register
-  (-105 ps). Every other unit meets the clock. The block therefore has no
-  layout at full size.
+  steps, which took the worst path from -803 ps to -215 ps before the atomics
+  were merged, and the link's untracked count off the list. After two attempts
+  the paths that still fail are these: from the maintenance lane's S3 (a fill
+  pass keeps the entry of its line from being reclaimed) through the reclaim
+  victim pick and the three-port decision into the MSHR entries (-300 ps),
+  into the link's owner-update register (-42 ps), and the prefetcher's
+  training write (-36 ps). Every other unit meets the clock. The block
+  therefore has no layout at full size.
+- `window_rfo_misses` (known issue): in the reclaiming mode the design drops
+  RFOs that the interface specification says must send an untracked read. An
+  RFO is dropped when four untracked reads already wait for the request
+  channel, and an RFO that finds the three miss ports taken by demands is
+  answered DONE and dropped without being counted in CNT_PF_DROP. Either the
+  specification admits the first drop and the second is counted, or both are
+  removed from the design. An RFO is a hint, so no value is wrong.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven. An AMO's read of an uncorrectable word is answered ERROR but
