@@ -652,7 +652,7 @@ Errors
    * - MSHR entry parity: loads and store answered ERROR, nothing installed,
        the record keeps the failing entry's line when the entry is freed and
        used again
-     - ``injection_campaign_queues``, ``mshr_parity_reuse`` (known issue)
+     - ``injection_campaign_queues``, ``mshr_parity_reuse``
    * - Retry-queue entry parity: a load answered ERROR without a read, a
        pending store ended with ERROR under the store-port retry rules
      - ``injection_campaign_queues``, ``rq_parity_error``
@@ -665,7 +665,7 @@ Errors
        model
      - error unit testbench, ``injection_campaign``
    * - Watchdog retires a missing response (not built)
-     - ``watchdog_missing_response`` (known issue)
+     - ``watchdog_missing_response``
    * - A retired CMO is answered CmoAck with error
      - ``unit_fill_cmo_retire``
    * - Prefetcher: training, degree three within the page, useful and late
