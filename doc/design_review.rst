@@ -167,8 +167,9 @@ Second review
        takes as giving up the line, so two caches can write.
      - Data corruption
      - WRITE_BACK gives up the line. WRITE_CLEAN keeps it, for CBO.CLEAN.
-     - ``writeback_ownership``. Planned: ``cbo_clean_keeps_line``, once the
-       AMO and CBO sequencer is connected
+     - ``writeback_ownership``, ``cbo_states`` (CBO.CLEAN of an M line sends
+       WRITE_CLEAN and keeps the line in E against the other cache),
+       ``random_atomics_*``
    * - 5
      - A Data response cannot carry per-word poison, so a poisoned line either
        installs as good data or cannot be installed at all.

@@ -153,6 +153,11 @@ it.
   answered DONE and dropped without being counted in CNT_PF_DROP. Either the
   specification admits the first drop and the second is counted, or both are
   removed from the design. An RFO is a hint, so no value is wrong.
+- In the cycle after an untracked read is adopted by an MSHR entry, the MSHR
+  file counts that ID as untracked once more, so a prefetch-class miss decided
+  then can be dropped at 32 untracked IDs where the interface specification
+  sends it untracked. The limits are never exceeded. This was found by reading
+  the code, and no test shows it yet.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven. An AMO's read of an uncorrectable word is answered ERROR but
