@@ -168,8 +168,8 @@ Second review
      - Data corruption
      - WRITE_BACK gives up the line. WRITE_CLEAN keeps it, for CBO.CLEAN.
      - ``writeback_ownership``, ``cbo_states`` (CBO.CLEAN of an M line sends
-       WRITE_CLEAN and keeps the line in E against the other cache),
-       ``random_atomics_*``
+       WRITE_CLEAN and keeps the line), ``random_atomics_*`` (one writable
+       copy checked under two-cache traffic)
    * - 5
      - A Data response cannot carry per-word poison, so a poisoned line either
        installs as good data or cannot be installed at all.
