@@ -365,30 +365,45 @@ module mdl_link_formal
   mdl_link_props #(
       .ALL_IDS(1'b0)
   ) u_props (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .watch_id_i  (watch_id_q),
-      .req_valid_o (req_valid),
-      .req_ready_i (req_ready_i),
-      .req_o       (req),
-      .req_credit_i(req_credit),
-      .rsp_valid_i (rsp_valid),
-      .rsp_ready_o (rsp_ready),
-      .rsp_i       (rsp),
-      .hdr_take    (u_link.hdr_take),
-      .alloc_id    (u_link.alloc_id),
-      .rsp_take    (u_link.rsp_take),
-      .rsp_q       (u_link.rsp_q),
-      .ack_take    (u_link.ack_take),
-      .ack_pop_id  (u_link.ack_pop_id),
-      .credit_q    (u_link.credit_q)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .watch_id_i      (watch_id_q),
+      .req_valid_o     (req_valid),
+      .req_ready_i     (req_ready_i),
+      .req_o           (req),
+      .req_credit_i    (req_credit),
+      .rsp_valid_i     (rsp_valid),
+      .rsp_ready_o     (rsp_ready),
+      .rsp_i           (rsp),
+      .wd_release_i    ('0),
+      .hdr_take        (u_link.hdr_take),
+      .alloc_id        (u_link.alloc_id),
+      .rsp_take        (u_link.rsp_take),
+      .rsp_q           (u_link.rsp_q),
+      .ack_take        (u_link.ack_take),
+      .ack_pop_id      (u_link.ack_pop_id),
+      .credit_q        (u_link.credit_q),
+      .rsp_valid_q     (u_link.rsp_valid_q),
+      .rsp_retired_q   (u_link.rsp_retired_q),
+      .beat1_expected_q(u_link.beat1_expected_q),
+      .route_late_q    (u_link.route_late_q),
+      .rsp_beat1_id_q  (u_link.beat1_id_q),
+      .late_ack_valid_q(u_link.late_ack_valid_q),
+      .late_ack_id_q   (u_link.late_ack_id_q),
+      .retired_q       (u_link.u_ids.retired_q)
   );
 
   mdl_link_ids_props u_ids_props (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
       .state_q(u_link.u_ids.state_q),
-      .table_q(u_link.u_ids.table_q)
+      .table_q(u_link.u_ids.table_q),
+      .owner_now(u_link.u_ids.owner_now),
+      .retired_q(u_link.u_ids.retired_q),
+      .late_q(u_link.u_ids.late_q),
+      .released_q(u_link.u_ids.released_q),
+      .untracked_cnt_o(u_link.u_ids.untracked_cnt_o),
+      .free_ids_o(u_link.u_ids.free_ids_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -670,8 +685,14 @@ module mdl_link_formal
     end
   end
 
+  // The watchdog ports are left at their defaults, so no ID is ever retired
+  logic retire_bad;
+
+  assign retire_bad = u_link.u_ids.retired_q != '0;
+
   always_comb begin
     if (rst_n) begin
+      nothing_retired : assert (!retire_bad);
       home_matches_link : assert (!home_bad);
       mshr_request_legal : assert (!mshr_request_bad);
       reads_held_busy : assert (!read_bad);

@@ -20,6 +20,7 @@ module mdl_link_props
     input logic                     rsp_valid_i,
     input logic                     rsp_ready_o,
     input rsp_flit_t                rsp_i,
+    input id_event_t                wd_release_i,
     input logic                     hdr_take,
     input id_t                      alloc_id,
     input logic                     rsp_take,
@@ -27,7 +28,17 @@ module mdl_link_props
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                     ack_take,
     input id_t                      ack_pop_id,
-    input logic      [CREDIT_W-1:0] credit_q
+    input logic      [CREDIT_W-1:0] credit_q,
+
+    // Late responses of retired IDs
+    input logic                  rsp_valid_q,
+    input logic                  rsp_retired_q,
+    input logic                  beat1_expected_q,
+    input logic                  route_late_q,
+    input id_t                   rsp_beat1_id_q,
+    input logic                  late_ack_valid_q,
+    input id_t                   late_ack_id_q,
+    input logic [WB_ID_BASE-1:0] retired_q
 );
 
   `include "mdl_assert.svh"
@@ -52,7 +63,8 @@ module mdl_link_props
     assign watch_id = ALL_IDS ? id_t'(watch) : watch_id_i;
 
     // Life of the watched ID as the home node sees it. A flit's CompAck is taken before its
-    // header, so an ID acknowledged and sent again in one flit is legal.
+    // header, so an ID acknowledged and sent again in one flit is legal. Software may release
+    // a retired ID whose late response never came, and the ID's life ends there.
     logic home_live_q;
     logic acked_now;
     logic issued_now;
@@ -78,7 +90,7 @@ module mdl_link_props
         link_live_q <= 1'b0;
         answered_q  <= 1'b0;
       end else begin
-        if (acked_now) begin
+        if (acked_now || (wd_release_i.valid && (wd_release_i.id == watch_id))) begin
           home_live_q <= 1'b0;
         end
         if (rsp_fire && (rsp_i.id == watch_id) && (rsp_i.op != RSP_DATA)) begin
@@ -124,8 +136,14 @@ module mdl_link_props
     end
   end
 
-  // Write-back beats: beat 0 rides with its header, beat 1 in the next flit
+  // Write-back beats: beat 0 rides with its WRITE_BACK or WRITE_CLEAN header, beat 1 in the
+  // next flit
   logic beat1_due_q;
+  logic hdr_with_data;
+
+  assign hdr_with_data = req_o.hdr_valid
+                      && ((req_o.hdr_op == REQ_WRITE_BACK) || (req_o.hdr_op == REQ_WRITE_CLEAN));
+
   id_t  beat1_id_q;
   logic beat_out_of_order;
 
@@ -134,12 +152,11 @@ module mdl_link_props
     if (req_fire) begin
       if (beat1_due_q) begin
         beat_out_of_order = !req_o.wb_valid || !req_o.wb_beat || (req_o.wb_id != beat1_id_q)
-                         || (req_o.hdr_valid && (req_o.hdr_op == REQ_WRITE_BACK));
+                         || hdr_with_data;
       end else if (req_o.wb_valid) begin
-        beat_out_of_order = req_o.wb_beat || !req_o.hdr_valid
-                         || (req_o.hdr_op != REQ_WRITE_BACK) || (req_o.hdr_id != req_o.wb_id);
+        beat_out_of_order = req_o.wb_beat || !hdr_with_data || (req_o.hdr_id != req_o.wb_id);
       end else begin
-        beat_out_of_order = req_o.hdr_valid && (req_o.hdr_op == REQ_WRITE_BACK);
+        beat_out_of_order = hdr_with_data;
       end
     end
   end
@@ -149,10 +166,33 @@ module mdl_link_props
       beat1_due_q <= 1'b0;
       beat1_id_q  <= '0;
     end else if (req_fire) begin
-      beat1_due_q <= req_o.hdr_valid && (req_o.hdr_op == REQ_WRITE_BACK);
+      beat1_due_q <= hdr_with_data;
       beat1_id_q  <= req_o.hdr_id;
     end
   end
+
+  // A response is handled as late, and a late CompAck is owed, only for an ID that is still
+  // retired
+  function automatic logic is_retired(logic [WB_ID_BASE-1:0] retired, id_t id);
+    logic found;
+    found = 1'b0;
+    for (int read_id = 0; read_id < WB_ID_BASE; read_id++) begin
+      if (id == id_t'(read_id)) begin
+        found = retired[read_id];
+      end
+    end
+    return found;
+  endfunction
+
+  logic late_bad;
+
+  assign late_bad = (rsp_retired_q && !(rsp_valid_q && is_retired(
+      retired_q, rsp_q.id
+  ))) || (beat1_expected_q && route_late_q && !is_retired(
+      retired_q, rsp_beat1_id_q
+  )) || (late_ack_valid_q && !is_retired(
+      retired_q, late_ack_id_q
+  ));
 
 `ifdef FORMAL
   always_comb begin
@@ -163,6 +203,7 @@ module mdl_link_props
       credits_not_negative : assert (!credit_negative);
       credit_count_matches : assert (credit_balance_q == COUNT_W'(credit_q));
       write_back_beats_in_order : assert (!beat_out_of_order);
+      late_only_for_retired : assert (!late_bad);
     end
   end
 `else
@@ -172,6 +213,7 @@ module mdl_link_props
   `MDL_ASSERT(credits_not_negative, !credit_negative)
   `MDL_ASSERT(credit_count_matches, credit_balance_q == COUNT_W'(credit_q))
   `MDL_ASSERT(write_back_beats_in_order, !beat_out_of_order)
+  `MDL_ASSERT(late_only_for_retired, !late_bad)
 `endif
 
 endmodule

@@ -23,30 +23,45 @@ bind mdl_mshr mdl_mshr_props #(
 );
 
 bind mdl_link mdl_link_props u_link_props (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .watch_id_i  ('0),
-    .req_valid_o (req_valid_o),
-    .req_ready_i (req_ready_i),
-    .req_o       (req_o),
-    .req_credit_i(req_credit_i),
-    .rsp_valid_i (rsp_valid_i),
-    .rsp_ready_o (rsp_ready_o),
-    .rsp_i       (rsp_i),
-    .hdr_take    (hdr_take),
-    .alloc_id    (alloc_id),
-    .rsp_take    (rsp_take),
-    .rsp_q       (rsp_q),
-    .ack_take    (ack_take),
-    .ack_pop_id  (ack_pop_id),
-    .credit_q    (credit_q)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .watch_id_i      ('0),
+    .req_valid_o     (req_valid_o),
+    .req_ready_i     (req_ready_i),
+    .req_o           (req_o),
+    .req_credit_i    (req_credit_i),
+    .rsp_valid_i     (rsp_valid_i),
+    .rsp_ready_o     (rsp_ready_o),
+    .rsp_i           (rsp_i),
+    .wd_release_i    (wd_release_i),
+    .hdr_take        (hdr_take),
+    .alloc_id        (alloc_id),
+    .rsp_take        (rsp_take),
+    .rsp_q           (rsp_q),
+    .ack_take        (ack_take),
+    .ack_pop_id      (ack_pop_id),
+    .credit_q        (credit_q),
+    .rsp_valid_q     (rsp_valid_q),
+    .rsp_retired_q   (rsp_retired_q),
+    .beat1_expected_q(beat1_expected_q),
+    .route_late_q    (route_late_q),
+    .rsp_beat1_id_q  (beat1_id_q),
+    .late_ack_valid_q(late_ack_valid_q),
+    .late_ack_id_q   (late_ack_id_q),
+    .retired_q       (u_ids.retired_q)
 );
 
 bind mdl_link_ids mdl_link_ids_props u_ids_props (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .state_q(state_q),
-    .table_q(table_q)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .state_q        (state_q),
+    .table_q        (table_q),
+    .owner_now      (owner_now),
+    .retired_q      (retired_q),
+    .late_q         (late_q),
+    .released_q     (released_q),
+    .untracked_cnt_o(untracked_cnt_o),
+    .free_ids_o     (free_ids_o)
 );
 
 bind mdl_wb mdl_wb_props u_wb_props (
