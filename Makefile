@@ -29,7 +29,7 @@ PARAMS_sets2   := NUM_SETS=2
 check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \
   { echo "FAILED   $(1), see $(BUILD)/log/$(1).log"; tail -n 20 $(BUILD)/log/$(1).log; exit 1; }
 
-.PHONY: all lint test elab coverage model synth mutants mutant-proofs pnr clean
+.PHONY: all lint test elab coverage formal model synth mutants mutant-proofs pnr clean
 
 all: lint test elab
 
@@ -74,6 +74,10 @@ coverage:
 	@$(PYTHON) scripts/run_coverage.py --list $(TESTS) --known $(KNOWN) \
 	  --exclusions dv/coverage_exclusions.txt --cover-points dv/cover_points.list \
 	  --out $(BUILD)/coverage --jobs $(JOBS)
+
+# Formal proofs of formal/, JOBS at a time, each within its own time bound
+formal:
+	@$(MAKE) --no-print-directory -C formal -j $(JOBS) FORMAL_BUILD=$(abspath $(BUILD))/formal
 
 # Protocol models, outside CI
 model:

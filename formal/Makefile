@@ -1,29 +1,67 @@
-# Formal proofs at 2 sets and 4 MSHR entries. Each row is a job name, its .sby file and
-# the task in that file. A proof that fails, times out or is left undecided fails the run.
+# Formal proofs at 2 sets and 4 MSHR entries. Each row is a job name, its wall-clock bound
+# in seconds, its .sby file and the task in that file. A proof that fails, passes its bound
+# or is left undecided fails the run, and so does one that leaves no verdict.
 
 FORMAL_BUILD ?= ../build/formal
 
-PROOFS := mshr:mshr: link_ports:link:ports link_reads:link:reads link_lines:link:lines wb:wb: snp:snp: \
-  top_copies:top:copies top_loads:top:loads top_answers:top:answers
+PROOFS := \
+  mshr:900:mshr: \
+  link_ports:900:link:ports \
+  link_reads:900:link:reads \
+  link_lines:900:link:lines \
+  wb:300:wb: \
+  snp:300:snp: \
+  top_copies:1800:top:copies \
+  top_loads:1800:top:loads \
+  top_answers:2400:top:answers
 
-proof_job  = $(word 1,$(subst :, ,$(1)))
-proof_file = $(word 2,$(subst :, ,$(1)))
-proof_task = $(word 3,$(subst :, ,$(1)))
+proof_job   = $(word 1,$(subst :, ,$(1)))
+proof_bound = $(word 2,$(subst :, ,$(1)))
+proof_file  = $(word 3,$(subst :, ,$(1)))
+proof_task  = $(word 4,$(subst :, ,$(1)))
 
-.PHONY: all clean $(foreach proof,$(PROOFS),$(call proof_job,$(proof)))
+PROOF_JOBS := $(foreach proof,$(PROOFS),$(call proof_job,$(proof)))
 
-all: $(foreach proof,$(PROOFS),$(call proof_job,$(proof)))
+.PHONY: all proofs clean $(PROOF_JOBS)
 
+# Every proof runs, then the verdicts are counted
+all:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(addprefix $(FORMAL_BUILD)/,$(addsuffix .verdict,$(PROOF_JOBS)))
+	@$(MAKE) --no-print-directory -k proofs 2>&1 | grep --line-buffered -v '^make\[[0-9]*\]: ' || true
+	@passed=0; failed=0; \
+	for job in $(PROOF_JOBS); do \
+	  if [ "$$(cat $(FORMAL_BUILD)/$$job.verdict 2>/dev/null)" = pass ]; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+proofs: $(PROOF_JOBS)
+
+# The bound covers the whole run, reading the design included. On a time-out the run
+# is stopped, and the solvers with it.
 define proof_rule
 $(call proof_job,$(1)):
 	@mkdir -p $(FORMAL_BUILD)
-	@start=$$$$(date +%s); \
-	if sby -f -d $(FORMAL_BUILD)/$(call proof_job,$(1)) $(call proof_file,$(1)).sby $(call proof_task,$(1)) \
-	    > $(FORMAL_BUILD)/$(call proof_job,$(1)).log 2>&1; then \
-	  echo "passed   $(call proof_job,$(1)) ($$$$(( $$$$(date +%s) - start )) s)"; \
+	@job=$(call proof_job,$(1)); log=$(FORMAL_BUILD)/$$$$job.log; start=$$$$(date +%s); \
+	timeout $(call proof_bound,$(1)) sby -f -d $(FORMAL_BUILD)/$$$$job \
+	  $(call proof_file,$(1)).sby $(call proof_task,$(1)) > $$$$log 2>&1; status=$$$$?; \
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	if [ $$$$status -eq 0 ] && grep -q "DONE (PASS" $$$$log; then \
+	  echo pass > $(FORMAL_BUILD)/$$$$job.verdict; \
+	  echo "passed   $$$$job ($$$$seconds s)"; \
+	elif [ $$$$status -eq 124 ]; then \
+	  echo timeout > $(FORMAL_BUILD)/$$$$job.verdict; \
+	  echo "FAILED   $$$$job: timed out after $(call proof_bound,$(1)) s, see $$$$log"; \
+	  exit 1; \
 	else \
-	  echo "FAILED   $(call proof_job,$(1)), see $(FORMAL_BUILD)/$(call proof_job,$(1)).log"; \
-	  grep -E "Assert failed|summary|DONE" $(FORMAL_BUILD)/$(call proof_job,$(1)).log | tail -n 8; \
+	  echo fail > $(FORMAL_BUILD)/$$$$job.verdict; \
+	  echo "FAILED   $$$$job ($$$$seconds s), see $$$$log"; \
+	  grep -E "Assert failed|summary|DONE|ERROR" $$$$log | tail -n 8; \
 	  exit 1; \
 	fi
 endef
