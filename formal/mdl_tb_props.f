@@ -1,0 +1,2 @@
+-F ../dv/tb/mdl_tb.f
+-F mdl_props.f
