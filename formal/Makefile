@@ -1,19 +1,20 @@
 # Formal proofs at 2 sets and 4 MSHR entries. Each row is a job name, its wall-clock bound
 # in seconds, its .sby file and the task in that file. A proof that fails, passes its bound
-# or is left undecided fails the run, and so does one that leaves no verdict.
+# or is left undecided fails the run, and so does one that leaves no verdict. The bounds
+# are at least twice the longest time seen on a loaded machine at JOBS=2.
 
 FORMAL_BUILD ?= ../build/formal
 
 PROOFS := \
-  mshr:900:mshr: \
-  link_ports:900:link:ports \
-  link_reads:900:link:reads \
-  link_lines:900:link:lines \
-  wb:300:wb: \
-  snp:300:snp: \
-  top_copies:1800:top:copies \
-  top_loads:1800:top:loads \
-  top_answers:2400:top:answers
+  mshr:1800:mshr: \
+  link_ports:1800:link:ports \
+  link_reads:1800:link:reads \
+  link_lines:1800:link:lines \
+  wb:600:wb: \
+  snp:600:snp: \
+  top_copies:2400:top:copies \
+  top_loads:2400:top:loads \
+  top_answers:3600:top:answers
 
 proof_job   = $(word 1,$(subst :, ,$(1)))
 proof_bound = $(word 2,$(subst :, ,$(1)))
