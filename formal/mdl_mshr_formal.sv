@@ -474,11 +474,11 @@ module mdl_mshr_formal
   assign held_src = u_mshr.u_issue.src_q;
   assign held_idx = u_mshr.u_issue.src_idx_q;
 
-  // No error is injected, so every entry keeps good parity
+  // No error is injected, so no check is flipped and every entry keeps good parity
   logic parity_bad;
 
   always_comb begin
-    parity_bad = u_mshr.errored_q != '0;
+    parity_bad = (u_mshr.errored_q != '0) || (u_mshr.flip_q != '0);
     for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
       if (!u_mshr.written_q[entry] && (u_mshr.parity_q[entry] != ^entries[entry])) begin
         parity_bad = 1'b1;
