@@ -57,7 +57,7 @@ Make targets
      - synthesis reads the design and finds no latch, loop, undriven or
        multiply driven net
      - yes
-   * - ``make -C formal``
+   * - ``make formal``
      - SymbiYosys proofs at 2 sets and 4 MSHR entries
      - once every unit runs at the
        top level
@@ -927,6 +927,258 @@ Two rows are proved equivalent: the cleared tag write of the maintenance lane,
 whose every field is assigned again below it, and the lost flag of the store
 lane's tag compare, which stays clear because a lost way never hits, and
 which the lane never reads.
+
+Formal proofs
+=============
+
+The proofs run in SymbiYosys at 2 sets and 4 MSHR entries. Each of the five
+formal tops in ``formal/`` holds one unit, or the whole cache, with small
+models of its neighbours, and the properties sit in property modules
+(``formal/*_props.sv``). Every property is written twice: an immediate
+assertion for the proof, because the proof front end takes no sequences, and a
+concurrent assertion with the ``MDL_ASSERT`` macro for simulation.
+``formal/mdl_props_bind.sv`` binds the property modules into the units. The
+lemmas that an induction needs and the rules of the models stay in the formal
+tops, because they speak of the models.
+
+``make formal`` runs every row of ``formal/Makefile`` with ``JOBS`` proofs at
+once and prints one line per proof and then ``N passed, N failed``. A proof
+that fails, is left undecided or runs past its time bound counts as failed.
+A proof by induction or PDR holds in every reachable state. A bounded proof
+holds only for the stated number of cycles after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 18 36 12
+
+   * - Proof
+     - Top and engine
+     - Kind
+     - Properties
+     - Bound (s)
+   * - ``mshr``
+     - ``mdl_mshr_formal``, SMT (bitwuzla)
+     - induction, depth 3
+     - ``one_entry_per_line``, ``one_request_per_line``,
+       ``one_response_per_miss``, ``reclaim_takes_open_prefetch``,
+       ``demand_allocates_within_two``
+     - 1800
+   * - ``link_ports``
+     - ``mdl_link_formal``, SMT (bitwuzla)
+     - induction, depth 2
+     - ``id_not_reissued``, ``id_not_reallocated``,
+       ``one_response_per_id``, ``credits_not_negative``,
+       ``credit_count_matches``, ``write_back_beats_in_order``,
+       ``late_only_for_retired``, ``id_states_legal``
+     - 1800
+   * - ``link_reads``
+     - same top
+     - induction, depth 2
+     - the lemma ``reads_held_busy`` (every outstanding read is one the
+       MSHR model holds its line busy for)
+     - 1800
+   * - ``link_lines``
+     - same top
+     - induction, depth 2
+     - ``one_read_per_line``
+     - 1800
+   * - ``wb``
+     - ``mdl_wb_formal``, AIG (abc pdr)
+     - unbounded, PDR
+     - ``line_once_in_buffer``, ``alloc_of_released_slot``,
+       ``release_once_per_use``, ``release_with_own_line``,
+       ``one_release_a_cycle``
+     - 600
+   * - ``snp``
+     - ``mdl_snp_formal``, SMT (bitwuzla)
+     - induction, depth 3
+     - ``one_response_per_snoop``, ``response_beats_in_order``,
+       ``credits_within_queue``
+     - 600
+   * - ``top_copies``
+     - ``mdl_l1d_formal``, AIG (abc bmc3)
+     - bounded, 24 cycles
+     - ``one_copy_per_set``
+     - 2400
+   * - ``top_loads``
+     - same top
+     - bounded, 16 cycles
+     - ``answer_for_accepted_load``
+     - 2400
+   * - ``top_answers``
+     - same top, with a fair home node
+     - bounded, 28 cycles
+     - ``load_answered_in_time`` (the first load accepted is answered
+       within 24 cycles)
+     - 3600
+
+The link's three tasks prove one another's lemmas in order. ``link_ports``
+assumes nothing of the other two, ``link_reads`` assumes what ``link_ports``
+proves, and ``link_lines`` assumes both. Each lemma is therefore proved in a
+task that does not assume it. The link top ties the watchdog ports off, so
+its lemma ``nothing_retired`` states that no ID is ever retired. With the ID
+table's own invariant (``id_states_legal``: quarantine, a late answer and a
+release only on a retired ID) and ``late_only_for_retired``, that keeps the
+retirement paths out of the induction's unreachable start states, from which
+``link_ports`` and ``link_reads`` had failed before.
+
+The invariants of the requirements map onto the proofs as follows. At most
+one copy of a line per set is ``one_copy_per_set``, bounded at 24 cycles, which
+reaches the first install at cycle 19 and a few cycles past it. At most one
+MSHR entry per line is ``one_entry_per_line`` and ``one_request_per_line``, and
+at most one outstanding read per line is ``one_read_per_line``. One response
+per request and one use of each response are the link's ID properties, the
+MSHR file's ``one_response_per_miss``, the snoop queue's
+``one_response_per_snoop`` and the write-back buffer's
+``release_once_per_use``, all by induction, and the load properties of the top,
+which are bounded. The single writer across two caches is not proved here,
+because no formal top holds two caches. It is checked by the protocol model
+and by the checker of every two-cache test.
+
+What the proofs leave out
+-------------------------
+
+- The SECDED decoder is blackboxed in ``snp``, ``wb`` and the top proofs,
+  because the proof front end rejects its ``$onehot``. Its outputs are left
+  free, so any word may read as corrected, uncorrectable or poisoned, except
+  in ``top_answers``, where all data are zero and the outputs are held at
+  zero. A rewrite of that one line of logic lets the decoder be read, and it
+  has been passed to the designers rather than made here.
+- The assertions inside the RTL take no part in the proofs, because the front
+  end defines ``SYNTHESIS`` and the assertion macros are then empty.
+- ``mshr`` uses a link model with eight read IDs and the S3 searches of the
+  shipped configuration. No error is injected, so every entry keeps good
+  parity.
+- ``link_*`` watch one symbolic ID for the per-ID properties. The top offers
+  only read headers from the MSHR file and write-back headers. Owner updates
+  (adoption and reclaim), the searches, CMO and WRITE_CLEAN headers, the
+  watchdog and software release are tied off, so quarantine and late
+  responses are covered by simulation alone. The free and untracked ID counts
+  (``free_ids_counted``, ``untracked_ids_counted``) are checked in simulation
+  only, because their induction on the link top did not finish within 15
+  minutes.
+- The top proofs hold one cache with a home node that serializes the
+  transactions of a line. The core issues 8-byte loads, full 8-byte stores of
+  zero and RFOs on eight lines, with no AMO, LR, SC or CBO, and no register
+  is written, so the cache runs in reclaim mode with the reset watermark. The
+  TLB hits with the identity mapping. ``top_answers`` further assumes loads
+  only, a home node that takes every flit at once, answers its lowest open ID
+  in every cycle and sends no snoop.
+
+Properties in simulation
+------------------------
+
+The property modules bind into the units by module name, so the top-level
+testbench and every unit testbench that holds one of these units can run
+them. ``formal/mdl_tb_props.f`` is the top-level testbench with the bind file,
+for example ``make test TB_LIST=formal/mdl_tb_props.f NAMES=random_llc``. A
+unit testbench takes ``-F formal/mdl_props.f`` after its own list. A bind
+whose unit is not in the testbench is only a warning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Property module
+     - Bound into
+     - Testbenches that hold the unit
+   * - ``mdl_mshr_props``
+     - ``mdl_mshr``
+     - ``dv/tb``, ``tb_mshr``
+   * - ``mdl_link_props``, ``mdl_link_ids_props``
+     - ``mdl_link``, ``mdl_link_ids``
+     - ``dv/tb``, ``tb_fill``
+   * - ``mdl_wb_props``
+     - ``mdl_wb``
+     - ``dv/tb``, ``tb_snp``
+   * - ``mdl_snp_props``
+     - ``mdl_snp``
+     - ``dv/tb``, ``tb_snp``
+   * - ``mdl_arr_props``
+     - ``mdl_arr``
+     - ``dv/tb``, ``tb_arr``
+   * - ``mdl_l1d_props``
+     - ``mdl_l1d``
+     - ``dv/tb``
+
+The bench lists of ``dv/`` do not include ``formal/mdl_props.f`` yet, so
+``make test`` runs none of these properties. The lemmas of the formal tops
+(for example ``home_matches_link``, ``reads_held_busy`` and
+``nothing_retired``) describe the models and have no simulation form.
+
+Proof results
+-------------
+
+``make formal JOBS=2`` was run on a shared machine whose load stayed far above
+its eight cores, so the times below are several times those of an idle
+machine. The first ``mshr`` run failed by induction, because the error
+injection that had just reached the MSHR file leaves its flip register free in
+the induction's start states. With that register added to the parity lemma the
+proof passes, and it was rerun alone. The prefetcher's later fixes changed
+the prefetcher, the register file and the load lanes after the run. None of
+these is read by the unit proofs, whose results therefore stand, but the top
+proofs ran on the RTL before those fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Proof
+     - Result
+     - Time (s)
+     - Note
+   * - ``mshr``
+     - passed
+     - 540
+     - rerun alone after the lemma
+   * - ``link_ports``
+     - passed
+     - 301
+     -
+   * - ``link_reads``
+     - passed
+     - 257
+     -
+   * - ``link_lines``
+     - passed
+     - 558
+     -
+   * - ``wb``
+     - passed
+     - 136
+     -
+   * - ``snp``
+     - passed
+     - 43
+     -
+   * - ``top_copies``
+     - passed
+     - 935
+     - bounded, 24 cycles (485 s rerun alone on the current
+       RTL)
+   * - ``top_loads``
+     - passed
+     - 876
+     - bounded, 16 cycles
+   * - ``top_answers``
+     - passed
+     - 900
+     - bounded, 28 cycles
+
+The whole run took 43 minutes on two jobs and ended ``8 passed, 1 failed``
+(the first ``mshr`` run). Only ``top_copies`` has been rerun since the
+prefetcher's fixes, and it passed.
+
+The property modules were run in the simulator with the bind file added by
+hand, as the section above describes, on the same RTL as the top proofs. All
+14 unit-testbench rows of ``tb_arr``, ``tb_mshr``, ``tb_snp`` and
+``tb_fill`` passed, and so did these
+top-level tests: ``random_llc``, ``random_stress``, ``two_cache_stress``,
+``two_cache_hot``, ``reset_mid_traffic``, ``random_errors``,
+``random_start_llc``, ``mshr8_random_llc``, ``injection_campaign`` and
+``prefetch_stream``. An always-false assertion placed in a copy of each
+property module fired in every testbench that holds its unit, which shows
+that the binds take effect.
 
 What was run
 ============
