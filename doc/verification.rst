@@ -1169,6 +1169,14 @@ The whole run took 43 minutes on two jobs and ended ``8 passed, 1 failed``
 (the first ``mshr`` run). Only ``top_copies`` has been rerun since the
 prefetcher's fixes, and it passed.
 
+The atomics then reached the link (a CBO holds reads of its line), the MSHR
+file (an injection mark on a retaken entry) and the snoop queue (a locked
+line). The formal tops leave the new inputs at their defaults. On that RTL
+``mshr`` (296 s), ``link_ports`` (115 s), ``link_reads`` (117 s),
+``link_lines`` (190 s), ``snp`` (16 s) and ``wb`` (32 s) were rerun and
+passed, with the machine less loaded. The top proofs have not been rerun on
+it, but the whole cache still elaborates in their top.
+
 The property modules were run in the simulator with the bind file added by
 hand, as the section above describes, on the same RTL as the top proofs. All
 14 unit-testbench rows of ``tb_arr``, ``tb_mshr``, ``tb_snp`` and
