@@ -83,8 +83,8 @@ module mdl_link_formal
   req_sent_t                        req_sent;
   req_sent_t                        beat_arrive;
   id_update_t                       id_update;
-  line_t       [NUM_MISS_PORTS-1:0] search_line;
-  id_search_t  [NUM_MISS_PORTS-1:0] search;
+  line_event_t [NUM_CORE_LANES-1:0] lane_line;
+  id_search_t  [NUM_CORE_LANES-1:0] lane_search;
   logic        [            ID_W:0] untracked_cnt;
   logic        [            ID_W:0] free_ids;
   id_event_t                        id_done;
@@ -116,8 +116,8 @@ module mdl_link_formal
       .req_sent_o      (req_sent),
       .beat_arrive_o   (beat_arrive),
       .id_update_i     (id_update),
-      .search_line_i   (search_line),
-      .search_o        (search),
+      .lane_line_i     (lane_line),
+      .lane_search_o   (lane_search),
       .untracked_cnt_o (untracked_cnt),
       .free_ids_o      (free_ids),
       .id_done_o       (id_done),
@@ -137,8 +137,8 @@ module mdl_link_formal
   );
 
   // Owner changes and lane searches are left out. The searches only read the table.
-  assign id_update   = '0;
-  assign search_line = '0;
+  assign id_update = '0;
+  assign lane_line = '0;
 
   // ---------------------------------------------------------------------------
   // Home node: requests it holds, credits it may still grant, responses
@@ -397,8 +397,7 @@ module mdl_link_formal
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .state_q(u_link.u_ids.state_q),
-      .table_q(u_link.u_ids.table_q),
-      .owner_now(u_link.u_ids.owner_now),
+      .table_now(u_link.u_ids.table_now),
       .retired_q(u_link.u_ids.retired_q),
       .late_q(u_link.u_ids.late_q),
       .released_q(u_link.u_ids.released_q),
@@ -423,7 +422,7 @@ module mdl_link_formal
   logic                    flit_valid;
 
   assign id_state   = u_link.u_ids.state_q;
-  assign id_table   = u_link.u_ids.table_q;
+  assign id_table   = u_link.u_ids.table_now;
   assign flit       = u_link.flit_q;
   assign flit_valid = u_link.flit_valid_q;
 

@@ -7,8 +7,7 @@ module mdl_link_ids_props
     input logic rst_ni,
 
     input id_state_e [   NUM_IDS-1:0] state_q,
-    input id_entry_t [   NUM_IDS-1:0] table_q,
-    input owner_e    [   NUM_IDS-1:0] owner_now,
+    input id_entry_t [   NUM_IDS-1:0] table_now,
     input logic      [WB_ID_BASE-1:0] retired_q,
     input logic      [WB_ID_BASE-1:0] late_q,
     input logic      [WB_ID_BASE-1:0] released_q,
@@ -28,11 +27,11 @@ module mdl_link_ids_props
   always_comb begin
     second_read = 1'b0;
     for (int id = 0; id < READ_IDS; id++) begin
-      read_open[id] = ((state_q[id] == ID_SENT) || (state_q[id] == ID_DATA)) && table_q[id].read;
+      read_open[id] = ((state_q[id] == ID_SENT) || (state_q[id] == ID_DATA)) && table_now[id].read;
     end
     for (int id = 0; id < READ_IDS; id++) begin
       for (int other = id + 1; other < READ_IDS; other++) begin
-        if (read_open[id] && read_open[other] && (table_q[id].line == table_q[other].line)) begin
+        if (read_open[id] && read_open[other] && (table_now[id].line == table_now[other].line)) begin
           second_read = 1'b1;
         end
       end
@@ -61,7 +60,9 @@ module mdl_link_ids_props
     end
   end
 
-  // Counts kept beside the table: free read IDs, and live IDs held off an MSHR entry
+  // Counts kept beside the table: free read IDs, and live IDs held off an MSHR entry. An
+  // owner update reaches the untracked count with its table write, so the count is taken
+  // from the table and not from the owners seen by the searches.
   logic [CNT_W-1:0] free_count;
   logic [CNT_W-1:0] untracked_count;
 
@@ -73,7 +74,7 @@ module mdl_link_ids_props
         free_count = free_count + 1'b1;
       end
       if ((state_q[id] != ID_FREE)
-          && ((owner_now[id] == OWNER_UNTRACKED) || (owner_now[id] == OWNER_L2))) begin
+          && ((table_now[id].owner == OWNER_UNTRACKED) || (table_now[id].owner == OWNER_L2))) begin
         untracked_count = untracked_count + 1'b1;
       end
     end
