@@ -65,7 +65,6 @@ module mdl_wb_formal
   victim_t                          victim;
   wb_alloc_t                        alloc;
   line_rd_t    [     NUM_BANKS-1:0] line_rd;
-  logic        [NUM_MISS_PORTS-1:0] search_hit;
   logic        [NUM_CORE_LANES-1:0] lane_hit;
   logic                             hdr_clean;
   logic                             amo_hit;
@@ -88,8 +87,7 @@ module mdl_wb_formal
       .victim_o     (victim),
       .alloc_i      (alloc),
       .line_rd_i    (line_rd),
-      .search_line_i('0),
-      .search_hit_o (search_hit),
+      .lane_line_i  ('0),
       .lane_hit_o   (lane_hit),
       .snp_hit_o    (snp_hit),
       .snp_slot_o   (snp_slot),
