@@ -14,17 +14,21 @@ module mdl_mshr_formal
 ) (
     input logic clk_i,
 
-    // Misses: up to three a cycle on eight lines
-    input logic     [NUM_MISS_PORTS-1:0]                 miss_valid_i,
-    input op_kind_e [NUM_MISS_PORTS-1:0]                 miss_kind_i,
-    input logic     [NUM_MISS_PORTS-1:0][LINE_SEL_W-1:0] miss_line_i,
-    input logic     [NUM_MISS_PORTS-1:0]                 miss_retried_i,
-    input logic     [NUM_MISS_PORTS-1:0]                 miss_upgrade_i,
+    // S2 lines of the core lanes, on eight lines
+    input logic [NUM_CORE_LANES-1:0]                 lane_valid_i,
+    input logic [NUM_CORE_LANES-1:0][LINE_SEL_W-1:0] lane_line_i,
+    input logic [NUM_CORE_LANES-1:0]                 lane_wb_hit_i,
 
-    // Configuration, write-back buffer and retry queue
+    // Misses in S3: up to three a cycle, each from a lane with a line in S3
+    input logic     [NUM_MISS_PORTS-1:0]             miss_valid_i,
+    input logic     [NUM_MISS_PORTS-1:0][LANE_W-1:0] miss_lane_i,
+    input op_kind_e [NUM_MISS_PORTS-1:0]             miss_kind_i,
+    input logic     [NUM_MISS_PORTS-1:0]             miss_retried_i,
+    input logic     [NUM_MISS_PORTS-1:0]             miss_upgrade_i,
+
+    // Configuration and retry queue
     input miss_mode_e                      mode_i,
     input logic       [               4:0] watermark_i,
-    input logic       [NUM_MISS_PORTS-1:0] wb_hit_i,
     input logic       [NUM_CORE_LANES-1:0] rq_hit_i,
     input logic       [        RQ_IDX_W:0] rq_free_i,
     input logic                            rq_waiters_i,
@@ -70,7 +74,10 @@ module mdl_mshr_formal
   cfg_t                                             cfg;
   miss_req_t                   [NUM_MISS_PORTS-1:0] miss_req;
   miss_rsp_t                   [NUM_MISS_PORTS-1:0] miss_rsp;
-  id_search_t                  [NUM_MISS_PORTS-1:0] id_search;
+  line_event_t                 [NUM_CORE_LANES-1:0] lane_line;
+  id_search_t                  [NUM_CORE_LANES-1:0] lane_id_search;
+  logic                        [NUM_CORE_LANES-1:0] lane_wb_hit;
+  id_event_t                                        ack_queued;
   rq_push_t                    [NUM_MISS_PORTS-1:0] rq_push;
   logic                        [        RQ_IDX_W:0] rq_free_cnt;
   mshr_cmd_t                                        entry_freed;
@@ -106,9 +113,11 @@ module mdl_mshr_formal
       .cfg_i           (cfg),
       .miss_req_i      (miss_req),
       .miss_rsp_o      (miss_rsp),
-      .id_search_i     (id_search),
-      .wb_hit_i        (wb_hit_i),
       .rq_hit_i        (rq_hit_i),
+      .lane_line_i     (lane_line),
+      .lane_id_search_i(lane_id_search),
+      .lane_wb_hit_i   (lane_wb_hit),
+      .ack_queued_i    (ack_queued),
       .rq_push_o       (rq_push),
       .rq_free_cnt_i   (rq_free_cnt),
       .rq_waiters_i    (rq_waiters_i),
@@ -143,6 +152,53 @@ module mdl_mshr_formal
     cfg.watermark = watermark_i;
   end
 
+  // Lanes. Each S2 line moves to S3 a cycle later, and a miss takes the S3 line of its lane.
+  // The write-back buffer's answer is free, as no model of the buffer is kept here.
+  logic [NUM_CORE_LANES-1:0]                 lane_s3_valid_q;
+  logic [NUM_CORE_LANES-1:0][LINE_SEL_W-1:0] lane_s3_line_q;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      lane_line[lane].valid = rst_n && lane_valid_i[lane];
+      lane_line[lane].line  = line_of_sel(lane_line_i[lane]);
+      lane_wb_hit[lane]     = lane_line[lane].valid && lane_wb_hit_i[lane];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_s3_valid_q <= '0;
+      lane_s3_line_q  <= '0;
+    end else begin
+      lane_s3_valid_q <= lane_valid_i;
+      lane_s3_line_q  <= lane_line_i;
+    end
+  end
+
+  // Ports take distinct lanes that have a line in S3
+  logic [NUM_MISS_PORTS-1:0]                 lane_ok;
+  logic [NUM_MISS_PORTS-1:0][LINE_SEL_W-1:0] miss_line;
+
+  always_comb begin
+    logic [NUM_CORE_LANES-1:0] lane_used;
+    lane_used = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      lane_ok[port]   = 1'b0;
+      miss_line[port] = '0;
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        if (32'(miss_lane_i[port]) == lane) begin
+          lane_ok[port]   = lane_s3_valid_q[lane] && !lane_used[lane];
+          miss_line[port] = lane_s3_line_q[lane];
+        end
+      end
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        if (miss_valid_i[port] && (32'(miss_lane_i[port]) == lane)) begin
+          lane_used[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Misses. A store is sent only while no store miss is pending and none was sent in the
   // previous cycle, and at most one a cycle, as the store lanes keep a single store miss.
   logic store_sent_q;
@@ -166,14 +222,15 @@ module mdl_mshr_formal
   always_comb begin
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       miss_req[port] = '0;
-      miss_req[port].valid = rst_n && miss_valid_i[port] && !fill_busy[miss_line_i[port]]
+      miss_req[port].valid = rst_n && miss_valid_i[port] && lane_ok[port]
+                          && !fill_busy[miss_line[port]]
                           && ((miss_kind_i[port] != OP_STORE) || store_ok[port]);
-      miss_req[port].lane = LANE_W'(port);
+      miss_req[port].lane = miss_lane_i[port];
       miss_req[port].write = miss_kind_i[port] inside {OP_STORE, OP_RFO};
       miss_req[port].upgrade = miss_upgrade_i[port];
       miss_req[port].op.kind = miss_kind_i[port];
       miss_req[port].op.port = PORT_W'(port);
-      miss_req[port].op.paddr = {line_of_sel(miss_line_i[port]), LINE_OFF_W'(0)};
+      miss_req[port].op.paddr = {line_of_sel(miss_line[port]), LINE_OFF_W'(0)};
       miss_req[port].op.size = SIZE_D;
       miss_req[port].op.mask = '1;
       miss_req[port].op.retried = miss_retried_i[port];
@@ -235,9 +292,11 @@ module mdl_mshr_formal
     return (owner == OWNER_UNTRACKED) || (owner == OWNER_L2);
   endfunction
 
-  // Free IDs
-  logic                free_found;
-  logic [ENV_ID_W-1:0] free_id;
+  // Free IDs, and live IDs held off an entry. The link counts an owner update a cycle after
+  // the model's owners show it, so the updates of the previous cycle are taken back out.
+  logic                            free_found;
+  logic       [      ENV_ID_W-1:0] free_id;
+  id_update_t [NUM_MISS_PORTS-1:0] update_q;
 
   always_comb begin
     free_found    = 1'b0;
@@ -251,6 +310,15 @@ module mdl_mshr_formal
         free_ids   = free_ids + 1'b1;
       end else if (off_entry(id_owner_q[id])) begin
         untracked_cnt = untracked_cnt + 1'b1;
+      end
+    end
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (update_q[port].valid && (id_state_q[ENV_ID_W'(update_q[port].id)] != ENV_FREE)) begin
+        if (off_entry(update_q[port].owner)) begin
+          untracked_cnt = untracked_cnt - 1'b1;
+        end else begin
+          untracked_cnt = untracked_cnt + 1'b1;
+        end
       end
     end
   end
@@ -268,25 +336,6 @@ module mdl_mshr_formal
     req_sent.id    = id_t'(free_id);
   end
 
-  // Lane searches over untracked and L2-only IDs
-  always_comb begin
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      id_search[port] = '0;
-      for (int id = 0; id < ENV_IDS; id++) begin
-        if (outstanding(
-                id_state_q[id]
-            ) && off_entry(
-                id_owner_q[id]
-            ) && (id_line_q[id] == miss_line_i[port])) begin
-          id_search[port].hit          = 1'b1;
-          id_search[port].id           = id_search[port].id | id_t'(id);
-          id_search[port].owner        = id_search[port].owner | id_owner_q[id];
-          id_search[port].grant_unique = id_search[port].grant_unique | id_unique_q[id];
-        end
-      end
-    end
-  end
-
   // First beat of a response. The owner is the one registered before this cycle's updates.
   logic do_rsp;
 
@@ -297,6 +346,34 @@ module mdl_mshr_formal
     beat_arrive.valid = do_rsp && (id_owner_q[rsp_id_i] == OWNER_MSHR);
     beat_arrive.entry = mshr_idx_t'(id_entry_q[rsp_id_i]);
     beat_arrive.id    = id_t'(rsp_id_i);
+  end
+
+  logic [ENV_IDS-1:0] l2_freeing;
+
+  always_comb begin
+    for (int id = 0; id < ENV_IDS; id++) begin
+      l2_freeing[id] = do_rsp && (32'(rsp_id_i) == id) && (id_owner_q[id] == OWNER_L2);
+    end
+  end
+
+  // S2 searches of the lanes over untracked and L2-only IDs, a cycle before the decision. As
+  // in the link, an ID freed by its response in this cycle is no longer found.
+  always_comb begin
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      lane_id_search[lane] = '0;
+      for (int id = 0; id < ENV_IDS; id++) begin
+        if (lane_line[lane].valid && !l2_freeing[id] && outstanding(
+                id_state_q[id]
+            ) && off_entry(
+                id_owner_q[id]
+            ) && (id_line_q[id] == lane_line_i[lane])) begin
+          lane_id_search[lane].hit          = 1'b1;
+          lane_id_search[lane].id           = lane_id_search[lane].id | id_t'(id);
+          lane_id_search[lane].owner        = lane_id_search[lane].owner | id_owner_q[id];
+          lane_id_search[lane].grant_unique = lane_id_search[lane].grant_unique | id_unique_q[id];
+        end
+      end
+    end
   end
 
   // Fill pass in the maintenance lane: claims the entry that owns the ID
@@ -333,6 +410,14 @@ module mdl_mshr_formal
   assign do_ack    = rst_n && ack_fire_i && (id_state_q[ack_id_i] == ENV_DATA)
                   && id_passed_q[ack_id_i];
   assign do_finish = rst_n && finish_fire_i && finish_q[finish_entry_i];
+
+  // The model frees an ID in the cycle its CompAck is queued
+  always_comb begin
+    ack_queued       = '0;
+    ack_queued.valid = do_ack;
+    ack_queued.id    = id_t'(ack_id_i);
+  end
+
   // The fill unit views the entry of a pass (by ID when tracked, else the entry that holds
   // the line), and the entry being finished otherwise
   always_comb begin
@@ -360,7 +445,9 @@ module mdl_mshr_formal
       id_unique_q <= '0;
       id_passed_q <= '0;
       finish_q    <= '0;
+      update_q    <= '0;
     end else begin
+      update_q <= id_update;
       if (accept) begin
         id_state_q[free_id]  <= ENV_SENT;
         id_owner_q[free_id]  <= mshr_req.owner;
@@ -398,22 +485,23 @@ module mdl_mshr_formal
       .MSHR_ENTRIES   (MSHR_ENTRIES),
       .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
   ) u_props (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .miss_req_i   (miss_req),
-      .miss_rsp_o   (miss_rsp),
-      .id_search_i  (id_search),
-      .wb_hit_i     (wb_hit_i),
-      .m_s3_i       (m_s3),
-      .beat_arrive_i(beat_arrive),
-      .fill_claim_i (fill_claim),
-      .entry_q      (u_mshr.entry_q),
-      .take         (u_mshr.take),
-      .reclaim      (u_mshr.reclaim),
-      .decide_rsp   (u_mshr.decide_rsp),
-      .oneshot_valid(u_mshr.oneshot_valid),
-      .oneshot_line (u_mshr.oneshot_line)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .miss_req_i    (miss_req),
+      .miss_rsp_o    (miss_rsp),
+      .port_id_search(u_mshr.port_id_search),
+      .port_wb_hit   (u_mshr.port_wb_hit),
+      .m_s3_i        (m_s3),
+      .lane_line_q   (u_mshr.lane_line_q),
+      .beat_arrive_i (beat_arrive),
+      .fill_claim_i  (fill_claim),
+      .entry_q       (u_mshr.entry_q),
+      .take          (u_mshr.take),
+      .reclaim       (u_mshr.reclaim),
+      .decide_rsp    (u_mshr.decide_rsp),
+      .oneshot_valid (u_mshr.oneshot_valid),
+      .oneshot_line  (u_mshr.oneshot_line)
   );
 
   // ---------------------------------------------------------------------------

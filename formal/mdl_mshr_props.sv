@@ -10,21 +10,22 @@ module mdl_mshr_props
 
     // Only the mode, the kinds and lines of misses and the entry numbers are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t                             cfg_i,
-    input miss_req_t  [ NUM_MISS_PORTS-1:0] miss_req_i,
-    input miss_rsp_t  [ NUM_MISS_PORTS-1:0] miss_rsp_o,
-    input id_search_t [ NUM_MISS_PORTS-1:0] id_search_i,
-    input logic       [ NUM_MISS_PORTS-1:0] wb_hit_i,
-    input m_s3_t                            m_s3_i,
-    input req_sent_t                        beat_arrive_i,
+    input cfg_t                              cfg_i,
+    input miss_req_t   [ NUM_MISS_PORTS-1:0] miss_req_i,
+    input miss_rsp_t   [ NUM_MISS_PORTS-1:0] miss_rsp_o,
+    input id_search_t  [ NUM_MISS_PORTS-1:0] port_id_search,
+    input logic        [ NUM_MISS_PORTS-1:0] port_wb_hit,
+    input m_s3_t                             m_s3_i,
+    input line_event_t [ NUM_CORE_LANES-1:0] lane_line_q,
+    input req_sent_t                         beat_arrive_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input mshr_cmd_t                        fill_claim_i,
-    input mshr_view_t [   MSHR_ENTRIES-1:0] entry_q,
-    input logic       [ NUM_MISS_PORTS-1:0] take,
-    input logic       [ NUM_MISS_PORTS-1:0] reclaim,
-    input miss_rsp_t  [ NUM_MISS_PORTS-1:0] decide_rsp,
-    input logic       [ONESHOT_ENTRIES-1:0] oneshot_valid,
-    input line_t      [ONESHOT_ENTRIES-1:0] oneshot_line
+    input mshr_cmd_t                         fill_claim_i,
+    input mshr_view_t  [   MSHR_ENTRIES-1:0] entry_q,
+    input logic        [ NUM_MISS_PORTS-1:0] take,
+    input logic        [ NUM_MISS_PORTS-1:0] reclaim,
+    input miss_rsp_t   [ NUM_MISS_PORTS-1:0] decide_rsp,
+    input logic        [ONESHOT_ENTRIES-1:0] oneshot_valid,
+    input line_t       [ONESHOT_ENTRIES-1:0] oneshot_line
 );
 
   `include "mdl_assert.svh"
@@ -88,7 +89,8 @@ module mdl_mshr_props
 
   // A demand that must reclaim: reclaim mode, every entry a prefetch, one of them sent and
   // reclaimable. Lines that the file, the ID table, the write-back buffer, a one-shot or a
-  // fill already hold take other paths, so they are left out here.
+  // fill already hold take other paths, so they are left out here. An entry on the S3 line of
+  // any lane is kept from reclaim, whether or not that lane misses.
   logic [NUM_MISS_PORTS-1:0] fast_demand;
 
   always_comb begin
@@ -109,7 +111,7 @@ module mdl_mshr_props
     earlier_demand = 1'b0;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       miss_line = line_of(miss_req_i[port].op.paddr);
-      line_known = id_search_i[port].hit || wb_hit_i[port]
+      line_known = port_id_search[port].hit || port_wb_hit[port]
                 || (m_s3_i.valid && (m_s3_i.kind == MOP_FILL) && (m_s3_i.line == miss_line));
       for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
         if (entry_q[entry].line == miss_line) begin
@@ -125,10 +127,8 @@ module mdl_mshr_props
       victim_open = 1'b0;
       for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
         victim_hit = 1'b0;
-        for (int other = 0; other < NUM_MISS_PORTS; other++) begin
-          if (miss_req_i[other].valid && (line_of(
-                  miss_req_i[other].op.paddr
-              ) == entry_q[entry].line)) begin
+        for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+          if (lane_line_q[lane].valid && (lane_line_q[lane].line == entry_q[entry].line)) begin
             victim_hit = 1'b1;
           end
         end

@@ -4,22 +4,23 @@ bind mdl_mshr mdl_mshr_props #(
     .MSHR_ENTRIES   (MSHR_ENTRIES),
     .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
 ) u_mshr_props (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (cfg_i),
-    .miss_req_i   (miss_req_i),
-    .miss_rsp_o   (miss_rsp_o),
-    .id_search_i  (id_search_i),
-    .wb_hit_i     (wb_hit_i),
-    .m_s3_i       (m_s3_i),
-    .beat_arrive_i(beat_arrive_i),
-    .fill_claim_i (fill_claim_i),
-    .entry_q      (entry_q),
-    .take         (take),
-    .reclaim      (reclaim),
-    .decide_rsp   (decide_rsp),
-    .oneshot_valid(oneshot_valid),
-    .oneshot_line (oneshot_line)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_i         (cfg_i),
+    .miss_req_i    (miss_req_i),
+    .miss_rsp_o    (miss_rsp_o),
+    .port_id_search(port_id_search),
+    .port_wb_hit   (port_wb_hit),
+    .m_s3_i        (m_s3_i),
+    .lane_line_q   (lane_line_q),
+    .beat_arrive_i (beat_arrive_i),
+    .fill_claim_i  (fill_claim_i),
+    .entry_q       (entry_q),
+    .take          (take),
+    .reclaim       (reclaim),
+    .decide_rsp    (decide_rsp),
+    .oneshot_valid (oneshot_valid),
+    .oneshot_line  (oneshot_line)
 );
 
 bind mdl_link mdl_link_props u_link_props (
