@@ -1046,17 +1046,28 @@ What the proofs leave out
   has been passed to the designers rather than made here.
 - The assertions inside the RTL take no part in the proofs, because the front
   end defines ``SYNTHESIS`` and the assertion macros are then empty.
-- ``mshr`` uses a link model with eight read IDs and the S3 searches of the
-  shipped configuration. No error is injected, so every entry keeps good
-  parity.
+- ``mshr`` drives the S2 lines of all five core lanes as free inputs, and
+  each miss takes the line that its lane held in S2 a cycle earlier, as the
+  pipeline does. The ID table search is answered in S2 by a link model with
+  eight read IDs, from its state in that cycle, and an ID that the model frees
+  in the same cycle is not found, as in the link. The write-back buffer's
+  answer is a free input per lane, because no model of the buffer is kept in
+  this top. The model's untracked count takes an owner update a cycle late,
+  as the link's does. No error is injected, so every entry keeps good parity.
 - ``link_*`` watch one symbolic ID for the per-ID properties. The top offers
   only read headers from the MSHR file and write-back headers. Owner updates
-  (adoption and reclaim), the searches, CMO and WRITE_CLEAN headers, the
-  watchdog and software release are tied off, so quarantine and late
-  responses are covered by simulation alone. The free and untracked ID counts
-  (``free_ids_counted``, ``untracked_ids_counted``) are checked in simulation
-  only, because their induction on the link top did not finish within 15
-  minutes.
+  (adoption and reclaim), the lane searches (``lane_line_i`` held at zero),
+  CMO and WRITE_CLEAN headers, the watchdog and software release are tied
+  off, so quarantine and late responses are covered by simulation alone. The
+  free and untracked ID counts (``free_ids_counted``,
+  ``untracked_ids_counted``) are checked in simulation only, because their
+  induction on the link top did not finish within 15 minutes. The link writes a new ID into its table a cycle after the header,
+  through an allocation register, so the lemmas and the ID table properties
+  read the table with that register applied (``table_now``), which is what
+  the searches read. The untracked count is checked against the owners of
+  that table, because an owner update reaches the count with its table write.
+- ``wb`` also holds its lane search at zero, so the buffer's answer to a
+  miss search is covered by simulation alone.
 - The top proofs hold one cache with a home node that serializes the
   transactions of a line. The core issues 8-byte loads, full 8-byte stores of
   zero and RFOs on eight lines, with no AMO, LR, SC or CBO, and no register
@@ -1176,6 +1187,71 @@ line). The formal tops leave the new inputs at their defaults. On that RTL
 ``link_lines`` (190 s), ``snp`` (16 s) and ``wb`` (32 s) were rerun and
 passed, with the machine less loaded. The top proofs have not been rerun on
 it, but the whole cache still elaborates in their top.
+
+The miss path then moved its searches of the MSHR file, the ID table and the
+write-back buffer to S2, with the decision in S3, and the ID table gained an
+allocation register. The formal tops were brought to the new ports as the
+section above describes, and the proofs were run again on the RTL at the head
+of main, three at a time, on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Proof
+     - Result
+     - Time (s)
+     - Note
+   * - ``mshr``
+     - passed
+     - 1716
+     - within 5% of its bound
+   * - ``link_ports``
+     - passed
+     - 96
+     -
+   * - ``link_reads``
+     - passed
+     - 95
+     -
+   * - ``link_lines``
+     - passed
+     - 175
+     -
+   * - ``wb``
+     - passed
+     - 44
+     -
+   * - ``snp``
+     - passed
+     - 14
+     -
+   * - ``top_copies``
+     - passed
+     - 621
+     - bounded, 24 cycles
+   * - ``top_loads``
+     - passed
+     - 623
+     - bounded, 16 cycles
+   * - ``top_answers``
+     - passed
+     - 818
+     - bounded, 28 cycles
+
+The first ``mshr`` run on this RTL failed by induction on
+``demand_allocates_within_two``. The property left out of the reclaim victims
+only the entries on the lines of the misses, but the file now keeps every
+entry on the S3 line of any lane from reclaim, whether or not that lane
+misses. The property was changed to leave out the entries on every lane's S3
+line, and the row above is the run after that change. It took more than
+five times as long as on the RTL before, so its time bound of 1800 s no longer
+holds twice its run time, and on a more loaded machine it can time out.
+
+The property modules were run again in the simulator with the bind file, after
+these changes, in ``random_llc`` and ``random_stress``, and both passed. The
+unit testbenches and the other top-level tests listed below were not rerun
+with the properties.
 
 The property modules were run in the simulator with the bind file added by
 hand, as the section above describes, on the same RTL as the top proofs. All
