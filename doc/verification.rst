@@ -735,7 +735,7 @@ Corner cases of the requirements
    * - An error response returns for a line with merged secondary misses
      - ``error_response``, ``error_response_merged``
    * - Reset arrives with 16 misses and 20 untracked fills in flight
-     - ``reset_with_misses_in_flight``, ``reset_mid_traffic
+     - ``reset_with_misses_in_flight``, ``reset_mid_traffic``
 
 Correction windows of the miss path
 -----------------------------------
@@ -1085,6 +1085,13 @@ them. ``formal/mdl_tb_props.f`` is the top-level testbench with the bind file,
 for example ``make test TB_LIST=formal/mdl_tb_props.f NAMES=random_llc``. A
 unit testbench takes ``-F formal/mdl_props.f`` after its own list. A bind
 whose unit is not in the testbench is only a warning.
+
+The test list runs the properties in seven rows of their own, named
+``props_*``: three top-level random tests (one cache, two caches, and atomics
+in two caches) and the arrays, MSHR, fill and snoop unit testbenches. An
+always-false assertion planted in a copy of the MSHR and top property modules
+failed both the top-level and the MSHR unit row, which shows that the binds
+take effect. The other rows of the list run without the property modules.
 
 .. list-table::
    :header-rows: 1

@@ -94,9 +94,12 @@ their row, on the design as committed.
 | Cells and area, full size | | 549,566 cells, 103,196 um2 | `make synth` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 survive (known issue) | `make mutants`, `make mutant-proofs` |
 
-The formal proofs (`formal/`, `make -C formal`),
-the Murphi models (`make model`) and the layout (`make pnr`) are outside CI.
-Their results are given in `doc/verification.rst` where they were run.
+The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
+all passing at the head of main, the slowest in about 29 minutes), the Murphi
+models (`make model`) and the layout (`make pnr`) are outside CI. Their results
+are given in `doc/verification.rst` where they were run. The properties of the
+proofs also run as concurrent assertions in the `props_*` rows of the test
+list.
 
 ## Running the tests
 
