@@ -121,9 +121,9 @@ The other targets are `make lint` (Verilator and slang on each shipped
 parameter set, with the waivers in `lint/`), `make elab` (synthesis reads the
 whole design and refuses latches, combinational loops and undriven or
 multiply driven nets), `make synth` (full-size synthesis with reports in
-`build/synth`), `make mutants`, `make mutant-proofs`, `make coverage`, `make
-pnr` (synthesis, place and route and an equivalence proof of the routed netlist, at the top
-parameters given in `PNR_PARAMS`), `make model` (the Murphi models, which need
+`build/synth`), `make mutants`, `make mutant-proofs`, `make formal`, `make
+coverage`, `make pnr` (synthesis, place and route and an equivalence proof of
+the routed netlist, at the top parameters given in `PNR_PARAMS`), `make model` (the Murphi models, which need
 the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
 lint, test, elab and the mutants that have joined.
 
@@ -161,6 +161,13 @@ it.
   then can be dropped at 32 untracked IDs where the interface specification
   sends it untracked. The limits are never exceeded. This was found by reading
   the code, and no test shows it yet.
+- The MSHR file keeps the entry of every lane's S3 line from being reclaimed,
+  also for a lane that hits. A hit in S3 on the line of the only reclaimable
+  prefetch entry can therefore delay a demand's allocation past the 2 cycles
+  of the requirement. This was found while writing the MSHR proof and no test
+  shows it yet.
+- The MSHR proof of `make formal` ran 1,716 s against its bound of 1,800 s,
+  so it may time out on a busier machine.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven. An AMO's read of an uncorrectable word is answered ERROR but
