@@ -7,7 +7,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-from run_mutants import read_table
+from run_mutants import apply_mutant, read_table
 
 # The slang front end takes no $onehot, so the SECDED coders stay black boxes, whose
 # inputs are compared
@@ -34,14 +34,8 @@ def prove(index, row, out):
     work = out / f"m{index:02d}"
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree("rtl", work / "rtl")
-    target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    if not apply_mutant(work, row):
         return "line gone"
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
 
     module = Path(row["file"]).stem
     changed = row["old"].split("=")[0].replace("assign", "").split("[")[0].split(".")[0].strip()

@@ -20,6 +20,19 @@ def read_table(path):
     return [dict(zip(columns, line.split("\t"))) for line in lines[1:]]
 
 
+def apply_mutant(copy, row):
+    """Writes the row's new text over its line in the copy; False if the line is gone."""
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return False
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
 def run_mutant(index, row, words, out):
     """Returns killed, survived, timeout, does not build or line gone."""
     copy = out / f"m{index:02d}"
@@ -27,14 +40,8 @@ def run_mutant(index, row, words, out):
     for folder in COPIED:
         shutil.copytree(folder, copy / folder)
 
-    target = copy / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    if not apply_mutant(copy, row):
         return "line gone"
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
 
     env = dict(os.environ, WORDS=" ".join(words))
     build = subprocess.run(os.environ["SIM_CHECK"], shell=True, cwd=copy, env=env,
