@@ -262,6 +262,17 @@ module mdl_tb_store_bfm
     st_log[rec.item.id] = done;
   endfunction
 
+  // A retried op is resent, and the oldest retried one restarts the stream
+  function automatic void retried(int idx, tag_t rec);
+    sb[idx].state = SB_UNSENT;
+    stores_retried++;
+    if (rec.seq < send_seq) begin
+      send_seq = rec.seq;
+      restart_due = 1'b1;
+      resend_at = cycle + 1 + urand(st_resend_delay_max + 1);
+    end
+  endfunction
+
   function automatic void response(int port, st_resp_t resp);
     tag_t rec;
     int   idx;
@@ -349,13 +360,7 @@ module mdl_tb_store_bfm
       end
       STATUS_RETRY: begin
         drop(sb[idx]);
-        sb[idx].state = SB_UNSENT;
-        stores_retried++;
-        if (rec.seq < send_seq) begin
-          send_seq = rec.seq;
-          restart_due = 1'b1;
-          resend_at = cycle + 1 + urand(st_resend_delay_max + 1);
-        end
+        retried(idx, rec);
       end
       STATUS_ERROR: begin
         tb_check(refm.error_between(line_key(sb[idx].item.paddr), CACHE, rec.accept, cycle),
@@ -396,13 +401,7 @@ module mdl_tb_store_bfm
     end
     amo_ref.answered(sb[idx].handle, resp.status, resp.data, cycle);
     if (resp.status == STATUS_RETRY) begin
-      sb[idx].state = SB_UNSENT;
-      stores_retried++;
-      if (rec.seq < send_seq) begin
-        send_seq = rec.seq;
-        restart_due = 1'b1;
-        resend_at = cycle + 1 + urand(st_resend_delay_max + 1);
-      end
+      retried(idx, rec);
       return;
     end
     sb[idx].state = SB_DONE;
