@@ -35,7 +35,7 @@ module mdl_secded_dec
   end
 
   // An error in a check bit leaves the data alone but is still correctable
-  assign check_hit  = $onehot(syndrome);
+  assign check_hit  = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
 
   assign data_o     = data ^ flip;
   assign syndrome_o = syndrome;
