@@ -1,2 +1,3 @@
 -F ../../rtl/mdl_l1d.f
 -F mdl_tb_only.f
+mdl_tb_cover_fill.sv
