@@ -1040,6 +1040,8 @@ task automatic test_mshr_parity_reuse();
   end
 endtask
 
+`include "untracked_tests.svh"
+
 task automatic run_corner_test(string name);
   case (name)
     "untracked_fill_after_alloc": test_untracked_fill_after_alloc();
@@ -1052,6 +1054,6 @@ task automatic run_corner_test(string name);
     "rq_parity_error": test_rq_parity_error();
     "repair_under_fill_stream": test_repair_under_fill_stream();
     "mshr_parity_reuse": test_mshr_parity_reuse();
-    default: run_window_test(name);
+    default: run_untracked_test(name);
   endcase
 endtask
