@@ -880,6 +880,13 @@ list. They are written as cover properties and covergroups in the testbench.
      - reset with every MSHR entry busy, and a transfer in the first cycle
        after reset
 
+A fill outcome counts only in a pass that is not replayed. The merge outcome is
+the upgrade in place of a line held in S, and a drop is an untracked fill with
+no entry and no error that writes nothing. A retry-queue wait counts when its
+ID or write-back release has not come by the push. ``cp_id_limit`` is reached
+when prefetch-class entries, untracked reads and READ_L2 hold
+``56 - MSHR_ENTRIES`` IDs.
+
 The models
 ==========
 
