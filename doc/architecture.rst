@@ -546,9 +546,14 @@ on the line-release port in the cycle of the tag write (hazard rules 3 and 6).
 Errors
 ======
 
-Data words carry SECDED (72,64) with a reserved poison code. Tags and states
-carry parity. A single-bit error in a load's word is corrected on the way out
-(t+6), and the lane reports the word to the error unit, which queues a scrub
+Data words carry SECDED (72,64) with a reserved poison code, check bits 6 to 0
+inverted. That pattern is three flips from every code word, so a poisoned word
+that takes one more flip reads as uncorrectable and is never corrected back
+into plain data. Only the exact pattern counts as poison, because its
+single-flip neighbours are also two-bit errors of good words, which a clean
+line must refetch. Tags and states carry parity. A single-bit error in a
+load's word is corrected on the way out (t+6), and the lane reports the word
+to the error unit, which queues a scrub
 pass that writes it back corrected through the M lane. The pass asks for its
 bank slot in S3 and writes in S4. A store that writes the word in the pass's
 S3 makes the pass skip its write, and the slot it was granted goes unused,

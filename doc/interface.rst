@@ -1125,6 +1125,33 @@ Errors at the ports
 Every error event is logged as a record in the error-record queue and counted
 per class (see Registers), and raises its IRQ_STATUS cause.
 
+Poisoned words
+--------------
+
+A word is stored poisoned as the SECDED code word of its data with check bits
+6 to 0 inverted, so it reads with syndrome ``8'h7F``. The data bits are kept.
+Check bit *i* is bit 64+*i* of the 72-bit code word, and the check matrix
+is the Hsiao code of the SECDED unit (data column *j* is the *j*-th weight-3
+byte in ascending order for *j* below 56, then ``8'h1F`` rotated left by
+*j*-56). Only the syndrome ``8'h7F`` reads as poisoned.
+
+``8'h7F`` has odd weight and is no column of the matrix, so a poisoned word is
+at least three bit flips from every code word. A poisoned word that takes one
+more flip, or two flips at bits 0 and 1 as DOUBLE injects, is therefore never
+corrected. It reads as an uncorrectable word and follows the rows above. In a
+dirty line the load is answered ERROR and write-back and snoop data carry the
+poison bit. In a clean line the line is invalidated and refetched. A clean
+line holds what the home node holds, poison included, so the refetched word
+is installed poisoned and the load is answered ERROR. For example, when a word
+that the home node sends poisoned into a line in E takes a single injected
+flip as it is written to its bank, its first load logs a record of class 2
+(uncorrectable, clean), and the load is answered ERROR from the refetched line
+with a record of class 1.
+
+We do not decode the 72 single-flip neighbours of ``8'h7F`` as poisoned,
+because each of them is also the syndrome of some two-bit error of a good word,
+and such a word in a clean line must be refetched rather than answered ERROR.
+
 Retry-queue parity
 ------------------
 
@@ -1323,10 +1350,8 @@ Bits    Field        Meaning
 
 QUEUE sits in byte 1 and follows ``pstrb_i[1]`` like any other field. The
 flip lands as follows. Data words are flipped in bit 0 of their 72-bit code
-word, or bits 0 and 1 with DOUBLE. Note that a single flip of bit 0 in a word
-that is already poisoned gives the syndrome of check bit 2, so the word then
-reads as a correctable error with its raw data and loses its poison. A double
-flip leaves it uncorrectable.
+word, or bits 0 and 1 with DOUBLE. A flip of a poisoned word leaves it
+uncorrectable (see Poisoned words).
 
 .. list-table::
    :header-rows: 1

@@ -639,6 +639,10 @@ Errors
      - ``ecc_double_bit``
    * - Poisoned words in a Data response
      - ``poison_response``
+   * - Poison pattern three flips from every code word, every single flip of
+       a poisoned word decoded as uncorrectable and never corrected
+     - SECDED unit testbench (``unit_secded``), exhaustive over the syndromes
+       and over every bit of 36 data words
    * - Error response: every waiting load and the store answered ERROR
      - ``error_response``, ``error_response_merged``, ``random_errors``,
        ``two_cache_errors``

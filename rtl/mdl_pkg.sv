@@ -28,8 +28,10 @@ package mdl_pkg;
   localparam int unsigned LINE_DATA_W = WORD_W * WORDS_PER_LINE;
   localparam int unsigned LINE_CODE_W = CODE_W * WORDS_PER_LINE;
 
-  // A poisoned word is encoded normally and then has these check bits inverted
-  localparam logic [CHECK_W-1:0] POISON_FLIP = 8'b0000_0011;
+  // A poisoned word is encoded normally and then has these check bits inverted.
+  // The pattern has odd weight and is no column of the check matrix, so it is at
+  // least three flips from every code word and one more flip never makes it correctable.
+  localparam logic [CHECK_W-1:0] POISON_FLIP = 8'b0111_1111;
 
   // Ports and lanes
   localparam int unsigned NUM_LD_PORTS = 3;

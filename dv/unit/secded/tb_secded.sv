@@ -180,6 +180,36 @@ module tb_secded;
     // Poison code
     poisoned = clean ^ {POISON_FLIP, word_t'(0)};
     expect_decode($sformatf("poison %h", data), poisoned, data, POISON_FLIP, 1'b0, 1'b1, 1'b1);
+
+    // A poisoned word with one more flip stays uncorrectable
+    for (int unsigned position = 0; position < CODE_W; position++) begin
+      expect_decode($sformatf("single %0d of poisoned %h", position, data),
+                    poisoned ^ (code_t'(1) << position), data,
+                    POISON_FLIP ^ position_column(position), 1'b0, 1'b1, 1'b0);
+    end
+  endtask
+
+  // The poison pattern must be at least three columns away from a zero syndrome,
+  // so that no poisoned word, even after one flip, is within one flip of a code word.
+  // The code is linear, so checking the syndromes covers every data word.
+  task automatic check_poison_distance();
+    if (popcount8(POISON_FLIP) % 2 != 1) begin
+      fail("the poison pattern has even weight");
+    end
+    if (POISON_FLIP == '0) begin
+      fail("the poison pattern is zero");
+    end
+    for (int unsigned first = 0; first < CODE_W; first++) begin
+      if (position_column(first) == POISON_FLIP) begin
+        fail($sformatf("the poison pattern is one flip of position %0d away", first));
+      end
+      for (int unsigned second = first + 1; second < CODE_W; second++) begin
+        checks++;
+        if ((position_column(first) ^ position_column(second)) == POISON_FLIP) begin
+          fail($sformatf("the poison pattern is two flips (%0d, %0d) away", first, second));
+        end
+      end
+    end
   endtask
 
   initial begin
@@ -188,6 +218,7 @@ module tb_secded;
     checks = 0;
     build_model();
     check_matrix();
+    check_poison_distance();
 
     check_word('0);
     check_word('1);

@@ -183,9 +183,6 @@ it.
   over `rtl/`, with the exclusions and their reasons in
   `dv/coverage_exclusions.txt`, but it fails: none of the 40 cover points of
   `dv/cover_points.list` is written in the testbench yet.
-- The poison code is one bit away from a correctable check-bit error for data
-  bits 0 and 1, so a single flip there in a poisoned word (which a single
-  injection does) is corrected and the word loses its poison.
 - A word that the fill buffer corrects for a merged load, or answers ERROR
   for, logs no record, and neither does a word that the write-back buffer
   corrects on its way out. Both show up only where the word is read again
