@@ -596,7 +596,18 @@ rules need nothing new.
 
 Every event is logged in an eight-entry record queue with its class, unit,
 address, set, way and syndrome, counted per class and raised as an interrupt
-cause. The per-ID watchdog stamps every read ID when its header is sent and
+cause. Words come to the error unit from two kinds of source. Bank reads (the
+five core lanes and the sequencer's read through the M lane) arrive as raw
+code words in a fixed slot after the read, and the error unit decodes them
+again, so the scrub queue can drop a word that was rewritten in between. The
+sequencer's source never asks for an invalidation, because its line is locked,
+so an uncorrectable word there is simply kept and logged. Words decoded
+outside the banks (merged-load returns in the fill unit, beats leaving the
+write-back buffer as the link takes them, and snoop beats as the channel
+takes them) arrive already classified with their line, word and syndrome,
+and are only logged. Up to eleven events of one class can come in a cycle, so
+the per-class increment is four bits wide. Only one record a cycle enters
+the queue, and the others set the overflow flag but are still counted. The per-ID watchdog stamps every read ID when its header is sent and
 scans one ID a cycle. An ID past the limit is offered to the link, which
 holds the response channel off while the offer is up and then loads its
 response register with a made-up error response for the ID. The fill unit
@@ -610,8 +621,8 @@ busy entry and the retry queue that of the next push, so the entry's fields
 stay true and its record can be checked. The fill buffer flips one or two bits
 of the chosen word's code in the next beat that carries it, and the
 write-back buffer in the next line read into a slot. Both keep SECDED code
-words, so the flip shows up where the word is next decoded: at a merged load,
-at a load of the installed line, or on the link with the poison bit.
+words, so the flip shows up, and is logged, where the word is next decoded: at
+a merged load, at a load of the installed line, or on the link.
 
 Prefetcher
 ==========

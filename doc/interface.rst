@@ -1100,13 +1100,13 @@ Errors at the ports
    * - AMO, LR, or SC whose reservation holds, with an uncorrectable or
        poisoned word
      - ERROR. Nothing is written, an LR sets no reservation and the SC's
-       reservation is cleared. The word keeps its error, and no error record
-       is logged for it. An SC that fails reads no word and is answered DONE
-       with ``data`` 1 whatever its word holds.
+       reservation is cleared. The word keeps its error, also in a clean
+       line, which is not invalidated. An SC that fails reads no word and is
+       answered DONE with ``data`` 1 whatever its word holds.
    * - AMO, LR or SC whose word has a single-bit error
      - the corrected value is the old value. An AMO or successful SC writes
-       its new word with correct check bits. After an LR or a failed SC the
-       word keeps its error. No record is logged.
+       its new word with correct check bits, and after an LR the word is
+       scrubbed.
    * - error in the Data response of an AMO, LR or CBO.ZERO
      - ERROR, nothing written, no reservation
    * - AMO, LR, SC or CBO near a lost way
@@ -1124,6 +1124,62 @@ Errors at the ports
 
 Every error event is logged as a record in the error-record queue and counted
 per class (see Registers), and raises its IRQ_STATUS cause.
+
+Records of data words
+---------------------
+
+A word is checked wherever it is decoded: when a load, a partial store or the
+atomic sequencer reads it from its bank, when the fill buffer returns it to a
+merged load, and when the write-back buffer or the snoop unit sends it on the
+link. Each such word with a nonzero syndrome gives a record as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Word
+     - Class, unit
+     - When
+   * - correctable, read from a bank
+     - 0, the reader
+     - once. A read of a word that is already waiting for its scrub logs
+       nothing.
+   * - uncorrectable, read from a bank of a clean line by a load or partial
+       store
+     - 2, the reader
+     - once, as the line is invalidated
+   * - uncorrectable or poisoned, read from a bank otherwise (dirty line,
+       poisoned word, or a read by the sequencer)
+     - 1, the reader
+     - at every read
+   * - returned by the fill buffer to a merged load, corrected
+     - 0, 12
+     - at every return
+   * - returned by the fill buffer to a merged load and answered ERROR
+     - 1, 12
+     - at every return
+   * - sent corrected in a write-back or in snoop data
+     - 0, 9 or 10
+     - at every beat sent, for the first corrected word of the beat
+   * - sent poisoned in a write-back or in snoop data
+     - 10, 9 or 10
+     - at every beat sent (Registers gives the fields)
+
+The readers of the banks are the load lanes (units 0 to 2), the store lanes
+(3 and 4, for partial stores) and the atomic sequencer (5, which reads through
+the maintenance lane). A bank record holds the word's address, the set and way
+of its line, the syndrome and the line's dirty bit. A record of unit 12, or a
+class 0 record of unit 9 or 10, holds the word's address, the set of its line
+and the syndrome, with way and DIRTY at 0. Its info field holds the ID of the
+Data response, write-back or snoop that carries the word. A fill whose whole
+line is answered ERROR (an error response, a lost way near the line or a
+failed MSHR entry) logs no word records, only the record of that error.
+
+For example, a line fetched by three loads that merge into one MSHR entry,
+where the word of two of them arrives with a single-bit error, logs two
+records of class 0 from unit 12 and answers both loads with the corrected
+word. The line is installed with the error, and the first later load of that
+word logs a class 0 record of its lane and has the word scrubbed.
 
 Poisoned words
 --------------
@@ -1309,13 +1365,13 @@ Bits     ERR_INFO      Meaning
 =======  ============  =================================================================
 0        VALID         a record is present, and the other fields describe it
 1        OVERFLOW      a record was dropped since the last read
-5:2      CLASS         0 correctable, 1 uncorrectable (dirty), 2 uncorrectable (clean,
+5:2      CLASS         0 correctable, 1 uncorrectable (kept), 2 uncorrectable (clean,
                        refetched), 3 tag parity, 4 state parity, 5 MSHR parity, 6
                        retry-queue parity, 7 lost way, 8 error response, 9 watchdog, 10
                        poison sent out
 9:6      UNIT          0 to 2 load lanes, 3 and 4 store lanes, 5 maintenance lane, 6
                        MSHR file, 7 retry queue, 8 link, 9 write-back buffer, 10 snoop,
-                       11 watchdog
+                       11 watchdog, 12 fill buffer
 13:10    WAY           way of the line
 19:14    SET           set of the line
 27:20    SYNDROME      SECDED syndrome of a data error
@@ -1392,17 +1448,19 @@ uncorrectable (see Poisoned words).
      - merged loads of the word get corrected data (single) or ERROR (double).
        The line installs with the flipped word, which then reads as a data
        error of the array.
-     - none at the fill, then the record of the unit that reads the installed
-       word
+     - class 0 (single) or 1 (double) from unit 12 for each merged load of the
+       word, then the record of the unit that reads the installed word
    * - write-back-buffer word
      - word BANK of the next line read into the write-back buffer
      - single: the word is corrected when sent, and the WRITE_BACK and snoop
        data are right. Double: the word is sent poisoned.
      - double: poison sent out, unit 9 (or 10 when a snoop takes the data).
-       Single: none.
+       Single: class 0 from the same unit.
 
-A parity check cannot see two flips, so DOUBLE has no effect for the MSHR and
-retry-queue targets, whose check is inverted once. The injected entry's fields
+DOUBLE has no effect for the MSHR and retry-queue targets, whose check bit is
+inverted once. We keep it that way because a parity check cannot see two flips,
+and two flips in an entry's fields would change its line or operation with no
+error seen, which tests nothing but silent corruption. The injected entry's fields
 are left intact, so its record carries its true line. An MSHR entry fails its
 check from the first cycle in which it is not being written, normally the
 cycle after the injection.

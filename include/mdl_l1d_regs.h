@@ -170,6 +170,7 @@
 #define MDL_L1D_UNIT_WB                 9u
 #define MDL_L1D_UNIT_SNOOP              10u
 #define MDL_L1D_UNIT_WATCHDOG           11u
+#define MDL_L1D_UNIT_FILL               12u
 
 /* WD_RELEASE */
 #define MDL_L1D_WD_RELEASE_ID_MASK      0x3Fu

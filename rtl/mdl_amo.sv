@@ -8,6 +8,7 @@
 module mdl_amo
   import mdl_pkg::*;
   import mdl_amo_pkg::*;
+  import mdl_ras_pkg::*;
 #(
     parameter int unsigned NUM_SETS = NUM_SETS_DEF
 ) (
@@ -43,6 +44,9 @@ module mdl_amo
     output m_act_t    m_act_o,
     output amo_word_t word_o,
     input  amo_rd_t   rd_i,
+
+    // A word read with a nonzero syndrome, for the error unit
+    output ras_data_evt_t data_evt_o,
     /* verilator lint_off UNUSEDSIGNAL */
     input  m_done_t   m_done_i,
     input  m_act_t    m_fill_act_i,
@@ -332,6 +336,7 @@ module mdl_amo
   // ---------------------------------------------------------------------------
 
   word_t raw_data;
+  logic  raw_ce;
   logic  raw_ue;
   word_t alu_result;
   code_t new_code;
@@ -341,7 +346,7 @@ module mdl_amo
       .code_i    (raw_q),
       .data_o    (raw_data),
       .syndrome_o(),
-      .ce_o      (),
+      .ce_o      (raw_ce),
       .ue_o      (raw_ue),
       .poison_o  ()
   );
@@ -727,6 +732,40 @@ module mdl_amo
       end
     end
   end
+
+  // The read word goes to the error unit a cycle after it is decoded, which is as many
+  // cycles after its bank read as a lane's event
+  logic          read_pass_s3;
+  way_t          read_way_q;
+  logic          read_dirty_q;
+  logic          raw_new_q;
+  ras_data_evt_t data_evt_q;
+
+  assign read_pass_s3 = s3_mine && (state_q == SEQ_S3) && (pass_q == PASS_READ);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_way_q   <= '0;
+      read_dirty_q <= 1'b0;
+      raw_new_q    <= 1'b0;
+      data_evt_q   <= '0;
+    end else begin
+      if (read_pass_s3) begin
+        read_way_q   <= m_s3_i.hit_way;
+        read_dirty_q <= hit_state.dirty;
+      end
+      raw_new_q        <= rd_i.valid;
+      data_evt_q.valid <= raw_new_q && (raw_ce || raw_ue);
+      if (raw_new_q) begin
+        data_evt_q.paddr <= paddr_q;
+        data_evt_q.way   <= read_way_q;
+        data_evt_q.dirty <= read_dirty_q;
+        data_evt_q.code  <= raw_q;
+      end
+    end
+  end
+
+  assign data_evt_o = data_evt_q;
 
   // Data path, not reset
   always_ff @(posedge clk_i) begin

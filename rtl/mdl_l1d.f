@@ -1,8 +1,8 @@
 +incdir+.
 mdl_pkg.sv
 -F mdl_common.f
--F mdl_amo.f
 -F mdl_ras.f
+-F mdl_amo.f
 -F mdl_pf.f
 mdl_arr.sv
 mdl_csr.sv

@@ -104,6 +104,10 @@ module mdl_l1d
 
   // Error unit
   ras_data_evt_t               [NUM_CORE_LANES-1:0]               ras_data_evt;
+  ras_data_evt_t                                                  amo_data_evt;
+  word_err_t                   [  NUM_LD_PORTS-1:0]               fill_word_evt;
+  word_err_t                                                      wb_word_evt;
+  word_err_t                                                      snp_word_evt;
   ras_par_evt_t                [NUM_CORE_LANES-1:0]               ras_par_evt;
   ras_entry_evt_t                                                 mshr_ras_par;
   ras_entry_evt_t                                                 rq_ras_par;
@@ -205,6 +209,7 @@ module mdl_l1d
   logic                                                           wb_hdr_ready;
   wb_idx_t                                                        wb_beat_slot;
   logic                                                           wb_beat_sel;
+  logic                                                           wb_beat_take;
   logic                        [        BEAT_W-1:0]               wb_beat_data;
   logic                        [    BEAT_WORDS-1:0]               wb_beat_poison;
   wb_event_t                                                      wb_ack;
@@ -441,6 +446,7 @@ module mdl_l1d
       .wb_hdr_ready_o   (wb_hdr_ready),
       .wb_beat_slot_o   (wb_beat_slot),
       .wb_beat_sel_o    (wb_beat_sel),
+      .wb_beat_take_o   (wb_beat_take),
       .wb_beat_data_i   (wb_beat_data),
       .wb_beat_poison_i (wb_beat_poison),
       .wb_ack_o         (wb_ack)
@@ -467,6 +473,7 @@ module mdl_l1d
       .fb_rd_slot_i   (fb_rd_slot),
       .fb_rd_data_o   (fb_rd_data),
       .fill_ret_o     (fill_ret),
+      .word_evt_o     (fill_word_evt),
       .st_done_o      (st_done),
       .st_done_ready_i(st_done_ready),
       .pend_st_i      (pend_st),
@@ -505,6 +512,8 @@ module mdl_l1d
       .beat_sel_i   (wb_beat_sel),
       .beat_data_o  (wb_beat_data),
       .beat_poison_o(wb_beat_poison),
+      .beat_take_i  (wb_beat_take),
+      .word_evt_o   (wb_word_evt),
       .ack_i        (wb_ack),
       .release_o    (wb_release),
       .amo_line_i   (wb_amo_line),
@@ -526,6 +535,7 @@ module mdl_l1d
       .srsp_valid_o(srsp_valid_o),
       .srsp_ready_i(srsp_ready_i),
       .srsp_o      (srsp_o),
+      .word_evt_o  (snp_word_evt),
       .m_req_o     (m_snp_req),
       .m_ready_i   (m_snp_ready),
       .m_s3_i      (m_s3),
@@ -566,6 +576,7 @@ module mdl_l1d
       .m_act_o        (m_amo_act),
       .word_o         (m_amo_word),
       .rd_i           (amo_rd),
+      .data_evt_o     (amo_data_evt),
       .m_done_i       (m_done),
       .m_fill_act_i   (m_fill_act),
       .victim_i       (victim),
@@ -618,6 +629,10 @@ module mdl_l1d
       .rst_ni           (rst_ni),
       .cfg_i            (cfg),
       .data_evt_i       (ras_data_evt),
+      .m_data_evt_i     (amo_data_evt),
+      .fill_evt_i       (fill_word_evt),
+      .wb_evt_i         (wb_word_evt),
+      .snp_evt_i        (snp_word_evt),
       .par_evt_i        (ras_par_evt),
       .mshr_par_i       (mshr_ras_par),
       .rq_par_i         (rq_ras_par),

@@ -67,6 +67,7 @@ module mdl_link
     output logic                         wb_hdr_ready_o,
     output wb_idx_t                      wb_beat_slot_o,
     output logic                         wb_beat_sel_o,
+    output logic                         wb_beat_take_o,
     input  logic        [    BEAT_W-1:0] wb_beat_data_i,
     input  logic        [BEAT_WORDS-1:0] wb_beat_poison_i,
     output wb_event_t                    wb_ack_o
@@ -439,6 +440,7 @@ module mdl_link
   // Write-back beats are read straight out of the buffer
   assign wb_beat_slot_o = beat1_pending_q ? beat1_slot_q : wb_hdr_i.slot;
   assign wb_beat_sel_o = beat1_pending_q;
+  assign wb_beat_take_o = beat_take;
 
   always_comb begin
     flit_d = '0;

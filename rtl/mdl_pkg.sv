@@ -563,6 +563,19 @@ package mdl_pkg;
     logic       error;
   } fill_ret_t;
 
+  // A word with a nonzero syndrome that leaves the fill buffer for a merged load, or the
+  // write-back buffer or the snoop queue for the link, given by its line and its index in
+  // the line (the first such word of a beat when there are several), with the ID of the
+  // Data response, write-back or snoop that carries it
+  typedef struct packed {
+    logic               valid;
+    logic               uncorrectable;
+    line_t              line;
+    logic [BANK_W-1:0]  word;
+    logic [CHECK_W-1:0] syndrome;
+    id_t                id;
+  } word_err_t;
+
   typedef struct packed {
     logic                valid;
     logic [PORT_W-1:0]   port;

@@ -20,6 +20,10 @@ module mdl_ras
 
     // Events
     input ras_data_evt_t  [NUM_CORE_LANES-1:0] data_evt_i,
+    input ras_data_evt_t                       m_data_evt_i = '0,
+    input word_err_t      [  NUM_LD_PORTS-1:0] fill_evt_i = '0,
+    input word_err_t                           wb_evt_i = '0,
+    input word_err_t                           snp_evt_i = '0,
     input ras_par_evt_t   [NUM_CORE_LANES-1:0] par_evt_i,
     input ras_entry_evt_t                      mshr_par_i,
     input ras_entry_evt_t                      rq_par_i,
@@ -78,7 +82,9 @@ module mdl_ras
 
   `include "mdl_assert.svh"
 
-  localparam int unsigned NUM_LANE_SOURCES = NUM_CORE_LANES;
+  // The sequencer's reads through the maintenance lane are the last data source
+  localparam int unsigned NUM_LANE_SOURCES = NUM_CORE_LANES + 1;
+  localparam int unsigned M_DATA_SOURCE = NUM_CORE_LANES;
   localparam int unsigned NUM_PAR_SOURCES = NUM_CORE_LANES + 1;
   localparam int unsigned M_PAR_SOURCE = NUM_CORE_LANES;
   localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
@@ -93,7 +99,10 @@ module mdl_ras
   localparam int unsigned CAND_DATA = CAND_PARITY + NUM_PAR_SOURCES;
   localparam int unsigned CAND_WB_POISON = CAND_DATA + NUM_LANE_SOURCES;
   localparam int unsigned CAND_SNP_POISON = CAND_WB_POISON + 1;
-  localparam int unsigned NUM_CANDIDATES = CAND_SNP_POISON + 1;
+  localparam int unsigned CAND_FILL = CAND_SNP_POISON + 1;
+  localparam int unsigned CAND_WB_WORD = CAND_FILL + NUM_LD_PORTS;
+  localparam int unsigned CAND_SNP_WORD = CAND_WB_WORD + 1;
+  localparam int unsigned NUM_CANDIDATES = CAND_SNP_WORD + 1;
 
   localparam int unsigned LEVEL_W = $clog2(RECORD_DEPTH + 1);
   localparam int unsigned LOST_CNT_W = $clog2(LOST_ENTRIES + 1);
@@ -124,6 +133,18 @@ module mdl_ras
     record.unit = unit;
     record.addr = {event_q.line, event_q.word, 3'b000};
     record.info = INFO_W'(event_q.id);
+    return record;
+  endfunction
+
+  function automatic ras_record_t word_record(err_unit_e unit, word_err_t event_q);
+    ras_record_t record;
+    record          = '0;
+    record.cls      = event_q.uncorrectable ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+    record.unit     = unit;
+    record.addr     = {event_q.line, event_q.word, 3'b000};
+    record.set      = event_q.line[SET_W-1:0] & SET_MASK;
+    record.syndrome = event_q.syndrome;
+    record.info     = INFO_W'(event_q.id);
     return record;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -205,6 +226,9 @@ module mdl_ras
   link_evt_t                             snp_poison_d;
   link_evt_t                             retired_q;
   link_evt_t                             retired_d;
+  word_err_t      [    NUM_LD_PORTS-1:0] fill_word_q;
+  word_err_t                             wb_word_q;
+  word_err_t                             snp_word_q;
   lost_evt_t                             lost_q;
   lost_evt_t                             lost_d;
 
@@ -254,8 +278,11 @@ module mdl_ras
       snp_poison_q <= '0;
       retired_q    <= '0;
       lost_q       <= '0;
+      fill_word_q  <= '0;
+      wb_word_q    <= '0;
+      snp_word_q   <= '0;
     end else begin
-      data_q                    <= data_evt_i;
+      data_q                    <= {m_data_evt_i, data_evt_i};
       par_q[NUM_CORE_LANES-1:0] <= par_evt_i;
       par_q[M_PAR_SOURCE]       <= m_par_d;
       mshr_par_q                <= mshr_par_i;
@@ -265,6 +292,9 @@ module mdl_ras
       snp_poison_q              <= snp_poison_d;
       retired_q                 <= retired_d;
       lost_q                    <= lost_d;
+      fill_word_q               <= fill_evt_i;
+      wb_word_q                 <= wb_evt_i;
+      snp_word_q                <= snp_evt_i;
     end
   end
 
@@ -298,10 +328,11 @@ module mdl_ras
     );
 
     // A raw double-bit error in a clean line is refetched. Poison and dirty
-    // lines keep the word and answer ERROR.
+    // lines keep the word and answer ERROR, and so does the sequencer, which
+    // holds its line locked.
     assign ce_valid[source] = data_q[source].valid && correctable[source];
     assign ue_clean[source]  = data_q[source].valid && uncorrectable[source] &&
-        !poisoned[source] && !data_q[source].dirty;
+        !poisoned[source] && !data_q[source].dirty && (source != M_DATA_SOURCE);
     assign ue_kept[source] = data_q[source].valid && uncorrectable[source] && !ue_clean[source];
     assign data_bank[source] = bank_of(data_q[source].paddr);
     assign data_set[source] = set_of(data_q[source].paddr);
@@ -517,6 +548,16 @@ module mdl_ras
     cand[CAND_WB_POISON]        = link_record(ERR_POISON_OUT, UNIT_WB, wb_poison_q);
     cand_valid[CAND_SNP_POISON] = snp_poison_q.valid;
     cand[CAND_SNP_POISON]       = link_record(ERR_POISON_OUT, UNIT_SNOOP, snp_poison_q);
+
+    // Words corrected or found bad outside the banks
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
+      cand_valid[CAND_FILL+lane] = fill_word_q[lane].valid;
+      cand[CAND_FILL+lane]       = word_record(UNIT_FILL, fill_word_q[lane]);
+    end
+    cand_valid[CAND_WB_WORD]  = wb_word_q.valid;
+    cand[CAND_WB_WORD]        = word_record(UNIT_WB, wb_word_q);
+    cand_valid[CAND_SNP_WORD] = snp_word_q.valid;
+    cand[CAND_SNP_WORD]       = word_record(UNIT_SNOOP, snp_word_q);
   end
 
   always_comb begin

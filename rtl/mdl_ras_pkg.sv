@@ -18,7 +18,7 @@ package mdl_ras_pkg;
   localparam int unsigned EVENT_DELAY = 3;
 
   localparam int unsigned INFO_W = 6;
-  localparam int unsigned CNT_INC_W = 3;
+  localparam int unsigned CNT_INC_W = 4;
   localparam int unsigned RAS_IRQ_W = 6;
 
   // Source index of a lost-way release among the repair passes
@@ -52,7 +52,8 @@ package mdl_ras_pkg;
     UNIT_LINK     = 4'd8,
     UNIT_WB       = 4'd9,
     UNIT_SNOOP    = 4'd10,
-    UNIT_WATCHDOG = 4'd11
+    UNIT_WATCHDOG = 4'd11,
+    UNIT_FILL     = 4'd12
   } err_unit_e;
 
   // A word with a nonzero syndrome read by a load or a partial store. The lane

@@ -21,6 +21,9 @@ module mdl_snp
     input  logic       srsp_ready_i,
     output srsp_flit_t srsp_o,
 
+    // Corrected word of the response flit taken in this cycle
+    output word_err_t word_evt_o,
+
     // Maintenance lane
     output m_req_t                   m_req_o,
     input  logic                     m_ready_i,
@@ -381,9 +384,13 @@ module mdl_snp
 
   // Words are kept as code words and corrected on the way out. A word that cannot
   // be corrected keeps its raw data and is sent poisoned.
+  logic [BEAT_WORDS-1:0]              beat_ce;
+  logic [BEAT_WORDS-1:0][CHECK_W-1:0] beat_syndrome;
+
   for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
     code_t code;
     word_t corrected;
+    logic  correctable;
     logic  uncorrectable;
 
     assign code = data_q[next_idx][{next_beat, 2'(word)}];
@@ -393,8 +400,8 @@ module mdl_snp
     mdl_secded_dec u_dec (
         .code_i    (code),
         .data_o    (corrected),
-        .syndrome_o(),
-        .ce_o      (),
+        .syndrome_o(beat_syndrome[word]),
+        .ce_o      (correctable),
         .ue_o      (uncorrectable),
         .poison_o  ()
     );
@@ -402,7 +409,18 @@ module mdl_snp
 
     assign beat_data[word*WORD_W+:WORD_W] = uncorrectable ? code[WORD_W-1:0] : corrected;
     assign beat_poison[word] = uncorrectable || poison_q[next_idx][{next_beat, 2'(word)}];
+
+    // A lost line's words hold no data, only poison
+    assign beat_ce[word] = correctable && !poison_q[next_idx][{next_beat, 2'(word)}];
   end
+
+  // First corrected word of the beat in the output register
+  logic               out_ce_q;
+  logic               out_ce_d;
+  logic [ BANK_W-1:0] out_ce_word_q;
+  logic [ BANK_W-1:0] out_ce_word_d;
+  logic [CHECK_W-1:0] out_ce_syndrome_q;
+  logic [CHECK_W-1:0] out_ce_syndrome_d;
 
   always_comb begin
     out_valid_d     = out_valid_q && !srsp_ready_i;
@@ -422,6 +440,42 @@ module mdl_snp
       out_d.data      = has_data_q[next_idx] ? beat_data : '0;
       out_d.poison    = has_data_q[next_idx] ? beat_poison : '0;
     end
+  end
+
+  always_comb begin
+    out_ce_d          = out_ce_q && !srsp_ready_i;
+    out_ce_word_d     = out_ce_word_q;
+    out_ce_syndrome_d = out_ce_syndrome_q;
+    if (out_load && (beat1_pending_q || (resp_gnt != '0))) begin
+      out_ce_d = has_data_q[next_idx] && (beat_ce != '0);
+      for (int word = BEAT_WORDS - 1; word >= 0; word--) begin
+        if (beat_ce[word]) begin
+          out_ce_word_d     = {next_beat, 2'(word)};
+          out_ce_syndrome_d = beat_syndrome[word];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_ce_q          <= 1'b0;
+      out_ce_word_q     <= '0;
+      out_ce_syndrome_q <= '0;
+    end else begin
+      out_ce_q          <= out_ce_d;
+      out_ce_word_q     <= out_ce_word_d;
+      out_ce_syndrome_q <= out_ce_syndrome_d;
+    end
+  end
+
+  always_comb begin
+    word_evt_o          = '0;
+    word_evt_o.valid    = out_valid_q && srsp_ready_i && out_ce_q;
+    word_evt_o.line     = snoop_q[out_idx_q].line;
+    word_evt_o.word     = out_ce_word_q;
+    word_evt_o.syndrome = out_ce_syndrome_q;
+    word_evt_o.id       = id_t'(out_q.sid);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -43,6 +43,7 @@ module mdl_ufill
 
     // Merged loads and the pending store
     output fill_ret_t [NUM_LD_PORTS-1:0] fill_ret_o,
+    output word_err_t [NUM_LD_PORTS-1:0] word_evt_o,
     output st_done_t                     st_done_o,
     input  logic                         st_done_ready_i,
     input  pend_st_t                     pend_st_i,
@@ -526,6 +527,8 @@ module mdl_ufill
   slot_mask_t                                      pick_holds;
   fill_ret_t  [NUM_LD_PORTS-1:0]                   fill_ret_q;
   fill_ret_t  [NUM_LD_PORTS-1:0]                   fill_ret_d;
+  word_err_t  [NUM_LD_PORTS-1:0]                   word_evt_q;
+  word_err_t  [NUM_LD_PORTS-1:0]                   word_evt_d;
   load_mask_t                                      new_loads;
   load_mask_t [NUM_LD_PORTS-1:0]                   new_lanes;
 
@@ -594,8 +597,10 @@ module mdl_ufill
 
   // Read and correct
   for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret
-    word_t corrected;
-    logic  uncorrectable;
+    word_t               corrected;
+    logic  [CHECK_W-1:0] syndrome;
+    logic                correctable;
+    logic                uncorrectable;
 
     assign ret_word_slot[lane] = pick_slot_q;
     assign ret_word_idx[lane]  = pick_q[lane].ld.word;
@@ -604,8 +609,8 @@ module mdl_ufill
     mdl_secded_dec u_dec (
         .code_i    (ret_word_code[lane]),
         .data_o    (corrected),
-        .syndrome_o(),
-        .ce_o      (),
+        .syndrome_o(syndrome),
+        .ce_o      (correctable),
         .ue_o      (uncorrectable),
         .poison_o  ()
     );
@@ -618,6 +623,18 @@ module mdl_ufill
       fill_ret_d[lane].error = meta_q[pick_slot_q].error || uncorrectable;
       fill_ret_d[lane].data  = meta_q[pick_slot_q].error ? '0 : corrected;
     end
+
+    // A slot that answers ERROR for the whole line has logged its own record
+    always_comb begin
+      word_evt_d[lane] = '0;
+      word_evt_d[lane].valid         = pick_q[lane].valid && !meta_q[pick_slot_q].error &&
+          (correctable || uncorrectable);
+      word_evt_d[lane].uncorrectable = uncorrectable;
+      word_evt_d[lane].line = meta_q[pick_slot_q].line;
+      word_evt_d[lane].word = pick_q[lane].ld.word;
+      word_evt_d[lane].syndrome = syndrome;
+      word_evt_d[lane].id = meta_q[pick_slot_q].id;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -628,6 +645,7 @@ module mdl_ufill
       pick_gnt_q   <= '0;
       merge_hold_q <= '0;
       fill_ret_q   <= '0;
+      word_evt_q   <= '0;
     end else begin
       ret_mask_q   <= ret_mask_d;
       pick_q       <= pick_d;
@@ -635,6 +653,7 @@ module mdl_ufill
       pick_gnt_q   <= (pick_d[0].valid || pick_d[1].valid || pick_d[2].valid) ? ret_gnt : '0;
       merge_hold_q <= (decide && merge_store) ? slot_mask_t'(1) << s3_slot : '0;
       fill_ret_q   <= fill_ret_d;
+      word_evt_q   <= word_evt_d;
     end
   end
 
@@ -648,6 +667,7 @@ module mdl_ufill
   end
 
   assign fill_ret_o = fill_ret_q;
+  assign word_evt_o = word_evt_q;
 
   // ---------------------------------------------------------------------------
   // CompAck

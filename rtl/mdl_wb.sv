@@ -40,6 +40,8 @@ module mdl_wb
     input  logic                         beat_sel_i,
     output logic        [    BEAT_W-1:0] beat_data_o,
     output logic        [BEAT_WORDS-1:0] beat_poison_o,
+    input  logic                         beat_take_i = 1'b0,
+    output word_err_t                    word_evt_o,
     input  wb_event_t                    ack_i,
     output line_event_t                  release_o,
 
@@ -316,6 +318,9 @@ module mdl_wb
   assign hdr_clean_o = clean_q[hdr_slot_q];
 
   // Write-back beats, corrected on the way out
+  logic [BEAT_WORDS-1:0]              beat_ce;
+  logic [BEAT_WORDS-1:0][CHECK_W-1:0] beat_syndrome;
+
   for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
     code_t code;
     word_t corrected;
@@ -323,13 +328,13 @@ module mdl_wb
 
     assign code = data_q[beat_slot_i][{beat_sel_i, 2'(word)}];
 
-    // A corrected word needs no flag on the link, and ue_o already covers the poison code
+    // ue_o already covers the poison code
     /* verilator lint_off PINCONNECTEMPTY */
     mdl_secded_dec u_dec (
         .code_i    (code),
         .data_o    (corrected),
-        .syndrome_o(),
-        .ce_o      (),
+        .syndrome_o(beat_syndrome[word]),
+        .ce_o      (beat_ce[word]),
         .ue_o      (uncorrectable),
         .poison_o  ()
     );
@@ -338,6 +343,34 @@ module mdl_wb
     assign beat_data_o[word*WORD_W+:WORD_W] = uncorrectable ? code[WORD_W-1:0] : corrected;
     assign beat_poison_o[word]              = uncorrectable;
   end
+
+  // Corrected words are reported as the link takes their beat. A poisoned word is
+  // seen by the error unit on the channel.
+  word_err_t word_evt_d;
+  word_err_t word_evt_q;
+
+  always_comb begin
+    word_evt_d       = '0;
+    word_evt_d.valid = beat_take_i && (beat_ce != '0);
+    word_evt_d.line  = line_q[beat_slot_i];
+    word_evt_d.id    = id_t'(WB_ID_BASE) + id_t'(beat_slot_i);
+    for (int word = BEAT_WORDS - 1; word >= 0; word--) begin
+      if (beat_ce[word]) begin
+        word_evt_d.word     = {beat_sel_i, 2'(word)};
+        word_evt_d.syndrome = beat_syndrome[word];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_evt_q <= '0;
+    end else begin
+      word_evt_q <= word_evt_d;
+    end
+  end
+
+  assign word_evt_o = word_evt_q;
 
   // A line leaving in this cycle is no longer found. One allocated in S3 of a lane op, after
   // its S2 search, is an eviction whose tag write replays that op.

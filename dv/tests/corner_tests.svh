@@ -317,6 +317,8 @@ task automatic test_dirty_victim_uncorrectable();
       expect_record(1 << CLASS_UE_DIRTY, 0, line, -1, 1, 1'b1, -1, 1'b1,
                     "the uncorrectable word read for the write-back");
     end else begin
+      expect_record(1 << CLASS_CORRECTABLE, 1 << UNIT_WRITE_BACK, line, -1, 0, 1'b1, -1, 1'b0,
+                    "the word corrected as the write-back leaves");
       expect_record(1 << CLASS_CORRECTABLE, 0, line, -1, 1, 1'b1, -1, 1'b1,
                     "the word corrected for the write-back");
     end

@@ -38,6 +38,7 @@ localparam int UNIT_LINK = 8;
 localparam int UNIT_WRITE_BACK = 9;
 localparam int UNIT_SNOOP = 10;
 localparam int UNIT_WATCHDOG = 11;
+localparam int UNIT_FILL_BUFFER = 12;
 
 // Interrupt causes
 localparam int IRQ_INJ_DONE = 0;
@@ -788,9 +789,10 @@ task automatic injection_rq_load_case(bit double_bit);
 endtask
 
 // A flip in word BANK of the next Data beat. The load of that word waiting on
-// the fill gets the corrected word (single) or ERROR (double). The line installs
-// with the flip, so a later load of the word is corrected in t+6 and logged, or
-// finds an uncorrectable word in a clean line, which is refetched.
+// the fill gets the corrected word (single) or ERROR (double), and the fill
+// buffer logs it. The line installs with the flip, so a later load of the word
+// is corrected in t+6 and logged, or finds an uncorrectable word in a clean
+// line, which is refetched.
 task automatic injection_fill_buffer_case(int word, bit double_bit);
   paddr_t target;
   longint line;
@@ -820,6 +822,8 @@ task automatic injection_fill_buffer_case(int word, bit double_bit);
     tb_check(ld_log[ids[w]].status == want, $sformatf("%s: merged load of word %0d answered %s", what,
                                                      w, ld_log[ids[w]].status.name()));
   end
+  expect_record(1 << (double_bit ? CLASS_UE_DIRTY : CLASS_CORRECTABLE), 1 << UNIT_FILL_BUFFER, line,
+                set, 0, 1'b1, -1, 1'b0, "the merged load of the flipped word");
   check_error_records(0, {what, ", at the fill"}, got);
 
   // The installed word
@@ -848,8 +852,8 @@ task automatic injection_fill_buffer_case(int word, bit double_bit);
 endtask
 
 // A flip in word BANK of the next dirty line read into the write-back buffer.
-// A single flip is corrected on the way out, and the home model checks the
-// data. A double flip leaves with its poison bit, logged as poison sent out by
+// A single flip is corrected on the way out and logged by the unit that sends
+// it, and the home model checks the data. A double flip leaves with its poison bit, logged as poison sent out by
 // the write-back buffer, or by the snoop unit when a snoop takes the data of
 // an unsent slot. The line read back has that word alone answered ERROR.
 task automatic injection_wb_buffer_case(int word, bit double_bit, bit by_snoop);
@@ -918,6 +922,9 @@ task automatic injection_wb_buffer_case(int word, bit double_bit, bit by_snoop);
                   1'b0, -1, 1'b0, "the poisoned word sent out");
     expect_record(1 << CLASS_POISON_OUT, 1 << (by_snoop ? UNIT_SNOOP : UNIT_WRITE_BACK), line, -1, -1,
                   1'b0, -1, 1'b1, "the poisoned word sent out, second beat");
+  end else begin
+    expect_record(1 << CLASS_CORRECTABLE, 1 << (by_snoop ? UNIT_SNOOP : UNIT_WRITE_BACK), line, -1, 0,
+                  1'b1, -1, 1'b0, "the corrected word sent out");
   end
   check_error_records(0, what, got);
 

@@ -170,10 +170,9 @@ it.
   so it may time out on a busier machine.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
-  but not proven. An AMO's read of an uncorrectable word is answered ERROR but
-  logs no error record, and a correctable word that an LR reads is not
-  scrubbed. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a read of
-  its line waits at the link and holds back the reads queued behind it.
+  but not proven. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a
+  read of its line waits at the link and holds back the reads queued behind
+  it.
 - Two of the 30 mutants of `dv/mutants.tsv` survive their tests and are not
   run in CI, both in the store lane: every partial-store read granted, and a
   wrong answer from the check for a line being installed. Each row gives what
@@ -183,11 +182,6 @@ it.
   over `rtl/`, with the exclusions and their reasons in
   `dv/coverage_exclusions.txt`, but it fails: none of the 40 cover points of
   `dv/cover_points.list` is written in the testbench yet.
-- A word that the fill buffer corrects for a merged load, or answers ERROR
-  for, logs no record, and neither does a word that the write-back buffer
-  corrects on its way out. Both show up only where the word is read again
-  (the installed line, or a poisoned write-back), as the interface
-  specification's injection table states.
 
 ## Mutation testing
 
