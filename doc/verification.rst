@@ -661,8 +661,13 @@ Errors
        pending store ended with ERROR under the store-port retry rules
      - ``injection_campaign_queues``, ``rq_parity_error``
    * - Flips in fill-buffer and write-back-buffer words: corrected or
-       poisoned on the way, the installed word read as an array error
-     - ``injection_campaign_queues``
+       poisoned on the way and logged by the fill buffer, the write-back
+       buffer or the snoop unit, the installed word read as an array error
+     - ``injection_campaign_queues``, ``dirty_victim_uncorrectable``
+   * - Words read by the sequencer: a correctable word logged by the
+       maintenance lane and scrubbed after an LR, an uncorrectable word in a
+       dirty line answered ERROR and logged at every read
+     - ``amo_error_records``
    * - Scrub of corrected words
      - ``ecc_partial_store_correctable``; planned: ``scrub_after_correct``
    * - Error records, error counters, overflow and interrupt causes match the

@@ -941,6 +941,73 @@ task automatic test_amo_errors();
   end
 endtask
 
+// Words with an injected flip read by the sequencer. A correctable word is logged
+// once by the maintenance lane; after an LR it is scrubbed, so a later load hits
+// in t+5 with no record, and after an AMO it holds the new value. An
+// uncorrectable word in a dirty line answers the AMO or LR with ERROR and is
+// logged at every read, and a full store then clears it.
+task automatic amo_record_case(st_op_e op, bit double_bit);
+  paddr_t target;
+  paddr_t word_addr;
+  longint line;
+  int set;
+  int bank;
+  int id;
+  string what;
+  err_record_t got[$];
+  what = $sformatf("%s on a %s flip", op.name(), double_bit ? "double" : "single");
+  fresh_error_case();
+  set = urand(64);
+  bank = urand(WORDS_PER_LINE);
+  target = make_addr(fresh_tag(), set, 0);
+  line = line_key(target);
+  word_addr = target | paddr_t'(8 * bank);
+
+  // The line in M, with the flip in a full store's word
+  warm(0, target | paddr_t'(8 * ((bank + 1) % WORDS_PER_LINE)), 1'b1);
+  wait_quiet();
+  arm_injection(INJ_DATA, bank, double_bit);
+  wait_store(st(0, word_addr, rand64()));
+  wait_injected(0);
+  if (double_bit) refm.mark_poison(word_index(word_addr));
+  wait_quiet();
+
+  id = (op == ST_OP_LR) ? lr(0, word_addr) : amo(0, AMO_ADD, word_addr, rand64());
+  wait_store(id);
+  wait_quiet();
+  tb_check(store_status_is(id, double_bit ? STATUS_ERROR : STATUS_DONE), $sformatf(
+           "%s: answered %s", what, st_log[id].status.name()));
+  expect_record(1 << (double_bit ? CLASS_UE_DIRTY : CLASS_CORRECTABLE), 1 << UNIT_MAINTENANCE, line,
+                set, 1, 1'b1, -1, 1'b0, "the word read by the sequencer");
+  check_error_records(0, what, got);
+
+  // The word read again
+  id = ld(0, 0, word_addr);
+  wait_load(id);
+  wait_quiet();
+  if (double_bit) begin
+    tb_check(ld_log[id].status == STATUS_ERROR, $sformatf("%s: load of the word answered %s", what,
+                                                          ld_log[id].status.name()));
+    expect_record(1 << CLASS_UE_DIRTY, 1 << 0, line, set, 1, 1'b1, -1, 1'b0,
+                  "the load of the uncorrectable word");
+    wait_store(st(0, word_addr, rand64()));
+    wait_load(ld(0, 1, word_addr));
+    wait_quiet();
+  end else begin
+    tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].resp - ld_log[id].accept == 5, $sformatf(
+             "%s: load of the word answered %s after %0d cycles, expected DONE after 5", what,
+             ld_log[id].status.name(), ld_log[id].resp - ld_log[id].accept));
+  end
+  check_error_records(0, {what, ", read again"}, got);
+endtask
+
+task automatic test_amo_error_records();
+  amo_model_on();
+  home_lat_mode = 0;
+  for (int round = 0; round < 8; round++)
+    amo_record_case((round % 2 == 0) ? ST_OP_LR : ST_OP_AMO, round >= 4);
+endtask
+
 // A snoop swept across CBO.CLEAN, CBO.FLUSH and CBO.INVAL of a dirty line, and
 // CBOs of a line whose write-back is waiting for its WbAck
 task automatic test_cbo_races();
@@ -1156,6 +1223,7 @@ task automatic run_amo_test(string name);
     "cbo_reset": test_seq_reset(1'b1);
     "random_atomics": test_random_atomics(4000);
     "amo_errors": test_amo_errors();
+    "amo_error_records": test_amo_error_records();
     "cbo_races": test_cbo_races();
     "ordered_retry": test_ordered_retry();
     default: run_corner_test(name);
