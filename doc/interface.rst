@@ -1256,6 +1256,15 @@ Writing the ID to WD_RELEASE also takes it out of quarantine, for a home node
 that will never answer. A response that arrives for an ID after its release is
 outside the home node's obligations.
 
+A release takes effect two cycles after the access phase of its write. When
+the access phase is in cycle A, a response flit for the ID taken in cycle A+2
+or earlier arrived before the release, and one taken from A+3 on arrived
+after it. A late response that arrived before the release is handled exactly
+as above, even while its flits still wait in the cache (for example behind
+the CompAck of an earlier late Data that the request channel holds back). The
+release then has no effect of its own. A late Data still gets its CompAck,
+and its ID is used for no new request until that CompAck has been sent.
+
 Repair passes and fills
 -----------------------
 

@@ -677,6 +677,11 @@ Errors
      - ``watchdog_missing_response``
    * - A retired CMO is answered CmoAck with error
      - ``unit_fill_cmo_retire``
+   * - A release of an ID in the cycle after its late response's first flit
+       is taken, while the flit is still in the link's response register,
+       with the request channel often held back: the late Data keeps its
+       CompAck and the ID is not used again before it
+     - ``unit_fill_release_late``
    * - Prefetcher: training, degree three within the page, useful and late
        counts, PF_CTRL
      - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``,

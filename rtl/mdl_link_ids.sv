@@ -48,6 +48,7 @@ module mdl_link_ids
     input id_event_t rsp_free_i,
     input id_event_t retire_i,
     input late_rsp_t late_i,
+    input id_event_t late_wait_i,
     input id_event_t release_i,
 
     // Searches over untracked and L2-only requests with the S2 lines of the core lanes
@@ -212,7 +213,10 @@ module mdl_link_ids
   // ---------------------------------------------------------------------------
 
   // A late response marks its ID from its first flit on. Software can then no longer
-  // release the ID, because the CompAck or the late response itself frees it.
+  // release the ID, because the CompAck or the late response itself frees it. The mark is
+  // made as the flit leaves the response register, so a release also waits for a late
+  // first flit that is being taken off the channel or still sits in the register.
+  // Otherwise the ID could be handed out again before the late Data's CompAck.
   logic ack_of_quarantine;
   logic ack_to_quarantine;
   logic rsp_retired;
@@ -241,7 +245,8 @@ module mdl_link_ids
       end
     end
     rsp_released = rsp_released || (release_i.valid && (release_i.id == rsp_free_i.id));
-    release_late = release_late || (late_i.valid && (late_i.id == release_i.id));
+    release_late = release_late || (late_i.valid && (late_i.id == release_i.id))
+                || (late_wait_i.valid && (late_wait_i.id == release_i.id));
   end
 
   assign ack_of_quarantine = ack_sent_i.valid && (state_q[ack_sent_i.id] == ID_QUAR);

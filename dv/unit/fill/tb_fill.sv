@@ -30,6 +30,10 @@ module tb_fill;
   int unsigned rate_bad = 4;
   // Percent of retired IDs whose response never comes
   int unsigned rate_drop = 50;
+  // Percent of late responses whose ID software releases in the cycle after their first
+  // flit is taken, while the flit is still in the link's response register
+  int unsigned rate_release_late = 0;
+  int unsigned min_late_releases = 0;
 
   localparam int unsigned LINE_POOL = 24;
   localparam int unsigned MAX_CYCLES = 400000;
@@ -475,6 +479,7 @@ module tb_fill;
   int unsigned retirements;
   int unsigned late_responses;
   int unsigned id_releases;
+  int unsigned late_releases;
   int unsigned cmos_done;
   int unsigned cmos_retired;
   int unsigned min_cmos_retired;
@@ -928,7 +933,16 @@ module tb_fill;
         );
       if (wd_retire.valid && (wd_retire.id == id) && !rsp_flit.beat)
         fail($sformatf("ID %0d answered while it is offered for retirement", id));
-      if (retired[id] && !(rsp_flit.op == RSP_DATA && rsp_flit.beat)) late_responses++;
+      if (retired[id] && !(rsp_flit.op == RSP_DATA && rsp_flit.beat)) begin
+        late_responses++;
+        if ($urandom_range(0, 99) < rate_release_late) begin
+          release_t item;
+          item.at = cycle;
+          item.id = id;
+          release_queue.push_front(item);
+          late_releases++;
+        end
+      end
       if (rsp_flit.op == RSP_DATA) begin
         home_id_data[id] = 1'b1;
         if (!rsp_flit.beat) home_id_started[id] = 1'b1;
@@ -1673,6 +1687,9 @@ module tb_fill;
     void'($value$plusargs("rate_cmo=%d", rate_cmo));
     void'($value$plusargs("rate_retire=%d", rate_retire));
     void'($value$plusargs("min_cmos_retired=%d", min_cmos_retired));
+    void'($value$plusargs("rate_req_ready=%d", rate_req_ready));
+    void'($value$plusargs("rate_release_late=%d", rate_release_late));
+    void'($value$plusargs("min_late_releases=%d", min_late_releases));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     for (int index = 0; index < LINE_POOL; index++) begin
@@ -1726,6 +1743,9 @@ module tb_fill;
     if (free_ids != (ID_W + 1)'(WB_ID_BASE))
       fail($sformatf("%0d read IDs free at the end", free_ids));
     if (untracked_cnt != '0) fail("untracked IDs left at the end");
+    if (late_releases < min_late_releases)
+      fail($sformatf("%0d releases right after a late response, %0d wanted", late_releases,
+                     min_late_releases));
     if (cmos_retired < min_cmos_retired)
       fail($sformatf("%0d CMOs answered by a retirement, %0d wanted", cmos_retired,
                      min_cmos_retired));
@@ -1745,7 +1765,8 @@ module tb_fill;
              resets);
     $display("retirements %0d, late responses %0d, releases %0d, CMOs %0d, WRITE_CLEANs %0d",
              retirements, late_responses, id_releases, cmos_done, clean_wbs);
-    $display("CMOs answered by a retirement %0d", cmos_retired);
+    $display("CMOs answered by a retirement %0d, releases right after a late response %0d",
+             cmos_retired, late_releases);
     $display(
         "bad entries %0d, their fills %0d, parity replays %0d, lost-way fills %0d, reclaims %0d",
         bad_entries, bad_fills, parity_replays, lost_fills, reclaims);
