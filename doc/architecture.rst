@@ -81,8 +81,8 @@ Unit            Role
 ``mdl_mshr``    MSHR file, CAM searches, merged loads, class bits, reclaim, policy,
                 pending store
 ``mdl_rq``      retry queue, wake-up, injection into the lanes
-``mdl_ufill``   fill buffer, every install, merge and drop, merged-load returns,
-                store merge, CompAck
+``mdl_ufill``   fill buffer, every install, merge and drop (its S3 decision in
+                ``mdl_ufill_decide``), merged-load returns, store merge, CompAck
 ``mdl_wb``      victim selection, write-back buffer
 ``mdl_snp``     snoop queue, snoop channel and credits, snoop responses
 ``mdl_link``    request and response channels, header credits, ID pool and ID table

@@ -14,6 +14,7 @@ mdl_snp.sv
 mdl_link_ids.sv
 mdl_link.sv
 mdl_fill_buffer.sv
+mdl_ufill_decide.sv
 mdl_ufill.sv
 mdl_rq.sv
 mdl_mshr_issue.sv

@@ -1,7 +1,6 @@
 // Fill unit: the fill buffer and the maintenance-lane pass of every Data response.
-// A response lands in a free slot and asks for one M-lane pass. In S3 of that pass we find
-// the MSHR entry (by ID for a tracked fill, by line for an adopted untracked one) and decide
-// between install, upgrade in place, drop and replay. Merged loads are then returned from
+// A response lands in a free slot and asks for one M-lane pass, whose S3 decision (install,
+// upgrade in place, drop or replay) mdl_ufill_decide makes. Merged loads are then returned from
 // the slot, the CompAck is queued once the pass is done and the loads are out, and the entry
 // is retired or sent back to request E. An error response, a lost way near the line or an
 // MSHR entry that failed its parity check makes the fill install nothing and answer ERROR.
@@ -79,40 +78,6 @@ module mdl_ufill
       end
     end
     return index;
-  endfunction
-
-  // Select by compare, because a way number can name a way past the twelfth
-  function automatic tag_entry_t way_entry(tag_entry_t [NUM_WAYS-1:0] ways, way_t way);
-    tag_entry_t entry;
-    entry = '0;
-    for (int unsigned index = 0; index < NUM_WAYS; index++) begin
-      if (way == way_t'(index)) begin
-        entry = entry | ways[index];
-      end
-    end
-    return entry;
-  endfunction
-
-  // A lost way near a tag: its tag differs in at most one bit. The bits of the difference
-  // are merged in a tree that tracks whether one or more than one is set.
-  function automatic logic lost_way_near(tag_entry_t [NUM_WAYS-1:0] ways, tag_t tag);
-    localparam int unsigned TREE_W = 64;
-    logic near;
-    near = 1'b0;
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      logic [TREE_W-1:0] any;
-      logic [TREE_W-1:0] many;
-      any  = TREE_W'(ways[way].tag ^ tag);
-      many = '0;
-      for (int unsigned width = TREE_W / 2; width >= 1; width = width >> 1) begin
-        for (int unsigned index = 0; index < width; index++) begin
-          many[index] = many[2*index] | many[2*index+1] | (any[2*index] & any[2*index+1]);
-          any[index]  = any[2*index] | any[2*index+1];
-        end
-      end
-      near = near | (ways[way].state.lost && !many[0]);
-    end
-    return near;
   endfunction
 
   function automatic load_mask_t lowest_load(load_mask_t loads);
@@ -287,147 +252,42 @@ module mdl_ufill
   // S3 decision
   // ---------------------------------------------------------------------------
 
-  slot_meta_t  s3_meta;
-  logic        s3_fill;
-  logic        s3_tracked;
-  logic        s3_adopted;
-  logic        s3_entry_known;
-  mshr_idx_t   s3_entry;
-  logic        s3_store;
-  logic        s3_demand;
-  logic        set_parity_bad;
-  logic        lost_hit;
-  tag_t        s3_tag;
-  // Only the tags and states of these two ways are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  tag_entry_t  hit_entry;
-  tag_entry_t  install_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        hit_writable;
-  logic        hit_prefetch;
-  logic        present_enough;
-  logic        present_upgrade;
-  logic        use_victim;
-  logic        use_clean;
-  way_t        install_way;
-  logic        install_way_valid;
-  logic        evict_dirty;
-  logic        can_install;
-  logic        do_upgrade;
-  logic        do_install;
-  logic        merge_store;
-  logic        replay;
-  logic        take_entry;
-  logic        no_way;
-  line_state_t new_state;
+  slot_meta_t s3_meta;
+  logic       s3_fill;
+  mshr_idx_t  s3_entry;
+  logic       s3_store;
+  logic       merge_store;
+  logic       take_entry;
+  logic       no_way;
 
-  assign s3_slot = m_s3_i.src;
-  assign s3_meta = meta_q[s3_slot];
-  assign s3_fill = m_s3_i.valid && (m_s3_i.kind == MOP_FILL);
+  assign s3_slot    = m_s3_i.src;
+  assign s3_meta    = meta_q[s3_slot];
   assign s3_release = release_pass_q[s3_slot];
+  assign view_idx_o = s3_entry;
 
-  // Entry lookup
-  assign s3_tracked = s3_meta.owner == OWNER_MSHR;
-  assign view_idx_o = !s3_fill ? '0 : s3_tracked ? s3_meta.entry : mshr_m_entry_i;
-  // The ID of an entry that failed its parity check cannot be trusted, so its line alone
-  // names it
-  assign s3_adopted = !s3_tracked && mshr_m_hit_i && view_i.valid
-                   && ((view_i.id == s3_meta.id) || view_error_i);
-  assign s3_entry_known = s3_tracked || s3_adopted;
-  assign s3_entry = view_idx_o;
-  assign s3_store = s3_entry_known && pend_st_i.valid && (pend_st_i.entry == s3_entry);
-  assign s3_demand = s3_entry_known ? view_i.demand : s3_meta.demand;
-
-  // Errors found in the pass. A way with a bad tag or state makes the pass replay while the
-  // error unit repairs the set. A lost way within one bit of the line may hold its dirty
-  // data, so the fill must not install a stale copy and answers ERROR instead.
-  assign set_parity_bad = (tag_parity_bad(m_s3_i.ways) | state_parity_bad(m_s3_i.ways)) != '0;
-  assign lost_hit = lost_way_near(m_s3_i.ways, m_s3_i.line[LINE_W-1-:TAG_W]);
-  assign s3_error = s3_meta.error || lost_hit || (s3_entry_known && view_error_i);
-
-  // Line already present
-  assign s3_tag = s3_meta.line[LINE_W-1-:TAG_W];
-  assign hit_entry = way_entry(m_s3_i.ways, m_s3_i.hit_way);
-  assign hit_writable = hit_entry.state.writable;
-  assign hit_prefetch = hit_entry.state.prefetch;
-  assign present_enough = m_s3_i.hit && (hit_writable || !s3_meta.grant_unique);
-  assign present_upgrade = m_s3_i.hit && !hit_writable && s3_meta.grant_unique;
-
-  // Way for an install. A dirty victim needs a write-back slot, else a clean way is used.
-  assign use_victim = victim_i.found && (!victim_i.dirty || victim_i.wb_free);
-  assign use_clean = !use_victim && victim_i.clean_found;
-  assign install_way = use_victim ? victim_i.way : victim_i.clean_way;
-  assign install_entry = way_entry(m_s3_i.ways, install_way);
-  assign install_way_valid = install_entry.state.valid;
-  assign evict_dirty = use_victim && victim_i.dirty;
-  assign can_install = use_victim || use_clean;
-
-  // A pending store goes into the line only under an E grant, and such a fill waits for a
-  // way rather than drop the store.
-  assign merge_store = s3_store && s3_meta.grant_unique && !s3_error && !present_enough
-                    && (present_upgrade || can_install);
-  assign replay      = !s3_release && !s3_meta.error
-                    && (set_parity_bad
-                     || (!s3_error
-                         && (snp_pending_i
-                          || (s3_store && s3_meta.grant_unique && !m_s3_i.hit && !can_install))));
-  assign decide = s3_fill && !replay;
-  assign take_entry = decide && !s3_release && s3_entry_known;
-
-  assign do_upgrade = !s3_release && !s3_error && present_upgrade;
-  assign do_install = !s3_release && !s3_error && !m_s3_i.hit && can_install;
-  assign no_way = !s3_release && !s3_error && !m_s3_i.hit && !can_install;
-
-  always_comb begin
-    new_state          = '0;
-    new_state.valid    = 1'b1;
-    new_state.writable = s3_meta.grant_unique;
-    new_state.dirty    = merge_store;
-    new_state.prefetch = !s3_demand;
-  end
-
-  always_comb begin
-    m_act_o = '0;
-    if (s3_fill) begin
-      m_act_o.replay = replay;
-      if (s3_release) begin
-        m_act_o.release_line = 1'b1;
-        m_act_o.rel_line     = s3_meta.line;
-      end else if (do_upgrade && merge_store) begin
-        // The store's word changes, so the line is rewritten in its own way as M
-        m_act_o.tag_wr     = !replay;
-        m_act_o.tag_way    = m_s3_i.hit_way;
-        m_act_o.tag_val    = make_tag_entry(hit_entry.tag, '0);
-        m_act_o.wr_line    = !replay;
-        m_act_o.wr_slot    = s3_slot;
-        m_act_o.wr_way     = m_s3_i.hit_way;
-        m_act_o.wr_tag     = make_tag_entry(s3_tag, new_state);
-        m_act_o.plru_touch = !replay;
-      end else if (do_upgrade) begin
-        m_act_o.tag_wr = !replay;
-        m_act_o.tag_way = m_s3_i.hit_way;
-        m_act_o.tag_val = make_tag_entry(
-          hit_entry.tag,
-          '{valid: 1'b1, writable: 1'b1, dirty: 1'b0, prefetch: hit_prefetch, lost: 1'b0}
-        );
-      end else if (do_install) begin
-        m_act_o.tag_wr       = !replay && install_way_valid;
-        m_act_o.tag_way      = install_way;
-        m_act_o.tag_val      = make_tag_entry(install_entry.tag, '0);
-        m_act_o.rd_line      = !replay && evict_dirty;
-        m_act_o.rd_way       = install_way;
-        m_act_o.rd_dest      = RD_TO_WB;
-        m_act_o.rd_slot      = victim_i.wb_slot;
-        m_act_o.release_line = !replay && install_way_valid;
-        m_act_o.rel_line     = {install_entry.tag, m_s3_i.set};
-        m_act_o.wr_line      = !replay;
-        m_act_o.wr_slot      = s3_slot;
-        m_act_o.wr_way       = install_way;
-        m_act_o.wr_tag       = make_tag_entry(s3_tag, new_state);
-        m_act_o.plru_touch   = !replay;
-      end
-    end
-  end
+  mdl_ufill_decide u_decide (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .m_s3_i        (m_s3_i),
+      .meta_i        (s3_meta),
+      .release_i     (s3_release),
+      .mshr_m_hit_i  (mshr_m_hit_i),
+      .mshr_m_entry_i(mshr_m_entry_i),
+      .view_i        (view_i),
+      .view_error_i  (view_error_i),
+      .snp_pending_i (snp_pending_i),
+      .victim_i      (victim_i),
+      .pend_st_i     (pend_st_i),
+      .entry_o       (s3_entry),
+      .m_act_o       (m_act_o),
+      .fill_o        (s3_fill),
+      .decide_o      (decide),
+      .take_o        (take_entry),
+      .error_o       (s3_error),
+      .store_o       (s3_store),
+      .merge_store_o (merge_store),
+      .no_way_o      (no_way)
+  );
 
   // The store is merged into the slot in S4 and S5 and is written at the end of S5, in time
   // for the line mover's first read of the slot in S4 + 2. The slot's loads are not picked
@@ -785,7 +645,7 @@ module mdl_ufill
       state_d[mreq_slot_q] = SLOT_PASS;
     end
     if (s3_fill) begin
-      state_d[s3_slot] = replay ? SLOT_READY : SLOT_MOVE;
+      state_d[s3_slot] = decide ? SLOT_MOVE : SLOT_READY;
     end
     if (take_entry) begin
       entry_d[s3_slot] = s3_entry;
@@ -876,19 +736,7 @@ module mdl_ufill
       (finish_gnt != '0) |-> ((state_q[finish_slot] == SLOT_FINISH) || (ack_fire && (ack_slot_q == finish_slot))))
   `MDL_ASSERT(store_answered_before_free,
               (finish_gnt != '0) |-> (!owes_store[finish_slot] || st_fire))
-  `MDL_ASSERT(tracked_fill_not_writable,
-              (decide && s3_tracked && !s3_meta.error && m_s3_i.hit) |-> !hit_writable)
-  `MDL_ASSERT(
-      tracked_entry_matches,
-      (s3_fill && s3_tracked && !s3_release && !view_error_i) |-> (view_i.valid && (view_i.id == s3_meta.id)))
-  `MDL_ASSERT(live_entry_adopted_fill,
-              (s3_fill && !s3_tracked && !s3_release && mshr_m_hit_i) |-> s3_adopted)
   `MDL_ASSERT(merged_loads_to_load_lanes, (take_entry && !view_error_i) |-> ports_in_range)
-  `MDL_ASSERT(error_fill_installs_nothing,
-              (decide && s3_error) |-> !(m_act_o.tag_wr || m_act_o.wr_line || m_act_o.rd_line))
-  `MDL_COVER(lost_way_fill, decide && !s3_release && lost_hit)
-  `MDL_COVER(bad_entry_fill, take_entry && view_error_i)
-  `MDL_COVER(parity_replay, s3_fill && replay && set_parity_bad)
   `MDL_ASSERT(one_pending_store, st_answer |-> !st_pending_q)
   for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret_check
     `MDL_ASSERT(fill_ret_own_lane,

@@ -6,5 +6,6 @@
 ../../../rtl/mdl_link_ids.sv
 ../../../rtl/mdl_link.sv
 ../../../rtl/mdl_fill_buffer.sv
+../../../rtl/mdl_ufill_decide.sv
 ../../../rtl/mdl_ufill.sv
 tb_fill.sv
