@@ -6,6 +6,7 @@
 module mdl_snp
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
+  import mdl_secded_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -384,13 +385,11 @@ module mdl_snp
 
   // Words are kept as code words and corrected on the way out. A word that cannot
   // be corrected keeps its raw data and is sent poisoned.
-  logic [BEAT_WORDS-1:0]              beat_ce;
   logic [BEAT_WORDS-1:0][CHECK_W-1:0] beat_syndrome;
 
   for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
     code_t code;
     word_t corrected;
-    logic  correctable;
     logic  uncorrectable;
 
     assign code = data_q[next_idx][{next_beat, 2'(word)}];
@@ -401,7 +400,7 @@ module mdl_snp
         .code_i    (code),
         .data_o    (corrected),
         .syndrome_o(beat_syndrome[word]),
-        .ce_o      (correctable),
+        .ce_o      (),
         .ue_o      (uncorrectable),
         .poison_o  ()
     );
@@ -409,18 +408,15 @@ module mdl_snp
 
     assign beat_data[word*WORD_W+:WORD_W] = uncorrectable ? code[WORD_W-1:0] : corrected;
     assign beat_poison[word] = uncorrectable || poison_q[next_idx][{next_beat, 2'(word)}];
-
-    // A lost line's words hold no data, only poison
-    assign beat_ce[word] = correctable && !poison_q[next_idx][{next_beat, 2'(word)}];
   end
 
-  // First corrected word of the beat in the output register
-  logic               out_ce_q;
-  logic               out_ce_d;
-  logic [ BANK_W-1:0] out_ce_word_q;
-  logic [ BANK_W-1:0] out_ce_word_d;
-  logic [CHECK_W-1:0] out_ce_syndrome_q;
-  logic [CHECK_W-1:0] out_ce_syndrome_d;
+  // The beat's syndromes wait beside the output register, and its corrected words are
+  // found after it, which keeps the error report off the decoders' path. A lost line's
+  // words hold no data, only poison, and are not reported.
+  logic [BEAT_WORDS-1:0][CHECK_W-1:0] out_syndrome_q;
+  logic [BEAT_WORDS-1:0][CHECK_W-1:0] out_syndrome_d;
+  logic [BEAT_WORDS-1:0]              out_lost_q;
+  logic [BEAT_WORDS-1:0]              out_lost_d;
 
   always_comb begin
     out_valid_d     = out_valid_q && !srsp_ready_i;
@@ -443,39 +439,47 @@ module mdl_snp
   end
 
   always_comb begin
-    out_ce_d          = out_ce_q && !srsp_ready_i;
-    out_ce_word_d     = out_ce_word_q;
-    out_ce_syndrome_d = out_ce_syndrome_q;
+    out_syndrome_d = out_syndrome_q;
+    out_lost_d     = out_lost_q;
     if (out_load && (beat1_pending_q || (resp_gnt != '0))) begin
-      out_ce_d = has_data_q[next_idx] && (beat_ce != '0);
-      for (int word = BEAT_WORDS - 1; word >= 0; word--) begin
-        if (beat_ce[word]) begin
-          out_ce_word_d     = {next_beat, 2'(word)};
-          out_ce_syndrome_d = beat_syndrome[word];
-        end
+      out_syndrome_d = has_data_q[next_idx] ? beat_syndrome : '0;
+      for (int word = 0; word < BEAT_WORDS; word++) begin
+        out_lost_d[word] = poison_q[next_idx][{next_beat, 2'(word)}];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_ce_q          <= 1'b0;
-      out_ce_word_q     <= '0;
-      out_ce_syndrome_q <= '0;
+      out_syndrome_q <= '0;
+      out_lost_q     <= '0;
     end else begin
-      out_ce_q          <= out_ce_d;
-      out_ce_word_q     <= out_ce_word_d;
-      out_ce_syndrome_q <= out_ce_syndrome_d;
+      out_syndrome_q <= out_syndrome_d;
+      out_lost_q     <= out_lost_d;
     end
   end
 
+  // A syndrome is correctable when it names one column of the check matrix
+  function automatic logic names_column(logic [CHECK_W-1:0] syndrome);
+    logic found;
+    found = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
+    for (int column = 0; column < WORD_W; column++) begin
+      found = found || (syndrome == HSIAO_COLUMNS[column]);
+    end
+    return found;
+  endfunction
+
   always_comb begin
-    word_evt_o          = '0;
-    word_evt_o.valid    = out_valid_q && srsp_ready_i && out_ce_q;
-    word_evt_o.line     = snoop_q[out_idx_q].line;
-    word_evt_o.word     = out_ce_word_q;
-    word_evt_o.syndrome = out_ce_syndrome_q;
-    word_evt_o.id       = id_t'(out_q.sid);
+    word_evt_o      = '0;
+    word_evt_o.line = snoop_q[out_idx_q].line;
+    word_evt_o.id   = id_t'(out_q.sid);
+    for (int word = BEAT_WORDS - 1; word >= 0; word--) begin
+      if (names_column(out_syndrome_q[word]) && !out_lost_q[word]) begin
+        word_evt_o.valid    = out_valid_q && srsp_ready_i;
+        word_evt_o.word     = {out_q.beat, 2'(word)};
+        word_evt_o.syndrome = out_syndrome_q[word];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
