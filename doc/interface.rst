@@ -1193,8 +1193,10 @@ byte in ascending order for *j* below 56, then ``8'h1F`` rotated left by
 
 ``8'h7F`` has odd weight and is no column of the matrix, so a poisoned word is
 at least three bit flips from every code word. A poisoned word that takes one
-more flip, or two flips at bits 0 and 1 as DOUBLE injects, is therefore never
-corrected. It reads as an uncorrectable word and follows the rows above. In a
+more flip is therefore never corrected, and neither is one that takes the two
+flips of a DOUBLE injection (bits 0 and 1, syndrome ``8'h73``), though other
+pairs of flips can be. Such a word reads as uncorrectable and follows the rows
+above. In a
 dirty line the load is answered ERROR and write-back and snoop data carry the
 poison bit. In a clean line the line is invalidated and refetched. A clean
 line holds what the home node holds, poison included, so the refetched word
