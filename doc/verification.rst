@@ -1341,3 +1341,13 @@ copy of a row that is not equivalent (the store lane's inverted S2 retry), and
 it fails there, which shows that it can fail. Two store lane rows (the granted
 bank read of a partial store and the check for a line being installed) still
 survive and are not run in CI.
+
+The checks added with the poison code, the records of data words and the
+release rule were run against the design before each change, and each of them
+failed there. ``unit_secded`` reported the old poison pattern (check bits 1
+and 0) at two flips from code words. ``amo_error_records`` found no
+record of the sequencer's reads and a correctable word left unscrubbed after an
+LR. ``injection_campaign_queues`` and ``dirty_victim_uncorrectable`` found no
+record of the fill buffer, the write-back buffer or the snoop unit.
+``unit_fill_release_late`` saw an ID reused while its late Data still owed a
+CompAck. No top-level test yet meets a release with a late response.
