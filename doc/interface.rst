@@ -1369,7 +1369,13 @@ Bit  IRQ_STATUS       Set when
 An error record holds the class, the unit that saw the error, the address, set
 and way, the syndrome and the line's dirty bit. The queue holds eight records.
 When it is full a new record is dropped and the overflow flag is set until the
-next record is read.
+next record is read. At most one record enters the queue in a cycle. When
+events of one cycle give several records, the first of them in this order is
+kept: lost way, watchdog, error response, MSHR parity, retry-queue parity, tag
+or state parity (units 0 to 5), bank words (units 0 to 5), poison sent out
+(units 9 and 10), fill-buffer words (load ports 0 to 2), and corrected words
+sent out (units 9 and 10). The others are dropped as when the queue is full,
+but every event is counted.
 
 =======  ============  =================================================================
 Bits     ERR_INFO      Meaning
