@@ -605,9 +605,11 @@ so an uncorrectable word there is simply kept and logged. Words decoded
 outside the banks (merged-load returns in the fill unit, beats leaving the
 write-back buffer as the link takes them, and snoop beats as the channel
 takes them) arrive already classified with their line, word and syndrome,
-and are only logged. Up to eleven events of one class can come in a cycle, so
-the per-class increment is four bits wide. Only one record a cycle enters
-the queue, and the others set the overflow flag but are still counted. The per-ID watchdog stamps every read ID when its header is sent and
+and are only logged. Their per-class counts are summed and registered apart
+from those of the bank words, whose classes come late from the decoders, and
+the two increments are added to the counters a cycle later. Only one record a
+cycle enters the queue, and the others set the overflow flag but are still
+counted. The per-ID watchdog stamps every read ID when its header is sent and
 scans one ID a cycle. An ID past the limit is offered to the link, which
 holds the response channel off while the offer is up and then loads its
 response register with a made-up error response for the ID. The fill unit

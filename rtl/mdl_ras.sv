@@ -485,6 +485,7 @@ module mdl_ras
   logic        [NUM_CANDIDATES-1:0]                 cand_valid;
   ras_record_t [NUM_CANDIDATES-1:0]                 cand;
   logic        [   NUM_CLASSES-1:0][ CNT_INC_W-1:0] count_inc;
+  logic        [   NUM_CLASSES-1:0][ CNT_INC_W-1:0] word_inc;
   logic                                             count_clear;
   logic                                             head_valid;
   ras_record_t                                      head;
@@ -560,12 +561,20 @@ module mdl_ras
     cand[CAND_SNP_WORD]       = word_record(UNIT_SNOOP, snp_word_q);
   end
 
+  // Words seen outside the banks are counted apart, so their sum stays off the path of the
+  // bank decoders
   always_comb begin
     count_inc = '0;
+    word_inc  = '0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      for (int index = 0; index < NUM_CANDIDATES; index++) begin
+      for (int index = 0; index < CAND_FILL; index++) begin
         if (cand_valid[index] && (cand[index].cls == err_class_e'(cls))) begin
           count_inc[cls] = count_inc[cls] + CNT_INC_W'(1);
+        end
+      end
+      for (int index = CAND_FILL; index < NUM_CANDIDATES; index++) begin
+        if (cand_valid[index] && (cand[index].cls == err_class_e'(cls))) begin
+          word_inc[cls] = word_inc[cls] + CNT_INC_W'(1);
         end
       end
     end
@@ -579,6 +588,7 @@ module mdl_ras
       .cand_valid_i (cand_valid),
       .cand_i       (cand),
       .count_inc_i  (count_inc),
+      .word_inc_i   (word_inc),
       .count_clear_i(count_clear),
       .head_valid_o (head_valid),
       .head_o       (head),

@@ -18,7 +18,7 @@ package mdl_ras_pkg;
   localparam int unsigned EVENT_DELAY = 3;
 
   localparam int unsigned INFO_W = 6;
-  localparam int unsigned CNT_INC_W = 4;
+  localparam int unsigned CNT_INC_W = 3;
   localparam int unsigned RAS_IRQ_W = 6;
 
   // Source index of a lost-way release among the repair passes

@@ -17,6 +17,7 @@ module mdl_ras_records
     input ras_record_t [NUM_CANDIDATES-1:0] cand_i,
 
     input logic [NUM_CLASSES-1:0][CNT_INC_W-1:0] count_inc_i,
+    input logic [NUM_CLASSES-1:0][CNT_INC_W-1:0] word_inc_i,
     input logic                                  count_clear_i,
 
     // Head of the record queue
@@ -95,14 +96,17 @@ module mdl_ras_records
   // the clear is on its way.
   logic [NUM_CLASSES-1:0][APB_DATA_W-1:0] counter_q;
   logic [NUM_CLASSES-1:0][ CNT_INC_W-1:0] count_inc_q;
+  logic [NUM_CLASSES-1:0][ CNT_INC_W-1:0] word_inc_q;
   logic                                   count_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_inc_q   <= '0;
+      word_inc_q    <= '0;
       count_clear_q <= 1'b0;
     end else begin
       count_inc_q   <= count_inc_i;
+      word_inc_q    <= word_inc_i;
       count_clear_q <= count_clear_i;
     end
   end
@@ -115,7 +119,8 @@ module mdl_ras_records
         if (count_clear_q) begin
           counter_q[cls] <= '0;
         end else begin
-          counter_q[cls] <= counter_q[cls] + APB_DATA_W'(count_inc_q[cls]);
+          counter_q[cls] <= counter_q[cls] + APB_DATA_W'(count_inc_q[cls]) +
+              APB_DATA_W'(word_inc_q[cls]);
         end
       end
     end
@@ -126,7 +131,7 @@ module mdl_ras_records
   always_comb begin
     cause_o = '0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      if (count_inc_i[cls] != '0) begin
+      if ((count_inc_i[cls] != '0) || (word_inc_i[cls] != '0)) begin
         cause_o[cause_of(err_class_e'(cls))] = 1'b1;
       end
     end
@@ -139,7 +144,9 @@ module mdl_ras_records
 `ifndef SYNTHESIS
   `MDL_ASSERT(pop_of_record, pop_i |-> head_valid_o)
   for (genvar index = 0; index < NUM_CANDIDATES; index++) begin : g_cand_check
-    `MDL_ASSERT(record_is_counted, cand_valid_i[index] |-> count_inc_i[cand_i[index].cls] != '0)
+    `MDL_ASSERT(record_is_counted,
+                cand_valid_i[index] |->
+                (count_inc_i[cand_i[index].cls] != '0) || (word_inc_i[cand_i[index].cls] != '0))
   end
 `endif
 
