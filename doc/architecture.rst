@@ -616,9 +616,10 @@ response register with a made-up error response for the ID. The fill unit
 treats that like any error response. The ID stays quarantined until its late
 response has been dropped (a late Data still gets its CompAck) or software
 releases it. The link marks a late response's ID as the first flit leaves its
-response register, and a release that comes while that flit is being taken
-or still waits in the register is ignored, so the ID is not handed out again
-before the late Data's CompAck.
+response register. A release reaches the ID table a cycle after it reaches the
+link and is ignored while a late first flit of its ID waits in the register,
+which covers a flit taken in the release's own cycle too. The ID is therefore
+not handed out again before the late Data's CompAck.
 
 Error injection reaches every array and queue. The arrays flip bits in the
 next tag, state or bank write. The MSHR file inverts the check bit of an idle

@@ -681,7 +681,9 @@ Errors
        is taken, while the flit is still in the link's response register,
        with the request channel often held back: the late Data keeps its
        CompAck and the ID is not used again before it
-     - ``unit_fill_release_late``
+     - ``unit_fill_release_late``, and ``unit_fill_release_late_held``
+       with the request channel mostly held, so that late flits wait in the
+       response register behind a CompAck
    * - Prefetcher: training, degree three within the page, useful and late
        counts, PF_CTRL
      - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``,
@@ -1350,4 +1352,5 @@ record of the sequencer's reads and a correctable word left unscrubbed after an
 LR. ``injection_campaign_queues`` and ``dirty_victim_uncorrectable`` found no
 record of the fill buffer, the write-back buffer or the snoop unit.
 ``unit_fill_release_late`` saw an ID reused while its late Data still owed a
-CompAck. No top-level test yet meets a release with a late response.
+CompAck, and ``unit_fill_release_late_held`` fails when the ID table does not
+look at the late flit waiting in the response register. No top-level test yet meets a release with a late response.

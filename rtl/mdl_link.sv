@@ -91,7 +91,6 @@ module mdl_link
   mshr_idx_t lookup_entry;
   logic      lookup_demand;
   logic      arrival_retired;
-  logic      arrival_late;
   // Only the line and the kind of request of a retired ID matter
   /* verilator lint_off UNUSEDSIGNAL */
   id_entry_t retire_entry;
@@ -103,6 +102,7 @@ module mdl_link
   id_event_t retire_event;
   late_rsp_t late_event;
   id_event_t late_wait;
+  id_event_t release_q;
   id_t       ack_pop_id;
   line_t     ack_line;
   logic      ack_wire;
@@ -137,7 +137,7 @@ module mdl_link
       .retire_i         (retire_event),
       .late_i           (late_event),
       .late_wait_i      (late_wait),
-      .release_i        (wd_release_i),
+      .release_i        (release_q),
       .lane_line_i      (lane_line_i),
       .lane_search_o    (lane_search_o),
       .untracked_cnt_o  (untracked_cnt_o),
@@ -220,7 +220,16 @@ module mdl_link
   assign retire_take = wd_retire_i.valid && wd_retire_ready_o;
   assign rsp_ready_o = awake_q && (!rsp_valid_q || rsp_pass) && !(wd_retire_i.valid && !beat1_due);
   assign rsp_load = rsp_valid_i && rsp_ready_o;
-  assign arrival_late = rsp_load && arrival_retired && !((rsp_i.op == RSP_DATA) && rsp_i.beat);
+  // A release reaches the ID table a cycle late. A late response's first flit taken in the
+  // cycle the release came is then in the response register, where the table sees it from a
+  // register rather than through the lookup of the channel's ID.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q <= wd_release_i;
+    end
+  end
   assign wd_retire_line_o = retire_entry.line;
 
   // Made-up answer of a retired ID, with error set
@@ -328,8 +337,8 @@ module mdl_link
     late_event.data    = rsp_is_data;
     late_event.first   = rsp_first;
     late_wait          = '0;
-    late_wait.valid    = (rsp_valid_q && rsp_retired_q && rsp_first) || arrival_late;
-    late_wait.id       = arrival_late ? rsp_i.id : rsp_q.id;
+    late_wait.valid    = rsp_valid_q && rsp_retired_q && rsp_first;
+    late_wait.id       = rsp_q.id;
     wb_ack_o           = '0;
     wb_ack_o.valid     = rsp_take && (rsp_q.op == RSP_WB_ACK);
     wb_ack_o.slot      = wb_idx_t'(rsp_q.id - id_t'(WB_ID_BASE));

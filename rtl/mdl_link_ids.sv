@@ -215,8 +215,8 @@ module mdl_link_ids
   // A late response marks its ID from its first flit on. Software can then no longer
   // release the ID, because the CompAck or the late response itself frees it. The mark is
   // made as the flit leaves the response register, so a release also waits for a late
-  // first flit that is being taken off the channel or still sits in the register.
-  // Otherwise the ID could be handed out again before the late Data's CompAck.
+  // first flit that still sits in the register. Otherwise the ID could be handed out again
+  // before the late Data's CompAck.
   logic ack_of_quarantine;
   logic ack_to_quarantine;
   logic rsp_retired;
