@@ -42,7 +42,6 @@ module mdl_tb_cover_fill
     input m_act_t                           m_fill_act,
     input m_act_t                           m_snp_act,
     input victim_t                          victim,
-    input logic                             snp_pending,
     input logic                             fill_valid,
     input logic                             fill_ready,
     input fill_beat_t                       fill_beat,
@@ -132,8 +131,6 @@ module mdl_tb_cover_fill
   `MDL_COVER(cp_fill_uninstalled, fill_decided && fill_release_pass)
 
   `MDL_COVER(cp_dirty_victim_wb_full, fill_s3 && !fill_release_pass && only_dirty_wb_full)
-
-  `MDL_COVER(cp_fill_waits_snoop, fill_s3 && m_fill_act.replay && snp_pending && !set_parity_bad)
 
   `MDL_COVER(cp_error_response_merged,
              fill_decided && !fill_release_pass && s3_error && merged_with_store)
@@ -326,7 +323,6 @@ bind mdl_l1d mdl_tb_cover_fill #(
     .m_fill_act     (m_fill_act),
     .m_snp_act      (m_snp_act),
     .victim         (victim),
-    .snp_pending    (snp_pending),
     .fill_valid     (fill_valid),
     .fill_ready     (fill_ready),
     .fill_beat      (fill_beat),

@@ -8,4 +8,5 @@
 ../../../rtl/mdl_fill_buffer.sv
 ../../../rtl/mdl_ufill_decide.sv
 ../../../rtl/mdl_ufill.sv
+../../tb/mdl_tb_cover_ufill.sv
 tb_fill.sv
