@@ -1123,12 +1123,117 @@ task automatic test_error_response_merged();
   end
 endtask
 
+// ---------------------------------------------------------------------------
+// A poisoned word that takes one more flip
+// ---------------------------------------------------------------------------
+
+// The home node sends a word poisoned, and a single flip lands on it as its bank
+// is written: by the fill of a clean line, by the fill of a store miss to
+// another word, or by a partial store over the poisoned word in a dirty line.
+// The word must read as uncorrectable, so its loads are answered ERROR, never
+// DONE with data. A clean line is refetched once and installs the home node's
+// poisoned word again. A dirty line sends the poison out with its write-back.
+task automatic poison_flip_case(int bank, int how);
+  paddr_t target;
+  paddr_t word_addr;
+  longint line;
+  int set;
+  int port;
+  int id;
+  longint since;
+  string what;
+  err_record_t got[$];
+  what = $sformatf("poisoned word in bank %0d, flip at %s", bank,
+                   (how == 0) ? "the fill of a clean line" :
+                   (how == 1) ? "the fill of a store miss" : "a partial store");
+  fresh_error_case();
+  set = urand(64);
+  target = make_addr(fresh_tag(), set, 0);
+  line = line_key(target);
+  word_addr = target | paddr_t'(8 * bank);
+  port = urand(NUM_LD_PORTS);
+  refm.poison_home_word(word_index(word_addr));
+
+  case (how)
+    0: begin
+      arm_injection(INJ_DATA, bank, 1'b0);
+      wait_load(ld(0, port, target | paddr_t'(8 * ((bank + 3) % WORDS_PER_LINE))));
+    end
+    1: begin
+      arm_injection(INJ_DATA, bank, 1'b0);
+      wait_store(st(0, target | paddr_t'(8 * ((bank + 1) % WORDS_PER_LINE)), rand64()));
+    end
+    default: begin
+      warm(0, target | paddr_t'(8 * ((bank + 1) % WORDS_PER_LINE)), 1'b1);
+      wait_quiet();
+      arm_injection(INJ_DATA, bank, 1'b0);
+      id = st(0, word_addr, rand64(), 8'h3c);
+      wait_store(id);
+      tb_check(st_log[id].status == STATUS_DONE, $sformatf(
+               "%s: partial store over the poisoned word answered %s", what,
+               st_log[id].status.name()));
+      expect_record(1 << CLASS_UE_DIRTY, 0, line, set, -1, 1'b0, -1, 1'b1,
+                    "the partial store over the poisoned word");
+    end
+  endcase
+  wait_injected(0);
+  wait_quiet();
+
+  // The first read of the word, and a second one
+  since = cycle;
+  id = ld(0, port, word_addr);
+  wait_load(id);
+  wait_quiet();
+  tb_check(ld_log[id].status == STATUS_ERROR, $sformatf(
+           "%s: load answered %s with data %h, expected ERROR", what, ld_log[id].status.name(),
+           ld_log[id].data));
+  if (how == 0) begin
+    tb_check(reads_since(0, line, since) == 1, $sformatf(
+             "%s: %0d reads after the error, expected one refetch", what, reads_since(0, line, since)));
+    expect_record(1 << CLASS_UE_CLEAN, 1 << port, line, set, 0, 1'b1, -1, 1'b0,
+                  "the flipped word in a clean line");
+    expect_record(1 << CLASS_UE_DIRTY, 0, line, set, -1, 1'b1, -1, 1'b0,
+                  "the refetched poisoned word");
+  end else begin
+    tb_check(reads_since(0, line, since) == 0, $sformatf(
+             "%s: a dirty line was fetched again", what));
+    expect_record(1 << CLASS_UE_DIRTY, 1 << port, line, set, 1, 1'b1, -1, 1'b0,
+                  "the flipped poisoned word");
+  end
+  id = ld(0, (port + 1) % NUM_LD_PORTS, word_addr);
+  wait_load(id);
+  tb_check(ld_log[id].status == STATUS_ERROR, $sformatf(
+           "%s: second load answered %s, expected ERROR", what, ld_log[id].status.name()));
+  for (int i = 0; i < 2; i++)
+    expect_record(1 << CLASS_UE_DIRTY, 0, line, set, -1, 1'b0, -1, 1'b1,
+                  "a later read of the poisoned word");
+
+  // A dirty line sends the poison out
+  if (how != 0) begin
+    since = cycle;
+    evict_line(target, since);
+    tb_check(saw_request(0, line, REQ_WRITE_BACK, since), $sformatf(
+             "%s: the dirty line left without a write-back", what));
+    expect_record(1 << CLASS_POISON_OUT, 1 << UNIT_WRITE_BACK, line, -1, -1, 1'b0, -1, 1'b0,
+                  "poisoned write-back data");
+  end
+  wait_quiet();
+  check_error_records(0, what, got);
+endtask
+
+task automatic test_poison_flip();
+  home_lat_mode = 0;
+  for (int how = 0; how < 3; how++)
+    for (int bank = 0; bank < 2; bank++) poison_flip_case(bank, how);
+endtask
+
 task automatic run_error_test(string name);
   case (name)
     "injection_campaign": test_injection_campaign();
     "injection_campaign_queues": test_injection_campaign_queues();
     "watchdog_missing_response": test_watchdog_missing_response();
     "error_response_merged": test_error_response_merged();
+    "poison_flip": test_poison_flip();
     default: run_stream_test(name);
   endcase
 endtask
