@@ -562,28 +562,118 @@ endtask
 // RFOs deciding with other misses
 // ---------------------------------------------------------------------------
 
-// An RFO to a new line comes in the cycle of three load misses or of the first
-// of a burst of them, or two RFOs come in one cycle above the watermark. In reclaim mode an RFO is dropped only by
-// the ID limits, which these rounds stay far below, so every RFO line is read
-// once, by its entry or untracked.
+// An RFO accepted in cycle t is decided in t+3. It finds no miss port when the
+// demands decided in that cycle, and for store port 1 the RFO of port 0, take
+// all three.
+function automatic bit rfo_port_drop_allowed(int id);
+  longint accept;
+  int taken;
+  accept = st_log[id].accept;
+  taken = 0;
+  foreach (ld_log[i]) if (ld_log[i].cache == 0 && ld_log[i].accept == accept) taken++;
+  if (st_log[id].port == 1)
+    foreach (st_log[i])
+      if (st_log[i].op == ST_OP_RFO && st_log[i].port == 0 && st_log[i].accept == accept) taken++;
+  return taken >= NUM_LD_PORTS;
+endfunction
+
+localparam int ONESHOT_PLACES = 4;
+
+// The one-shot queue holds an untracked read from its decision until its header
+// is valid, and a place freed in a cycle can be used in that cycle. We take the
+// header's transfer as its first valid cycle, since the home node does not hold
+// the request channel here, and count a header of the decision cycle as still
+// held, which allows a drop one cycle early rather than fail a right one.
+function automatic bit rfo_queue_drop_allowed(int id, int rfo_ids[$], paddr_t rfo_lines[$],
+                                              longint since);
+  longint decided;
+  int held;
+  decided = st_log[id].accept + 3;
+  held = 0;
+  foreach (rfo_ids[i]) begin
+    longint other;
+    longint header;
+    if (rfo_ids[i] == id) continue;
+    other = st_log[rfo_ids[i]].accept + 3;
+    header = read_after(0, line_key(rfo_lines[i]), since);
+    if (header < 0 || header < decided) continue;
+    if (other < decided || (other == decided && st_log[rfo_ids[i]].port < st_log[id].port)) held++;
+  end
+  return held >= ONESHOT_PLACES;
+endfunction
+
+// Every RFO sends one read or is counted once in CNT_PF_DROP, and it is dropped
+// only for a missing miss port or, where its read is untracked, a full one-shot
+// queue
+task automatic check_rfo_round(int rfo_ids[$], paddr_t rfo_lines[$], longint since,
+                               int drops_before, bit untracked, string what);
+  int drops_after;
+  int missing;
+  missing = 0;
+  foreach (rfo_lines[i]) begin
+    int reads;
+    reads = reads_since(0, line_key(rfo_lines[i]), since);
+    tb_check(reads <= 1, $sformatf("%s: RFO %0d read %0d times", what, i, reads));
+    tb_check(st_log.exists(rfo_ids[i]) && st_log[rfo_ids[i]].status == STATUS_DONE, $sformatf(
+             "%s: RFO %0d not answered DONE", what, i));
+    if (reads == 0 && st_log.exists(rfo_ids[i])) begin
+      missing++;
+      tb_check(rfo_port_drop_allowed(rfo_ids[i]) ||
+               (untracked && rfo_queue_drop_allowed(rfo_ids[i], rfo_ids, rfo_lines, since)),
+               $sformatf("%s: RFO %0d on store port %0d accepted in %0d dropped with a miss port and %s",
+                         what, i, st_log[rfo_ids[i]].port, st_log[rfo_ids[i]].accept,
+                         untracked ? "a place in the one-shot queue" : "an entry"));
+    end
+  end
+  read_counter(0, CNT_PF_DROP, drops_after);
+  tb_check(drops_after - drops_before == missing, $sformatf(
+           "%s: CNT_PF_DROP rose by %0d for %0d RFOs that sent nothing", what,
+           drops_after - drops_before, missing));
+endtask
+
+// An RFO to a new line comes in the cycle of three load misses or near it, with
+// an entry to take (below the watermark, or with fifteen load misses and the
+// watermark at the entry count), or RFOs come two a cycle above the watermark,
+// so that their untracked reads queue for the request channel. The last rounds
+// present an RFO with the first of fifteen held load misses right after reset.
 task automatic test_window_rfo_misses();
+  int dropped;
   home_lat_mode = 0;
   prefetcher_off();
-  for (int round = 0; round < 36; round++) begin
+  dropped = 0;
+  for (int round = 0; round < 39; round++) begin
     paddr_t rfo_lines[$];
+    paddr_t fillers[$];
+    int rfo_ids[$];
+    int drops_before;
     longint since;
     longint at;
     int gap;
+    bit untracked;
     string what;
     gap = round % 3 - 1;
+    untracked = 1'b0;
+    if (round >= 36) begin
+      what = $sformatf("RFO with fifteen held load misses after reset, round %0d", round - 36);
+      restart();
+      prefetcher_off();
+      apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+    end
+    read_counter(0, CNT_PF_DROP, drops_before);
     since = cycle;
     at = cycle + 3;
-    if (round >= 24) begin
+    if (round >= 36) begin
+      hold_rfos(1, rfo_lines);
+      rfo_ids.push_back(next_id - 1);
+      hold_demands(MSHR_ENTRIES - 1, fillers);
+      tick(60);
+      home_hold_line.delete();
+    end else if (round >= 24) begin
       what = $sformatf("RFO %0d cycles after the first of five cycles of three load misses%s", gap,
                        round >= 30 ? ", their Data held" : "");
       apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
       rfo_lines.push_back(make_addr(fresh_tag(), urand(64), 0));
-      void'(rfo(0, rfo_lines[0], at + gap));
+      rfo_ids.push_back(rfo(0, rfo_lines[0], at + gap));
       for (int i = 0; i < 15; i++) begin
         paddr_t addr;
         addr = make_addr(fresh_tag(), urand(64), 0);
@@ -598,38 +688,23 @@ task automatic test_window_rfo_misses();
       what = $sformatf("RFO %0d cycles after three load misses", gap);
       apb_write(0, REG_WATERMARK, 32'((MSHR_ENTRIES * 7) / 10));
       rfo_lines.push_back(make_addr(fresh_tag(), urand(64), 0));
-      void'(rfo(0, rfo_lines[0], at + gap));
+      rfo_ids.push_back(rfo(0, rfo_lines[0], at + gap));
       for (int p = 0; p < NUM_LD_PORTS; p++) void'(ld(0, p, make_addr(fresh_tag(), urand(64), 0),
                                                       SIZE_D, 1'b0, at));
     end else begin
       what = $sformatf("two RFOs a cycle above the watermark, %0d pairs", 2 + gap);
+      untracked = 1'b1;
       apb_write(0, REG_WATERMARK, 32'h0);
       for (int i = 0; i < 2 * (2 + gap); i++) begin
         rfo_lines.push_back(make_addr(fresh_tag(), urand(64), 0));
-        void'(rfo(0, rfo_lines[i], at + i / 2));
+        rfo_ids.push_back(rfo(0, rfo_lines[i], at + i / 2));
       end
     end
     wait_quiet();
-    foreach (rfo_lines[i]) check_one_read(rfo_lines[i], since, what);
+    check_rfo_round(rfo_ids, rfo_lines, since, drops_before, untracked, what);
+    foreach (rfo_lines[i]) if (reads_since(0, line_key(rfo_lines[i]), since) == 0) dropped++;
   end
-
-  // An RFO presented with the first of fifteen load misses right after reset,
-  // every one of them held
-  for (int round = 0; round < 3; round++) begin
-    paddr_t rfo_lines[$];
-    paddr_t fillers[$];
-    longint since;
-    restart();
-    prefetcher_off();
-    apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
-    since = cycle;
-    hold_rfos(1, rfo_lines);
-    hold_demands(MSHR_ENTRIES - 1, fillers);
-    tick(60);
-    home_hold_line.delete();
-    wait_quiet();
-    check_one_read(rfo_lines[0], since, $sformatf("RFO with fifteen held load misses after reset, round %0d", round));
-  end
+  figure("window_rfo_misses_dropped", real'(dropped), "RFOs");
 endtask
 
 // ---------------------------------------------------------------------------
