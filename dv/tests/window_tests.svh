@@ -708,6 +708,92 @@ task automatic test_window_rfo_misses();
 endtask
 
 // ---------------------------------------------------------------------------
+// A prefetch-class miss at the untracked limit, just after an adoption
+// ---------------------------------------------------------------------------
+
+// Thirty-two RFOs above the watermark hold every untracked ID the specification
+// allows, and a thirty-third is dropped. A load then adopts one of the untracked
+// reads, and an RFO to a new line is decided one, two or four cycles after that
+// adoption. With 31 untracked IDs left it must go out untracked in the reclaim
+// mode and as READ_L2 in the Homeless mode.
+localparam int UNTRACKED_LIMIT = 32;
+
+task automatic test_window_adopt_at_limit();
+  int modes[2] = '{3, 1};
+  int offsets[3] = '{1, 2, 4};
+  for (int round = 0; round < 6; round++) begin
+    paddr_t rfo_lines[$];
+    paddr_t extra;
+    paddr_t probe;
+    longint since;
+    longint at;
+    int mode;
+    int offset;
+    int load_id;
+    int probe_id;
+    int drops_before;
+    int drops_after;
+    int sent;
+    req_rec_t reads[$];
+    string what;
+    mode = modes[round % 2];
+    offset = offsets[round / 2];
+    what = $sformatf("mode %0d, RFO decided %0d cycles after the adoption", mode, offset);
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    apb_write(0, REG_WATERMARK, 32'h0);
+    apb_write(0, REG_MODE, 32'h3);
+
+    // Every untracked ID in use, one RFO every other cycle so that none waits long
+    since = cycle;
+    at = cycle + 3;
+    for (int i = 0; i < UNTRACKED_LIMIT; i++) begin
+      rfo_lines.push_back(make_addr(fresh_tag(), i % 64, 0));
+      home_hold_line[line_key(rfo_lines[i])] = 1'b1;
+      void'(rfo(0, rfo_lines[i], at + 2 * i));
+    end
+    tick(2 * UNTRACKED_LIMIT + 30);
+    sent = 0;
+    foreach (rfo_lines[i]) sent += reads_since(0, line_key(rfo_lines[i]), since);
+    tb_check(sent == UNTRACKED_LIMIT, $sformatf("%s: %0d of %0d RFOs sent their read", what, sent,
+                                                UNTRACKED_LIMIT));
+    read_counter(0, CNT_PF_DROP, drops_before);
+    extra = make_addr(fresh_tag(), 40, 0);
+    wait_store(rfo(0, extra));
+    tick(10);
+    read_counter(0, CNT_PF_DROP, drops_after);
+    tb_check(reads_since(0, line_key(extra), since) == 0 && drops_after == drops_before + 1,
+             $sformatf("%s: an RFO past the limit sent %0d reads and counted %0d drops", what,
+                       reads_since(0, line_key(extra), since), drops_after - drops_before));
+    apb_write(0, REG_MODE, 32'(mode));
+
+    // The adoption, then the RFO
+    probe = make_addr(fresh_tag(), 41, 0);
+    home_hold_line[line_key(probe)] = 1'b1;
+    at = cycle + 4;
+    load_id = ld(0, 0, rfo_lines[5] | 8, SIZE_D, 1'b0, at);
+    probe_id = rfo(0, probe, at + offset);
+    wait_store(probe_id);
+    tick(20);
+    tb_check(reads_since(0, line_key(rfo_lines[5]), since) == 1, $sformatf(
+             "%s: the adopting load sent a read", what));
+    reads_of(0, line_key(probe), since, reads);
+    tb_check(reads.size() == 1 && reads[0].op == ((mode == 3) ? REQ_READ_UNIQUE : REQ_READ_L2),
+             $sformatf("%s: the RFO sent %0d reads%s, expected one %s", what, reads.size(),
+                       reads.size() > 0 ? $sformatf(", the first %s", reads[0].op.name()) : "",
+                       (mode == 3) ? "READ_UNIQUE" : "READ_L2"));
+    home_hold_line.delete();
+    wait_quiet();
+    check_done(load_id, what);
+    tb_check(st_log[probe_id].accept - ld_log[load_id].accept == offset, $sformatf(
+             "%s: the RFO was accepted %0d cycles after the load", what,
+             st_log[probe_id].accept - ld_log[load_id].accept));
+  end
+  apb_write(0, REG_MODE, 32'h3);
+endtask
+
+// ---------------------------------------------------------------------------
 // A miss to a dirty line as it moves to the write-back buffer
 // ---------------------------------------------------------------------------
 
@@ -779,6 +865,7 @@ task automatic run_window_test(string name);
     "window_adopt_untracked": test_window_adopt_untracked();
     "reclaim_alloc_latency": test_reclaim_alloc_latency();
     "window_rfo_misses": test_window_rfo_misses();
+    "window_adopt_at_limit": test_window_adopt_at_limit();
     "window_miss_meets_eviction": test_window_miss_meets_eviction();
     default: run_model_test(name);
   endcase
