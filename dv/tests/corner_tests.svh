@@ -650,6 +650,94 @@ task automatic test_store_meets_install();
 endtask
 
 // ---------------------------------------------------------------------------
+// A store that meets a fill that is not installed
+// ---------------------------------------------------------------------------
+
+// Eight store misses into sets full of dirty lines, whose write-backs fill the
+// buffer while their WbAcks are held
+task automatic fill_writeback_buffer(int first_set, longint since);
+  for (int s = 0; s < WB_ENTRIES; s++)
+    wait_store(st(0, make_addr(fresh_tag(), first_set + s, urand(8)), rand64()));
+  for (int t = 0; t < 400 && count_requests(0, REQ_WRITE_BACK, since) < WB_ENTRIES; t++) tick();
+  tb_check(count_requests(0, REQ_WRITE_BACK, since) >= WB_ENTRIES, "the write-back buffer never filled");
+endtask
+
+// Every way of the probed sets is dirty and the write-back buffer is full, so a
+// load fill into such a set answers its loads without installing, and its
+// CompAck comes only after a release pass. Six such misses leave together, so
+// their fills sit in the fill buffer at once, and a store to one of them (with
+// three more loads merged into its entry) is swept across its fill. The store
+// must not join the entry after the fill has passed it: it is performed once,
+// by the fill or by its own READ_UNIQUE after the CompAck.
+task automatic test_store_meets_uninstalled_fill();
+  localparam int PROBE_SETS = 6;
+  localparam int PROBE_BASE = 40;
+  int arrival;
+  int rounds;
+  int uninstalled;
+  home_lat_mode = 0;
+  prefetcher_off();
+  calibrate_fill(arrival);
+
+  // Probed sets and write-back sets full of dirty lines
+  for (int s = 0; s < WB_ENTRIES + PROBE_SETS; s++) begin
+    int set;
+    set = (s < WB_ENTRIES) ? s : PROBE_BASE + s - WB_ENTRIES;
+    for (int i = 0; i < NUM_WAYS; i++) void'(st(0, make_addr(fresh_tag(), set, urand(8)), rand64()));
+  end
+  wait_quiet();
+
+  rounds = 0;
+  uninstalled = 0;
+  for (int probe = 0; probe < PROBE_SETS; probe++) begin
+    for (int d = arrival - 2; d <= arrival + 16; d++) begin
+      paddr_t lines[$];
+      paddr_t target;
+      longint since;
+      longint at;
+      int store_id;
+      int word;
+      int ids[$];
+      req_rec_t reads[$];
+      string what;
+      what = $sformatf("store %0d cycles after the miss, fill %0d of %0d", d, probe, PROBE_SETS);
+      since = cycle;
+      home_hold_wback = 1'b1;
+      fill_writeback_buffer(0, since);
+      for (int i = 0; i < PROBE_SETS; i++) lines.push_back(make_addr(fresh_tag(), PROBE_BASE + i, 0));
+      target = lines[probe];
+      word = urand(8);
+      since = cycle;
+      at = cycle + 4;
+      foreach (lines[i])
+        ids.push_back(ld(0, i % 3, lines[i] | paddr_t'(8 * urand(8)), SIZE_D, 1'b0, at + i / 3));
+      for (int k = 0; k < 3; k++)
+        ids.push_back(ld(0, k, target | paddr_t'(8 * ((word + 1 + k) % 8)), SIZE_D, 1'b0, at + 2));
+      store_id = st(0, target | paddr_t'(8 * word), rand64(), (d % 2) ? 8'hff : 8'h3c,
+                    at + d + 2 * probe);
+      tick(d + 80);
+      home_hold_wback = 1'b0;
+      wait_quiet();
+      rounds++;
+      foreach (ids[i]) check_done(ids[i], what);
+      tb_check(st_log[store_id].status == STATUS_DONE, $sformatf(
+               "%s: store answered %s", what, st_log[store_id].status.name()));
+      reads_of(0, line_key(target), since, reads);
+      tb_check(reads.size() == 1 || (reads.size() == 2 && reads[1].op == REQ_READ_UNIQUE &&
+               ack_after(0, line_key(target), since) <= reads[1].at), $sformatf(
+               "%s: %0d reads of the line, expected one, or READ_UNIQUE after the first CompAck",
+               what, reads.size()));
+      if (rel_log[0].exists(line_key(target)) && rel_log[0][line_key(target)] >= since) uninstalled++;
+      wait_load(ld(0, 1, target | paddr_t'(8 * word)));
+    end
+  end
+  figure("store_meets_uninstalled_fill_rounds", real'(uninstalled), "rounds with a released fill");
+  tb_check(uninstalled >= rounds / 2, $sformatf(
+           "the probed fill was released without install in only %0d of %0d rounds", uninstalled,
+           rounds));
+endtask
+
+// ---------------------------------------------------------------------------
 // A partial store whose read loses its bank
 // ---------------------------------------------------------------------------
 
@@ -1051,6 +1139,7 @@ task automatic run_corner_test(string name);
     "lost_way": test_lost_way();
     "store_meets_install": test_store_meets_install();
     "partial_store_bank_loss": test_partial_store_bank_loss();
+    "store_meets_uninstalled_fill": test_store_meets_uninstalled_fill();
     "rq_parity_error": test_rq_parity_error();
     "repair_under_fill_stream": test_repair_under_fill_stream();
     "mshr_parity_reuse": test_mshr_parity_reuse();
