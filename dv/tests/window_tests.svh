@@ -559,6 +559,96 @@ task automatic test_reclaim_alloc_latency();
 endtask
 
 // ---------------------------------------------------------------------------
+// A reclaim while another lane hits on the reclaimable entry's line
+// ---------------------------------------------------------------------------
+
+// A line is held in S and an RFO to it holds the only prefetch entry, with its
+// READ_UNIQUE sent and its Data held. Demands hold the other entries. A demand to
+// a new line then reclaims the RFO's entry while loads on the other two ports hit
+// the S copy, with their S3 from two cycles before to two after the demand's.
+// The hits must not keep the entry from the reclaim, so the demand is allocated
+// within the 2 cycles of the requirement, and the RFO's read goes on untracked.
+task automatic test_window_reclaim_lane_hit();
+  int free_latency;
+  int worst;
+  worst = 0;
+  for (int round = 0; round < 10; round++) begin
+    paddr_t shared_line;
+    paddr_t demand;
+    paddr_t fillers[$];
+    longint since;
+    longint at;
+    int gap;
+    int port;
+    int id;
+    int hit_ids[$];
+    int reclaims;
+    int latency;
+    string what;
+    gap = round % 5 - 2;
+    port = round % NUM_LD_PORTS;
+    what = $sformatf("hits %0d cycles after the reclaiming demand on port %0d", gap, port);
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+
+    // Read latency of a demand with a free entry
+    if (round == 0) begin
+      demand = make_addr(fresh_tag(), 20, 0);
+      id = ld(0, port, demand);
+      wait_quiet();
+      free_latency = int'(first_request(0, demand, 0) - ld_log[id].accept);
+      figure("free_entry_read_latency", real'(free_latency), "cycles from acceptance");
+    end
+
+    // The S copy and its RFO, then the demands
+    shared_line = make_addr(fresh_tag(), 30, 0);
+    home_grant_shared = 1'b1;
+    warm(0, shared_line);
+    wait_quiet();
+    home_grant_shared = 1'b0;
+    since = cycle;
+    home_hold_line[line_key(shared_line)] = 1'b1;
+    void'(rfo(0, shared_line));
+    wait_reads(0, line_key(shared_line), since, 1);
+    tb_check(saw_request(0, line_key(shared_line), REQ_READ_UNIQUE, since), $sformatf(
+             "%s: the RFO to the S line sent no READ_UNIQUE", what));
+    hold_demands(MSHR_ENTRIES - 1, fillers);
+    tick(40);
+
+    // The reclaiming demand and the hits
+    demand = make_addr(fresh_tag(), 21, 0);
+    home_hold_line[line_key(demand)] = 1'b1;
+    at = cycle + 4;
+    id = ld(0, port, demand, SIZE_D, 1'b0, at);
+    for (int p = 0; p < NUM_LD_PORTS; p++)
+      if (p != port)
+        hit_ids.push_back(ld(0, p, shared_line | paddr_t'(8 * p), SIZE_D, 1'b0, at + gap));
+    tick(40);
+    home_hold_line.delete();
+    wait_quiet();
+    check_done(id, what);
+    foreach (hit_ids[i]) begin
+      check_done(hit_ids[i], what);
+      tb_check(ld_log[hit_ids[i]].accept - ld_log[id].accept == gap, $sformatf(
+               "%s: a hit was accepted %0d cycles after the demand", what,
+               ld_log[hit_ids[i]].accept - ld_log[id].accept));
+    end
+    check_one_read(demand, since, what);
+    check_one_read(shared_line, since, what);
+    read_counter(0, CNT_RECLAIM, reclaims);
+    tb_check(reclaims == 1, $sformatf("%s: %0d reclaims for one demand", what, reclaims));
+    latency = FREE_ENTRY_ALLOC + int'(first_request(0, demand, since) - ld_log[id].accept) -
+        free_latency;
+    if (latency > worst) worst = latency;
+    tb_check(latency <= ALLOC_LIMIT, $sformatf(
+             "%s: the demand allocated %0d cycles after its tag result", what, latency));
+  end
+  figure("demand_alloc_latency_lane_hit", real'(worst), "cycles from the tag result");
+endtask
+
+// ---------------------------------------------------------------------------
 // RFOs deciding with other misses
 // ---------------------------------------------------------------------------
 
@@ -865,6 +955,7 @@ task automatic run_window_test(string name);
     "window_adopt_untracked": test_window_adopt_untracked();
     "reclaim_alloc_latency": test_reclaim_alloc_latency();
     "window_rfo_misses": test_window_rfo_misses();
+    "window_reclaim_lane_hit": test_window_reclaim_lane_hit();
     "window_adopt_at_limit": test_window_adopt_at_limit();
     "window_miss_meets_eviction": test_window_miss_meets_eviction();
     default: run_model_test(name);
