@@ -662,6 +662,65 @@ task automatic test_cbo_states();
   end
 endtask
 
+// More CBO.CLEAN, CBO.FLUSH and CBO.INVAL one after another than there are read
+// IDs, on lines in M, E, S and absent. Each is answered DONE after exactly one
+// CMO, and its CmoAck must free the ID: the IDs are used again, and a watchdog
+// set far below the test's length logs no record.
+localparam int CMO_RETIRE_COUNT = 72;
+localparam int CMO_WATCHDOG_LIMIT = 300;
+
+task automatic test_cmo_retire();
+  int ids_seen[int];
+  int reused;
+  err_record_t got[$];
+  fresh_error_case();
+  amo_model_on();
+  home_lat_mode = 0;
+  apb_write(0, REG_WD_LIMIT, CMO_WATCHDOG_LIMIT);
+  reused = 0;
+  for (int i = 0; i < CMO_RETIRE_COUNT; i++) begin
+    paddr_t line_addr;
+    longint line;
+    longint since;
+    st_op_e op;
+    int state;
+    int id;
+    int cmo_id;
+    string what;
+    op = st_op_e'(int'(ST_OP_CBO_CLEAN) + i % 3);
+    state = (i / 3) % 4;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(line_addr);
+    line_state(line_addr, urand(8), state);
+    what = $sformatf("%s %0d on a line in %s", op.name(), i, state_name(state));
+    since = cycle;
+    id = cbo(0, op, line_addr);
+    wait_store(id);
+    tb_check(store_status_is(id, STATUS_DONE), $sformatf("%s: answered %s", what,
+                                                         st_log[id].status.name()));
+    tb_check(link_count(0, line, cmo_of(op), since, st_log[id].resp) == 1, $sformatf(
+             "%s: %0d %s requests before the answer", what,
+             link_count(0, line, cmo_of(op), since, st_log[id].resp), cmo_of(op)));
+    cmo_id = -1;
+    foreach (req_log[r])
+      if (req_log[r].cache == 0 && longint'(req_log[r].line) == line && req_log[r].op == cmo_of(op) &&
+          req_log[r].at >= since)
+        cmo_id = int'(req_log[r].id);
+    if (cmo_id >= 0) begin
+      if (ids_seen.exists(cmo_id)) reused++;
+      ids_seen[cmo_id] = 1;
+    end
+    wait_quiet();
+  end
+
+  // An ID left open after its CmoAck would be retired by the watchdog
+  tick(3 * CMO_WATCHDOG_LIMIT);
+  wait_quiet();
+  figure("cmo_retire_ids_reused", real'(reused), "CMOs on an ID used before");
+  tb_check(reused > 0, "no CMO used an ID again");
+  check_error_records(0, "CMOs retired", got);
+endtask
+
 // CBO.ZERO in one cache, then every word from both caches, with the line held
 // by either cache and sometimes poisoned at the home node
 task automatic test_cbo_zero_loads();
@@ -1151,6 +1210,7 @@ task automatic run_amo_test(string name);
     "lr_holdoff": test_lr_holdoff();
     "lr_snoop_sweep": test_lr_snoop_sweep();
     "cbo_states": test_cbo_states();
+    "cmo_retire": test_cmo_retire();
     "cbo_zero_loads": test_cbo_zero_loads();
     "amo_reset": test_seq_reset(1'b0);
     "cbo_reset": test_seq_reset(1'b1);
