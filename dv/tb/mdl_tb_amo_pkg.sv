@@ -107,11 +107,13 @@ package mdl_tb_amo_pkg;
   // Link events that bound the answers, kept by the home model
   longint fill_done_at[MAX_CACHES][longint];  // second beat of the line's last Data response
   longint cmo_ack_at[MAX_CACHES][longint];  // the line's last CmoAck
+  longint cmo_retire_at[MAX_CACHES][longint];  // earliest watchdog retirement of the line's CMO
   bit cmo_err_line[longint];  // the next CMO of these lines is answered with error
   word_t snoop_data[MAX_CACHES][longint];  // last snoop data per word, X without data
 
   localparam int SEQ_ANSWER_BOUND = 160;
   localparam int CMO_ANSWER_BOUND = 16;
+  localparam int WD_OFFER_BOUND = 57;
 
   class mdl_tb_amo_ref;
     seq_op_t ops[int];
@@ -243,6 +245,22 @@ package mdl_tb_amo_pkg;
       checks++;
       if (op_is_cbo(op.item.op) && op.item.op != ST_OP_CBO_ZERO) begin
         from = cmo_ack_at[op.cache].exists(line) ? cmo_ack_at[op.cache][line] : -1;
+        // A retirement stands in for the CmoAck
+        if (from < op.accept && cmo_retire_at[op.cache].exists(line) &&
+            cmo_retire_at[op.cache][line] >= op.accept) begin
+          from = cmo_retire_at[op.cache][line];
+          if (now < from || now > from + WD_OFFER_BOUND + CMO_ANSWER_BOUND)
+            tb_error($sformatf(
+                     "cache %0d %s line %h answered in %0d, retirement due from %0d to %0d",
+                     op.cache,
+                     op.item.op.name(),
+                     line,
+                     now,
+                     from,
+                     from + WD_OFFER_BOUND
+                     ));
+          return;
+        end
         if (from < op.accept) begin
           tb_error($sformatf(
                    "cache %0d %s line %h answered in %0d without a CmoAck",

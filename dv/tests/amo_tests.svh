@@ -666,10 +666,10 @@ endtask
 // IDs, on lines in M, E, S and absent. Each is answered DONE after exactly one
 // CMO, and its CmoAck must free the ID: the IDs are used again, and a watchdog
 // set far below the test's length logs no record.
-localparam int CMO_RETIRE_COUNT = 72;
+localparam int CMO_REUSE_COUNT = 72;
 localparam int CMO_WATCHDOG_LIMIT = 300;
 
-task automatic test_cmo_retire();
+task automatic test_cmo_ids_reused();
   int ids_seen[int];
   int reused;
   err_record_t got[$];
@@ -678,7 +678,7 @@ task automatic test_cmo_retire();
   home_lat_mode = 0;
   apb_write(0, REG_WD_LIMIT, CMO_WATCHDOG_LIMIT);
   reused = 0;
-  for (int i = 0; i < CMO_RETIRE_COUNT; i++) begin
+  for (int i = 0; i < CMO_REUSE_COUNT; i++) begin
     paddr_t line_addr;
     longint line;
     longint since;
@@ -719,6 +719,101 @@ task automatic test_cmo_retire();
   figure("cmo_retire_ids_reused", real'(reused), "CMOs on an ID used before");
   tb_check(reused > 0, "no CMO used an ID again");
   check_error_records(0, "CMOs retired", got);
+endtask
+
+// CBO.CLEAN, CBO.FLUSH and CBO.INVAL on lines in M, E and absent, whose CmoAck
+// the home node never sends. The watchdog retires the CMO's ID as an error
+// response, so the CBO is answered ERROR within the retirement's bounds after
+// its local effect, a watchdog record names the line and the ID, and the ID is
+// quarantined until software releases it. The line is then read afresh.
+localparam int CMO_RETIRE_LIMIT = 200;
+
+task automatic test_cmo_watchdog_retire();
+  home_lat_mode = 0;
+  for (int round = 0; round < 9; round++) begin
+    paddr_t line_addr;
+    longint line;
+    longint since;
+    longint header_at;
+    st_op_e op;
+    int state;
+    int id;
+    int cmo_id;
+    int load_id;
+    logic [APB_DATA_W-1:0] value;
+    logic [63:0] quarantine;
+    err_record_t got[$];
+    string what;
+    op = st_op_e'(int'(ST_OP_CBO_CLEAN) + round % 3);
+    state = (round / 3 == 2) ? 3 : round / 3;
+    fresh_error_case();
+    amo_model_on();
+    apb_write(0, REG_WD_LIMIT, CMO_RETIRE_LIMIT);
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(line_addr);
+    line_state(line_addr, urand(8), state);
+    what = $sformatf("%s on a line in %s, CmoAck never sent", op.name(), state_name(state));
+
+    // Hold the CmoAck from the cycle its header arrives
+    since = cycle;
+    id = cbo(0, op, line_addr);
+    header_at = -1;
+    for (int t = 0; t < 200 && header_at < 0; t++) begin
+      tick();
+      foreach (req_log[r])
+        if (req_log[r].cache == 0 && longint'(req_log[r].line) == line && req_log[r].op == cmo_of(op) &&
+            req_log[r].at >= since) begin
+          header_at = req_log[r].at;
+          cmo_id = int'(req_log[r].id);
+        end
+    end
+    tb_check(header_at >= 0, $sformatf("%s: no %s sent", what, cmo_of(op)));
+    if (header_at < 0) begin
+      wait_quiet();
+      continue;
+    end
+    home_hold_line[line] = 1'b1;
+    refm.error_response(line, 0, header_at);
+    cmo_retire_at[0][line] = header_at + CMO_RETIRE_LIMIT;
+
+    // The retirement answers the CBO
+    for (int t = 0; t < 2 * CMO_RETIRE_LIMIT + 2 * NUM_IDS && !st_log.exists(id); t++) tick();
+    tb_check(st_log.exists(id) && store_status_is(id, STATUS_ERROR), $sformatf(
+             "%s: answered %s", what, st_log.exists(id) ? st_log[id].status.name() : "nothing"));
+    apb_read(0, ERR_WINDOW_QUARANTINE_LO, value);
+    quarantine[31:0] = value;
+    apb_read(0, ERR_WINDOW_QUARANTINE_HI, value);
+    quarantine[63:32] = value;
+    tb_check(quarantine == (64'h1 << cmo_id), $sformatf(
+             "%s: quarantine reads %h, expected ID %0d", what, quarantine, cmo_id));
+    expect_record(1 << CLASS_WATCHDOG, 1 << UNIT_WATCHDOG, line, -1, -1, 1'b0, cmo_id, 1'b0,
+                  "the retired CMO");
+
+    // The home node gives the CMO up, and software releases the ID
+    if (u_home.id_txn[0][cmo_id] != null) u_home.finish(u_home.id_txn[0][cmo_id]);
+    home_hold_line.delete();
+    apb_write(0, ERR_WINDOW_WD_RELEASE, 32'(cmo_id));
+    apb_read(0, ERR_WINDOW_QUARANTINE_LO, value);
+    quarantine[31:0] = value;
+    apb_read(0, ERR_WINDOW_QUARANTINE_HI, value);
+    quarantine[63:32] = value;
+    tb_check(quarantine == 0, $sformatf("%s: quarantine reads %h after WD_RELEASE", what, quarantine));
+    wait_quiet();
+    refm.error_acked(line, 0, cycle);
+    cmo_retire_at[0].delete(line);
+    check_error_records(0, what, got);
+
+    // A CBO.FLUSH or CBO.INVAL left no copy, so a load reads the line again
+    since = cycle;
+    load_id = ld(0, urand(3), line_addr | paddr_t'(8 * urand(8)));
+    wait_load(load_id);
+    tb_check(ld_log[load_id].status == STATUS_DONE, $sformatf(
+             "%s: load after the release answered %s", what, ld_log[load_id].status.name()));
+    if (op != ST_OP_CBO_CLEAN || state == 3)
+      tb_check(reads_since(0, line, since) == 1, $sformatf(
+               "%s: load after the release sent %0d reads", what, reads_since(0, line, since)));
+    wait_quiet();
+  end
 endtask
 
 // CBO.ZERO in one cache, then every word from both caches, with the line held
@@ -1210,7 +1305,8 @@ task automatic run_amo_test(string name);
     "lr_holdoff": test_lr_holdoff();
     "lr_snoop_sweep": test_lr_snoop_sweep();
     "cbo_states": test_cbo_states();
-    "cmo_retire": test_cmo_retire();
+    "cmo_ids_reused": test_cmo_ids_reused();
+    "cmo_watchdog_retire": test_cmo_watchdog_retire();
     "cbo_zero_loads": test_cbo_zero_loads();
     "amo_reset": test_seq_reset(1'b0);
     "cbo_reset": test_seq_reset(1'b1);
