@@ -119,7 +119,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - ``demand_alloc_latency_all_prefetch`` <= 2 cycles,
        ``reclaim_extra_latency``
      - ``reclaim_alloc_latency``, ``mshr8_reclaim_alloc_latency``,
-       ``reclaim_three``, ``mshr8_reclaim_three``
+       ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``
+       (known issue)
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
@@ -305,8 +306,21 @@ three load ports. ``<port>`` is a load port, 0 to 2.
      - cycles from a load miss's acceptance to its first Data beat, the
        centre of the swept offsets
    * - ``free_entry_read_latency``
-     - ``reclaim_alloc_latency``
+     - ``reclaim_alloc_latency``, ``window_reclaim_lane_hit``
      - cycles from acceptance to the read header of a miss with a free entry
+   * - ``demand_alloc_latency_lane_hit``
+     - ``window_reclaim_lane_hit``
+     - worst allocation of a reclaiming demand after its tag result, with
+       other lanes hitting the reclaimed entry's line
+   * - ``window_rfo_misses_dropped``
+     - ``window_rfo_misses``
+     - RFOs that sent nothing, each allowed and counted
+   * - ``store_meets_uninstalled_fill_rounds``
+     - ``store_meets_uninstalled_fill``
+     - rounds in which the probed fill was released without an install
+   * - ``cmo_ids_reused``
+     - ``cmo_ids_reused``
+     - CMOs sent on an ID that an earlier CMO had used
    * - ``reset_first_load_accept_round_<n>``
      - ``reset_with_misses_in_flight``
      - cycles from the end of reset to the acceptance of the load presented
@@ -405,6 +419,9 @@ Store path
      - ``partial_store_bank_loss``
    * - Store meeting the install of its own line, with an E and an S grant
      - ``store_meets_install``
+   * - Store meeting a load fill that answers its loads without installing,
+       from six fill buffer positions
+     - ``store_meets_uninstalled_fill``
 
 Miss handling and modes
 -----------------------
@@ -440,8 +457,12 @@ Miss handling and modes
    * - No read while the line's write-back is waiting or unacknowledged
      - ``dirty_evict``, ``snoop_wb_buffer``, ``window_wb_ack_release``
    * - RFOs deciding in the cycle of other misses, two RFOs a cycle above the
-       watermark
+       watermark: one read or one count in CNT_PF_DROP each, dropped only for
+       a missing miss port or a full one-shot queue
      - ``window_rfo_misses`` (known issue)
+   * - A prefetch-class miss at the untracked limit one, two and four cycles
+       after an adoption, in the reclaim and Homeless modes
+     - ``window_adopt_at_limit`` (known issue)
 
 Fills, write-backs and the link
 -------------------------------
@@ -639,6 +660,9 @@ Errors
      - ``ecc_double_bit``
    * - Poisoned words in a Data response
      - ``poison_response``
+   * - A poisoned word that takes one more flip (at a fill of a clean line, a
+       fill of a store miss, a partial store) reads as uncorrectable
+     - ``poison_flip`` (known issue)
    * - Error response: every waiting load and the store answered ERROR
      - ``error_response``, ``error_response_merged``, ``random_errors``,
        ``two_cache_errors``
@@ -666,8 +690,10 @@ Errors
      - error unit testbench, ``injection_campaign``
    * - Watchdog retires a missing response (not built)
      - ``watchdog_missing_response``
-   * - A retired CMO is answered CmoAck with error
-     - ``unit_fill_cmo_retire``
+   * - A retired CMO is answered CmoAck with error, and the CBO ERROR
+     - ``unit_fill_cmo_retire``, ``cmo_watchdog_retire``
+   * - CMO IDs freed at the CmoAck and used again
+     - ``cmo_ids_reused``
    * - Prefetcher: training, degree three within the page, useful and late
        counts, PF_CTRL
      - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``,
@@ -781,6 +807,11 @@ model checks that no line and no ID has two requests outstanding.
      - ``reclaim_alloc_latency``
    * - RFOs deciding with other misses
      - ``window_rfo_misses`` (known issue)
+   * - A prefetch-class miss in the cycle after an adoption at the untracked
+       limit
+     - ``window_adopt_at_limit`` (known issue)
+   * - A reclaim while other lanes hit in S3 on the reclaimable entry's line
+     - ``window_reclaim_lane_hit`` (known issue)
 
 For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
 ahead of the cache's own held read of the line, which obligation 1 allows
@@ -926,9 +957,10 @@ added for them:
   watchdog, but a retired CMO is then answered as a Data error instead of a
   CmoAck, which lands on MSHR entry 0. The fill unit row
   ``unit_fill_cmo_retire`` runs with many CMOs and retirements and requires
-  at least 20 CMOs answered by a retirement. No top-level test has a CMO
-  retired yet, because the atomics' reference model expects every CBO answer
-  after a CmoAck seen at the port.
+  at least 20 CMOs answered by a retirement. At the top level,
+  ``cmo_watchdog_retire`` has CBO.CLEAN, CBO.FLUSH and CBO.INVAL retired by
+  the watchdog, and the atomics' reference model takes the retirement window
+  in place of the CmoAck.
 
 Two rows are proved equivalent: the cleared tag write of the maintenance lane,
 whose every field is assigned again below it, and the lost flag of the store

@@ -716,7 +716,7 @@ task automatic test_cmo_ids_reused();
   // An ID left open after its CmoAck would be retired by the watchdog
   tick(3 * CMO_WATCHDOG_LIMIT);
   wait_quiet();
-  figure("cmo_retire_ids_reused", real'(reused), "CMOs on an ID used before");
+  figure("cmo_ids_reused", real'(reused), "CMOs on an ID used before");
   tb_check(reused > 0, "no CMO used an ID again");
   check_error_records(0, "CMOs retired", got);
 endtask
