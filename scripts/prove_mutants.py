@@ -2,6 +2,7 @@
 """Proves each mutant marked equivalent equal to the unchanged module, by Yosys's equiv passes."""
 
 import argparse
+import re
 import shutil
 import subprocess
 import sys
@@ -9,25 +10,37 @@ from pathlib import Path
 
 from run_mutants import apply_mutant, read_table
 
-# The slang front end takes no $onehot, so the SECDED coders stay black boxes, whose
-# inputs are compared
-BLACKBOX = "--blackboxed-module mdl_secded_dec --blackboxed-module mdl_secded_enc"
-
 # The changed module against the unchanged one, flattened, with its registers matched by name.
 # The changed signal itself differs by design, so an internal one is left out of the matching
-# and every port and register is still compared.
+# and every port and register is still compared. A changed _d signal also feeds its _q
+# register, which is split into bits so that only the bits that differ are left out; their
+# readers are then compared one cycle back, where both sides read matched signals.
 SCRIPT = """\
-read_slang -D SYNTHESIS {blackbox} -F {gold}/mdl_l1d.f --top {module}
-proc; flatten; async2sync; opt_clean; rename {module} gold; design -stash gold
-read_slang -D SYNTHESIS {blackbox} -F {gate}/mdl_l1d.f --top {module}
-proc; flatten; async2sync; opt_clean; rename {module} gate
+read_slang -D SYNTHESIS -F {gold}/mdl_l1d.f --top {module}
+proc; flatten; async2sync; {split}opt_clean; rename {module} gold; design -stash gold
+read_slang -D SYNTHESIS -F {gate}/mdl_l1d.f --top {module}
+proc; flatten; async2sync; {split}opt_clean; rename {module} gate
 design -copy-from gold -as gold gold
 equiv_make -blacklist {blacklist} gold gate equiv
 hierarchy -top equiv
-equiv_simple -seq 2
-equiv_induct -seq 2
-equiv_status -assert
+{passes}
 """
+
+SEARCH = "equiv_simple\nequiv_status"
+PROOF = "equiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert"
+
+
+def run_yosys(work, name, module, register, blacklist, passes):
+    script = work / f"{name}.ys"
+    (work / f"{name}.blacklist").write_text("".join(entry + "\n" for entry in blacklist))
+    script.write_text(SCRIPT.format(gold=Path("rtl").resolve(), gate=(work / "rtl").resolve(),
+                                    module=module,
+                                    split=f"splitnets -ports w:{register}; " if register else "",
+                                    blacklist=work / f"{name}.blacklist", passes=passes))
+    log = work / f"{name}.log"
+    run = subprocess.run(["yosys", "-q", "-l", str(log), str(script)],
+                         capture_output=True, text=True, check=False)
+    return run.returncode == 0, log
 
 
 def prove(index, row, out):
@@ -39,15 +52,20 @@ def prove(index, row, out):
 
     module = Path(row["file"]).stem
     changed = row["old"].split("=")[0].replace("assign", "").split("[")[0].split(".")[0].strip()
-    blacklist = work / "blacklist.txt"
-    blacklist.write_text("" if changed.endswith("_o") else changed + "\n")
-    script = work / "equiv.ys"
-    script.write_text(SCRIPT.format(gold=Path("rtl").resolve(), gate=(work / "rtl").resolve(),
-                                    module=module, blackbox=BLACKBOX,
-                                    blacklist=blacklist))
-    run = subprocess.run(["yosys", "-q", "-l", str(work / "equiv.log"), str(script)],
-                         capture_output=True, text=True, check=False)
-    return "proved" if run.returncode == 0 else f"not proved, see {work / 'equiv.log'}"
+    blacklist = [] if changed.endswith("_o") else [changed]
+    register = changed[:-2] + "_q" if changed.endswith("_d") else ""
+
+    # The register bits that a first pass cannot prove equal are the ones the fault changes
+    if register:
+        ran, log = run_yosys(work, "search", module, register, blacklist, SEARCH)
+        if not ran:
+            return f"not proved, see {log}"
+        unproven = re.findall(r"Unproven \$equiv .* \\(" + re.escape(register) + r"\[\d+\])_gold",
+                              log.read_text())
+        blacklist += sorted(set(unproven))
+
+    proved, log = run_yosys(work, "equiv", module, register, blacklist, PROOF)
+    return "proved" if proved else f"not proved, see {log}"
 
 
 def main():
@@ -65,7 +83,7 @@ def main():
             continue
         result = prove(index, row, out)
         print(f"{'proved' if result == 'proved' else 'FAILED':8} m{index:02d} "
-              f"{row['file']}:{row['line']}{'' if result == 'proved' else ': ' + result}")
+              f"{row['file']}:{row['line']}{'' if result == 'proved' else ': ' + result}", flush=True)
         if result == "proved":
             passed += 1
         else:
