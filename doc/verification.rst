@@ -941,8 +941,14 @@ the ports is proved equivalent instead, and the reason stands in its status.
 mutated module and the unchanged one, flattens both, matches registers by
 name and proves every port and register equal by induction. The mutated
 signal itself is left out of the matching when it is internal, because it
-differs by design. The SECDED coders are black boxes whose inputs are
-compared, since the front end does not take ``$onehot``.
+differs by design. When that signal is the next state of a register (a
+``_d`` signal), the register is split into bits, and the bits that a first
+pass cannot prove equal are left out too. Their readers are then compared
+one cycle back, where both modules read matched signals. For the forced
+grant of the store lane this leaves out one bit of ``s2_q``, and the whole
+proof takes about half a minute. Matching the whole register out instead
+did not finish in 30 minutes, and neither did eqy's partitioned proof in
+25 minutes.
 
 Two of the rows that survived their first tests are now caught by checks
 added for them:
@@ -962,10 +968,25 @@ added for them:
   the watchdog, and the atomics' reference model takes the retirement window
   in place of the CmoAck.
 
-Two rows are proved equivalent: the cleared tag write of the maintenance lane,
-whose every field is assigned again below it, and the lost flag of the store
+Three rows are proved equivalent: the cleared tag write of the maintenance
+lane, whose every field is assigned again below it, the lost flag of the store
 lane's tag compare, which stays clear because a lost way never hits, and
-which the lane never reads.
+which the lane never reads, and the forced grant of a partial store's read,
+which is read only for a store that asked for the read in S1 and would have
+been retried there had it lost the bank.
+
+One row is waived. The store lane's check for a line with a fill in progress,
+inverted, still answers right with no busy fill slot or a busy slot of even
+index, and misses a lone busy slot of odd index. ``store_meets_install``,
+written for it first, meets a tracked fill with a store, and
+``store_meets_uninstalled_fill`` sweeps a store across load fills in six
+fill buffer positions that answer their loads without installing, so that
+their CompAck waits for a release pass. Neither sees a change of answer, read
+or value, because the maintenance lane's set conflict in S1 and the tag-write
+check hold the store off while the fill passes, and the MSHR file's
+assertion on merges after a fill's search never fired. This is argued from
+the tests, not proved. The fault changes the lane's miss offer, so a proof of
+the lane alone cannot show it equivalent.
 
 Formal proofs
 =============

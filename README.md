@@ -92,7 +92,7 @@ their row, on the design as committed.
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | -300 ps (known issue) | `make synth` |
 | Cells and area, full size | | 549,566 cells, 103,196 um2 | `make synth` |
-| Mutants killed | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 survive (known issue) | `make mutants`, `make mutant-proofs` |
+| Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
 all passing at the head of main, the slowest in about 29 minutes), the Murphi
@@ -149,23 +149,23 @@ it.
   into the link's owner-update register (-42 ps), and the prefetcher's
   training write (-36 ps). Every other unit meets the clock. The block
   therefore has no layout at full size.
-- `window_rfo_misses` (known issue): in the reclaiming mode the design drops
-  RFOs that the interface specification says must send an untracked read. An
-  RFO is dropped when four untracked reads already wait for the request
-  channel, and an RFO that finds the three miss ports taken by demands is
-  answered DONE and dropped without being counted in CNT_PF_DROP. Either the
-  specification admits the first drop and the second is counted, or both are
-  removed from the design. An RFO is a hint, so no value is wrong.
+- `window_rfo_misses` (known issue): an RFO that finds the three miss ports
+  taken by demands is answered DONE and dropped, as the interface
+  specification allows, but it is not counted in CNT_PF_DROP. The test checks
+  that every RFO sends one read or is counted once, and that it is dropped
+  only for a missing miss port or a full one-shot queue. An RFO is a hint, so
+  no value is wrong.
 - In the cycle after an untracked read is adopted by an MSHR entry, the MSHR
   file counts that ID as untracked once more, so a prefetch-class miss decided
   then can be dropped at 32 untracked IDs where the interface specification
-  sends it untracked. The limits are never exceeded. This was found by reading
-  the code, and no test shows it yet.
+  sends it untracked. The limits are never exceeded. `window_adopt_at_limit`
+  shows it (known issue).
 - The MSHR file keeps the entry of every lane's S3 line from being reclaimed,
   also for a lane that hits. A hit in S3 on the line of the only reclaimable
   prefetch entry can therefore delay a demand's allocation past the 2 cycles
-  of the requirement. This was found while writing the MSHR proof and no test
-  shows it yet.
+  of the requirement. `window_reclaim_lane_hit` shows it (known issue): with
+  the hits in the demand's S3 cycle, the demand does not reclaim and sends an
+  untracked read instead.
 - The MSHR proof of `make formal` ran 1,716 s against its bound of 1,800 s,
   so it may time out on a busier machine.
 - The lock bound of the interface specification (128 cycles) is argued from
@@ -174,18 +174,24 @@ it.
   logs no error record, and a correctable word that an LR reads is not
   scrubbed. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a read of
   its line waits at the link and holds back the reads queued behind it.
-- Two of the 30 mutants of `dv/mutants.tsv` survive their tests and are not
-  run in CI, both in the store lane: every partial-store read granted, and a
-  wrong answer from the check for a line being installed. Each row gives what
-  the fault changes. Two other rows are proved equivalent (`make
-  mutant-proofs`), and two are caught by checks added for them.
+- One of the 30 mutants of `dv/mutants.tsv` is waived: the store lane's check
+  for a line whose fill is in progress, inverted, misses a lone busy fill slot
+  of odd index. No test has shown a change at the ports, including
+  `store_meets_uninstalled_fill`, which sweeps a store across fills in six
+  slots that answer their loads without installing, because other checks hold
+  the store off while the fill passes. That reason is argued from the tests
+  and the architecture description, not proved, and the row gives it in full.
+  Three other rows are proved equivalent (`make mutant-proofs`), among them
+  the forced grant of a partial store's read, and two are caught by checks
+  added for them.
 - `make coverage` (outside CI) measured 99.3% of lines and 98.3% of branches
   over `rtl/`, with the exclusions and their reasons in
   `dv/coverage_exclusions.txt`, but it fails: none of the 40 cover points of
   `dv/cover_points.list` is written in the testbench yet.
 - The poison code is one bit away from a correctable check-bit error for data
   bits 0 and 1, so a single flip there in a poisoned word (which a single
-  injection does) is corrected and the word loses its poison.
+  injection does) is corrected and the word loses its poison. `poison_flip`
+  shows it (known issue).
 - A word that the fill buffer corrects for a merged load, or answers ERROR
   for, logs no record, and neither does a word that the write-back buffer
   corrects on its way out. Both show up only where the word is read again
@@ -200,7 +206,9 @@ test named in its row. A joined row that the test does not catch fails `make
 mutants`. The rows were drawn by `scripts/draw_mutants.py`, and later draws
 only add rows. A row that is marked equivalent is not run but proved by `make
 mutant-proofs` (Yosys, `scripts/prove_mutants.py`), which shows that the
-mutated module's ports and registers equal those of the unchanged one.
+mutated module's ports and registers equal those of the unchanged one. Where
+the mutated line is a register's next state, only the bits of that register
+that differ are left out, and their readers are compared a cycle earlier.
 
 ## Tools
 
