@@ -948,7 +948,10 @@ one cycle back, where both modules read matched signals. For the forced
 grant of the store lane this leaves out one bit of ``s2_q``, and the whole
 proof takes about half a minute. Matching the whole register out instead
 did not finish in 30 minutes, and neither did eqy's partitioned proof in
-25 minutes.
+25 minutes. Run on two rows that are not equivalent, the forced next state of
+the MSHR request register (``mdl_mshr_issue.sv``, which also leaves out one
+bit of its register) and the store lane's busy-fill check, the proof fails,
+so it can fail.
 
 Two of the rows that survived their first tests are now caught by checks
 added for them:
