@@ -119,7 +119,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - ``demand_alloc_latency_all_prefetch`` <= 2 cycles,
        ``reclaim_extra_latency``
      - ``reclaim_alloc_latency``, ``mshr8_reclaim_alloc_latency``,
-       ``reclaim_three``, ``mshr8_reclaim_three``
+       ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``
+       (known issue)
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
@@ -305,8 +306,21 @@ three load ports. ``<port>`` is a load port, 0 to 2.
      - cycles from a load miss's acceptance to its first Data beat, the
        centre of the swept offsets
    * - ``free_entry_read_latency``
-     - ``reclaim_alloc_latency``
+     - ``reclaim_alloc_latency``, ``window_reclaim_lane_hit``
      - cycles from acceptance to the read header of a miss with a free entry
+   * - ``demand_alloc_latency_lane_hit``
+     - ``window_reclaim_lane_hit``
+     - worst allocation of a reclaiming demand after its tag result, with
+       other lanes hitting the reclaimed entry's line
+   * - ``window_rfo_misses_dropped``
+     - ``window_rfo_misses``
+     - RFOs that sent nothing, each allowed and counted
+   * - ``store_meets_uninstalled_fill_rounds``
+     - ``store_meets_uninstalled_fill``
+     - rounds in which the probed fill was released without an install
+   * - ``cmo_ids_reused``
+     - ``cmo_ids_reused``
+     - CMOs sent on an ID that an earlier CMO had used
    * - ``reset_first_load_accept_round_<n>``
      - ``reset_with_misses_in_flight``
      - cycles from the end of reset to the acceptance of the load presented
@@ -405,6 +419,9 @@ Store path
      - ``partial_store_bank_loss``
    * - Store meeting the install of its own line, with an E and an S grant
      - ``store_meets_install``
+   * - Store meeting a load fill that answers its loads without installing,
+       from six fill buffer positions
+     - ``store_meets_uninstalled_fill``
 
 Miss handling and modes
 -----------------------
@@ -440,8 +457,12 @@ Miss handling and modes
    * - No read while the line's write-back is waiting or unacknowledged
      - ``dirty_evict``, ``snoop_wb_buffer``, ``window_wb_ack_release``
    * - RFOs deciding in the cycle of other misses, two RFOs a cycle above the
-       watermark
+       watermark: one read or one count in CNT_PF_DROP each, dropped only for
+       a missing miss port or a full one-shot queue
      - ``window_rfo_misses`` (known issue)
+   * - A prefetch-class miss at the untracked limit one, two and four cycles
+       after an adoption, in the reclaim and Homeless modes
+     - ``window_adopt_at_limit`` (known issue)
 
 Fills, write-backs and the link
 -------------------------------
@@ -643,6 +664,9 @@ Errors
        a poisoned word decoded as uncorrectable and never corrected
      - SECDED unit testbench (``unit_secded``), exhaustive over the syndromes
        and over every bit of 36 data words
+   * - A poisoned word that takes one more flip (at a fill of a clean line, a
+       fill of a store miss, a partial store) reads as uncorrectable
+     - ``poison_flip``
    * - Error response: every waiting load and the store answered ERROR
      - ``error_response``, ``error_response_merged``, ``random_errors``,
        ``two_cache_errors``
@@ -675,8 +699,10 @@ Errors
      - error unit testbench, ``injection_campaign``
    * - Watchdog retires a missing response (not built)
      - ``watchdog_missing_response``
-   * - A retired CMO is answered CmoAck with error
-     - ``unit_fill_cmo_retire``
+   * - A retired CMO is answered CmoAck with error, and the CBO ERROR
+     - ``unit_fill_cmo_retire``, ``cmo_watchdog_retire``
+   * - CMO IDs freed at the CmoAck and used again
+     - ``cmo_ids_reused``
    * - A release of an ID in the cycle after its late response's first flit
        is taken, while the flit is still in the link's response register,
        with the request channel often held back: the late Data keeps its
@@ -797,6 +823,11 @@ model checks that no line and no ID has two requests outstanding.
      - ``reclaim_alloc_latency``
    * - RFOs deciding with other misses
      - ``window_rfo_misses`` (known issue)
+   * - A prefetch-class miss in the cycle after an adoption at the untracked
+       limit
+     - ``window_adopt_at_limit`` (known issue)
+   * - A reclaim while other lanes hit in S3 on the reclaimable entry's line
+     - ``window_reclaim_lane_hit`` (known issue)
 
 For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
 ahead of the cache's own held read of the line, which obligation 1 allows
@@ -926,8 +957,17 @@ the ports is proved equivalent instead, and the reason stands in its status.
 mutated module and the unchanged one, flattens both, matches registers by
 name and proves every port and register equal by induction. The mutated
 signal itself is left out of the matching when it is internal, because it
-differs by design. The SECDED coders are black boxes whose inputs are
-compared, since the front end does not take ``$onehot``.
+differs by design. When that signal is the next state of a register (a
+``_d`` signal), the register is split into bits, and the bits that a first
+pass cannot prove equal are left out too. Their readers are then compared
+one cycle back, where both modules read matched signals. For the forced
+grant of the store lane this leaves out one bit of ``s2_q``, and the whole
+proof takes about half a minute. Matching the whole register out instead
+did not finish in 30 minutes, and neither did eqy's partitioned proof in
+25 minutes. Run on two rows that are not equivalent, the forced next state of
+the MSHR request register (``mdl_mshr_issue.sv``, which also leaves out one
+bit of its register) and the store lane's busy-fill check, the proof fails,
+so it can fail.
 
 Two of the rows that survived their first tests are now caught by checks
 added for them:
@@ -942,14 +982,30 @@ added for them:
   watchdog, but a retired CMO is then answered as a Data error instead of a
   CmoAck, which lands on MSHR entry 0. The fill unit row
   ``unit_fill_cmo_retire`` runs with many CMOs and retirements and requires
-  at least 20 CMOs answered by a retirement. No top-level test has a CMO
-  retired yet, because the atomics' reference model expects every CBO answer
-  after a CmoAck seen at the port.
+  at least 20 CMOs answered by a retirement. At the top level,
+  ``cmo_watchdog_retire`` has CBO.CLEAN, CBO.FLUSH and CBO.INVAL retired by
+  the watchdog, and the atomics' reference model takes the retirement window
+  in place of the CmoAck.
 
-Two rows are proved equivalent: the cleared tag write of the maintenance lane,
-whose every field is assigned again below it, and the lost flag of the store
+Three rows are proved equivalent: the cleared tag write of the maintenance
+lane, whose every field is assigned again below it, the lost flag of the store
 lane's tag compare, which stays clear because a lost way never hits, and
-which the lane never reads.
+which the lane never reads, and the forced grant of a partial store's read,
+which is read only for a store that asked for the read in S1 and would have
+been retried there had it lost the bank.
+
+One row is waived. The store lane's check for a line with a fill in progress,
+inverted, still answers right with no busy fill slot or a busy slot of even
+index, and misses a lone busy slot of odd index. ``store_meets_install``,
+written for it first, meets a tracked fill with a store, and
+``store_meets_uninstalled_fill`` sweeps a store across load fills in six
+fill buffer positions that answer their loads without installing, so that
+their CompAck waits for a release pass. Neither sees a change of answer, read
+or value, because the maintenance lane's set conflict in S1 and the tag-write
+check hold the store off while the fill passes, and the MSHR file's
+assertion on merges after a fill's search never fired. This is argued from
+the tests, not proved. The fault changes the lane's miss offer, so a proof of
+the lane alone cannot show it equivalent.
 
 Formal proofs
 =============

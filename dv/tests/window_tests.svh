@@ -559,31 +559,211 @@ task automatic test_reclaim_alloc_latency();
 endtask
 
 // ---------------------------------------------------------------------------
-// RFOs deciding with other misses
+// A reclaim while another lane hits on the reclaimable entry's line
 // ---------------------------------------------------------------------------
 
-// An RFO to a new line comes in the cycle of three load misses or of the first
-// of a burst of them, or two RFOs come in one cycle above the watermark. In reclaim mode an RFO is dropped only by
-// the ID limits, which these rounds stay far below, so every RFO line is read
-// once, by its entry or untracked.
-task automatic test_window_rfo_misses();
-  home_lat_mode = 0;
-  prefetcher_off();
-  for (int round = 0; round < 36; round++) begin
-    paddr_t rfo_lines[$];
+// A line is held in S and an RFO to it holds the only prefetch entry, with its
+// READ_UNIQUE sent and its Data held. Demands hold the other entries. A demand to
+// a new line then reclaims the RFO's entry while loads on the other two ports hit
+// the S copy, with their S3 from two cycles before to two after the demand's.
+// The hits must not keep the entry from the reclaim, so the demand is allocated
+// within the 2 cycles of the requirement, and the RFO's read goes on untracked.
+task automatic test_window_reclaim_lane_hit();
+  int free_latency;
+  int worst;
+  worst = 0;
+  for (int round = 0; round < 10; round++) begin
+    paddr_t shared_line;
+    paddr_t demand;
+    paddr_t fillers[$];
     longint since;
     longint at;
     int gap;
+    int port;
+    int id;
+    int hit_ids[$];
+    int reclaims;
+    int latency;
+    string what;
+    gap = round % 5 - 2;
+    port = round % NUM_LD_PORTS;
+    what = $sformatf("hits %0d cycles after the reclaiming demand on port %0d", gap, port);
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+
+    // Read latency of a demand with a free entry
+    if (round == 0) begin
+      demand = make_addr(fresh_tag(), 20, 0);
+      id = ld(0, port, demand);
+      wait_quiet();
+      free_latency = int'(first_request(0, demand, 0) - ld_log[id].accept);
+      figure("free_entry_read_latency", real'(free_latency), "cycles from acceptance");
+    end
+
+    // The S copy and its RFO, then the demands
+    shared_line = make_addr(fresh_tag(), 30, 0);
+    home_grant_shared = 1'b1;
+    warm(0, shared_line);
+    wait_quiet();
+    home_grant_shared = 1'b0;
+    since = cycle;
+    home_hold_line[line_key(shared_line)] = 1'b1;
+    void'(rfo(0, shared_line));
+    wait_reads(0, line_key(shared_line), since, 1);
+    tb_check(saw_request(0, line_key(shared_line), REQ_READ_UNIQUE, since), $sformatf(
+             "%s: the RFO to the S line sent no READ_UNIQUE", what));
+    hold_demands(MSHR_ENTRIES - 1, fillers);
+    tick(40);
+
+    // The reclaiming demand and the hits
+    demand = make_addr(fresh_tag(), 21, 0);
+    home_hold_line[line_key(demand)] = 1'b1;
+    at = cycle + 4;
+    id = ld(0, port, demand, SIZE_D, 1'b0, at);
+    for (int p = 0; p < NUM_LD_PORTS; p++)
+      if (p != port)
+        hit_ids.push_back(ld(0, p, shared_line | paddr_t'(8 * p), SIZE_D, 1'b0, at + gap));
+    tick(40);
+    home_hold_line.delete();
+    wait_quiet();
+    check_done(id, what);
+    foreach (hit_ids[i]) begin
+      check_done(hit_ids[i], what);
+      tb_check(ld_log[hit_ids[i]].accept - ld_log[id].accept == gap, $sformatf(
+               "%s: a hit was accepted %0d cycles after the demand", what,
+               ld_log[hit_ids[i]].accept - ld_log[id].accept));
+    end
+    check_one_read(demand, since, what);
+    check_one_read(shared_line, since, what);
+    read_counter(0, CNT_RECLAIM, reclaims);
+    tb_check(reclaims == 1, $sformatf("%s: %0d reclaims for one demand", what, reclaims));
+    latency = FREE_ENTRY_ALLOC + int'(first_request(0, demand, since) - ld_log[id].accept) -
+        free_latency;
+    if (latency > worst) worst = latency;
+    tb_check(latency <= ALLOC_LIMIT, $sformatf(
+             "%s: the demand allocated %0d cycles after its tag result", what, latency));
+  end
+  figure("demand_alloc_latency_lane_hit", real'(worst), "cycles from the tag result");
+endtask
+
+// ---------------------------------------------------------------------------
+// RFOs deciding with other misses
+// ---------------------------------------------------------------------------
+
+// An RFO accepted in cycle t is decided in t+3. It finds no miss port when the
+// demands decided in that cycle, and for store port 1 the RFO of port 0, take
+// all three.
+function automatic bit rfo_port_drop_allowed(int id);
+  longint accept;
+  int taken;
+  accept = st_log[id].accept;
+  taken = 0;
+  foreach (ld_log[i]) if (ld_log[i].cache == 0 && ld_log[i].accept == accept) taken++;
+  if (st_log[id].port == 1)
+    foreach (st_log[i])
+      if (st_log[i].op == ST_OP_RFO && st_log[i].port == 0 && st_log[i].accept == accept) taken++;
+  return taken >= NUM_LD_PORTS;
+endfunction
+
+localparam int ONESHOT_PLACES = 4;
+
+// The one-shot queue holds an untracked read from its decision until its header
+// is valid, and a place freed in a cycle can be used in that cycle. We take the
+// header's transfer as its first valid cycle, since the home node does not hold
+// the request channel here, and count a header of the decision cycle as still
+// held, which allows a drop one cycle early rather than fail a right one.
+function automatic bit rfo_queue_drop_allowed(int id, int rfo_ids[$], paddr_t rfo_lines[$],
+                                              longint since);
+  longint decided;
+  int held;
+  decided = st_log[id].accept + 3;
+  held = 0;
+  foreach (rfo_ids[i]) begin
+    longint other;
+    longint header;
+    if (rfo_ids[i] == id) continue;
+    other = st_log[rfo_ids[i]].accept + 3;
+    header = read_after(0, line_key(rfo_lines[i]), since);
+    if (header < 0 || header < decided) continue;
+    if (other < decided || (other == decided && st_log[rfo_ids[i]].port < st_log[id].port)) held++;
+  end
+  return held >= ONESHOT_PLACES;
+endfunction
+
+// Every RFO sends one read or is counted once in CNT_PF_DROP, and it is dropped
+// only for a missing miss port or, where its read is untracked, a full one-shot
+// queue
+task automatic check_rfo_round(int rfo_ids[$], paddr_t rfo_lines[$], longint since,
+                               int drops_before, bit untracked, string what);
+  int drops_after;
+  int missing;
+  missing = 0;
+  foreach (rfo_lines[i]) begin
+    int reads;
+    reads = reads_since(0, line_key(rfo_lines[i]), since);
+    tb_check(reads <= 1, $sformatf("%s: RFO %0d read %0d times", what, i, reads));
+    tb_check(st_log.exists(rfo_ids[i]) && st_log[rfo_ids[i]].status == STATUS_DONE, $sformatf(
+             "%s: RFO %0d not answered DONE", what, i));
+    if (reads == 0 && st_log.exists(rfo_ids[i])) begin
+      missing++;
+      tb_check(rfo_port_drop_allowed(rfo_ids[i]) ||
+               (untracked && rfo_queue_drop_allowed(rfo_ids[i], rfo_ids, rfo_lines, since)),
+               $sformatf("%s: RFO %0d on store port %0d accepted in %0d dropped with a miss port and %s",
+                         what, i, st_log[rfo_ids[i]].port, st_log[rfo_ids[i]].accept,
+                         untracked ? "a place in the one-shot queue" : "an entry"));
+    end
+  end
+  read_counter(0, CNT_PF_DROP, drops_after);
+  tb_check(drops_after - drops_before == missing, $sformatf(
+           "%s: CNT_PF_DROP rose by %0d for %0d RFOs that sent nothing", what,
+           drops_after - drops_before, missing));
+endtask
+
+// An RFO to a new line comes in the cycle of three load misses or near it, with
+// an entry to take (below the watermark, or with fifteen load misses and the
+// watermark at the entry count), or RFOs come two a cycle above the watermark,
+// so that their untracked reads queue for the request channel. The last rounds
+// present an RFO with the first of fifteen held load misses right after reset.
+task automatic test_window_rfo_misses();
+  int dropped;
+  home_lat_mode = 0;
+  prefetcher_off();
+  dropped = 0;
+  for (int round = 0; round < 39; round++) begin
+    paddr_t rfo_lines[$];
+    paddr_t fillers[$];
+    int rfo_ids[$];
+    int drops_before;
+    longint since;
+    longint at;
+    int gap;
+    bit untracked;
     string what;
     gap = round % 3 - 1;
+    untracked = 1'b0;
+    if (round >= 36) begin
+      what = $sformatf("RFO with fifteen held load misses after reset, round %0d", round - 36);
+      restart();
+      prefetcher_off();
+      apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+    end
+    read_counter(0, CNT_PF_DROP, drops_before);
     since = cycle;
     at = cycle + 3;
-    if (round >= 24) begin
+    if (round >= 36) begin
+      hold_rfos(1, rfo_lines);
+      rfo_ids.push_back(next_id - 1);
+      hold_demands(MSHR_ENTRIES - 1, fillers);
+      tick(60);
+      home_hold_line.delete();
+    end else if (round >= 24) begin
       what = $sformatf("RFO %0d cycles after the first of five cycles of three load misses%s", gap,
                        round >= 30 ? ", their Data held" : "");
       apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
       rfo_lines.push_back(make_addr(fresh_tag(), urand(64), 0));
-      void'(rfo(0, rfo_lines[0], at + gap));
+      rfo_ids.push_back(rfo(0, rfo_lines[0], at + gap));
       for (int i = 0; i < 15; i++) begin
         paddr_t addr;
         addr = make_addr(fresh_tag(), urand(64), 0);
@@ -598,38 +778,109 @@ task automatic test_window_rfo_misses();
       what = $sformatf("RFO %0d cycles after three load misses", gap);
       apb_write(0, REG_WATERMARK, 32'((MSHR_ENTRIES * 7) / 10));
       rfo_lines.push_back(make_addr(fresh_tag(), urand(64), 0));
-      void'(rfo(0, rfo_lines[0], at + gap));
+      rfo_ids.push_back(rfo(0, rfo_lines[0], at + gap));
       for (int p = 0; p < NUM_LD_PORTS; p++) void'(ld(0, p, make_addr(fresh_tag(), urand(64), 0),
                                                       SIZE_D, 1'b0, at));
     end else begin
       what = $sformatf("two RFOs a cycle above the watermark, %0d pairs", 2 + gap);
+      untracked = 1'b1;
       apb_write(0, REG_WATERMARK, 32'h0);
       for (int i = 0; i < 2 * (2 + gap); i++) begin
         rfo_lines.push_back(make_addr(fresh_tag(), urand(64), 0));
-        void'(rfo(0, rfo_lines[i], at + i / 2));
+        rfo_ids.push_back(rfo(0, rfo_lines[i], at + i / 2));
       end
     end
     wait_quiet();
-    foreach (rfo_lines[i]) check_one_read(rfo_lines[i], since, what);
+    check_rfo_round(rfo_ids, rfo_lines, since, drops_before, untracked, what);
+    foreach (rfo_lines[i]) if (reads_since(0, line_key(rfo_lines[i]), since) == 0) dropped++;
   end
+  figure("window_rfo_misses_dropped", real'(dropped), "RFOs");
+endtask
 
-  // An RFO presented with the first of fifteen load misses right after reset,
-  // every one of them held
-  for (int round = 0; round < 3; round++) begin
+// ---------------------------------------------------------------------------
+// A prefetch-class miss at the untracked limit, just after an adoption
+// ---------------------------------------------------------------------------
+
+// Thirty-two RFOs above the watermark hold every untracked ID the specification
+// allows, and a thirty-third is dropped. A load then adopts one of the untracked
+// reads, and an RFO to a new line is decided one, two or four cycles after that
+// adoption. With 31 untracked IDs left it must go out untracked in the reclaim
+// mode and as READ_L2 in the Homeless mode.
+localparam int UNTRACKED_LIMIT = 32;
+
+task automatic test_window_adopt_at_limit();
+  int modes[2] = '{3, 1};
+  int offsets[3] = '{1, 2, 4};
+  for (int round = 0; round < 6; round++) begin
     paddr_t rfo_lines[$];
-    paddr_t fillers[$];
+    paddr_t extra;
+    paddr_t probe;
     longint since;
+    longint at;
+    int mode;
+    int offset;
+    int load_id;
+    int probe_id;
+    int drops_before;
+    int drops_after;
+    int sent;
+    req_rec_t reads[$];
+    string what;
+    mode = modes[round % 2];
+    offset = offsets[round / 2];
+    what = $sformatf("mode %0d, RFO decided %0d cycles after the adoption", mode, offset);
     restart();
     prefetcher_off();
-    apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+    home_lat_mode = 0;
+    apb_write(0, REG_WATERMARK, 32'h0);
+    apb_write(0, REG_MODE, 32'h3);
+
+    // Every untracked ID in use, one RFO every other cycle so that none waits long
     since = cycle;
-    hold_rfos(1, rfo_lines);
-    hold_demands(MSHR_ENTRIES - 1, fillers);
-    tick(60);
+    at = cycle + 3;
+    for (int i = 0; i < UNTRACKED_LIMIT; i++) begin
+      rfo_lines.push_back(make_addr(fresh_tag(), i % 64, 0));
+      home_hold_line[line_key(rfo_lines[i])] = 1'b1;
+      void'(rfo(0, rfo_lines[i], at + 2 * i));
+    end
+    tick(2 * UNTRACKED_LIMIT + 30);
+    sent = 0;
+    foreach (rfo_lines[i]) sent += reads_since(0, line_key(rfo_lines[i]), since);
+    tb_check(sent == UNTRACKED_LIMIT, $sformatf("%s: %0d of %0d RFOs sent their read", what, sent,
+                                                UNTRACKED_LIMIT));
+    read_counter(0, CNT_PF_DROP, drops_before);
+    extra = make_addr(fresh_tag(), 40, 0);
+    wait_store(rfo(0, extra));
+    tick(10);
+    read_counter(0, CNT_PF_DROP, drops_after);
+    tb_check(reads_since(0, line_key(extra), since) == 0 && drops_after == drops_before + 1,
+             $sformatf("%s: an RFO past the limit sent %0d reads and counted %0d drops", what,
+                       reads_since(0, line_key(extra), since), drops_after - drops_before));
+    apb_write(0, REG_MODE, 32'(mode));
+
+    // The adoption, then the RFO
+    probe = make_addr(fresh_tag(), 41, 0);
+    home_hold_line[line_key(probe)] = 1'b1;
+    at = cycle + 4;
+    load_id = ld(0, 0, rfo_lines[5] | 8, SIZE_D, 1'b0, at);
+    probe_id = rfo(0, probe, at + offset);
+    wait_store(probe_id);
+    tick(20);
+    tb_check(reads_since(0, line_key(rfo_lines[5]), since) == 1, $sformatf(
+             "%s: the adopting load sent a read", what));
+    reads_of(0, line_key(probe), since, reads);
+    tb_check(reads.size() == 1 && reads[0].op == ((mode == 3) ? REQ_READ_UNIQUE : REQ_READ_L2),
+             $sformatf("%s: the RFO sent %0d reads%s, expected one %s", what, reads.size(),
+                       reads.size() > 0 ? $sformatf(", the first %s", reads[0].op.name()) : "",
+                       (mode == 3) ? "READ_UNIQUE" : "READ_L2"));
     home_hold_line.delete();
     wait_quiet();
-    check_one_read(rfo_lines[0], since, $sformatf("RFO with fifteen held load misses after reset, round %0d", round));
+    check_done(load_id, what);
+    tb_check(st_log[probe_id].accept - ld_log[load_id].accept == offset, $sformatf(
+             "%s: the RFO was accepted %0d cycles after the load", what,
+             st_log[probe_id].accept - ld_log[load_id].accept));
   end
+  apb_write(0, REG_MODE, 32'h3);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -704,6 +955,8 @@ task automatic run_window_test(string name);
     "window_adopt_untracked": test_window_adopt_untracked();
     "reclaim_alloc_latency": test_reclaim_alloc_latency();
     "window_rfo_misses": test_window_rfo_misses();
+    "window_reclaim_lane_hit": test_window_reclaim_lane_hit();
+    "window_adopt_at_limit": test_window_adopt_at_limit();
     "window_miss_meets_eviction": test_window_miss_meets_eviction();
     default: run_model_test(name);
   endcase
