@@ -6,10 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --blackboxed-module mdl_secded_dec +incdir+rtl rtl/mdl_pkg.sv rtl/mdl_ras_pkg.sv rtl/mdl_secded_pkg.sv rtl/mdl_arb_rr.sv rtl/mdl_secded_dec.sv rtl/mdl_snp.sv formal/mdl_snp_props.sv formal/mdl_snp_formal.sv --top mdl_snp_formal
-# The decoders only shape the data of a beat, so their outputs are left free
-delete */t:mdl_secded_dec
-setundef -undriven -anyseq
+read_slang -D FORMAL +incdir+rtl rtl/mdl_pkg.sv rtl/mdl_ras_pkg.sv rtl/mdl_secded_pkg.sv rtl/mdl_arb_rr.sv rtl/mdl_secded_dec.sv rtl/mdl_snp.sv formal/mdl_snp_props.sv formal/mdl_snp_formal.sv --top mdl_snp_formal
 prep -top mdl_snp_formal
 
 [files]
