@@ -1,20 +1,21 @@
 # Formal proofs at 2 sets and 4 MSHR entries. Each row is a job name, its wall-clock bound
 # in seconds, its .sby file and the task in that file. A proof that fails, passes its bound
 # or is left undecided fails the run, and so does one that leaves no verdict. The bounds
-# are at least twice the longest time seen on a loaded machine at JOBS=2.
+# are at least twice the longest time seen on a loaded machine.
 
 FORMAL_BUILD ?= ../build/formal
 
+# The longest proofs come first, so that make -j starts them before the short ones.
 PROOFS := \
-  mshr:1800:mshr: \
+  mshr_lemmas:1800:mshr:lemmas \
+  top_copies_loads:2400:top:copies_loads \
+  top_answers:3600:top:answers \
+  mshr_ports:900:mshr:ports \
+  link_lines:1800:link:lines \
   link_ports:1800:link:ports \
   link_reads:1800:link:reads \
-  link_lines:1800:link:lines \
   wb:600:wb: \
-  snp:600:snp: \
-  top_copies:2400:top:copies \
-  top_loads:2400:top:loads \
-  top_answers:3600:top:answers
+  snp:600:snp:
 
 proof_job   = $(word 1,$(subst :, ,$(1)))
 proof_bound = $(word 2,$(subst :, ,$(1)))
