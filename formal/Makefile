@@ -8,8 +8,9 @@ FORMAL_BUILD ?= ../build/formal
 # The longest proofs come first, so that make -j starts them before the short ones.
 PROOFS := \
   mshr_lemmas:1800:mshr:lemmas \
-  top_copies_loads:2400:top:copies_loads \
   top_answers:3600:top:answers \
+  top_copies:2400:top:copies \
+  top_loads:2400:top:loads \
   mshr_ports:900:mshr:ports \
   link_lines:1800:link:lines \
   link_ports:1800:link:ports \
