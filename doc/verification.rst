@@ -1035,13 +1035,20 @@ holds only for the stated number of cycles after reset.
      - Kind
      - Properties
      - Bound (s)
-   * - ``mshr``
+   * - ``mshr_lemmas``
      - ``mdl_mshr_formal``, SMT (bitwuzla)
      - induction, depth 3
      - ``one_entry_per_line``, ``one_request_per_line``,
-       ``one_response_per_miss``, ``reclaim_takes_open_prefetch``,
-       ``demand_allocates_within_two``
+       ``one_read_per_line``, ``ids_in_model`` and the lemmas
+       ``entries_keep_parity``, ``issue_register_held``,
+       ``entries_own_their_ids``, ``ids_match_entries``
      - 1800
+   * - ``mshr_ports``
+     - same top
+     - induction, depth 2
+     - ``one_response_per_miss``, ``reclaim_takes_open_prefetch``,
+       ``demand_allocates_within_two``
+     - 900
    * - ``link_ports``
      - ``mdl_link_formal``, SMT (bitwuzla)
      - induction, depth 2
@@ -1091,6 +1098,12 @@ holds only for the stated number of cycles after reset.
        within 24 cycles)
      - 3600
 
+The MSHR file's proof is split in two tasks. ``mshr_lemmas`` assumes nothing
+of ``mshr_ports``, and ``mshr_ports`` assumes every assertion that
+``mshr_lemmas`` proves. With those invariants assumed, the port properties
+close at depth 2 in about five minutes. The lemmas still need depth 3 and
+carry nearly all the time of the single proof that the two tasks replace.
+
 The link's three tasks prove one another's lemmas in order. ``link_ports``
 assumes nothing of the other two, ``link_reads`` assumes what ``link_ports``
 proves, and ``link_lines`` assumes both. Each lemma is therefore proved in a
@@ -1117,22 +1130,32 @@ and by the checker of every two-cache test.
 What the proofs leave out
 -------------------------
 
-- The SECDED decoder is blackboxed in ``snp``, ``wb`` and the top proofs,
-  because the proof front end rejects its ``$onehot``. Its outputs are left
-  free, so any word may read as corrected, uncorrectable or poisoned, except
-  in ``top_answers``, where all data are zero and the outputs are held at
-  zero. A rewrite of that one line of logic lets the decoder be read, and it
-  has been passed to the designers rather than made here.
+Every proof runs at 2 sets, 4 MSHR entries and the smallest retry queue. The
+unit tops keep the inputs that the atomics added at their defaults (the snoop
+queue's ``lock_i``, the link's CMO, hold, watchdog and WRITE_CLEAN inputs, the
+write-back buffer's ``clean_i`` and ``amo_line_i``), and no top injects an
+error (``inj_i``). The gaps of each proof are listed below.
+
+- The SECDED decoder is read as written in ``snp`` and ``wb``. Their
+  properties are about snoops, beats and slots and do not depend on the
+  decoded data.
+- The top proofs still blackbox the decoder and leave its outputs free. The
+  core there stores only zero data and the home node returns zero data, so
+  the real decoder would never report an error, and the corrected,
+  uncorrectable and poisoned paths would drop out of the proof. Free outputs
+  let any read take any of these outcomes, which covers everything the decoder
+  can do. ``top_answers`` holds the outputs at zero (no error), which is what
+  the decoder gives on zero data.
 - The assertions inside the RTL take no part in the proofs, because the front
   end defines ``SYNTHESIS`` and the assertion macros are then empty.
-- ``mshr`` drives the S2 lines of all five core lanes as free inputs, and
+- ``mshr_*`` drive the S2 lines of all five core lanes as free inputs, and
   each miss takes the line that its lane held in S2 a cycle earlier, as the
-  pipeline does. The ID table search is answered in S2 by a link model with
-  eight read IDs, from its state in that cycle, and an ID that the model frees
-  in the same cycle is not found, as in the link. The write-back buffer's
-  answer is a free input per lane, because no model of the buffer is kept in
-  this top. The model's untracked count takes an owner update a cycle late,
-  as the link's does. No error is injected, so every entry keeps good parity.
+  pipeline does. Misses may be loads, stores, prefetches and RFOs. The ID
+  table search is answered in S2 by a link model with eight read IDs, from
+  its state in that cycle, and an ID that the model frees in the same cycle is
+  not found, as in the link. The write-back buffer's answer is a free input
+  per lane, because no model of the buffer is kept in this top. The model's
+  untracked count takes an owner update a cycle late, as the link's does.
 - ``link_*`` watch one symbolic ID for the per-ID properties. The top offers
   only read headers from the MSHR file and write-back headers. Owner updates
   (adoption and reclaim), the lane searches (``lane_line_i`` held at zero),
@@ -1140,20 +1163,25 @@ What the proofs leave out
   off, so quarantine and late responses are covered by simulation alone. The
   free and untracked ID counts (``free_ids_counted``,
   ``untracked_ids_counted``) are checked in simulation only, because their
-  induction on the link top did not finish within 15 minutes. The link writes a new ID into its table a cycle after the header,
-  through an allocation register, so the lemmas and the ID table properties
-  read the table with that register applied (``table_now``), which is what
-  the searches read. The untracked count is checked against the owners of
-  that table, because an owner update reaches the count with its table write.
+  induction on the link top did not finish within 15 minutes. The link writes
+  a new ID into its table a cycle after the header, through an allocation
+  register, so the lemmas and the ID table properties read the table with
+  that register applied (``table_now``), which is what the searches read. The
+  untracked count is checked against the owners of that table, because an
+  owner update reaches the count with its table write.
 - ``wb`` also holds its lane search at zero, so the buffer's answer to a
   miss search is covered by simulation alone.
 - The top proofs hold one cache with a home node that serializes the
   transactions of a line. The core issues 8-byte loads, full 8-byte stores of
-  zero and RFOs on eight lines, with no AMO, LR, SC or CBO, and no register
-  is written, so the cache runs in reclaim mode with the reset watermark. The
-  TLB hits with the identity mapping. ``top_answers`` further assumes loads
-  only, a home node that takes every flit at once, answers its lowest open ID
-  in every cycle and sends no snoop.
+  zero and RFOs on eight lines. The store ports carry no AMO, LR, SC or CBO,
+  so the atomics sequencer, the reservation and the CBO paths of the cache
+  are not covered. No register is written, so the cache runs in reclaim mode
+  with the reset watermark, and the standard, Homeless and Homeless-D2P modes
+  are proved only in ``mshr_*``. The TLB hits with the identity mapping.
+  ``top_answers`` further assumes loads only, a home node that takes every
+  flit at once, answers its lowest open ID in every cycle and sends no snoop.
+- The top proofs are bounded, so a fault that needs more cycles from reset
+  than their depths (16 to 28) is not found there.
 
 Properties in simulation
 ------------------------
