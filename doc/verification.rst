@@ -1130,7 +1130,9 @@ and by the checker of every two-cache test.
 What the proofs leave out
 -------------------------
 
-Every proof runs at 2 sets, 4 MSHR entries and the smallest retry queue. The
+The tops are built at 2 sets and 4 MSHR entries, against 64 sets and 16
+entries by default, so a fault that needs more sets or entries to show is
+outside them. The MSHR and whole-cache tops use the smallest retry queue. The
 unit tops keep the inputs that the atomics added at their defaults (the snoop
 queue's ``lock_i``, the link's CMO, hold, watchdog and WRITE_CLEAN inputs, the
 write-back buffer's ``clean_i`` and ``amo_line_i``), and no top injects an
@@ -1234,149 +1236,109 @@ The bench lists of ``dv/`` do not include ``formal/mdl_props.f`` yet, so
 Proof results
 -------------
 
-``make formal JOBS=2`` was run on a shared machine whose load stayed far above
-its eight cores, so the times below are several times those of an idle
-machine. The first ``mshr`` run failed by induction, because the error
-injection that had just reached the MSHR file leaves its flip register free in
-the induction's start states. With that register added to the parity lemma the
-proof passes, and it was rerun alone. The prefetcher's later fixes changed
-the prefetcher, the register file and the load lanes after the run. None of
-these is read by the unit proofs, whose results therefore stand, but the top
-proofs ran on the RTL before those fixes.
+``make formal JOBS=4`` was run on a machine shared with other jobs, whose load
+stayed near 25 on its eight cores, so every time below is about three times
+that of an idle machine. The RTL was the head of main before the fill unit's
+split and the link and snoop changes that followed it. The top proofs ran
+there on the SMT engine (yices), as one run for the copies and load answers at
+24 cycles and one for the answer time. Both were stopped after 1505 s, at 16
+of 24 and 22 of 28 cycles, so the top went back to its three runs on abc
+bmc3, which were not rerun. Their last results, on the RTL with the S2
+searches of the miss path, were 621 s (``top_copies``), 623 s (``top_loads``)
+and 818 s (``top_answers``), all passed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 25 20 15 40
 
    * - Proof
      - Result
      - Time (s)
      - Note
-   * - ``mshr``
+   * - ``mshr_lemmas``
+     - timed out
+     - 1800
+     - a separate run of the same task was still open after 50 minutes
+   * - ``mshr_ports``
      - passed
-     - 540
-     - rerun alone after the lemma
+     - 305
+     -
    * - ``link_ports``
      - passed
-     - 301
+     - 270
      -
    * - ``link_reads``
      - passed
-     - 257
+     - 319
      -
    * - ``link_lines``
      - passed
-     - 558
+     - 693
      -
    * - ``wb``
      - passed
-     - 136
-     -
+     - 165
+     - decoder read
    * - ``snp``
      - passed
-     - 43
-     -
-   * - ``top_copies``
-     - passed
-     - 935
-     - bounded, 24 cycles (485 s rerun alone on the current
-       RTL)
-   * - ``top_loads``
-     - passed
-     - 876
-     - bounded, 16 cycles
-   * - ``top_answers``
-     - passed
-     - 900
-     - bounded, 28 cycles
+     - 75
+     - decoder read
 
-The whole run took 43 minutes on two jobs and ended ``8 passed, 1 failed``
-(the first ``mshr`` run). Only ``top_copies`` has been rerun since the
-prefetcher's fixes, and it passed.
+The whole run took 1801 s and ended ``6 passed, 3 failed``, which alone fills
+the half hour that CI aims at. The single MSHR proof that the two tasks
+replace took 1716 s on the same kind of machine. Splitting it moved the port
+properties into a task of about five minutes, but the lemmas alone still ran
+past 1800 s. Strengthening lemmas were tried on a copy of the MSHR top (the
+lanes' S3 lines equal to the model's, and the corrected S2 searches of the
+file, the one-shot queue and the ID table equal to a search now). An
+induction at depth 1 with them did not finish within 15 minutes, so they are
+not in the top. Neither ``abc pdr`` nor yices finished the lemmas within ten
+minutes.
 
-The atomics then reached the link (a CBO holds reads of its line), the MSHR
-file (an injection mark on a retaken entry) and the snoop queue (a locked
-line). The formal tops leave the new inputs at their defaults. On that RTL
-``mshr`` (296 s), ``link_ports`` (115 s), ``link_reads`` (117 s),
-``link_lines`` (190 s), ``snp`` (16 s) and ``wb`` (32 s) were rerun and
-passed, with the machine less loaded. The top proofs have not been rerun on
-it, but the whole cache still elaborates in their top.
-
-The miss path then moved its searches of the MSHR file, the ID table and the
-write-back buffer to S2, with the decision in S3, and the ID table gained an
-allocation register. The formal tops were brought to the new ports as the
-section above describes, and the proofs were run again on the RTL at the head
-of main, three at a time, on a shared machine.
+After the rebase onto the fill unit's split, ``snp``, ``wb``, ``mshr_ports``
+and the three link tasks were rerun three at a time, in 753 s:
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 25 20 15 40
 
    * - Proof
      - Result
      - Time (s)
      - Note
-   * - ``mshr``
+   * - ``snp``
      - passed
-     - 1716
-     - within 5% of its bound
-   * - ``link_ports``
-     - passed
-     - 96
-     -
-   * - ``link_reads``
-     - passed
-     - 95
-     -
-   * - ``link_lines``
-     - passed
-     - 175
+     - 71
      -
    * - ``wb``
      - passed
-     - 44
+     - 134
      -
-   * - ``snp``
+   * - ``mshr_ports``
      - passed
-     - 14
+     - 325
      -
-   * - ``top_copies``
+   * - ``link_ports``
      - passed
-     - 621
-     - bounded, 24 cycles
-   * - ``top_loads``
+     - 399
+     -
+   * - ``link_reads``
      - passed
-     - 623
-     - bounded, 16 cycles
-   * - ``top_answers``
+     - 364
+     -
+   * - ``link_lines``
      - passed
-     - 818
-     - bounded, 28 cycles
+     - 428
+     -
 
-The first ``mshr`` run on this RTL failed by induction on
-``demand_allocates_within_two``. The property left out of the reclaim victims
-only the entries on the lines of the misses, but the file now keeps every
-entry on the S3 line of any lane from reclaim, whether or not that lane
-misses. The property was changed to leave out the entries on every lane's S3
-line, and the row above is the run after that change. It took more than
-five times as long as on the RTL before, so its time bound of 1800 s no longer
-holds twice its run time, and on a more loaded machine it can time out.
+``mshr_lemmas`` and the top proofs have not been run on this RTL.
 
-The property modules were run again in the simulator with the bind file, after
-these changes, in ``random_llc`` and ``random_stress``, and both passed. The
-unit testbenches and the other top-level tests listed below were not rerun
-with the properties.
-
-The property modules were run in the simulator with the bind file added by
-hand, as the section above describes, on the same RTL as the top proofs. All
-14 unit-testbench rows of ``tb_arr``, ``tb_mshr``, ``tb_snp`` and
-``tb_fill`` passed, and so did these
-top-level tests: ``random_llc``, ``random_stress``, ``two_cache_stress``,
-``two_cache_hot``, ``reset_mid_traffic``, ``random_errors``,
-``random_start_llc``, ``mshr8_random_llc``, ``injection_campaign`` and
-``prefetch_stream``. An always-false assertion placed in a copy of each
-property module fired in every testbench that holds its unit, which shows
-that the binds take effect.
+The seven ``props_*`` rows of the test list pass on this RTL, and so do the
+unit-testbench rows that hold the SECDED decoder (``unit_secded``,
+``unit_ras``, ``unit_amo``, ``unit_fill_1``, ``unit_snp_parity``). Before the
+rebase, the 13 rows that hold the decoder (eleven unit rows,
+``random_errors`` and ``injection_campaign``) and the seven ``props_*`` rows
+passed with the rewritten decoder.
 
 What was run
 ============

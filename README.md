@@ -94,8 +94,8 @@ their row, on the design as committed.
 | Cells and area, full size | | 549,566 cells, 103,196 um2 | `make synth` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
-The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
-all passing at the head of main, the slowest in about 29 minutes), the Murphi
+The formal proofs (`make formal`, ten proofs at 2 sets and 4 MSHR entries,
+of which the MSHR lemmas time out on a loaded machine), the Murphi
 models (`make model`) and the layout (`make pnr`) are outside CI. Their results
 are given in `doc/verification.rst` where they were run. The properties of the
 proofs also run as concurrent assertions in the `props_*` rows of the test
@@ -166,8 +166,11 @@ it.
   of the requirement. `window_reclaim_lane_hit` shows it (known issue): with
   the hits in the demand's S3 cycle, the demand does not reclaim and sends an
   untracked read instead.
-- The MSHR proof of `make formal` ran 1,716 s against its bound of 1,800 s,
-  so it may time out on a busier machine.
+- The MSHR proof is split into its lemmas and its port properties. The port
+  properties pass in about five minutes, but the lemmas (`mshr_lemmas`)
+  timed out at their bound of 1,800 s on a machine loaded about three times
+  over, and `make formal JOBS=4` took 30 minutes there, the whole half hour
+  that CI aims at. The top proofs were not rerun after the fill unit's split.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a
