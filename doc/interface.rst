@@ -205,6 +205,14 @@ a value in memory. It takes no part in store order. It is a prefetch-class
 request, so whether it sends anything follows the miss mode (see Miss modes at
 the link).
 
+An RFO accepted in cycle *t* that does not find its line writable is decided
+in S3 (cycle t+3). The cache decides at most three misses a cycle on its miss
+ports, which go to demands first, then to the RFOs of store ports 0 and 1 in
+that order, then to prefetches. An RFO that finds no miss port left in its
+cycle sends nothing and is counted in CNT_PF_DROP. An RFO that meets a tag
+write to its set, a fill in progress for its line, a tag or state parity error
+or a lost way in its set sends nothing and is not counted.
+
 Atomic memory operations
 ------------------------
 
@@ -684,6 +692,21 @@ retry queue issues at most one READ_L2 or untracked read in all, and its later
 retries never issue another. A demand answered RETRY because the retry queue
 was full sends nothing.
 
+In modes 1 to 3 the READ_L2 requests and untracked reads that belong to no MSHR
+entry wait for the request channel in a queue of four (the one-shot queue),
+which prefetch-class misses and demands share. A read takes its place when its
+miss is decided and leaves the queue when its header is first valid on the
+request channel, or when a demand allocates an entry for its line before then.
+A miss decided in that cycle can use the place again. A prefetch-class miss
+(an RFO or a prefetch of the prefetch queue) that may not allocate is dropped,
+sends nothing and is counted in CNT_PF_DROP when it finds the queue full. The
+queue is full when the reads that it holds at the start of the cycle and those
+placed by lower-numbered miss ports in the same cycle number four. For
+example, with one read held and two RFOs a cycle above the watermark, the
+first cycle places two reads and, if no header leaves, the second cycle
+places one and drops one. A demand that finds the queue full waits in the
+retry queue and sends nothing.
+
 A prefetch entry can be reclaimed until the first beat of its Data response is
 accepted. If its request was already sent, the request continues as an
 untracked read. If it was not sent, it never will be. The demand writes into
@@ -888,8 +911,8 @@ table. It sends nothing, and is counted in CNT_PF_DROP, when its line has an
 MSHR entry, a read outstanding, a one-shot read waiting to be sent, a
 write-back waiting or a fill being claimed, when another miss of the same
 cycle asks for the line, when a demand is decided on a higher-numbered miss
-port in the same cycle, or when the mode and the limits drop it. A prefetch
-sent as an untracked read or READ_L2 is not counted.
+port in the same cycle, or when the mode, the limits or a full one-shot queue
+drop it. A prefetch sent as an untracked read or READ_L2 is not counted.
 
 A write to PF_CTRL takes effect in the cycle after its APB access phase. While
 ENABLE is clear, nothing trains and nothing is offered to the lanes. At the end
@@ -1504,8 +1527,9 @@ Index  Name (``counter_e``)   Counts
 6      CNT_PF_LATE            prefetch fills whose line a demand asked for while the
                               prefetch was outstanding (prefetch history table, 16 entries)
 7      CNT_RQ_RETRY           RETRY answers because the retry queue was full
-8      CNT_PF_DROP            prefetch-class misses that ended without sending a request, and
-                              prefetch lines that found the prefetch queue full
+8      CNT_PF_DROP            prefetch-class misses that ended without sending a request, RFOs
+                              that found no miss port left, and prefetch lines that found the
+                              prefetch queue full, each drop counted once
 9      CNT_LD_HIT             load passes answered from a hit
 10     CNT_LD_MISS            load passes that missed and went to the MSHR file
 11     CNT_ST_HIT             STORE passes performed as hits
