@@ -44,7 +44,7 @@ module mdl_csr
   localparam int unsigned WD_LIMIT_W = $bits(cfg_o.wd_limit);
   localparam int unsigned DISTANCE_W = $bits(cfg_o.pf_distance);
   localparam int unsigned IRQ_W = 7;
-  localparam int unsigned CNT_INC_W = 3;
+  localparam int unsigned CNT_INC_W = 4;
   localparam int unsigned CNT_IDX_W = $clog2(NUM_COUNTERS);
 
   localparam logic [WATERMARK_W-1:0] WATERMARK_MAX = WATERMARK_W'(MSHR_ENTRIES);
@@ -310,7 +310,8 @@ module mdl_csr
   assign cnt_inc[CNT_PF_USEFUL]     = CNT_INC_W'(perf_i.pf_useful);
   assign cnt_inc[CNT_PF_LATE]       = CNT_INC_W'(perf_i.pf_late);
   assign cnt_inc[CNT_RQ_RETRY]      = CNT_INC_W'(perf_i.rq_retry);
-  assign cnt_inc[CNT_PF_DROP]       = CNT_INC_W'(perf_i.pf_drop) + CNT_INC_W'(perf_i.pf_queue_drop);
+  assign cnt_inc[CNT_PF_DROP]       = CNT_INC_W'(perf_i.pf_drop) + CNT_INC_W'(perf_i.pf_queue_drop) +
+      CNT_INC_W'(perf_i.rfo_drop);
   assign cnt_inc[CNT_LD_HIT]        = CNT_INC_W'(perf_i.ld_hit);
   assign cnt_inc[CNT_LD_MISS]       = CNT_INC_W'(perf_i.ld_miss);
   assign cnt_inc[CNT_ST_HIT]        = CNT_INC_W'(perf_i.st_hit);

@@ -698,6 +698,13 @@ module mdl_pipe
     assign useful_evt[lane] = lane_hit_o[lane].valid && lane_hit_o[lane].clear_prefetch;
   end
 
+  // RFOs left without a miss port
+  logic [NUM_CORE_LANES-1:0] rfo_drop_evt;
+
+  for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_rfo_drop
+    assign rfo_drop_evt[lane] = miss_cand[lane].valid && !miss_cand[lane].demand && !miss_gnt[lane];
+  end
+
   // Registered, so that the counter adders start from flops
   perf_evt_t perf_d;
   perf_evt_t perf_q;
@@ -709,6 +716,7 @@ module mdl_pipe
     perf_d.st_hit    = count_events(hit_evt, STORE_LANES);
     perf_d.st_miss   = count_events(miss_evt, STORE_LANES);
     perf_d.pf_useful = count_events(useful_evt, LOAD_LANES);
+    perf_d.rfo_drop  = count_events(rfo_drop_evt, STORE_LANES);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -637,6 +637,7 @@ package mdl_pkg;
     logic       pf_late;
     logic [1:0] rq_retry;
     logic [1:0] pf_drop;
+    logic [1:0] rfo_drop;
     logic [1:0] ld_hit;
     logic [1:0] ld_miss;
     logic [1:0] st_hit;

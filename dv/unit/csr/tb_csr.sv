@@ -204,26 +204,26 @@ module tb_csr #(
     endcase
   endfunction
 
-  // Dropped prefetches are counted by the MSHR file and the prefetch queue
-  function automatic logic [2:0] perf_field(perf_evt_t value, int unsigned index);
+  // Dropped prefetches are counted by the MSHR file, the prefetch queue and the store lanes
+  function automatic logic [3:0] perf_field(perf_evt_t value, int unsigned index);
     case (index)
-      0:       return 3'(value.mshr_full);
-      1:       return 3'(value.untracked_issue);
-      2:       return 3'(value.l2_issue);
-      3:       return 3'(value.reclaim);
-      4:       return 3'(value.d2p_issue);
-      5:       return 3'(value.pf_useful);
-      6:       return 3'(value.pf_late);
-      7:       return 3'(value.rq_retry);
-      8:       return 3'(value.pf_drop) + 3'(value.pf_queue_drop);
-      9:       return 3'(value.ld_hit);
-      10:      return 3'(value.ld_miss);
-      11:      return 3'(value.st_hit);
-      12:      return 3'(value.st_miss);
-      13:      return 3'(value.pf_train_drop);
-      14:      return 3'(value.pf_stale);
-      15:      return 3'(value.pf_issue);
-      default: return 3'(value.pf_forced);
+      0:       return 4'(value.mshr_full);
+      1:       return 4'(value.untracked_issue);
+      2:       return 4'(value.l2_issue);
+      3:       return 4'(value.reclaim);
+      4:       return 4'(value.d2p_issue);
+      5:       return 4'(value.pf_useful);
+      6:       return 4'(value.pf_late);
+      7:       return 4'(value.rq_retry);
+      8:       return 4'(value.pf_drop) + 4'(value.pf_queue_drop) + 4'(value.rfo_drop);
+      9:       return 4'(value.ld_hit);
+      10:      return 4'(value.ld_miss);
+      11:      return 4'(value.st_hit);
+      12:      return 4'(value.st_miss);
+      13:      return 4'(value.pf_train_drop);
+      14:      return 4'(value.pf_stale);
+      15:      return 4'(value.pf_issue);
+      default: return 4'(value.pf_forced);
     endcase
   endfunction
 

@@ -149,12 +149,6 @@ it.
   into the link's owner-update register (-42 ps), and the prefetcher's
   training write (-36 ps). Every other unit meets the clock. The block
   therefore has no layout at full size.
-- `window_rfo_misses` (known issue): an RFO that finds the three miss ports
-  taken by demands is answered DONE and dropped, as the interface
-  specification allows, but it is not counted in CNT_PF_DROP. The test checks
-  that every RFO sends one read or is counted once, and that it is dropped
-  only for a missing miss port or a full one-shot queue. An RFO is a hint, so
-  no value is wrong.
 - In the cycle after an untracked read is adopted by an MSHR entry, the MSHR
   file counts that ID as untracked once more, so a prefetch-class miss decided
   then can be dropped at 32 untracked IDs where the interface specification
