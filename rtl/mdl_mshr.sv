@@ -260,6 +260,7 @@ module mdl_mshr
   line_t     [NUM_MISS_PORTS-1:0] miss_line;
   miss_rsp_t [NUM_MISS_PORTS-1:0] decide_rsp;
   logic      [NUM_MISS_PORTS-1:0] take;
+  logic      [NUM_MISS_PORTS-1:0] adopt;
   logic      [NUM_MISS_PORTS-1:0] reclaim;
 
   mdl_mshr_issue #(
@@ -354,6 +355,7 @@ module mdl_mshr
   // taken then is found by the line of the miss that took it, a hit on a reclaimed prefetch
   // becomes a hit on its now untracked ID, and a one-shot pushed then is found by its line.
   logic      [NUM_MISS_PORTS-1:0] rec_take_q;
+  logic      [NUM_MISS_PORTS-1:0] rec_adopt_q;
   logic      [NUM_MISS_PORTS-1:0] rec_reclaim_q;
   mshr_idx_t [NUM_MISS_PORTS-1:0] rec_entry_q;
   line_t     [NUM_MISS_PORTS-1:0] rec_line_q;
@@ -361,6 +363,7 @@ module mdl_mshr
   id_t       [NUM_MISS_PORTS-1:0] rec_victim_id_q;
   logic      [NUM_MISS_PORTS-1:0] rec_victim_write_q;
   logic      [NUM_MISS_PORTS-1:0] rec_take_d;
+  logic      [NUM_MISS_PORTS-1:0] rec_adopt_d;
   logic      [NUM_MISS_PORTS-1:0] rec_reclaim_d;
   logic      [NUM_MISS_PORTS-1:0] rec_victim_sent_d;
   id_t       [NUM_MISS_PORTS-1:0] rec_victim_id_d;
@@ -370,6 +373,7 @@ module mdl_mshr
   always_comb begin
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       rec_take_d[port]         = take[port];
+      rec_adopt_d[port]        = take[port] && adopt[port];
       rec_reclaim_d[port]      = take[port] && reclaim[port];
       rec_victim_sent_d[port]  = take[port] && reclaim[port] && id_update_o[port].valid;
       rec_victim_id_d[port]    = id_update_o[port].id;
@@ -380,6 +384,7 @@ module mdl_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_take_q         <= '0;
+      rec_adopt_q        <= '0;
       rec_reclaim_q      <= '0;
       rec_entry_q        <= '0;
       rec_line_q         <= '0;
@@ -389,6 +394,7 @@ module mdl_mshr
       rec_pushed_q       <= '0;
     end else begin
       rec_take_q         <= rec_take_d;
+      rec_adopt_q        <= rec_adopt_d;
       rec_reclaim_q      <= rec_reclaim_d;
       rec_victim_sent_q  <= rec_victim_sent_d;
       rec_victim_id_q    <= rec_victim_id_d;
@@ -402,8 +408,8 @@ module mdl_mshr
   end
 
   // IDs held outside demand entries, counting one-shots still in the queue. The link counts an
-  // owner change a cycle after the decision, so last cycle's reclaims are added here. Its
-  // adoptions are left out, which only overstates the count.
+  // owner change a cycle after the decision, so last cycle's reclaims are added here and its
+  // adoptions taken off.
   logic [    ID_W:0] oneshot_count;
   logic [    ID_W:0] prefetch_ids;
   logic [    ID_W:0] untracked_ids;
@@ -416,7 +422,8 @@ module mdl_mshr
     end
     untracked_ids = untracked_cnt_i + oneshot_count;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      untracked_ids = untracked_ids + (ID_W + 1)'(rec_victim_sent_q[port]);
+      untracked_ids = untracked_ids + (ID_W + 1)'(rec_victim_sent_q[port])
+                    - (ID_W + 1)'(rec_adopt_q[port]);
     end
     prefetch_ids = untracked_ids + prefetch_entries;
 
@@ -583,7 +590,6 @@ module mdl_mshr
   end
 
   // Decision
-  logic     [NUM_MISS_PORTS-1:0]      adopt;
   logic     [NUM_MISS_PORTS-1:0]      add_load;
   logic     [NUM_MISS_PORTS-1:0][2:0] load_slot;
   logic     [NUM_MISS_PORTS-1:0]      add_store;
@@ -1088,6 +1094,18 @@ module mdl_mshr
   `MDL_ASSERT(merge_lands_before_reissue, (merge_pending & reissue_now) == '0)
   `MDL_ASSERT(merge_lands_before_retire, (merge_pending & retire_now) == '0)
   `MDL_ASSERT(one_store_a_cycle, $onehot0(add_store))
+
+  // The link still counts an ID adopted in the previous cycle as untracked
+  logic [ID_W:0] adopted_last;
+
+  always_comb begin
+    adopted_last = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      adopted_last = adopted_last + (ID_W + 1)'(rec_adopt_q[port]);
+    end
+  end
+
+  `MDL_ASSERT(adoption_still_counted, adopted_last <= untracked_cnt_i)
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_port_checks
     `MDL_ASSERT(one_response_per_miss, miss_rsp_o[port].valid == $past(miss_req_i[port].valid))

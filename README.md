@@ -149,11 +149,6 @@ it.
   into the link's owner-update register (-42 ps), and the prefetcher's
   training write (-36 ps). Every other unit meets the clock. The block
   therefore has no layout at full size.
-- In the cycle after an untracked read is adopted by an MSHR entry, the MSHR
-  file counts that ID as untracked once more, so a prefetch-class miss decided
-  then can be dropped at 32 untracked IDs where the interface specification
-  sends it untracked. The limits are never exceeded. `window_adopt_at_limit`
-  shows it (known issue).
 - The MSHR file keeps the entry of every lane's S3 line from being reclaimed,
   also for a lane that hits. A hit in S3 on the line of the only reclaimable
   prefetch entry can therefore delay a demand's allocation past the 2 cycles
