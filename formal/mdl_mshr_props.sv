@@ -89,8 +89,8 @@ module mdl_mshr_props
 
   // A demand that must reclaim: reclaim mode, every entry a prefetch, one of them sent and
   // reclaimable. Lines that the file, the ID table, the write-back buffer, a one-shot or a
-  // fill already hold take other paths, so they are left out here. An entry on the S3 line of
-  // any lane is kept from reclaim, whether or not that lane misses.
+  // fill already hold take other paths, so they are left out here. An entry is kept from
+  // reclaim only while a demand of the same cycle asks for its line.
   logic [NUM_MISS_PORTS-1:0] fast_demand;
 
   always_comb begin
@@ -127,8 +127,9 @@ module mdl_mshr_props
       victim_open = 1'b0;
       for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
         victim_hit = 1'b0;
-        for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-          if (lane_line_q[lane].valid && (lane_line_q[lane].line == entry_q[entry].line)) begin
+        for (int other = 0; other < NUM_MISS_PORTS; other++) begin
+          if (miss_req_i[other].valid && (miss_req_i[other].op.kind inside {OP_LOAD, OP_STORE})
+              && (line_of(miss_req_i[other].op.paddr) == entry_q[entry].line)) begin
             victim_hit = 1'b1;
           end
         end

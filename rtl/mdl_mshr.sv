@@ -234,7 +234,7 @@ module mdl_mshr
 
   // A prefetch entry can be reclaimed until its first beat arrives, but not while its header
   // is in the issue register or its entry failed its parity check. The decision leaves out the
-  // entry whose first beat arrives in this cycle after its pick.
+  // entry whose first beat arrives in this cycle, and those that a demand hits, after its pick.
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       reclaimable[idx] = valid[idx] && !demand[idx]
@@ -486,8 +486,7 @@ module mdl_mshr
     end
   end
 
-  // Each port takes its lane's results. Every lane's hits are kept from reclaim, whether or
-  // not its op misses.
+  // Each port takes its lane's results
   logic       [NUM_MISS_PORTS-1:0][   MSHR_ENTRIES-1:0] port_entry_hit;
   logic       [NUM_MISS_PORTS-1:0][ONESHOT_ENTRIES-1:0] port_oneshot_hit;
   logic       [NUM_MISS_PORTS-1:0][ NUM_MISS_PORTS-1:0] port_same_line;
@@ -495,14 +494,8 @@ module mdl_mshr
   id_search_t [NUM_MISS_PORTS-1:0]                      port_id_search;
   logic       [NUM_MISS_PORTS-1:0]                      port_wb_hit;
   logic       [NUM_MISS_PORTS-1:0][ NUM_CORE_LANES-1:0] port_lane;
-  logic       [  MSHR_ENTRIES-1:0]                      victim_mask;
 
   always_comb begin
-    victim_mask = reclaimable;
-    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-      victim_mask = victim_mask & ~lane_entry_hit[lane];
-    end
-
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
         port_lane[port][lane] = miss_req_i[port].lane == LANE_W'(lane);
@@ -589,6 +582,21 @@ module mdl_mshr
     end
   end
 
+  // Only an entry that a demand of this cycle hits is kept from reclaim. Prefetch-class misses
+  // that hit an entry are dropped, and the other lanes do not touch the file.
+  logic [MSHR_ENTRIES-1:0] demand_hit;
+  logic [MSHR_ENTRIES-1:0] victims_out;
+
+  always_comb begin
+    demand_hit = '0;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (miss_req_i[port].valid && (miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE})) begin
+        demand_hit = demand_hit | port_entry_hit[port];
+      end
+    end
+    victims_out = demand_hit | arrive_now;
+  end
+
   // Decision
   logic     [NUM_MISS_PORTS-1:0]      add_load;
   logic     [NUM_MISS_PORTS-1:0][2:0] load_slot;
@@ -619,8 +627,8 @@ module mdl_mshr
       .wb_hit_i        (port_wb_hit),
       .free_open_i     (free_open),
       .free_reserved_i (free_reserved),
-      .victims_i       (victim_mask),
-      .arriving_i      (arrive_now),
+      .victims_i       (reclaimable),
+      .victims_out_i   (victims_out),
       .entry_sent_i    (entry_sent),
       .entry_id_i      (entry_id),
       .busy_i          (busy),

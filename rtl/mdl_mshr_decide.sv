@@ -29,11 +29,12 @@ module mdl_mshr_decide
     input id_search_t [NUM_MISS_PORTS-1:0]                      id_search_i,
     input logic       [NUM_MISS_PORTS-1:0]                      wb_hit_i,
 
-    // Entries: free ones, reclaim victims (not hit by a miss of this cycle) and the count
+    // Entries: free ones, reclaim victims, the victims that drop out late in the cycle and
+    // the count
     input logic [MSHR_ENTRIES-1:0] free_open_i,
     input logic [MSHR_ENTRIES-1:0] free_reserved_i,
     input logic [MSHR_ENTRIES-1:0] victims_i,
-    input logic [MSHR_ENTRIES-1:0] arriving_i,
+    input logic [MSHR_ENTRIES-1:0] victims_out_i,
     input logic [MSHR_ENTRIES-1:0] entry_sent_i,
     input id_t  [MSHR_ENTRIES-1:0] entry_id_i,
     input logic [      BUSY_W-1:0] busy_i,
@@ -71,6 +72,7 @@ module mdl_mshr_decide
   // Up to three picks, in arrays of four so that a count never runs past the end
   localparam int unsigned PICKS = NUM_MISS_PORTS;
   localparam int unsigned SLOTS = 4;
+  localparam int unsigned PICK_W = $clog2(SLOTS + 1);
   localparam int unsigned CAP_W = ID_W + 2;
   localparam int unsigned COUNT_W = 7;
   localparam logic [CAP_W-1:0] PREFETCH_ID_CAP = CAP_W'(WB_ID_BASE - MSHR_ENTRIES);
@@ -123,10 +125,15 @@ module mdl_mshr_decide
   assign reserved_pick = pick_lowest(free_reserved_i, PICKS);
   assign victim_early  = pick_lowest(victims_i, SLOTS);
 
-  // The entry whose first beat arrives in this cycle leaves the victims only after the pick,
-  // because the beat is known late in the cycle. A later pick moves up past it.
+  // Victims drop out after the pick when their first beat arrives in this cycle or a demand of
+  // this cycle hits them, because both are known late. Every later pick moves up past them.
+  // A demand port either reclaims or hits, so three picks and one arriving entry never need
+  // more than the four early picks.
   always_comb begin
-    logic passed;
+    logic [ SLOTS-1:0]             kept;
+    logic [ SLOTS-1:0][PICK_W-1:0] rank;
+    logic [PICK_W-1:0]             seen;
+
     victim_early_sent = '0;
     victim_early_id   = '0;
     for (int n = 0; n < SLOTS; n++) begin
@@ -138,22 +145,24 @@ module mdl_mshr_decide
       end
     end
 
+    seen = '0;
+    for (int n = 0; n < SLOTS; n++) begin
+      kept[n] = victim_early.found[n] && !victims_out_i[int'(victim_early.idx[n])];
+      rank[n] = seen;
+      seen    = seen + PICK_W'(kept[n]);
+    end
+
     victim_pick = '0;
     victim_sent = '0;
     victim_id   = '0;
-    passed      = 1'b0;
-    for (int n = 0; n < PICKS; n++) begin
-      passed = passed || (victim_early.found[n] && arriving_i[int'(victim_early.idx[n])]);
-      if (passed) begin
-        victim_pick.found[n] = victim_early.found[n+1];
-        victim_pick.idx[n]   = victim_early.idx[n+1];
-        victim_sent[n]       = victim_early_sent[n+1];
-        victim_id[n]         = victim_early_id[n+1];
-      end else begin
-        victim_pick.found[n] = victim_early.found[n];
-        victim_pick.idx[n]   = victim_early.idx[n];
-        victim_sent[n]       = victim_early_sent[n];
-        victim_id[n]         = victim_early_id[n];
+    for (int pick = 0; pick < PICKS; pick++) begin
+      for (int n = pick; n < SLOTS; n++) begin
+        if (kept[n] && (rank[n] == PICK_W'(pick))) begin
+          victim_pick.found[pick] = 1'b1;
+          victim_pick.idx[pick]   = victim_early.idx[n];
+          victim_sent[pick]       = victim_early_sent[n];
+          victim_id[pick]         = victim_early_id[n];
+        end
       end
     end
   end

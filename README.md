@@ -149,12 +149,6 @@ it.
   into the link's owner-update register (-42 ps), and the prefetcher's
   training write (-36 ps). Every other unit meets the clock. The block
   therefore has no layout at full size.
-- The MSHR file keeps the entry of every lane's S3 line from being reclaimed,
-  also for a lane that hits. A hit in S3 on the line of the only reclaimable
-  prefetch entry can therefore delay a demand's allocation past the 2 cycles
-  of the requirement. `window_reclaim_lane_hit` shows it (known issue): with
-  the hits in the demand's S3 cycle, the demand does not reclaim and sends an
-  untracked read instead.
 - The MSHR proof of `make formal` ran 1,716 s against its bound of 1,800 s,
   so it may time out on a busier machine.
 - The lock bound of the interface specification (128 cycles) is argued from
