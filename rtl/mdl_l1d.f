@@ -19,6 +19,11 @@ mdl_ufill.sv
 mdl_rq.sv
 mdl_mshr_issue.sv
 mdl_mshr_decide.sv
+mdl_mshr_search.sv
+mdl_mshr_count.sv
+mdl_mshr_victim.sv
+mdl_mshr_reserve.sv
+mdl_mshr_write.sv
 mdl_mshr.sv
 mdl_pipe_replay_q.sv
 mdl_bank_arb.sv

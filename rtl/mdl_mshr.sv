@@ -1,10 +1,9 @@
-// MSHR file: the entries of outstanding line misses, their merged loads and the pending store.
-// Every core lane's S2 line is searched here and in the link and the write-back buffer, and the
-// misses of a cycle are decided in their S3 by mdl_mshr_decide from the registered results,
-// corrected by records of the previous cycle's decisions. An entry's valid, line and class are
-// written at the S3/S4 edge, and its merged loads and the pending store one cycle later.
-// Requests leave through mdl_mshr_issue. A freed entry is held for the oldest demand in the
-// retry queue until a retried miss takes it or the hold times out.
+// MSHR file: the entries of outstanding line misses, with their merged loads and pending store.
+// The misses of a cycle are decided in their S3 by mdl_mshr_decide from the searches of
+// mdl_mshr_search, the counts of mdl_mshr_count and the victims of mdl_mshr_victim, and
+// mdl_mshr_write turns the decisions into entry writes. Requests leave through mdl_mshr_issue,
+// and mdl_mshr_reserve holds freed entries for the retry queue. Entry parity, its error
+// records and injection stay here.
 module mdl_mshr
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -84,22 +83,11 @@ module mdl_mshr
   localparam int unsigned ONESHOT_CNT_W = $clog2(ONESHOT_ENTRIES + 1);
   localparam int unsigned BUSY_W = $clog2(MSHR_ENTRIES + 1);
 
-  // A reserved entry whose retried demand has not come back after this many cycles is passed
-  // on to the next waiter. The injection path of the retry queue is far shorter.
-  localparam int unsigned HOLD_CYCLES = 64;
-  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
-
   // Entries
   mshr_view_t     [  MSHR_ENTRIES-1:0]             entry_q;
   mshr_view_t     [  MSHR_ENTRIES-1:0]             entry_d;
   logic           [  MSHR_ENTRIES-1:0]             parity_q;
   logic           [  MSHR_ENTRIES-1:0]             parity_d;
-  logic           [  MSHR_ENTRIES-1:0]             reserved_q;
-  logic           [  MSHR_ENTRIES-1:0]             reserved_d;
-  logic           [  MSHR_ENTRIES-1:0]             notify_q;
-  logic           [  MSHR_ENTRIES-1:0]             notify_d;
-  logic           [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_q;
-  logic           [  MSHR_ENTRIES-1:0][HOLD_W-1:0] hold_d;
   logic           [  MSHR_ENTRIES-1:0]             errored_q;
   logic           [  MSHR_ENTRIES-1:0]             errored_d;
   logic           [  MSHR_ENTRIES-1:0]             report_q;
@@ -113,8 +101,6 @@ module mdl_mshr
   // Registered outputs
   miss_rsp_t      [NUM_MISS_PORTS-1:0]             rsp_q;
   rq_push_t       [NUM_MISS_PORTS-1:0]             push_q;
-  pend_st_t                                        pend_q;
-  pend_st_t                                        pend_d;
   perf_evt_t                                       perf_q;
   perf_evt_t                                       perf_d;
   ras_entry_evt_t                                  ras_par_q;
@@ -131,20 +117,6 @@ module mdl_mshr
     return mask;
   endfunction
 
-  // Only the fields of a merged load are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic merged_ld_t merged_load(mem_op_t op);
-    merged_ld_t load;
-    load.port   = op.port;
-    load.tag    = op.tag;
-    load.word   = op.paddr[LINE_OFF_W-1:WORD_OFF_W];
-    load.offset = op.paddr[WORD_OFF_W-1:0];
-    load.size   = op.size;
-    load.sign   = op.sign;
-    return load;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Entry summaries
   logic  [MSHR_ENTRIES-1:0] valid;
   logic  [MSHR_ENTRIES-1:0] demand;
@@ -158,21 +130,14 @@ module mdl_mshr
   logic  [MSHR_ENTRIES-1:0] arrive_now;
   logic  [MSHR_ENTRIES-1:0] issue_busy;
   logic  [MSHR_ENTRIES-1:0] no_merge;
-  logic  [MSHR_ENTRIES-1:0] reclaimable;
-  logic  [MSHR_ENTRIES-1:0] free_open;
-  logic  [MSHR_ENTRIES-1:0] free_reserved;
   logic  [MSHR_ENTRIES-1:0] parity_calc;
   logic  [MSHR_ENTRIES-1:0] parity_bad;
-  logic  [      BUSY_W-1:0] busy;
-  logic  [          ID_W:0] prefetch_entries;
 
   always_comb begin
-    claim_now        = onehot_of(fill_claim_i.valid, fill_claim_i.idx);
-    reissue_now      = onehot_of(fill_reissue_i.valid, fill_reissue_i.idx);
-    retire_now       = onehot_of(fill_retire_i.valid, fill_retire_i.idx);
-    arrive_now       = onehot_of(beat_arrive_i.valid, beat_arrive_i.entry);
-    busy             = '0;
-    prefetch_entries = '0;
+    claim_now   = onehot_of(fill_claim_i.valid, fill_claim_i.idx);
+    reissue_now = onehot_of(fill_reissue_i.valid, fill_reissue_i.idx);
+    retire_now  = onehot_of(fill_retire_i.valid, fill_retire_i.idx);
+    arrive_now  = onehot_of(beat_arrive_i.valid, beat_arrive_i.entry);
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       valid[idx] = entry_q[idx].valid;
       demand[idx] = entry_q[idx].demand;
@@ -183,10 +148,6 @@ module mdl_mshr
       parity_bad[idx] = !written_q[idx] && (parity_calc[idx] != (parity_q[idx] ^ flip_q[idx]));
       no_merge[idx] = (entry_q[idx].phase == PHASE_FILL) || reissue_now[idx]
                    || retire_now[idx] || errored_q[idx];
-      free_open[idx] = !valid[idx] && !reserved_q[idx] && !notify_q[idx];
-      free_reserved[idx] = !valid[idx] && reserved_q[idx] && !notify_q[idx];
-      busy = busy + BUSY_W'(valid[idx]);
-      prefetch_entries = prefetch_entries + (ID_W + 1)'(valid[idx] && !demand[idx]);
     end
   end
 
@@ -199,47 +160,18 @@ module mdl_mshr
     end
   end
 
-  // Merges of the previous cycle, written into the entries and the pending store at this edge
-  logic      [NUM_MISS_PORTS-1:0]      merge_load_q;
-  logic      [NUM_MISS_PORTS-1:0]      merge_store_q;
-  mshr_idx_t [NUM_MISS_PORTS-1:0]      merge_entry_q;
-  logic      [NUM_MISS_PORTS-1:0][2:0] merge_slot_q;
-  mem_op_t   [NUM_MISS_PORTS-1:0]      merge_op_q;
-  logic      [  MSHR_ENTRIES-1:0]      merge_pending;
-
-  // Fields the decision reads, with the loads still to be written
+  // Fields the decision reads. The load counts include the merges that land at this edge.
   logic [MSHR_ENTRIES-1:0]                   entry_sent;
   logic [MSHR_ENTRIES-1:0]                   entry_waiting;
   id_t  [MSHR_ENTRIES-1:0]                   entry_id;
   logic [MSHR_ENTRIES-1:0][MERGED_CNT_W-1:0] entry_loads;
+  logic [MSHR_ENTRIES-1:0]                   merge_pending;
 
   always_comb begin
-    merge_pending = '0;
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      merge_pending = merge_pending |
-          onehot_of(merge_load_q[port] || merge_store_q[port], merge_entry_q[port]);
-    end
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       entry_sent[idx]    = entry_q[idx].phase == PHASE_SENT;
       entry_waiting[idx] = entry_q[idx].phase inside {PHASE_SENT, PHASE_ARRIVE};
       entry_id[idx]      = entry_q[idx].id;
-      entry_loads[idx]   = entry_q[idx].num_loads;
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if (merge_load_q[port] && (32'(merge_entry_q[port]) == idx)) begin
-          entry_loads[idx] = entry_loads[idx] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // A prefetch entry can be reclaimed until its first beat arrives, but not while its header
-  // is in the issue register or its entry failed its parity check. The decision leaves out the
-  // entry whose first beat arrives in this cycle, and those that a demand hits, after its pick.
-  always_comb begin
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      reclaimable[idx] = valid[idx] && !demand[idx]
-                      && (entry_q[idx].phase inside {PHASE_UNSENT, PHASE_SENT})
-                      && !fill_pass[idx] && !issue_busy[idx] && !errored_q[idx];
     end
   end
 
@@ -291,311 +223,157 @@ module mdl_mshr
       .d2p_sent_o         (d2p_sent)
   );
 
-  // S2 searches. Every core lane's S2 line is compared with the file, the one-shot queue, the
-  // ID table and the write-back buffer, and the results are registered for the lane's S3.
-  // Events that a registered input already shows are folded in here: an ID whose CompAck is
-  // queued is no longer found, and a one-shot header sent now is found by its new ID.
-  line_event_t [NUM_CORE_LANES-1:0]                      lane_line_q;
-  logic        [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_q;
-  logic        [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_d;
-  logic        [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_q;
-  logic        [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_d;
-  id_search_t  [NUM_CORE_LANES-1:0]                      lane_id_q;
-  id_search_t  [NUM_CORE_LANES-1:0]                      lane_id_d;
-  logic        [NUM_CORE_LANES-1:0]                      lane_wb_q;
-  logic        [NUM_CORE_LANES-1:0]                      lane_wb_d;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-      logic lane_valid;
-      lane_valid = lane_line_i[lane].valid;
-      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-        lane_entry_d[lane][idx] = lane_valid && valid[idx] && (line[idx] == lane_line_i[lane].line);
-      end
-      for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
-        lane_oneshot_d[lane][slot] = lane_valid && oneshot_valid[slot]
-                                  && (oneshot_line[slot] == lane_line_i[lane].line);
-      end
-
-      lane_id_d[lane] = lane_id_search_i[lane];
-      if (ack_queued_i.valid && (ack_queued_i.id == lane_id_search_i[lane].id)) begin
-        lane_id_d[lane].hit = 1'b0;
-      end
-      if (req_sent_i.valid && (mshr_req_o.owner != OWNER_MSHR)
-          && (mshr_req_o.line == lane_line_i[lane].line)) begin
-        lane_id_d[lane]              = '0;
-        lane_id_d[lane].hit          = 1'b1;
-        lane_id_d[lane].id           = req_sent_i.id;
-        lane_id_d[lane].owner        = mshr_req_o.owner;
-        lane_id_d[lane].grant_unique = mshr_req_o.op == REQ_READ_UNIQUE;
-      end
-      lane_id_d[lane].hit = lane_id_d[lane].hit && lane_valid;
-      lane_wb_d[lane]     = lane_valid && lane_wb_hit_i[lane];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_line_q    <= '0;
-      lane_entry_q   <= '0;
-      lane_oneshot_q <= '0;
-      lane_id_q      <= '0;
-      lane_wb_q      <= '0;
-    end else begin
-      lane_line_q    <= lane_line_i;
-      lane_entry_q   <= lane_entry_d;
-      lane_oneshot_q <= lane_oneshot_d;
-      lane_id_q      <= lane_id_d;
-      lane_wb_q      <= lane_wb_d;
-    end
-  end
-
-  // Records of the previous cycle's decisions. The S2 search ran before these were written,
-  // so the S3 decision corrects its results with them instead of searching again: an entry
-  // taken then is found by the line of the miss that took it, a hit on a reclaimed prefetch
-  // becomes a hit on its now untracked ID, and a one-shot pushed then is found by its line.
-  logic      [NUM_MISS_PORTS-1:0] rec_take_q;
-  logic      [NUM_MISS_PORTS-1:0] rec_adopt_q;
-  logic      [NUM_MISS_PORTS-1:0] rec_reclaim_q;
-  mshr_idx_t [NUM_MISS_PORTS-1:0] rec_entry_q;
-  line_t     [NUM_MISS_PORTS-1:0] rec_line_q;
-  logic      [NUM_MISS_PORTS-1:0] rec_victim_sent_q;
-  id_t       [NUM_MISS_PORTS-1:0] rec_victim_id_q;
-  logic      [NUM_MISS_PORTS-1:0] rec_victim_write_q;
-  logic      [NUM_MISS_PORTS-1:0] rec_take_d;
-  logic      [NUM_MISS_PORTS-1:0] rec_adopt_d;
-  logic      [NUM_MISS_PORTS-1:0] rec_reclaim_d;
-  logic      [NUM_MISS_PORTS-1:0] rec_victim_sent_d;
-  id_t       [NUM_MISS_PORTS-1:0] rec_victim_id_d;
-  logic      [NUM_MISS_PORTS-1:0] rec_victim_write_d;
-  logic      [ONESHOT_ENTRIES-1:0] rec_pushed_q;
-
-  always_comb begin
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      rec_take_d[port]         = take[port];
-      rec_adopt_d[port]        = take[port] && adopt[port];
-      rec_reclaim_d[port]      = take[port] && reclaim[port];
-      rec_victim_sent_d[port]  = take[port] && reclaim[port] && id_update_o[port].valid;
-      rec_victim_id_d[port]    = id_update_o[port].id;
-      rec_victim_write_d[port] = write[int'(decide_rsp[port].entry)];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_take_q         <= '0;
-      rec_adopt_q        <= '0;
-      rec_reclaim_q      <= '0;
-      rec_entry_q        <= '0;
-      rec_line_q         <= '0;
-      rec_victim_sent_q  <= '0;
-      rec_victim_id_q    <= '0;
-      rec_victim_write_q <= '0;
-      rec_pushed_q       <= '0;
-    end else begin
-      rec_take_q         <= rec_take_d;
-      rec_adopt_q        <= rec_adopt_d;
-      rec_reclaim_q      <= rec_reclaim_d;
-      rec_victim_sent_q  <= rec_victim_sent_d;
-      rec_victim_id_q    <= rec_victim_id_d;
-      rec_victim_write_q <= rec_victim_write_d;
-      rec_pushed_q       <= oneshot_pushed;
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        rec_entry_q[port] <= decide_rsp[port].entry;
-        rec_line_q[port]  <= miss_line[port];
-      end
-    end
-  end
-
-  // IDs held outside demand entries, counting one-shots still in the queue. The link counts an
-  // owner change a cycle after the decision, so last cycle's reclaims are added here and its
-  // adoptions taken off.
-  logic [    ID_W:0] oneshot_count;
-  logic [    ID_W:0] prefetch_ids;
-  logic [    ID_W:0] untracked_ids;
-  logic [RQ_IDX_W:0] rq_room;
-
-  always_comb begin
-    oneshot_count = '0;
-    for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
-      oneshot_count = oneshot_count + (ID_W + 1)'(oneshot_valid[slot]);
-    end
-    untracked_ids = untracked_cnt_i + oneshot_count;
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      untracked_ids = untracked_ids + (ID_W + 1)'(rec_victim_sent_q[port])
-                    - (ID_W + 1)'(rec_adopt_q[port]);
-    end
-    prefetch_ids = untracked_ids + prefetch_entries;
-
-    // The retry queue's count does not yet hold the pushes of the previous decision
-    rq_room = rq_free_cnt_i;
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      rq_room = rq_room - (RQ_IDX_W + 1)'(push_q[port].valid);
-    end
-  end
-
-  // S3 results of each lane, corrected by the records
-  logic       [  MSHR_ENTRIES-1:0]                      rewritten;
-  logic       [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_hit;
-  logic       [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_hit;
-  id_search_t [NUM_CORE_LANES-1:0]                      lane_id_hit;
-  logic       [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_line;
-  logic       [NUM_CORE_LANES-1:0]                      lane_fill_race;
-  logic                                                 fill_in_s3;
-
-  assign fill_in_s3 = m_s3_i.valid && (m_s3_i.kind == MOP_FILL);
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
     assign miss_line[port] = line_of(miss_req_i[port].op.paddr);
   end
 
-  always_comb begin
-    rewritten = '0;
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      rewritten = rewritten | onehot_of(rec_take_q[port], rec_entry_q[port]);
-    end
+  // S2 lines of the lanes, for their S3
+  line_event_t [NUM_CORE_LANES-1:0] lane_line_q;
 
-    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-      lane_entry_hit[lane] = lane_entry_q[lane] & valid & ~rewritten;
-      lane_id_hit[lane]    = lane_id_q[lane];
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if (rec_take_q[port] && (rec_line_q[port] == lane_line_q[lane].line)) begin
-          lane_entry_hit[lane] = lane_entry_hit[lane] | onehot_of(1'b1, rec_entry_q[port]);
-        end
-        if (rec_reclaim_q[port] && lane_entry_q[lane][int'(rec_entry_q[port])]) begin
-          lane_id_hit[lane] = '0;
-          if (rec_victim_sent_q[port]) begin
-            lane_id_hit[lane].hit          = 1'b1;
-            lane_id_hit[lane].id           = rec_victim_id_q[port];
-            lane_id_hit[lane].owner        = OWNER_UNTRACKED;
-            lane_id_hit[lane].grant_unique = rec_victim_write_q[port];
-          end
-        end
-      end
-
-      for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
-        lane_oneshot_hit[lane][slot] = oneshot_valid[slot] && (rec_pushed_q[slot]
-            ? (lane_line_q[lane].valid && (oneshot_line[slot] == lane_line_q[lane].line))
-            : lane_oneshot_q[lane][slot]);
-      end
-
-      lane_fill_race[lane] = fill_in_s3 && (m_s3_i.line == lane_line_q[lane].line);
-      for (int other = 0; other < NUM_CORE_LANES; other++) begin
-        lane_same_line[lane][other] = lane_line_q[lane].line == lane_line_q[other].line;
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_line_q <= '0;
+    end else begin
+      lane_line_q <= lane_line_i;
     end
   end
 
-  // Each port takes its lane's results
+  // Searches and their corrections
+  logic                                                 fill_in_s3;
   logic       [NUM_MISS_PORTS-1:0][   MSHR_ENTRIES-1:0] port_entry_hit;
   logic       [NUM_MISS_PORTS-1:0][ONESHOT_ENTRIES-1:0] port_oneshot_hit;
   logic       [NUM_MISS_PORTS-1:0][ NUM_MISS_PORTS-1:0] port_same_line;
   logic       [NUM_MISS_PORTS-1:0]                      port_fill_race;
   id_search_t [NUM_MISS_PORTS-1:0]                      port_id_search;
   logic       [NUM_MISS_PORTS-1:0]                      port_wb_hit;
-  logic       [NUM_MISS_PORTS-1:0][ NUM_CORE_LANES-1:0] port_lane;
+  logic       [NUM_MISS_PORTS-1:0]                      hit;
+  mshr_idx_t  [NUM_MISS_PORTS-1:0]                      hit_idx;
+  logic       [NUM_MISS_PORTS-1:0][   MERGED_CNT_W-1:0] hit_loads;
+  logic       [NUM_MISS_PORTS-1:0]                      hit_waiting;
+  id_t        [NUM_MISS_PORTS-1:0]                      hit_id;
+  logic       [NUM_MISS_PORTS-1:0]                      hit_no_merge;
+  logic       [NUM_MISS_PORTS-1:0]                      reclaimed_sent;
+  logic       [NUM_MISS_PORTS-1:0]                      adopted;
+  mshr_idx_t  [NUM_MISS_PORTS-1:0]                      decide_entry;
 
-  always_comb begin
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-        port_lane[port][lane] = miss_req_i[port].lane == LANE_W'(lane);
-      end
-      port_entry_hit[port]   = '0;
-      port_oneshot_hit[port] = '0;
-      port_fill_race[port]   = 1'b0;
-      port_id_search[port]   = '0;
-      port_wb_hit[port]      = 1'b0;
-      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-        if (port_lane[port][lane]) begin
-          port_entry_hit[port]   = port_entry_hit[port] | lane_entry_hit[lane];
-          port_oneshot_hit[port] = port_oneshot_hit[port] | lane_oneshot_hit[lane];
-          port_fill_race[port]   = port_fill_race[port] | lane_fill_race[lane];
-          port_id_search[port]   = port_id_search[port] | lane_id_hit[lane];
-          port_wb_hit[port]      = port_wb_hit[port] | lane_wb_q[lane];
-        end
-      end
-      for (int other = 0; other < NUM_MISS_PORTS; other++) begin
-        port_same_line[port][other] = 1'b0;
-        for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-          for (int other_lane = 0; other_lane < NUM_CORE_LANES; other_lane++) begin
-            if (port_lane[port][lane] && port_lane[other][other_lane]
-                && lane_same_line[lane][other_lane]) begin
-              port_same_line[port][other] = 1'b1;
-            end
-          end
-        end
-      end
-    end
+  assign fill_in_s3 = m_s3_i.valid && (m_s3_i.kind == MOP_FILL);
+
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_decide_entry
+    assign decide_entry[port] = decide_rsp[port].entry;
   end
 
-`ifndef SYNTHESIS
-  // The corrected results equal a search of the file as it is now
-  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_search_check
-    logic [   MSHR_ENTRIES-1:0] direct_entry;
-    logic [ONESHOT_ENTRIES-1:0] direct_oneshot;
-    logic [         LANE_W-1:0] lane_of_port;
+  mdl_mshr_search #(
+      .MSHR_ENTRIES   (MSHR_ENTRIES),
+      .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
+  ) u_search (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lane_line_i       (lane_line_i),
+      .lane_id_search_i  (lane_id_search_i),
+      .lane_wb_hit_i     (lane_wb_hit_i),
+      .ack_queued_i      (ack_queued_i),
+      .lane_line_q_i     (lane_line_q),
+      .req_sent_i        (req_sent_i),
+      .header_i          (mshr_req_o),
+      .valid_i           (valid),
+      .line_i            (line),
+      .write_i           (write),
+      .no_merge_i        (no_merge | fill_pass),
+      .loads_i           (entry_loads),
+      .waiting_i         (entry_waiting),
+      .id_i              (entry_id),
+      .oneshot_valid_i   (oneshot_valid),
+      .oneshot_line_i    (oneshot_line),
+      .oneshot_pushed_i  (oneshot_pushed),
+      .fill_in_s3_i      (fill_in_s3),
+      .fill_line_i       (m_s3_i.line),
+      .miss_req_i        (miss_req_i),
+      .take_i            (take),
+      .adopt_i           (adopt),
+      .reclaim_i         (reclaim),
+      .entry_i           (decide_entry),
+      .id_update_i       (id_update_o),
+      .port_entry_hit_o  (port_entry_hit),
+      .port_oneshot_hit_o(port_oneshot_hit),
+      .port_same_line_o  (port_same_line),
+      .port_fill_race_o  (port_fill_race),
+      .port_id_search_o  (port_id_search),
+      .port_wb_hit_o     (port_wb_hit),
+      .hit_o             (hit),
+      .hit_idx_o         (hit_idx),
+      .hit_loads_o       (hit_loads),
+      .hit_waiting_o     (hit_waiting),
+      .hit_id_o          (hit_id),
+      .hit_no_merge_o    (hit_no_merge),
+      .reclaimed_sent_o  (reclaimed_sent),
+      .adopted_o         (adopted)
+  );
 
-    assign lane_of_port = miss_req_i[port].lane;
+  // Counts
+  logic [NUM_MISS_PORTS-1:0] rq_pushed;
+  logic [      BUSY_W-1:0] busy;
+  logic [          ID_W:0] prefetch_ids;
+  logic [          ID_W:0] untracked_ids;
+  logic [      RQ_IDX_W:0] rq_room;
 
-    always_comb begin
-      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-        direct_entry[idx] = valid[idx] && (line[idx] == miss_line[port]);
-      end
-      for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
-        direct_oneshot[slot] = oneshot_valid[slot] && (oneshot_line[slot] == miss_line[port]);
-      end
-    end
-
-    `MDL_ASSERT(lane_line_known,
-                miss_req_i[port].valid |-> lane_line_q[lane_of_port].valid
-                                           && (lane_line_q[lane_of_port].line == miss_line[port]))
-    `MDL_ASSERT(corrected_entry_search,
-                miss_req_i[port].valid |-> (port_entry_hit[port] == direct_entry))
-    `MDL_ASSERT(corrected_oneshot_search,
-                miss_req_i[port].valid |-> (port_oneshot_hit[port] == direct_oneshot))
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_rq_pushed
+    assign rq_pushed[port] = push_q[port].valid;
   end
-`endif
-  // What each port's line holds in the file
-  logic      [NUM_MISS_PORTS-1:0]                   hit;
-  mshr_idx_t [NUM_MISS_PORTS-1:0]                   hit_idx;
-  logic      [NUM_MISS_PORTS-1:0][MERGED_CNT_W-1:0] hit_loads;
-  logic      [NUM_MISS_PORTS-1:0]                   hit_waiting;
-  id_t       [NUM_MISS_PORTS-1:0]                   hit_id;
-  logic      [NUM_MISS_PORTS-1:0]                   hit_no_merge;
 
-  always_comb begin
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      hit[port]          = port_entry_hit[port] != '0;
-      hit_idx[port]      = '0;
-      hit_loads[port]    = '0;
-      hit_waiting[port]  = 1'b0;
-      hit_id[port]       = '0;
-      hit_no_merge[port] = (port_entry_hit[port] & (no_merge | fill_pass)) != '0;
-      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-        if (port_entry_hit[port][idx]) begin
-          hit_idx[port]     = hit_idx[port] | mshr_idx_t'(idx);
-          hit_loads[port]   = hit_loads[port] | entry_loads[idx];
-          hit_waiting[port] = hit_waiting[port] | entry_waiting[idx];
-          hit_id[port]      = hit_id[port] | entry_id[idx];
-        end
-      end
-    end
-  end
+  mdl_mshr_count #(
+      .MSHR_ENTRIES   (MSHR_ENTRIES),
+      .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
+  ) u_count (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .valid_i         (valid),
+      .demand_i        (demand),
+      .oneshot_valid_i (oneshot_valid),
+      .untracked_cnt_i (untracked_cnt_i),
+      .reclaimed_sent_i(reclaimed_sent),
+      .adopted_i       (adopted),
+      .rq_free_cnt_i   (rq_free_cnt_i),
+      .rq_pushed_i     (rq_pushed),
+      .busy_o          (busy),
+      .prefetch_ids_o  (prefetch_ids),
+      .untracked_ids_o (untracked_ids),
+      .rq_room_o       (rq_room),
+      .pf_room_o       (pf_room_o)
+  );
 
-  // Only an entry that a demand of this cycle hits is kept from reclaim. Prefetch-class misses
-  // that hit an entry are dropped, and the other lanes do not touch the file.
-  logic [MSHR_ENTRIES-1:0] demand_hit;
-  logic [MSHR_ENTRIES-1:0] victims_out;
+  // Reclaim victims
+  logic      [NUM_MISS_PORTS-1:0] victim_found;
+  mshr_idx_t [NUM_MISS_PORTS-1:0] victim_idx;
+  logic      [NUM_MISS_PORTS-1:0] victim_sent;
+  id_t       [NUM_MISS_PORTS-1:0] victim_id;
 
-  always_comb begin
-    demand_hit = '0;
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      if (miss_req_i[port].valid && (miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE})) begin
-        demand_hit = demand_hit | port_entry_hit[port];
-      end
-    end
-    victims_out = demand_hit | arrive_now;
-  end
+  mdl_mshr_victim #(
+      .MSHR_ENTRIES(MSHR_ENTRIES)
+  ) u_victim (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (valid),
+      .demand_i        (demand),
+      .unsent_i        (unsent),
+      .sent_i          (entry_sent),
+      .id_i            (entry_id),
+      .fill_pass_i     (fill_pass),
+      .issue_busy_i    (issue_busy),
+      .errored_i       (errored_q),
+      .arriving_i      (arrive_now),
+      .miss_req_i      (miss_req_i),
+      .port_entry_hit_i(port_entry_hit),
+      .found_o         (victim_found),
+      .idx_o           (victim_idx),
+      .sent_o          (victim_sent),
+      .id_o            (victim_id)
+  );
+
+  // Free entries, open and reserved
+  logic [MSHR_ENTRIES-1:0] free_open;
+  logic [MSHR_ENTRIES-1:0] free_reserved;
 
   // Decision
   logic     [NUM_MISS_PORTS-1:0]      add_load;
@@ -627,10 +405,10 @@ module mdl_mshr
       .wb_hit_i        (port_wb_hit),
       .free_open_i     (free_open),
       .free_reserved_i (free_reserved),
-      .victims_i       (reclaimable),
-      .victims_out_i   (victims_out),
-      .entry_sent_i    (entry_sent),
-      .entry_id_i      (entry_id),
+      .victim_found_i  (victim_found),
+      .victim_idx_i    (victim_idx),
+      .victim_sent_i   (victim_sent),
+      .victim_id_i     (victim_id),
       .busy_i          (busy),
       .prefetch_ids_i  (prefetch_ids),
       .untracked_ids_i (untracked_ids),
@@ -654,7 +432,7 @@ module mdl_mshr
       .rq_retry_cnt_o  (rq_retry_cnt)
   );
 
-  // Entry updates: link and fill events first, then the misses of this cycle
+  // Entries taken by this cycle's misses
   logic [MSHR_ENTRIES-1:0] taken;
 
   always_comb begin
@@ -664,95 +442,35 @@ module mdl_mshr
     end
   end
 
-  // Entry updates: link and fill events, the merges of the previous cycle, then the takes and
-  // class changes of this cycle's misses
-  always_comb begin
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      logic [MERGED_CNT_W-1:0] added;
-      entry_d[idx] = entry_q[idx];
-      added        = '0;
-
-      if (sent.valid && (32'(sent.entry) == idx)) begin
-        entry_d[idx].phase = PHASE_SENT;
-        entry_d[idx].id    = sent.id;
-      end
-      if (arrive_now[idx] && entry_q[idx].valid) begin
-        entry_d[idx].phase = PHASE_ARRIVE;
-      end
-      if (claim_now[idx]) begin
-        entry_d[idx].phase = PHASE_FILL;
-      end
-      if (reissue_now[idx]) begin
-        entry_d[idx].phase     = PHASE_UNSENT;
-        entry_d[idx].num_loads = '0;
-        entry_d[idx].loads     = '0;
-      end
-      if (retire_now[idx]) begin
-        entry_d[idx] = '0;
-      end
-
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if (merge_load_q[port] && (32'(merge_entry_q[port]) == idx)) begin
-          entry_d[idx].loads[merge_slot_q[port]] = merged_load(merge_op_q[port]);
-          added = added + 1'b1;
-        end
-        if (merge_store_q[port] && (32'(merge_entry_q[port]) == idx)) begin
-          entry_d[idx].has_store = 1'b1;
-        end
-      end
-      entry_d[idx].num_loads = entry_d[idx].num_loads + added;
-
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if (take[port] && (32'(decide_rsp[port].entry) == idx)) begin
-          entry_d[idx]             = '0;
-          entry_d[idx].valid       = 1'b1;
-          entry_d[idx].line        = miss_line[port];
-          entry_d[idx].demand      = miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE};
-          entry_d[idx].write       = miss_req_i[port].write;
-          entry_d[idx].upgrade     = miss_req_i[port].upgrade;
-          entry_d[idx].upgrade_way = miss_req_i[port].upgrade_way;
-          entry_d[idx].phase       = PHASE_UNSENT;
-          if (adopt[port]) begin
-            entry_d[idx].id = port_id_search[port].id;
-            entry_d[idx].phase = (beat_arrive_i.valid
-                                  && (beat_arrive_i.id == port_id_search[port].id))
-                               ? PHASE_ARRIVE : PHASE_SENT;
-          end
-        end
-      end
-
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if ((add_load[port] || add_store[port]) && (32'(decide_rsp[port].entry) == idx)) begin
-          entry_d[idx].demand = 1'b1;
-          if (add_store[port]) begin
-            entry_d[idx].write = 1'b1;
-          end
-          if (miss_req_i[port].upgrade && !entry_d[idx].upgrade) begin
-            entry_d[idx].upgrade     = 1'b1;
-            entry_d[idx].upgrade_way = miss_req_i[port].upgrade_way;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      merge_load_q  <= '0;
-      merge_store_q <= '0;
-      merge_entry_q <= '0;
-      merge_slot_q  <= '0;
-      merge_op_q    <= '0;
-    end else begin
-      merge_load_q  <= add_load;
-      merge_store_q <= add_store;
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        merge_entry_q[port] <= decide_rsp[port].entry;
-        merge_slot_q[port]  <= load_slot[port];
-        merge_op_q[port]    <= miss_req_i[port].op;
-      end
-    end
-  end
+  // Entry writes, the fill unit's view and the pending store
+  mdl_mshr_write #(
+      .MSHR_ENTRIES(MSHR_ENTRIES)
+  ) u_write (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .entry_q_i      (entry_q),
+      .entry_d_o      (entry_d),
+      .sent_i         (sent),
+      .beat_arrive_i  (beat_arrive_i),
+      .arrive_i       (arrive_now),
+      .claim_i        (claim_now),
+      .reissue_i      (reissue_now),
+      .retire_i       (retire_now),
+      .fill_retire_i  (fill_retire_i),
+      .miss_req_i     (miss_req_i),
+      .entry_i        (decide_entry),
+      .take_i         (take),
+      .adopt_i        (adopt),
+      .id_search_i    (port_id_search),
+      .add_load_i     (add_load),
+      .load_slot_i    (load_slot),
+      .add_store_i    (add_store),
+      .merge_pending_o(merge_pending),
+      .loads_o        (entry_loads),
+      .view_idx_i     (view_idx_i),
+      .view_o         (view_o),
+      .pend_st_o      (pend_st_o)
+  );
 
   // The check bit of an entry is computed from the entry in the cycle after it was written,
   // which keeps the parity tree off the decision path. The entry goes unchecked in that cycle.
@@ -767,70 +485,29 @@ module mdl_mshr
     end
   end
 
-  // Reservation of freed entries for the retry queue. A freed or released entry first
-  // raises entry_freed, one a cycle, and is held for the oldest waiter if there is one.
-  logic                         waiters;
-  logic                         notify_found;
-  mshr_idx_t                    notify_idx;
-  logic                         release_found;
-  mshr_idx_t                    release_idx;
-  logic      [MSHR_ENTRIES-1:0] notify_now;
-  logic      [MSHR_ENTRIES-1:0] release_now;
+  // Reservation of freed entries for the retry queue
+  logic [NUM_MISS_PORTS-1:0] waiter_pushed;
 
-  always_comb begin
-    waiters = rq_waiters_i;
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      waiters = waiters || (push_q[port].valid && (push_q[port].entry.wait_kind == WAIT_ENTRY));
-    end
-
-    notify_found  = 1'b0;
-    notify_idx    = '0;
-    release_found = 1'b0;
-    release_idx   = '0;
-    for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
-      if (notify_q[idx]) begin
-        notify_found = 1'b1;
-        notify_idx   = mshr_idx_t'(idx);
-      end
-      if (free_reserved[idx] && !taken[idx]) begin
-        release_found = 1'b1;
-        release_idx   = mshr_idx_t'(idx);
-      end
-    end
-    notify_now  = onehot_of(notify_found, notify_idx);
-    release_now = onehot_of(release_found && (release_request || (rq_hit_i != '0)), release_idx);
-
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      reserved_d[idx] = reserved_q[idx];
-      notify_d[idx]   = notify_q[idx];
-      hold_d[idx]     = hold_q[idx];
-      if (reserved_q[idx]) begin
-        hold_d[idx] = hold_q[idx] + 1'b1;
-      end
-      if (notify_now[idx]) begin
-        notify_d[idx]   = 1'b0;
-        reserved_d[idx] = waiters;
-        hold_d[idx]     = '0;
-      end
-      if (free_reserved[idx] && !taken[idx]
-          && (release_now[idx] || (hold_q[idx] == HOLD_W'(HOLD_CYCLES - 1)))) begin
-        reserved_d[idx] = 1'b0;
-        notify_d[idx]   = 1'b1;
-      end
-      if (taken[idx]) begin
-        reserved_d[idx] = 1'b0;
-      end
-      if (retire_now[idx]) begin
-        notify_d[idx] = 1'b1;
-      end
-    end
+  for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_waiter_pushed
+    assign waiter_pushed[port] = push_q[port].valid && (push_q[port].entry.wait_kind == WAIT_ENTRY);
   end
 
-  always_comb begin
-    entry_freed_o       = '0;
-    entry_freed_o.valid = notify_found;
-    entry_freed_o.idx   = notify_idx;
-  end
+  mdl_mshr_reserve #(
+      .MSHR_ENTRIES(MSHR_ENTRIES)
+  ) u_reserve (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .valid_i          (valid),
+      .taken_i          (taken),
+      .retire_i         (retire_now),
+      .rq_waiters_i     (rq_waiters_i),
+      .waiter_pushed_i  (waiter_pushed),
+      .release_request_i(release_request),
+      .rq_hit_i         (rq_hit_i),
+      .free_open_o      (free_open),
+      .free_reserved_o  (free_reserved),
+      .entry_freed_o    (entry_freed_o)
+  );
 
   // Parity. An entry whose check fails stays marked until it is freed. It takes no more
   // merges and is never reclaimed, and the fill unit, told through the view, answers its loads
@@ -899,32 +576,6 @@ module mdl_mshr
   assign entry_bad    = errored_q | parity_bad;
   assign view_error_o = entry_bad[int'(view_idx_i)];
 
-  // Pending store miss, written with the merge a cycle after the decision
-  always_comb begin
-    pend_d = pend_q;
-    if (fill_retire_i.valid && (fill_retire_i.idx == pend_q.entry)) begin
-      pend_d.valid = 1'b0;
-    end
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      if (merge_store_q[port]) begin
-        pend_d.valid = 1'b1;
-        pend_d.entry = merge_entry_q[port];
-        pend_d.port  = merge_op_q[port].port;
-        pend_d.tag   = merge_op_q[port].tag;
-        pend_d.paddr = merge_op_q[port].paddr;
-        pend_d.data  = merge_op_q[port].data;
-        pend_d.mask  = merge_op_q[port].mask;
-      end
-    end
-  end
-
-  // A prefetch-class miss decided now would be allocated or bypass the file
-  localparam int unsigned ROOM_W = ID_W + 2;
-
-  assign pf_room_o = (ROOM_W'(prefetch_ids) < ROOM_W'(WB_ID_BASE - MSHR_ENTRIES)) &&
-      ((ROOM_W'(busy) < ROOM_W'(cfg_i.watermark)) ||
-       ((cfg_i.mode != MODE_STANDARD) && (ROOM_W'(untracked_ids) < ROOM_W'(UNTRACKED_MAX))));
-
   // Events
   always_comb begin
     perf_d                 = '0;
@@ -943,12 +594,8 @@ module mdl_mshr
         entry_q[idx] <= '0;
       end
       parity_q   <= '0;
-      reserved_q <= '0;
-      notify_q   <= '0;
-      hold_q     <= '0;
       rsp_q      <= '0;
       push_q     <= '0;
-      pend_q     <= '0;
       perf_q     <= '0;
       errored_q  <= '0;
       report_q   <= '0;
@@ -958,12 +605,8 @@ module mdl_mshr
     end else begin
       entry_q    <= entry_d;
       parity_q   <= parity_d;
-      reserved_q <= reserved_d;
-      notify_q   <= notify_d;
-      hold_q     <= hold_d;
       rsp_q      <= decide_rsp;
       push_q     <= decide_push;
-      pend_q     <= pend_d;
       perf_q     <= perf_d;
       errored_q  <= errored_d;
       report_q   <= report_d;
@@ -978,7 +621,7 @@ module mdl_mshr
   assign perf_o     = perf_q;
   assign ras_par_o  = ras_par_q;
 
-  // Maintenance-lane search and the fill unit's view
+  // Maintenance-lane search
   always_comb begin
     m_hit_o     = 1'b0;
     m_entry_o   = '0;
@@ -992,28 +635,6 @@ module mdl_mshr
         busy_ways_o[entry_q[idx].upgrade_way] = 1'b1;
       end
     end
-  end
-
-  // The fill unit may view and claim an entry while last cycle's merge into it is still on its
-  // way, so the view and the pending store show the merges that land at this edge
-  always_comb begin
-    logic [MERGED_CNT_W-1:0] added;
-    view_o    = entry_q[int'(view_idx_i)];
-    pend_st_o = pend_q;
-    added     = '0;
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      if (merge_load_q[port] && (merge_entry_q[port] == view_idx_i)) begin
-        view_o.loads[merge_slot_q[port]] = merged_load(merge_op_q[port]);
-        added = added + 1'b1;
-      end
-      if (merge_store_q[port] && (merge_entry_q[port] == view_idx_i)) begin
-        view_o.has_store = 1'b1;
-      end
-      if (merge_store_q[port]) begin
-        pend_st_o = pend_d;
-      end
-    end
-    view_o.num_loads = view_o.num_loads + added;
   end
 
   // Assertions
@@ -1052,7 +673,6 @@ module mdl_mshr
               fill_claim_i.valid |-> ((claim_now & (fill_pass | errored_q)) != '0))
   `MDL_COVER(bad_entry_viewed, view_o.valid && view_error_o)
   `MDL_COVER(bad_entry_sent, sent.valid && entry_bad[int'(sent.entry)])
-  `MDL_ASSERT(view_in_range, 32'(view_idx_i) < MSHR_ENTRIES)
   `MDL_ASSERT(rq_count_in_range, 32'(rq_free_cnt_i) <= RQ_ENTRIES)
   `MDL_ASSERT(
       claim_of_live_entry,
@@ -1066,7 +686,6 @@ module mdl_mshr
       beat_arrive_i.valid && ((arrive_now & valid & ~entry_bad) != '0) |-> (entry_q[int'(beat_arrive_i.entry)].id == beat_arrive_i.id) && (entry_q[int'(beat_arrive_i.entry)].phase == PHASE_SENT))
   `MDL_ASSERT(sent_entry_unsent, sent.valid |-> ((unsent & onehot_of(1'b1, sent.entry)) != '0))
   `MDL_ASSERT(taken_not_busy_elsewhere, (taken & (claim_now | arrive_now | retire_now)) == '0)
-  `MDL_ASSERT(single_store_miss, (add_store != '0) |-> !pend_q.valid && (merge_store_q == '0))
   // No allocation or merge for a line lands after the S3 search of that line's fill
   logic  [1:0] fill_seen_q;
   line_t [1:0] fill_seen_line_q;
@@ -1101,19 +720,6 @@ module mdl_mshr
   `MDL_ASSERT(merge_lands_before_take, (merge_pending & taken) == '0)
   `MDL_ASSERT(merge_lands_before_reissue, (merge_pending & reissue_now) == '0)
   `MDL_ASSERT(merge_lands_before_retire, (merge_pending & retire_now) == '0)
-  `MDL_ASSERT(one_store_a_cycle, $onehot0(add_store))
-
-  // The link still counts an ID adopted in the previous cycle as untracked
-  logic [ID_W:0] adopted_last;
-
-  always_comb begin
-    adopted_last = '0;
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      adopted_last = adopted_last + (ID_W + 1)'(rec_adopt_q[port]);
-    end
-  end
-
-  `MDL_ASSERT(adoption_still_counted, adopted_last <= untracked_cnt_i)
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_port_checks
     `MDL_ASSERT(one_response_per_miss, miss_rsp_o[port].valid == $past(miss_req_i[port].valid))

@@ -29,15 +29,14 @@ module mdl_mshr_decide
     input id_search_t [NUM_MISS_PORTS-1:0]                      id_search_i,
     input logic       [NUM_MISS_PORTS-1:0]                      wb_hit_i,
 
-    // Entries: free ones, reclaim victims, the victims that drop out late in the cycle and
-    // the count
-    input logic [MSHR_ENTRIES-1:0] free_open_i,
-    input logic [MSHR_ENTRIES-1:0] free_reserved_i,
-    input logic [MSHR_ENTRIES-1:0] victims_i,
-    input logic [MSHR_ENTRIES-1:0] victims_out_i,
-    input logic [MSHR_ENTRIES-1:0] entry_sent_i,
-    input id_t  [MSHR_ENTRIES-1:0] entry_id_i,
-    input logic [      BUSY_W-1:0] busy_i,
+    // Entries: free ones, reclaim victims in the order they are taken, and the count
+    input logic      [  MSHR_ENTRIES-1:0] free_open_i,
+    input logic      [  MSHR_ENTRIES-1:0] free_reserved_i,
+    input logic      [NUM_MISS_PORTS-1:0] victim_found_i,
+    input mshr_idx_t [NUM_MISS_PORTS-1:0] victim_idx_i,
+    input logic      [NUM_MISS_PORTS-1:0] victim_sent_i,
+    input id_t       [NUM_MISS_PORTS-1:0] victim_id_i,
+    input logic      [        BUSY_W-1:0] busy_i,
 
     // IDs held by prefetch-class entries, untracked reads and READ_L2 together, and by the
     // untracked reads and READ_L2 alone
@@ -72,7 +71,6 @@ module mdl_mshr_decide
   // Up to three picks, in arrays of four so that a count never runs past the end
   localparam int unsigned PICKS = NUM_MISS_PORTS;
   localparam int unsigned SLOTS = 4;
-  localparam int unsigned PICK_W = $clog2(SLOTS + 1);
   localparam int unsigned CAP_W = ID_W + 2;
   localparam int unsigned COUNT_W = 7;
   localparam logic [CAP_W-1:0] PREFETCH_ID_CAP = CAP_W'(WB_ID_BASE - MSHR_ENTRIES);
@@ -109,9 +107,6 @@ module mdl_mshr_decide
   pick_t             open_pick;
   pick_t             reserved_pick;
   pick_t             victim_pick;
-  pick_t             victim_early;
-  logic  [SLOTS-1:0] victim_early_sent;
-  id_t   [SLOTS-1:0] victim_early_id;
   logic  [SLOTS-1:0] victim_sent;
   id_t   [SLOTS-1:0] victim_id;
   logic  [SLOTS-1:0] below_watermark;
@@ -123,48 +118,16 @@ module mdl_mshr_decide
 
   assign open_pick     = pick_lowest(free_open_i, PICKS);
   assign reserved_pick = pick_lowest(free_reserved_i, PICKS);
-  assign victim_early  = pick_lowest(victims_i, SLOTS);
 
-  // Victims drop out after the pick when their first beat arrives in this cycle or a demand of
-  // this cycle hits them, because both are known late. Every later pick moves up past them.
-  // A demand port either reclaims or hits, so three picks and one arriving entry never need
-  // more than the four early picks.
+  // Victims, with a fourth that is never found
   always_comb begin
-    logic [ SLOTS-1:0]             kept;
-    logic [ SLOTS-1:0][PICK_W-1:0] rank;
-    logic [PICK_W-1:0]             seen;
-
-    victim_early_sent = '0;
-    victim_early_id   = '0;
-    for (int n = 0; n < SLOTS; n++) begin
-      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-        if (victim_early.found[n] && (victim_early.idx[n] == mshr_idx_t'(idx))) begin
-          victim_early_sent[n] = entry_sent_i[idx];
-          victim_early_id[n]   = entry_id_i[idx];
-        end
-      end
-    end
-
-    seen = '0;
-    for (int n = 0; n < SLOTS; n++) begin
-      kept[n] = victim_early.found[n] && !victims_out_i[int'(victim_early.idx[n])];
-      rank[n] = seen;
-      seen    = seen + PICK_W'(kept[n]);
-    end
-
-    victim_pick = '0;
-    victim_sent = '0;
-    victim_id   = '0;
-    for (int pick = 0; pick < PICKS; pick++) begin
-      for (int n = pick; n < SLOTS; n++) begin
-        if (kept[n] && (rank[n] == PICK_W'(pick))) begin
-          victim_pick.found[pick] = 1'b1;
-          victim_pick.idx[pick]   = victim_early.idx[n];
-          victim_sent[pick]       = victim_early_sent[n];
-          victim_id[pick]         = victim_early_id[n];
-        end
-      end
-    end
+    victim_pick                  = '0;
+    victim_sent                  = '0;
+    victim_id                    = '0;
+    victim_pick.found[PICKS-1:0] = victim_found_i;
+    victim_pick.idx[PICKS-1:0]   = victim_idx_i;
+    victim_sent[PICKS-1:0]       = victim_sent_i;
+    victim_id[PICKS-1:0]         = victim_id_i;
   end
 
   // Entry n of each count is whether n earlier takers still leave room
