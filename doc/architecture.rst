@@ -94,6 +94,15 @@ Unit            Role
 ``mdl_csr``     APB4 registers, counters, interrupt
 ==============  =====================================================================
 
+The MSHR file is built from eight modules. ``mdl_mshr`` holds the entries,
+their parity and injection, and instantiates ``mdl_mshr_search`` (the S2
+searches and the records that correct them in S3), ``mdl_mshr_count`` (busy
+entries, ID counts and retry-queue room), ``mdl_mshr_victim`` (reclaim
+victims), ``mdl_mshr_decide`` (the three-port decision), ``mdl_mshr_write``
+(entry writes, the fill unit's view and the pending store),
+``mdl_mshr_reserve`` (entries held for the retry queue) and ``mdl_mshr_issue``
+(request issue and the one-shot queue).
+
 The shared types live in ``mdl_pkg``, and the sequencer's own in
 ``mdl_amo_pkg``. The SECDED encoder and decoder, the FIFO, the round-robin
 arbiter and the RAM wrapper are common modules.
@@ -236,7 +245,8 @@ MSHR file compares it with its entries and its one-shot queue, the link with
 its ID table and the write-back buffer with its slots, and the MSHR file
 registers all four results for S3. A missing operation raises ``miss_req_o``
 in its S3, at most three a cycle, demands first, and ``lane`` names the lane
-whose results it takes. A fourth miss replays. ``write`` marks a STORE or RFO
+whose results it takes. A fourth miss replays, and an RFO left without a port
+ends there and is counted as a dropped prefetch. ``write`` marks a STORE or RFO
 and ``upgrade`` a line present in S. ``mdl_mshr`` registers one answer per
 request, valid in S4:
 
@@ -290,9 +300,13 @@ load fields, the pending store and the store's ``has_store`` bit are written
 at the next edge from registers. Until then the decision adds the pending loads
 to an entry's load count, and the fill unit's view shows them. The link takes
 the owner updates at the S3/S4 edge and counts them in its untracked count one
-cycle later, so the decision adds last cycle's reclaims to that count. A first
-beat accepted in the decision cycle removes its entry from the reclaim victims
-after the pick, and the next victim moves up.
+cycle later, so the decision adds last cycle's reclaims to that count and
+takes off last cycle's adoptions. The victims are picked from registered
+state. A first beat accepted in the decision cycle, and a demand of the cycle
+whose line holds a victim, remove that entry from the victims after the pick,
+and the next victim moves up. Among the lanes only a missing demand keeps an
+entry from reclaim, and a lane that hits or a prefetch-class miss on the
+entry's line does not.
 
 Retry queue
 -----------
