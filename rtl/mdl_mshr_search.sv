@@ -252,6 +252,11 @@ module mdl_mshr_search
       for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
         port_lane[port][lane] = miss_req_i[port].lane == LANE_W'(lane);
       end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       port_entry_hit_o[port]   = '0;
       port_oneshot_hit_o[port] = '0;
       port_fill_race_o[port]   = 1'b0;
