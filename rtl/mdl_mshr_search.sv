@@ -331,6 +331,9 @@ module mdl_mshr_search
                 miss_req_i[port].valid |-> (port_entry_hit_o[port] == direct_entry))
     `MDL_ASSERT(corrected_oneshot_search,
                 miss_req_i[port].valid |-> (port_oneshot_hit_o[port] == direct_oneshot))
+
+    // The records read an entry by its index only after a take
+    `MDL_ASSERT(taken_entry_in_range, take_i[port] |-> (32'(entry_i[port]) < MSHR_ENTRIES))
   end
 `endif
 
