@@ -128,6 +128,7 @@ module mdl_mshr
   logic  [MSHR_ENTRIES-1:0] reissue_now;
   logic  [MSHR_ENTRIES-1:0] retire_now;
   logic  [MSHR_ENTRIES-1:0] arrive_now;
+  logic  [MSHR_ENTRIES-1:0] issue_held;
   logic  [MSHR_ENTRIES-1:0] issue_busy;
   logic  [MSHR_ENTRIES-1:0] no_merge;
   logic  [MSHR_ENTRIES-1:0] parity_calc;
@@ -205,6 +206,7 @@ module mdl_mshr
       .demand_i           (demand),
       .write_i            (write),
       .line_i             (line),
+      .entry_held_o       (issue_held),
       .entry_busy_o       (issue_busy),
       .sent_o             (sent),
       .oneshot_push_i     (oneshot_push),
@@ -343,7 +345,16 @@ module mdl_mshr
       .pf_room_o       (pf_room_o)
   );
 
-  // Reclaim victims
+  // Reclaim victims. The entry on a fill's line is found by its own compare, which is the
+  // entry that the fill views, because the view index comes back too late from the fill unit.
+  logic [MSHR_ENTRIES-1:0] fill_hit;
+
+  always_comb begin
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      fill_hit[idx] = fill_in_s3 && valid[idx] && (line[idx] == m_s3_i.line);
+    end
+  end
+
   logic      [NUM_MISS_PORTS-1:0] victim_found;
   mshr_idx_t [NUM_MISS_PORTS-1:0] victim_idx;
   logic      [NUM_MISS_PORTS-1:0] victim_sent;
@@ -359,10 +370,11 @@ module mdl_mshr
       .unsent_i        (unsent),
       .sent_i          (entry_sent),
       .id_i            (entry_id),
-      .fill_pass_i     (fill_pass),
+      .issue_held_i    (issue_held),
       .issue_busy_i    (issue_busy),
       .errored_i       (errored_q),
       .arriving_i      (arrive_now),
+      .fill_hit_i      (fill_hit),
       .miss_req_i      (miss_req_i),
       .port_entry_hit_i(port_entry_hit),
       .found_o         (victim_found),

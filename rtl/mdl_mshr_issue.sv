@@ -19,6 +19,7 @@ module mdl_mshr_issue
     input  logic      [MSHR_ENTRIES-1:0] demand_i,
     input  logic      [MSHR_ENTRIES-1:0] write_i,
     input  line_t     [MSHR_ENTRIES-1:0] line_i,
+    output logic      [MSHR_ENTRIES-1:0] entry_held_o,
     output logic      [MSHR_ENTRIES-1:0] entry_busy_o,
     output req_sent_t                    sent_o,
 
@@ -186,6 +187,8 @@ module mdl_mshr_issue
 
   // A chosen request counts as held from this cycle on, whether or not it loads. This keeps
   // the decision of the miss ports independent of the link's ready.
+  assign entry_held_o = entry_held;
+
   always_comb begin
     entry_busy_o   = entry_held;
     oneshot_busy_o = oneshot_held;

@@ -1,8 +1,9 @@
 // Reclaim victims of the MSHR file, lowest-numbered first, for up to three demands a cycle.
 // A prefetch entry can be reclaimed until its first beat arrives, but not while its header is
-// in the issue register, a fill pass views it or its parity check failed. We pick four
-// candidates from registered state and drop late the entry whose first beat arrives now and
-// the entries that a demand of this cycle hits, so that neither waits for the other.
+// chosen for the issue register, a fill pass meets its line or its parity check failed. We
+// rank six candidates from registered state and drop the late ones after the pick: the entry
+// that the issue chooses now, the entry whose first beat arrives now, the entry on the line of
+// a fill pass and the entries that a demand of this cycle hits.
 module mdl_mshr_victim
   import mdl_pkg::*;
 #(
@@ -20,10 +21,11 @@ module mdl_mshr_victim
     input logic [MSHR_ENTRIES-1:0] unsent_i,
     input logic [MSHR_ENTRIES-1:0] sent_i,
     input id_t  [MSHR_ENTRIES-1:0] id_i,
-    input logic [MSHR_ENTRIES-1:0] fill_pass_i,
+    input logic [MSHR_ENTRIES-1:0] issue_held_i,
     input logic [MSHR_ENTRIES-1:0] issue_busy_i,
     input logic [MSHR_ENTRIES-1:0] errored_i,
     input logic [MSHR_ENTRIES-1:0] arriving_i,
+    input logic [MSHR_ENTRIES-1:0] fill_hit_i,
 
     // Misses of this cycle and the entries that their lines hold
     // Only the valid bit and the kind of a miss are read
@@ -41,50 +43,49 @@ module mdl_mshr_victim
 
   `include "mdl_assert.svh"
 
-  // A demand port either reclaims or hits, so three victims and one arriving entry never need
-  // more than four candidates
-  localparam int unsigned CANDIDATES = NUM_MISS_PORTS + 1;
+  // A demand port either reclaims or hits, so three victims and the three single late drops
+  // never need more than six candidates
+  localparam int unsigned CANDIDATES = NUM_MISS_PORTS + 3;
   localparam int unsigned RANK_W = $clog2(CANDIDATES + 1);
+  localparam int unsigned COUNT_W = $clog2(MSHR_ENTRIES + 1);
 
   logic [MSHR_ENTRIES-1:0] reclaimable;
 
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       reclaimable[idx] = valid_i[idx] && !demand_i[idx] && (unsent_i[idx] || sent_i[idx])
-                      && !fill_pass_i[idx] && !issue_busy_i[idx] && !errored_i[idx];
+                      && !issue_held_i[idx] && !errored_i[idx];
     end
   end
 
-  // Candidates from registered state
-  logic      [CANDIDATES-1:0] cand_found;
-  mshr_idx_t [CANDIDATES-1:0] cand_idx;
-  logic      [CANDIDATES-1:0] cand_sent;
-  id_t       [CANDIDATES-1:0] cand_id;
+  // Candidates from registered state. Each entry's rank among the reclaimable ones is counted
+  // in parallel, so the candidates do not wait for each other.
+  logic      [  CANDIDATES-1:0]              cand_found;
+  mshr_idx_t [  CANDIDATES-1:0]              cand_idx;
+  logic      [  CANDIDATES-1:0]              cand_sent;
+  id_t       [  CANDIDATES-1:0]              cand_id;
+
+  logic      [MSHR_ENTRIES-1:0][COUNT_W-1:0] below;
 
   always_comb begin
-    logic [MSHR_ENTRIES-1:0] rest;
-    rest       = reclaimable;
-    cand_found = '0;
-    cand_idx   = '0;
-    for (int n = 0; n < CANDIDATES; n++) begin
-      for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
-        if (rest[idx]) begin
-          cand_found[n] = 1'b1;
-          cand_idx[n]   = mshr_idx_t'(idx);
-        end
-      end
-      if (cand_found[n]) begin
-        rest[int'(cand_idx[n])] = 1'b0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      below[idx] = '0;
+      for (int other = 0; other < idx; other++) begin
+        below[idx] = below[idx] + COUNT_W'(reclaimable[other]);
       end
     end
 
-    cand_sent = '0;
-    cand_id   = '0;
-    for (int n = 0; n < CANDIDATES; n++) begin
-      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-        if (cand_found[n] && (cand_idx[n] == mshr_idx_t'(idx))) begin
-          cand_sent[n] = sent_i[idx];
-          cand_id[n]   = id_i[idx];
+    cand_found = '0;
+    cand_idx   = '0;
+    cand_sent  = '0;
+    cand_id    = '0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      for (int n = 0; n < CANDIDATES; n++) begin
+        if (reclaimable[idx] && (below[idx] == COUNT_W'(n))) begin
+          cand_found[n] = 1'b1;
+          cand_idx[n]   = cand_idx[n] | mshr_idx_t'(idx);
+          cand_sent[n]  = cand_sent[n] | sent_i[idx];
+          cand_id[n]    = cand_id[n] | id_i[idx];
         end
       end
     end
@@ -94,7 +95,7 @@ module mdl_mshr_victim
   logic [MSHR_ENTRIES-1:0] dropped;
 
   always_comb begin
-    dropped = arriving_i;
+    dropped = issue_busy_i | arriving_i | fill_hit_i;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       if (miss_req_i[port].valid && (miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE})) begin
         dropped = dropped | port_entry_hit_i[port];
@@ -138,6 +139,7 @@ module mdl_mshr_victim
     `MDL_ASSERT(victim_not_dropped, found_o[pick] |-> !dropped[int'(idx_o[pick])])
   end
   `MDL_ASSERT(one_arriving_entry, $onehot0(arriving_i))
+  `MDL_ASSERT(one_fill_line, $onehot0(fill_hit_i))
 `endif
 
 endmodule
