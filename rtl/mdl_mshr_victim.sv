@@ -60,12 +60,13 @@ module mdl_mshr_victim
 
   // Candidates from registered state. Each entry's rank among the reclaimable ones is counted
   // in parallel, so the candidates do not wait for each other.
-  logic      [  CANDIDATES-1:0]              cand_found;
-  mshr_idx_t [  CANDIDATES-1:0]              cand_idx;
-  logic      [  CANDIDATES-1:0]              cand_sent;
-  id_t       [  CANDIDATES-1:0]              cand_id;
+  logic      [  CANDIDATES-1:0]                   cand_found;
+  mshr_idx_t [  CANDIDATES-1:0]                   cand_idx;
+  logic      [  CANDIDATES-1:0]                   cand_sent;
+  id_t       [  CANDIDATES-1:0]                   cand_id;
+  logic      [  CANDIDATES-1:0][MSHR_ENTRIES-1:0] cand_mask;
 
-  logic      [MSHR_ENTRIES-1:0][COUNT_W-1:0] below;
+  logic      [MSHR_ENTRIES-1:0][     COUNT_W-1:0] below;
 
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
@@ -79,13 +80,15 @@ module mdl_mshr_victim
     cand_idx   = '0;
     cand_sent  = '0;
     cand_id    = '0;
+    cand_mask  = '0;
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       for (int n = 0; n < CANDIDATES; n++) begin
         if (reclaimable[idx] && (below[idx] == COUNT_W'(n))) begin
-          cand_found[n] = 1'b1;
-          cand_idx[n]   = cand_idx[n] | mshr_idx_t'(idx);
-          cand_sent[n]  = cand_sent[n] | sent_i[idx];
-          cand_id[n]    = cand_id[n] | id_i[idx];
+          cand_found[n]     = 1'b1;
+          cand_mask[n][idx] = 1'b1;
+          cand_idx[n]       = cand_idx[n] | mshr_idx_t'(idx);
+          cand_sent[n]      = cand_sent[n] | sent_i[idx];
+          cand_id[n]        = cand_id[n] | id_i[idx];
         end
       end
     end
@@ -103,17 +106,20 @@ module mdl_mshr_victim
     end
   end
 
-  // Every candidate that is kept moves up past the dropped ones before it
+  // Every candidate that is kept moves up past the dropped ones before it. The drops come
+  // late, so each candidate's mask and rank are formed without adders in series.
   always_comb begin
     logic [CANDIDATES-1:0]             kept;
     logic [CANDIDATES-1:0][RANK_W-1:0] rank;
-    logic [    RANK_W-1:0]             seen;
 
-    seen = '0;
     for (int n = 0; n < CANDIDATES; n++) begin
-      kept[n] = cand_found[n] && !dropped[int'(cand_idx[n])];
-      rank[n] = seen;
-      seen    = seen + RANK_W'(kept[n]);
+      kept[n] = cand_found[n] && ((cand_mask[n] & dropped) == '0);
+    end
+    for (int n = 0; n < CANDIDATES; n++) begin
+      rank[n] = '0;
+      for (int earlier = 0; earlier < n; earlier++) begin
+        rank[n] = rank[n] + RANK_W'(kept[earlier]);
+      end
     end
 
     found_o = '0;
