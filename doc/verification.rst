@@ -1334,6 +1334,15 @@ line, and the row above is the run after that change. It took more than
 five times as long as on the RTL before, so its time bound of 1800 s no longer
 holds twice its run time, and on a more loaded machine it can time out.
 
+The file now keeps an entry from reclaim only while a demand of the same cycle
+hits it, and ``demand_allocates_within_two`` leaves out only the entries on
+the lines of that cycle's demands. On that RTL the ``mshr`` proof timed out
+twice on a loaded machine. Its base case (depth 3) passed in both runs, and
+the induction step had not finished after 1,800 s (``make formal``) and, after
+the split of the MSHR file into its submodules, after 3,600 s (the same .sby
+file run by hand with a longer bound). The properties pass as concurrent
+assertions in ``props_unit_mshr_random``.
+
 The property modules were run again in the simulator with the bind file, after
 these changes, in ``random_llc`` and ``random_stress``, and both passed. The
 unit testbenches and the other top-level tests listed below were not rerun

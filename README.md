@@ -90,12 +90,12 @@ their row, on the design as committed.
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -300 ps (known issue) | `make synth` |
-| Cells and area, full size | | 549,566 cells, 103,196 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -360 ps (known issue) | `make synth` |
+| Cells and area, full size | | 550,119 cells, 103,262 um2 | `make synth` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
-all passing at the head of main, the slowest in about 29 minutes), the Murphi
+of which the MSHR proof now exceeds its time bound), the Murphi
 models (`make model`) and the layout (`make pnr`) are outside CI. Their results
 are given in `doc/verification.rst` where they were run. The properties of the
 proofs also run as concurrent assertions in the `props_*` rows of the test
@@ -139,18 +139,25 @@ it.
   crossing restarts the prefetcher's run. The figure holds only with forced
   prefetch slots every other cycle, which can lower each load port's ready in
   one cycle of six.
-- Timing: `make synth` misses 400 MHz by 300 ps at the slow corner. The miss
+- Timing: `make synth` misses 400 MHz by 360 ps at the slow corner. The miss
   path was split into an S2 search and an S3 decision with its writes in two
   steps, which took the worst path from -803 ps to -215 ps before the atomics
-  were merged, and the link's untracked count off the list. After two attempts
-  the paths that still fail are these: from the maintenance lane's S3 (a fill
-  pass keeps the entry of its line from being reclaimed) through the reclaim
-  victim pick and the three-port decision into the MSHR entries (-300 ps),
-  into the link's owner-update register (-42 ps), and the prefetcher's
-  training write (-36 ps). Every other unit meets the clock. The block
+  were merged. Keeping a reclaim victim only from the demands that hit it puts
+  the miss-port requests in front of the victim choice. The victims are
+  therefore picked from registered state and the late exclusions (the issue's
+  choice, a first beat, a fill's line and a demand's hit) drop them after the
+  pick, which took the worst path from -541 ps back to -360 ps. The path that
+  still fails runs from a store lane's S4 (the block on older stores) through
+  the miss-port choice, the victim drops and the three-port decision into the
+  MSHR entries. Into the atomics unit's new-operation register (-133 ps), the
+  link's owner-update register (-47 ps), the fill unit's request arbiter
+  (-46 ps), the scrub entry (-55 ps) and the M lane's S1 (-19 ps) fail as
+  well, and these vary by tens of picoseconds from run to run. The block
   therefore has no layout at full size.
-- The MSHR proof of `make formal` ran 1,716 s against its bound of 1,800 s,
-  so it may time out on a busier machine.
+- The MSHR proof of `make formal` times out. On the RTL that keeps victims
+  only from demands, its induction step had not finished after 1,800 s, and
+  after the split of the MSHR file not after 3,600 s. Before that change it
+  took 1,716 s.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a
