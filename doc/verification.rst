@@ -459,10 +459,10 @@ Miss handling and modes
    * - RFOs deciding in the cycle of other misses, two RFOs a cycle above the
        watermark: one read or one count in CNT_PF_DROP each, dropped only for
        a missing miss port or a full one-shot queue
-     - ``window_rfo_misses`` (known issue)
+     - ``window_rfo_misses``
    * - A prefetch-class miss at the untracked limit one, two and four cycles
        after an adoption, in the reclaim and Homeless modes
-     - ``window_adopt_at_limit`` (known issue)
+     - ``window_adopt_at_limit``
 
 Fills, write-backs and the link
 -------------------------------
@@ -822,12 +822,12 @@ model checks that no line and no ID has two requests outstanding.
    * - Allocation latency with every entry held by a prefetch
      - ``reclaim_alloc_latency``
    * - RFOs deciding with other misses
-     - ``window_rfo_misses`` (known issue)
+     - ``window_rfo_misses``
    * - A prefetch-class miss in the cycle after an adoption at the untracked
        limit
-     - ``window_adopt_at_limit`` (known issue)
+     - ``window_adopt_at_limit``
    * - A reclaim while other lanes hit in S3 on the reclaimable entry's line
-     - ``window_reclaim_lane_hit`` (known issue)
+     - ``window_reclaim_lane_hit``
 
 For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
 ahead of the cache's own held read of the line, which obligation 1 allows

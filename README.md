@@ -90,8 +90,8 @@ their row, on the design as committed.
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -360 ps (known issue) | `make synth` |
-| Cells and area, full size | | 550,119 cells, 103,262 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -175 ps (known issue) | `make synth` |
+| Cells and area, full size | | 552,002 cells, 103,639 um2 | `make synth` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
@@ -139,21 +139,18 @@ it.
   crossing restarts the prefetcher's run. The figure holds only with forced
   prefetch slots every other cycle, which can lower each load port's ready in
   one cycle of six.
-- Timing: `make synth` misses 400 MHz by 360 ps at the slow corner. The miss
+- Timing: `make synth` misses 400 MHz by 175 ps at the slow corner. The miss
   path was split into an S2 search and an S3 decision with its writes in two
   steps, which took the worst path from -803 ps to -215 ps before the atomics
   were merged. Keeping a reclaim victim only from the demands that hit it puts
-  the miss-port requests in front of the victim choice. The victims are
-  therefore picked from registered state and the late exclusions (the issue's
-  choice, a first beat, a fill's line and a demand's hit) drop them after the
-  pick, which took the worst path from -541 ps back to -360 ps. The path that
-  still fails runs from a store lane's S4 (the block on older stores) through
-  the miss-port choice, the victim drops and the three-port decision into the
-  MSHR entries. Into the atomics unit's new-operation register (-133 ps), the
-  link's owner-update register (-47 ps), the fill unit's request arbiter
-  (-46 ps), the scrub entry (-55 ps) and the M lane's S1 (-19 ps) fail as
-  well, and these vary by tens of picoseconds from run to run. The block
-  therefore has no layout at full size.
+  the miss-port requests in front of the victim choice, so the victims are
+  picked from registered state and the late exclusions (the issue's choice, a
+  first beat, a fill's line and a demand's hit) drop them after the pick. The
+  only paths that still fail run from the error unit's lost-way register
+  through the lanes' miss requests and the miss-port choice, the victim drops
+  and the three-port decision into the MSHR entries and the one-shot queue.
+  Every other unit meets the clock. The block therefore has no layout at full
+  size.
 - The MSHR proof of `make formal` times out. On the RTL that keeps victims
   only from demands, its induction step had not finished after 1,800 s, and
   after the split of the MSHR file not after 3,600 s. Before that change it
