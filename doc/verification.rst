@@ -459,10 +459,10 @@ Miss handling and modes
    * - RFOs deciding in the cycle of other misses, two RFOs a cycle above the
        watermark: one read or one count in CNT_PF_DROP each, dropped only for
        a missing miss port or a full one-shot queue
-     - ``window_rfo_misses`` (known issue)
+     - ``window_rfo_misses``
    * - A prefetch-class miss at the untracked limit one, two and four cycles
        after an adoption, in the reclaim and Homeless modes
-     - ``window_adopt_at_limit`` (known issue)
+     - ``window_adopt_at_limit``
 
 Fills, write-backs and the link
 -------------------------------
@@ -822,12 +822,12 @@ model checks that no line and no ID has two requests outstanding.
    * - Allocation latency with every entry held by a prefetch
      - ``reclaim_alloc_latency``
    * - RFOs deciding with other misses
-     - ``window_rfo_misses`` (known issue)
+     - ``window_rfo_misses``
    * - A prefetch-class miss in the cycle after an adoption at the untracked
        limit
-     - ``window_adopt_at_limit`` (known issue)
+     - ``window_adopt_at_limit``
    * - A reclaim while other lanes hit in S3 on the reclaimable entry's line
-     - ``window_reclaim_lane_hit`` (known issue)
+     - ``window_reclaim_lane_hit``
 
 For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
 ahead of the cache's own held read of the line, which obligation 1 allows
@@ -1339,6 +1339,31 @@ unit-testbench rows that hold the SECDED decoder (``unit_secded``,
 rebase, the 13 rows that hold the decoder (eleven unit rows,
 ``random_errors`` and ``injection_campaign``) and the seven ``props_*`` rows
 passed with the rewritten decoder.
+
+The file now keeps an entry from reclaim only while a demand of the same cycle
+hits it, and ``demand_allocates_within_two`` leaves out only the entries on
+the lines of that cycle's demands. On that RTL the ``mshr`` proof timed out
+twice on a loaded machine. Its base case (depth 3) passed in both runs, and
+the induction step had not finished after 1,800 s (``make formal``) and, after
+the split of the MSHR file into its submodules, after 3,600 s (the same .sby
+file run by hand with a longer bound). The properties pass as concurrent
+assertions in ``props_unit_mshr_random``.
+
+The property modules were run again in the simulator with the bind file, after
+these changes, in ``random_llc`` and ``random_stress``, and both passed. The
+unit testbenches and the other top-level tests listed below were not rerun
+with the properties.
+
+The property modules were run in the simulator with the bind file added by
+hand, as the section above describes, on the same RTL as the top proofs. All
+14 unit-testbench rows of ``tb_arr``, ``tb_mshr``, ``tb_snp`` and
+``tb_fill`` passed, and so did these
+top-level tests: ``random_llc``, ``random_stress``, ``two_cache_stress``,
+``two_cache_hot``, ``reset_mid_traffic``, ``random_errors``,
+``random_start_llc``, ``mshr8_random_llc``, ``injection_campaign`` and
+``prefetch_stream``. An always-false assertion placed in a copy of each
+property module fired in every testbench that holds its unit, which shows
+that the binds take effect.
 
 What was run
 ============

@@ -29,14 +29,14 @@ module mdl_mshr_decide
     input id_search_t [NUM_MISS_PORTS-1:0]                      id_search_i,
     input logic       [NUM_MISS_PORTS-1:0]                      wb_hit_i,
 
-    // Entries: free ones, reclaim victims (not hit by a miss of this cycle) and the count
-    input logic [MSHR_ENTRIES-1:0] free_open_i,
-    input logic [MSHR_ENTRIES-1:0] free_reserved_i,
-    input logic [MSHR_ENTRIES-1:0] victims_i,
-    input logic [MSHR_ENTRIES-1:0] arriving_i,
-    input logic [MSHR_ENTRIES-1:0] entry_sent_i,
-    input id_t  [MSHR_ENTRIES-1:0] entry_id_i,
-    input logic [      BUSY_W-1:0] busy_i,
+    // Entries: free ones, reclaim victims in the order they are taken, and the count
+    input logic      [  MSHR_ENTRIES-1:0] free_open_i,
+    input logic      [  MSHR_ENTRIES-1:0] free_reserved_i,
+    input logic      [NUM_MISS_PORTS-1:0] victim_found_i,
+    input mshr_idx_t [NUM_MISS_PORTS-1:0] victim_idx_i,
+    input logic      [NUM_MISS_PORTS-1:0] victim_sent_i,
+    input id_t       [NUM_MISS_PORTS-1:0] victim_id_i,
+    input logic      [        BUSY_W-1:0] busy_i,
 
     // IDs held by prefetch-class entries, untracked reads and READ_L2 together, and by the
     // untracked reads and READ_L2 alone
@@ -107,9 +107,6 @@ module mdl_mshr_decide
   pick_t             open_pick;
   pick_t             reserved_pick;
   pick_t             victim_pick;
-  pick_t             victim_early;
-  logic  [SLOTS-1:0] victim_early_sent;
-  id_t   [SLOTS-1:0] victim_early_id;
   logic  [SLOTS-1:0] victim_sent;
   id_t   [SLOTS-1:0] victim_id;
   logic  [SLOTS-1:0] below_watermark;
@@ -121,41 +118,16 @@ module mdl_mshr_decide
 
   assign open_pick     = pick_lowest(free_open_i, PICKS);
   assign reserved_pick = pick_lowest(free_reserved_i, PICKS);
-  assign victim_early  = pick_lowest(victims_i, SLOTS);
 
-  // The entry whose first beat arrives in this cycle leaves the victims only after the pick,
-  // because the beat is known late in the cycle. A later pick moves up past it.
+  // Victims, with a fourth that is never found
   always_comb begin
-    logic passed;
-    victim_early_sent = '0;
-    victim_early_id   = '0;
-    for (int n = 0; n < SLOTS; n++) begin
-      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-        if (victim_early.found[n] && (victim_early.idx[n] == mshr_idx_t'(idx))) begin
-          victim_early_sent[n] = entry_sent_i[idx];
-          victim_early_id[n]   = entry_id_i[idx];
-        end
-      end
-    end
-
-    victim_pick = '0;
-    victim_sent = '0;
-    victim_id   = '0;
-    passed      = 1'b0;
-    for (int n = 0; n < PICKS; n++) begin
-      passed = passed || (victim_early.found[n] && arriving_i[int'(victim_early.idx[n])]);
-      if (passed) begin
-        victim_pick.found[n] = victim_early.found[n+1];
-        victim_pick.idx[n]   = victim_early.idx[n+1];
-        victim_sent[n]       = victim_early_sent[n+1];
-        victim_id[n]         = victim_early_id[n+1];
-      end else begin
-        victim_pick.found[n] = victim_early.found[n];
-        victim_pick.idx[n]   = victim_early.idx[n];
-        victim_sent[n]       = victim_early_sent[n];
-        victim_id[n]         = victim_early_id[n];
-      end
-    end
+    victim_pick                  = '0;
+    victim_sent                  = '0;
+    victim_id                    = '0;
+    victim_pick.found[PICKS-1:0] = victim_found_i;
+    victim_pick.idx[PICKS-1:0]   = victim_idx_i;
+    victim_sent[PICKS-1:0]       = victim_sent_i;
+    victim_id[PICKS-1:0]         = victim_id_i;
   end
 
   // Entry n of each count is whether n earlier takers still leave room

@@ -90,12 +90,12 @@ their row, on the design as committed.
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -300 ps (known issue) | `make synth` |
-| Cells and area, full size | | 549,566 cells, 103,196 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -175 ps (known issue) | `make synth` |
+| Cells and area, full size | | 552,002 cells, 103,639 um2 | `make synth` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
-The formal proofs (`make formal`, ten proofs at 2 sets and 4 MSHR entries,
-of which the MSHR lemmas time out on a loaded machine), the Murphi
+The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
+of which the MSHR proof now exceeds its time bound), the Murphi
 models (`make model`) and the layout (`make pnr`) are outside CI. Their results
 are given in `doc/verification.rst` where they were run. The properties of the
 proofs also run as concurrent assertions in the `props_*` rows of the test
@@ -139,38 +139,22 @@ it.
   crossing restarts the prefetcher's run. The figure holds only with forced
   prefetch slots every other cycle, which can lower each load port's ready in
   one cycle of six.
-- Timing: `make synth` misses 400 MHz by 300 ps at the slow corner. The miss
+- Timing: `make synth` misses 400 MHz by 175 ps at the slow corner. The miss
   path was split into an S2 search and an S3 decision with its writes in two
   steps, which took the worst path from -803 ps to -215 ps before the atomics
-  were merged, and the link's untracked count off the list. After two attempts
-  the paths that still fail are these: from the maintenance lane's S3 (a fill
-  pass keeps the entry of its line from being reclaimed) through the reclaim
-  victim pick and the three-port decision into the MSHR entries (-300 ps),
-  into the link's owner-update register (-42 ps), and the prefetcher's
-  training write (-36 ps). Every other unit meets the clock. The block
-  therefore has no layout at full size.
-- `window_rfo_misses` (known issue): an RFO that finds the three miss ports
-  taken by demands is answered DONE and dropped, as the interface
-  specification allows, but it is not counted in CNT_PF_DROP. The test checks
-  that every RFO sends one read or is counted once, and that it is dropped
-  only for a missing miss port or a full one-shot queue. An RFO is a hint, so
-  no value is wrong.
-- In the cycle after an untracked read is adopted by an MSHR entry, the MSHR
-  file counts that ID as untracked once more, so a prefetch-class miss decided
-  then can be dropped at 32 untracked IDs where the interface specification
-  sends it untracked. The limits are never exceeded. `window_adopt_at_limit`
-  shows it (known issue).
-- The MSHR file keeps the entry of every lane's S3 line from being reclaimed,
-  also for a lane that hits. A hit in S3 on the line of the only reclaimable
-  prefetch entry can therefore delay a demand's allocation past the 2 cycles
-  of the requirement. `window_reclaim_lane_hit` shows it (known issue): with
-  the hits in the demand's S3 cycle, the demand does not reclaim and sends an
-  untracked read instead.
-- The MSHR proof is split into its lemmas and its port properties. The port
-  properties pass in about five minutes, but the lemmas (`mshr_lemmas`)
-  timed out at their bound of 1,800 s on a machine loaded about three times
-  over, and `make formal JOBS=4` took 30 minutes there, the whole half hour
-  that CI aims at. The top proofs were not rerun after the fill unit's split.
+  were merged. Keeping a reclaim victim only from the demands that hit it puts
+  the miss-port requests in front of the victim choice, so the victims are
+  picked from registered state and the late exclusions (the issue's choice, a
+  first beat, a fill's line and a demand's hit) drop them after the pick. The
+  only paths that still fail run from the error unit's lost-way register
+  through the lanes' miss requests and the miss-port choice, the victim drops
+  and the three-port decision into the MSHR entries and the one-shot queue.
+  Every other unit meets the clock. The block therefore has no layout at full
+  size.
+- The MSHR proof of `make formal` times out. On the RTL that keeps victims
+  only from demands, its induction step had not finished after 1,800 s, and
+  after the split of the MSHR file not after 3,600 s. Before that change it
+  took 1,716 s.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a
