@@ -5,7 +5,15 @@ function automatic void make_pool(int lines, int sets);
   int first;
   pool.delete();
   first = urand(64);
-  for (int i = 0; i < lines; i++) pool.push_back(make_addr(fresh_tag(), (first + i % sets) % 64, 0));
+  for (int i = 0; i < lines; i++) begin
+    pool.push_back(make_addr(fresh_tag(), (first + i % sets) % NUM_SETS, 0));
+  end
+endfunction
+
+// +OPS=N shortens a random test for slow runs such as the synthesized netlist
+function automatic int op_count(int ops);
+  int given;
+  return $value$plusargs("OPS=%d", given) ? given : ops;
 endfunction
 
 function automatic int queued(int c);
@@ -135,8 +143,15 @@ endtask
 task automatic run_random_test(string name);
   case (name)
     "random_llc": begin
+      int write_backs;
       home_lat_mode = 1;
-      test_random(4000, 96, 6, 35, 10);
+      test_random(op_count(4000), 96, 6, 35, 10);
+
+      // More lines than ways per set, so dirty victims must leave
+      write_backs = 0;
+      foreach (req_log[i]) if (req_log[i].op == REQ_WRITE_BACK) write_backs++;
+      $display("random_llc: %0d requests, %0d of them write-backs", req_log.size(), write_backs);
+      tb_check(write_backs > 0, "no write-back was sent");
     end
     "random_l2": begin
       home_lat_mode = 2;
