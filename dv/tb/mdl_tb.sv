@@ -58,8 +58,13 @@ module mdl_tb
   logic                          pslverr      [NUM_CACHES];
   logic       [  NUM_CACHES-1:0] irq;
 
+  // Gate-level runs put a shell around the synthesized netlist here
+`ifndef MDL_DUT
+  `define MDL_DUT mdl_l1d
+`endif
+
   for (genvar c = 0; c < NUM_CACHES; c++) begin : g_cache
-    mdl_l1d #(
+    `MDL_DUT #(
         .NUM_SETS    (NUM_SETS),
         .MSHR_ENTRIES(MSHR_ENTRIES),
         .RQ_ENTRIES  (RQ_ENTRIES),
