@@ -29,7 +29,7 @@ PARAMS_sets2   := NUM_SETS=2
 check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \
   { echo "FAILED   $(1), see $(BUILD)/log/$(1).log"; tail -n 20 $(BUILD)/log/$(1).log; exit 1; }
 
-.PHONY: all lint test elab coverage formal model synth mutants mutant-proofs pnr clean
+.PHONY: all lint test elab coverage formal model synth mutants mutant-proofs pnr gate clean
 
 all: lint test elab
 
@@ -101,6 +101,34 @@ pnr: SYNTH_PARAMS := $(PNR_PARAMS)
 pnr: SYNTH_HINTS := $(PNR_DIR)/eq/stages
 pnr:
 	$(PNR_RECIPE)
+
+# Gate-level runs at the layout's parameters, outside CI: one top-level test on
+# the synthesized netlist, and a reset from unknown state. Without GATE_NETLIST
+# the netlist is synthesized first. The bench lists of dv/gate leave out the
+# RTL and the property binds, which name RTL internals.
+GATE_DIR     := $(BUILD)/gate
+GATE_PARAMS  := $(PNR_PARAMS)
+GATE_NETLIST ?=
+GATE_OPS     := 300
+GATE_TEST    := +TEST=random_llc +SEED=32 +OPS=$(GATE_OPS)
+
+# A gate-level check passes on a clean exit and its bench's own pass line
+gate_check = { $(2) > $(GATE_DIR)/$(1).log 2>&1 && grep -q "$(3)" $(GATE_DIR)/$(1).log && \
+  echo "passed   $(1)"; } || { echo "FAILED   $(1), see $(GATE_DIR)/$(1).log"; \
+  tail -n 20 $(GATE_DIR)/$(1).log; touch $(GATE_DIR)/failed; }
+
+gate: SYNTH_DIR := $(GATE_DIR)/synth
+gate: SYNTH_PARAMS := $(GATE_PARAMS)
+gate: NETLIST = $(or $(GATE_NETLIST),$(SYNTH_DIR)/$(TOP).v)
+gate:
+	@rm -f $(GATE_DIR)/failed && mkdir -p $(GATE_DIR)
+	@$(if $(GATE_NETLIST),,rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR) && \
+	  $(call gate_check,synthesis,$(SYNTH),.))
+	@$(call gate_check,gate-random_llc,$(call GATE_SIM,$(NETLIST) -F dv/gate/mdl_gate_tb.f \
+	  --top $(TB_TOP) $(addprefix -G,$(GATE_PARAMS)) $(GATE_TEST)),^TEST random_llc SEED 32: PASS)
+	@$(call gate_check,gate-reset-unknown,$(call GATE_SIM,$(NETLIST) -F dv/gate/tb_gate_reset.f \
+	  --top tb_gate_reset),^GATE RESET PASS)
+	@test ! -e $(GATE_DIR)/failed
 
 clean:
 	rm -rf $(BUILD) obj_dir
