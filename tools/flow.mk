@@ -30,6 +30,13 @@ export SIM_BATCH = rm -rf "$$OUT" && mkdir -p "$$OUT" && \
 # Compiles the words in $WORDS and runs nothing
 export SIM_CHECK = poppy sim --lint-only $$WORDS
 
+# Gate-level simulation: the netlist with the kit's RVT cell models, untimed,
+# so that every register without a reset starts unknown. $(1) holds the
+# netlist and the bench's words.
+CELL_MODEL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+CELL_MODELS     = $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(CELL_MODEL_DIR)/empty.v
+GATE_SIM        = poppy sim -nospecify $(CELL_MODELS) $(1)
+
 # Synthesis
 SYNTH_CORNER_LIBS := \
   $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -60,9 +67,10 @@ SYNTH = SYNTH_TOP=$(TOP) \
 
 # Router and equivalence checker
 #
-# Layout runs the stock flow on the router from the synthesized netlist, checks
-# wiring, routing violations and both corners' slack, and proves the routed
-# netlist equal to the RTL with the stages of synthesis as hints.
+# Layout runs the gate-level checks on the synthesized netlist, then the stock
+# flow on the router from that netlist, checks wiring, routing violations and
+# both corners' slack, and proves the routed netlist equal to the RTL with the
+# stages of synthesis as hints.
 ROUTER    := $(shell command -v laypnr)
 PNR_FLOW  = $(PNR_DIR)/flow
 PNR_FINAL = $(PNR_FLOW)/results/asap7/$(TOP)/base
@@ -76,6 +84,8 @@ space := $(empty) $(empty)
 define PNR_RECIPE
 rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/eq/in
 $(SYNTH) > $(PNR_DIR)/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth.log; exit 1; }
+$(MAKE) --no-print-directory gate GATE_NETLIST=$(abspath $(SYNTH_DIR)/$(TOP).v) \
+  GATE_DIR=$(PNR_DIR)/gate || touch $(PNR_DIR)/failed
 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_FLOW)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) > $(PNR_DIR)/flow.log 2>&1 || \
