@@ -1,6 +1,8 @@
 // Synthesized netlist from an unknown start: control outputs through and after reset
 module tb_gate_reset;
 
+  timeunit 1ns; timeprecision 10ps;
+
   import mdl_pkg::*;
 
   localparam time CLK_PERIOD = 10ns;
@@ -10,48 +12,48 @@ module tb_gate_reset;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D4C_3144;
   localparam logic [PPN_W-1:0] TLB_PPN = 36'h0_1234_5;
 
-  logic                               clk;
-  logic                               rst_n;
+  logic                          clk;
+  logic                          rst_n;
 
-  logic      [      NUM_LD_PORTS-1:0] ld_req_valid;
-  logic      [      NUM_LD_PORTS-1:0] ld_req_ready;
-  ld_req_t   [      NUM_LD_PORTS-1:0] ld_req;
-  logic      [      NUM_LD_PORTS-1:0] ld_resp_valid;
-  ld_resp_t  [      NUM_LD_PORTS-1:0] ld_resp;
-  logic      [      NUM_LD_PORTS-1:0] tlb_req_valid;
-  tlb_req_t  [      NUM_LD_PORTS-1:0] tlb_req;
-  tlb_resp_t [      NUM_LD_PORTS-1:0] tlb_resp;
-  logic      [      NUM_ST_PORTS-1:0] st_req_valid;
-  logic      [      NUM_ST_PORTS-1:0] st_req_ready;
-  st_req_t   [      NUM_ST_PORTS-1:0] st_req;
-  logic      [      NUM_ST_PORTS-1:0] st_resp_valid;
-  st_resp_t  [      NUM_ST_PORTS-1:0] st_resp;
-  logic                               rel_valid;
-  line_t                              rel_line;
-  logic                               req_valid;
-  logic                               req_ready;
-  req_flit_t                          req;
-  logic                               req_credit;
-  logic                               rsp_valid;
-  logic                               rsp_ready;
-  rsp_flit_t                          rsp;
-  logic                               snp_valid;
-  logic                               snp_ready;
-  snp_flit_t                          snp;
-  logic                               snp_credit;
-  logic                               srsp_valid;
-  logic                               srsp_ready;
-  srsp_flit_t                         srsp;
-  logic                               psel;
-  logic                               penable;
-  logic                               pwrite;
-  logic      [        APB_ADDR_W-1:0] paddr;
-  logic      [        APB_DATA_W-1:0] pwdata;
-  logic      [      APB_DATA_W/8-1:0] pstrb;
-  logic                               pready;
-  logic      [        APB_DATA_W-1:0] prdata;
-  logic                               pslverr;
-  logic                               irq;
+  logic       [NUM_LD_PORTS-1:0] ld_req_valid;
+  logic       [NUM_LD_PORTS-1:0] ld_req_ready;
+  ld_req_t    [NUM_LD_PORTS-1:0] ld_req;
+  logic       [NUM_LD_PORTS-1:0] ld_resp_valid;
+  ld_resp_t   [NUM_LD_PORTS-1:0] ld_resp;
+  logic       [NUM_LD_PORTS-1:0] tlb_req_valid;
+  tlb_req_t   [NUM_LD_PORTS-1:0] tlb_req;
+  tlb_resp_t  [NUM_LD_PORTS-1:0] tlb_resp;
+  logic       [NUM_ST_PORTS-1:0] st_req_valid;
+  logic       [NUM_ST_PORTS-1:0] st_req_ready;
+  st_req_t    [NUM_ST_PORTS-1:0] st_req;
+  logic       [NUM_ST_PORTS-1:0] st_resp_valid;
+  st_resp_t   [NUM_ST_PORTS-1:0] st_resp;
+  logic                          rel_valid;
+  line_t                         rel_line;
+  logic                          req_valid;
+  logic                          req_ready;
+  req_flit_t                     req;
+  logic                          req_credit;
+  logic                          rsp_valid;
+  logic                          rsp_ready;
+  rsp_flit_t                     rsp;
+  logic                          snp_valid;
+  logic                          snp_ready;
+  snp_flit_t                     snp;
+  logic                          snp_credit;
+  logic                          srsp_valid;
+  logic                          srsp_ready;
+  srsp_flit_t                    srsp;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic       [  APB_ADDR_W-1:0] paddr;
+  logic       [  APB_DATA_W-1:0] pwdata;
+  logic       [APB_DATA_W/8-1:0] pstrb;
+  logic                          pready;
+  logic       [  APB_DATA_W-1:0] prdata;
+  logic                          pslverr;
+  logic                          irq;
 
   mdl_l1d u_dut (
       .clk_i          (clk),
@@ -249,8 +251,9 @@ module tb_gate_reset;
     expect_known("irq_o", $isunknown(irq));
   endfunction
 
-  // Request headers leaving the cache
-  always @(posedge clk) begin
+  // Request headers leaving the cache, sampled half a cycle before the edge
+  // that takes them
+  always @(negedge clk) begin
     if (after_reset && req_valid === 1'b1 && req_ready === 1'b1 && req.hdr_valid === 1'b1) begin
       headers_seen++;
     end
@@ -265,12 +268,13 @@ module tb_gate_reset;
     pstrb   = '0;
     @(negedge clk);
     penable = 1'b1;
-    @(posedge clk);
+    #1;
     checks++;
     if (pready !== 1'b1) fail("APB read of ID not completed in its access phase");
     else if (prdata !== ID_VALUE) fail($sformatf("ID reads %h, not %h", prdata, ID_VALUE));
     else if (pslverr !== 1'b0) fail("APB read of ID answered with an error");
     id_read = 1'b1;
+    @(posedge clk);
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
@@ -300,13 +304,18 @@ module tb_gate_reset;
         after_reset = 1'b1;
       end
       begin
-        ld_req_valid[0]    = 1'b1;
-        ld_req[0].tag      = 8'h5A;
-        ld_req[0].vaddr    = 48'h0000_7654_3040;
-        ld_req[0].size     = SIZE_D;
-        ld_req[0].sign     = 1'b0;
-        ld_req[0].pc       = 16'h1234;
-        do @(posedge clk); while (ld_req_ready[0] !== 1'b1);
+        ld_req_valid[0] = 1'b1;
+        ld_req[0].tag   = 8'h5A;
+        ld_req[0].vaddr = 48'h0000_7654_3040;
+        ld_req[0].size  = SIZE_D;
+        ld_req[0].sign  = 1'b0;
+        ld_req[0].pc    = 16'h1234;
+        forever begin
+          #1;
+          if (ld_req_ready[0] === 1'b1) break;
+          @(negedge clk);
+        end
+        @(posedge clk);
         load_taken = 1'b1;
         #1 ld_req_valid[0] = 1'b0;
         ld_req[0] = 'x;
@@ -320,7 +329,12 @@ module tb_gate_reset;
         st_req[0].data    = 64'h0123_4567_89AB_CDEF;
         st_req[0].mask    = 8'hFF;
         st_req[0].restart = 1'b0;
-        do @(posedge clk); while (st_req_ready[0] !== 1'b1);
+        forever begin
+          #1;
+          if (st_req_ready[0] === 1'b1) break;
+          @(negedge clk);
+        end
+        @(posedge clk);
         store_taken = 1'b1;
         #1 st_req_valid[0] = 1'b0;
         st_req[0] = 'x;
@@ -352,8 +366,9 @@ module tb_gate_reset;
     checks++;
     if (!id_read) fail("the APB read of ID did not finish");
 
-    $display("GATE RESET %s: %0d cycles checked after reset, %0d checks, %0d errors",
-             errors == 0 ? "PASS" : "FAIL", check_cycles, checks, errors);
+    $display(
+        "GATE RESET %s: %0d cycles checked after reset, %0d checks, %0d errors, %0d headers sent",
+        errors == 0 ? "PASS" : "FAIL", check_cycles, checks, errors, headers_seen);
     if (errors != 0) $error("netlist outputs unknown or wrong after reset");
     $finish;
   end
