@@ -80,6 +80,10 @@ Make targets
    * - ``make pnr``
      - layout, routing and equivalence
      - no
+   * - ``make gate``
+     - one top-level test on the synthesized netlist and a reset from
+       unknown state, at the layout's parameters (also run by ``make pnr``)
+     - no
 
 ``make test`` prints one line ``FIGURE <name> <value> <unit>`` per measured
 figure.
@@ -1364,6 +1368,146 @@ top-level tests: ``random_llc``, ``random_stress``, ``two_cache_stress``,
 ``prefetch_stream``. An always-false assertion placed in a copy of each
 property module fired in every testbench that holds its unit, which shows
 that the binds take effect.
+
+Gate-level runs
+===============
+
+``make gate`` checks the synthesized netlist in the simulator at the top
+parameters of the layout (``PNR_PARAMS``). Without ``GATE_NETLIST`` it
+synthesizes the netlist first, and ``make pnr`` hands it the netlist of its
+own synthesis step right after that step. The netlist runs with the ASAP7
+cell models and without timing, and no random start state is given, so every
+register starts as x and only the reset makes it known. There are two checks,
+and each prints a verdict line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Check
+     - Bench
+     - Passes when
+   * - ``gate-random_llc``
+     - the top-level testbench on the netlist, ``random_llc`` at seed 32,
+       shortened to 300 operations with ``+OPS=300``
+     - the run ends cleanly with the bench's own PASS line, so the reference
+       model and the port checkers decide as in RTL runs
+   * - ``gate-reset-unknown``
+     - ``dv/gate/tb_gate_reset.sv``
+     - the control outputs below are low in reset and known in each of the
+       64 cycles after it
+
+The top-level testbench on the netlist is built from
+``dv/gate/mdl_gate_tb.f``. It holds the port package, the macro models, the
+testbench of ``dv/tb`` and a shell (``mdl_gate_dut``) that takes the top
+parameters and wraps the netlist, whose parameters are built in. The
+testbench names the shell through the ``MDL_DUT`` define. The list has no RTL,
+so the design's own assertions are gone, and it leaves out the property
+modules and their binds (``formal/mdl_tb_props.f``), because they name RTL
+internals that a netlist does not have. The testbench gets the netlist's
+parameters with ``-G``, which matters for the address pool of the random
+tests (below). The reference model, the port checkers, the reset check of
+the ports and the hang watchdog are those of the RTL runs.
+
+``random_llc`` was picked because it covers loads on all three ports, full
+and partial stores, RFOs, misses, fills and dirty evictions in a short run. It
+puts 96 lines into at most 6 sets, which is more lines than ways, so victims
+must leave, and it fails if no write-back was sent. Its lines take their set
+modulo ``NUM_SETS``. Below 64 sets the tag does not hold the set bits above
+the index, so the random tests keep those bits zero there.
+
+The reset bench starts the netlist with the clock running and no reset for
+three cycles, holds reset for eight, and then drives the ports as an idle core
+and home node would, with every valid low and every payload x. A load and a
+full store are presented in the first cycle after reset, the home node gives
+eight header credits, and ID is read over APB a few cycles later. It checks,
+in every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Output
+     - Checked
+   * - ``ld_req_ready_o``, ``ld_resp_valid_o``, ``tlb_req_valid_o``,
+       ``st_req_ready_o``, ``st_resp_valid_o``, ``rel_valid_o``,
+       ``req_valid_o``, ``rsp_ready_o``, ``snp_ready_o``, ``snp_credit_o``,
+       ``srsp_valid_o``, ``irq_o``
+     - low in reset, known after it
+   * - ``pready_o``, ``pslverr_o``
+     - known after reset
+   * - ``ld_resp_o`` tag and status, and data when the status is DONE
+     - known while the response is valid
+   * - ``st_resp_o`` tag and status
+     - known while the response is valid
+   * - ``tlb_req_o``, ``rel_line_o``
+     - known while valid
+   * - ``req_o`` part valids, and the header, CompAck and write-back ID and
+       beat fields while their part is valid
+     - known while ``req_valid_o`` is high
+   * - ``srsp_o`` ID, ``shared``, ``has_data`` and beat
+     - known while ``srsp_valid_o`` is high
+
+It also fails if the load or the store was never accepted, if no request
+header left the cache, or if ID does not read 0x4D4C3144 with ``pready_o``
+high and no error. Data buses (``wb_data``, snoop data, poison) are not
+checked, because they carry array contents that reset does not clear.
+
+The test list holds the RTL twin of the gate-level test,
+``sets8_random_llc``, at the same seed, length and parameters. Its reference
+model passes with the same counts as the netlist run, but the row fails on the
+arrays' assertion ``read_set_in_range``. Below 64 sets that assertion checks
+the tag read set of every lane without the lane's read enable, and idle lanes
+present an x set. No known set was out of range in the run. The row is listed
+in ``dv/known_issues.list``.
+
+Two checks showed that the benches can fail. Both used copies of the netlist
+at two sets and eight MSHR entries. On a copy whose six header-credit
+registers lost their reset, the reset bench reported ``req_valid_o`` and
+``rsp_ready_o`` unknown and failed. On a copy with bit 20 of load port 0's
+data inverted, ``gate-random_llc`` failed on the reference model's compare
+(347 errors).
+
+Results
+-------
+
+``make gate`` was run on netlists from the committed synthesis script at three
+parameter sets. Every run passed, and the RTL run of the same test at the same
+parameters gave exactly the same counts in each case, cycles included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 34 16
+
+   * - Parameters
+     - Netlist
+     - ``gate-random_llc``
+     - ``gate-reset-unknown``
+   * - ``NUM_SETS=8 MSHR_ENTRIES=8 RQ_ENTRIES=16 PFQ_ENTRIES=8``, the
+       layout's
+     - 312,413 cells, 57,114 registers, 16 SRAM macros
+     - pass: 3,874 checks, 926 loads, 114 stores, 204 requests (45
+       write-backs), 4,176 cycles
+     - pass: 1,543 checks, 2 headers
+   * - full size
+     - 549,566 cells, 91,786 registers, 40 SRAM macros
+     - pass: 3,830 checks, 939 loads, 102 stores, 200 requests (48
+       write-backs), 4,726 cycles
+     - pass: 1,543 checks, 2 headers
+   * - ``NUM_SETS=2 MSHR_ENTRIES=8``
+     - 354,106 cells, 70,892 registers, data banks in flops
+     - pass: 6,640 checks, 936 loads, 105 stores, 398 requests (91
+       write-backs), 7,912 cycles
+     - pass: 1,543 checks, 2 headers
+
+On the shared machine, synthesis at the layout's parameters took about
+6 minutes with four threads, the test 51 seconds and the reset bench 7
+seconds. Full-size synthesis took about 10 minutes.
+
+Not run: ``make pnr`` with the gate-level step. The netlists above come from
+``make gate``'s own synthesis step at the same parameters, not from the
+layout's. ``gate-random_llc`` runs one seed of one test, so it shows that the
+netlist matches the RTL on that traffic only.
 
 What was run
 ============

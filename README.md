@@ -92,6 +92,7 @@ their row, on the design as committed.
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | -175 ps (known issue) | `make synth` |
 | Cells and area, full size | | 552,002 cells, 103,639 um2 | `make synth` |
+| Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` passes with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
@@ -123,7 +124,9 @@ whole design and refuses latches, combinational loops and undriven or
 multiply driven nets), `make synth` (full-size synthesis with reports in
 `build/synth`), `make mutants`, `make mutant-proofs`, `make formal`, `make
 coverage`, `make pnr` (synthesis, place and route and an equivalence proof of
-the routed netlist, at the top parameters given in `PNR_PARAMS`), `make model` (the Murphi models, which need
+the routed netlist, at the top parameters given in `PNR_PARAMS`), `make gate`
+(one top-level test and a reset from unknown state on the synthesized netlist
+at `PNR_PARAMS`, which `make pnr` also runs), `make model` (the Murphi models, which need
 the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
 lint, test, elab and the mutants that have joined.
 
