@@ -1473,7 +1473,9 @@ Results
 
 ``make gate`` was run on netlists from the committed synthesis script at three
 parameter sets. Every run passed, and the RTL run of the same test at the same
-parameters gave exactly the same counts in each case, cycles included.
+parameters gave exactly the same counts in each case, cycles included. The run
+at the layout's parameters was repeated on the current SECDED decoder, the
+other two were run on the one before it.
 
 .. list-table::
    :header-rows: 1
@@ -1485,7 +1487,7 @@ parameters gave exactly the same counts in each case, cycles included.
      - ``gate-reset-unknown``
    * - ``NUM_SETS=8 MSHR_ENTRIES=8 RQ_ENTRIES=16 PFQ_ENTRIES=8``, the
        layout's
-     - 312,413 cells, 57,114 registers, 16 SRAM macros
+     - 311,303 cells, 57,114 registers, 16 SRAM macros
      - pass: 3,874 checks, 926 loads, 114 stores, 204 requests (45
        write-backs), 4,176 cycles
      - pass: 1,543 checks, 2 headers
