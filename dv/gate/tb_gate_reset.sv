@@ -11,6 +11,7 @@ module tb_gate_reset;
   localparam int unsigned INITIAL_CREDITS = 8;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D4C_3144;
   localparam logic [PPN_W-1:0] TLB_PPN = 36'h0_1234_5;
+  localparam logic [SNP_ID_W-1:0] SNOOP_ID = 3'd5;
 
   logic                          clk;
   logic                          rst_n;
@@ -110,6 +111,9 @@ module tb_gate_reset;
   bit          store_taken;
   bit          id_read;
   int unsigned headers_seen;
+  int unsigned snoop_credits;
+  bit          snoop_sent;
+  bit          snoop_answered;
 
   initial begin
     clk = 1'b0;
@@ -231,6 +235,8 @@ module tb_gate_reset;
       if (req.wb_valid === 1'b1) begin
         expect_known("req_o.wb_id", $isunknown(req.wb_id));
         expect_known("req_o.wb_beat", $isunknown(req.wb_beat));
+        expect_known("req_o.wb_data", $isunknown(req.wb_data));
+        expect_known("req_o.wb_poison", $isunknown(req.wb_poison));
       end
     end
 
@@ -244,6 +250,10 @@ module tb_gate_reset;
       expect_known("srsp_o.shared", $isunknown(srsp.shared));
       expect_known("srsp_o.has_data", $isunknown(srsp.has_data));
       expect_known("srsp_o.beat", $isunknown(srsp.beat));
+      if (srsp.has_data === 1'b1) begin
+        expect_known("srsp_o.data", $isunknown(srsp.data));
+        expect_known("srsp_o.poison", $isunknown(srsp.poison));
+      end
     end
 
     expect_known("pready_o", $isunknown(pready));
@@ -256,6 +266,19 @@ module tb_gate_reset;
   always @(negedge clk) begin
     if (after_reset && req_valid === 1'b1 && req_ready === 1'b1 && req.hdr_valid === 1'b1) begin
       headers_seen++;
+    end
+    if (after_reset && snp_credit === 1'b1) snoop_credits++;
+    if (snoop_sent && srsp_valid === 1'b1 && srsp_ready === 1'b1) begin
+      checks++;
+      if (srsp.sid !== SNOOP_ID || srsp.has_data !== 1'b0 || srsp.shared !== 1'b0) begin
+        fail($sformatf(
+             "snoop of an absent line answered sid %0d, has_data %b, shared %b",
+             srsp.sid,
+             srsp.has_data,
+             srsp.shared
+             ));
+      end
+      snoop_answered = 1'b1;
     end
   end
 
@@ -350,6 +373,24 @@ module tb_gate_reset;
         repeat (4) @(negedge clk);
         apb_read_id();
       end
+      begin
+        // A snoop of a line the cache never held, once a credit has come
+        wait (snoop_credits > 0);
+        @(negedge clk);
+        snp_valid = 1'b1;
+        snp.sid   = SNOOP_ID;
+        snp.op    = SNP_UNIQUE;
+        snp.line  = 42'h3_0000_0123;
+        forever begin
+          #1;
+          if (snp_ready === 1'b1) break;
+          @(negedge clk);
+        end
+        @(posedge clk);
+        snoop_sent = 1'b1;
+        #1 snp_valid = 1'b0;
+        snp = 'x;
+      end
     join_none
 
     repeat (check_cycles) begin
@@ -365,6 +406,8 @@ module tb_gate_reset;
     if (headers_seen == 0) fail("no request header left the cache after the two misses");
     checks++;
     if (!id_read) fail("the APB read of ID did not finish");
+    checks++;
+    if (!snoop_answered) fail("the snoop was never answered");
 
     $display(
         "GATE RESET %s: %0d cycles checked after reset, %0d checks, %0d errors, %0d headers sent",
