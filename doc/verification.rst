@@ -1420,8 +1420,9 @@ The reset bench starts the netlist with the clock running and no reset for
 three cycles, holds reset for eight, and then drives the ports as an idle core
 and home node would, with every valid low and every payload x. A load and a
 full store are presented in the first cycle after reset, the home node gives
-eight header credits, and ID is read over APB a few cycles later. It checks,
-in every cycle:
+eight header credits, and ID is read over APB a few cycles later. Once the
+first snoop credit has come, a SnpUnique of a line the cache never held is
+sent. It checks, in every cycle:
 
 .. list-table::
    :header-rows: 1
@@ -1442,16 +1443,18 @@ in every cycle:
      - known while the response is valid
    * - ``tlb_req_o``, ``rel_line_o``
      - known while valid
-   * - ``req_o`` part valids, and the header, CompAck and write-back ID and
-       beat fields while their part is valid
+   * - ``req_o`` part valids, and the header, CompAck and write-back fields
+       while their part is valid
      - known while ``req_valid_o`` is high
-   * - ``srsp_o`` ID, ``shared``, ``has_data`` and beat
+   * - ``srsp_o`` ID, ``shared``, ``has_data`` and beat, and data and poison
+       when ``has_data`` is set
      - known while ``srsp_valid_o`` is high
 
 It also fails if the load or the store was never accepted, if no request
-header left the cache, or if ID does not read 0x4D4C3144 with ``pready_o``
-high and no error. Data buses (``wb_data``, snoop data, poison) are not
-checked, because they carry array contents that reset does not clear.
+header left the cache, if ID does not read 0x4D4C3144 with ``pready_o`` high
+and no error, or if the snoop is not answered once with its ID, ``shared``
+and ``has_data`` clear. In this run no write-back or snoop data leave the
+cache, so the data bus checks of the table do not act.
 
 The test list holds the RTL twin of the gate-level test,
 ``sets8_random_llc``, at the same seed, length and parameters. Its reference
@@ -1490,17 +1493,17 @@ other two were run on the one before it.
      - 311,303 cells, 57,114 registers, 16 SRAM macros
      - pass: 3,874 checks, 926 loads, 114 stores, 204 requests (45
        write-backs), 4,176 cycles
-     - pass: 1,543 checks, 2 headers
+     - pass: 1,549 checks, 2 headers
    * - full size
      - 549,566 cells, 91,786 registers, 40 SRAM macros
      - pass: 3,830 checks, 939 loads, 102 stores, 200 requests (48
        write-backs), 4,726 cycles
-     - pass: 1,543 checks, 2 headers
+     - pass: 1,549 checks, 2 headers
    * - ``NUM_SETS=2 MSHR_ENTRIES=8``
      - 354,106 cells, 70,892 registers, data banks in flops
      - pass: 6,640 checks, 936 loads, 105 stores, 398 requests (91
        write-backs), 7,912 cycles
-     - pass: 1,543 checks, 2 headers
+     - pass: 1,549 checks, 2 headers
 
 On the shared machine, synthesis at the layout's parameters took about
 6 minutes with four threads, the test 51 seconds and the reset bench 7
