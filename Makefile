@@ -109,8 +109,8 @@ pnr:
 GATE_DIR     := $(BUILD)/gate
 GATE_PARAMS  := $(PNR_PARAMS)
 GATE_NETLIST ?=
+GATE_SEED    := 32
 GATE_OPS     := 300
-GATE_TEST    := +TEST=random_llc +SEED=32 +OPS=$(GATE_OPS)
 
 # A gate-level check passes on a clean exit and its bench's own pass line
 gate_check = { $(2) > $(GATE_DIR)/$(1).log 2>&1 && grep -q "$(3)" $(GATE_DIR)/$(1).log && \
@@ -125,7 +125,8 @@ gate:
 	@$(if $(GATE_NETLIST),,rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR) && \
 	  $(call gate_check,synthesis,$(SYNTH),.))
 	@$(call gate_check,gate-random_llc,$(call GATE_SIM,$(NETLIST) -F dv/gate/mdl_gate_tb.f \
-	  --top $(TB_TOP) $(addprefix -G,$(GATE_PARAMS)) $(GATE_TEST)),^TEST random_llc SEED 32: PASS)
+	  --top $(TB_TOP) $(addprefix -G,$(GATE_PARAMS)) +TEST=random_llc +SEED=$(GATE_SEED) \
+	  +OPS=$(GATE_OPS)),^TEST random_llc SEED $(GATE_SEED): PASS)
 	@$(call gate_check,gate-reset-unknown,$(call GATE_SIM,$(NETLIST) -F dv/gate/tb_gate_reset.f \
 	  --top tb_gate_reset),^GATE RESET PASS)
 	@test ! -e $(GATE_DIR)/failed
