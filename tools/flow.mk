@@ -32,10 +32,11 @@ export SIM_CHECK = poppy sim --lint-only $$WORDS
 
 # Gate-level simulation: the netlist with the kit's RVT cell models, untimed,
 # so that every register without a reset starts unknown. $(1) holds the
-# netlist and the bench's words.
+# netlist and the bench's words. A run past GATE_TIMEOUT seconds fails.
 CELL_MODEL_DIR := $(PLATFORM_DIR)/verilog/stdcell
 CELL_MODELS     = $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(CELL_MODEL_DIR)/empty.v
-GATE_SIM        = poppy sim -nospecify $(CELL_MODELS) $(1)
+GATE_TIMEOUT   ?= 1800
+GATE_SIM        = timeout $(GATE_TIMEOUT) poppy sim -nospecify $(CELL_MODELS) $(1)
 
 # Synthesis
 SYNTH_CORNER_LIBS := \
