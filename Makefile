@@ -102,8 +102,9 @@ pnr: SYNTH_HINTS := $(PNR_DIR)/eq/stages
 pnr:
 	$(PNR_RECIPE)
 
-# Gate-level runs at the layout's parameters, outside CI: one top-level test on
-# the synthesized netlist, and a reset from unknown state. Without GATE_NETLIST
+# Gate-level runs at the layout's parameters, outside CI: two top-level tests on
+# the synthesized netlist, one of them with resets under traffic, and a reset
+# from unknown state. Without GATE_NETLIST
 # the netlist is synthesized first. The bench lists of dv/gate leave out the
 # RTL and the property binds, which name RTL internals.
 GATE_DIR     := $(BUILD)/gate
@@ -127,6 +128,9 @@ gate:
 	@$(call gate_check,gate-random_llc,$(call GATE_SIM,$(NETLIST) -F dv/gate/mdl_gate_tb.f \
 	  --top $(TB_TOP) $(addprefix -G,$(GATE_PARAMS)) +TEST=random_llc +SEED=$(GATE_SEED) \
 	  +OPS=$(GATE_OPS)),^TEST random_llc SEED $(GATE_SEED): PASS)
+	@$(call gate_check,gate-reset_mid_traffic,$(call GATE_SIM,$(NETLIST) -F dv/gate/mdl_gate_tb.f \
+	  --top $(TB_TOP) $(addprefix -G,$(GATE_PARAMS)) +TEST=reset_mid_traffic \
+	  +SEED=38),^TEST reset_mid_traffic SEED 38: PASS)
 	@$(call gate_check,gate-reset-unknown,$(call GATE_SIM,$(NETLIST) -F dv/gate/tb_gate_reset.f \
 	  --top tb_gate_reset),^GATE RESET PASS)
 	@test ! -e $(GATE_DIR)/failed
