@@ -1377,8 +1377,8 @@ parameters of the layout (``PNR_PARAMS``). Without ``GATE_NETLIST`` it
 synthesizes the netlist first, and ``make pnr`` hands it the netlist of its
 own synthesis step right after that step. The netlist runs with the ASAP7
 cell models and without timing, and no random start state is given, so every
-register starts as x and only the reset makes it known. There are two checks,
-and each prints a verdict line.
+register starts as x and only the reset makes it known. There are three
+checks, and each prints a verdict line.
 
 .. list-table::
    :header-rows: 1
@@ -1392,6 +1392,9 @@ and each prints a verdict line.
        shortened to 300 operations with ``+OPS=300``
      - the run ends cleanly with the bench's own PASS line, so the reference
        model and the port checkers decide as in RTL runs
+   * - ``gate-reset_mid_traffic``
+     - the same testbench, ``reset_mid_traffic`` at seed 38 and full length
+     - as above
    * - ``gate-reset-unknown``
      - ``dv/gate/tb_gate_reset.sv``
      - the control outputs below are low in reset and known in each of the
@@ -1408,6 +1411,10 @@ internals that a netlist does not have. The testbench gets the netlist's
 parameters with ``-G``, which matters for the address pool of the random
 tests (below). The reference model, the port checkers, the reset check of
 the ports and the hang watchdog are those of the RTL runs.
+
+``reset_mid_traffic`` adds six resets in the middle of random traffic. During
+each reset a load and a store wait at the ports, and they must be taken only
+after the reset ends.
 
 ``random_llc`` was picked because it covers loads on all three ports, full
 and partial stores, RFOs, misses, fills and dirty evictions in a short run. It
@@ -1505,9 +1512,18 @@ other two were run on the one before it.
        write-backs), 7,912 cycles
      - pass: 1,549 checks, 2 headers
 
+``gate-reset_mid_traffic`` was added after these runs and was run on the
+netlists at the layout's parameters and at full size. Both passed with the
+counts of the RTL runs (6,292 checks, 1,217 loads, 756 stores, 349 requests
+in 15,373 cycles at the layout's parameters, and 6,374 checks, 1,372 loads,
+887 stores, 339 requests in 14,097 cycles at full size). At the layout's
+parameters the RTL run needs the design's assertions off, for the reason of
+``sets8_random_llc``.
+
 On the shared machine, synthesis at the layout's parameters took about
 6 minutes with four threads, the test 51 seconds and the reset bench 7
-seconds. Full-size synthesis took about 10 minutes.
+seconds, and ``gate-reset_mid_traffic`` about 2 minutes. Full-size synthesis
+took about 10 minutes.
 
 Not run: ``make pnr`` with the gate-level step. The netlists above come from
 ``make gate``'s own synthesis step at the same parameters, not from the
