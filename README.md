@@ -92,7 +92,7 @@ their row, on the design as committed.
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | -175 ps (known issue) | `make synth` |
 | Cells and area, full size | | 552,002 cells, 103,639 um2 | `make synth` |
-| Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` passes with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
+| Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
