@@ -270,7 +270,8 @@ module tb_gate_reset;
     if (after_reset && snp_credit === 1'b1) snoop_credits++;
     if (snoop_sent && srsp_valid === 1'b1 && srsp_ready === 1'b1) begin
       checks++;
-      if (srsp.sid !== SNOOP_ID || srsp.has_data !== 1'b0 || srsp.shared !== 1'b0) begin
+      if (snoop_answered) fail("the snoop was answered twice");
+      else if (srsp.sid !== SNOOP_ID || srsp.has_data !== 1'b0 || srsp.shared !== 1'b0) begin
         fail($sformatf(
              "snoop of an absent line answered sid %0d, has_data %b, shared %b",
              srsp.sid,
