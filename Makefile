@@ -106,7 +106,7 @@ pnr:
 # the synthesized netlist, one of them with resets under traffic, and a reset
 # from unknown state. Without GATE_NETLIST
 # the netlist is synthesized first. The bench lists of dv/gate leave out the
-# RTL and the property binds, which name RTL internals.
+# RTL and the property and cover-point binds, which name RTL internals.
 GATE_DIR     := $(BUILD)/gate
 GATE_PARAMS  := $(PNR_PARAMS)
 GATE_NETLIST ?=
