@@ -1407,8 +1407,8 @@ parameters and wraps the netlist, whose parameters are built in. The
 testbench names the shell through the ``MDL_DUT`` define. The list has no RTL,
 so the design's own assertions are gone, and it leaves out the property
 modules with their binds (``formal/mdl_tb_props.f``) and the testbench's
-cover-point binds (``dv/tb/mdl_tb_cover_fill.sv``), because they name RTL
-internals that a netlist does not have. The testbench gets the netlist's
+cover-point binds (the ``mdl_tb_cover_*`` files of ``dv/tb/mdl_tb.f``),
+because they name RTL internals that a netlist does not have. The testbench gets the netlist's
 parameters with ``-G``, which matters for the address pool of the random
 tests (below). The reference model, the port checkers, the reset check of
 the ports and the hang watchdog are those of the RTL runs.
