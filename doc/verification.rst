@@ -1484,9 +1484,9 @@ Results
 
 ``make gate`` was run on netlists from the committed synthesis script at three
 parameter sets. Every run passed, and the RTL run of the same test at the same
-parameters gave exactly the same counts in each case, cycles included. The run
-at the layout's parameters was repeated on the current SECDED decoder, the
-other two were run on the one before it.
+parameters gave exactly the same counts in each case, cycles included. The
+runs at the layout's parameters were repeated on the design as committed. The
+other two netlists come from an earlier revision of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1498,7 +1498,7 @@ other two were run on the one before it.
      - ``gate-reset-unknown``
    * - ``NUM_SETS=8 MSHR_ENTRIES=8 RQ_ENTRIES=16 PFQ_ENTRIES=8``, the
        layout's
-     - 311,303 cells, 57,114 registers, 16 SRAM macros
+     - 317,885 cells, 57,758 registers, 16 SRAM macros
      - pass: 3,874 checks, 926 loads, 114 stores, 204 requests (45
        write-backs), 4,176 cycles
      - pass: 1,549 checks, 2 headers
