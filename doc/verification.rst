@@ -1498,7 +1498,7 @@ other two netlists come from an earlier revision of the RTL.
      - ``gate-reset-unknown``
    * - ``NUM_SETS=8 MSHR_ENTRIES=8 RQ_ENTRIES=16 PFQ_ENTRIES=8``, the
        layout's
-     - 317,885 cells, 57,758 registers, 16 SRAM macros
+     - 315,571 cells, 57,763 registers, 16 SRAM macros
      - pass: 3,874 checks, 926 loads, 114 stores, 204 requests (45
        write-backs), 4,176 cycles
      - pass: 1,549 checks, 2 headers
