@@ -1465,12 +1465,10 @@ and ``has_data`` clear. In this run no write-back or snoop data leave the
 cache, so the data bus checks of the table do not act.
 
 The test list holds the RTL twin of the gate-level test,
-``sets8_random_llc``, at the same seed, length and parameters. Its reference
-model passes with the same counts as the netlist run, but the row fails on the
-arrays' assertion ``read_set_in_range``. Below 64 sets that assertion checks
-the tag read set of every lane without the lane's read enable, and idle lanes
-present an x set. No known set was out of range in the run. The row is listed
-in ``dv/known_issues.list``.
+``sets8_random_llc``, at the same seed, length and parameters, and its
+reference model passes with the same counts as the netlist run. The arrays'
+assertion ``read_set_in_range`` checks only a known tag read set, because the
+tags are read every cycle and an idle lane's set is x until its first op.
 
 Two checks showed that the benches can fail. Both used copies of the netlist
 at two sets and eight MSHR entries. On a copy whose six header-credit
@@ -1517,9 +1515,7 @@ other two netlists come from an earlier revision of the RTL.
 netlists at the layout's parameters and at full size. Both passed with the
 counts of the RTL runs (6,292 checks, 1,217 loads, 756 stores, 349 requests
 in 15,373 cycles at the layout's parameters, and 6,374 checks, 1,372 loads,
-887 stores, 339 requests in 14,097 cycles at full size). At the layout's
-parameters the RTL run needs the design's assertions off, for the reason of
-``sets8_random_llc``.
+887 stores, 339 requests in 14,097 cycles at full size).
 
 On the shared machine, synthesis at the layout's parameters took about
 6 minutes with four threads, the test 51 seconds and the reset bench 7

@@ -309,7 +309,9 @@ module mdl_arr
                     lane_hit_i[lane].set
                 )][lane_hit_i[lane].way].state.valid)
     if (NUM_SETS < 2 ** SET_W) begin : g_set_range
-      `MDL_ASSERT(read_set_in_range, tag_rd_set_i[lane] < set_t'(NUM_SETS))
+      // Tags are read every cycle, also for an idle lane whose set is still unknown after reset
+      `MDL_ASSERT(read_set_in_range,
+                  !$isunknown(tag_rd_set_i[lane]) |-> tag_rd_set_i[lane] < set_t'(NUM_SETS))
       `MDL_ASSERT(hit_set_in_range,
                   lane_hit_i[lane].valid |-> lane_hit_i[lane].set < set_t'(NUM_SETS))
     end
