@@ -284,6 +284,9 @@ module mdl_tb_home
   // the line may be on its way to the cache (obligation 3).
   function automatic void snoop_ahead(int c, longint line, snp_op_e op);
     home_txn txn;
+    // Cleared by hand because Verilator, where a test task with delays inlines
+    // this function, keeps the handle of the previous call instead of null.
+    txn = null;
     foreach (txns[i]) begin
       if (txns[i].cache == c && txns[i].line == line && !txns[i].external) begin
         if (txns[i].state inside {T_QUEUED, T_ACK_WAIT})
