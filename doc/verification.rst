@@ -1591,3 +1591,48 @@ record of the fill buffer, the write-back buffer or the snoop unit.
 ``unit_fill_release_late`` saw an ID reused while its late Data still owed a
 CompAck, and ``unit_fill_release_late_held`` fails when the ID table does not
 look at the late flit waiting in the response register. No top-level test yet meets a release with a late response.
+
+The rows below were also run on a Verilator build of the bench, made with the
+options of the coverage target, on the design as it stood before the MSHR
+file's RFO drop, adoption and reclaim changes. Each gave the result it gave in
+the simulator on that design, with the same error lines and the same check
+counts. They have not yet been run under Verilator on the later design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Row
+     - Simulator
+     - Verilator
+   * - ``snoop_after_reclaim``
+     - pass
+     - pass
+   * - ``poison_flip``
+     - pass
+     - pass
+   * - ``cmo_ids_reused``
+     - pass
+     - pass
+   * - ``cmo_watchdog_retire``
+     - pass
+     - pass
+   * - ``store_meets_uninstalled_fill``
+     - pass
+     - pass
+   * - ``window_rfo_misses``
+     - fail, known issue
+     - fail, known issue
+   * - ``window_adopt_at_limit``
+     - fail, known issue
+     - fail, known issue
+   * - ``window_reclaim_lane_hit``
+     - fail, known issue
+     - fail, known issue
+
+Verilator does not start a class handle declared in a function at null on
+every call when a test task with delays inlines that function. The handle keeps
+the value of the previous call instead. ``snoop_after_reclaim`` failed there
+for this reason, because the home model's ``snoop_ahead`` sent every snoop
+after the first round to the first round's line. A handle that is read before
+it is written must therefore be set to null by an assignment.
