@@ -69,11 +69,12 @@ mutants:
 mutant-proofs:
 	@$(PYTHON) scripts/prove_mutants.py --table $(MUTANTS) --out $(BUILD)/mutant_proofs
 
-# Line, branch and cover-point coverage of the test list in Verilator
+# Line, branch and cover-point coverage of the test list in Verilator, summed up
+# by lcov (Debian package lcov) with the exclusions of dv/coverage.lcovrc
 coverage:
 	@$(PYTHON) scripts/run_coverage.py --list $(TESTS) --known $(KNOWN) \
-	  --exclusions dv/coverage_exclusions.txt --cover-points dv/cover_points.list \
-	  --out $(BUILD)/coverage --jobs $(JOBS)
+	  --lcovrc dv/coverage.lcovrc --cover-points dv/cover_points.list \
+	  --out $(BUILD)/coverage --jobs $(JOBS) $(NAMES)
 
 # Formal proofs of formal/, JOBS at a time, each within its own time bound
 formal:
