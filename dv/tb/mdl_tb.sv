@@ -424,6 +424,7 @@ module mdl_tb
   `include "corner_tests.svh"
   `include "window_tests.svh"
   `include "amo_tests.svh"
+  `include "cover_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

@@ -208,6 +208,6 @@ task automatic run_random_test(string name);
       home_err_line.delete();
       test_random(300, 160, 8, 35, 10);
     end
-    default: tb_error($sformatf("no test named %s", name));
+    default: run_cover_test(name);
   endcase
 endtask

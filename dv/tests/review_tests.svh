@@ -310,9 +310,11 @@ endtask
 // Review finding 3, second half: a reclaimed prefetch whose read was never sent
 // because the header credits were withheld
 task automatic test_reclaim_unsent();
+  int credits;
+  if (!$value$plusargs("CREDITS=%d", credits)) credits = 4;
   for (int n = 0; n < 6; n++) begin
     paddr_t rfo_lines[$];
-    home_credits = 4;
+    home_credits = credits;
     home_credit_hold = 1'b1;
     restart();
     apb_write(0, REG_WATERMARK, MSHR_ENTRIES);
