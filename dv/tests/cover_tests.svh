@@ -42,9 +42,54 @@ task automatic test_adopt_store_shared();
   end
 endtask
 
+// A corrected word holds S5 while the next load of its port is ready to answer.
+// From the ninth round on, a SnpUnique to the corrected word's line is sent at a
+// later offset each round, so its tag write sweeps over the load's stages.
+task automatic test_ce_held_load();
+  paddr_t other;
+  other = make_addr(fresh_tag(), 0, 0);
+  warm(0, other);
+  for (int round = 0; round < 24; round++) begin
+    paddr_t line;
+    paddr_t addr;
+    longint start;
+    int bank;
+    int port;
+    int first;
+    int second;
+    bank = round % NUM_BANKS;
+    port = round % NUM_LD_PORTS;
+    line = make_addr(fresh_tag(), 1 + round % 60, 0);
+    addr = line | paddr_t'(8 * bank);
+    warm(0, addr, 1'b1);
+    wait_quiet();
+    inject_data(0, bank, 1'b0);
+    wait_store(st(0, addr, rand64()));
+    wait_injected(0);
+
+    start  = cycle;
+    first  = ld(0, port, addr, SIZE_D, 1'b0, start + 2);
+    second = ld(0, port, other | paddr_t'(8 * bank), SIZE_D, 1'b0, start + 3);
+    if (round >= 8) snoop(0, line, SNP_UNIQUE, start + round - 8);
+    wait_load(first);
+    wait_load(second);
+    wait_quiet();
+
+    tb_check(ld_log[first].status == STATUS_DONE && ld_log[second].status == STATUS_DONE,
+             $sformatf("round %0d: loads answered %s and %s", round,
+                       ld_log[first].status.name(), ld_log[second].status.name()));
+    if (round < 8) begin
+      tb_check(ld_log[first].resp - ld_log[first].accept == 6, $sformatf(
+               "round %0d: corrected load answered after %0d cycles, expected 6", round,
+               ld_log[first].resp - ld_log[first].accept));
+    end
+  end
+endtask
+
 task automatic run_cover_test(string name);
   case (name)
     "adopt_store_shared": test_adopt_store_shared();
+    "ce_held_load": test_ce_held_load();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
