@@ -57,7 +57,7 @@ def command(words, folder, log, timeout=None):
 
 def run_rows(tests, known, out, jobs):
     """Builds each compile group once, in a folder of its own that later runs reuse, and
-    runs each row once its group is built. Returns the failed rows and the data of the rest."""
+    runs each row once its group is built. Returns the rows that passed and those that failed."""
     rows, failed = [], []
     for name, words in tests:
         try:
@@ -83,6 +83,10 @@ def run_rows(tests, known, out, jobs):
                           data.parent / "run.log", TIMEOUT)
         return (verdict if data.exists() else "failed"), data
 
+    # Rows go in the order in which their groups are built, so that no row waits for a
+    # later group while an earlier one has rows left
+    order = list(groups)
+    rows.sort(key=lambda row: order.index(row[1]))
     ran = []
     with ThreadPoolExecutor(jobs) as pool:
         for (name, _, _), (verdict, where) in zip(rows, pool.map(run, rows)):
