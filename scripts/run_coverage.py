@@ -113,6 +113,30 @@ def cover_points(path):
     return counts.values()
 
 
+def fold_info(source, target):
+    """Folds the records of one file from every bench into one, and the branches of one line
+    with one name into one. Verilator writes a branch list for each parameter set of a module,
+    and lcov refuses two lists of one line that differ."""
+    files, lines, branches = {}, {}, {}
+    for line in Path(source).read_text().splitlines():
+        kind, _, fields = line.partition(":")
+        if kind == "SF":
+            lines, branches = files.setdefault(os.path.normpath(fields), ({}, {}))
+        elif kind == "DA":
+            number, count = fields.split(",")[:2]
+            lines[int(number)] = lines.get(int(number), 0) + int(count)
+        elif kind == "BRDA":
+            number, _, branch, count = fields.split(",")
+            key = (int(number), branch)
+            branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+    with Path(target).open("w") as out:
+        for name, (lines, branches) in files.items():
+            out.write(f"SF:{name}\n" + "".join(f"DA:{number},{count}\n" for number, count in
+                                               sorted(lines.items())) +
+                      "".join(f"BRDA:{number},0,{branch},{count}\n" for (number, branch), count
+                              in sorted(branches.items())) + "end_of_record\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     for option in ("list", "known", "lcovrc", "cover-points", "out"):
@@ -131,6 +155,7 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(out / "merged.dat")] + data, check=True)
     subprocess.run(["verilator_coverage", "--write-info", str(out / "merged.info"),
                     str(out / "merged.dat")], check=True, stdout=subprocess.DEVNULL)
+    fold_info(out / "merged.info", out / "folded.info")
 
     # Lines and branches of rtl/ less the exclusions. A part of the list may build none of
     # the lines that an exclusion names. The command line replaces the errors that the
@@ -138,7 +163,7 @@ def main():
     lcov = ["lcov", "--config-file", args.lcovrc, "--filter", "region,branch_region"]
     lcov += ["--ignore-errors", "mismatch,unused"] if args.names else []
     with (out / "lcov.log").open("w") as log:
-        status = subprocess.run(lcov + ["-a", out / "merged.info", "-o", out / "rtl.info"],
+        status = subprocess.run(lcov + ["-a", out / "folded.info", "-o", out / "rtl.info"],
                                 stdout=log, stderr=log).returncode
     summary = subprocess.run(["lcov", "--rc", "branch_coverage=1", "--summary", out / "rtl.info"],
                              capture_output=True, text=True).stdout if status == 0 else ""
