@@ -43,8 +43,9 @@ task automatic test_adopt_store_shared();
 endtask
 
 // A corrected word holds S5 while the next load of its port is ready to answer.
-// From the ninth round on, a SnpUnique to the corrected word's line is sent at a
-// later offset each round, so its tag write sweeps over the load's stages.
+// From the ninth round on, a SnpUnique to the corrected word's line is sent one
+// cycle later each round, from ten cycles before the load, so that its tag write
+// sweeps over the load's stages.
 task automatic test_ce_held_load();
   paddr_t other;
   other = make_addr(fresh_tag(), 0, 0);
@@ -68,8 +69,8 @@ task automatic test_ce_held_load();
     wait_injected(0);
 
     start  = cycle;
-    first  = ld(0, port, addr, SIZE_D, 1'b0, start + 2);
-    second = ld(0, port, other | paddr_t'(8 * bank), SIZE_D, 1'b0, start + 3);
+    first  = ld(0, port, addr, SIZE_D, 1'b0, start + 12);
+    second = ld(0, port, other | paddr_t'(8 * bank), SIZE_D, 1'b0, start + 13);
     if (round >= 8) snoop(0, line, SNP_UNIQUE, start + round - 8);
     wait_load(first);
     wait_load(second);
