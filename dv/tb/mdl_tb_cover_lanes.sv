@@ -168,7 +168,7 @@ module mdl_tb_cover_mshr
     input logic       [NUM_MISS_PORTS-1:0]                     adopt_i,
     input logic       [NUM_MISS_PORTS-1:0]                     reclaim_i,
     input id_update_t [NUM_MISS_PORTS-1:0]                     id_update_i,
-    input logic       [  MSHR_ENTRIES-1:0]                     victims_i,
+    input logic       [  MSHR_ENTRIES-1:0]                     prefetch_i,
     input logic       [  MSHR_ENTRIES-1:0]                     arriving_i,
     input mshr_cmd_t                                           fill_reissue_i,
     input mshr_cmd_t                                           fill_retire_i
@@ -199,10 +199,10 @@ module mdl_tb_cover_mshr
              (decide_rsp_i[2].act == MISS_MERGED))
 
   // Reclaims
-  logic [MSHR_ENTRIES-1:0] oldest_victim;
+  logic [MSHR_ENTRIES-1:0] oldest_prefetch;
   logic [NUM_MISS_PORTS-1:0] reclaim_unsent;
 
-  assign oldest_victim = victims_i & (~victims_i + 1'b1);
+  assign oldest_prefetch = prefetch_i & (~prefetch_i + 1'b1);
 
   always_comb begin
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
@@ -211,7 +211,7 @@ module mdl_tb_cover_mshr
   end
 
   `MDL_COVER(cp_three_reclaims, reclaim_i == '1)
-  `MDL_COVER(cp_reclaim_beat_same_cycle, (reclaim_i != '0) && ((oldest_victim & arriving_i) != '0))
+  `MDL_COVER(cp_reclaim_beat_same_cycle, (reclaim_i != '0) && ((oldest_prefetch & arriving_i) != '0))
   `MDL_COVER(cp_reclaim_unsent, reclaim_unsent != '0)
 
   // Adoption of an untracked read, and its S grant under a store
@@ -359,8 +359,8 @@ bind mdl_mshr mdl_tb_cover_mshr #(
     .adopt_i       (u_decide.adopt_o),
     .reclaim_i     (u_decide.reclaim_o),
     .id_update_i   (id_update_o),
-    .victims_i     (u_decide.victims_i),
-    .arriving_i    (u_decide.arriving_i),
+    .prefetch_i    (u_victim.valid_i & ~u_victim.demand_i),
+    .arriving_i    (u_victim.arriving_i),
     .fill_reissue_i(fill_reissue_i),
     .fill_retire_i (fill_retire_i)
 );
