@@ -61,7 +61,7 @@ Make targets
      - SymbiYosys proofs at 2 sets and 4 MSHR entries
      - once every unit runs at the
        top level
-   * - coverage
+   * - ``make coverage``
      - line and branch coverage in Verilator with the cover points below,
        90% target
      - planned
@@ -933,6 +933,151 @@ no entry and no error that writes nothing. A retry-queue wait counts when its
 ID or write-back release has not come by the push. ``cp_id_limit`` is reached
 when prefetch-class entries, untracked reads and READ_L2 hold
 ``56 - MSHR_ENTRIES`` IDs.
+
+Coverage
+========
+
+The simulator counts no line or branch coverage, so ``make coverage`` runs
+the test list in Verilator. It builds each compile group once (the rows that
+share their file lists and top parameters), with line coverage and the
+testbench's cover properties and covergroups, and runs the rows ``JOBS`` at a
+time. ``verilator_coverage`` merges the rows' data, and lcov (Debian package
+``lcov``) sums up the lines and branches of ``rtl/``. Lines and branches must
+each reach 90%, every name of ``dv/cover_points.list`` must be hit, and every
+row must build and pass. A row of the known-issues list that fails in
+Verilator is reported and left out of the data. A row that asks for a random
+initial state gets Verilator's random initial values in every module, not
+only in the one that the row names. Each group keeps its build folder under
+``build/coverage/build``, so a later run compiles only what changed, and
+``NAMES`` picks rows of the list as it does for ``make test``.
+
+The exclusions are lcov settings in ``dv/coverage.lcovrc``, each with its
+reason beside it. They take out the simulation models of the SRAM macros, the
+checker logic under ``ifndef SYNTHESIS`` (a region ends at its first
+``endif``), the RAM wrapper's sizing function, the CBO request function whose
+``return`` items Verilator never counts, the arm that feeds only the prefetch
+queue's duplicate-line assertion, and the pipe's event saturation above three.
+lcov matches an exclusion by the text of a line, so the AMO sequencer's
+``default`` arm, whose text is not unique in its file, is counted.
+
+A listed name matches a labelled cover property, or a covergroup, coverpoint
+or bin, and is hit when every point that it names has a non-zero count in the
+merged data. Covergroup bins add up over all instances, and so do the counts
+of one cover property, so a point is hit by any lane or either cache. The
+points of the load lanes, the MSHR file, the line release and the request
+credits are in ``dv/tb/mdl_tb_cover_lanes.sv`` and the others in
+``dv/tb/mdl_tb_cover_fill.sv``. Both are bound into the units, so they read
+unit ports and registers and never drive anything.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Cover point
+     - What is counted
+   * - ``cp_hit_every_port_bank``
+     - a cross of load port and bank over the hits of the load lanes' S4
+   * - ``cp_bank_fourth_replay``
+     - an aged bank request (four lost banks) granted in S1
+   * - ``cp_ce_slot_taken``
+     - an answer of S4 replayed because a corrected word holds S5
+   * - ``cp_merge_eight``
+     - a load to an entry with eight merged loads, decided MISS_REPLAY, or
+       MISS_QUEUED when the entry's read is out, as the architecture
+       description sets out
+   * - ``cp_three_misses_one_line``
+     - three misses to one line in one cycle, the first allocating and the
+       other two merging into its entry
+   * - ``cp_three_reclaims``, ``cp_reclaim_unsent``
+     - three reclaims in one decision, and a reclaim of an unsent entry
+   * - ``cp_reclaim_beat_same_cycle``
+     - a reclaim decided while the first beat arrives for the
+       lowest-numbered prefetch entry
+   * - ``cp_adopt``, ``cp_adopt_upgrade``
+     - an adoption, and a reissue for READ_UNIQUE of an entry that adopted
+   * - ``cp_fill_busy_replay``
+     - bin ``decision``: a lane miss blocked by a busy slot in the third busy
+       cycle of that slot, which is its pass's S3. Bin ``after_install``: the
+       same after the slot's tag write of its line
+   * - ``cp_tag_write_replay_s1`` to ``_s3``
+     - a load lane hit replayed because its way was written while it was in
+       that stage
+   * - ``cp_tag_write_replay_s4``
+     - bins ``in_s4`` and ``held``: a hit in S4 and a held corrected word whose
+       way is written
+   * - ``cp_release_same_cycle``
+     - a load answered DONE in the cycle in which the way it hit is written
+       and a line of its set is released
+   * - ``cp_credits_zero``
+     - bins ``ack`` and ``beat``: a CompAck and a write-back beat sent while a
+       header waits with no credit
+
+Three rows of the test list were added for points that no other test reached,
+and each checks its loads and stores against the reference model:
+
+- ``adopt_store_shared`` holds the untracked READ_SHARED of a load that found
+  every entry held by a demand, frees the other entries so that the retried
+  load adopts the read, and merges a store into the adopting entry. The read is
+  then granted S, and the test checks that the store is answered DONE after
+  exactly one READ_UNIQUE.
+- ``reclaim_unsent_one_credit`` runs ``reclaim_unsent`` with one header credit.
+  With four credits the reclaimed entries are the lowest ones, whose reads went
+  out first, so ``reclaim_unsent`` itself never reclaims an unsent entry.
+- ``ce_held_load`` sends a load right behind a load of a corrected word on the
+  same port and checks the corrected answer in t+6. From its ninth round on, a
+  SnpUnique to the corrected word's line is sent one cycle later each round,
+  from ten cycles before the load.
+
+Results of the last run
+-----------------------
+
+``make coverage JOBS=3`` was started on this half of the cover points alone,
+before ``dv/tb/mdl_tb_cover_fill.sv`` was merged, on a machine whose load
+stayed near 25 on eight cores. It did not finish in the time we had. Each
+top-level group took about 32 minutes to build, three at a time, and the random
+tests ran for several minutes each unoptimized. The rows of a group that was
+not yet built also held up the row workers, which the script now avoids by
+running rows in the order of their groups. The run was stopped after 80
+minutes. The figures below are summed up from the data of every row that had
+passed by then, by the script's own last steps: 46 rows of the run, 11
+unit-testbench rows of a second ``make coverage`` with ``NAMES``, and 32
+top-level rows run by hand from the run's default build. The script's lcov
+step then failed on branch lists that differ between benches, which it now
+folds into one list a line, and that fix was not rerun in a full run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Measure
+     - Target
+     - Result
+   * - Lines of ``rtl/``, less the exclusions
+     - 90%
+     - 97.8% (4,529 of 4,632)
+   * - Branches of ``rtl/``, less the exclusions
+     - 90%
+     - 97.8% (3,175 of 3,245)
+   * - The 17 cover points of ``dv/tb/mdl_tb_cover_lanes.sv``
+     - every one hit
+     - 16 hit. ``cp_tag_write_replay_s4`` missed its ``held`` bin.
+   * - The 23 cover points of ``dv/tb/mdl_tb_cover_fill.sv``
+     - every one hit
+     - not measured, the file was not in the run
+   * - Rows of the test list
+     - 165, all passing
+     - 89 passed, ``snoop_after_reclaim`` failed in Verilator although it
+       passes in the simulator, ``release_after_old_loads`` ran past its 6
+       minutes by hand, and the rest were not run
+
+After the run, ``ce_held_load`` was changed to send its SnpUnique from ten
+cycles before the load, because the snoop's tag write had come too late for
+the held word. With the change, the simulator showed a held word released by
+a tag write once, but the row has not been run in Verilator again. Not run
+were the rows with two caches, most rows with other top parameters, the
+random-start rows, the prefetch streams, the atomics rows, some window and
+unit-testbench rows, the ``props_*`` rows, and the rows that were merged into
+the list after the run (``id_limits`` and ``untracked_fill_drop`` among them).
 
 The models
 ==========

@@ -92,6 +92,7 @@ their row, on the design as committed.
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | -175 ps (known issue) | `make synth` |
 | Cells and area, full size | | 552,002 cells, 103,639 um2 | `make synth` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 97.8% and 97.8% over 89 of 165 rows, 16 of the 17 points measured (known issue) | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
@@ -122,7 +123,8 @@ parameter set, with the waivers in `lint/`), `make elab` (synthesis reads the
 whole design and refuses latches, combinational loops and undriven or
 multiply driven nets), `make synth` (full-size synthesis with reports in
 `build/synth`), `make mutants`, `make mutant-proofs`, `make formal`, `make
-coverage`, `make pnr` (synthesis, place and route and an equivalence proof of
+coverage` (the test list in Verilator, summed up by the Debian package lcov,
+with `JOBS` and `NAMES` as for `make test`), `make pnr` (synthesis, place and route and an equivalence proof of
 the routed netlist, at the top parameters given in `PNR_PARAMS`), `make model` (the Murphi models, which need
 the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
 lint, test, elab and the mutants that have joined.
@@ -170,10 +172,16 @@ it.
   Three other rows are proved equivalent (`make mutant-proofs`), among them
   the forced grant of a partial store's read, and two are caught by checks
   added for them.
-- `make coverage` (outside CI) measured 99.3% of lines and 98.3% of branches
-  over `rtl/`, with the exclusions and their reasons in
-  `dv/coverage_exclusions.txt`, but it fails: none of the 40 cover points of
-  `dv/cover_points.list` is written in the testbench yet.
+- `make coverage` has not finished a full run. On the loaded machine each
+  top-level build took about 32 minutes, and the run was stopped after 80
+  minutes. The 89 rows that had passed by then (46 of the run, the rest run by
+  hand or with `NAMES`) measured 97.8% of lines and 97.8% of branches of
+  `rtl/`, with the exclusions and their reasons in `dv/coverage.lcovrc`. Of
+  the 17 cover points of `dv/tb/mdl_tb_cover_lanes.sv`, 16 were hit, and
+  `cp_tag_write_replay_s4` missed its held-word bin. The 23 points of
+  `dv/tb/mdl_tb_cover_fill.sv` were not yet in the run.
+  `snoop_after_reclaim` fails in Verilator (the snoop is answered without
+  releasing the S copy) although it passes in the simulator.
 
 ## Mutation testing
 
