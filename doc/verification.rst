@@ -966,7 +966,7 @@ merged data. Covergroup bins add up over all instances, and so do the counts
 of one cover property, so a point is hit by any lane or either cache. The
 points of the load lanes, the MSHR file, the line release and the request
 credits are in ``dv/tb/mdl_tb_cover_lanes.sv`` and the others in
-``dv/tb/mdl_tb_cover_fill.sv``. Both are bound into the units, so they read
+``dv/tb/mdl_tb_cover_fill.sv``. Both are bound into the design, so they read
 unit ports and registers and never drive anything.
 
 .. list-table::
