@@ -33,3 +33,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
+
+# The reset is timed once placement has buffered it
+export PRE_CTS_TCL = $(CONFIG_DIR)/reset_timing.tcl

@@ -14,12 +14,18 @@ set port_load  4.0
 create_clock -name clk_i -period $clock_period [get_ports $clock_port]
 set_clock_uncertainty 50 [get_clocks clk_i]
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
+# Every input but the clock gets both delays, the reset included
+set timed_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
 
-set_input_delay -max $input_max -clock clk_i $data_inputs
-set_input_delay -min $input_min -clock clk_i $data_inputs
+set_input_delay -max $input_max -clock clk_i $timed_inputs
+set_input_delay -min $input_min -clock clk_i $timed_inputs
 set_output_delay -max $output_max -clock clk_i [all_outputs]
 set_output_delay -min $output_min -clock clk_i [all_outputs]
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $timed_inputs
 set_load $port_load [all_outputs]
+
+# The reset net reaches every register and has no buffer tree until placement
+# repairs it, so its recovery and removal paths are false until then. Layout
+# removes this exception before clock tree synthesis (syn/reset_timing.tcl).
+set_false_path -from [get_ports $reset_port]
