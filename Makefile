@@ -93,9 +93,11 @@ synth:
 	@$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
 	@cat $(SYNTH_DIR)/results.txt $(SYNTH_DIR)/stages.txt
 
-# Layout and equivalence at the parameters in PNR_PARAMS, outside CI
+# Layout and equivalence, outside CI. The full design is far too large for the
+# flow, so it is laid out at the smallest legal queues and MSHR file and at 8
+# sets, the fewest that keep the data banks on SRAM macros.
 PNR_DIR    := $(BUILD)/pnr
-PNR_PARAMS :=
+PNR_PARAMS := NUM_SETS=8 MSHR_ENTRIES=8 RQ_ENTRIES=16 PFQ_ENTRIES=8
 
 pnr: SYNTH_DIR := $(PNR_DIR)/synth
 pnr: SYNTH_PARAMS := $(PNR_PARAMS)
