@@ -36,3 +36,6 @@ export MACRO_PLACE_HALO  = 2 2
 
 # The reset is timed once placement has buffered it
 export PRE_CTS_TCL = $(CONFIG_DIR)/reset_timing.tcl
+
+# Slack of each corner for the layout checks
+export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)/corner_slack.tcl
