@@ -76,22 +76,31 @@ ROUTER    := $(shell command -v laypnr)
 PNR_FLOW  = $(PNR_DIR)/flow
 PNR_FINAL = $(PNR_FLOW)/results/asap7/$(TOP)/base
 PNR_LOGS  = $(PNR_FLOW)/logs/asap7/$(TOP)/base
+PNR_REPORTS = $(PNR_FLOW)/reports/asap7/$(TOP)/base
 EQ_LIBS   = $(SYNTH_CORNER_LIBS) $(SYNTH_MACRO_LIBS)
 
 comma := ,
 empty :=
 space := $(empty) $(empty)
 
+# The netlist and SDC are put in place as the flow's own synthesis results, and
+# make is told (-o) to take them as they are, so no stage of the flow is redone
+# from the RTL.
 define PNR_RECIPE
-rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/eq/in
+rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/eq/in $(PNR_FINAL)
 $(SYNTH) > $(PNR_DIR)/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth.log; exit 1; }
+head -n 4 $(SYNTH_DIR)/results.txt | tail -n 3
 $(MAKE) --no-print-directory gate GATE_NETLIST=$(abspath $(SYNTH_DIR)/$(TOP).v) \
   GATE_DIR=$(PNR_DIR)/gate || touch $(PNR_DIR)/failed
-$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+cp $(SYNTH_DIR)/$(TOP).v $(PNR_FINAL)/1_2_yosys.v
+cp $(SDC) $(PNR_FINAL)/1_2_yosys.sdc
+start=$$(date +%s); $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_FLOW)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(JOBS) \
-  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) > $(PNR_DIR)/flow.log 2>&1 || \
-  { tail -n 20 $(PNR_DIR)/flow.log; exit 1; }
-$(PYTHON) tools/pnr_check.py $(PNR_LOGS) $(PNR_FINAL) || touch $(PNR_DIR)/failed
+  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) \
+  -o $(abspath $(PNR_FINAL))/1_2_yosys.v -o $(abspath $(PNR_FINAL))/1_2_yosys.sdc \
+  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 20 $(PNR_DIR)/flow.log; exit 1; }; \
+  echo "layout took $$(( $$(date +%s) - start )) s on $(JOBS) threads"
+$(PYTHON) tools/pnr_check.py $(PNR_LOGS) $(PNR_FINAL) $(PNR_REPORTS) || touch $(PNR_DIR)/failed
 gatesyn ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
   $(addprefix -G ,$(SYNTH_PARAMS)) -o $(PNR_DIR)/eq/in/ref.v --findings $(PNR_DIR)/eq/ref.findings \
   -F $(RTL_LIST) > $(PNR_DIR)/eq/ref.log 2>&1 || { tail -n 20 $(PNR_DIR)/eq/ref.log; exit 1; }
