@@ -85,7 +85,8 @@ space := $(empty) $(empty)
 
 # The netlist and SDC are put in place as the flow's own synthesis results, and
 # make is told (-o) to take them as they are, so no stage of the flow is redone
-# from the RTL.
+# from the RTL. A failed flow step still lets the checks and the proof report
+# on what it left, and fails the target at the end.
 define PNR_RECIPE
 rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/eq/in $(PNR_FINAL)
 $(SYNTH) > $(PNR_DIR)/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth.log; exit 1; }
@@ -98,8 +99,8 @@ start=$$(date +%s); $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn
   WORK_HOME=$(abspath $(PNR_FLOW)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) \
   -o $(abspath $(PNR_FINAL))/1_2_yosys.v -o $(abspath $(PNR_FINAL))/1_2_yosys.sdc \
-  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 20 $(PNR_DIR)/flow.log; exit 1; }; \
-  echo "layout took $$(( $$(date +%s) - start )) s on $(JOBS) threads"
+  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAILED   layout flow"; \
+  touch $(PNR_DIR)/failed; }; echo "layout took $$(( $$(date +%s) - start )) s on $(JOBS) threads"
 $(PYTHON) tools/pnr_check.py $(PNR_LOGS) $(PNR_FINAL) $(PNR_REPORTS) || touch $(PNR_DIR)/failed
 gatesyn ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
   $(addprefix -G ,$(SYNTH_PARAMS)) -o $(PNR_DIR)/eq/in/ref.v --findings $(PNR_DIR)/eq/ref.findings \
