@@ -186,6 +186,20 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - worst setup and hold slack >= 0
      - full-size design
      - synth, pnr
+   * - Layout at the reduced sizes of ``PNR_PARAMS``: every net
+       routed, no router DRC violation
+     - wiring check, router violation count
+     - layout
+     - pnr
+   * - No negative setup or hold slack at WC and BC, with
+       separate minimum and maximum delays on every port
+     - worst slack of each corner after extraction
+     - layout
+     - pnr
+   * - Routed netlist equal to the RTL
+     - equivalence verdict
+     - layout
+     - pnr
    * - 90% of lines and branches, every cover point
      - coverage report
      - all tests
@@ -1671,6 +1685,92 @@ Not run: ``make pnr`` with the gate-level step. The netlists above come from
 ``make gate``'s own synthesis step at the same parameters, not from the
 layout's. ``gate-random_llc`` runs one seed of one test, so it shows that the
 netlist matches the RTL on that traffic only.
+
+Layout
+======
+
+``make pnr JOBS=4`` was run once at the sizes of ``PNR_PARAMS`` (8 sets, 8
+MSHR entries, 16 retry-queue entries, 8 prefetch-queue entries) on a shared
+machine whose load stayed between 20 and 38 on its eight cores, so the run
+times below are several times those of an idle machine. It fails: the router
+leaves violations at the prefetcher's register-file macros, extraction then
+refuses the layout, and the final slack of each corner is not reported. The
+recipe of that run stopped at the failed step, so the layout checks and the
+proof were then run by hand with its own commands on what the flow had left.
+The recipe now goes on to both after a failed step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Target
+     - ``make pnr``
+   * - Synthesized cells and area
+     -
+     - 312,413 cells (57,114 registers), 55,592 um2, 24 macros
+   * - Cells and area after global routing
+     -
+     - 424,081 instances, 64,243 um2 in a die of 375 um by 375 um
+   * - Nets left open (wiring check)
+     - none
+     - 0
+   * - Router DRC violations
+     - none
+     - 1,469 (known issue)
+   * - Antenna violations
+     - none
+     - 0
+   * - Worst setup slack, WC and BC, after extraction
+     - 0 ps or more
+     - not reported, extraction refused 37 shorts (known issue)
+   * - Worst hold slack, WC and BC, after extraction
+     - 0 ps or more
+     - not reported (known issue)
+   * - Worst setup and hold slack over both corners, global-route
+       parasitics
+     - 0 ps or more
+     - +15 ps (``ld_req_valid_i[2]`` to ``tlb_req_o[94]``) and 0 ps
+   * - Routed netlist equal to the RTL
+     - proved
+     - no answer within the proof's 3,600 s budget (known issue)
+   * - Run time
+     -
+     - synthesis 9 min, flow 63 min up to the failed final report
+
+Synthesis estimates the worst setup slack at -300 ps before any repair (from
+the maintenance lane's S3 register through the reclaim victim pick into the
+MSHR entries), the same path as at full size. The router's repairs close it:
+setup slack was +200 ps after placement, +73 ps after clock tree synthesis and
++15 ps after global routing, where the worst path runs from port to port
+through the TLB request. The reset's recovery checks kept 418 ps and its
+removal checks 14 ps after global routing.
+
+Hold at BC costs the most. Clock tree synthesis inserted 54,119 hold buffers
+(7.4% of the cell area) against a worst hold slack of -384 ps at a load lane's
+S1 register. We expect most of them on paths from the input ports, whose
+minimum delay of 50 ps counts from the ideal clock while the registers see
+the tree's latency (about 220 ps at WC), but this was not broken down.
+
+Of the 1,469 violations, 1,263 touch the supply straps of a macro on M4, and
+every one lies at the pin edge of a fakeregfile_128x64 macro (the
+prefetcher's stride table). The macro placer packed the eight register
+files about 2 um apart, inside the 2 um halo of the config. Five of them have
+their pins facing a neighbour and carry all the violations. Two whose pins
+face open space, one with its pins facing a neighbour and the 16 data-bank
+macros route cleanly. The routed netlist for the equivalence proof was
+written from the router's database with the fill, decap and tap cells left
+out, since the final report that writes it did not finish. The proof of
+that netlist (411,608 cells) against the RTL used its whole budget of one hour
+and ended without an answer, having matched none of the registers of the two
+netlists. Its job file names the clock but not the reset, which is the first
+thing to try next. The router rebuilt 623 cones of logic during repair, which
+also makes the proof harder.
+
+A second placement from the same netlist, with a 10 um macro halo so that the
+register files sit at least 10 um apart, had reached detailed routing when
+these results were written (+17 ps setup and 0 ps hold after global routing).
+Its routing result is not recorded here.
 
 What was run
 ============

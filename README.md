@@ -92,6 +92,9 @@ their row, on the design as committed.
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | -175 ps (known issue) | `make synth` |
 | Cells and area, full size | | 552,002 cells, 103,639 um2 | `make synth` |
+| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 1,469 router violations (known issue) | `make pnr` |
+| Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported after extraction (known issue), +15 ps setup and 0 ps hold with global-route parasitics | `make pnr` |
+| Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 97.8% and 97.8% over 89 of 165 rows, 16 of the 17 points measured (known issue) | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
@@ -102,6 +105,40 @@ models (`make model`) and the layout (`make pnr`) are outside CI. Their results
 are given in `doc/verification.rst` where they were run. The properties of the
 proofs also run as concurrent assertions in the `props_*` rows of the test
 list.
+
+## Layout
+
+`make pnr` synthesizes the design, lays it out under the stock
+OpenROAD-flow-scripts flow from `syn/config.mk` and `syn/constraints.sdc`,
+checks the routed layout (`tools/pnr_check.py`) and proves the routed netlist
+equal to the RTL. The full design has about 550,000 cells, far more than the
+flow can take in reasonable time, so we lay it out whole at reduced sizes,
+which are set by `PNR_PARAMS` in the Makefile:
+
+| Parameter | Layout | Default |
+| --- | --- | --- |
+| `NUM_SETS` | 8 | 64 |
+| `MSHR_ENTRIES` | 8 | 16 |
+| `RQ_ENTRIES` | 16 | 32 |
+| `PFQ_ENTRIES` | 8 | 16 |
+
+The queues and the MSHR file are at their smallest legal sizes. Eight sets is
+the fewest at which the data banks still map onto SRAM macros (a bank of 96
+rows of 72 bits is one fakeram_256x64 and one fakeram_512x8), so every unit
+keeps its structure. At 2 or 4 sets the banks fall back to flops and the
+design grows (342,234 cells at 2 sets). Even at these sizes synthesis gives
+312,413 cells, because most of the logic sits in parts that no parameter
+scales: the fill, write-back and snoop buffers, the lanes and the link's ID
+table.
+
+Every port has a minimum and a maximum delay in the SDC. The reset (`rst_ni`)
+reaches every register and has no buffer tree until placement repairs it, so
+the SDC makes it a false path, and the layout config drops that exception
+before clock tree synthesis (`syn/reset_timing.tcl`). From then on its
+recovery and removal checks are repaired and reported like the data paths.
+After extraction, `syn/corner_slack.tcl` writes the worst setup and hold slack
+of each corner, and the checks fail on a negative slack or a missing section.
+The results are in `doc/verification.rst` (section Layout).
 
 ## Running the tests
 
@@ -138,6 +175,14 @@ lint, test, elab and the mutants that have joined.
 line with its reason. They are run and reported by `make test` but do not fail
 it.
 
+- `make pnr` fails at the sizes of `PNR_PARAMS`. The router leaves 1,469
+  violations on M4 at the pin edges of the prefetcher's fakeregfile_128x64
+  macros, which the macro placer packs about 2 um apart, and extraction then
+  refuses the layout's shorts, so the final slack of each corner is not
+  reported. Every net is routed, and with global-route parasitics the worst
+  setup slack is +15 ps and the worst hold slack 0 ps over both corners.
+  The equivalence proof of the routed netlist ends without an answer after
+  its one-hour budget.
 - The prefetched stream has little margin over its 90% target (93.0% at a
   one-line stride). Its loads all use one data bank, which its fills also
   write, so that bank is nearly full at one line per two cycles, and each page
