@@ -1767,10 +1767,16 @@ netlists. Its job file names the clock but not the reset, which is the first
 thing to try next. The router rebuilt 623 cones of logic during repair, which
 also makes the proof harder.
 
-A second placement from the same netlist, with a 10 um macro halo so that the
-register files sit at least 10 um apart, had reached detailed routing when
-these results were written (+17 ps setup and 0 ps hold after global routing).
-Its routing result is not recorded here.
+A second run of the flow from the same netlist, with a 10 um macro halo
+(``MACRO_PLACE_HALO=10 10`` on the command line), placed the register files
+10 um apart or more. It reached +17 ps setup and 0 ps hold after global
+routing, and the router left 1,205 violations. All of them lie at the pins of
+the four register files in the column at the right edge of the core, whose
+pins face the core boundary, while the four with a 10 um channel in front of
+their pins route cleanly. This run was stopped after routing, and the config
+keeps its 2 um halo. The best figure is therefore 1,205 violations, and the
+next step is a macro placement that turns every register file's pins away
+from the core edge and from its neighbours (``MACRO_PLACEMENT_TCL``).
 
 What was run
 ============

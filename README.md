@@ -179,7 +179,9 @@ it.
   violations on M4 at the pin edges of the prefetcher's fakeregfile_128x64
   macros, which the macro placer packs about 2 um apart, and extraction then
   refuses the layout's shorts, so the final slack of each corner is not
-  reported. Every net is routed, and with global-route parasitics the worst
+  reported. A second run with a 10 um macro halo left 1,205 violations at the
+  four register files whose pins face the core edge. Every net is routed, and
+  with global-route parasitics the worst
   setup slack is +15 ps and the worst hold slack 0 ps over both corners.
   The equivalence proof of the routed netlist ends without an answer after
   its one-hour budget.
