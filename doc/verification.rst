@@ -1773,9 +1773,8 @@ A second run of the flow from the same netlist, with a 10 um macro halo
 routing, and the router left 1,205 violations. All of them lie at the pins of
 the four register files in the column at the right edge of the core, whose
 pins face the core boundary, while the four with a 10 um channel in front of
-their pins route cleanly. The flow stopped with the failed routing step (68 min
-in all), and the config
-keeps its 2 um halo. The best figure is therefore 1,205 violations, and the
+their pins route cleanly. The flow stopped with the failed routing step (68
+min in all), and the config keeps its 2 um halo. The best figure is therefore 1,205 violations, and the
 next step is a macro placement that turns every register file's pins away
 from the core edge and from its neighbours (``MACRO_PLACEMENT_TCL``).
 
