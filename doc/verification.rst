@@ -1740,7 +1740,8 @@ The recipe now goes on to both after a failed step.
 
 Synthesis estimates the worst setup slack at -300 ps before any repair (from
 the maintenance lane's S3 register through the reclaim victim pick into the
-MSHR entries), the same path as at full size. The router's repairs close it:
+MSHR entries), on the RTL of the run before the later timing fixes of main.
+The router's repairs close it:
 setup slack was +200 ps after placement, +73 ps after clock tree synthesis and
 +15 ps after global routing, where the worst path runs from port to port
 through the TLB request. The reset's recovery checks kept 418 ps and its
