@@ -531,10 +531,15 @@ module mdl_mshr_formal
   end
 
   // The model sees only IDs 0 to 7
+  logic ids_known;
+
+  assign ids_known = (!id_update[0].valid || (32'(id_update[0].id) < ENV_IDS))
+                  && (!id_update[1].valid || (32'(id_update[1].id) < ENV_IDS))
+                  && (!id_update[2].valid || (32'(id_update[2].id) < ENV_IDS));
+
   always_comb begin
     if (rst_n) begin
-      ids_in_model :
-      assert ((!id_update[0].valid || (32'(id_update[0].id) < ENV_IDS)) && (!id_update[1].valid || (32'(id_update[1].id) < ENV_IDS)) && (!id_update[2].valid || (32'(id_update[2].id) < ENV_IDS)));
+      ids_in_model : assert (ids_known);
     end
   end
 
@@ -716,12 +721,124 @@ module mdl_mshr_formal
     end
   end
 
+  // The file's S3 lines are the ones the lanes moved on
+  logic lane_bad;
+
+  always_comb begin
+    lane_bad = 1'b0;
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      if ((u_mshr.lane_line_q[lane].valid != lane_s3_valid_q[lane])
+          || (u_mshr.lane_line_q[lane].line != line_of_sel(
+              lane_s3_line_q[lane]
+          ))) begin
+        lane_bad = 1'b1;
+      end
+    end
+  end
+
+  // A lane's S2 results, once corrected by the records of the last decisions, equal a search
+  // of the file made now
+  logic search_bad;
+
+  always_comb begin
+    search_bad = 1'b0;
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      if (lane_s3_valid_q[lane]) begin
+        for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
+          if (u_mshr.u_search.lane_entry_hit[lane][entry] != (entries[entry].valid
+              && (entries[entry].line == line_of_sel(
+                  lane_s3_line_q[lane]
+              )))) begin
+            search_bad = 1'b1;
+          end
+        end
+        for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+          if (u_mshr.u_search.lane_oneshot_hit[lane][slot] != (u_mshr.oneshot_valid[slot]
+              && (u_mshr.oneshot_line[slot] == line_of_sel(
+                  lane_s3_line_q[lane]
+              )))) begin
+            search_bad = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The ID a lane found is outstanding on its line, with the owner it had unless a demand has
+  // adopted it since, and every outstanding ID held off an entry on the line is found
+  logic id_search_bad;
+
+  always_comb begin
+    id_search_t                found;
+    logic       [ENV_ID_W-1:0] id;
+    id_search_bad = 1'b0;
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      found = u_mshr.u_search.lane_id_hit[lane];
+      id    = found.id[ENV_ID_W-1:0];
+      if (found.hit && ((32'(found.id) >= ENV_IDS) || !outstanding(
+              id_state_q[id]
+          ) || (id_line_q[id] != lane_s3_line_q[lane]) || (off_entry(
+              id_owner_q[id]
+          ) && (found.owner != id_owner_q[id])))) begin
+        id_search_bad = 1'b1;
+      end
+      for (int other = 0; other < ENV_IDS; other++) begin
+        if (lane_s3_valid_q[lane] && !found.hit && outstanding(
+                id_state_q[other]
+            ) && off_entry(
+                id_owner_q[other]
+            ) && (id_line_q[other] == lane_s3_line_q[lane])) begin
+          id_search_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every lemma held in the previous cycle. Each lemma task asserts only its own lemmas and
+  // assumes this, which the other tasks prove, so no task assumes a lemma in the cycle that it
+  // checks.
+  localparam int unsigned NUM_LEMMAS = 11;
+
+  logic [NUM_LEMMAS-1:0] lemma_failed;
+  logic [NUM_LEMMAS-1:0] lemma_failed_q;
+
+  assign lemma_failed = {
+    u_props.duplicate_entry,
+    u_props.duplicate_request,
+    second_read,
+    !ids_known,
+    parity_bad,
+    issue_bad,
+    entry_bad,
+    id_bad,
+    lane_bad,
+    search_bad,
+    id_search_bad
+  };
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      lemma_failed_q <= '0;
+    end else begin
+      lemma_failed_q <= lemma_failed;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      lemmas_held_before : assume (lemma_failed_q == '0);
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       entries_keep_parity : assert (!parity_bad);
       issue_register_held : assert (!issue_bad);
       entries_own_their_ids : assert (!entry_bad);
       ids_match_entries : assert (!id_bad);
+      lanes_match_model : assert (!lane_bad);
+      searches_match_file : assert (!search_bad);
+      id_searches_match_model : assert (!id_search_bad);
     end
   end
 
