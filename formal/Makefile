@@ -7,7 +7,6 @@ FORMAL_BUILD ?= ../build/formal
 
 # The longest proofs come first, so that make -j starts them before the short ones.
 PROOFS := \
-  mshr_lemmas:1800:mshr:lemmas \
   top_answers:3600:top:answers \
   top_copies:2400:top:copies \
   top_loads:2400:top:loads \
@@ -15,6 +14,10 @@ PROOFS := \
   link_lines:1800:link:lines \
   link_ports:1800:link:ports \
   link_reads:1800:link:reads \
+  mshr_lemmas_ids:600:mshr:lemmas_ids \
+  mshr_lemmas_entries:600:mshr:lemmas_entries \
+  mshr_lemmas_search:600:mshr:lemmas_search \
+  mshr_lemmas_lines:600:mshr:lemmas_lines \
   wb:600:wb: \
   snp:600:snp:
 
