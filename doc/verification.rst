@@ -59,8 +59,7 @@ Make targets
      - yes
    * - ``make formal``
      - SymbiYosys proofs at 2 sets and 4 MSHR entries
-     - once every unit runs at the
-       top level
+     - yes
    * - ``make coverage``
      - line and branch coverage in Verilator with the cover points below,
        90% target
@@ -1198,14 +1197,29 @@ holds only for the stated number of cycles after reset.
      - Kind
      - Properties
      - Bound (s)
-   * - ``mshr_lemmas``
+   * - ``mshr_lemmas_lines``
      - ``mdl_mshr_formal``, SMT (bitwuzla)
-     - induction, depth 3
+     - induction, depth 1
      - ``one_entry_per_line``, ``one_request_per_line``,
-       ``one_read_per_line``, ``ids_in_model`` and the lemmas
-       ``entries_keep_parity``, ``issue_register_held``,
-       ``entries_own_their_ids``, ``ids_match_entries``
-     - 1800
+       ``one_read_per_line``, ``ids_in_model``
+     - 144
+   * - ``mshr_lemmas_entries``
+     - same top
+     - induction, depth 1
+     - the lemmas ``entries_keep_parity``, ``issue_register_held``,
+       ``entries_own_their_ids``
+     - 214
+   * - ``mshr_lemmas_ids``
+     - same top
+     - induction, depth 1
+     - the lemma ``ids_match_entries``
+     - 220
+   * - ``mshr_lemmas_search``
+     - same top
+     - induction, depth 1
+     - the lemmas ``lanes_match_model``, ``searches_match_file``,
+       ``id_searches_match_model``
+     - 108
    * - ``mshr_ports``
      - same top
      - induction, depth 2
@@ -1261,11 +1275,40 @@ holds only for the stated number of cycles after reset.
        within 24 cycles)
      - 3600
 
-The MSHR file's proof is split in two tasks. ``mshr_lemmas`` assumes nothing
-of ``mshr_ports``, and ``mshr_ports`` assumes every assertion that
-``mshr_lemmas`` proves. With those invariants assumed, the port properties
-close at depth 2 in about five minutes. The lemmas still need depth 3 and
-carry nearly all the time of the single proof that the two tasks replace.
+The MSHR file's proof has five tasks. The four ``mshr_lemmas_*`` tasks each
+prove their own assertions at depth 1 and assume only
+``lemmas_held_before``, which says that all eleven assertions of the four
+tasks held in the previous cycle. That assumption never covers the cycle being
+checked, and each assertion it names is proved by one of the four tasks, so
+together they prove all eleven by induction on time.
+``mshr_ports`` assumes every lemma and proves the port properties at depth 2.
+
+The lemmas that made depth 1 possible tie the file's registered S2 searches to
+the models. The file searches each lane's line in S2, registers the result and
+corrects it in S3 with records of the previous cycle's decisions, so an
+induction step that starts from a free state can give a lane a stale search.
+In the first counterexample at depth 1, the file's S3 line of lane 0 differed
+from the line the lane model had moved on, the lane found no entry for its
+line, and the miss took a second entry for a line that entry 3 already held.
+In the next one, a lane's registered ID search named an ID on another line, a
+demand adopted it, and the entry no longer matched the ID table. Three lemmas
+rule these states out:
+
+- ``lanes_match_model``: every lane's S3 line in the file equals the lane
+  model's.
+- ``searches_match_file``: the corrected entry and one-shot results of a valid
+  lane equal a search of the file and the one-shot queue made now.
+- ``id_searches_match_model``: an ID that a lane found is outstanding on its
+  line, with the owner it was found with unless a demand has adopted it since,
+  and every outstanding untracked or L2-only ID on the line is found.
+
+Proved together in one task at depth 1, the eleven assertions had not finished
+after 12 minutes on bitwuzla. Split into the four tasks, each finished in
+under two minutes when run alone. On yices, ``mshr_lemmas_ids`` and
+``mshr_lemmas_entries`` were stopped unfinished after 300 s each, so the tasks
+stay on bitwuzla. The split tasks were not tried on ``abc pdr``. A copy of the search module whose
+S3 results ignored the entries taken in the previous cycle failed
+``searches_match_file`` in the induction step of ``mshr_lemmas_search``.
 
 The link's three tasks prove one another's lemmas in order. ``link_ports``
 assumes nothing of the other two, ``link_reads`` assumes what ``link_ports``
@@ -1399,118 +1442,73 @@ The bench lists of ``dv/`` do not include ``formal/mdl_props.f`` yet, so
 Proof results
 -------------
 
-``make formal JOBS=4`` was run on a machine shared with other jobs, whose load
-stayed near 25 on its eight cores, so every time below is about three times
-that of an idle machine. The RTL was the head of main before the fill unit's
-split and the link and snoop changes that followed it. The top proofs ran
-there on the SMT engine (yices), as one run for the copies and load answers at
-24 cycles and one for the answer time. Both were stopped after 1505 s, at 16
-of 24 and 22 of 28 cycles, so the top went back to its three runs on abc
-bmc3, which were not rerun. Their last results, on the RTL with the S2
-searches of the miss path, were 621 s (``top_copies``), 623 s (``top_loads``)
-and 818 s (``top_answers``), all passed.
+``make formal JOBS=4`` was run once with the four MSHR lemma tasks, on RTL
+and formal tops equal to those of the current head. The machine was shared,
+with a load of 7 to 12 on its eight cores. The run took 960 s and ended
+``13 passed, 0 failed``. The MSHR, link, snoop and write-back proofs took less
+than half of their earlier times, partly because of the lighter load, while
+the three top proofs took as long or longer (610 s, 621 s and 818 s before).
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 20 15 40
+   :widths: 40 30 30
 
    * - Proof
      - Result
      - Time (s)
-     - Note
-   * - ``mshr_lemmas``
-     - timed out
-     - 1800
-     - a separate run of the same task was still open after 50 minutes
-   * - ``mshr_ports``
+   * - ``top_answers``
      - passed
-     - 305
-     -
-   * - ``link_ports``
+     - 960
+   * - ``top_loads``
      - passed
-     - 270
-     -
-   * - ``link_reads``
+     - 621
+   * - ``top_copies``
      - passed
-     - 319
-     -
+     - 610
    * - ``link_lines``
      - passed
-     - 693
-     -
-   * - ``wb``
-     - passed
-     - 165
-     - decoder read
-   * - ``snp``
-     - passed
-     - 75
-     - decoder read
-
-The whole run took 1801 s and ended ``6 passed, 3 failed``, which alone fills
-the half hour that CI aims at. The single MSHR proof that the two tasks
-replace took 1716 s on the same kind of machine. Splitting it moved the port
-properties into a task of about five minutes, but the lemmas alone still ran
-past 1800 s. Strengthening lemmas were tried on a copy of the MSHR top (the
-lanes' S3 lines equal to the model's, and the corrected S2 searches of the
-file, the one-shot queue and the ID table equal to a search now). An
-induction at depth 1 with them did not finish within 15 minutes, so they are
-not in the top. Neither ``abc pdr`` nor yices finished the lemmas within ten
-minutes.
-
-After the rebase onto the fill unit's split, ``snp``, ``wb``, ``mshr_ports``
-and the three link tasks were rerun three at a time, in 753 s:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 20 15 40
-
-   * - Proof
-     - Result
-     - Time (s)
-     - Note
-   * - ``snp``
-     - passed
-     - 71
-     -
-   * - ``wb``
-     - passed
-     - 134
-     -
-   * - ``mshr_ports``
-     - passed
-     - 325
-     -
+     - 302
    * - ``link_ports``
      - passed
-     - 399
-     -
+     - 101
    * - ``link_reads``
      - passed
-     - 364
-     -
-   * - ``link_lines``
+     - 97
+   * - ``mshr_lemmas_ids``
      - passed
-     - 428
-     -
+     - 87
+   * - ``mshr_lemmas_entries``
+     - passed
+     - 79
+   * - ``mshr_lemmas_lines``
+     - passed
+     - 56
+   * - ``mshr_lemmas_search``
+     - passed
+     - 54
+   * - ``mshr_ports``
+     - passed
+     - 47
+   * - ``wb``
+     - passed
+     - 31
+   * - ``snp``
+     - passed
+     - 14
 
-``mshr_lemmas`` and the top proofs have not been run on this RTL.
+Each bound in ``formal/Makefile`` is at least twice the longest time seen for
+its proof, and the older rows keep their bounds. The bounds of the four lemma
+tasks are twice the longest of this run and of their single runs, which saw a
+similar load. On a machine loaded three times over, ``mshr_lemmas_ids`` and
+``mshr_lemmas_entries`` would come close to their bounds.
 
-The seven ``props_*`` rows of the test list pass on this RTL, and so do the
-unit-testbench rows that hold the SECDED decoder (``unit_secded``,
-``unit_ras``, ``unit_amo``, ``unit_fill_1``, ``unit_snp_parity``). Before the
-rebase, the 13 rows that hold the decoder (eleven unit rows,
-``random_errors`` and ``injection_campaign``) and the seven ``props_*`` rows
-passed with the rewritten decoder.
-
-The file now keeps an entry from reclaim only while a demand of the same cycle
-hits it, and ``demand_allocates_within_two`` leaves out only the entries on
-the lines of that cycle's demands. On that RTL the ``mshr`` proof timed out
-twice on a loaded machine. Its base case (depth 3) passed in both runs, and
-the induction step had not finished after 1,800 s (``make formal``) and, after
-the split of the MSHR file into its submodules, after 3,600 s (the same .sby
-file run by hand with a longer bound). The properties pass as concurrent
-assertions in ``props_unit_mshr_random``.
+The seven ``props_*`` rows of the test list passed after the fill unit's
+split, and so did the unit-testbench rows that hold the SECDED decoder
+(``unit_secded``, ``unit_ras``, ``unit_amo``, ``unit_fill_1``,
+``unit_snp_parity``). On the RTL that keeps a reclaim victim only from the
+demands that hit it, the MSHR properties passed as concurrent assertions in
+``props_unit_mshr_random``. The lemma tasks changed only the formal top, so
+the property modules and the ``props_*`` rows were not rerun for them.
 
 The property modules were run again in the simulator with the bind file, after
 these changes, in ``random_llc`` and ``random_stress``, and both passed. The

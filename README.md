@@ -99,10 +99,11 @@ their row, on the design as committed.
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 97.8% and 97.8% over 89 of 165 rows, 16 of the 17 points measured (known issue) | `make coverage` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
-The formal proofs (`make formal`, nine proofs at 2 sets and 4 MSHR entries,
-of which the MSHR proof now exceeds its time bound), the Murphi
-models (`make model`) and the layout (`make pnr`) are outside CI. Their results
-are given in `doc/verification.rst` where they were run. The properties of the
+The formal proofs (`make formal`, thirteen proofs at 2 sets and 4 MSHR
+entries) run in CI. In the last run all thirteen passed, four at a time, in
+960 s, which is the time of the longest (`top_answers`). The Murphi models
+(`make model`) and the layout (`make pnr`) are outside CI. Their results are
+given in `doc/verification.rst` where they were run. The properties of the
 proofs also run as concurrent assertions in the `props_*` rows of the test
 list.
 
@@ -167,7 +168,7 @@ the routed netlist, at the top parameters given in `PNR_PARAMS`), `make gate`
 (one top-level test and a reset from unknown state on the synthesized netlist
 at `PNR_PARAMS`, which `make pnr` also runs), `make model` (the Murphi models, which need
 the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
-lint, test, elab and the mutants that have joined.
+lint, test, elab, formal and the mutants that have joined.
 
 ## Known issues
 
@@ -203,10 +204,6 @@ it.
   and the three-port decision into the MSHR entries and the one-shot queue.
   Every other unit meets the clock. The block therefore has no layout at full
   size.
-- The MSHR proof of `make formal` times out. On the RTL that keeps victims
-  only from demands, its induction step had not finished after 1,800 s, and
-  after the split of the MSHR file not after 3,600 s. Before that change it
-  took 1,716 s.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a
