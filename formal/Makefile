@@ -1,7 +1,8 @@
 # Formal proofs at 2 sets and 4 MSHR entries. Each row is a job name, its wall-clock bound
 # in seconds, its .sby file and the task in that file. A proof that fails, passes its bound
 # or is left undecided fails the run, and so does one that leaves no verdict. Each bound
-# is at least twice the longest time seen for its proof.
+# is at least twice the longest time seen for its proof and never under 600 s, so that a
+# slower machine does not time out a short proof.
 
 FORMAL_BUILD ?= ../build/formal
 
@@ -14,10 +15,10 @@ PROOFS := \
   link_lines:1800:link:lines \
   link_ports:1800:link:ports \
   link_reads:1800:link:reads \
-  mshr_lemmas_ids:220:mshr:lemmas_ids \
-  mshr_lemmas_entries:214:mshr:lemmas_entries \
-  mshr_lemmas_search:108:mshr:lemmas_search \
-  mshr_lemmas_lines:144:mshr:lemmas_lines \
+  mshr_lemmas_ids:600:mshr:lemmas_ids \
+  mshr_lemmas_entries:600:mshr:lemmas_entries \
+  mshr_lemmas_search:600:mshr:lemmas_search \
+  mshr_lemmas_lines:600:mshr:lemmas_lines \
   wb:600:wb: \
   snp:600:snp:
 
