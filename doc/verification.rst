@@ -917,7 +917,11 @@ list. They are written as cover properties and covergroups in the testbench.
    * - ``cp_dirty_victim_wb_full``
      - a fill whose only victims are dirty with the write-back buffer full
    * - ``cp_fill_waits_snoop``
-     - a fill pass replayed by a queued snoop to its line
+     - a fill pass replayed by a queued snoop to its line. A home node that
+       keeps its obligations never sends Data for a line while a snoop of
+       that line waits in the cache, so only the fill unit's own testbench,
+       which drives the pending-snoop input freely, reaches it. The point is
+       bound into the fill unit and counted over both benches.
    * - ``cp_snoop_wb_unsent`` and ``cp_snoop_wb_sent``
      - a snoop taking a line from each write-back slot state
    * - ``cp_snoop_upgrade``

@@ -6,6 +6,12 @@ ports, a 5-cycle load-to-use hit, SECDED data in eight 8-byte banks, and a
 16-entry MSHR file that runs one of four miss policies chosen at run time. It
 is written in SystemVerilog for ASAP7 at 400 MHz.
 
+This is release 1.0. It has every feature of the requirements, and no data
+corruption or hang is known in it. Three sign-off figures are still missed:
+full-size timing at 400 MHz, a clean layout at reduced sizes with its
+equivalence proof, and a complete coverage run. They stand with their best
+figures and reasons under Known issues.
+
 ```
    load ports (3) + TLB        store ports (2)                      APB4, irq
             |                        |                                  |
@@ -13,13 +19,13 @@ is written in SystemVerilog for ASAP7 at 400 MHz.
    | mdl_pipe: 3 load lanes, 2 store lanes,    |                 |   mdl_csr   |
    | maintenance lane, bank arbiter, replay,   |<-- line release |   mdl_ras   |
    | line mover                                |                 +-------------+
-   +---+-----------+-------------+--------+----+
-       |           |             |        |
-  +----+----+ +----+-----+ +-----+--+ +---+----+
-  | mdl_arr | | mdl_mshr | | mdl_rq | | mdl_pf |
-  | tags,   | | 16 entries| | retry  | | stride |
-  | PLRU,   | | 4 modes  | | queue  | | + PFQ  |
-  | SECDED  | +----+-----+ +--------+ +--------+
+   +---+-----------+-------------+--------+----+------+
+       |           |             |        |           |
+  +----+----+ +----+-----+ +-----+--+ +---+----+ +----+-----+
+  | mdl_arr | | mdl_mshr | | mdl_rq | | mdl_pf | | mdl_amo  |
+  | tags,   | | 16 entries| | retry  | | stride | | AMO, LR/ |
+  | PLRU,   | | 4 modes  | | queue  | | + PFQ  | | SC, CBO  |
+  | SECDED  | +----+-----+ +--------+ +--------+ +----------+
   | banks   |      |
   +---------+  +---+-------+  +--------+  +---------+
                | mdl_ufill |  | mdl_wb |  | mdl_snp |
@@ -96,7 +102,8 @@ their row, on the design as committed.
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported after extraction (known issue), +15 ps setup and 0 ps hold with global-route parasitics | `make pnr` |
 | Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 97.8% and 97.8% over 89 of 165 rows, 16 of the 17 points measured (known issue) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | no full run (known issue); 97.8% of lines and 97.8% of branches over 89 rows of a partial run, 38 of the 40 cover points seen hit | `make coverage` |
+| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (ten by induction, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, thirteen proofs at 2 sets and 4 MSHR
@@ -168,7 +175,9 @@ the routed netlist, at the top parameters given in `PNR_PARAMS`), `make gate`
 (one top-level test and a reset from unknown state on the synthesized netlist
 at `PNR_PARAMS`, which `make pnr` also runs), `make model` (the Murphi models, which need
 the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
-lint, test, elab, formal and the mutants that have joined.
+lint, test, elab, the mutants with the equivalence proofs of `make
+mutant-proofs`, and the formal proofs. Coverage is not yet in CI (see Known
+issues).
 
 ## Known issues
 
@@ -219,16 +228,50 @@ it.
   Three other rows are proved equivalent (`make mutant-proofs`), among them
   the forced grant of a partial store's read, and two are caught by checks
   added for them.
-- `make coverage` has not finished a full run. On the loaded machine each
-  top-level build took about 32 minutes, and the run was stopped after 80
-  minutes. The 89 rows that had passed by then (46 of the run, the rest run by
-  hand or with `NAMES`) measured 97.8% of lines and 97.8% of branches of
-  `rtl/`, with the exclusions and their reasons in `dv/coverage.lcovrc`. Of
-  the 17 cover points of `dv/tb/mdl_tb_cover_lanes.sv`, 16 were hit, and
-  `cp_tag_write_replay_s4` missed its held-word bin. The 23 points of
-  `dv/tb/mdl_tb_cover_fill.sv` were not yet in the run.
-  `snoop_after_reclaim` fails in Verilator (the snoop is answered without
-  releasing the S copy) although it passes in the simulator.
+- `make coverage` has not finished a full run, so its target is not shown
+  met and it is not in CI. Each top-level build in Verilator took about 32
+  minutes on the loaded machine, and the run was stopped after 80 minutes. The
+  89 rows that had passed by then measured 97.8% of the lines and 97.8% of the
+  branches of `rtl/`, with the exclusions and their reasons in
+  `dv/coverage.lcovrc`. In Verilator runs of parts of the list, 38 of the 40
+  cover points were hit. `cp_tag_write_replay_s4` missed its held-word bin,
+  and `cp_fill_waits_snoop`, which only the fill unit's own bench can reach
+  (a home node that keeps its obligations never sends Data for a line while a
+  snoop of that line waits in the cache), was moved into that unit and has not
+  been measured since. The rows added after those runs have not been run in
+  Verilator.
+
+Weaknesses that no failing test shows, found by reading the design or the
+benches:
+
+- The prefetcher trains with 4 page bits, so loads on pages 16 apart share an
+  entry, and the stream figures come from one seed with about 3% margin.
+- One error record a cycle enters the record queue, in the order that the
+  interface specification gives, and the others of that cycle are only
+  counted. DOUBLE injection has no effect on MSHR and retry-queue entries, for
+  the reason the specification gives. No top-level test makes a late response
+  meet a software release of its ID; the fill unit's bench does.
+- A demand that loses its miss port still keeps its line's entry from reclaim
+  in that cycle. The fill's entry is found by a line compare that no assertion
+  ties to the fill unit's view.
+- The top-level proofs are bounded, carry no error injection and drive only
+  STORE and RFO on the store ports, and the SECDED decoder is a black box in
+  them. The soundness of the MSHR lemma tasks, which each assume every lemma
+  of the previous cycle, is argued in `formal/mshr.sby`, not checked by a tool.
+- The gate-level runs use one seed of two tests, without timing, snoop data,
+  errors, atomics or prefetches.
+- The waiver of the store lane's busy-fill mutant is argued from tests, not
+  proved. Some cover points are looser than the plan's events
+  (`cp_merge_eight` takes a ninth load that replays or waits in the retry
+  queue, `cp_release_same_cycle` matches set and way).
+- Synthesis results moved by up to about 150 ps between runs on the same RTL
+  while the machine was loaded, so the timing figures carry that spread.
+- `rtl/mdl_amo.sv` has about 690 lines of logic, past the split point of the
+  style rules. The test list's `unit_fill_2` row carries the simulator's own
+  random-state options instead of the `random_start` word.
+- A `-Wall` lint of the testbench in Verilator did not finish in 10 minutes,
+  and Verilator does not reset a class handle declared in a function that a
+  timed task inlines, so the bench clears such handles by hand.
 
 ## Mutation testing
 
