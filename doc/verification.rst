@@ -63,13 +63,13 @@ Make targets
    * - ``make coverage``
      - line and branch coverage in Verilator with the cover points below,
        90% target
-     - planned
+     - no, a full run has not finished yet
    * - ``make mutants``
      - the 30 one-line RTL faults of ``dv/mutants.tsv``
      - yes, per landed unit
    * - ``make mutant-proofs``
      - Yosys equivalence proofs of the mutant rows marked equivalent
-     - no
+     - yes
    * - ``make model``
      - the two Murphi models in ``dv/model``
      - no
@@ -1827,9 +1827,10 @@ tag compare and the link were run with ``make mutants`` on a copy of the table
 holding only them. The two with new checks are killed, and ``make
 mutant-proofs`` proves the two equivalent rows. The proof was also run on a
 copy of a row that is not equivalent (the store lane's inverted S2 retry), and
-it fails there, which shows that it can fail. Two store lane rows (the granted
-bank read of a partial store and the check for a line being installed) still
-survive and are not run in CI.
+it fails there, which shows that it can fail. The two store lane rows that
+survived then (the granted bank read of a partial store and the check for a
+line being installed) were later proved equivalent and waived, as the mutation
+section describes.
 
 The checks added with the poison code, the records of data words and the
 release rule were run against the design before each change, and each of them
