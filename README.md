@@ -176,8 +176,8 @@ the routed netlist, at the top parameters given in `PNR_PARAMS`), `make gate`
 at `PNR_PARAMS`, which `make pnr` also runs), `make model` (the Murphi models, which need
 the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
 lint, test, elab, the mutants with the equivalence proofs of `make
-mutant-proofs`, and the formal proofs. Coverage is not yet in CI (see Known
-issues).
+mutant-proofs`, and the formal proofs, in about 26 minutes on an 8-core
+machine. Coverage is not yet in CI (see Known issues).
 
 ## Known issues
 
