@@ -15,7 +15,6 @@ module mdl_secded_dec
   logic      [CHECK_W-1:0] check;
   syndrome_t               syndrome;
   word_t                   flip;
-  logic                    check_hit;
 
   assign data  = code_i[WORD_W-1:0];
   assign check = code_i[CODE_W-1:WORD_W];
@@ -34,12 +33,9 @@ module mdl_secded_dec
     end
   end
 
-  // An error in a check bit leaves the data alone but is still correctable
-  assign check_hit  = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
-
   assign data_o     = data ^ flip;
   assign syndrome_o = syndrome;
-  assign ce_o       = (|flip) || check_hit;
+  assign ce_o       = correctable(syndrome);
   assign ue_o       = (syndrome != '0) && !ce_o;
   assign poison_o   = (syndrome == POISON_FLIP);
 

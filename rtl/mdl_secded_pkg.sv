@@ -42,4 +42,14 @@ package mdl_secded_pkg;
 
   localparam logic [CHECK_W-1:0][WORD_W-1:0] HSIAO_ROWS = hsiao_rows();
 
+  // A syndrome is correctable when it names one data column or one check bit
+  function automatic logic correctable(syndrome_t syndrome);
+    logic found;
+    found = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
+    for (int column = 0; column < WORD_W; column++) begin
+      found = found || (syndrome == HSIAO_COLUMNS[column]);
+    end
+    return found;
+  endfunction
+
 endpackage

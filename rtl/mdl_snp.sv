@@ -459,22 +459,12 @@ module mdl_snp
     end
   end
 
-  // A syndrome is correctable when it names one column of the check matrix
-  function automatic logic names_column(logic [CHECK_W-1:0] syndrome);
-    logic found;
-    found = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
-    for (int column = 0; column < WORD_W; column++) begin
-      found = found || (syndrome == HSIAO_COLUMNS[column]);
-    end
-    return found;
-  endfunction
-
   always_comb begin
     word_evt_o      = '0;
     word_evt_o.line = snoop_q[out_idx_q].line;
     word_evt_o.id   = id_t'(out_q.sid);
     for (int word = BEAT_WORDS - 1; word >= 0; word--) begin
-      if (names_column(out_syndrome_q[word]) && !out_lost_q[word]) begin
+      if (correctable(out_syndrome_q[word]) && !out_lost_q[word]) begin
         word_evt_o.valid    = out_valid_q && srsp_ready_i;
         word_evt_o.word     = {out_q.beat, 2'(word)};
         word_evt_o.syndrome = out_syndrome_q[word];
