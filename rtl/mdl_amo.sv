@@ -2,9 +2,10 @@
 // The store lanes hand us one atomic op or CBO at a time, in store order, with the line
 // either held in E or M or requested through the MSHR file. Once the line is held we lock
 // it against snoops and eviction, read the word in one maintenance-lane pass, compute in
-// stages of our own and write the full word back in a second pass. CBOs hold back reads of
-// their line at the link and wait until none is outstanding, take one pass that cleans or
-// drops the line, then send their CMO and finish on its CmoAck.
+// mdl_amo_data and write the full word back in a second pass, each pass decided in S3 by
+// mdl_amo_pass. CBOs hold back reads of their line at the link and wait until none is
+// outstanding, take one pass that cleans or drops the line, then send their CMO and
+// finish on its CmoAck.
 module mdl_amo
   import mdl_pkg::*;
   import mdl_amo_pkg::*;
@@ -79,7 +80,6 @@ module mdl_amo
   `include "mdl_assert.svh"
 
   localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
-  localparam int unsigned HALF_W = WORD_W / 2;
 
   typedef enum logic [3:0] {
     SEQ_IDLE   = 4'd0,
@@ -98,12 +98,6 @@ module mdl_amo
     SEQ_HOLD   = 4'd13
   } seq_state_e;
 
-  typedef enum logic [1:0] {
-    PASS_READ  = 2'd0,
-    PASS_WRITE = 2'd1,
-    PASS_CBO   = 2'd2
-  } pass_e;
-
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t set_of_line(line_t line);
     return line[SET_W-1:0] & SET_MASK;
@@ -112,13 +106,6 @@ module mdl_amo
 
   function automatic logic legal_mask(logic [7:0] mask);
     return (mask == MASK_WORD_LOW) || (mask == MASK_WORD_HIGH) || (mask == MASK_DOUBLE);
-  endfunction
-
-  // Old value as the core sees it, a 32-bit half sign-extended
-  function automatic word_t old_value(word_t word, logic [7:0] mask);
-    logic [HALF_W-1:0] half;
-    half = (mask == MASK_WORD_HIGH) ? word[WORD_W-1:HALF_W] : word[HALF_W-1:0];
-    return (mask == MASK_DOUBLE) ? word : {{HALF_W{half[HALF_W-1]}}, half};
   endfunction
 
   function automatic req_op_e cmo_op(st_op_e op);
@@ -134,7 +121,7 @@ module mdl_amo
   // ---------------------------------------------------------------------------
 
   seq_state_e state_q, state_d;
-  pass_e pass_q, pass_d;
+  amo_pass_e pass_q, pass_d;
 
   // The op being sequenced
   st_op_e                 op_q;
@@ -142,7 +129,6 @@ module mdl_amo
   logic    [  PORT_W-1:0] port_q;
   logic    [ST_TAG_W-1:0] tag_q;
   paddr_t                 paddr_q;
-  word_t                  src_q;
   logic    [         7:0] mask_q;
   logic illegal_q, illegal_d;
   logic pass_ok_q, pass_ok_d;
@@ -151,11 +137,13 @@ module mdl_amo
 
   // Data stages
   logic raw_valid_q, raw_valid_d;
-  code_t raw_q;
-  word_t old_q;
+  logic capture;
   word_t answer_q, answer_d;
   word_t new_q, new_d;
-  code_t code_q;
+  word_t old_value;
+  word_t alu_result;
+  code_t code;
+  logic  raw_ue;
 
   // Lock and reservation
   logic lock_valid_q, lock_valid_d;
@@ -186,10 +174,7 @@ module mdl_amo
   logic  rel_res;
   logic  rel_lock;
   logic  done_take;
-  logic  s3_mine;
   logic  done_mine;
-  logic  fill_grant;
-  way_t  fill_way;
 
   assign new_op = req_i.valid && !req_i.line_op;
   assign line_report = req_i.valid && req_i.line_op;
@@ -216,154 +201,67 @@ module mdl_amo
   assign done_claim_o = state_q == SEQ_LINE;
   assign done_take = done_claim_o && st_done_i.valid && st_done_ready_i;
 
-  assign s3_mine = m_s3_i.valid && (m_s3_i.kind == MOP_CBO);
   assign done_mine = m_done_i.valid && (m_done_i.kind == MOP_CBO);
 
-  // A fill that makes our line writable is our grant, and the lock starts with its pass
-  always_comb begin
-    fill_grant = 1'b0;
-    fill_way   = m_fill_act_i.tag_way;
-    if (m_s3_i.valid && (m_s3_i.kind == MOP_FILL) && (m_s3_i.line == line_q) &&
-        !m_fill_act_i.replay) begin
-      if (m_fill_act_i.wr_line && m_fill_act_i.wr_tag.state.valid &&
-          m_fill_act_i.wr_tag.state.writable) begin
-        fill_grant = 1'b1;
-        fill_way   = m_fill_act_i.wr_way;
-      end else if (m_fill_act_i.tag_wr && m_fill_act_i.tag_val.state.valid &&
-                   m_fill_act_i.tag_val.state.writable) begin
-        fill_grant = 1'b1;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Pass decision in S3
+  // Pass decision in S3 and data stages
   // ---------------------------------------------------------------------------
 
-  tag_entry_t  hit_entry;
-  line_state_t hit_state;
-  logic        hit_bad;
-  logic        hit_good;
-  logic        hit_writable;
-  logic        needs_slot;
-  logic        pass_replay;
-  logic        pass_fine;
-  line_state_t clean_state;
-  line_state_t dirty_state;
+  logic s3_mine;
+  logic read_pass_s3;
+  logic pass_replay;
+  logic pass_fine;
+  logic hit_writable;
+  logic hit_dirty;
+  logic fill_grant;
+  way_t fill_way;
 
-  // Way numbers 12 to 15 select nothing
-  always_comb begin
-    hit_entry = '0;
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      if (m_s3_i.hit_way == way_t'(way)) begin
-        hit_entry = m_s3_i.ways[way];
-      end
-    end
-  end
-
-  assign hit_state = hit_entry.state;
-  assign hit_bad = m_s3_i.hit && ((hit_entry.tag_par != tag_parity(
-      hit_entry.tag
-  )) || (hit_entry.state_par != state_parity(
-      hit_state
-  )) || hit_state.lost);
-  assign hit_good = m_s3_i.hit && hit_state.valid && !hit_bad;
-  assign hit_writable = hit_good && hit_state.writable;
-
-  // CBO.INVAL writes a dirty line back like CBO.FLUSH
-  assign needs_slot = hit_good && hit_state.dirty && (op_q != ST_OP_CBO_ZERO);
-  assign pass_replay = (pass_q == PASS_CBO) && needs_slot && !victim_i.wb_free;
-  assign pass_fine = (pass_q == PASS_CBO) ? !hit_bad : hit_writable;
-
-  always_comb begin
-    clean_state          = hit_state;
-    clean_state.dirty    = 1'b0;
-    dirty_state          = '0;
-    dirty_state.valid    = 1'b1;
-    dirty_state.writable = 1'b1;
-    dirty_state.dirty    = 1'b1;
-  end
-
-  always_comb begin
-    m_act_o      = '0;
-    word_o       = '0;
-    word_o.wdata = code_q;
-    clean_d      = '0;
-    if (s3_mine && (state_q == SEQ_S3)) begin
-      word_o.way = m_s3_i.hit_way;
-      case (pass_q)
-        PASS_READ: begin
-          word_o.rd      = hit_writable;
-          word_o.rd_bank = bank_of(paddr_q);
-        end
-
-        PASS_WRITE: begin
-          m_act_o.tag_wr  = hit_writable;
-          m_act_o.tag_way = m_s3_i.hit_way;
-          m_act_o.tag_val = make_tag_entry(hit_entry.tag, dirty_state);
-          if (hit_writable) begin
-            word_o.wr_mask = (op_q == ST_OP_CBO_ZERO) ? '1 : NUM_BANKS'(1) << bank_of(paddr_q);
-          end
-        end
-
-        default: begin
-          m_act_o.replay   = pass_replay;
-          m_act_o.tag_way  = m_s3_i.hit_way;
-          m_act_o.rd_way   = m_s3_i.hit_way;
-          m_act_o.rd_dest  = RD_TO_WB;
-          m_act_o.rd_slot  = victim_i.wb_slot;
-          m_act_o.rel_line = m_s3_i.line;
-          if (!pass_replay) begin
-            m_act_o.rd_line = needs_slot;
-            if (op_q == ST_OP_CBO_CLEAN) begin
-              m_act_o.tag_wr  = needs_slot;
-              m_act_o.tag_val = make_tag_entry(hit_entry.tag, clean_state);
-              clean_d.valid   = needs_slot;
-              clean_d.slot    = victim_i.wb_slot;
-            end else begin
-              m_act_o.tag_wr       = hit_good;
-              m_act_o.tag_val      = make_tag_entry(hit_entry.tag, '0);
-              m_act_o.release_line = hit_good;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Data stages
-  // ---------------------------------------------------------------------------
-
-  word_t raw_data;
-  logic  raw_ce;
-  logic  raw_ue;
-  word_t alu_result;
-  code_t new_code;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  mdl_secded_dec u_dec (
-      .code_i    (raw_q),
-      .data_o    (raw_data),
-      .syndrome_o(),
-      .ce_o      (raw_ce),
-      .ue_o      (raw_ue),
-      .poison_o  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  mdl_amo_alu u_alu (
-      .op_i    ((op_q == ST_OP_AMO) ? amo_q : AMO_SWAP),
-      .double_i(mask_q == MASK_DOUBLE),
-      .high_i  (mask_q == MASK_WORD_HIGH),
-      .old_i   (old_q),
-      .src_i   (src_q),
-      .result_o(alu_result)
+  mdl_amo_pass u_pass (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .m_s3_i      (m_s3_i),
+      .wait_i      (state_q == SEQ_S3),
+      .pass_i      (pass_q),
+      .op_i        (op_q),
+      .paddr_i     (paddr_q),
+      .wdata_i     (code),
+      .victim_i    (victim_i),
+      .m_fill_act_i(m_fill_act_i),
+      .mine_o      (s3_mine),
+      .m_act_o     (m_act_o),
+      .word_o      (word_o),
+      .clean_o     (clean_d),
+      .replay_o    (pass_replay),
+      .fine_o      (pass_fine),
+      .writable_o  (hit_writable),
+      .dirty_o     (hit_dirty),
+      .fill_grant_o(fill_grant),
+      .fill_way_o  (fill_way)
   );
 
-  mdl_secded_enc u_enc (
-      .data_i(new_q),
-      .code_o(new_code)
+  assign read_pass_s3 = s3_mine && (state_q == SEQ_S3) && (pass_q == PASS_READ);
+
+  mdl_amo_data u_data (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .capture_i   (capture),
+      .src_i       (req_i.data),
+      .op_i        (op_q),
+      .amo_i       (amo_q),
+      .paddr_i     (paddr_q),
+      .mask_i      (mask_q),
+      .read_pass_i (read_pass_s3),
+      .read_way_i  (m_s3_i.hit_way),
+      .read_dirty_i(hit_dirty),
+      .rd_i        (rd_i),
+      .decode_i    (state_q == SEQ_DECODE),
+      .encode_i    (state_q == SEQ_ENCODE),
+      .new_i       (new_q),
+      .raw_ue_o    (raw_ue),
+      .old_value_o (old_value),
+      .result_o    (alu_result),
+      .code_o      (code),
+      .data_evt_o  (data_evt_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -375,7 +273,6 @@ module mdl_amo
   line_t lock_take_line;
   logic  unlock;
   logic  hold_start;
-  logic  capture;
 
   always_comb begin
     state_d        = state_q;
@@ -531,7 +428,7 @@ module mdl_amo
       end
 
       SEQ_DECODE: begin
-        answer_d = (op_q == ST_OP_SC) ? '0 : old_value(raw_data, mask_q);
+        answer_d = old_value;
         if (raw_ue || !raw_valid_q) begin
           state_d  = SEQ_RESP;
           status_d = STATUS_ERROR;
@@ -733,56 +630,10 @@ module mdl_amo
     end
   end
 
-  // The read word goes to the error unit a cycle after it is decoded, which is as many
-  // cycles after its bank read as a lane's event
-  logic          read_pass_s3;
-  way_t          read_way_q;
-  logic          read_dirty_q;
-  logic          raw_new_q;
-  ras_data_evt_t data_evt_q;
-
-  assign read_pass_s3 = s3_mine && (state_q == SEQ_S3) && (pass_q == PASS_READ);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_way_q   <= '0;
-      read_dirty_q <= 1'b0;
-      raw_new_q    <= 1'b0;
-      data_evt_q   <= '0;
-    end else begin
-      if (read_pass_s3) begin
-        read_way_q   <= m_s3_i.hit_way;
-        read_dirty_q <= hit_state.dirty;
-      end
-      raw_new_q        <= rd_i.valid;
-      data_evt_q.valid <= raw_new_q && (raw_ce || raw_ue);
-      if (raw_new_q) begin
-        data_evt_q.paddr <= paddr_q;
-        data_evt_q.way   <= read_way_q;
-        data_evt_q.dirty <= read_dirty_q;
-        data_evt_q.code  <= raw_q;
-      end
-    end
-  end
-
-  assign data_evt_o = data_evt_q;
-
-  // Data path, not reset
+  // Answer and new word, not reset
   always_ff @(posedge clk_i) begin
-    if (capture) begin
-      src_q <= req_i.data;
-    end
-    if (rd_i.valid) begin
-      raw_q <= rd_i.data;
-    end
-    if (state_q == SEQ_DECODE) begin
-      old_q <= raw_data;
-    end
     answer_q <= answer_d;
     new_q    <= new_d;
-    if (state_q == SEQ_ENCODE) begin
-      code_q <= new_code;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -828,8 +679,6 @@ module mdl_amo
   `MDL_ASSERT(cmo_under_hold, cmo_req_o.valid |-> cmo_hold_o.valid)
   `MDL_ASSERT(line_granted_before_done,
               done_take && (st_done_i.status == STATUS_DONE) |-> lock_valid_q || fill_grant)
-  // With the lock held, only a parity error or a lost way can take the line away
-  `MDL_ASSERT(locked_line_held, s3_mine && (pass_q != PASS_CBO) |-> hit_writable || hit_bad)
   `MDL_ASSERT(locked_way_found,
               s3_mine && (pass_q != PASS_CBO) && hit_writable |-> m_s3_i.hit_way == lock_way_q)
   `MDL_ASSERT_KNOWN(busy_known, busy_o)

@@ -10,6 +10,13 @@ package mdl_amo_pkg;
 
   localparam int unsigned HOLDOFF_W = 16;
 
+  // Maintenance-lane passes of the sequencer
+  typedef enum logic [1:0] {
+    PASS_READ  = 2'd0,
+    PASS_WRITE = 2'd1,
+    PASS_CBO   = 2'd2
+  } amo_pass_e;
+
   // A store lane reports in S4. A new op from the core (line_op clear) is an AMO, LR, SC or
   // CBO that the lane did not answer. A line request brought back by the retry queue
   // (line_op set, a STORE with no byte enabled) reports only how its pass ended.
