@@ -119,3 +119,30 @@ cd $(PNR_DIR)/eq && { eqcheck --config job.yaml > run.log 2>&1 && \
   { tail -n 5 run.log; echo "FAILED   routed netlist equal to the RTL"; touch ../failed; }
 test ! -e $(PNR_DIR)/failed
 endef
+
+# Equivalence of one module against the same module at another revision. The
+# module is synthesized alone, with its stages kept as hints, and its netlist is
+# proved against a reference that gatesyn writes from the other revision's RTL.
+EQ_DIR = $(BUILD)/equiv/$(EQ_MODULE)
+
+define EQUIV_RECIPE
+rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/golden $(EQ_DIR)/in
+git archive $(EQ_REV) rtl | tar -x -C $(EQ_DIR)/golden
+$(MAKE) --no-print-directory synth TOP=$(EQ_MODULE) SYNTH_DIR=$(EQ_DIR)/synth \
+  SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_HINTS=$(EQ_DIR)/stages > $(EQ_DIR)/synth.log 2>&1 || { tail -n 20 $(EQ_DIR)/synth.log; exit 1; }
+cp $(EQ_DIR)/synth/$(EQ_MODULE).v $(EQ_DIR)/in/net.v
+gatesyn ref --top $(EQ_MODULE) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
+  $(addprefix -G ,$(SYNTH_PARAMS)) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/ref.findings -F $(EQ_DIR)/golden/$(RTL_LIST) \
+  > $(EQ_DIR)/ref.log 2>&1 || { tail -n 20 $(EQ_DIR)/ref.log; exit 1; }
+printf '%s\n' "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(EQ_MODULE)'" \
+  "verilog_design2_top: '$(EQ_MODULE)'" \
+  "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]" \
+  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" "hints: ['stages']" \
+  "budget_wall_s: 1800" "report_json: report.json" "log_file: eqcheck.log" > $(EQ_DIR)/job.yaml
+cd $(EQ_DIR) && { eqcheck --config job.yaml > run.log 2>&1 && \
+  echo "passed   $(EQ_MODULE) equal to $(EQ_MODULE) of $(EQ_REV)"; } || \
+  { tail -n 5 run.log; echo "FAILED   $(EQ_MODULE) equal to $(EQ_MODULE) of $(EQ_REV)"; exit 1; }
+endef
