@@ -29,7 +29,7 @@ PARAMS_sets2   := NUM_SETS=2
 check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \
   { echo "FAILED   $(1), see $(BUILD)/log/$(1).log"; tail -n 20 $(BUILD)/log/$(1).log; exit 1; }
 
-.PHONY: all lint test elab coverage formal model synth mutants mutant-proofs pnr gate clean
+.PHONY: all lint test elab coverage formal model synth mutants mutant-proofs equiv pnr gate clean
 
 all: lint test elab
 
@@ -92,6 +92,14 @@ synth:
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
 	@cat $(SYNTH_DIR)/results.txt $(SYNTH_DIR)/stages.txt
+
+# Equivalence of one module against the same module at revision EQ_REV, outside CI,
+# for a change that must not alter behaviour
+EQ_MODULE ?= mdl_amo
+EQ_REV    ?= main
+
+equiv:
+	@$(EQUIV_RECIPE)
 
 # Layout and equivalence, outside CI. The full design is far too large for the
 # flow, so it is laid out at the smallest legal queues and MSHR file and at 8
