@@ -30,6 +30,7 @@ mdl_bank_arb.sv
 mdl_line_mover.sv
 mdl_pipe_mlane.sv
 mdl_pipe_load_lane.sv
+mdl_pipe_store_write.sv
 mdl_pipe_store_lane.sv
 mdl_pipe.sv
 mdl_l1d.sv

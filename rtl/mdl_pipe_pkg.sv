@@ -65,6 +65,34 @@ package mdl_pipe_pkg;
     code_t             code;
   } st_write_t;
 
+  // An op for the AMO sequencer in a store lane, or the line request of one coming
+  // back from the retry queue (a retried STORE with no byte enabled)
+  typedef struct packed {
+    logic    valid;
+    logic    line_op;
+    st_op_e  op;
+    amo_op_e amo;
+  } atom_t;
+
+  // Store lane op entering S4
+  typedef struct packed {
+    logic                    valid;
+    lane_op_t                op;
+    atom_t                   atom;
+    logic                    retry;
+    logic                    perform;
+    logic                    held;
+    logic                    written;
+    logic                    miss_sent;
+    logic [PORT_W-1:0]       miss_port;
+    logic                    lost;
+    way_t                    hit_way;
+    logic                    hit_dirty;
+    row_t                    row;
+    code_t                   code;
+    logic [NUM_ST_PORTS-1:0] forward;
+  } st_s4_t;
+
   // S3 miss offered to the miss ports
   typedef struct packed {
     logic      valid;

@@ -1,4 +1,4 @@
-// One store lane of the pipeline, S0 to S5.
+// One store lane of the pipeline, S0 to S5, with S4 and S5 in mdl_pipe_store_write.
 // A store that hits in E or M is written in S4 and answered DONE. A partial
 // store reads its word in S2/S3 and writes the merged word only over a clean or
 // poisoned one. A store that cannot be performed in its pass is answered RETRY,
@@ -142,15 +142,6 @@ module mdl_pipe_store_lane
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // An op for the AMO sequencer, and the line request of one coming back from the
-  // retry queue (a retried STORE with no byte enabled)
-  typedef struct packed {
-    logic    valid;
-    logic    line_op;
-    st_op_e  op;
-    amo_op_e amo;
-  } atom_t;
-
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic needs_line(atom_t atom);
     return atom.line_op || (atom.op == ST_OP_AMO) || (atom.op == ST_OP_LR) ||
@@ -193,41 +184,14 @@ module mdl_pipe_store_lane
     logic     fill_busy;
   } s3_t;
 
-  typedef struct packed {
-    logic                    valid;
-    lane_op_t                op;
-    atom_t                   atom;
-    logic                    retry;
-    logic                    perform;
-    logic                    held;
-    logic                    written;
-    logic                    miss_sent;
-    logic [PORT_W-1:0]       miss_port;
-    logic                    lost;
-    way_t                    hit_way;
-    logic                    hit_dirty;
-    row_t                    row;
-    code_t                   code;
-    logic [NUM_ST_PORTS-1:0] forward;
-  } s4_t;
-
-  logic done_valid;
-
-  assign done_valid = done_i.valid && (done_i.port == PORT_W'(PORT));
-
   s1_t s1_q, s1_d;
   s2_t s2_q, s2_d;
   s3_t s3_q, s3_d;
-  s4_t s4_q, s4_d;
-  st_write_t st_s5_q, st_s5_d;
-  logic resp_valid_q, resp_valid_d;
-  st_resp_t resp_q, resp_d;
-  ras_data_evt_t data_evt_q, data_evt_d;
+  st_s4_t s4_d;
   ras_par_evt_t par_evt_q, par_evt_d;
   logic     active_q;
   logic     rq_wait_q;
-  logic     done_wait_q;
-  logic     amo_wait_q;
+  logic     answer_wait;
 
   // ---------------------------------------------------------------------------
   // S0: source select
@@ -275,7 +239,7 @@ module mdl_pipe_store_lane
 
   // The retry queue yields to a store the port has already taken, and the port
   // then pauses for a cycle, since its ready must come from flops
-  assign req_ready_o = active_q && !rq_wait_q && !done_wait_q && !amo_wait_q && !pause_i;
+  assign req_ready_o = active_q && !rq_wait_q && !answer_wait && !pause_i;
   assign core_take = req_valid_i && req_ready_o;
 
   assign rq_ready_o = active_q && !core_take;
@@ -291,15 +255,15 @@ module mdl_pipe_store_lane
 
 
   // Stores already killed and not yet answered
+  logic retry_pending_s4;
+
   assign retry_pending_o = (s1_q.valid && is_store(
       s1_q.op
   ) && s1_q.retry) || (s2_q.valid && is_store(
       s2_q.op
   ) && s2_q.retry) || (s3_q.valid && is_store(
       s3_q.op
-  ) && s3_q.retry) || (s4_q.valid && is_store(
-      s4_q.op
-  ) && s4_q.retry) || (resp_valid_q && (resp_q.status == STATUS_RETRY));
+  ) && s3_q.retry) || retry_pending_s4;
 
   always_comb begin
     s1_d.valid = s0_valid;
@@ -485,242 +449,47 @@ module mdl_pipe_store_lane
   end
 
   // ---------------------------------------------------------------------------
-  // S4: merge, encode, write, response
+  // S4 and S5
   // ---------------------------------------------------------------------------
 
-  code_t     s4_code;
-  word_t     s4_merged;
-  code_t     s4_encoded;
-  code_t     s4_wdata;
-  logic      s4_ce;
-  logic      s4_ue;
-  logic      s4_poison;
-  logic      s4_refetch;
-  logic      s4_live;
-  logic      s4_partial;
-  logic      s4_fail;
-  logic      s4_write;
-  logic      s4_pending;
-  logic      s4_atom_live;
-  logic      s4_line_held;
-  miss_act_e s4_act;
-  logic      s4_respond;
-  status_e   s4_status;
+  logic s4_blocker;
 
-  always_comb begin
-    s4_code = s4_q.code;
-    if (s4_q.forward[0] && st_s5_i[0].valid) begin
-      s4_code = st_s5_i[0].code;
-    end
-    if (s4_q.forward[1] && st_s5_i[1].valid) begin
-      s4_code = st_s5_i[1].code;
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  mdl_secded_dec u_dec (
-      .code_i    (s4_code),
-      .data_o    (),
-      .syndrome_o(),
-      .ce_o      (s4_ce),
-      .ue_o      (s4_ue),
-      .poison_o  (s4_poison)
+  mdl_pipe_store_write #(
+      .NUM_SETS(NUM_SETS),
+      .PORT    (PORT)
+  ) u_write (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s4_i            (s4_d),
+      .doom_i          (doom_i[4]),
+      .active_i        (active_q),
+      .resp_valid_o    (resp_valid_o),
+      .resp_o          (resp_o),
+      .amo_req_o       (amo_req_o),
+      .amo_resp_i      (amo_resp_i),
+      .amo_resp_ready_o(amo_resp_ready_o),
+      .done_i          (done_i),
+      .done_ready_o    (done_ready_o),
+      .wr_acc_o        (wr_acc_o),
+      .scrub_req_o     (scrub_req_o),
+      .scrub_gnt_i     (scrub_gnt_i),
+      .scrub_acc_o     (scrub_acc_o),
+      .st_s5_i         (st_s5_i),
+      .st_s4_o         (st_s4_o),
+      .st_s5_o         (st_s5_o),
+      .miss_rsp_i      (miss_rsp_i),
+      .blocker_o       (s4_blocker),
+      .risky_o         (risky_s4_o),
+      .miss_o          (miss_s4_o),
+      .retry_pending_o (retry_pending_s4),
+      .answer_wait_o   (answer_wait),
+      .pend_set_o      (pend_set_o),
+      .pend_clear_o    (pend_clear_o),
+      .lane_hit_o      (lane_hit_o),
+      .rq_hit_o        (rq_hit_o),
+      .hit_evt_o       (hit_evt_o),
+      .data_evt_o      (data_evt_o)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // The merge uses the raw word, which is written only when it was clean or
-  // poisoned, and a poisoned word keeps its poison
-  assign s4_partial = is_partial(s4_q.op);
-  assign s4_merged  = merge_bytes(s4_code[WORD_W-1:0], s4_q.op.op.data, s4_q.op.op.mask);
-
-  mdl_secded_enc u_enc (
-      .data_i(s4_merged),
-      .code_o(s4_encoded)
-  );
-
-  always_comb begin
-    s4_wdata = s4_encoded;
-    if (s4_partial && s4_ue) begin
-      s4_wdata[CODE_W-1:WORD_W] = s4_encoded[CODE_W-1:WORD_W] ^ POISON_FLIP;
-    end
-  end
-
-  // A raw double-bit error in a clean line is left for the error unit to
-  // invalidate, and the store is retried until it misses
-  assign s4_refetch = s4_q.perform && s4_partial && s4_ue && !s4_poison && !s4_q.hit_dirty;
-
-  assign s4_act = pick_miss_act(miss_rsp_i, s4_q.miss_port);
-  assign s4_live = s4_q.valid && is_store(s4_q.op) && !s4_q.retry && !s4_q.op.entry_error;
-  assign s4_fail = s4_live && ((s4_q.perform && s4_partial && (s4_ce || s4_refetch)) ||
-                               (s4_q.miss_sent && ((s4_act == MISS_RETRY) ||
-                                                   (s4_act == MISS_REPLAY))));
-  assign s4_write = s4_live && s4_q.written && !s4_fail && !doom_i[4];
-  assign s4_pending = s4_live && s4_q.miss_sent && !s4_fail;
-
-  // The sequencer takes every op for it that the lane does not answer here
-  assign s4_atom_live = s4_live && s4_q.atom.valid && !s4_fail && !doom_i[4] && !s4_q.lost;
-  assign s4_line_held = s4_atom_live && s4_q.atom.line_op && s4_q.held;
-
-  always_comb begin
-    amo_req_o         = '0;
-    amo_req_o.valid   = s4_q.valid && s4_q.atom.valid && (s4_q.atom.line_op || s4_atom_live);
-    amo_req_o.line_op = s4_q.atom.line_op;
-    amo_req_o.op      = s4_q.atom.op;
-    amo_req_o.amo     = s4_q.atom.amo;
-    amo_req_o.port    = PORT_W'(PORT);
-    amo_req_o.tag     = s4_q.op.op.tag;
-    amo_req_o.paddr   = s4_q.op.op.paddr;
-    amo_req_o.data    = s4_q.op.op.data;
-    amo_req_o.mask    = s4_q.op.op.mask;
-    amo_req_o.held    = s4_atom_live && s4_q.held;
-    amo_req_o.way     = s4_q.hit_way;
-    amo_req_o.pending = s4_atom_live && s4_q.miss_sent;
-    amo_req_o.failed  = !s4_atom_live;
-  end
-
-  always_comb begin
-    wr_acc_o       = '0;
-    wr_acc_o.en    = s4_write;
-    wr_acc_o.we    = 1'b1;
-    wr_acc_o.bank  = bank_of(s4_q.op.op.paddr);
-    wr_acc_o.row   = s4_q.row;
-    wr_acc_o.wdata = s4_wdata;
-  end
-
-  always_comb begin
-    s4_respond = 1'b0;
-    s4_status  = STATUS_DONE;
-    if (s4_q.valid) begin
-      if (s4_q.op.entry_error) begin
-        s4_respond = 1'b1;
-        s4_status  = STATUS_ERROR;
-      end else if (is_rfo(s4_q.op)) begin
-        s4_respond = 1'b1;
-      end else if (s4_q.retry || s4_fail || doom_i[4]) begin
-        s4_respond = 1'b1;
-        s4_status  = STATUS_RETRY;
-      end else if (s4_q.lost) begin
-        s4_respond = 1'b1;
-        s4_status  = STATUS_ERROR;
-      end else if (s4_write) begin
-        s4_respond = 1'b1;
-      end
-    end
-  end
-
-  assign pend_set_o = s4_pending && !doom_i[4];
-  // A retried store leaves its old pending state, whether answered or pending again
-  assign pend_clear_o = (s4_respond || s4_pending || s4_line_held) && is_store(
-      s4_q.op
-  ) && s4_q.op.op.retried;
-  assign rq_hit_o = (s4_respond || s4_line_held) && s4_q.op.op.retried;
-  assign hit_evt_o = s4_write;
-
-  always_comb begin
-    lane_hit_o           = '0;
-    lane_hit_o.valid     = s4_write;
-    lane_hit_o.set       = set_of(s4_q.op.op.paddr);
-    lane_hit_o.way       = s4_q.hit_way;
-    lane_hit_o.set_dirty = 1'b1;
-  end
-
-  always_comb begin
-    st_s5_d       = '0;
-    st_s5_d.valid = s4_write;
-    st_s5_d.bank  = wr_acc_o.bank;
-    st_s5_d.row   = wr_acc_o.row;
-    st_s5_d.code  = s4_wdata;
-  end
-
-  // The word a partial store read, when it holds an error
-  always_comb begin
-    data_evt_d = '0;
-    data_evt_d.valid = s4_q.valid && is_store(s4_q.op) && s4_q.perform && s4_partial &&
-        (s4_ce || s4_ue);
-    data_evt_d.paddr = s4_q.op.op.paddr;
-    data_evt_d.way = s4_q.hit_way;
-    data_evt_d.dirty = s4_q.hit_dirty;
-    data_evt_d.code = s4_code;
-  end
-
-  assign data_evt_o = data_evt_q;
-
-  assign st_s4_o.valid = s4_q.valid && s4_q.written && !s4_q.retry;
-  assign st_s4_o.bank = bank_of(s4_q.op.op.paddr);
-  assign st_s4_o.row = s4_q.row;
-  assign st_s5_o = st_s5_q;
-
-  // ---------------------------------------------------------------------------
-  // Scrub of a correctable word under a partial store
-  // ---------------------------------------------------------------------------
-
-  // The store is answered RETRY and its word is written back corrected: found
-  // in S4, corrected in S5 with a write slot reserved, encoded and written in S6.
-  // Every younger store is killed with it, so nothing writes the word meanwhile.
-  typedef struct packed {
-    logic              valid;
-    logic [BANK_W-1:0] bank;
-    row_t              row;
-    code_t             code;
-  } scrub_hold_t;
-
-  typedef struct packed {
-    logic              valid;
-    logic [BANK_W-1:0] bank;
-    row_t              row;
-    word_t             data;
-  } scrub_write_t;
-
-  scrub_hold_t  scrub_hold_q;
-  scrub_hold_t  scrub_hold_d;
-  scrub_write_t scrub_write_q;
-  scrub_write_t scrub_write_d;
-  word_t        scrub_corrected;
-  code_t        scrub_code;
-
-  always_comb begin
-    scrub_hold_d       = '0;
-    scrub_hold_d.valid = s4_live && !doom_i[4] && s4_q.perform && s4_partial && s4_ce;
-    scrub_hold_d.bank  = bank_of(s4_q.op.op.paddr);
-    scrub_hold_d.row   = s4_q.row;
-    scrub_hold_d.code  = s4_code;
-  end
-
-  assign scrub_req_o.valid = scrub_hold_q.valid;
-  assign scrub_req_o.bank  = scrub_hold_q.bank;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  mdl_secded_dec u_scrub_dec (
-      .code_i    (scrub_hold_q.code),
-      .data_o    (scrub_corrected),
-      .syndrome_o(),
-      .ce_o      (),
-      .ue_o      (),
-      .poison_o  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  always_comb begin
-    scrub_write_d       = '0;
-    scrub_write_d.valid = scrub_hold_q.valid && scrub_gnt_i;
-    scrub_write_d.bank  = scrub_hold_q.bank;
-    scrub_write_d.row   = scrub_hold_q.row;
-    scrub_write_d.data  = scrub_corrected;
-  end
-
-  mdl_secded_enc u_scrub_enc (
-      .data_i(scrub_write_q.data),
-      .code_o(scrub_code)
-  );
-
-  always_comb begin
-    scrub_acc_o       = '0;
-    scrub_acc_o.en    = scrub_write_q.valid;
-    scrub_acc_o.we    = 1'b1;
-    scrub_acc_o.bank  = scrub_write_q.bank;
-    scrub_acc_o.row   = scrub_write_q.row;
-    scrub_acc_o.wdata = scrub_code;
-  end
 
   // ---------------------------------------------------------------------------
   // Store order
@@ -730,13 +499,11 @@ module mdl_pipe_store_lane
   assign blocker_o[0] = s1_fail || (s1_live && s1_q.atom.valid);
   assign blocker_o[1] = s2_fail || s2_miss_path || s2_atom;
   assign blocker_o[2] = s3_fail || (s3_live && (s3_q.miss_path || s3_q.atom.valid));
-  assign blocker_o[3] = s4_fail || (s4_live && (s4_q.miss_sent || s4_q.atom.valid));
+  assign blocker_o[3] = s4_blocker;
 
   // Older stores that may still fail after a younger miss was sent
   assign risky_s3_o = s3_live && (s3_q.miss_path || (s3_q.perform && is_partial(s3_q.op)));
-  assign risky_s4_o = s4_live && s4_q.perform && s4_partial;
   assign miss_s3_o = s3_live && s3_q.miss_path;
-  assign miss_s4_o = s4_live && s4_q.miss_sent;
 
   // Sets a store may touch before the maintenance lane could see its write
   assign busy_valid_o[0] = s0_store_o;
@@ -749,74 +516,24 @@ module mdl_pipe_store_lane
   assign busy_set_o[3] = set_of(s3_q.op.op.paddr);
 
   // ---------------------------------------------------------------------------
-  // S5: response, or the completion of the pending store miss
-  // ---------------------------------------------------------------------------
-
-  logic amo_valid;
-
-  assign done_ready_o = active_q && !s4_q.valid;
-  assign amo_valid = amo_resp_i.valid && (amo_resp_i.port == PORT_W'(PORT));
-  assign amo_resp_ready_o = done_ready_o && !done_valid;
-
-  always_comb begin
-    resp_valid_d = 1'b0;
-    resp_d       = '0;
-    if (s4_respond) begin
-      resp_valid_d  = 1'b1;
-      resp_d.tag    = s4_q.op.op.tag;
-      resp_d.status = s4_status;
-    end else if (done_valid && done_ready_o) begin
-      resp_valid_d  = 1'b1;
-      resp_d.tag    = done_i.tag;
-      resp_d.status = done_i.status;
-    end else if (amo_valid && amo_resp_ready_o) begin
-      resp_valid_d  = 1'b1;
-      resp_d.tag    = amo_resp_i.tag;
-      resp_d.status = amo_resp_i.status;
-      resp_d.data   = amo_resp_i.data;
-    end
-  end
-
-  assign resp_valid_o = resp_valid_q;
-  assign resp_o       = resp_q;
-
-  // ---------------------------------------------------------------------------
   // Flops
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q      <= 1'b0;
-      rq_wait_q     <= 1'b0;
-      done_wait_q   <= 1'b0;
-      amo_wait_q    <= 1'b0;
-      s1_q          <= '0;
-      s2_q          <= '0;
-      s3_q          <= '0;
-      s4_q          <= '0;
-      st_s5_q       <= '0;
-      scrub_hold_q  <= '0;
-      scrub_write_q <= '0;
-      resp_valid_q  <= 1'b0;
-      resp_q        <= '0;
-      data_evt_q    <= '0;
-      par_evt_q     <= '0;
+      active_q  <= 1'b0;
+      rq_wait_q <= 1'b0;
+      s1_q      <= '0;
+      s2_q      <= '0;
+      s3_q      <= '0;
+      par_evt_q <= '0;
     end else begin
-      active_q      <= 1'b1;
-      rq_wait_q     <= rq_valid_i && !rq_ready_o;
-      done_wait_q   <= done_valid && !done_ready_o;
-      amo_wait_q    <= amo_valid && !amo_resp_ready_o;
-      s1_q          <= s1_d;
-      s2_q          <= s2_d;
-      s3_q          <= s3_d;
-      s4_q          <= s4_d;
-      st_s5_q       <= st_s5_d;
-      scrub_hold_q  <= scrub_hold_d;
-      scrub_write_q <= scrub_write_d;
-      resp_valid_q  <= resp_valid_d;
-      resp_q        <= resp_d;
-      data_evt_q    <= data_evt_d;
-      par_evt_q     <= par_evt_d;
+      active_q  <= 1'b1;
+      rq_wait_q <= rq_valid_i && !rq_ready_o;
+      s1_q      <= s1_d;
+      s2_q      <= s2_d;
+      s3_q      <= s3_d;
+      par_evt_q <= par_evt_d;
     end
   end
 
@@ -828,21 +545,6 @@ module mdl_pipe_store_lane
   `MDL_ASSERT(rq_op_is_store, rq_valid_i |-> rq_op_i.kind == OP_STORE)
   `MDL_ASSERT(rq_own_port, rq_valid_i |-> rq_op_i.port == PORT_W'(PORT))
   `MDL_ASSERT(store_mask_nonzero, req_valid_i && req_i.op == ST_OP_STORE |-> req_i.mask != '0)
-  `MDL_ASSERT(response_not_twice, !(s4_respond && done_valid && done_ready_o))
-  `MDL_ASSERT(miss_rsp_valid, s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].valid)
-  `MDL_ASSERT(store_not_dropped, s4_live && s4_q.miss_sent |-> s4_act != MISS_DROPPED)
-  // A live store in S4 either writes, fails or waits for its miss
-  `MDL_ASSERT(
-      store_has_outcome,
-      s4_live && !doom_i[4] |-> s4_write || s4_fail || s4_pending || s4_q.lost || s4_atom_live)
-  `MDL_ASSERT(lost_store_idle, s4_q.lost |-> !s4_q.perform && !s4_q.miss_sent)
-  `MDL_ASSERT(atom_never_written, s4_q.atom.valid |-> !s4_q.perform && !s4_q.written)
-  `MDL_ASSERT(atom_line_found, s4_atom_live && needs_line(s4_q.atom
-                               ) |-> s4_q.held != s4_q.miss_sent)
-  `MDL_ASSERT(answer_once, !(amo_valid && amo_resp_ready_o && (s4_respond || done_valid)))
-  `MDL_ASSERT(write_reserved, wr_acc_o.en |-> s4_q.written)
-  `MDL_ASSERT(scrub_word_correctable, scrub_hold_q.valid |-> $past(s4_ce))
-  `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)
 `endif
 
 endmodule
