@@ -90,7 +90,8 @@ Unit            Role
 ``mdl_ras``     error records, scrub and repair passes, lost ways, watchdog, error
                 counters and interrupt causes
 ``mdl_amo``     AMO, LR/SC and CBO sequencer, reservation, line lock and LR
-                hold-off
+                hold-off (the S3 decision of its passes in ``mdl_amo_pass``, its
+                decode, ALU and encode in ``mdl_amo_data``)
 ``mdl_csr``     APB4 registers, counters, interrupt
 ==============  =====================================================================
 
@@ -111,7 +112,11 @@ Pipeline
 ========
 
 Each load lane serves one load port. The two store lanes serve the two store
-ports, port 0 being the older in a cycle. The M lane carries fills, snoops,
+ports, port 0 being the older in a cycle. A store lane is built from two
+modules: ``mdl_pipe_store_lane`` holds S0 to S3 (source select, tag read and
+compare, the partial store's read, the write slot and the miss request) and
+``mdl_pipe_store_write`` holds S4 and S5 (merge, encode and write, the miss
+port's answer, the hand-over to the AMO sequencer, scrub and the response). The M lane carries fills, snoops,
 scrubs, repairs and the AMO sequencer's passes, one operation per cycle.
 
 =====  =====  ======================================================================
@@ -414,7 +419,11 @@ With the line held, we lock it and run at most two M-lane passes of kind
 sequencer, and the write pass writes the tag as M and the new code word to one
 bank, or zeros to all eight for CBO.ZERO. In between, decode, the ALU
 (``mdl_amo_alu``) and encode take a register stage each, because an AMO's
-read-operate-write is about 4.3 ns. A word move is a line move with
+read-operate-write is about 4.3 ns. These stages sit in ``mdl_amo_data``, and
+the state machine in ``mdl_amo`` picks what each of their registers loads.
+The S3 decision of a pass (the tag write, the word access, a CBO's write-back
+slot and its replay) and the spotting of the fill that grants the line are in
+``mdl_amo_pass``. A word move is a line move with
 ``word_rd`` or ``word_wr`` set, and the mover takes its write data from the
 sequencer, which holds it until the pass is done. CBO.CLEAN, CBO.FLUSH and
 CBO.INVAL first set ``cmo_hold``, which stops the link from sending a read of
