@@ -83,6 +83,10 @@ Make targets
      - one top-level test on the synthesized netlist and a reset from
        unknown state, at the layout's parameters (also run by ``make pnr``)
      - no
+   * - ``make equiv``
+     - one module synthesized alone and proved equal to the same module at
+       another revision (``EQ_MODULE``, ``EQ_REV``)
+     - no
 
 ``make test`` prints one line ``FIGURE <name> <value> <unit>`` per measured
 figure.

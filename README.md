@@ -173,11 +173,13 @@ coverage` (the test list in Verilator, summed up by the Debian package lcov,
 with `JOBS` and `NAMES` as for `make test`), `make pnr` (synthesis, place and route and an equivalence proof of
 the routed netlist, at the top parameters given in `PNR_PARAMS`), `make gate`
 (one top-level test and a reset from unknown state on the synthesized netlist
-at `PNR_PARAMS`, which `make pnr` also runs), `make model` (the Murphi models, which need
-the Debian package rumur) and `make clean`. CI runs `.ci/run`, which covers
-lint, test, elab, the mutants with the equivalence proofs of `make
-mutant-proofs`, and the formal proofs, in about 26 minutes on an 8-core
-machine. Coverage is not yet in CI (see Known issues).
+at `PNR_PARAMS`, which `make pnr` also runs), `make equiv` (module `EQ_MODULE`
+synthesized alone and proved equal to the same module at revision `EQ_REV`,
+for a change that must keep the behaviour, such as a split), `make model` (the
+Murphi models, which need the Debian package rumur) and `make clean`. CI runs
+`.ci/run`, which covers lint, test, elab, the mutants with the equivalence
+proofs of `make mutant-proofs`, and the formal proofs, in about 26 minutes on
+an 8-core machine. Coverage is not yet in CI (see Known issues).
 
 ## Known issues
 
@@ -266,9 +268,8 @@ benches:
   queue, `cp_release_same_cycle` matches set and way).
 - Synthesis results moved by up to about 150 ps between runs on the same RTL
   while the machine was loaded, so the timing figures carry that spread.
-- `rtl/mdl_amo.sv` has about 690 lines of logic, past the split point of the
-  style rules. The test list's `unit_fill_2` row carries the simulator's own
-  random-state options instead of the `random_start` word.
+- The test list's `unit_fill_2` row carries the simulator's own random-state
+  options instead of the `random_start` word.
 - A `-Wall` lint of the testbench in Verilator did not finish in 10 minutes,
   and Verilator does not reset a class handle declared in a function that a
   timed task inlines, so the bench clears such handles by hand.
