@@ -1836,6 +1836,27 @@ survived then (the granted bank read of a partial store and the check for a
 line being installed) were later proved equivalent and waived, as the mutation
 section describes.
 
+The AMO sequencer was split into ``mdl_amo``, ``mdl_amo_pass`` and
+``mdl_amo_data``, and the store lane into ``mdl_pipe_store_lane`` and
+``mdl_pipe_store_write``. ``make equiv`` proved ``mdl_amo`` and
+``mdl_pipe_store_lane`` (at ``PORT`` 0 and 1) equal to the modules before the
+split, and with the pass decision inverted by a one-line edit the same check
+reported the sequencer not equal. On the split design the 30 rows of the
+atomics, stores, TSO and partial stores (with ``unit_amo`` and
+``props_random_atomics``) pass, the three mutant rows on these files that join
+CI are killed by their tests, and ``make mutant-proofs`` proves the two
+equivalent rows of the store lane. The three top-level proofs, which read
+these files, passed on a heavily loaded machine: ``top_answers`` in 3,522 s,
+``top_loads`` in 1,146 s and ``top_copies`` in 518 s. A first run of
+``top_copies`` beside the other two ran out of its 2,400 s bound at frame 22
+of 24, after its model had taken 26 minutes to build.
+Synthesized alone, each of the two modules
+gives the same cells, area, registers and worst slack as before the split. In
+full-size synthesis every unit keeps its register count except the link
+(4,423 before, 4,429 after), whose RTL did not change, and the worst slack
+of ``u_amo`` and ``u_pipe`` is 96 ps and 23 ps lower than before, with 0.9%
+more cells in all (see the README's known issues).
+
 The checks added with the poison code, the records of data words and the
 release rule were run against the design before each change, and each of them
 failed there. ``unit_secded`` reported the old poison pattern (check bits 1

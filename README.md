@@ -268,6 +268,15 @@ benches:
   queue, `cp_release_same_cycle` matches set and way).
 - Synthesis results moved by up to about 150 ps between runs on the same RTL
   while the machine was loaded, so the timing figures carry that spread.
+- After the AMO sequencer and the store lane were split into modules,
+  full-size synthesis gives `u_amo` a worst slack of -132 ps and `u_pipe` one
+  of +72 ps, against -37 ps and +95 ps for the same run of the design before
+  the split, and 557,782 cells against 552,776. The split modules are proved
+  equal to the old ones (`make equiv`), each synthesizes alone to the same
+  cells, area and slack as before, and a rerun of the old design gave the
+  same figures again, which points to the order in which synthesis meets the
+  gates of the changed text rather than to the logic. The link gains 6 registers in the
+  same run without any change to its RTL.
 - The test list's `unit_fill_2` row carries the simulator's own random-state
   options instead of the `random_start` word.
 - A `-Wall` lint of the testbench in Verilator did not finish in 10 minutes,
