@@ -202,6 +202,7 @@ package mdl_tb_amo_pkg;
                      op.item.op.name(),
                      op.item.paddr
                      ));
+          if (op.item.op inside {ST_OP_AMO, ST_OP_LR}) fetched_unwritten(op);
           dropped(handle);
         end
         default: begin
@@ -474,6 +475,18 @@ package mdl_tb_amo_pkg;
           return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    // An AMO or LR answered ERROR on its word (poison, or an illegal request)
+    // after its own READ_UNIQUE still installed the line in M. One served by a
+    // fill it waited for may have left it clean, as after an LR.
+    function automatic void fetched_unwritten(seq_op_t op);
+      longint line;
+      line = line_key(op.item.paddr);
+      if (refm.dir_get(line, op.cache) != DIR_E || refm.grant_time(line, op.cache) < op.accept)
+        return;
+      if (own_fetch(op.cache, line, op.accept)) refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
+      else lr_fill[line*MAX_CACHES+op.cache] = refm.grant_time(line, op.cache);
     endfunction
 
     // The copy that an LR took from a fill it waited for, unless a later grant
