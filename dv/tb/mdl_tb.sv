@@ -330,6 +330,9 @@ module mdl_tb
   task automatic apb_access(int c, bit write, logic [APB_ADDR_W-1:0] addr,
                             logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                             output bit err);
+    // Tests fork several threads that use the bus, so they take turns
+    while (apb_busy[c] || apb_hold) @(posedge clk);
+    apb_busy[c] = 1'b1;
     @(negedge clk);
     psel[c] = 1'b1;
     penable[c] = 1'b0;
@@ -344,6 +347,7 @@ module mdl_tb
     @(negedge clk);
     psel[c] = 1'b0;
     penable[c] = 1'b0;
+    apb_busy[c] = 1'b0;
   endtask
 
   task automatic apb_write(int c, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);

@@ -52,6 +52,16 @@ package mdl_tb_pkg;
   bit home_hold_line[longint];
   int home_err_line[longint];
 
+  // Background injectors stop once traffic is over, and pause while a test
+  // needs the caches left alone
+  bit injectors_off;
+  bit injectors_paused;
+
+  // APB accesses in progress per cache, and a hold that keeps new ones from
+  // starting, for example around a reset
+  bit apb_busy[MAX_CACHES];
+  bit apb_hold;
+
   // ---------------------------------------------------------------------------
   // Stimulus and completion records
   // ---------------------------------------------------------------------------

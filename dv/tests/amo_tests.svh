@@ -919,16 +919,133 @@ task automatic test_seq_reset(bit cbo_kind);
   tb_check(in_flight > 0, "reset never fell while the request was in flight");
 endtask
 
+// Single-bit flips in the data banks, the state array and the fill buffer of
+// either cache while traffic runs. Every one of them is corrected, so no answer
+// may change. Flips in the write-back buffer are left out, because a word that
+// took a bank flip and was never read would leave the cache uncorrectable.
+int flips_armed;
+int flips_applied;
+int poisoned_words;
+
+// +FLIP_TARGETS=N picks the targets: bit 0 data banks, bit 1 state, bit 2
+// fill buffer. The draws are the same whatever the mask.
+task automatic flip_injector(int period);
+  int targets;
+  if (!$value$plusargs("FLIP_TARGETS=%d", targets)) targets = 7;
+  while (!test_over && !injectors_off) begin
+    int c;
+    int target;
+    logic [APB_DATA_W-1:0] value;
+    tick(period / 2 + urand(period));
+    if (injectors_paused || injectors_off) continue;
+    c = urand(NUM_CACHES);
+    case (urand(4))
+      0, 1: begin
+        target = 0;
+        value  = 32'(1 | (int'(INJ_DATA) << 1) | (urand(8) << 3));
+      end
+      2: begin
+        target = 1;
+        value  = 32'(1 | (int'(INJ_STATE) << 1));
+      end
+      default: begin
+        target = 2;
+        value  = 32'(1 | (INJ_TARGET_QUEUE << 1) | (urand(8) << 3) | (QUEUE_FILL_BUFFER << 8));
+      end
+    endcase
+    if (!targets[target]) continue;
+    apb_write(c, REG_INJ_CTRL, value);
+    flips_armed++;
+    for (int i = 0; i < 40 && !injectors_paused && !test_over; i++) begin
+      tick(16);
+      apb_read(c, REG_INJ_CTRL, value);
+      if (!value[0]) begin
+        flips_applied++;
+        break;
+      end
+    end
+  end
+endtask
+
+// Leaves a double-bit error in a word of a line that cache c holds dirty, so
+// that its poison travels on through snoops, write-backs, AMOs and the other
+// cache. Traffic, snoops and the prefetcher stop meanwhile, so that the flip can
+// only land on the store to that word.
+task automatic poison_dirty_word(int c, paddr_t word_addr);
+  int id;
+  logic [APB_DATA_W-1:0] value;
+  injectors_paused = 1'b1;
+  wait_quiet();
+  apb_write(c, REG_PF_CTRL, 32'h0);
+  wait_quiet(16);
+
+  // Line in M, then the flipped word written by a hit
+  id = st(c, word_addr ^ paddr_t'(8), rand64());
+  wait_store(id);
+  wait_quiet();
+  if (store_status_is(id, STATUS_DONE)) begin
+    apb_write(c, REG_INJ_CTRL, 32'(1 | (int'(INJ_DATA) << 1) | (int'(word_addr[5:3]) << 3) |
+                                   (1 << 6)));
+    id = st(c, word_addr, rand64());
+    wait_store(id);
+    wait_injected(c);
+    if (store_status_is(id, STATUS_DONE)) begin
+      refm.mark_poison(word_index(word_addr));
+      poisoned_words++;
+    end else begin
+      tb_error($sformatf("cache %0d store to %h for the poison step answered %s", c, word_addr,
+                         st_log[id].status.name()));
+    end
+  end
+
+  apb_write(c, REG_PF_CTRL, 32'h2001);
+  injectors_paused = 1'b0;
+endtask
+
+// Reset falls with traffic in flight in both caches, and a load and an LR wait
+// for the first cycle after it. The counters' start values are taken as the
+// reset ends, before any queued AMO can reach them.
+task automatic atomics_reset(int c, paddr_t addr, ref paddr_t counters[$], ref word_t start_value[$],
+                             output longint reset_end);
+  int id_ld;
+  int id_lr;
+  apb_hold = 1'b1;
+  for (int k = 0; k < NUM_CACHES; k++) while (apb_busy[k]) tick();
+  tick(urand(40));
+  @(posedge clk);
+  #3 rst_n = 1'b0;
+  tb_info("reset asserted");
+  id_ld = ld(c, urand(3), addr);
+  id_lr = lr(c, addr, urand(2));
+  tick(3 + urand(4));
+  #1 rst_n = 1'b1;
+  reset_end = cycle;
+  foreach (counters[k]) start_value[k] = refm.current(word_index(counters[k])).value;
+  apb_hold = 1'b0;
+  tb_info("reset released");
+  wait_load(id_ld);
+  wait_store(id_lr);
+  tb_check(ld_log[id_ld].accept >= reset_end && st_log[id_lr].accept >= reset_end,
+           "a request was accepted in reset");
+endtask
+
 // Two caches mix AMOs, LR/SC pairs, CBOs, loads, stores, RFOs and snoops on a
 // few sets. The first words of the first lines are counters that both caches
-// only increment with AMO ADD, and each must end at its count of increments.
+// only increment with AMO ADD, and each must end at its start value plus the
+// increments answered DONE. A reset makes the home copy the start value again
+// and counts only increments accepted after it.
 task automatic test_random_atomics(int ops);
   paddr_t counters[$];
   word_t start_value[$];
-  int increments[$];
+  int counter_ids[4][$];
+  longint counted_from;
   int mode;
   int lines;
   int sets;
+  int resets;
+  int reset_at[$];
+  int period;
+  int poison_period;
   amo_model_on();
   home_lat_mode = 2;
   // A hot pool, or one that overflows its sets, on request
@@ -939,11 +1056,12 @@ task automatic test_random_atomics(int ops);
   for (int k = 0; k < 4; k++) begin
     counters.push_back(pool[k] | paddr_t'(8 * k));
     start_value.push_back(refm.current(word_index(counters[k])).value);
-    increments.push_back(0);
   end
+  counted_from = 0;
   if ($value$plusargs("MODE=%d", mode)) begin
     for (int c = 0; c < NUM_CACHES; c++) apb_write(c, REG_MODE, mode);
   end else begin
+    mode = -1;
     fork
       mode_changer(400);
     join_none
@@ -952,6 +1070,22 @@ task automatic test_random_atomics(int ops);
   fork
     snoop_injector(80);
   join_none
+
+  // Errors, flips, poison and resets on request
+  if ($value$plusargs("ERROR_PERIOD=%d", period)) begin
+    fork
+      error_injector(period);
+    join_none
+  end
+  if ($value$plusargs("FLIP_PERIOD=%d", period)) begin
+    fork
+      flip_injector(period);
+    join_none
+  end
+  if (!$value$plusargs("POISON_PERIOD=%d", poison_period)) poison_period = 0;
+  if (!$value$plusargs("RESETS=%d", resets)) resets = 0;
+  for (int r = 1; r <= resets; r++) reset_at.push_back(r * ops / (resets + 1) + urand(ops / 8));
+
   for (int i = 0; i < ops; i++) begin
     int c;
     int kind;
@@ -961,12 +1095,18 @@ task automatic test_random_atomics(int ops);
     line = urand(pool.size());
     addr = pool[line] | paddr_t'(8 * urand(8));
     if (line < 4 && addr[5:3] == 3'(line)) addr = addr ^ 8;
+    if (reset_at.size() > 0 && i == reset_at[0]) begin
+      void'(reset_at.pop_front());
+      atomics_reset(c, addr, counters, start_value, counted_from);
+      if (mode >= 0) for (int d = 0; d < NUM_CACHES; d++) apb_write(d, REG_MODE, mode);
+    end
+    if (poison_period > 0 && i % poison_period == poison_period - 1)
+      poison_dirty_word(c, pool[4+urand(pool.size()-4)] | paddr_t'(8 * urand(8)));
     kind = urand(100);
     if (kind < 18) begin
       int k;
       k = urand(4);
-      void'(amo(c, AMO_ADD, counters[k], 1));
-      increments[k]++;
+      counter_ids[k].push_back(amo(c, AMO_ADD, counters[k], 1));
     end else if (kind < 28) begin
       void'(amo(c, amo_op_e'(urand(9)), addr, edge_operand(), urand(2)));
     end else if (kind < 34) begin
@@ -997,25 +1137,43 @@ task automatic test_random_atomics(int ops);
     end
   end
   wait_quiet();
+  injectors_off = 1'b1;
+  home_err_line.delete();
   set_backpressure(0);
   for (int k = 0; k < 4; k++) begin
+    int increments;
+    increments = 0;
+    for (int i = 0; i < counter_ids[k].size(); i++) begin
+      int id;
+      id = counter_ids[k][i];
+      if (store_status_is(id, STATUS_DONE) && st_log[id].accept >= counted_from) increments++;
+    end
     for (int c = 0; c < NUM_CACHES; c++) begin
       int id;
       id = ld(c, k % 3, counters[k]);
       wait_load(id);
       tb_check(ld_log[id].status == STATUS_DONE &&
-               ld_log[id].data == start_value[k] + word_t'(increments[k]), $sformatf(
+               ld_log[id].data == start_value[k] + word_t'(increments), $sformatf(
                "counter %0d in cache %0d reads %h after %0d increments from %h",
                k,
                c,
                ld_log[id].data,
-               increments[k],
+               increments,
                start_value[k]
                ));
     end
   end
   figure("random_atomics_sc_passed", real'(amo_ref.sc_passed), "SC");
   figure("random_atomics_sc_failed", real'(amo_ref.sc_failed), "SC");
+  if (resets > 0) figure("random_atomics_resets", real'(resets), "resets");
+  if ($test$plusargs("FLIP_PERIOD")) begin
+    figure("random_atomics_flips_applied", real'(flips_applied), "flips");
+    tb_check(flips_applied > 0, "no armed flip was applied");
+  end
+  if (poison_period > 0) begin
+    figure("random_atomics_poisoned_words", real'(poisoned_words), "words");
+    tb_check(poisoned_words > 0, "no word was poisoned");
+  end
   foreach (pool[i]) for (int w = 0; w < WORDS_PER_LINE; w++)
   void'(ld(i % NUM_CACHES, w % 3, pool[i] | paddr_t'(8 * w)));
   wait_quiet();

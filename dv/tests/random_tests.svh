@@ -87,9 +87,9 @@ endtask
 
 // Error responses on random lines while traffic runs
 task automatic error_injector(int period);
-  while (!test_over) begin
+  while (!test_over && !injectors_off) begin
     tick(period / 2 + urand(period));
-    home_err_line[line_key(pool[urand(pool.size())])] = 1;
+    if (!injectors_paused && !injectors_off) home_err_line[line_key(pool[urand(pool.size())])] = 1;
   end
 endtask
 
@@ -97,7 +97,7 @@ endtask
 task automatic snoop_injector(int period);
   while (!test_over) begin
     tick(urand(period));
-    if (ext_snoop_q.size() < 4)
+    if (ext_snoop_q.size() < 4 && !injectors_paused)
       snoop(urand(NUM_CACHES), pool[urand(pool.size())], snp_op_e'(urand(2)));
   end
 endtask
