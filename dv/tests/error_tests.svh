@@ -1234,6 +1234,64 @@ task automatic test_poison_flip();
     for (int bank = 0; bank < 2; bank++) poison_flip_case(bank, how);
 endtask
 
+// A state flip on a line that is clean: installed by a load fill (E), left in S
+// by a SNP_SHARED of a dirty line, or left in E by a CBO.CLEAN of a dirty line.
+// The flip lands on that state write. The line must then be invalidated with a
+// release and fetched again, and never written back, and a snoop of it after
+// the repair finds it absent.
+task automatic test_state_parity_clean();
+  if (amo_ref == null) amo_ref = new();
+  home_lat_mode = 0;
+  for (int round = 0; round < 9; round++) begin
+    paddr_t target;
+    longint line;
+    longint since;
+    int port;
+    int id;
+    string what;
+    what = $sformatf("round %0d, %s", round, round % 3 == 0 ? "load fill" :
+                     round % 3 == 1 ? "SNP_SHARED of a dirty line" : "CBO.CLEAN of a dirty line");
+    fresh_error_case();
+    target = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(target);
+    port = urand(NUM_LD_PORTS);
+
+    // The clean state is the next state write
+    if (round % 3 != 0) begin
+      warm(0, target | 8, 1'b1);
+      wait_quiet();
+    end
+    arm_injection(INJ_STATE, 0, 1'b0);
+    case (round % 3)
+      0: wait_load(ld(0, port, target | 8));
+      1: snoop(0, target, SNP_SHARED);
+      default: wait_store(st(0, target, '0, 8'hff, 0, ST_OP_CBO_CLEAN));
+    endcase
+    wait_quiet();
+    wait_injected(0);
+    since = cycle;
+
+    // A load finds the bad state, the way is repaired and the line fetched again
+    id = ld(0, port, target | 16);
+    wait_load(id);
+    wait_quiet();
+    tb_check(ld_log[id].status == STATUS_DONE, $sformatf(
+             "%s: load answered %s, expected DONE", what, ld_log[id].status.name()));
+    tb_check(!saw_request(0, line, REQ_WRITE_BACK, since) &&
+             !saw_request(0, line, REQ_WRITE_CLEAN, since), $sformatf(
+             "%s: the clean line with a bad state was written back", what));
+    tb_check(last_release(0, line, since) >= 0 && last_release(0, line, since) < ld_log[id].resp,
+             $sformatf("%s: the line was not released before the load's answer", what));
+    tb_check(reads_since(0, line, since) == 1, $sformatf(
+             "%s: %0d reads after the error, expected one refetch", what, reads_since(0, line, since)
+             ));
+
+    // The home model checks that the snoop of the clean copy returns no data
+    snoop(0, target, SNP_UNIQUE);
+    wait_quiet();
+  end
+endtask
+
 task automatic run_error_test(string name);
   case (name)
     "injection_campaign": test_injection_campaign();
@@ -1241,6 +1299,7 @@ task automatic run_error_test(string name);
     "watchdog_missing_response": test_watchdog_missing_response();
     "error_response_merged": test_error_response_merged();
     "poison_flip": test_poison_flip();
+    "state_parity_clean": test_state_parity_clean();
     default: run_stream_test(name);
   endcase
 endtask
