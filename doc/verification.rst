@@ -648,6 +648,28 @@ performed before the CMO has reached it.
    * - The same traffic on six lines of one set, and on 40 lines over two
        sets so that reserved, locked and CBO lines meet evictions
      - ``random_atomics_hot``, ``random_atomics_evict``
+   * - The same traffic with error responses to the reads, single-bit flips
+       in the data banks, the state array and the fill buffer of either
+       cache, words poisoned in a dirty line that snoops, write-backs, AMOs
+       and the other cache then read, and two resets in mid-traffic, each
+       with a load and an LR waiting for the first cycle after it. The AMO
+       counters count only the increments taken after the last reset.
+     - ``random_atomics_injection``
+
+The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
+read of a random pool line with an error about every N cycles, and
+``+FLIP_PERIOD=N`` arms a single-bit flip as often in a random cache, into a
+data bank, the state array or a fill-buffer word. ``+FLIP_TARGETS`` is a mask
+of those three (bits 0 to 2, default 7). ``+POISON_PERIOD=N`` stops the
+traffic every N operations, makes a pool line dirty in one cache and writes
+one of its words with a double-bit flip, which the model then holds as
+poisoned. ``+RESETS=N`` resets both caches N times at random points of the
+traffic, and ``+OPS=N`` shortens the run. Write-back-buffer words take no
+flips, because a word that took a bank flip and was never read would become
+uncorrectable there and the model cannot know which word it was. The row in
+the list leaves state flips out (mask 5) while ``state_parity_clean`` is a
+known issue, because a state flip on a clean line otherwise shows as snoop
+data from a line the home node holds clean.
 
 A snoop that waits for a lock or a hold-off is expected to send its last
 response flit within the specification's 40 cycles of the lock's end. The
@@ -692,6 +714,10 @@ Errors
    * - Tag and state parity repair, lost way and its release
      - error unit testbench, ``injection_campaign``, ``lost_way``; planned:
        ``tag_parity_clean``
+   * - State flip on a clean line (E from a load fill, S after a SNP_SHARED
+       of a dirty line, E after a CBO.CLEAN): released, fetched again once,
+       never written back, and absent for a later snoop
+     - ``state_parity_clean`` (known issue)
    * - Repair of a set ahead of a stream of fills to it
      - ``repair_under_fill_stream``
    * - MSHR entry parity: loads and store answered ERROR, nothing installed,
@@ -757,6 +783,10 @@ Reset and registers
    * - Reset in mid-traffic with misses and write-backs in flight, an access
        in the first cycle after it
      - ``reset_mid_traffic``, ``two_cache_reset``
+   * - Reset with two caches in mid-traffic of AMOs, LR/SC pairs, CBOs,
+       snoops, error responses and flips, a load and an LR in the first cycle
+       after it
+     - ``random_atomics_injection``
    * - Reset in the middle of a prefetched stream, a load in the first cycle
        after it, and the prefetcher untrained after it
      - ``prefetch_reset``

@@ -1535,7 +1535,7 @@ task automatic run_amo_test(string name);
     "cbo_zero_loads": test_cbo_zero_loads();
     "amo_reset": test_seq_reset(1'b0);
     "cbo_reset": test_seq_reset(1'b1);
-    "random_atomics": test_random_atomics(4000);
+    "random_atomics": test_random_atomics(op_count(4000));
     "amo_errors": test_amo_errors();
     "amo_error_records": test_amo_error_records();
     "cbo_races": test_cbo_races();
