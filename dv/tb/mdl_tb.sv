@@ -456,6 +456,7 @@ module mdl_tb
     if (!$value$plusargs("HANG=%d", hang_limit)) hang_limit = 20000;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
     verbose = $test$plusargs("VERBOSE");
+    home_error_drops_holder = $test$plusargs("ERROR_DROPS_HOLDER");
     rng_seed(longint'(seed));
     refm = new(mix64(longint'(seed) + 64'h5eed));
     $display("TEST %s SEED %0d: caches %0d, sets %0d, MSHR entries %0d, retry queue %0d",

@@ -358,6 +358,7 @@ module mdl_tb_home
           home_err_line[txn.line]--;
           txn.error = 1'b1;
           refm.error_response(txn.line, c, cycle);
+          if (home_error_drops_holder) refm.dir_set(txn.line, c, DIR_I);
           return;
         end
         txn.grant_unique = 1'b1;

@@ -52,6 +52,10 @@ package mdl_tb_pkg;
   bit home_hold_line[longint];
   int home_err_line[longint];
 
+  // An error response also ends the requester's record as a holder, where the
+  // home node held it in S before (home node obligation 12 read literally)
+  bit home_error_drops_holder;
+
   // Background injectors stop once traffic is over, and pause while a test
   // needs the caches left alone
   bit injectors_off;

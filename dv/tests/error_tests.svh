@@ -1292,6 +1292,44 @@ task automatic test_state_parity_clean();
   end
 endtask
 
+// A store finds its line in S in both caches, and the READ_UNIQUE of its
+// upgrade is answered with an error. The home node then no longer counts this
+// cache as a holder, so the other cache takes the line in E and writes it
+// without a snoop here. Every later load in this cache must see that write.
+task automatic test_upgrade_error_response();
+  home_lat_mode = 0;
+  home_error_drops_holder = 1'b1;
+  prefetcher_off();
+  for (int round = 0; round < 8; round++) begin
+    paddr_t target;
+    longint line;
+    int id;
+    target = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(target);
+
+    // Both caches hold the line in S
+    warm(round % 2, target);
+    warm(1 - round % 2, target | 8);
+    wait_quiet();
+
+    home_err_line[line] = 1;
+    id = st(round % 2, target | paddr_t'(8 * urand(8)), rand64());
+    wait_store(id);
+    wait_quiet();
+    tb_check(st_log[id].status == STATUS_ERROR, $sformatf(
+             "round %0d: store after the error response answered %s", round,
+             st_log[id].status.name()));
+
+    // The other cache writes every word, then this one reads them
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      void'(st(1 - round % 2, target | paddr_t'(8 * w), rand64()));
+    wait_quiet();
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      void'(ld(round % 2, w % NUM_LD_PORTS, target | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
 task automatic run_error_test(string name);
   case (name)
     "injection_campaign": test_injection_campaign();
@@ -1300,6 +1338,7 @@ task automatic run_error_test(string name);
     "error_response_merged": test_error_response_merged();
     "poison_flip": test_poison_flip();
     "state_parity_clean": test_state_parity_clean();
+    "upgrade_error_response": test_upgrade_error_response();
     default: run_stream_test(name);
   endcase
 endtask
