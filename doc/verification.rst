@@ -664,7 +664,8 @@ of those three (bits 0 to 2, default 7). ``+POISON_PERIOD=N`` stops the
 traffic every N operations, makes a pool line dirty in one cache and writes
 one of its words with a double-bit flip, which the model then holds as
 poisoned. ``+RESETS=N`` resets both caches N times at random points of the
-traffic, and ``+OPS=N`` shortens the run. Write-back-buffer words take no
+traffic, ``+CMO_ERROR_PERIOD=N`` answers the next CMO of a random pool line
+with an error about every N cycles, and ``+OPS=N`` shortens the run. Write-back-buffer words take no
 flips, because a word that took a bank flip and was never read would become
 uncorrectable there and the model cannot know which word it was. The row in
 the list leaves state flips out (mask 5) while ``state_parity_clean`` is a
@@ -709,6 +710,11 @@ Errors
    * - Error response: every waiting load and the store answered ERROR
      - ``error_response``, ``error_response_merged``, ``random_errors``,
        ``two_cache_errors``
+   * - Error response to the READ_UNIQUE of a store whose line is held in S
+       in both caches, with the home node no longer counting the cache as a
+       holder (plusarg ``+ERROR_DROPS_HOLDER``): the other cache's later
+       writes are seen by every load of the first
+     - ``upgrade_error_response`` (known issue)
    * - Clean line with an uncorrectable word refetched
      - error unit testbench (``dv/unit/ras``); planned: ``ecc_clean_refetch``
    * - Tag and state parity repair, lost way and its release

@@ -967,13 +967,21 @@ task automatic flip_injector(int period);
   end
 endtask
 
+// The next CMO of a random pool line is answered with error
+task automatic cmo_error_injector(int period);
+  while (!test_over && !injectors_off) begin
+    tick(period / 2 + urand(period));
+    if (!injectors_paused && !injectors_off)
+      cmo_err_line[line_key(pool[urand(pool.size())])] = 1'b1;
+  end
+endtask
+
 // Leaves a double-bit error in a word of a line that cache c holds dirty, so
 // that its poison travels on through snoops, write-backs, AMOs and the other
 // cache. Traffic, snoops and the prefetcher stop meanwhile, so that the flip can
 // only land on the store to that word.
 task automatic poison_dirty_word(int c, paddr_t word_addr);
   int id;
-  logic [APB_DATA_W-1:0] value;
   injectors_paused = 1'b1;
   wait_quiet();
   apb_write(c, REG_PF_CTRL, 32'h0);
@@ -1005,8 +1013,8 @@ endtask
 // Reset falls with traffic in flight in both caches, and a load and an LR wait
 // for the first cycle after it. The counters' start values are taken as the
 // reset ends, before any queued AMO can reach them.
-task automatic atomics_reset(int c, paddr_t addr, ref paddr_t counters[$], ref word_t start_value[$],
-                             output longint reset_end);
+task automatic atomics_reset(int c, paddr_t addr, ref paddr_t counters[$],
+                             ref word_t start_value[$], output longint reset_end);
   int id_ld;
   int id_lr;
   apb_hold = 1'b1;
@@ -1077,6 +1085,11 @@ task automatic test_random_atomics(int ops);
       error_injector(period);
     join_none
   end
+  if ($value$plusargs("CMO_ERROR_PERIOD=%d", period)) begin
+    fork
+      cmo_error_injector(period);
+    join_none
+  end
   if ($value$plusargs("FLIP_PERIOD=%d", period)) begin
     fork
       flip_injector(period);
@@ -1139,6 +1152,7 @@ task automatic test_random_atomics(int ops);
   wait_quiet();
   injectors_off = 1'b1;
   home_err_line.delete();
+  cmo_err_line.delete();
   set_backpressure(0);
   for (int k = 0; k < 4; k++) begin
     int increments;
@@ -1167,6 +1181,7 @@ task automatic test_random_atomics(int ops);
   figure("random_atomics_sc_failed", real'(amo_ref.sc_failed), "SC");
   if (resets > 0) figure("random_atomics_resets", real'(resets), "resets");
   if ($test$plusargs("FLIP_PERIOD")) begin
+    figure("random_atomics_flips_armed", real'(flips_armed), "flips");
     figure("random_atomics_flips_applied", real'(flips_applied), "flips");
     tb_check(flips_applied > 0, "no armed flip was applied");
   end
