@@ -648,29 +648,30 @@ performed before the CMO has reached it.
    * - The same traffic on six lines of one set, and on 40 lines over two
        sets so that reserved, locked and CBO lines meet evictions
      - ``random_atomics_hot``, ``random_atomics_evict``
-   * - The same traffic with error responses to the reads, single-bit flips
-       in the data banks, the state array and the fill buffer of either
-       cache, words poisoned in a dirty line that snoops, write-backs, AMOs
-       and the other cache then read, and two resets in mid-traffic, each
-       with a load and an LR waiting for the first cycle after it. The AMO
-       counters count only the increments taken after the last reset.
+   * - The same traffic with error responses to reads and CMOs, single-bit
+       flips in the data banks and the fill buffer of either cache, words
+       poisoned in a dirty line that snoops, write-backs, AMOs and the other
+       cache then read, and two resets in mid-traffic, each with a load and
+       an LR waiting for the first cycle after it. The AMO counters count
+       only the increments taken after the last reset.
      - ``random_atomics_injection``
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
 read of a random pool line with an error about every N cycles, and
-``+FLIP_PERIOD=N`` arms a single-bit flip as often in a random cache, into a
-data bank, the state array or a fill-buffer word. ``+FLIP_TARGETS`` is a mask
-of those three (bits 0 to 2, default 7). ``+POISON_PERIOD=N`` stops the
-traffic every N operations, makes a pool line dirty in one cache and writes
-one of its words with a double-bit flip, which the model then holds as
-poisoned. ``+RESETS=N`` resets both caches N times at random points of the
-traffic, ``+CMO_ERROR_PERIOD=N`` answers the next CMO of a random pool line
-with an error about every N cycles, and ``+OPS=N`` shortens the run. Write-back-buffer words take no
-flips, because a word that took a bank flip and was never read would become
-uncorrectable there and the model cannot know which word it was. The row in
-the list leaves state flips out (mask 5) while ``state_parity_clean`` is a
-known issue, because a state flip on a clean line otherwise shows as snoop
-data from a line the home node holds clean.
+``+CMO_ERROR_PERIOD=N`` does the same for a CMO. ``+FLIP_PERIOD=N`` arms a
+single-bit flip as often in a random cache, into a data bank, the state array
+or a fill-buffer word, and ``+FLIP_TARGETS`` is a mask of those three (bits 0
+to 2, default 7). ``+POISON_PERIOD=N`` stops the traffic every N operations,
+makes a pool line dirty in one cache and writes one of its words with a
+double-bit flip, which the model then holds as poisoned. ``+RESETS=N`` resets
+both caches and the home node N times at random points of the traffic, and
+``+OPS=N`` shortens the run. Write-back-buffer words take no flips, because a
+word that took a bank flip and was never read would become uncorrectable there
+and the model cannot know which word it was. The row in the list leaves state
+flips out (mask 5) while ``state_parity_clean`` is a known issue, because a
+state flip on a clean line otherwise shows as snoop data from a line the home
+node holds clean. A reset of one cache alone is not tested, because the
+specification supports reset only with the home node reset too.
 
 A snoop that waits for a lock or a hold-off is expected to send its last
 response flit within the specification's 40 cycles of the lock's end. The
@@ -1916,6 +1917,66 @@ counts. They have not yet been run under Verilator on the later design.
    * - ``window_reclaim_lane_hit``
      - fail, known issue
      - fail, known issue
+
+Seed sweeps of two caches, errors and reset
+-------------------------------------------
+
+The rows with two caches, the error rows and the reset rows were run again at
+seeds other than those of the list, with two simulations at a time. The table
+gives every finished run of the sweeps. The list rows whose bench code changed
+with the knobs of ``random_atomics`` (``random_atomics_*``, ``random_errors``,
+``two_cache_errors``, ``random_stress``, ``two_cache_stress``,
+``random_snoops``, ``amo_ops``, ``amo_errors``, ``amo_error_records`` and
+``injection_campaign``) are counted too, at their own seeds. The runs are too
+few for a rate: each group of random rows had between one and 46 seeds, and
+most directed rows one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Rows
+     - Runs
+     - Result
+   * - ``random_atomics`` with error responses, CMO errors, flips (state
+       left out), poisoned words and resets, in every mode, with
+       back-pressure, hot and evicting pools and 8 and 24 MSHR entries
+     - 46
+     - all pass
+   * - ``random_atomics`` with four resets and no other knob
+     - 2
+     - all pass
+   * - ``random_atomics`` as in the list, every mode, back-pressure, hot and
+       evicting pools, 16 retry-queue and 8 prefetch-queue entries, and the
+       property row
+     - 19
+     - all pass
+   * - ``random_stress``, ``reset_mid_traffic``, ``random_errors`` and
+       ``random_snoops`` with one and two caches, ``random_stress`` with 8
+       and 24 MSHR entries
+     - 26
+     - all pass
+   * - ``random_modes``, ``random_hot``, ``random_llc`` and
+       ``random_backpressure`` with two caches
+     - 7
+     - all pass
+   * - Directed rows of atomics, snoops, errors and reset (``amo_*``,
+       ``cbo_*``, ``lr_*``, ``snoop_*``, ``injection_*``, ``poison_flip``,
+       ``ecc_double_bit``, ``dirty_victim_uncorrectable``,
+       ``reset_with_misses_in_flight``)
+     - 22
+     - all pass
+   * - ``state_parity_clean`` and ``upgrade_error_response``
+     - 3
+     - fail, known issues
+
+A run of ``random_atomics`` with state flips fails as ``state_parity_clean``
+does, because the snoop finds the clean line in the write-back buffer. Not
+run in the sweeps were ``adopt_shared_upgrade``, ``cmo_ids_reused``,
+``cmo_watchdog_retire``, ``ordered_retry``, ``poison_response``,
+``prefetch_reset``, ``error_response``, ``error_response_merged``,
+``watchdog_missing_response`` and the correctable ``ecc_*`` rows, and no row
+was run under Verilator.
 
 Verilator does not start a class handle declared in a function at null on
 every call when a test task with delays inlines that function. The handle keeps
