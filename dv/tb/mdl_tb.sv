@@ -234,6 +234,7 @@ module mdl_tb
     if (test_over) return;
     test_over = 1'b1;
     refm.final_checks();
+    u_home.check_clean_data();
     $display(
         "TEST %s SEED %0d: %s (checks %0d, errors %0d, loads %0d, load retries %0d, stores %0d, store retries %0d, snoops %0d, requests %0d, cycles %0d)",
         test_name, seed, errors == 0 ? "PASS" : "FAIL", checks, errors, loads_done, loads_retried,

@@ -115,6 +115,44 @@ module mdl_tb_home
     srsp_ready = '0;
   end
 
+  // Snoop data from a copy that the home node holds clean. A way whose state
+  // failed its parity is written back whatever it held, and until its WbAck a
+  // snoop gets the data from the write-back buffer. So each of these must have
+  // a WRITE_BACK of the line from that cache near it, which may also come after
+  // the snoop while its header waits for a credit.
+  localparam int CLEAN_DATA_WINDOW = 200;
+
+  typedef struct {
+    int     cache;
+    longint line;
+    longint at;
+    string  held;
+  } clean_data_t;
+  clean_data_t clean_data[$];
+
+  function automatic void check_clean_data();
+    foreach (clean_data[i]) begin
+      bit found;
+      found = 1'b0;
+      foreach (req_log[r]) begin
+        if (req_log[r].cache == clean_data[i].cache && longint'(req_log[r].line) == clean_data[i].line &&
+            req_log[r].op == REQ_WRITE_BACK && req_log[r].at >= clean_data[i].at - CLEAN_DATA_WINDOW &&
+            req_log[r].at <= clean_data[i].at + CLEAN_DATA_WINDOW)
+          found = 1'b1;
+      end
+      checks++;
+      if (!found)
+        tb_error($sformatf(
+                 "cache %0d returned snoop data at %0d for line %h %s, with no write-back of it near",
+                 clean_data[i].cache,
+                 clean_data[i].at,
+                 clean_data[i].line,
+                 clean_data[i].held
+                 ));
+    end
+    clean_data.delete();
+  endfunction
+
   function automatic void reset_all();
     txns.delete();
     line_busy.delete();
@@ -568,7 +606,7 @@ module mdl_tb_home
                s.has_data
                ));
     if (held == DIR_S && s.has_data && !data_allowed(c, s.line))
-      tb_error($sformatf("cache %0d returned data for line %h held in S", c, s.line));
+      clean_data.push_back('{c, s.line, cycle, "held in S"});
     if (held == DIR_E) begin
       if (!s.has_data && (refm.is_dirty(s.line, c) || refm.line_dirty(s.line)))
         tb_error($sformatf("cache %0d snoop of dirty line %h returned no data", c, s.line));
@@ -579,7 +617,7 @@ module mdl_tb_home
           ) && !data_allowed(
               c, s.line
           ))
-        tb_error($sformatf("cache %0d snoop of clean line %h returned data", c, s.line));
+        clean_data.push_back('{c, s.line, cycle, "held clean in E"});
     end
     if (s.has_data && held == DIR_E) begin
       for (int w = 0; w < WORDS_PER_LINE; w++) begin

@@ -1236,9 +1236,19 @@ endtask
 
 // A state flip on a line that is clean: installed by a load fill (E), left in S
 // by a SNP_SHARED of a dirty line, or left in E by a CBO.CLEAN of a dirty line.
-// The flip lands on that state write. The line must then be invalidated with a
-// release and fetched again, and never written back, and a snoop of it after
-// the repair finds it absent.
+// The flip lands on that state write. Parity cannot tell such a way from a
+// dirty one, so the line is written back once and invalidated with a release,
+// then fetched again, and a snoop of it after the repair finds it absent.
+function automatic int link_requests(int c, longint line, req_op_e op, longint since);
+  int count;
+  count = 0;
+  foreach (req_log[i])
+  if (req_log[i].cache == c && longint'(req_log[i].line) == line && req_log[i].op == op &&
+      req_log[i].at >= since)
+    count++;
+  return count;
+endfunction
+
 task automatic test_state_parity_clean();
   if (amo_ref == null) amo_ref = new();
   home_lat_mode = 0;
@@ -1277,9 +1287,10 @@ task automatic test_state_parity_clean();
     wait_quiet();
     tb_check(ld_log[id].status == STATUS_DONE, $sformatf(
              "%s: load answered %s, expected DONE", what, ld_log[id].status.name()));
-    tb_check(!saw_request(0, line, REQ_WRITE_BACK, since) &&
+    tb_check(link_requests(0, line, REQ_WRITE_BACK, since) == 1 &&
              !saw_request(0, line, REQ_WRITE_CLEAN, since), $sformatf(
-             "%s: the clean line with a bad state was written back", what));
+             "%s: %0d write-backs of the line with a bad state, expected one", what,
+             link_requests(0, line, REQ_WRITE_BACK, since)));
     tb_check(last_release(0, line, since) >= 0 && last_release(0, line, since) < ld_log[id].resp,
              $sformatf("%s: the line was not released before the load's answer", what));
     tb_check(reads_since(0, line, since) == 1, $sformatf(
