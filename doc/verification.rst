@@ -649,11 +649,11 @@ performed before the CMO has reached it.
        sets so that reserved, locked and CBO lines meet evictions
      - ``random_atomics_hot``, ``random_atomics_evict``
    * - The same traffic with error responses to reads and CMOs, single-bit
-       flips in the data banks and the fill buffer of either cache, words
-       poisoned in a dirty line that snoops, write-backs, AMOs and the other
-       cache then read, and two resets in mid-traffic, each with a load and
-       an LR waiting for the first cycle after it. The AMO counters count
-       only the increments taken after the last reset.
+       flips in the data banks, the state array and the fill buffer of either
+       cache, words poisoned in a dirty line that snoops, write-backs, AMOs
+       and the other cache then read, and two resets in mid-traffic, each
+       with a load and an LR waiting for the first cycle after it. The AMO
+       counters count only the increments taken after the last reset.
      - ``random_atomics_injection``
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
@@ -667,11 +667,12 @@ double-bit flip, which the model then holds as poisoned. ``+RESETS=N`` resets
 both caches and the home node N times at random points of the traffic, and
 ``+OPS=N`` shortens the run. Write-back-buffer words take no flips, because a
 word that took a bank flip and was never read would become uncorrectable there
-and the model cannot know which word it was. The row in the list leaves state
-flips out (mask 5) while ``state_parity_clean`` is a known issue, because a
-state flip on a clean line otherwise shows as snoop data from a line the home
-node holds clean. A reset of one cache alone is not tested, because the
-specification supports reset only with the home node reset too.
+and the model cannot know which word it was. A state flip on a clean line
+makes the repair write the line back, so the home model accepts snoop data
+from a copy that it holds clean when a WRITE_BACK of the line from that cache
+falls within 200 cycles of the snoop, and fails the test otherwise. A reset of
+one cache alone is not tested, because the specification supports reset only
+with the home node reset too.
 
 A snoop that waits for a lock or a hold-off is expected to send its last
 response flit within the specification's 40 cycles of the lock's end. The
@@ -722,9 +723,10 @@ Errors
      - error unit testbench, ``injection_campaign``, ``lost_way``; planned:
        ``tag_parity_clean``
    * - State flip on a clean line (E from a load fill, S after a SNP_SHARED
-       of a dirty line, E after a CBO.CLEAN): released, fetched again once,
-       never written back, and absent for a later snoop
-     - ``state_parity_clean`` (known issue)
+       of a dirty line, E after a CBO.CLEAN): written back once, because
+       parity cannot tell it from a dirty line, released, fetched again once,
+       and absent for a later snoop
+     - ``state_parity_clean``
    * - Repair of a set ahead of a stream of fills to it
      - ``repair_under_fill_stream``
    * - MSHR entry parity: loads and store answered ERROR, nothing installed,
@@ -1939,7 +1941,7 @@ most directed rows one.
      - Runs
      - Result
    * - ``random_atomics`` with error responses, CMO errors, flips (state
-       left out), poisoned words and resets, in every mode, with
+       flips left out), poisoned words and resets, in every mode, with
        back-pressure, hot and evicting pools and 8 and 24 MSHR entries
      - 46
      - all pass
@@ -1970,8 +1972,12 @@ most directed rows one.
      - 3
      - fail, known issues
 
-A run of ``random_atomics`` with state flips fails as ``state_parity_clean``
-does, because the snoop finds the clean line in the write-back buffer. Not
+In these runs ``state_parity_clean`` still expected no write-back of a clean
+line, and a run of ``random_atomics`` with state flips failed in the same way,
+because the snoop found the clean line in the write-back buffer. After the
+specification gave the write-back as the rule, both tests were changed, and
+``state_parity_clean`` and four runs of ``random_atomics`` with state flips
+pass. Not
 run in the sweeps were ``adopt_shared_upgrade``, ``cmo_ids_reused``,
 ``cmo_watchdog_retire``, ``ordered_retry``, ``poison_response``,
 ``prefetch_reset``, ``error_response``, ``error_response_merged``,
