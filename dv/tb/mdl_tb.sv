@@ -234,6 +234,7 @@ module mdl_tb
     if (test_over) return;
     test_over = 1'b1;
     refm.final_checks();
+    u_home.check_clean_data();
     $display(
         "TEST %s SEED %0d: %s (checks %0d, errors %0d, loads %0d, load retries %0d, stores %0d, store retries %0d, snoops %0d, requests %0d, cycles %0d)",
         test_name, seed, errors == 0 ? "PASS" : "FAIL", checks, errors, loads_done, loads_retried,
@@ -330,6 +331,9 @@ module mdl_tb
   task automatic apb_access(int c, bit write, logic [APB_ADDR_W-1:0] addr,
                             logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                             output bit err);
+    // Tests fork several threads that use the bus, so they take turns
+    while (apb_busy[c] || apb_hold) @(posedge clk);
+    apb_busy[c] = 1'b1;
     @(negedge clk);
     psel[c] = 1'b1;
     penable[c] = 1'b0;
@@ -344,6 +348,7 @@ module mdl_tb
     @(negedge clk);
     psel[c] = 1'b0;
     penable[c] = 1'b0;
+    apb_busy[c] = 1'b0;
   endtask
 
   task automatic apb_write(int c, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
@@ -452,6 +457,7 @@ module mdl_tb
     if (!$value$plusargs("HANG=%d", hang_limit)) hang_limit = 20000;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
     verbose = $test$plusargs("VERBOSE");
+    home_error_drops_holder = $test$plusargs("ERROR_DROPS_HOLDER");
     rng_seed(longint'(seed));
     refm = new(mix64(longint'(seed) + 64'h5eed));
     $display("TEST %s SEED %0d: caches %0d, sets %0d, MSHR entries %0d, retry queue %0d",

@@ -1234,6 +1234,113 @@ task automatic test_poison_flip();
     for (int bank = 0; bank < 2; bank++) poison_flip_case(bank, how);
 endtask
 
+// A state flip on a line that is clean: installed by a load fill (E), left in S
+// by a SNP_SHARED of a dirty line, or left in E by a CBO.CLEAN of a dirty line.
+// The flip lands on that state write. Parity cannot tell such a way from a
+// dirty one, so the line is written back once and invalidated with a release,
+// then fetched again, and a snoop of it after the repair finds it absent.
+function automatic int link_requests(int c, longint line, req_op_e op, longint since);
+  int count;
+  count = 0;
+  foreach (req_log[i])
+  if (req_log[i].cache == c && longint'(req_log[i].line) == line && req_log[i].op == op &&
+      req_log[i].at >= since)
+    count++;
+  return count;
+endfunction
+
+task automatic test_state_parity_clean();
+  if (amo_ref == null) amo_ref = new();
+  home_lat_mode = 0;
+  for (int round = 0; round < 9; round++) begin
+    paddr_t target;
+    longint line;
+    longint since;
+    int port;
+    int id;
+    string what;
+    what = $sformatf("round %0d, %s", round, round % 3 == 0 ? "load fill" :
+                     round % 3 == 1 ? "SNP_SHARED of a dirty line" : "CBO.CLEAN of a dirty line");
+    fresh_error_case();
+    target = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(target);
+    port = urand(NUM_LD_PORTS);
+
+    // The clean state is the next state write
+    if (round % 3 != 0) begin
+      warm(0, target | 8, 1'b1);
+      wait_quiet();
+    end
+    arm_injection(INJ_STATE, 0, 1'b0);
+    case (round % 3)
+      0: wait_load(ld(0, port, target | 8));
+      1: snoop(0, target, SNP_SHARED);
+      default: wait_store(st(0, target, '0, 8'hff, 0, ST_OP_CBO_CLEAN));
+    endcase
+    wait_quiet();
+    wait_injected(0);
+    since = cycle;
+
+    // A load finds the bad state, the way is repaired and the line fetched again
+    id = ld(0, port, target | 16);
+    wait_load(id);
+    wait_quiet();
+    tb_check(ld_log[id].status == STATUS_DONE, $sformatf(
+             "%s: load answered %s, expected DONE", what, ld_log[id].status.name()));
+    tb_check(link_requests(0, line, REQ_WRITE_BACK, since) == 1 &&
+             !saw_request(0, line, REQ_WRITE_CLEAN, since), $sformatf(
+             "%s: %0d write-backs of the line with a bad state, expected one", what,
+             link_requests(0, line, REQ_WRITE_BACK, since)));
+    tb_check(last_release(0, line, since) >= 0 && last_release(0, line, since) < ld_log[id].resp,
+             $sformatf("%s: the line was not released before the load's answer", what));
+    tb_check(reads_since(0, line, since) == 1, $sformatf(
+             "%s: %0d reads after the error, expected one refetch", what, reads_since(0, line, since)
+             ));
+
+    // The home model checks that the snoop of the clean copy returns no data
+    snoop(0, target, SNP_UNIQUE);
+    wait_quiet();
+  end
+endtask
+
+// A store finds its line in S in both caches, and the READ_UNIQUE of its
+// upgrade is answered with an error. The home node then no longer counts this
+// cache as a holder, so the other cache takes the line in E and writes it
+// without a snoop here. Every later load in this cache must see that write.
+task automatic test_upgrade_error_response();
+  home_lat_mode = 0;
+  home_error_drops_holder = 1'b1;
+  prefetcher_off();
+  for (int round = 0; round < 8; round++) begin
+    paddr_t target;
+    longint line;
+    int id;
+    target = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(target);
+
+    // Both caches hold the line in S
+    warm(round % 2, target);
+    warm(1 - round % 2, target | 8);
+    wait_quiet();
+
+    home_err_line[line] = 1;
+    id = st(round % 2, target | paddr_t'(8 * urand(8)), rand64());
+    wait_store(id);
+    wait_quiet();
+    tb_check(st_log[id].status == STATUS_ERROR, $sformatf(
+             "round %0d: store after the error response answered %s", round,
+             st_log[id].status.name()));
+
+    // The other cache writes every word, then this one reads them
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      void'(st(1 - round % 2, target | paddr_t'(8 * w), rand64()));
+    wait_quiet();
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      void'(ld(round % 2, w % NUM_LD_PORTS, target | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
 task automatic run_error_test(string name);
   case (name)
     "injection_campaign": test_injection_campaign();
@@ -1241,6 +1348,8 @@ task automatic run_error_test(string name);
     "watchdog_missing_response": test_watchdog_missing_response();
     "error_response_merged": test_error_response_merged();
     "poison_flip": test_poison_flip();
+    "state_parity_clean": test_state_parity_clean();
+    "upgrade_error_response": test_upgrade_error_response();
     default: run_stream_test(name);
   endcase
 endtask
