@@ -298,6 +298,277 @@ task automatic test_miss_modes();
   end
 endtask
 
+// Reads of one kind for a line, oldest first
+function automatic void line_requests(paddr_t addr, req_op_e op, longint since,
+                                      output longint at[$]);
+  at.delete();
+  foreach (req_log[r]) begin
+    if (req_log[r].cache == 0 && req_log[r].line == line_of(addr) && req_log[r].op == op &&
+        req_log[r].at >= since)
+      at.push_back(req_log[r].at);
+  end
+endfunction
+
+// Homeless-D2P with every entry held by a demand. Each new line's demand sends
+// one READ_L2. Loads of a line whose READ_L2 is outstanding wait for its L2Ack
+// and send nothing, a store behind the pending store miss retries at its port,
+// and demands whose L2Ack came back retry against the full file. The L2Acks of
+// the merged group are held until entries are free, so that every demand of
+// the group finds a free entry when it misses again.
+task automatic test_homeless_d2p_once();
+  localparam int MergedLines = 4;
+  localparam int RetriedLines = 4;
+  paddr_t held[$];
+  paddr_t merged[$];
+  paddr_t retried[$];
+  paddr_t store_line;
+  paddr_t demand_lines[$];
+  int load_ids[$];
+  int store_ids[$];
+  int counts[NUM_COUNTERS];
+  longint since;
+  longint base;
+  longint l2_at[$];
+  longint read_at[$];
+  longint unique_at[$];
+
+  prefetcher_off();
+  apb_write(0, REG_MODE, MODE_HOMELESS_D2P);
+  apb_write(0, REG_CNT_CLEAR, 32'h1);
+  home_lat_mode = 0;
+  since = cycle;
+
+  // Every entry held by a demand
+  for (int i = 0; i < MSHR_ENTRIES; i++) begin
+    held.push_back(make_addr(fresh_tag(), i % 64, 0));
+    home_hold_line[line_key(held[i])] = 1'b1;
+    load_ids.push_back(ld(0, i % NUM_LD_PORTS, held[i] | paddr_t'(8 * (i % 8)), SIZE_D, 1'b0,
+                          cycle + 2 + i));
+  end
+  tick(MSHR_ENTRIES + 40);
+
+  // Merged group: three loads of a line in one cycle and one more while its
+  // READ_L2 is outstanding. New lines are six cycles apart, so the one-shot
+  // queue never holds more than one read.
+  base = cycle + 4;
+  for (int j = 0; j < MergedLines; j++) begin
+    merged.push_back(make_addr(fresh_tag(), 16 + j, 0));
+    home_hold_line[line_key(merged[j])] = 1'b1;
+    for (int p = 0; p < NUM_LD_PORTS; p++)
+      load_ids.push_back(ld(0, p, merged[j] | paddr_t'(8 * p), SIZE_D, 1'b0, base + 6 * j));
+    load_ids.push_back(ld(0, j % NUM_LD_PORTS, merged[j] | paddr_t'(8 * (4 + j)), SIZE_W, 1'b1,
+                          base + 6 * j + 12));
+  end
+
+  // A store miss, a load of its line and a second store that retries at the port
+  store_line = make_addr(fresh_tag(), 24, 0);
+  home_hold_line[line_key(store_line)] = 1'b1;
+  store_ids.push_back(st(0, store_line | 8, rand64(), 8'hff, base + 6 * MergedLines));
+  store_ids.push_back(st(0, store_line | 16, rand64(), 8'h3c, base + 6 * MergedLines + 1));
+  load_ids.push_back(ld(0, 1, store_line | 32, SIZE_D, 1'b0, base + 6 * MergedLines + 3));
+
+  // Retried group: one load a line, whose L2Ack comes back while the file is full
+  for (int j = 0; j < RetriedLines; j++) begin
+    retried.push_back(make_addr(fresh_tag(), 32 + j, 0));
+    load_ids.push_back(ld(0, (j + 2) % NUM_LD_PORTS, retried[j] | paddr_t'(8 * j), SIZE_D, 1'b0,
+                          base + 6 * MergedLines + 12 + 6 * j));
+  end
+  demand_lines = merged;
+  demand_lines.push_back(store_line);
+  foreach (retried[j]) demand_lines.push_back(retried[j]);
+  tick(6 * (MergedLines + RetriedLines) + 120);
+
+  // Each demand line has sent its one READ_L2 and no read of its own
+  foreach (demand_lines[j]) begin
+    line_requests(demand_lines[j], REQ_READ_L2, since, l2_at);
+    tb_check(l2_at.size() == 1, $sformatf("line %h: %0d READ_L2 with every entry busy",
+                                          line_of(demand_lines[j]), l2_at.size()));
+    tb_check(reads_since(0, line_key(demand_lines[j]), since) == l2_at.size(), $sformatf(
+             "line %h: a read of its own while every entry is busy", line_of(demand_lines[j])));
+  end
+  read_counter(0, CNT_L2_ONLY, counts[CNT_L2_ONLY]);
+  read_counter(0, CNT_D2P, counts[CNT_D2P]);
+  tb_check(counts[CNT_L2_ONLY] == demand_lines.size() && counts[CNT_D2P] == demand_lines.size(),
+           $sformatf("CNT_L2_ONLY %0d and CNT_D2P %0d for %0d demand lines", counts[CNT_L2_ONLY],
+                     counts[CNT_D2P], demand_lines.size()));
+
+  // One entry frees and the waiting demands retry against a full file again
+  home_hold_line.delete(line_key(held[0]));
+  tick(80);
+  foreach (retried[j]) begin
+    line_requests(retried[j], REQ_READ_L2, since, l2_at);
+    tb_check(l2_at.size() == 1, $sformatf("line %h: %0d READ_L2 after its retries",
+                                          line_of(retried[j]), l2_at.size()));
+  end
+
+  // The rest of the file frees while the merged group still waits for L2Acks
+  foreach (held[i]) home_hold_line.delete(line_key(held[i]));
+  tick(120);
+  foreach (merged[j])
+    tb_check(reads_since(0, line_key(merged[j]), since) == 1, $sformatf(
+             "line %h: a read before its L2Ack", line_of(merged[j])));
+  home_hold_line.delete();
+  wait_quiet();
+
+  // Exactly one READ_L2 and then one read of its own for each demand line
+  foreach (demand_lines[j]) begin
+    line_requests(demand_lines[j], REQ_READ_L2, since, l2_at);
+    line_requests(demand_lines[j], REQ_READ_SHARED, since, read_at);
+    line_requests(demand_lines[j], REQ_READ_UNIQUE, since, unique_at);
+    foreach (unique_at[k]) read_at.push_back(unique_at[k]);
+    tb_check(l2_at.size() == 1 && read_at.size() == 1, $sformatf(
+             "line %h: %0d READ_L2 and %0d reads of its own, expected one each",
+             line_of(demand_lines[j]), l2_at.size(), read_at.size()));
+    if (l2_at.size() == 1 && read_at.size() == 1)
+      tb_check(read_at[0] > l2_at[0], $sformatf("line %h: its read went before its READ_L2",
+                                                line_of(demand_lines[j])));
+  end
+  line_requests(store_line, REQ_READ_UNIQUE, since, unique_at);
+  line_requests(store_line, REQ_READ_SHARED, since, read_at);
+  tb_check(unique_at.size() + read_at.size() == 1, "the store line was read more than once");
+  foreach (held[i])
+    tb_check(reads_since(0, line_key(held[i]), since) == 1, $sformatf(
+             "held line %h: %0d reads", line_of(held[i]), reads_since(0, line_key(held[i]), since)));
+  foreach (load_ids[i])
+    tb_check(ld_log.exists(load_ids[i]) && ld_log[load_ids[i]].status == STATUS_DONE, $sformatf(
+             "load id %0d not answered DONE", load_ids[i]));
+  foreach (store_ids[i])
+    tb_check(st_log.exists(store_ids[i]) && st_log[store_ids[i]].status == STATUS_DONE,
+             $sformatf("store id %0d not answered DONE", store_ids[i]));
+  tb_check(st_log[store_ids[1]].attempts > 1, "the second store was never retried");
+
+  read_counter(0, CNT_L2_ONLY, counts[CNT_L2_ONLY]);
+  read_counter(0, CNT_D2P, counts[CNT_D2P]);
+  read_counter(0, CNT_UNTRACKED, counts[CNT_UNTRACKED]);
+  read_counter(0, CNT_RQ_RETRY, counts[CNT_RQ_RETRY]);
+  read_counter(0, CNT_LD_MISS, counts[CNT_LD_MISS]);
+  figure("d2p_load_miss_passes_per_load", real'(counts[CNT_LD_MISS]) / real'(load_ids.size()),
+         "passes/load");
+  tb_check(counts[CNT_L2_ONLY] == demand_lines.size() && counts[CNT_D2P] == demand_lines.size(),
+           $sformatf("at the end CNT_L2_ONLY %0d and CNT_D2P %0d for %0d demand lines",
+                     counts[CNT_L2_ONLY], counts[CNT_D2P], demand_lines.size()));
+  tb_check(counts[CNT_UNTRACKED] == 0 && counts[CNT_RQ_RETRY] == 0, $sformatf(
+           "CNT_UNTRACKED %0d and CNT_RQ_RETRY %0d in Homeless-D2P below the queue's size",
+           counts[CNT_UNTRACKED], counts[CNT_RQ_RETRY]));
+endtask
+
+// Every WATERMARK value and one above the file: RFOs to held lines, after a
+// few demand entries or none, in the standard, Homeless and reclaim modes. The
+// RFOs that may allocate are those that leave at most W entries busy, and the
+// others are dropped, sent as READ_L2 or sent untracked.
+task automatic test_watermark_sweep();
+  logic [APB_DATA_W-1:0] value;
+  int modes[3];
+  int rfos;
+  int rounds;
+  modes = '{MODE_STANDARD, MODE_HOMELESS, MODE_RECLAIM};
+  rfos = MSHR_ENTRIES + 2;
+  rounds = 0;
+  prefetcher_off();
+  home_lat_mode = 0;
+  apb_read(0, REG_WATERMARK, value);
+  tb_check(value == (MSHR_ENTRIES * 7) / 10, $sformatf("WATERMARK reads %0d after reset, expected %0d",
+                                                       value, (MSHR_ENTRIES * 7) / 10));
+
+  for (int watermark = 0; watermark <= MSHR_ENTRIES + 1; watermark++) begin
+    int stored;
+    stored = (watermark > MSHR_ENTRIES) ? MSHR_ENTRIES : watermark;
+    apb_write(0, REG_WATERMARK, watermark);
+    apb_read(0, REG_WATERMARK, value);
+    tb_check(value == stored, $sformatf("WATERMARK written %0d reads %0d, expected %0d", watermark,
+                                        value, stored));
+
+    foreach (modes[m]) begin
+      for (int demands = 0; demands <= MSHR_ENTRIES / 4; demands += MSHR_ENTRIES / 4) begin
+        paddr_t lines[$];
+        paddr_t demand_lines[$];
+        longint since;
+        int allocated;
+        int counts[NUM_COUNTERS];
+        int unique_reads;
+        int l2_reads;
+        int mode;
+        string what;
+        mode = modes[m];
+        allocated = stored - demands;
+        if (allocated < 0) allocated = 0;
+        if (allocated > rfos) allocated = rfos;
+        what = $sformatf("watermark %0d, mode %0d, %0d demand entries", watermark, mode, demands);
+        apb_write(0, REG_MODE, mode);
+        since = cycle;
+
+        for (int i = 0; i < demands; i++) begin
+          demand_lines.push_back(make_addr(fresh_tag(), 40 + i, 0));
+          home_hold_line[line_key(demand_lines[i])] = 1'b1;
+          void'(ld(0, i % NUM_LD_PORTS, demand_lines[i], SIZE_D, 1'b0, cycle + 2 + i));
+        end
+        tick(demands + 20);
+        apb_write(0, REG_CNT_CLEAR, 32'h1);
+
+        // RFOs three cycles apart, each decided after the previous one allocated
+        for (int i = 0; i < rfos; i++) begin
+          lines.push_back(make_addr(fresh_tag(), i % 64, 0));
+          home_hold_line[line_key(lines[i])] = 1'b1;
+          void'(rfo(0, lines[i], cycle + 2 + 3 * i));
+        end
+        tick(3 * rfos + 40);
+
+        foreach (counts[k]) read_counter(0, counter_e'(k), counts[k]);
+        unique_reads = count_for(lines, REQ_READ_UNIQUE, since);
+        l2_reads = count_for(lines, REQ_READ_L2, since);
+        case (mode)
+          MODE_STANDARD: begin
+            tb_check(unique_reads == allocated && l2_reads == 0, $sformatf(
+                     "%s: %0d READ_UNIQUE and %0d READ_L2, expected %0d and 0", what, unique_reads,
+                     l2_reads, allocated));
+            tb_check(counts[CNT_PF_DROP] == rfos - allocated, $sformatf(
+                     "%s: CNT_PF_DROP %0d, expected %0d", what, counts[CNT_PF_DROP],
+                     rfos - allocated));
+          end
+          MODE_HOMELESS: begin
+            tb_check(unique_reads == allocated && l2_reads == rfos - allocated, $sformatf(
+                     "%s: %0d READ_UNIQUE and %0d READ_L2, expected %0d and %0d", what,
+                     unique_reads, l2_reads, allocated, rfos - allocated));
+            tb_check(counts[CNT_L2_ONLY] == rfos - allocated && counts[CNT_PF_DROP] == 0,
+                     $sformatf("%s: CNT_L2_ONLY %0d and CNT_PF_DROP %0d, expected %0d and 0", what,
+                               counts[CNT_L2_ONLY], counts[CNT_PF_DROP], rfos - allocated));
+          end
+          default: begin
+            tb_check(unique_reads == rfos && l2_reads == 0, $sformatf(
+                     "%s: %0d READ_UNIQUE and %0d READ_L2, expected %0d and 0", what, unique_reads,
+                     l2_reads, rfos));
+            tb_check(counts[CNT_UNTRACKED] == rfos - allocated && counts[CNT_PF_DROP] == 0,
+                     $sformatf("%s: CNT_UNTRACKED %0d and CNT_PF_DROP %0d, expected %0d and 0",
+                               what, counts[CNT_UNTRACKED], counts[CNT_PF_DROP], rfos - allocated));
+          end
+        endcase
+        if (mode != MODE_HOMELESS)
+          tb_check(counts[CNT_L2_ONLY] == 0, $sformatf("%s: CNT_L2_ONLY %0d", what,
+                                                       counts[CNT_L2_ONLY]));
+        if (mode != MODE_RECLAIM)
+          tb_check(counts[CNT_UNTRACKED] == 0, $sformatf("%s: CNT_UNTRACKED %0d", what,
+                                                         counts[CNT_UNTRACKED]));
+        tb_check(counts[CNT_RECLAIM] == 0 && counts[CNT_D2P] == 0, $sformatf(
+                 "%s: CNT_RECLAIM %0d and CNT_D2P %0d with no demand after the RFOs", what,
+                 counts[CNT_RECLAIM], counts[CNT_D2P]));
+        // The file fills only when the watermark lets the RFOs take every entry
+        if (demands + allocated == MSHR_ENTRIES)
+          tb_check(counts[CNT_MSHR_FULL] > 0, $sformatf("%s: CNT_MSHR_FULL 0 with every entry busy",
+                                                        what));
+        else
+          tb_check(counts[CNT_MSHR_FULL] == 0, $sformatf(
+                   "%s: CNT_MSHR_FULL %0d with %0d of %0d entries busy", what,
+                   counts[CNT_MSHR_FULL], demands + allocated, MSHR_ENTRIES));
+
+        home_hold_line.delete();
+        wait_quiet();
+        rounds++;
+      end
+    end
+  end
+  figure("watermark_sweep_rounds", real'(rounds), "rounds");
+endtask
+
 `include "review_tests.svh"
 
 task automatic run_miss_test(string name);
@@ -311,6 +582,8 @@ task automatic run_miss_test(string name);
     "fill_stream": test_fill_stream();
     "header_rate": test_header_rate();
     "miss_modes": test_miss_modes();
+    "homeless_d2p_once": test_homeless_d2p_once();
+    "watermark_sweep": test_watermark_sweep();
     default: run_snoop_test(name);
   endcase
 endtask
