@@ -347,6 +347,28 @@ module mdl_tb_home
     send_snoop(txn, c, op);
   endfunction
 
+  // A snoop for another agent, ordered where the home node stands on the line.
+  // Before the cache's read arrives, or after its Data was sent, the snoop is an
+  // external transaction that waits for the line. While the read is being
+  // snooped elsewhere or waits out its latency, the snoop joins it, so that its
+  // Data is built only after this response (obligation 3).
+  function automatic void snoop_in_order(int c, longint line, snp_op_e op);
+    ext_snoop_t req;
+    foreach (txns[i]) begin
+      if (txns[i].cache == c && txns[i].line == line && !txns[i].external &&
+          txns[i].state inside {T_SNOOP, T_LATENCY}) begin
+        send_snoop(txns[i], c, op);
+        txns[i].state = T_SNOOP;
+        return;
+      end
+    end
+    req.cache = c;
+    req.line = line;
+    req.op = op;
+    req.not_before = cycle;
+    ext_snoop_q.push_back(req);
+  endfunction
+
   function automatic void start(home_txn txn);
     line_busy[txn.line] = 1'b1;
     txn.snoops_left = 0;

@@ -127,10 +127,279 @@ task automatic test_snoop_wb_buffer();
   home_credits = 16;
 endtask
 
+// The one snoop of a cache for a line since a cycle, or 0 when there is not
+// exactly one
+function automatic bit only_snoop(int c, longint line, longint since, output snp_rec_t rec);
+  int found;
+  found = 0;
+  foreach (snp_log[i]) begin
+    if (snp_log[i].cache == c && snp_log[i].line == line && snp_log[i].sent >= since) begin
+      rec = snp_log[i];
+      found++;
+    end
+  end
+  return found == 1;
+endfunction
+
+// Home value of a word as soon as the cache's snoop of its line is answered
+task automatic home_after_snoop(int c, paddr_t addr, longint since, output longint unsigned value,
+                                output bit answered);
+  snp_rec_t rec;
+  answered = 1'b0;
+  for (int t = 0; t < 400 && !answered; t++) begin
+    tick();
+    answered = only_snoop(c, line_key(addr), since, rec);
+  end
+  value = refm.home_value(word_index(addr));
+endtask
+
+// Cache 0 holds a line in E and stores to it while cache 1 loads the line
+// (SNP_SHARED) or stores to the same word (SNP_UNIQUE), sent one cycle later in
+// each round. The store went first exactly when cache 0 sends no read for the
+// line. Then the snoop finds M and its data carry the store, and otherwise it
+// finds E, returns no data and the store misses and reads the line again.
+task automatic test_store_meets_snoop();
+  int store_first[2];
+  int snoop_first[2];
+  int earliest[2];
+  int latest[2];
+  if (NUM_CACHES < 2) begin
+    tb_error("store_meets_snoop needs two caches");
+    return;
+  end
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int k = 0; k < 2; k++) begin
+    store_first[k] = 0;
+    snoop_first[k] = 0;
+    earliest[k] = 1000;
+    latest[k] = -1000;
+  end
+
+  for (int kind = 0; kind < 2; kind++) begin
+    for (int delay = -16; delay <= 8; delay++) begin
+      paddr_t addr;
+      longint line;
+      longint since;
+      longint start;
+      longint unsigned old_value;
+      longint unsigned mine;
+      longint unsigned theirs;
+      longint unsigned at_home;
+      longint unique_at[$];
+      bit answered;
+      bit first;
+      int store_id;
+      int other_id;
+      int offset;
+      snp_rec_t rec;
+      string what;
+      what = $sformatf("%s from cache 1 at store %s%0d", kind ? "store" : "load",
+                       delay < 0 ? "" : "+", delay);
+      addr = make_addr(fresh_tag(), urand(64), urand(WORDS_PER_LINE));
+      line = line_key(addr);
+      warm(0, addr ^ 8);
+      wait_quiet();
+      old_value = refm.current(word_index(addr)).value;
+      mine = rand64();
+      theirs = rand64();
+
+      since = cycle;
+      start = cycle + 24;
+      store_id = st(0, addr, mine, 8'hff, start);
+      if (kind == 0) other_id = ld(1, urand(NUM_LD_PORTS), addr, SIZE_D, 1'b0, start + delay);
+      else other_id = st(1, addr, theirs, 8'hff, start + delay);
+      home_after_snoop(0, addr, since, at_home, answered);
+      wait_quiet();
+
+      tb_check(answered && only_snoop(0, line, since, rec), $sformatf(
+               "%s: cache 0 was not snooped exactly once", what));
+      if (!answered) continue;
+      void'(only_snoop(0, line, since, rec));
+      tb_check(rec.op == (kind ? SNP_UNIQUE : SNP_SHARED), $sformatf("%s: home sent %s", what,
+                                                                     rec.op.name()));
+      line_requests(addr, REQ_READ_UNIQUE, since, unique_at);
+      first = unique_at.size() == 0;
+      offset = int'(rec.sent - st_log[store_id].accept);
+      if (offset < earliest[kind]) earliest[kind] = offset;
+      if (offset > latest[kind]) latest[kind] = offset;
+      if (first) store_first[kind]++;
+      else snoop_first[kind]++;
+
+      // The store's answer
+      tb_check(st_log[store_id].status == STATUS_DONE, $sformatf("%s: store answered %s", what,
+                                                                 st_log[store_id].status.name()));
+      if (first)
+        tb_check(st_log[store_id].resp - st_log[store_id].accept == 5, $sformatf(
+                 "%s: store performed on its E line answered after %0d cycles", what,
+                 st_log[store_id].resp - st_log[store_id].accept));
+      else
+        tb_check(unique_at.size() == 1 && unique_at[0] > rec.sent, $sformatf(
+                 "%s: %0d READ_UNIQUE from cache 0, expected one after the snoop", what,
+                 unique_at.size()));
+
+      // The snoop's answer and data
+      tb_check(rec.shared == (kind == 0) && rec.has_data == first, $sformatf(
+               "%s: snoop answered shared %0d data %0d, expected %0d %0d (store %s)", what,
+               rec.shared, rec.has_data, kind == 0, first, first ? "first" : "second"));
+      tb_check(at_home == (first ? mine : old_value), $sformatf(
+               "%s: home holds %h after the snoop, expected %h", what, at_home,
+               first ? mine : old_value));
+
+      // The other cache's view, then the final value from both caches
+      if (kind == 0)
+        tb_check(ld_log[other_id].status == STATUS_DONE &&
+                 ld_log[other_id].data == (first ? mine : old_value), $sformatf(
+                 "%s: cache 1 loaded %h, expected %h", what, ld_log[other_id].data,
+                 first ? mine : old_value));
+      else
+        tb_check(st_log[other_id].status == STATUS_DONE, $sformatf(
+                 "%s: cache 1 store answered %s", what, st_log[other_id].status.name()));
+      for (int c = 0; c < 2; c++) begin
+        int id;
+        longint unsigned expected;
+        expected = (kind == 1 && first) ? theirs : mine;
+        id = ld(c, urand(NUM_LD_PORTS), addr);
+        wait_load(id);
+        tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].data == expected, $sformatf(
+                 "%s: cache %0d reads %h at the end, expected %h", what, c, ld_log[id].data,
+                 expected));
+      end
+      wait_quiet();
+    end
+  end
+
+  for (int kind = 0; kind < 2; kind++) begin
+    $display("store_meets_snoop %s: store first %0d, snoop first %0d, snoop sent %0d to %0d cycles after the store",
+             kind ? "SNP_UNIQUE" : "SNP_SHARED", store_first[kind], snoop_first[kind],
+             earliest[kind], latest[kind]);
+    tb_check(store_first[kind] > 0 && snoop_first[kind] > 0, $sformatf(
+             "%s sweep met only one order", kind ? "SNP_UNIQUE" : "SNP_SHARED"));
+  end
+endtask
+
+// Cache 0 holds a line in S, with cache 1 sharing it, and stores to it, which
+// upgrades with READ_UNIQUE. A snoop of another agent is asked for one cycle
+// later in each round, from before the store to after the CompAck, and the home
+// node orders it where it stands on the line. Before the Data the snoop finds
+// the S copy and the fill installs the line afresh. After the CompAck it finds M
+// and returns the stored value.
+task automatic test_snoop_meets_upgrade();
+  int before_request[2];
+  int during_request[2];
+  int after_ack[2];
+  if (NUM_CACHES < 2) begin
+    tb_error("snoop_meets_upgrade needs two caches");
+    return;
+  end
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int k = 0; k < 2; k++) begin
+    before_request[k] = 0;
+    during_request[k] = 0;
+    after_ack[k] = 0;
+  end
+
+  for (int op = 0; op < 2; op++) begin
+    for (int delay = -4; delay <= 34; delay++) begin
+      paddr_t addr;
+      longint line;
+      longint since;
+      longint start;
+      longint unsigned mine;
+      longint unsigned at_home;
+      longint unique_at[$];
+      longint data_at;
+      longint ack_at;
+      bit answered;
+      int store_id;
+      snp_rec_t rec;
+      string what;
+      what = $sformatf("%s asked at store %s%0d", snp_op_e'(op) == SNP_SHARED ? "SNP_SHARED" :
+                       "SNP_UNIQUE", delay < 0 ? "" : "+", delay);
+      addr = make_addr(fresh_tag(), urand(64), urand(WORDS_PER_LINE));
+      line = line_key(addr);
+      warm(0, addr ^ 16);
+      warm(1, addr ^ 24);
+      wait_quiet();
+      tb_check(refm.dir_get(line, 0) == DIR_S && refm.dir_get(line, 1) == DIR_S, $sformatf(
+               "%s: the line is not shared before the store", what));
+      mine  = rand64();
+
+      since = cycle;
+      start = cycle + 8;
+      store_id = st(0, addr, mine, 8'hff, start);
+      while (cycle < start + delay) tick();
+      u_home.snoop_in_order(0, line, snp_op_e'(op));
+      home_after_snoop(0, addr, since, at_home, answered);
+      wait_quiet();
+
+      tb_check(answered, $sformatf("%s: cache 0 was not snooped exactly once", what));
+      if (!answered) continue;
+      void'(only_snoop(0, line, since, rec));
+      line_requests(addr, REQ_READ_UNIQUE, since, unique_at);
+      data_at = -1;
+      ack_at = -1;
+      foreach (ack_log[i]) begin
+        if (ack_log[i].cache == 0 && ack_log[i].line == line && ack_log[i].at >= since) begin
+          data_at = ack_log[i].beat0;
+          ack_at  = ack_log[i].at;
+        end
+      end
+      tb_check(unique_at.size() == 1 && ack_at > 0, $sformatf(
+               "%s: %0d READ_UNIQUE from cache 0, expected one upgrade", what, unique_at.size()));
+      tb_check(st_log[store_id].status == STATUS_DONE, $sformatf("%s: store answered %s", what,
+                                                                 st_log[store_id].status.name()));
+      if (unique_at.size() != 1 || ack_at < 0) continue;
+
+      if (rec.sent < data_at) begin
+        if (rec.sent < unique_at[0]) before_request[op]++;
+        else during_request[op]++;
+        tb_check(rec.shared == (op == SNP_SHARED) && !rec.has_data, $sformatf(
+                 "%s: snoop before the Data answered shared %0d data %0d", what, rec.shared,
+                 rec.has_data));
+        if (op == SNP_UNIQUE)
+          tb_check(last_release(0, line, since) >= 0 && last_release(0, line, since) <= rec.done,
+                   $sformatf("%s: the S copy was not released by the snoop", what));
+      end else if (rec.sent > ack_at) begin
+        after_ack[op]++;
+        tb_check(rec.shared == (op == SNP_SHARED) && rec.has_data, $sformatf(
+                 "%s: snoop after the CompAck answered shared %0d data %0d", what, rec.shared,
+                 rec.has_data));
+        tb_check(at_home == mine, $sformatf("%s: snoop data hold %h, the store wrote %h", what,
+                                            at_home, mine));
+      end else begin
+        tb_error($sformatf("%s: snoop sent in cycle %0d between the Data in %0d and its CompAck in %0d",
+                           what, rec.sent, data_at, ack_at));
+      end
+
+      for (int c = 0; c < 2; c++) begin
+        int id;
+        id = ld(c, urand(NUM_LD_PORTS), addr);
+        wait_load(id);
+        tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].data == mine, $sformatf(
+                 "%s: cache %0d reads %h at the end, expected %h", what, c, ld_log[id].data, mine));
+      end
+      wait_quiet();
+    end
+  end
+
+  for (int op = 0; op < 2; op++) begin
+    $display("snoop_meets_upgrade %s: %0d before the request, %0d while it was outstanding, %0d after the CompAck",
+             op == SNP_SHARED ? "SNP_SHARED" : "SNP_UNIQUE", before_request[op],
+             during_request[op], after_ack[op]);
+    tb_check(before_request[op] > 0 && during_request[op] > 0 && after_ack[op] > 0, $sformatf(
+             "%s sweep missed a phase of the upgrade", op == SNP_SHARED ? "SNP_SHARED" :
+             "SNP_UNIQUE"));
+  end
+endtask
+
 task automatic run_snoop_test(string name);
   case (name)
     "snoop_states": test_snoop_states();
     "snoop_wb_buffer": test_snoop_wb_buffer();
+    "store_meets_snoop": test_store_meets_snoop();
+    "snoop_meets_upgrade": test_snoop_meets_upgrade();
     default: run_review_test(name);
   endcase
 endtask
