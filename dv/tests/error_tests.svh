@@ -1341,6 +1341,329 @@ task automatic test_upgrade_error_response();
   end
 endtask
 
+// ---------------------------------------------------------------------------
+// Directed error cases of the test plan
+// ---------------------------------------------------------------------------
+
+// Syndrome of flips in the lowest data bits of a good word, from the check
+// matrix as the specification gives it: data column j is the j-th weight-3
+// byte in ascending order
+function automatic int data_flip_syndrome(int flips);
+  int syndrome;
+  int column;
+  syndrome = 0;
+  column = 0;
+  for (int value = 0; value < 256 && column < flips; value++) begin
+    if ($countones(value) == 3) begin
+      syndrome ^= value;
+      column++;
+    end
+  end
+  return syndrome;
+endfunction
+
+function automatic err_record_t only_record(err_record_t got[$], int cls);
+  err_record_t none;
+  none.cls = -1;
+  foreach (got[g]) if (got[g].cls == cls) return got[g];
+  return none;
+endfunction
+
+// A double flip lands in one word of a clean line (E or S) as its fill writes
+// the bank. The first load of the word, with loads of two other words of the
+// line beside it, must see the line invalidated and released, one refetch, the
+// home node's value and one class 2 record of its lane.
+task automatic test_ecc_clean_refetch();
+  home_lat_mode = 0;
+  for (int round = 0; round < 2 * NUM_BANKS; round++) begin
+    paddr_t target;
+    paddr_t word_addr;
+    longint line;
+    longint since;
+    int bank;
+    int port;
+    int set;
+    int id;
+    int beside[$];
+    int offset;
+    size_e size;
+    bit sign;
+    bit shared;
+    word_t expected;
+    err_record_t got[$];
+    err_record_t rec;
+    string what;
+    bank = round % NUM_BANKS;
+    shared = round >= NUM_BANKS;
+    port = round % NUM_LD_PORTS;
+    size = size_e'(urand(4));
+    offset = urand(8) & ~((1 << int'(size)) - 1);
+    sign = urand(2);
+    what = $sformatf("double flip in bank %0d of a line in %s", bank, shared ? "S" : "E");
+    fresh_error_case();
+    set = urand(64);
+    target = make_addr(fresh_tag(), set, 0);
+    line = line_key(target);
+    word_addr = target | paddr_t'(8 * bank);
+
+    arm_injection(INJ_DATA, bank, 1'b1);
+    home_grant_shared = shared;
+    wait_load(ld(0, (port + 1) % NUM_LD_PORTS, target | paddr_t'(8 * ((bank + 3) % NUM_BANKS))));
+    home_grant_shared = 1'b0;
+    wait_injected(0);
+    wait_quiet();
+
+    // The bad word and two clean ones in one cycle
+    since = cycle;
+    id = ld(0, port, word_addr | paddr_t'(offset), size, sign, cycle + 3);
+    for (int k = 1; k < NUM_LD_PORTS; k++)
+      beside.push_back(ld(0, (port + k) % NUM_LD_PORTS,
+                          target | paddr_t'(8 * ((bank + 2 * k) % NUM_BANKS)), SIZE_D, 1'b0,
+                          cycle + 3));
+    wait_load(id);
+    wait_quiet();
+
+    expected = extract(refm.current(word_index(word_addr)).value, offset, size, sign);
+    tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].data == expected, $sformatf(
+             "%s: load answered %s %h, expected DONE %h from the refetched line", what,
+             ld_log[id].status.name(), ld_log[id].data, expected));
+    foreach (beside[k])
+      tb_check(ld_log[beside[k]].status == STATUS_DONE, $sformatf(
+               "%s: load of a clean word beside it answered %s", what,
+               ld_log[beside[k]].status.name()));
+    tb_check(last_release(0, line, since) >= 0 && last_release(0, line, since) < ld_log[id].resp,
+             $sformatf("%s: no release of the line before the load's answer", what));
+    tb_check(reads_since(0, line, since) == 1 && saw_request(0, line, REQ_READ_SHARED, since),
+             $sformatf("%s: %0d reads after the error, expected one READ_SHARED", what,
+                       reads_since(0, line, since)));
+    expect_record(1 << CLASS_UE_CLEAN, 1 << port, line, set, 0, 1'b1, -1, 1'b0,
+                  "the uncorrectable word of the clean line");
+    check_error_records(0, what, got);
+    rec = only_record(got, CLASS_UE_CLEAN);
+    if (rec.cls == CLASS_UE_CLEAN) begin
+      tb_check(rec.syndrome == data_flip_syndrome(2), $sformatf(
+               "%s: record syndrome %h, expected %h", what, rec.syndrome, data_flip_syndrome(2)));
+      tb_check(word_index(rec.addr) == word_index(word_addr), $sformatf(
+               "%s: record address %h, expected the word at %h", what, rec.addr, word_addr));
+    end
+
+    // The refetched line is clean and stays installed
+    since = cycle;
+    id = ld(0, port, word_addr);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].resp - ld_log[id].accept == 5,
+             $sformatf("%s: load of the refetched word answered %s after %0d cycles", what,
+                       ld_log[id].status.name(), ld_log[id].resp - ld_log[id].accept));
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % NUM_LD_PORTS, target | paddr_t'(8 * w)));
+    wait_quiet();
+    tb_check(reads_since(0, line, since) == 0, $sformatf("%s: the refetched line was read again",
+                                                         what));
+    check_error_records(0, {what, ", after the refetch"}, got);
+  end
+endtask
+
+// A single flip in the tag or the state written by the install of a clean line
+// (E or S), with three other clean lines in its set. The next load of the line
+// replays while the way is repaired, and the way is invalidated and released
+// without being lost. The line is read once more, and the other lines of the
+// set still hit.
+task automatic test_tag_parity_clean();
+  home_lat_mode = 0;
+  for (int round = 0; round < 12; round++) begin
+    paddr_t target;
+    paddr_t others[$];
+    longint line;
+    longint since;
+    longint released;
+    longint releases[longint];
+    int set;
+    int port;
+    int id;
+    int cls;
+    bit state_target;
+    bit shared;
+    logic [APB_DATA_W-1:0] value;
+    err_record_t got[$];
+    err_record_t rec;
+    string what;
+    state_target = round % 2;
+    shared = (round / 2) % 2;
+    port = round % NUM_LD_PORTS;
+    cls = state_target ? CLASS_STATE_PARITY : CLASS_TAG_PARITY;
+    what = $sformatf("%s flip, line in %s, round %0d", state_target ? "state" : "tag",
+                     shared ? "S" : "E", round);
+    fresh_error_case();
+    set = urand(64);
+    target = make_addr(fresh_tag(), set, 0);
+    line = line_key(target);
+    for (int i = 0; i < 3; i++) begin
+      others.push_back(make_addr(fresh_tag(), set, 0));
+      warm(0, others[i] | paddr_t'(8 * i));
+    end
+
+    arm_injection(state_target ? INJ_STATE : INJ_TAG, 0, 1'b0);
+    home_grant_shared = shared;
+    wait_load(ld(0, (port + 1) % NUM_LD_PORTS, target | 8));
+    home_grant_shared = 1'b0;
+    wait_injected(0);
+    wait_quiet();
+
+    // The repair
+    since = cycle;
+    id = ld(0, port, target | 16);
+    wait_load(id);
+    wait_quiet();
+    tb_check(ld_log[id].status == STATUS_DONE &&
+             ld_log[id].data == refm.current(word_index(target | 16)).value, $sformatf(
+             "%s: load answered %s %h, expected DONE %h", what, ld_log[id].status.name(),
+             ld_log[id].data, refm.current(word_index(target | 16)).value));
+    tb_check(reads_since(0, line, since) == 1, $sformatf(
+             "%s: %0d reads after the repair, expected one", what, reads_since(0, line, since)));
+
+    // The release names the line, or with a bad tag a line one tag bit away
+    released = -1;
+    releases = rel_log[0];
+    foreach (releases[key]) begin
+      paddr_t other;
+      other = paddr_t'(key) << LINE_OFF_W;
+      if (releases[key] >= since && releases[key] <= ld_log[id].resp &&
+          int'(other[PAGE_OFF_W-1:LINE_OFF_W]) == set &&
+          $countones(other[PA_W-1:PAGE_OFF_W] ^ target[PA_W-1:PAGE_OFF_W]) <= (state_target ? 0 : 1))
+        released = key;
+    end
+    tb_check(released >= 0, $sformatf("%s: no release of the way before the load's answer", what));
+
+    // No lost way for a clean line
+    apb_read(0, ERR_WINDOW_LOST_COUNT, value);
+    tb_check(value == 0, $sformatf("%s: LOST_COUNT reads %0d", what, value));
+    expect_record(1 << cls, 1 << port, -1, set, 0, 1'b0, -1, 1'b0, "the parity error");
+    check_error_records(0, what, got);
+    rec = only_record(got, cls);
+    if (rec.cls == cls)
+      tb_check(rec.way < NUM_WAYS, $sformatf("%s: record names way %0d", what, rec.way));
+
+    // Loads after the repair: the other lines hit, the line stays installed
+    since = cycle;
+    foreach (others[i]) begin
+      id = ld(0, i % NUM_LD_PORTS, others[i] | paddr_t'(8 * i));
+      wait_load(id);
+      tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].resp - ld_log[id].accept == 5,
+               $sformatf("%s: load of another line in the set answered %s after %0d cycles", what,
+                         ld_log[id].status.name(), ld_log[id].resp - ld_log[id].accept));
+    end
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % NUM_LD_PORTS, target | paddr_t'(8 * w)));
+    wait_quiet();
+    id = ld(0, port, target | 16);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].resp - ld_log[id].accept == 5,
+             $sformatf("%s: load of the refetched line answered %s after %0d cycles", what,
+                       ld_log[id].status.name(), ld_log[id].resp - ld_log[id].accept));
+    tb_check(reads_since(0, line, since) == 0, $sformatf("%s: the line was read again", what));
+    foreach (others[i])
+      tb_check(reads_since(0, line_key(others[i]), since) == 0, $sformatf(
+               "%s: line %h of the set was read again", what, line_key(others[i])));
+    wait_quiet();
+    check_error_records(0, {what, ", after the repair"}, got);
+  end
+endtask
+
+// A single flip in one word of a clean or dirty line. Its first load is
+// corrected in t+6 with one class 0 record, and a second load right behind it
+// logs nothing. Once scrubbed, the word reads clean everywhere: a load in t+5, a
+// partial store on its first attempt, and the snoop data or write-back of the
+// line, with no second record.
+task automatic test_scrub_after_correct();
+  home_lat_mode = 0;
+  for (int round = 0; round < 2 * NUM_BANKS; round++) begin
+    paddr_t target;
+    paddr_t word_addr;
+    longint line;
+    longint since;
+    int bank;
+    int port;
+    int set;
+    int first;
+    int second;
+    int id;
+    bit dirty;
+    bit by_snoop;
+    err_record_t got[$];
+    err_record_t rec;
+    string what;
+    bank = round % NUM_BANKS;
+    dirty = round % 2;
+    by_snoop = (round / 2) % 2;
+    port = round % NUM_LD_PORTS;
+    what = $sformatf("single flip in bank %0d of a %s line", bank, dirty ? "dirty" : "clean");
+    fresh_error_case();
+    set = urand(64);
+    target = make_addr(fresh_tag(), set, 0);
+    line = line_key(target);
+    word_addr = target | paddr_t'(8 * bank);
+
+    if (dirty) begin
+      warm(0, target | paddr_t'(8 * ((bank + 1) % NUM_BANKS)), 1'b1);
+      wait_quiet();
+      arm_injection(INJ_DATA, bank, 1'b0);
+      wait_store(st(0, word_addr, rand64()));
+    end else begin
+      arm_injection(INJ_DATA, bank, 1'b0);
+      wait_load(ld(0, (port + 1) % NUM_LD_PORTS, target | paddr_t'(8 * ((bank + 5) % NUM_BANKS))));
+    end
+    wait_injected(0);
+    wait_quiet();
+
+    // The correction, and a second read while the scrub is pending
+    first = ld(0, port, word_addr, SIZE_D, 1'b0, cycle + 3);
+    second = ld(0, (port + 1) % NUM_LD_PORTS, word_addr, SIZE_D, 1'b0, cycle + 4);
+    wait_load(first);
+    wait_load(second);
+    wait_quiet();
+    tb_check(ld_log[first].status == STATUS_DONE &&
+             ld_log[first].resp - ld_log[first].accept == 6, $sformatf(
+             "%s: first load answered %s after %0d cycles, expected DONE after 6", what,
+             ld_log[first].status.name(), ld_log[first].resp - ld_log[first].accept));
+    tb_check(ld_log[second].status == STATUS_DONE, $sformatf(
+             "%s: second load answered %s", what, ld_log[second].status.name()));
+    expect_record(1 << CLASS_CORRECTABLE, 1 << port, line, set, dirty, 1'b1, -1, 1'b0,
+                  "the corrected load");
+    check_error_records(0, what, got);
+    rec = only_record(got, CLASS_CORRECTABLE);
+    if (rec.cls == CLASS_CORRECTABLE)
+      tb_check(rec.syndrome == data_flip_syndrome(1) &&
+               word_index(rec.addr) == word_index(word_addr), $sformatf(
+               "%s: record syndrome %h address %h, expected %h and the word at %h", what,
+               rec.syndrome, rec.addr, data_flip_syndrome(1), word_addr));
+
+    // After the scrub
+    tick(60);
+    since = cycle;
+    id = ld(0, (port + 2) % NUM_LD_PORTS, word_addr);
+    wait_load(id);
+    tb_check(ld_log[id].status == STATUS_DONE && ld_log[id].resp - ld_log[id].accept == 5,
+             $sformatf("%s: load after the scrub answered %s after %0d cycles, expected 5", what,
+                       ld_log[id].status.name(), ld_log[id].resp - ld_log[id].accept));
+    id = st(0, word_addr, rand64(), 8'h0f);
+    wait_store(id);
+    tb_check(st_log[id].status == STATUS_DONE && st_log[id].attempts == 1, $sformatf(
+             "%s: partial store after the scrub answered %s after %0d attempts", what,
+             st_log[id].status.name(), st_log[id].attempts));
+    if (by_snoop) begin
+      snoop(0, target, SNP_SHARED);
+      wait_quiet();
+      tb_check(snp_log[snp_log.size()-1].line == line && snp_log[snp_log.size()-1].has_data,
+               $sformatf("%s: snoop of the stored line returned no data", what));
+    end else begin
+      evict_line(target, since);
+      tb_check(saw_request(0, line, REQ_WRITE_BACK, since), $sformatf(
+               "%s: the stored line left without a write-back", what));
+    end
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % NUM_LD_PORTS, target | paddr_t'(8 * w)));
+    wait_quiet();
+    check_error_records(0, {what, ", after the scrub"}, got);
+  end
+endtask
+
 task automatic run_error_test(string name);
   case (name)
     "injection_campaign": test_injection_campaign();
@@ -1350,6 +1673,9 @@ task automatic run_error_test(string name);
     "poison_flip": test_poison_flip();
     "state_parity_clean": test_state_parity_clean();
     "upgrade_error_response": test_upgrade_error_response();
+    "ecc_clean_refetch": test_ecc_clean_refetch();
+    "tag_parity_clean": test_tag_parity_clean();
+    "scrub_after_correct": test_scrub_after_correct();
     default: run_stream_test(name);
   endcase
 endtask
