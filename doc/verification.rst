@@ -458,13 +458,14 @@ Miss handling and modes
    * - Reclaim mode: reclaim of the lowest prefetch entry, untracked reads
      - ``mshr_full_reclaim``, ``mshr8_mshr_full``, ``mshr24_mshr_full``
    * - Homeless and Homeless-D2P: READ_L2, one per demand, none on retries
-     - ``miss_modes``, ``random_modes``, ``mode_trace_counters``; planned:
+     - ``miss_modes``, ``random_modes``, ``mode_trace_counters``,
        ``homeless_d2p_once``
    * - Mode change applies to later decisions only
      - ``random_modes``, ``two_cache_modes``
    * - Watermark: prefetch-class allocation only up to the watermark
      - ``id_limit``, ``miss_modes``, ``mshr8_miss_modes``,
-       ``mshr24_miss_modes``; planned: ``watermark_sweep``
+       ``mshr24_miss_modes``, ``watermark_sweep``, ``mshr8_watermark_sweep``,
+       ``mshr24_watermark_sweep``
    * - ID limits ``56 - MSHR_ENTRIES`` and 32
      - ``id_limit``, ``mshr24_id_limit``
    * - Reclaim unreclaimable from the first beat, unsent prefetch dropped
@@ -554,10 +555,10 @@ Each pair of the interface specification's section Where requests meet:
    * - Two stores across the ports
      - ``store_order_replay``, ``random_hot``
    * - Store and snoop to one line
-     - ``two_cache_hot``; planned: ``store_meets_snoop`` (a snoop swept across
-       a store hit in E)
+     - ``two_cache_hot``, ``store_meets_snoop`` (a snoop swept across a store
+       hit in E)
    * - Fill and snoop to one line, snoop to a line being upgraded
-     - ``two_cache_hot``; planned: ``snoop_meets_upgrade``
+     - ``two_cache_hot``, ``snoop_meets_upgrade``
    * - Load and fill to one line
      - ``load_meets_install``, ``adopt_untracked``
    * - Reclaim and fill
@@ -722,10 +723,10 @@ Errors
        writes are seen by every load of the first
      - ``upgrade_error_response`` (known issue)
    * - Clean line with an uncorrectable word refetched
-     - error unit testbench (``dv/unit/ras``); planned: ``ecc_clean_refetch``
+     - error unit testbench (``dv/unit/ras``), ``ecc_clean_refetch``
    * - Tag and state parity repair, lost way and its release
-     - error unit testbench, ``injection_campaign``, ``lost_way``; planned:
-       ``tag_parity_clean``
+     - error unit testbench, ``injection_campaign``, ``lost_way``,
+       ``tag_parity_clean`` (known issue)
    * - State flip on a clean line (E from a load fill, S after a SNP_SHARED
        of a dirty line, E after a CBO.CLEAN): written back once, because
        parity cannot tell it from a dirty line, released, fetched again once,
@@ -749,7 +750,7 @@ Errors
        dirty line answered ERROR and logged at every read
      - ``amo_error_records``
    * - Scrub of corrected words
-     - ``ecc_partial_store_correctable``; planned: ``scrub_after_correct``
+     - ``ecc_partial_store_correctable``, ``scrub_after_correct``
    * - Error records, error counters, overflow and interrupt causes match the
        model
      - error unit testbench, ``injection_campaign``
