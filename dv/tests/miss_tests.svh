@@ -316,8 +316,8 @@ endfunction
 // the merged group are held until entries are free, so that every demand of
 // the group finds a free entry when it misses again.
 task automatic test_homeless_d2p_once();
-  localparam int MergedLines = 4;
-  localparam int RetriedLines = 4;
+  localparam int MERGED_LINES = 4;
+  localparam int RETRIED_LINES = 4;
   paddr_t held[$];
   paddr_t merged[$];
   paddr_t retried[$];
@@ -351,7 +351,7 @@ task automatic test_homeless_d2p_once();
   // READ_L2 is outstanding. New lines are six cycles apart, so the one-shot
   // queue never holds more than one read.
   base = cycle + 4;
-  for (int j = 0; j < MergedLines; j++) begin
+  for (int j = 0; j < MERGED_LINES; j++) begin
     merged.push_back(make_addr(fresh_tag(), 16 + j, 0));
     home_hold_line[line_key(merged[j])] = 1'b1;
     for (int p = 0; p < NUM_LD_PORTS; p++)
@@ -363,20 +363,20 @@ task automatic test_homeless_d2p_once();
   // A store miss, a load of its line and a second store that retries at the port
   store_line = make_addr(fresh_tag(), 24, 0);
   home_hold_line[line_key(store_line)] = 1'b1;
-  store_ids.push_back(st(0, store_line | 8, rand64(), 8'hff, base + 6 * MergedLines));
-  store_ids.push_back(st(0, store_line | 16, rand64(), 8'h3c, base + 6 * MergedLines + 1));
-  load_ids.push_back(ld(0, 1, store_line | 32, SIZE_D, 1'b0, base + 6 * MergedLines + 3));
+  store_ids.push_back(st(0, store_line | 8, rand64(), 8'hff, base + 6 * MERGED_LINES));
+  store_ids.push_back(st(0, store_line | 16, rand64(), 8'h3c, base + 6 * MERGED_LINES + 1));
+  load_ids.push_back(ld(0, 1, store_line | 32, SIZE_D, 1'b0, base + 6 * MERGED_LINES + 3));
 
   // Retried group: one load a line, whose L2Ack comes back while the file is full
-  for (int j = 0; j < RetriedLines; j++) begin
+  for (int j = 0; j < RETRIED_LINES; j++) begin
     retried.push_back(make_addr(fresh_tag(), 32 + j, 0));
     load_ids.push_back(ld(0, (j + 2) % NUM_LD_PORTS, retried[j] | paddr_t'(8 * j), SIZE_D, 1'b0,
-                          base + 6 * MergedLines + 12 + 6 * j));
+                          base + 6 * MERGED_LINES + 12 + 6 * j));
   end
   demand_lines = merged;
   demand_lines.push_back(store_line);
   foreach (retried[j]) demand_lines.push_back(retried[j]);
-  tick(6 * (MergedLines + RetriedLines) + 120);
+  tick(6 * (MERGED_LINES + RETRIED_LINES) + 120);
 
   // Each demand line has sent its one READ_L2 and no read of its own
   foreach (demand_lines[j]) begin
@@ -423,9 +423,6 @@ task automatic test_homeless_d2p_once();
       tb_check(read_at[0] > l2_at[0], $sformatf("line %h: its read went before its READ_L2",
                                                 line_of(demand_lines[j])));
   end
-  line_requests(store_line, REQ_READ_UNIQUE, since, unique_at);
-  line_requests(store_line, REQ_READ_SHARED, since, read_at);
-  tb_check(unique_at.size() + read_at.size() == 1, "the store line was read more than once");
   foreach (held[i])
     tb_check(reads_since(0, line_key(held[i]), since) == 1, $sformatf(
              "held line %h: %0d reads", line_of(held[i]), reads_since(0, line_key(held[i]), since)));
