@@ -163,6 +163,8 @@ task automatic test_store_meets_snoop();
   int snoop_first[2];
   int earliest[2];
   int latest[2];
+  string orders[2];
+  bit met[2][int];
   if (NUM_CACHES < 2) begin
     tb_error("store_meets_snoop needs two caches");
     return;
@@ -220,11 +222,13 @@ task automatic test_store_meets_snoop();
                                                                      rec.op.name()));
       line_requests(addr, REQ_READ_UNIQUE, since, unique_at);
       first = unique_at.size() == 0;
-      offset = int'(rec.sent - st_log[store_id].accept);
+      offset = int'(rec.sent - start);
       if (offset < earliest[kind]) earliest[kind] = offset;
       if (offset > latest[kind]) latest[kind] = offset;
       if (first) store_first[kind]++;
       else snoop_first[kind]++;
+      orders[kind] = {orders[kind], $sformatf(" %0d:%s", offset, first ? "store" : "snoop")};
+      met[kind][offset] = 1'b1;
 
       // The store's answer
       tb_check(st_log[store_id].status == STATUS_DONE, $sformatf("%s: store answered %s", what,
@@ -270,11 +274,16 @@ task automatic test_store_meets_snoop();
   end
 
   for (int kind = 0; kind < 2; kind++) begin
-    $display("store_meets_snoop %s: store first %0d, snoop first %0d, snoop sent %0d to %0d cycles after the store",
+    $display("store_meets_snoop %s: store first %0d, snoop first %0d, snoop sent %0d to %0d cycles after the store was offered",
              kind ? "SNP_UNIQUE" : "SNP_SHARED", store_first[kind], snoop_first[kind],
              earliest[kind], latest[kind]);
+    $display("store_meets_snoop %s order by snoop offset:%s", kind ? "SNP_UNIQUE" : "SNP_SHARED",
+             orders[kind]);
     tb_check(store_first[kind] > 0 && snoop_first[kind] > 0, $sformatf(
              "%s sweep met only one order", kind ? "SNP_UNIQUE" : "SNP_SHARED"));
+    tb_check(met[kind].num() == latest[kind] - earliest[kind] + 1, $sformatf(
+             "%s sweep skipped a cycle between %0d and %0d", kind ? "SNP_UNIQUE" : "SNP_SHARED",
+             earliest[kind], latest[kind]));
   end
 endtask
 
@@ -288,6 +297,7 @@ task automatic test_snoop_meets_upgrade();
   int before_request[2];
   int during_request[2];
   int after_ack[2];
+  int asked_in_fill[2];
   if (NUM_CACHES < 2) begin
     tb_error("snoop_meets_upgrade needs two caches");
     return;
@@ -298,6 +308,7 @@ task automatic test_snoop_meets_upgrade();
     before_request[k] = 0;
     during_request[k] = 0;
     after_ack[k] = 0;
+    asked_in_fill[k] = 0;
   end
 
   for (int op = 0; op < 2; op++) begin
@@ -311,6 +322,7 @@ task automatic test_snoop_meets_upgrade();
       longint unique_at[$];
       longint data_at;
       longint ack_at;
+      longint asked;
       bit answered;
       int store_id;
       snp_rec_t rec;
@@ -330,6 +342,7 @@ task automatic test_snoop_meets_upgrade();
       start = cycle + 8;
       store_id = st(0, addr, mine, 8'hff, start);
       while (cycle < start + delay) tick();
+      asked = cycle;
       u_home.snoop_in_order(0, line, snp_op_e'(op));
       home_after_snoop(0, addr, since, at_home, answered);
       wait_quiet();
@@ -351,6 +364,7 @@ task automatic test_snoop_meets_upgrade();
       tb_check(st_log[store_id].status == STATUS_DONE, $sformatf("%s: store answered %s", what,
                                                                  st_log[store_id].status.name()));
       if (unique_at.size() != 1 || ack_at < 0) continue;
+      if (asked >= data_at && asked <= ack_at) asked_in_fill[op]++;
 
       if (rec.sent < data_at) begin
         if (rec.sent < unique_at[0]) before_request[op]++;
@@ -385,10 +399,11 @@ task automatic test_snoop_meets_upgrade();
   end
 
   for (int op = 0; op < 2; op++) begin
-    $display("snoop_meets_upgrade %s: %0d before the request, %0d while it was outstanding, %0d after the CompAck",
+    $display("snoop_meets_upgrade %s: %0d before the request, %0d while it was outstanding, %0d after the CompAck (%0d of them asked for between the Data and the CompAck)",
              op == SNP_SHARED ? "SNP_SHARED" : "SNP_UNIQUE", before_request[op],
-             during_request[op], after_ack[op]);
-    tb_check(before_request[op] > 0 && during_request[op] > 0 && after_ack[op] > 0, $sformatf(
+             during_request[op], after_ack[op], asked_in_fill[op]);
+    tb_check(before_request[op] > 0 && during_request[op] > 0 && after_ack[op] > 0 &&
+             asked_in_fill[op] > 0, $sformatf(
              "%s sweep missed a phase of the upgrade", op == SNP_SHARED ? "SNP_SHARED" :
              "SNP_UNIQUE"));
   end
