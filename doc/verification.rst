@@ -1908,6 +1908,48 @@ record of the fill buffer, the write-back buffer or the snoop unit.
 CompAck, and ``unit_fill_release_late_held`` fails when the ID table does not
 look at the late flit waiting in the response register. No top-level test yet meets a release with a late response.
 
+The seven directed tests added last (``homeless_d2p_once``, ``watermark_sweep``
+with its two rows at 8 and 24 MSHR entries, ``store_meets_snoop``,
+``snoop_meets_upgrade``, ``ecc_clean_refetch``, ``tag_parity_clean`` and
+``scrub_after_correct``) were run at the seeds of the test list and at one more
+seed each, and ``homeless_d2p_once`` also at 8 and 24 entries. All pass but
+``tag_parity_clean``, which fails for the release it does not see (known
+issue). Each was also run on a copy with the checked behaviour broken, and
+each failed there:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Broken copy
+   * - ``homeless_d2p_once``
+     - MODE written as Homeless, which sends no READ_L2 for a demand, and the
+       one-shot queue's inverted slot row of the mutant table
+   * - ``watermark_sweep``
+     - WATERMARK written one above the value the test expects
+   * - ``store_meets_snoop``
+     - the home node's value after the snoop expected the other way round, and
+       the snoop unit's index row of the mutant table (a hang)
+   * - ``snoop_meets_upgrade``
+     - no data expected from a snoop after the CompAck, and the same snoop
+       unit row (a hang)
+   * - ``ecc_clean_refetch``
+     - a single flip in place of the double, which is corrected and not
+       refetched, and the record's syndrome expected for one flip
+   * - ``tag_parity_clean``
+     - the flip on a dirty line, which loses the way, and the repair pass's
+       row of the mutant table, after which the other lines of the set miss.
+       Without its release check the test passes on the design.
+   * - ``scrub_after_correct``
+     - a second flip armed before the first load, so that it lands on the
+       scrub's own write, and the scrub queue's entry row of the mutant table,
+       which writes a wrong word
+
+The retry queue's wake-up row of the mutant table survives
+``homeless_d2p_once``, and the repair pass's row survives
+``ecc_clean_refetch``, which meets no parity error.
+
 The rows below were also run on a Verilator build of the bench, made with the
 options of the coverage target, on the design as it stood before the MSHR
 file's RFO drop, adoption and reclaim changes. Each gave the result it gave in
