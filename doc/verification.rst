@@ -1950,6 +1950,16 @@ The retry queue's wake-up row of the mutant table survives
 ``homeless_d2p_once``, and the repair pass's row survives
 ``ecc_clean_refetch``, which meets no parity error.
 
+These tests have limits of their own. In ``snoop_meets_upgrade`` no snoop is
+still waiting in the cache when the upgrade's Data arrives, because the home
+model builds the Data only after the snoop's response. ``homeless_d2p_once``
+holds the L2Acks of its merged lines until entries are free, because the
+specification does not say whether a second demand of a line, missing again
+against a full file after the line's L2Ack, sends a READ_L2 of its own.
+``watermark_sweep`` uses RFOs as its prefetch-class misses and no prefetches
+of the prefetch queue. ``tag_parity_clean`` takes a release of the line or of
+a line one tag bit away, since the flipped bit is not seen at the ports.
+
 The rows below were also run on a Verilator build of the bench, made with the
 options of the coverage target, on the design as it stood before the MSHR
 file's RFO drop, adoption and reclaim changes. Each gave the result it gave in
