@@ -347,11 +347,10 @@ module mdl_tb_home
     send_snoop(txn, c, op);
   endfunction
 
-  // A snoop for another agent, ordered where the home node stands on the line.
-  // Before the cache's read arrives, or after its Data was sent, the snoop is an
-  // external transaction that waits for the line. While the read is being
-  // snooped elsewhere or waits out its latency, the snoop joins it, so that its
-  // Data is built only after this response (obligation 3).
+  // A snoop for another agent, placed where the home node stands on the line.
+  // While the cache's read is snooping elsewhere or waiting out its latency,
+  // the snoop joins it, so the Data is built after this response and the
+  // directory sees the two in that order. Otherwise it waits for the line.
   function automatic void snoop_in_order(int c, longint line, snp_op_e op);
     ext_snoop_t req;
     foreach (txns[i]) begin

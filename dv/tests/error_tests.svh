@@ -1345,9 +1345,8 @@ endtask
 // Directed error cases of the test plan
 // ---------------------------------------------------------------------------
 
-// Syndrome of flips in the lowest data bits of a good word, from the check
-// matrix as the specification gives it: data column j is the j-th weight-3
-// byte in ascending order
+// Syndrome of flips in the lowest data bits of a good word. Data column j of
+// the check matrix is the j-th weight-3 byte in ascending order.
 function automatic int data_flip_syndrome(int flips);
   int syndrome;
   int column;
