@@ -1914,8 +1914,10 @@ with its two rows at 8 and 24 MSHR entries, ``store_meets_snoop``,
 ``scrub_after_correct``) were run at the seeds of the test list and at one more
 seed each, and ``homeless_d2p_once`` also at 8 and 24 entries. All pass but
 ``tag_parity_clean``, which fails for the release it does not see (known
-issue). Each was also run on a copy with the checked behaviour broken, and
-each failed there:
+issue). Their rows at the default size also ran on a Verilator build with the
+options of the coverage target and gave the same results and check counts.
+Each test was also run on a copy with the checked behaviour broken, and each
+failed there:
 
 .. list-table::
    :header-rows: 1
