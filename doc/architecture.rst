@@ -427,7 +427,8 @@ slot and its replay) and the spotting of the fill that grants the line are in
 ``word_rd`` or ``word_wr`` set, and the mover takes its write data from the
 sequencer, which holds it until the pass is done. CBO.CLEAN, CBO.FLUSH and
 CBO.INVAL first set ``cmo_hold``, which stops the link from sending a read of
-the line, and wait until the link's ID table has no read of the line left
+the line and keeps such reads out of the MSHR file's issue register, and wait
+until the link's ID table has no read of the line left
 (``cmo_busy``). A read already sent would otherwise install the line after our
 pass, and the home node would record the cache as not holding a line that it
 holds. Then they take one pass, which moves a dirty line into a write-back slot
@@ -976,8 +977,10 @@ from it as follows.
        of its line until its CmoAck, and acts only once no read of the line
        is outstanding.
      - A read that crossed the CMO would install a line that the home node
-       records as gone. Reads of other lines queued behind a held one wait as
-       well, which costs only while a CBO is outstanding.
+       records as gone. The issue unit skips reads of the held line, so reads
+       of other lines go on. Its compares are registered, so a read of the
+       line chosen in the first cycle of the hold is taken back out of the
+       issue register a cycle later.
    * - AMO passes enter the M lane ahead of snoops.
      - Snoops to the locked line wait for those passes, so the lock's length
        must not depend on snoop traffic.

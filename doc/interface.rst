@@ -481,9 +481,9 @@ A CMO is sent only after every WRITE_BACK and WRITE_CLEAN of its line from this
 cache has been acknowledged, and after the CompAck of every read of its line
 that the cache sent earlier. From the time a CBO.CLEAN, CBO.FLUSH or CBO.INVAL
 is taken until its CmoAck, the cache sends no read of that line, and a miss
-to it waits (other reads queued behind it at the link wait too). So at the
-home node every read of the line from this cache is either complete before
-the CMO arrives or sent after its CmoAck. A WRITE_CLEAN follows the same rules as a
+to it waits. Reads of other lines are not held by it and may be sent ahead of
+it. So at the home node every read of the line from this cache is either
+complete before the CMO arrives or sent after its CmoAck. A WRITE_CLEAN follows the same rules as a
 WRITE_BACK and uses the ID of its write-back slot.
 
 A WRITE_BACK's two data beats follow its header in order, beat 0 in the same

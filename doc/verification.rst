@@ -342,6 +342,10 @@ three load ports. ``<port>`` is a load port, 0 to 2.
    * - ``cmo_ids_reused``
      - ``cmo_ids_reused``
      - CMOs sent on an ID that an earlier CMO had used
+   * - ``cbo_read_passes_worst_cycles``
+     - ``cbo_read_passes``
+     - worst cycles from a load of another line to its read header while a
+       read of the CBO's line is held
    * - ``reset_first_load_accept_round_<n>``
      - ``reset_with_misses_in_flight``
      - cycles from the end of reset to the acceptance of the load presented
@@ -635,6 +639,10 @@ performed before the CMO has reached it.
        line, a CBO whose line's WRITE_BACK waits for its WbAck, and a CBO
        taken while a load or RFO read of its line is outstanding
      - ``cbo_races``
+   * - A load miss of another line sent while a load miss of a CBO's line
+       waits for the CmoAck, and the held read sent only after the CmoAck,
+       for each of CBO.CLEAN, CBO.FLUSH and CBO.INVAL
+     - ``cbo_read_passes``
    * - CBO.ZERO read back from both caches, also over a poisoned word
      - ``cbo_zero_loads``
    * - AMO, LR and SC on a poisoned word, an error response to the read of an

@@ -43,7 +43,11 @@ module mdl_mshr_formal
     input logic [ENV_ID_W-1:0] ack_id_i,
     input logic                finish_fire_i,
     input logic [ ENTRY_W-1:0] finish_entry_i,
-    input logic                reissue_i
+    input logic                reissue_i,
+
+    // Line held by a CBO, which the link refuses to read
+    input logic                  hold_valid_i,
+    input logic [LINE_SEL_W-1:0] hold_line_i
 );
 
   // Reset in the first cycle only
@@ -135,6 +139,7 @@ module mdl_mshr_formal
       .fill_retire_i   (fill_retire),
       .beat_arrive_i   (beat_arrive),
       .pend_st_o       (pend_st),
+      .cmo_hold_i      (cmo_hold),
       .mshr_req_o      (mshr_req),
       .mshr_req_ready_i(mshr_req_ready),
       .req_sent_i      (req_sent),
@@ -326,8 +331,13 @@ module mdl_mshr_formal
   // Header handshake
   logic accept;
 
-  assign mshr_req_ready = rst_n && hdr_ready_i && free_found;
-  assign accept         = mshr_req.valid && mshr_req_ready;
+  line_event_t cmo_hold;
+
+  assign cmo_hold.valid = hold_valid_i;
+  assign cmo_hold.line = line_of_sel(hold_line_i);
+  assign mshr_req_ready = rst_n && hdr_ready_i && free_found
+                       && !(cmo_hold.valid && (mshr_req.line == cmo_hold.line));
+  assign accept = mshr_req.valid && mshr_req_ready;
 
   always_comb begin
     req_sent       = '0;

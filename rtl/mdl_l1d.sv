@@ -371,6 +371,7 @@ module mdl_l1d
       .fill_retire_i   (fill_retire),
       .beat_arrive_i   (beat_arrive),
       .pend_st_o       (pend_st),
+      .cmo_hold_i      (cmo_hold),
       .mshr_req_o      (mshr_req),
       .mshr_req_ready_i(mshr_req_ready),
       .req_sent_i      (req_sent),

@@ -55,6 +55,9 @@ module mdl_mshr
     input  req_sent_t  beat_arrive_i,
     output pend_st_t   pend_st_o,
 
+    // Line held by the AMO sequencer's CBO
+    input line_event_t cmo_hold_i = '0,
+
     // Link
     output mshr_req_t                       mshr_req_o,
     input  logic                            mshr_req_ready_i,
@@ -216,6 +219,7 @@ module mdl_mshr
       .oneshot_line_o     (oneshot_line),
       .oneshot_free_o     (oneshot_free),
       .oneshot_pushed_o   (oneshot_pushed),
+      .cmo_hold_i         (cmo_hold_i),
       .mshr_req_o         (mshr_req_o),
       .mshr_req_ready_i   (mshr_req_ready_i),
       .req_sent_i         (req_sent_i),

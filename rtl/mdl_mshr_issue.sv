@@ -2,7 +2,9 @@
 // Candidates are the entries that have not sent yet and a small queue of one-shot requests
 // (untracked reads and READ_L2) that belong to no entry. Demand requests go before
 // prefetch-class ones. The chosen request is copied into an output register and held there
-// until the link takes it, so its payload never changes while it waits.
+// until the link takes it, so its payload never changes while it waits. The one exception is a
+// read of a line that a CBO holds: it is taken back out of the register and waits among the
+// candidates, so reads of other lines can pass it.
 module mdl_mshr_issue
   import mdl_pkg::*;
 #(
@@ -31,6 +33,9 @@ module mdl_mshr_issue
     output line_t     [ONESHOT_ENTRIES-1:0]      oneshot_line_o,
     output logic      [  ONESHOT_CNT_W-1:0]      oneshot_free_o,
     output logic      [ONESHOT_ENTRIES-1:0]      oneshot_pushed_o,
+
+    // Line held by the AMO sequencer's CBO
+    input line_event_t cmo_hold_i,
 
     // Link
     output mshr_req_t          mshr_req_o,
@@ -70,6 +75,30 @@ module mdl_mshr_issue
 
   assign accept = req_q.valid && mshr_req_ready_i;
 
+  // Reads of a CBO's line. We register the candidates' compares because the choice feeds the
+  // victim drops of the miss decision, the slowest path of the file. A candidate whose line
+  // became held or was written in the last cycle can still be loaded. The link refuses it,
+  // and it leaves the register at the next edge.
+  logic [   MSHR_ENTRIES-1:0] entry_cmo_q;
+  logic [ONESHOT_ENTRIES-1:0] oneshot_cmo_q;
+  logic                       withdraw;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_cmo_q   <= '0;
+      oneshot_cmo_q <= '0;
+    end else begin
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        entry_cmo_q[idx] <= cmo_hold_i.valid && (line_i[idx] == cmo_hold_i.line);
+      end
+      for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+        oneshot_cmo_q[slot] <= cmo_hold_i.valid && (oneshot_q[slot].line == cmo_hold_i.line);
+      end
+    end
+  end
+
+  assign withdraw = req_q.valid && cmo_hold_i.valid && (req_q.line == cmo_hold_i.line);
+
   // Requests already in the output register
   logic [MSHR_ENTRIES-1:0]    entry_held;
   logic [ONESHOT_ENTRIES-1:0] oneshot_held;
@@ -93,10 +122,10 @@ module mdl_mshr_issue
   logic [ONESHOT_ENTRIES-1:0] oneshot_pool;
 
   always_comb begin
-    entry_demand   = unsent_i & ~entry_held & demand_i;
-    entry_prefetch = unsent_i & ~entry_held & ~demand_i;
+    entry_demand   = unsent_i & ~entry_held & ~entry_cmo_q & demand_i;
+    entry_prefetch = unsent_i & ~entry_held & ~entry_cmo_q & ~demand_i;
     for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
-      oneshot_waiting[slot] = oneshot_q[slot].valid && !oneshot_held[slot];
+      oneshot_waiting[slot] = oneshot_q[slot].valid && !oneshot_held[slot] && !oneshot_cmo_q[slot];
       oneshot_demand[slot]  = oneshot_waiting[slot] && oneshot_q[slot].demand;
     end
     oneshot_pool = (oneshot_demand != '0) ? oneshot_demand : oneshot_waiting;
@@ -205,13 +234,14 @@ module mdl_mshr_issue
   logic [ID_W:0] free_ids_left;
 
   assign free_ids_left = free_ids_i - (ID_W + 1)'(accept);
-  assign load          = (choice != SRC_NONE) && (!req_q.valid || accept) && (free_ids_left != '0);
+  assign load          = (choice != SRC_NONE) && (!req_q.valid || accept || withdraw)
+                      && (free_ids_left != '0);
 
   always_comb begin
     req_d     = req_q;
     src_d     = src_q;
     src_idx_d = src_idx_q;
-    if (accept) begin
+    if (accept || withdraw) begin
       req_d.valid = 1'b0;
       src_d       = SRC_NONE;
     end
@@ -339,7 +369,12 @@ module mdl_mshr_issue
     end
   end
 
-  `MDL_ASSERT_HANDSHAKE(request_handshake, mshr_req_o.valid, mshr_req_ready_i, mshr_req_o)
+  // Valid and payload are held until the link takes the request or it is withdrawn
+  `MDL_ASSERT(request_handshake,
+              (mshr_req_o.valid && !mshr_req_ready_i && !withdraw)
+              |=> (mshr_req_o.valid && $stable(mshr_req_o)))
+  `MDL_ASSERT(withdrawn_not_taken, withdraw |-> !mshr_req_ready_i)
+  `MDL_COVER(held_read_withdrawn, withdraw)
   `MDL_ASSERT(sent_with_handshake, req_sent_i.valid == accept)
   `MDL_ASSERT(sent_entry_matches, accept |-> (req_sent_i.entry == req_q.entry))
   `MDL_ASSERT(oneshot_pushes_fit, push_count <= oneshot_free_o)

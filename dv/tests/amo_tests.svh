@@ -1271,6 +1271,92 @@ task automatic test_cbo_races();
   tb_check(behind_read > 0, "no CBO.FLUSH or CBO.INVAL was taken behind a read already sent");
 endtask
 
+// A read held back by a CBO lets reads of other lines pass. The home node holds
+// the CmoAck, a load of the CBO's line misses behind it, and then a load of
+// another line misses. The other line's read must be sent before the CmoAck,
+// and the held line's read only after it.
+task automatic test_cbo_read_passes();
+  longint worst;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  worst = 0;
+  for (int round = 0; round < 12; round++) begin
+    paddr_t line_addr;
+    paddr_t other_addr;
+    longint line;
+    longint other;
+    longint since;
+    longint cmo_at;
+    longint asked_at;
+    longint passed_at;
+    longint held_at;
+    int id;
+    int id_held;
+    int id_other;
+    st_op_e op;
+    line_addr = make_addr(fresh_tag(), urand(64), 0);
+    other_addr = make_addr(fresh_tag(), urand(64), urand(8));
+    line = line_key(line_addr);
+    other = line_key(other_addr);
+    op = st_op_e'(int'(ST_OP_CBO_CLEAN) + round % 3);
+    since = cycle;
+
+    // CMO sent, CmoAck held
+    home_hold_line[line] = 1'b1;
+    id = cbo(0, op, line_addr);
+    cmo_at = -1;
+    for (int t = 0; t < 200 && cmo_at < 0; t++) begin
+      tick();
+      cmo_at = first_of(0, line, cmo_of(op), since);
+    end
+    tb_check(cmo_at >= 0, $sformatf("%s of line %h sent no CMO", op.name(), line));
+
+    // Miss on the held line, then on another line
+    id_held = ld(0, round % 3, line_addr | paddr_t'(8 * urand(8)));
+    tick(8 + urand(8));
+    asked_at = cycle;
+    id_other = ld(0, (round + 1) % 3, other_addr);
+    passed_at = -1;
+    for (int t = 0; t < 150 && passed_at < 0; t++) begin
+      tick();
+      if (line_reads(0, other, asked_at, cycle) > 0) passed_at = cycle;
+    end
+    tb_check(passed_at >= 0 && !st_log.exists(id), $sformatf(
+             "%s of line %h: the read of line %h %s before the CmoAck",
+             op.name(),
+             line,
+             other,
+             passed_at >= 0 ? "was sent" : "was not sent"
+             ));
+    tb_check(line_reads(0, line, since, cycle) == 0, $sformatf(
+             "%s of line %h: a read of the line was sent before the CmoAck", op.name(), line));
+
+    // CmoAck released, the held read follows it
+    home_hold_line.delete(line);
+    wait_store(id);
+    wait_load(id_held);
+    wait_load(id_other);
+    held_at = -1;
+    foreach (req_log[r])
+      if (held_at < 0 && req_log[r].cache == 0 && longint'(req_log[r].line) == line &&
+          req_log[r].at >= since && req_log[r].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE})
+        held_at = req_log[r].at;
+    tb_check(store_status_is(id, STATUS_DONE) && cmo_ack_at[0].exists(line) &&
+             held_at > cmo_ack_at[0][line], $sformatf(
+             "%s of line %h answered %s, its read sent at %0d, its CmoAck at %0d",
+             op.name(),
+             line,
+             st_log[id].status.name(),
+             held_at,
+             cmo_ack_at[0].exists(line) ? cmo_ack_at[0][line] : -1
+             ));
+    if (passed_at >= 0 && passed_at - asked_at > worst) worst = passed_at - asked_at;
+    wait_quiet();
+  end
+  figure("cbo_read_passes_worst_cycles", real'(worst), "cycles");
+endtask
+
 // An ordered request with stores beside and behind it: a STORE on port 1 in
 // its cycle and every STORE accepted while it is outstanding are answered
 // RETRY, and all of them are performed after it
@@ -1381,6 +1467,7 @@ task automatic run_amo_test(string name);
     "amo_errors": test_amo_errors();
     "amo_error_records": test_amo_error_records();
     "cbo_races": test_cbo_races();
+    "cbo_read_passes": test_cbo_read_passes();
     "ordered_retry": test_ordered_retry();
     default: run_corner_test(name);
   endcase

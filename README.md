@@ -217,9 +217,7 @@ it.
   size.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
-  but not proven. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a
-  read of its line waits at the link and holds back the reads queued behind
-  it.
+  but not proven.
 - One of the 30 mutants of `dv/mutants.tsv` is waived: the store lane's check
   for a line whose fill is in progress, inverted, misses a lone busy fill slot
   of odd index. No test has shown a change at the ports, including
