@@ -612,11 +612,12 @@ testbench home model keeps them and checks the cache against them.
    written to the home level before the line is granted again.
 5. Every read is answered with data, including a READ_UNIQUE from a cache that
    holds the line in S. There is no dataless upgrade.
-6. WRITE_BACK ends the cache's ownership. A WRITE_BACK from a cache that is no
-   longer the owner (a snoop took the line meanwhile) is acknowledged and its
-   data discarded. WRITE_CLEAN writes the data to the home level and keeps
-   the cache as owner. A WRITE_CLEAN from a cache that is no longer the owner
-   is acknowledged and its data discarded.
+6. WRITE_BACK ends the cache's ownership. A WRITE_BACK from a cache that is not
+   the owner (a snoop took the line meanwhile, or the line was in S when its
+   state failed its parity) is acknowledged and its data discarded.
+   WRITE_CLEAN writes the data to the home level and keeps the cache as owner.
+   A WRITE_CLEAN from a cache that is no longer the owner is acknowledged and
+   its data discarded.
 7. Data in a snoop response are taken only from the cache recorded as the
    line's owner and are discarded otherwise. A cache keeps a sent WRITE_BACK
    until its WbAck and answers snoops with the buffered data until then, so a
@@ -1099,9 +1100,13 @@ Errors at the ports
    * - full store, poisoned word
      - performed, and the poison is cleared
    * - tag or state parity error
-     - the access replays while the maintenance lane repairs the way. A clean
-       line is invalidated, a dirty line with a bad state is written back and
-       invalidated.
+     - the access replays while the maintenance lane repairs the way. A way
+       with a good state that reads clean is invalidated. Parity cannot show
+       which state bit flipped (an E line with a flipped check bit reads like
+       an M line with a flipped dirty bit), so a way whose state fails its
+       parity and reads valid or dirty is written back (WRITE_BACK) and
+       invalidated, even when it reads S or E. Until the WbAck a snoop finds
+       it in the write-back buffer and gets its data.
    * - tag parity error on a dirty line
      - the way becomes *lost*: never a victim, and every access or snoop whose
        tag is within one bit of the stored tag is answered ERROR (snoop data
