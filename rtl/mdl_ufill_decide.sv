@@ -221,6 +221,11 @@ module mdl_ufill_decide
       (fill_o && tracked && !release_i && !view_error_i) |-> (view_i.valid && (view_i.id == meta_i.id)))
   `MDL_ASSERT(live_entry_adopted_fill,
               (fill_o && !tracked && !release_i && mshr_m_hit_i) |-> adopted)
+  // The MSHR file stops merges into the fill's entry by comparing its line with the pass,
+  // so the entry that the fill names must be the one that holds the line
+  `MDL_ASSERT(
+      entry_found_by_line,
+      (fill_o && entry_known && !release_i && !view_error_i) |-> (mshr_m_hit_i && (mshr_m_entry_i == entry_o) && view_i.valid && (view_i.line == m_s3_i.line)))
   `MDL_ASSERT(error_fill_installs_nothing,
               (decide_o && error_o) |-> !(m_act_o.tag_wr || m_act_o.wr_line || m_act_o.rd_line))
   `MDL_COVER(lost_way_fill, decide_o && !release_i && lost_hit)

@@ -252,8 +252,7 @@ benches:
   the reason the specification gives. No top-level test makes a late response
   meet a software release of its ID; the fill unit's bench does.
 - A demand that loses its miss port still keeps its line's entry from reclaim
-  in that cycle. The fill's entry is found by a line compare that no assertion
-  ties to the fill unit's view.
+  in that cycle.
 - The top-level proofs are bounded, carry no error injection and drive only
   STORE and RFO on the store ports, and the SECDED decoder is a black box in
   them. The soundness of the MSHR lemma tasks, which each assume every lemma
