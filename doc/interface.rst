@@ -1110,7 +1110,17 @@ Errors at the ports
    * - tag parity error on a dirty line
      - the way becomes *lost*: never a victim, and every access or snoop whose
        tag is within one bit of the stored tag is answered ERROR (snoop data
-       poisoned), until software releases the way (LOST_RELEASE)
+       poisoned), until software releases the way (LOST_RELEASE). Every lost
+       way gives a lost-way record and sets IRQ_STATUS.FATAL. The cache lists
+       up to four lost ways in its lost-way table, which LOST_COUNT counts. A
+       way lost while the table is full is marked and reported all the same,
+       but LOST_COUNT stays at 4.
+   * - state parity error on a lost way
+     - the way stays lost and nothing is written back. A way that the table
+       lists gives no new lost-way record, a way outside it gives one again.
+       Once a way has been lost with the table full, a way whose bad state
+       reads invalid with only the lost bit set is kept lost as well, because
+       it reads the same as a lost way whose dirty bit flipped.
    * - error in a Data response
      - ERROR to every load and store waiting on it, nothing installed
    * - poisoned word in a Data response
@@ -1374,7 +1384,7 @@ Offset   Name              Access  Reset                         Fields
                                                                  Reads [31] while the release is in progress.
 0x218    WD_QUARANTINE_LO  RO      0                             quarantined read IDs 31 to 0, one bit each
 0x21C    WD_QUARANTINE_HI  RO      0                             quarantined read IDs 55 to 32
-0x220    LOST_COUNT        RO      0                             number of lost ways
+0x220    LOST_COUNT        RO      0                             number of lost ways in the lost-way table (0 to 4)
 0x240    error counters    RO      0                             count of class *n* at 0x240 + 4n, 32 bits,
                                                                  cleared with the other counters by CNT_CLEAR
 =======  ================  ======  ============================  =====================================================

@@ -704,6 +704,10 @@ Errors
    * - Tag and state parity repair, lost way and its release
      - error unit testbench, ``injection_campaign``, ``lost_way``; planned:
        ``tag_parity_clean``
+   * - Six lost ways, two past the lost-way table: each marked and reported,
+       LOST_COUNT at 4, and state errors on lost ways in and outside the
+       table (check, lost and dirty bit) keeping them lost with no write-back
+     - error unit testbench (``unit_ras``)
    * - Repair of a set ahead of a stream of fills to it
      - ``repair_under_fill_stream``
    * - MSHR entry parity: loads and store answered ERROR, nothing installed,

@@ -190,6 +190,23 @@ module mdl_ras_repair
   assign maybe_dirty = bad_state_bad ? (bad_entry.state.valid || bad_entry.state.dirty) :
       bad_entry.state.dirty;
 
+  // A lost way whose state took one flip reads within one bit of LOST_STATE. It stays lost
+  // even when the table is full and does not hold it, because its tag may be the corrupt one
+  // and a write-back would go to another line. An invalid way whose lost bit flipped reads
+  // the same as a lost way whose dirty bit flipped, so we keep that one lost only once a lost
+  // way has found the table full. Until then every lost way is in the table.
+  line_state_t lost_diff;
+  logic        near_lost;
+  logic        reads_invalid;
+  logic        keep_lost;
+  logic        untracked_q;
+  logic        untracked_d;
+
+  assign lost_diff     = bad_entry.state ^ LOST_STATE;
+  assign near_lost     = (lost_diff & (lost_diff - 1'b1)) == '0;
+  assign reads_invalid = !bad_entry.state.valid && !bad_entry.state.dirty;
+  assign keep_lost     = near_lost && (!reads_invalid || untracked_q);
+
   always_comb begin
     fix_relost     = 1'b0;
     fix_write_back = 1'b0;
@@ -198,6 +215,8 @@ module mdl_ras_repair
     if (s3_mine && !s3_release && (s3_entry.kind == REPAIR_PARITY) && (bad != '0)) begin
       if (bad_state_bad && bad_in_lost) begin
         fix_relost = 1'b1;
+      end else if (bad_state_bad && keep_lost) begin
+        fix_lost = 1'b1;
       end else if (maybe_dirty && bad_tag_ok && !duplicate) begin
         fix_write_back = 1'b1;
       end else if (maybe_dirty && !bad_tag_ok) begin
@@ -251,8 +270,9 @@ module mdl_ras_repair
 
   always_comb begin
     logic placed;
-    lost_d = lost_q;
-    placed = 1'b0;
+    lost_d      = lost_q;
+    untracked_d = untracked_q;
+    placed      = 1'b0;
     if (s3_release) begin
       for (int index = 0; index < LOST_ENTRIES; index++) begin
         if (lost_q[index].valid && (lost_q[index].set == m_s3_i.set) &&
@@ -263,7 +283,7 @@ module mdl_ras_repair
     end
 
     // A full table still marks the way in the array, and the record reports it
-    if (fix_lost) begin
+    if (fix_lost && !bad_in_lost) begin
       for (int index = 0; index < LOST_ENTRIES; index++) begin
         if (!placed && !lost_q[index].valid) begin
           placed              = 1'b1;
@@ -271,6 +291,9 @@ module mdl_ras_repair
           lost_d[index].set   = m_s3_i.set;
           lost_d[index].way   = bad_way;
         end
+      end
+      if (!placed) begin
+        untracked_d = 1'b1;
       end
     end
   end
@@ -443,13 +466,15 @@ module mdl_ras_repair
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q   <= '0;
-      release_q <= '0;
-      lost_q    <= '0;
+      entry_q     <= '0;
+      release_q   <= '0;
+      lost_q      <= '0;
+      untracked_q <= 1'b0;
     end else begin
-      entry_q   <= entry_d;
-      release_q <= release_d;
-      lost_q    <= lost_d;
+      entry_q     <= entry_d;
+      release_q   <= release_d;
+      lost_q      <= lost_d;
+      untracked_q <= untracked_d;
     end
   end
 

@@ -796,6 +796,100 @@ module tb_ras #(
     expect_no_record("parity records done");
   endtask
 
+  // Six dirty ways lose their tags, two more than the specification's lost-way table holds.
+  // Every one is marked lost and reported, and LOST_COUNT stays at the table's size. State
+  // errors on lost ways then keep them lost and write nothing back: a lost-bit flip on a way
+  // in the table, a check-bit flip on one outside it, and a dirty-bit flip on another outside
+  // it, which reads like an invalid way whose lost bit flipped.
+  localparam int unsigned LOST_TABLE = 4;
+  localparam int unsigned LOST_WAYS = LOST_TABLE + 2;
+
+  function automatic record_t lost_record(tag_t tag, set_t set, int way);
+    record_t record;
+    record       = '0;
+    record.cls   = 4'(C_LOST);
+    record.unit  = 4'(U_MLANE);
+    record.addr  = {tag, set, 6'd0};
+    record.set   = set;
+    record.way   = 4'(way);
+    record.dirty = 1'b1;
+    return record;
+  endfunction
+
+  task automatic test_lost_table();
+    tag_t        tag;
+    logic [31:0] count;
+    logic        mapped;
+
+    reset_dut();
+    tag = 36'hA_5A5A_0000;
+
+    // Tag errors on dirty ways
+    for (int index = 0; index < LOST_WAYS; index++) begin
+      set_t set;
+      set = set_t'(10 + index);
+      passes.delete();
+      put_way(set, index, tag + tag_t'(index), state_of(1, 1, 1), 1'b1, 1'b0);
+      par_evt[0] = '{valid: 1'b1, set: set, tag_bad: way_mask_t'(1 << index), state_bad: '0};
+      cycles(1);
+      idle_inputs();
+      wait_passes(2, 80);
+      cycles(10);
+      check(array_q[set][index].state == LOST_STATE, $sformatf("way %0d of set %0d lost", index, set));
+      expect_record(parity_record(C_TAG, 0, set, index), $sformatf("tag parity of lost way %0d", index));
+      expect_record(lost_record(tag + tag_t'(index), set, index), $sformatf("lost way %0d", index));
+    end
+    check(cause_seen[I_FATAL], "FATAL cause");
+    apb_read(ADDR_LOST_COUNT, count, mapped);
+    check(count == LOST_TABLE, $sformatf("LOST_COUNT %0d with %0d ways lost", count, LOST_WAYS));
+
+    // State errors on lost ways
+    for (int round = 0; round < 3; round++) begin
+      int          index;
+      set_t        set;
+      line_state_t state;
+      index = (round == 0) ? 0 : LOST_TABLE + round - 1;
+      set   = set_t'(10 + index);
+      state = LOST_STATE;
+      if (round == 0) state.lost = 1'b0;
+      if (round == 2) state.dirty = 1'b0;
+      passes.delete();
+      put_way(set, index, tag + tag_t'(index), state, 1'b0, 1'b1);
+      par_evt[0] = '{valid: 1'b1, set: set, tag_bad: '0, state_bad: way_mask_t'(1 << index)};
+      cycles(1);
+      idle_inputs();
+      wait_passes(2, 80);
+      cycles(10);
+      foreach (passes[pass]) begin
+        check(!passes[pass].act.rd_line && !passes[pass].act.release_line, $sformatf(
+              "lost way %0d written back or released after a state error", index));
+      end
+      check(array_q[set][index].state == LOST_STATE &&
+            array_q[set][index].state_par == state_parity(LOST_STATE), $sformatf(
+            "lost way %0d still lost after a state error", index));
+      expect_record(parity_record(C_STATE, 0, set, index), $sformatf(
+                    "state parity of lost way %0d", index));
+      if (round != 0) begin
+        expect_record(lost_record(tag + tag_t'(index), set, index), $sformatf(
+                      "lost way %0d outside the table reported again", index));
+      end
+    end
+    expect_no_record("state errors on lost ways");
+
+    // Software releases every way
+    for (int index = 0; index < LOST_WAYS; index++) begin
+      set_t set;
+      set = set_t'(10 + index);
+      passes.delete();
+      apb_write(ADDR_LOST_RELEASE, {20'd0, 4'(index), 2'd0, set}, 4'b0011);
+      wait_passes(1, 50);
+      cycles(5);
+      check(array_q[set][index].state == '0, $sformatf("way %0d of set %0d released", index, set));
+    end
+    apb_read(ADDR_LOST_COUNT, count, mapped);
+    check(count == 0, $sformatf("LOST_COUNT %0d after every release", count));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Entry parity, error responses and poison sent out
   // ---------------------------------------------------------------------------
@@ -1192,6 +1286,7 @@ module tb_ras #(
     test_scrub_replay();
     test_uncorrectable();
     test_parity();
+    test_lost_table();
     test_link_records();
     test_watchdog();
     test_random_records();
