@@ -713,6 +713,22 @@ accepted. If its request was already sent, the request continues as an
 untracked read. If it was not sent, it never will be. The demand writes into
 the entry within two cycles of its tag result and sends its own read.
 
+A demand reclaims the lowest-numbered prefetch entry that is reclaimable in
+the cycle its miss is decided, and the demands of one cycle take different
+entries. A prefetch entry is not reclaimable in a cycle in which:
+
+- its read is the next read header for the request channel and waits to be
+  sent, or is chosen for that place in this cycle,
+- the first beat of its Data response is accepted,
+- a fill pass of its line is in the maintenance lane,
+- its parity check has failed, or
+- a load or store miss of the same cycle hits the entry.
+
+The demand then takes the next reclaimable entry. If none is left, it goes on
+as in the row "none reclaimable" of the mode table. For example, with every
+entry held by prefetches and entry 0's read waiting for a credit, a demand
+reclaims entry 1, and entry 0's read is sent.
+
 A demand that finds an untracked read outstanding for its line adopts it: it
 takes an entry and sends nothing, and the untracked fill serves it. A store
 that adopts a READ_SHARED follows the upgrade rule above.
@@ -988,7 +1004,10 @@ Load and fill to one line
 Reclaim and fill
   A Data beat accepted in the same cycle as a reclaim decision wins: the entry
   is not reclaimed, and the demand takes another entry or goes on as in the
-  mode table. After a reclaim, the prefetch's fill arrives as an untracked fill
+  mode table. The same holds for the other exclusions of Miss modes at the
+  link: a read waiting as the next read header, a fill pass of the line, a
+  failed parity check, or a miss of the same cycle that hits the entry. After
+  a reclaim, the prefetch's fill arrives as an untracked fill
   and the demand's own fill arrives under its own ID.
 
 Write-back and miss
