@@ -113,6 +113,16 @@ architecture (a tag write to its set, a fill in progress for its line, a full
 miss slot), is answered later. Loads that miss are answered when their line
 arrives.
 
+A load that loses its data bank replays, each replay taking at most four
+cycles. After four replays the load is *aged*. For its bank an aged load goes
+before the line mover and the loads that are not aged, and aged loads of one
+bank take turns. Store writes, scrub writes and partial-store reads of the
+bank still go first. A load that loses its bank only to other loads and to the
+line mover, and meets no other aged load of its bank, is therefore answered
+DONE by t+21 (t+5 and four replays of four cycles). Store, scrub and
+partial-store traffic to the bank can hold an aged load longer, and no bound is
+given for it.
+
 ================  ======================================================================
 Status            Given when
 ================  ======================================================================
