@@ -98,6 +98,7 @@ module mdl_mshr_formal
   mshr_cmd_t                                        fill_retire;
   req_sent_t                                        beat_arrive;
   pend_st_t                                         pend_st;
+  line_event_t                                      cmo_hold;
   mshr_req_t                                        mshr_req;
   logic                                             mshr_req_ready;
   req_sent_t                                        req_sent;
@@ -330,8 +331,6 @@ module mdl_mshr_formal
 
   // Header handshake
   logic accept;
-
-  line_event_t cmo_hold;
 
   assign cmo_hold.valid = hold_valid_i;
   assign cmo_hold.line = line_of_sel(hold_line_i);
