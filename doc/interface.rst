@@ -433,6 +433,11 @@ from a fill that was requested after the release. For a fill that was not
 installed, the release comes after every load served by that fill was answered
 and before its CompAck. A snoop that finds the line absent gives no release.
 
+A clean way invalidated because its tag failed its parity is released under
+its stored tag. A single flip makes that tag differ from the line that was
+held in one bit, and the cache cannot tell which, so for this release the core
+may see a line one tag bit away from the line its loads read.
+
 Coherent link
 =============
 

@@ -241,6 +241,12 @@ module mdl_ras_repair
       act_o.tag_way = bad_way;
       act_o.tag_val = make_tag_entry(bad_entry.tag, (fix_relost || fix_lost) ? LOST_STATE : '0);
     end
+    // A clean way that may have held a line is released under its stored tag, which can differ
+    // from the held line in the flipped bit
+    if (fix_invalidate && (bad_entry.state.valid || bad_state_bad) && !duplicate) begin
+      act_o.release_line = 1'b1;
+      act_o.rel_line     = {bad_entry.tag, m_s3_i.set};
+    end
     if (fix_write_back) begin
       act_o.rd_line      = 1'b1;
       act_o.rd_way       = bad_way;

@@ -253,6 +253,10 @@ benches:
   meet a software release of its ID; the fill unit's bench does.
 - A demand that loses its miss port still keeps its line's entry from reclaim
   in that cycle.
+- A clean way invalidated because its tag failed its parity is released under
+  its stored tag, which may be one bit away from the line that loads read
+  before the flip. The core's TSO rule cannot match such a release to that
+  line.
 - The top-level proofs are bounded, carry no error injection and drive only
   STORE and RFO on the store ports, and the SECDED decoder is a black box in
   them. The soundness of the MSHR lemma tasks, which each assume every lemma
