@@ -1156,7 +1156,10 @@ Errors at the ports
        reads invalid with only the lost bit set is kept lost as well, because
        it reads the same as a lost way whose dirty bit flipped.
    * - error in a Data response
-     - ERROR to every load and store waiting on it, nothing installed
+     - ERROR to every load and store waiting on it, nothing installed. If the
+       cache still holds the line in S (the READ_UNIQUE of an upgrade), that
+       copy is invalidated and released, because the home node records the
+       cache as not holding the line (obligation 12).
    * - poisoned word in a Data response
      - installed poisoned, ERROR on loads of those words only
    * - parity error in an MSHR entry

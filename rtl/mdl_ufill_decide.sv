@@ -155,6 +155,13 @@ module mdl_ufill_decide
   assign take_o = decide_o && !release_i && entry_known;
 
   assign do_upgrade = !release_i && !error_o && present_upgrade;
+
+  // An error response lets the home node drop the cache as a holder of the line, so an S copy
+  // that the cache still holds is invalidated and released
+  logic drop_shared;
+
+  assign drop_shared = !release_i && meta_i.error && m_s3_i.hit && !hit_writable;
+
   assign do_install = !release_i && !error_o && !m_s3_i.hit && can_install;
   assign no_way_o = !release_i && !error_o && !m_s3_i.hit && !can_install;
 
@@ -171,6 +178,12 @@ module mdl_ufill_decide
     if (fill_o) begin
       m_act_o.replay = replay;
       if (release_i) begin
+        m_act_o.release_line = 1'b1;
+        m_act_o.rel_line     = meta_i.line;
+      end else if (drop_shared) begin
+        m_act_o.tag_wr       = 1'b1;
+        m_act_o.tag_way      = m_s3_i.hit_way;
+        m_act_o.tag_val      = make_tag_entry(hit_entry.tag, '0);
         m_act_o.release_line = 1'b1;
         m_act_o.rel_line     = meta_i.line;
       end else if (do_upgrade && merge_store_o) begin
@@ -226,8 +239,10 @@ module mdl_ufill_decide
   `MDL_ASSERT(
       entry_found_by_line,
       (fill_o && entry_known && !release_i && !view_error_i) |-> (mshr_m_hit_i && (mshr_m_entry_i == entry_o) && view_i.valid && (view_i.line == m_s3_i.line)))
-  `MDL_ASSERT(error_fill_installs_nothing,
-              (decide_o && error_o) |-> !(m_act_o.tag_wr || m_act_o.wr_line || m_act_o.rd_line))
+  `MDL_ASSERT(
+      error_fill_installs_nothing,
+      (decide_o && error_o) |-> !(m_act_o.wr_line || m_act_o.rd_line) && !(m_act_o.tag_wr && m_act_o.tag_val.state.valid))
+  `MDL_COVER(error_drops_shared, decide_o && drop_shared)
   `MDL_COVER(lost_way_fill, decide_o && !release_i && lost_hit)
   `MDL_COVER(bad_entry_fill, take_o && view_error_i)
   `MDL_COVER(parity_replay, fill_o && replay && set_parity_bad)

@@ -1539,6 +1539,7 @@ module tb_fill;
     way_t        way = victim_ok ? victim.way : victim.clean_way;
     bit          can = victim_ok || victim.clean_found;
     bit          exp_replay;
+    bit          drop_shared;
 
     entry = entry_of_id(id);
     store = (entry >= 0) && st_valid && (int'(st_entry) == entry);
@@ -1580,8 +1581,16 @@ module tb_fill;
       error_fills++;
       if (s3_lost_near && !answer_error) lost_fills++;
       if ((entry >= 0) && entries[entry].bad) bad_fills++;
-      if (m_act.tag_wr || m_act.wr_line || m_act.rd_line || m_act.release_line)
+      // An error answer lets the home node drop the cache as a holder, so an S copy of the
+      // line is invalidated and released
+      drop_shared = answer_error && hit && !hit_state.writable;
+      if (drop_shared) begin
+        if (!m_act.tag_wr || (m_act.tag_way != m_s3.hit_way) || m_act.tag_val.state.valid ||
+            !m_act.release_line || (m_act.rel_line != m_s3.line) || m_act.wr_line || m_act.rd_line)
+          fail("error fill on a line in S");
+      end else if (m_act.tag_wr || m_act.wr_line || m_act.rd_line || m_act.release_line) begin
         fail("error fill acted");
+      end
       schedule(slot, 1'b0, m_s3.line, entry, 1'b0);
       return;
     end
