@@ -1302,6 +1302,9 @@ tasks held in the previous cycle. That assumption never covers the cycle being
 checked, and each assertion it names is proved by one of the four tasks, so
 together they prove all eleven by induction on time.
 ``mshr_ports`` assumes every lemma and proves the port properties at depth 2.
+The harness drives the line held by a CBO freely, and its link model refuses
+a read of that line, so the proofs also cover a read taken back out of the
+issue register.
 
 The lemmas that made depth 1 possible tie the file's registered S2 searches to
 the models. The file searches each lane's line in S2, registers the result and
@@ -1520,7 +1523,11 @@ Each bound in ``formal/Makefile`` is at least twice the longest time seen for
 its proof, and the older rows keep their bounds. The bounds of the four lemma
 tasks are twice the longest of this run and of their single runs, which saw a
 similar load. On a machine loaded three times over, ``mshr_lemmas_ids`` and
-``mshr_lemmas_entries`` would come close to their bounds.
+``mshr_lemmas_entries`` would come close to their bounds. After the CBO's held
+line joined the harness, the five MSHR tasks were run again, two at a time,
+on a machine with a load average of about 65 on 8 cores. All passed, in 184 s
+(``mshr_lemmas_lines``) to 501 s (``mshr_lemmas_ids``, against its 600 s
+bound).
 
 The seven ``props_*`` rows of the test list passed after the fill unit's
 split, and so did the unit-testbench rows that hold the SECDED decoder
