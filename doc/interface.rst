@@ -113,6 +113,16 @@ architecture (a tag write to its set, a fill in progress for its line, a full
 miss slot), is answered later. Loads that miss are answered when their line
 arrives.
 
+A load that loses its data bank replays, each replay taking at most four
+cycles. After four replays the load is *aged*. For its bank an aged load goes
+before the line mover and the loads that are not aged, and aged loads of one
+bank take turns. Store writes, scrub writes and partial-store reads of the
+bank still go first. A load that loses its bank only to other loads and to the
+line mover, and meets no other aged load of its bank, is therefore answered
+DONE by t+21 (t+5 and four replays of four cycles). Store, scrub and
+partial-store traffic to the bank can hold an aged load longer, and no bound is
+given for it.
+
 ================  ======================================================================
 Status            Given when
 ================  ======================================================================
@@ -423,6 +433,11 @@ from a fill that was requested after the release. For a fill that was not
 installed, the release comes after every load served by that fill was answered
 and before its CompAck. A snoop that finds the line absent gives no release.
 
+A clean way invalidated because its tag failed its parity is released under
+its stored tag. A single flip makes that tag differ from the line that was
+held in one bit, and the cache cannot tell which, so for this release the core
+may see a line one tag bit away from the line its loads read.
+
 Coherent link
 =============
 
@@ -481,9 +496,9 @@ A CMO is sent only after every WRITE_BACK and WRITE_CLEAN of its line from this
 cache has been acknowledged, and after the CompAck of every read of its line
 that the cache sent earlier. From the time a CBO.CLEAN, CBO.FLUSH or CBO.INVAL
 is taken until its CmoAck, the cache sends no read of that line, and a miss
-to it waits (other reads queued behind it at the link wait too). So at the
-home node every read of the line from this cache is either complete before
-the CMO arrives or sent after its CmoAck. A WRITE_CLEAN follows the same rules as a
+to it waits. Reads of other lines are not held by it and may be sent ahead of
+it. So at the home node every read of the line from this cache is either
+complete before the CMO arrives or sent after its CmoAck. A WRITE_CLEAN follows the same rules as a
 WRITE_BACK and uses the ID of its write-back slot.
 
 A WRITE_BACK's two data beats follow its header in order, beat 0 in the same
@@ -612,11 +627,12 @@ testbench home model keeps them and checks the cache against them.
    written to the home level before the line is granted again.
 5. Every read is answered with data, including a READ_UNIQUE from a cache that
    holds the line in S. There is no dataless upgrade.
-6. WRITE_BACK ends the cache's ownership. A WRITE_BACK from a cache that is no
-   longer the owner (a snoop took the line meanwhile) is acknowledged and its
-   data discarded. WRITE_CLEAN writes the data to the home level and keeps
-   the cache as owner. A WRITE_CLEAN from a cache that is no longer the owner
-   is acknowledged and its data discarded.
+6. WRITE_BACK ends the cache's ownership. A WRITE_BACK from a cache that is not
+   the owner (a snoop took the line meanwhile, or the line was in S when its
+   state failed its parity) is acknowledged and its data discarded.
+   WRITE_CLEAN writes the data to the home level and keeps the cache as owner.
+   A WRITE_CLEAN from a cache that is no longer the owner is acknowledged and
+   its data discarded.
 7. Data in a snoop response are taken only from the cache recorded as the
    line's owner and are discarded otherwise. A cache keeps a sent WRITE_BACK
    until its WbAck and answers snoops with the buffered data until then, so a
@@ -711,6 +727,22 @@ A prefetch entry can be reclaimed until the first beat of its Data response is
 accepted. If its request was already sent, the request continues as an
 untracked read. If it was not sent, it never will be. The demand writes into
 the entry within two cycles of its tag result and sends its own read.
+
+A demand reclaims the lowest-numbered prefetch entry that is reclaimable in
+the cycle its miss is decided, and the demands of one cycle take different
+entries. A prefetch entry is not reclaimable in a cycle in which:
+
+- its read is the next read header for the request channel and waits to be
+  sent, or is chosen for that place in this cycle,
+- the first beat of its Data response is accepted,
+- a fill pass of its line is in the maintenance lane,
+- its parity check has failed, or
+- a load or store miss of the same cycle hits the entry.
+
+The demand then takes the next reclaimable entry. If none is left, it goes on
+as in the row "none reclaimable" of the mode table. For example, with every
+entry held by prefetches and entry 0's read waiting for a credit, a demand
+reclaims entry 1, and entry 0's read is sent.
 
 A demand that finds an untracked read outstanding for its line adopts it: it
 takes an entry and sends nothing, and the untracked fill serves it. A store
@@ -987,7 +1019,10 @@ Load and fill to one line
 Reclaim and fill
   A Data beat accepted in the same cycle as a reclaim decision wins: the entry
   is not reclaimed, and the demand takes another entry or goes on as in the
-  mode table. After a reclaim, the prefetch's fill arrives as an untracked fill
+  mode table. The same holds for the other exclusions of Miss modes at the
+  link: a read waiting as the next read header, a fill pass of the line, a
+  failed parity check, or a miss of the same cycle that hits the entry. After
+  a reclaim, the prefetch's fill arrives as an untracked fill
   and the demand's own fill arrives under its own ID.
 
 Write-back and miss
@@ -1099,15 +1134,32 @@ Errors at the ports
    * - full store, poisoned word
      - performed, and the poison is cleared
    * - tag or state parity error
-     - the access replays while the maintenance lane repairs the way. A clean
-       line is invalidated, a dirty line with a bad state is written back and
-       invalidated.
+     - the access replays while the maintenance lane repairs the way. A way
+       with a good state that reads clean is invalidated. Parity cannot show
+       which state bit flipped (an E line with a flipped check bit reads like
+       an M line with a flipped dirty bit), so a way whose state fails its
+       parity and reads valid or dirty is written back (WRITE_BACK) and
+       invalidated, even when it reads S or E. Until the WbAck a snoop finds
+       it in the write-back buffer and gets its data.
    * - tag parity error on a dirty line
      - the way becomes *lost*: never a victim, and every access or snoop whose
        tag is within one bit of the stored tag is answered ERROR (snoop data
-       poisoned), until software releases the way (LOST_RELEASE)
+       poisoned), until software releases the way (LOST_RELEASE). Every lost
+       way gives a lost-way record and sets IRQ_STATUS.FATAL. The cache lists
+       up to four lost ways in its lost-way table, which LOST_COUNT counts. A
+       way lost while the table is full is marked and reported all the same,
+       but LOST_COUNT stays at 4.
+   * - state parity error on a lost way
+     - the way stays lost and nothing is written back. A way that the table
+       lists gives no new lost-way record, a way outside it gives one again.
+       Once a way has been lost with the table full, a way whose bad state
+       reads invalid with only the lost bit set is kept lost as well, because
+       it reads the same as a lost way whose dirty bit flipped.
    * - error in a Data response
-     - ERROR to every load and store waiting on it, nothing installed
+     - ERROR to every load and store waiting on it, nothing installed. If the
+       cache still holds the line in S (the READ_UNIQUE of an upgrade), that
+       copy is invalidated and released, because the home node records the
+       cache as not holding the line (obligation 12).
    * - poisoned word in a Data response
      - installed poisoned, ERROR on loads of those words only
    * - parity error in an MSHR entry
@@ -1369,7 +1421,7 @@ Offset   Name              Access  Reset                         Fields
                                                                  Reads [31] while the release is in progress.
 0x218    WD_QUARANTINE_LO  RO      0                             quarantined read IDs 31 to 0, one bit each
 0x21C    WD_QUARANTINE_HI  RO      0                             quarantined read IDs 55 to 32
-0x220    LOST_COUNT        RO      0                             number of lost ways
+0x220    LOST_COUNT        RO      0                             number of lost ways in the lost-way table (0 to 4)
 0x240    error counters    RO      0                             count of class *n* at 0x240 + 4n, 32 bits,
                                                                  cleared with the other counters by CNT_CLEAR
 =======  ================  ======  ============================  =====================================================

@@ -342,6 +342,10 @@ three load ports. ``<port>`` is a load port, 0 to 2.
    * - ``cmo_ids_reused``
      - ``cmo_ids_reused``
      - CMOs sent on an ID that an earlier CMO had used
+   * - ``cbo_read_passes_worst_cycles``
+     - ``cbo_read_passes``
+     - worst cycles from a load of another line to its read header while a
+       read of the CBO's line is held
    * - ``reset_first_load_accept_round_<n>``
      - ``reset_with_misses_in_flight``
      - cycles from the end of reset to the acceptance of the load presented
@@ -636,6 +640,10 @@ performed before the CMO has reached it.
        line, a CBO whose line's WRITE_BACK waits for its WbAck, and a CBO
        taken while a load or RFO read of its line is outstanding
      - ``cbo_races``
+   * - A load miss of another line sent while a load miss of a CBO's line
+       waits for the CmoAck, and the held read sent only after the CmoAck,
+       for each of CBO.CLEAN, CBO.FLUSH and CBO.INVAL
+     - ``cbo_read_passes``
    * - CBO.ZERO read back from both caches, also over a poisoned word
      - ``cbo_zero_loads``
    * - AMO, LR and SC on a poisoned word, an error response to the read of an
@@ -721,17 +729,21 @@ Errors
        in both caches, with the home node no longer counting the cache as a
        holder (plusarg ``+ERROR_DROPS_HOLDER``): the other cache's later
        writes are seen by every load of the first
-     - ``upgrade_error_response`` (known issue)
+     - ``upgrade_error_response``
    * - Clean line with an uncorrectable word refetched
      - error unit testbench (``dv/unit/ras``), ``ecc_clean_refetch``
    * - Tag and state parity repair, lost way and its release
      - error unit testbench, ``injection_campaign``, ``lost_way``,
-       ``tag_parity_clean`` (known issue)
+       ``tag_parity_clean``
    * - State flip on a clean line (E from a load fill, S after a SNP_SHARED
        of a dirty line, E after a CBO.CLEAN): written back once, because
        parity cannot tell it from a dirty line, released, fetched again once,
        and absent for a later snoop
      - ``state_parity_clean``
+   * - Six lost ways, two past the lost-way table: each marked and reported,
+       LOST_COUNT at 4, and state errors on lost ways in and outside the
+       table (check, lost and dirty bit) keeping them lost with no write-back
+     - error unit testbench (``unit_ras``)
    * - Repair of a set ahead of a stream of fills to it
      - ``repair_under_fill_stream``
    * - MSHR entry parity: loads and store answered ERROR, nothing installed,
@@ -1330,6 +1342,9 @@ tasks held in the previous cycle. That assumption never covers the cycle being
 checked, and each assertion it names is proved by one of the four tasks, so
 together they prove all eleven by induction on time.
 ``mshr_ports`` assumes every lemma and proves the port properties at depth 2.
+The harness drives the line held by a CBO freely, and its link model refuses
+a read of that line, so the proofs also cover a read taken back out of the
+issue register.
 
 The lemmas that made depth 1 possible tie the file's registered S2 searches to
 the models. The file searches each lane's line in S2, registers the result and
@@ -1548,7 +1563,11 @@ Each bound in ``formal/Makefile`` is at least twice the longest time seen for
 its proof, and the older rows keep their bounds. The bounds of the four lemma
 tasks are twice the longest of this run and of their single runs, which saw a
 similar load. On a machine loaded three times over, ``mshr_lemmas_ids`` and
-``mshr_lemmas_entries`` would come close to their bounds.
+``mshr_lemmas_entries`` would come close to their bounds. After the CBO's held
+line joined the harness, the five MSHR tasks were run again, two at a time,
+on a machine with a load average of about 65 on 8 cores. All passed, in 184 s
+(``mshr_lemmas_lines``) to 501 s (``mshr_lemmas_ids``, against its 600 s
+bound).
 
 The seven ``props_*`` rows of the test list passed after the fill unit's
 split, and so did the unit-testbench rows that hold the SECDED decoder

@@ -217,9 +217,7 @@ it.
   size.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
-  but not proven. While a CBO.CLEAN, CBO.FLUSH or CBO.INVAL is outstanding, a
-  read of its line waits at the link and holds back the reads queued behind
-  it.
+  but not proven.
 - One of the 30 mutants of `dv/mutants.tsv` is waived: the store lane's check
   for a line whose fill is in progress, inverted, misses a lone busy fill slot
   of odd index. No test has shown a change at the ports, including
@@ -254,8 +252,11 @@ benches:
   the reason the specification gives. No top-level test makes a late response
   meet a software release of its ID; the fill unit's bench does.
 - A demand that loses its miss port still keeps its line's entry from reclaim
-  in that cycle. The fill's entry is found by a line compare that no assertion
-  ties to the fill unit's view.
+  in that cycle.
+- A clean way invalidated because its tag failed its parity is released under
+  its stored tag, which may be one bit away from the line that loads read
+  before the flip. The core's TSO rule cannot match such a release to that
+  line.
 - The top-level proofs are bounded, carry no error injection and drive only
   STORE and RFO on the store ports, and the SECDED decoder is a black box in
   them. The soundness of the MSHR lemma tasks, which each assume every lemma
