@@ -1931,9 +1931,9 @@ The seven directed tests added last (``homeless_d2p_once``, ``watermark_sweep``
 with its two rows at 8 and 24 MSHR entries, ``store_meets_snoop``,
 ``snoop_meets_upgrade``, ``ecc_clean_refetch``, ``tag_parity_clean`` and
 ``scrub_after_correct``) were run at the seeds of the test list and at one more
-seed each, and ``homeless_d2p_once`` also at 8 and 24 entries. All pass but
-``tag_parity_clean``, which fails for the release it does not see (known
-issue). Their rows at the default size also ran on a Verilator build with the
+seed each, and ``homeless_d2p_once`` also at 8 and 24 entries. All pass.
+``tag_parity_clean`` failed for the release it did not see until the repair
+released a clean way invalidated for a bad tag. Their rows at the default size also ran on a Verilator build with the
 options of the coverage target and gave the same results and check counts.
 Each test was also run on a copy with the checked behaviour broken, and each
 failed there:
