@@ -553,6 +553,7 @@ task automatic test_random_prefetch();
   longint since;
   home_lat_mode = 2;
   restart();
+  apply_mode_knobs();
   pf_ctrl(1'b1, 4 + urand(20));
   pf_clear_counts();
   since = cycle;

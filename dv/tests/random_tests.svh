@@ -111,6 +111,32 @@ task automatic mode_changer(int period);
   end
 endtask
 
+// +MODE=N and +WATERMARK=N hold every cache in one miss mode and watermark. A
+// reset puts both back to their reset values, so this runs again after each.
+task automatic apply_mode_knobs();
+  int mode;
+  int watermark;
+  logic [APB_DATA_W-1:0] value;
+  if (!$value$plusargs("MODE=%d", mode)) mode = -1;
+  if (!$value$plusargs("WATERMARK=%d", watermark)) watermark = -1;
+  for (int c = 0; c < NUM_CACHES; c++) begin
+    if (mode >= 0) begin
+      apb_write(c, REG_MODE, 32'(mode));
+      apb_read(c, REG_MODE, value);
+      tb_check(value == 32'(mode % 4), $sformatf("MODE reads %0d after writing %0d", value, mode));
+    end
+    if (watermark >= 0) begin
+      apb_write(c, REG_WATERMARK, 32'(watermark));
+      apb_read(c, REG_WATERMARK, value);
+      // Values above the MSHR file's size are stored as its size
+      tb_check(value == 32'(watermark > MSHR_ENTRIES ? MSHR_ENTRIES : watermark),
+               $sformatf("WATERMARK reads %0d after writing %0d", value, watermark));
+    end
+  end
+  if (mode >= 0 || watermark >= 0)
+    $display("plusargs: miss mode %0d, watermark %0d (-1 left at reset value)", mode, watermark);
+endtask
+
 // Reset arrives between clock edges while misses and write-backs are in flight,
 // and a load and a store wait to be presented in the first cycle after it
 task automatic test_reset_mid_traffic();
@@ -135,12 +161,14 @@ task automatic test_reset_mid_traffic();
     wait_store(id_st);
     tb_check(ld_log[id_ld].accept >= reset_end && st_log[id_st].accept >= reset_end,
              "a request was accepted in reset");
+    apply_mode_knobs();
   end
   wait_quiet();
   test_random(600, 32, 4, 40, 10);
 endtask
 
 task automatic run_random_test(string name);
+  apply_mode_knobs();
   case (name)
     "random_llc": begin
       int write_backs;
@@ -170,6 +198,7 @@ task automatic run_random_test(string name);
       home_credits = 2;
       home_lat_mode = 0;
       restart();
+      apply_mode_knobs();
       fork
         credit_toggler(300);
       join_none
@@ -198,6 +227,7 @@ task automatic run_random_test(string name);
       home_lat_mode = 2;
       home_credits = 3;
       restart();
+      apply_mode_knobs();
       set_backpressure(25);
       make_pool(24, 3);
       fork
