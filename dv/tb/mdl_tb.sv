@@ -235,6 +235,8 @@ module mdl_tb
     test_over = 1'b1;
     refm.final_checks();
     u_home.check_clean_data();
+    for (int c = 0; c < NUM_CACHES; c++)
+      $display("cache %0d: at most %0d read IDs outstanding at once", c, peak_read_ids[c]);
     $display(
         "TEST %s SEED %0d: %s (checks %0d, errors %0d, loads %0d, load retries %0d, stores %0d, store retries %0d, snoops %0d, requests %0d, cycles %0d)",
         test_name, seed, errors == 0 ? "PASS" : "FAIL", checks, errors, loads_done, loads_retried,

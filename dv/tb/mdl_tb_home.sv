@@ -248,6 +248,14 @@ module mdl_tb_home
     id_txn[c][flit.hdr_id] = txn;
     if (txn.op inside {REQ_WRITE_BACK, REQ_WRITE_CLEAN}) wb_beats[c][txn.id-WB_ID_BASE] = 0;
     txns.push_back(txn);
+    count_read_ids(c);
+  endfunction
+
+  function automatic void count_read_ids(int c);
+    int n;
+    n = 0;
+    for (int i = 0; i < WB_ID_BASE; i++) if (id_txn[c][i] != null) n++;
+    if (n > peak_read_ids[c]) peak_read_ids[c] = n;
   endfunction
 
   function automatic void take_ack(int c, id_t id);

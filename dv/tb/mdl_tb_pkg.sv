@@ -132,6 +132,7 @@ package mdl_tb_pkg;
   int ld_outstanding[MAX_CACHES];
   int st_outstanding[MAX_CACHES];
   int home_busy;
+  int peak_read_ids[MAX_CACHES];  // most read IDs outstanding at once
 
   // Link events seen by the home model, for directed tests
   typedef struct {

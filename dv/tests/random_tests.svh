@@ -33,6 +33,11 @@ endfunction
 
 task automatic random_traffic(int ops, int store_pct, int rfo_pct, int caches = 1,
                               int depth = 24);
+  int given;
+  // +STORE_PCT, +RFO_PCT and +DEPTH override the mix and the queue depth of a test
+  if ($value$plusargs("STORE_PCT=%d", given)) store_pct = given;
+  if ($value$plusargs("RFO_PCT=%d", given)) rfo_pct = given;
+  if ($value$plusargs("DEPTH=%d", given)) depth = given;
   for (int i = 0; i < ops; i++) begin
     int c;
     int kind;
@@ -102,12 +107,25 @@ task automatic snoop_injector(int period);
   end
 endtask
 
-// The miss mode changes under traffic
+// The miss mode changes under traffic. With +MODE_PERIOD=N it changes every few
+// cycles on every cache, and the watermark takes every value from 0 to one past
+// the MSHR file, so that changes land on every state of the miss path.
 task automatic mode_changer(int period);
+  int given;
+  bit fast;
+  fast = $value$plusargs("MODE_PERIOD=%d", given);
+  if (fast) period = given;
   while (!test_over) begin
     tick(period / 2 + urand(period));
-    apb_write(0, REG_MODE, urand(4));
-    if (chance(30)) apb_write(0, REG_WATERMARK, 2 + urand(MSHR_ENTRIES - 1));
+    if (fast) begin
+      for (int c = 0; c < NUM_CACHES; c++) begin
+        apb_write(c, REG_MODE, urand(4));
+        if (chance(30)) apb_write(c, REG_WATERMARK, urand(MSHR_ENTRIES + 2));
+      end
+    end else begin
+      apb_write(0, REG_MODE, urand(4));
+      if (chance(30)) apb_write(0, REG_WATERMARK, 2 + urand(MSHR_ENTRIES - 1));
+    end
   end
 endtask
 
@@ -169,6 +187,10 @@ endtask
 
 task automatic run_random_test(string name);
   apply_mode_knobs();
+  if ($test$plusargs("MODE_PERIOD") && name != "random_modes" && name != "random_stress")
+    fork
+      mode_changer(0);
+    join_none
   case (name)
     "random_llc": begin
       int write_backs;
