@@ -1,8 +1,12 @@
 // Random traffic against the reference model
 
-// Lines spread over a few sets, so that sets overflow and lines are evicted
+// Lines spread over a few sets, so that sets overflow and lines are evicted.
+// +POOL_LINES and +POOL_SETS override the pool of every test that builds one.
 function automatic void make_pool(int lines, int sets);
   int first;
+  int given;
+  if ($value$plusargs("POOL_LINES=%d", given)) lines = given;
+  if ($value$plusargs("POOL_SETS=%d", given)) sets = given;
   pool.delete();
   first = urand(64);
   for (int i = 0; i < lines; i++) begin
