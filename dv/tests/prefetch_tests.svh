@@ -210,8 +210,10 @@ function automatic void check_prefetch_reads(longint since, bit demanded[longint
                ));
       continue;
     end
-    tb_check(req_log[i].op == REQ_READ_SHARED, $sformatf(
-             "%s: prefetch of line %h sent as %s", what, line, req_log[i].op.name()));
+    // The Homeless modes send a prefetch that may not allocate as READ_L2
+    tb_check(req_log[i].op == REQ_READ_SHARED ||
+             (req_log[i].op == REQ_READ_L2 && held_mode inside {MODE_HOMELESS, MODE_HOMELESS_D2P}),
+             $sformatf("%s: prefetch of line %h sent as %s", what, line, req_log[i].op.name()));
     if (exact)
       tb_check(!read_once.exists(line), $sformatf("%s: line %h prefetched twice", what, line));
     read_once[line] = 1'b1;

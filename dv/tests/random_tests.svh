@@ -135,11 +135,14 @@ endtask
 
 // +MODE=N and +WATERMARK=N hold every cache in one miss mode and watermark. A
 // reset puts both back to their reset values, so this runs again after each.
+int held_mode = -1;  // the mode given by +MODE, or -1
+
 task automatic apply_mode_knobs();
   int mode;
   int watermark;
   logic [APB_DATA_W-1:0] value;
   if (!$value$plusargs("MODE=%d", mode)) mode = -1;
+  held_mode = mode;
   if (!$value$plusargs("WATERMARK=%d", watermark)) watermark = -1;
   for (int c = 0; c < NUM_CACHES; c++) begin
     if (mode >= 0) begin
