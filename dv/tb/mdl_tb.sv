@@ -437,6 +437,7 @@ module mdl_tb
   `include "window_tests.svh"
   `include "amo_tests.svh"
   `include "cover_tests.svh"
+  `include "meet_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

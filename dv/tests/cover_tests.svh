@@ -91,6 +91,6 @@ task automatic run_cover_test(string name);
   case (name)
     "adopt_store_shared": test_adopt_store_shared();
     "ce_held_load": test_ce_held_load();
-    default: tb_error($sformatf("no test named %s", name));
+    default: run_meet_test(name);
   endcase
 endtask
