@@ -444,6 +444,10 @@ Store path
      - ``partial_store_bank_loss``
    * - Store meeting the install of its own line, with an E and an S grant
      - ``store_meets_install``
+   * - A store, a load and the fill of one line in one cycle, for every pair
+       of load and store port, with the store on port 1 behind an older store
+       to another line or to the same line
+     - ``store_load_fill_ports``
    * - Store meeting a load fill that answers its loads without installing,
        from six fill buffer positions
      - ``store_meets_uninstalled_fill``
@@ -555,7 +559,7 @@ Each pair of the interface specification's section Where requests meet:
    * - Pair
      - Tests
    * - Load and store to one word
-     - ``store_forward``, ``random_hot``
+     - ``store_forward``, ``random_hot``, ``store_load_fill_ports``
    * - Two stores across the ports
      - ``store_order_replay``, ``random_hot``
    * - Store and snoop to one line
@@ -564,7 +568,7 @@ Each pair of the interface specification's section Where requests meet:
    * - Fill and snoop to one line, snoop to a line being upgraded
      - ``two_cache_hot``, ``snoop_meets_upgrade``
    * - Load and fill to one line
-     - ``load_meets_install``, ``adopt_untracked``
+     - ``load_meets_install``, ``adopt_untracked``, ``store_load_fill_ports``
    * - Reclaim and fill
      - ``reclaim_beat``, ``window_reclaim_sweep``, ``snoop_after_reclaim``
    * - Write-back and miss, write-back and snoop
@@ -1843,6 +1847,48 @@ their pins route cleanly. The flow stopped with the failed routing step (68
 min in all), and the config keeps its 2 um halo. The best figure is therefore 1,205 violations, and the
 next step is a macro placement that turns every register file's pins away
 from the core edge and from its neighbours (``MACRO_PLACEMENT_TCL``).
+
+Seed sweeps
+===========
+
+Each random test of the list runs on one seed. Before a release we run them
+over many more seeds, with other top parameters and miss modes, from lists in
+the format of ``dv/tests.list`` kept in the build folder, for example::
+
+    make test TESTS=build/sweep/a.list JOBS=2
+
+Rows that fail in a sweep are reduced to the shortest one that shows the fault,
+and only that row joins ``dv/tests.list``. The random tests take these
+plusargs on top of their own settings, so that a sweep can reach states that
+the listed rows reach rarely:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Effect
+   * - ``+MODE=N``, ``+WATERMARK=N``
+     - every cache is held in miss mode N or at watermark N from the start and
+       again after each reset, and the register is read back and checked (a
+       watermark above the MSHR file reads as its size)
+   * - ``+MODE_PERIOD=N``
+     - the mode of every cache changes every N/2 to 3N/2 cycles, and the
+       watermark takes every value from 0 to one past the MSHR file
+   * - ``+STORE_PCT=N``, ``+RFO_PCT=N``
+     - the share of stores and RFOs in the traffic, in percent
+   * - ``+DEPTH=N``
+     - how many loads and stores a cache may have queued or outstanding before
+       the traffic waits (24 unless the test sets it)
+   * - ``+POOL_LINES=N``, ``+POOL_SETS=N``
+     - the size of the pool of lines and the number of sets it spans, for
+       every test that builds a pool
+
+A pool of 14 lines in one set keeps two lines evicting, so loads, stores and
+fills meet on a few lines all the time. ``random_hot`` alone fills its six
+lines once and then only hits. Every test also prints the most read IDs that
+were outstanding at once for each cache, which shows how close the traffic
+came to the ID limits.
 
 What was run
 ============
