@@ -430,7 +430,8 @@ module mdl_tb_home
         end
         txn.grant_unique = 1'b1;
         if (txn.op == REQ_READ_SHARED) begin
-          if (home_grant_shared) txn.grant_unique = 1'b0;
+          if (home_grant_shared || (home_shared_pct > 0 && chance(home_shared_pct)))
+            txn.grant_unique = 1'b0;
           for (int d = 0; d < NUM_CACHES; d++) begin
             if (d != c && refm.dir_get(txn.line, d) != DIR_I) txn.grant_unique = 1'b0;
           end

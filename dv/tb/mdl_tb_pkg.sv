@@ -46,6 +46,7 @@ package mdl_tb_pkg;
   int home_snp_gap_pct;
   int home_srsp_bp_pct;
   bit home_grant_shared;  // answer READ_SHARED with S even when no other cache holds the line
+  int home_shared_pct;    // or, in this share of READ_SHARED responses, in percent
   bit home_hold_all;
 
   // Lines whose responses are held back, lines whose next Data is an error

@@ -135,6 +135,8 @@ endtask
 
 // +MODE=N and +WATERMARK=N hold every cache in one miss mode and watermark. A
 // reset puts both back to their reset values, so this runs again after each.
+// +SHARED_PCT=N makes the home node grant S to that share of READ_SHARED reads,
+// so that a single cache also sees stores upgrade from S.
 int held_mode = -1;  // the mode given by +MODE, or -1
 
 task automatic apply_mode_knobs();
@@ -143,6 +145,7 @@ task automatic apply_mode_knobs();
   logic [APB_DATA_W-1:0] value;
   if (!$value$plusargs("MODE=%d", mode)) mode = -1;
   held_mode = mode;
+  void'($value$plusargs("SHARED_PCT=%d", home_shared_pct));
   if (!$value$plusargs("WATERMARK=%d", watermark)) watermark = -1;
   for (int c = 0; c < NUM_CACHES; c++) begin
     if (mode >= 0) begin
