@@ -1883,6 +1883,9 @@ the listed rows reach rarely:
    * - ``+POOL_LINES=N``, ``+POOL_SETS=N``
      - the size of the pool of lines and the number of sets it spans, for
        every test that builds a pool
+   * - ``+SHARED_PCT=N``
+     - the home node grants S to N percent of READ_SHARED reads even when no
+       other cache holds the line, so that stores upgrade from S
 
 A pool of 14 lines in one set keeps two lines evicting, so loads, stores and
 fills meet on a few lines all the time. ``random_hot`` alone fills its six
