@@ -467,15 +467,17 @@ Miss handling and modes
      - ``mshr_full_reclaim``, ``mshr8_mshr_full``, ``mshr24_mshr_full``
    * - Homeless and Homeless-D2P: READ_L2, one per demand, none on retries
      - ``miss_modes``, ``random_modes``, ``mode_trace_counters``,
-       ``homeless_d2p_once``
+       ``random_prefetch_homeless``, ``homeless_d2p_once``
    * - Mode change applies to later decisions only
-     - ``random_modes``, ``two_cache_modes``
+     - ``random_modes``, ``two_cache_modes``, ``random_llc_mode_churn`` (a
+       new mode and watermark every few cycles)
    * - Watermark: prefetch-class allocation only up to the watermark
      - ``id_limit``, ``miss_modes``, ``mshr8_miss_modes``,
        ``mshr24_miss_modes``, ``watermark_sweep``, ``mshr8_watermark_sweep``,
        ``mshr24_watermark_sweep``
    * - ID limits ``56 - MSHR_ENTRIES`` and 32
-     - ``id_limit``, ``mshr24_id_limit``
+     - ``id_limit``, ``mshr24_id_limit``, ``random_llc_id_pressure`` (RFOs
+       against the 60-cycle LLC, up to 44 read IDs outstanding)
    * - Reclaim unreclaimable from the first beat, unsent prefetch dropped
      - ``reclaim_beat``, ``reclaim_unsent``
    * - Three misses decided a cycle, each may reclaim
@@ -568,7 +570,9 @@ Each pair of the interface specification's section Where requests meet:
    * - Fill and snoop to one line, snoop to a line being upgraded
      - ``two_cache_hot``, ``snoop_meets_upgrade``
    * - Load and fill to one line
-     - ``load_meets_install``, ``adopt_untracked``, ``store_load_fill_ports``
+     - ``load_meets_install``, ``adopt_untracked``, ``store_load_fill_ports``,
+       ``random_hot_evict_shared`` (14 lines in one set, half the loads
+       granted S)
    * - Reclaim and fill
      - ``reclaim_beat``, ``window_reclaim_sweep``, ``snoop_after_reclaim``
    * - Write-back and miss, write-back and snoop
