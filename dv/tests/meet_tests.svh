@@ -84,9 +84,76 @@ task automatic test_store_load_fill_ports();
   end
 endtask
 
+// Every MSHR entry is held by a demand, then one more demand misses and waits
+// in the retry queue. Four later demands, each with its own line, wake the
+// queue again with their L2Acks or fills, so the first demand retries several
+// times while the file stays full. In each mode the waiting demands send what
+// the mode table gives (nothing, one READ_L2 or one untracked read each) and
+// nothing more on their retries, and after the file drains each line has been
+// read as the mode gives.
+task automatic test_homeless_d2p_once();
+  localparam int Waiting = 5;
+  home_lat_mode = 0;
+  prefetcher_off();
+  for (int mode = 0; mode < 4; mode++) begin
+    paddr_t fillers[$];
+    paddr_t waiting[$];
+    int ids[$];
+    int shared_reads;
+    int l2_reads;
+    int count_before[NUM_COUNTERS];
+    int count_after[NUM_COUNTERS];
+    longint since;
+    apb_write(0, REG_MODE, mode);
+    for (int i = 0; i < NUM_COUNTERS; i++) read_counter(0, counter_e'(i), count_before[i]);
+    since = cycle;
+
+    // Every entry held by a demand
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      fillers.push_back(make_addr(fresh_tag(), i % 32, 0));
+      home_hold_line[line_key(fillers[i])] = 1'b1;
+      void'(ld(0, i % NUM_LD_PORTS, fillers[i] | paddr_t'(8 * (i % 8))));
+    end
+    tick(40);
+
+    // Demands that find the file full, the first one well ahead of the rest
+    for (int i = 0; i < Waiting; i++) begin
+      waiting.push_back(make_addr(fresh_tag(), 40 + i, 0));
+      ids.push_back(ld(0, i % NUM_LD_PORTS, waiting[i] | paddr_t'(8 * urand(8))));
+      tick(i == 0 ? 80 : 30);
+    end
+    tick(100);
+    shared_reads = count_for(waiting, REQ_READ_SHARED, since);
+    l2_reads = count_for(waiting, REQ_READ_L2, since);
+    tb_check(shared_reads == (mode == 3 ? Waiting : 0) && l2_reads == (mode == 2 ? Waiting : 0),
+             $sformatf("mode %0d, file full: %0d READ_SHARED and %0d READ_L2 for %0d waiting demands",
+                       mode, shared_reads, l2_reads, Waiting));
+
+    // Drain the file
+    home_hold_line.delete();
+    wait_quiet();
+    foreach (ids[i])
+      tb_check(ld_log[ids[i]].status == STATUS_DONE, $sformatf(
+               "mode %0d: waiting demand %0d answered %s", mode, i, ld_log[ids[i]].status.name()));
+    shared_reads = count_for(waiting, REQ_READ_SHARED, since);
+    l2_reads = count_for(waiting, REQ_READ_L2, since);
+    tb_check(shared_reads == Waiting && l2_reads == (mode == 2 ? Waiting : 0), $sformatf(
+             "mode %0d, drained: %0d READ_SHARED and %0d READ_L2 for %0d waiting demands",
+             mode, shared_reads, l2_reads, Waiting));
+    for (int i = 0; i < NUM_COUNTERS; i++) read_counter(0, counter_e'(i), count_after[i]);
+    tb_check(count_after[CNT_D2P] - count_before[CNT_D2P] == (mode >= 2 ? Waiting : 0), $sformatf(
+             "mode %0d: CNT_D2P counted %0d", mode, count_after[CNT_D2P] - count_before[CNT_D2P]));
+    tb_check(count_after[CNT_L2_ONLY] - count_before[CNT_L2_ONLY] == (mode == 2 ? Waiting : 0), $sformatf(
+             "mode %0d: CNT_L2_ONLY counted %0d", mode, count_after[CNT_L2_ONLY] - count_before[CNT_L2_ONLY]));
+    tb_check(count_after[CNT_UNTRACKED] - count_before[CNT_UNTRACKED] == (mode == 3 ? Waiting : 0), $sformatf(
+             "mode %0d: CNT_UNTRACKED counted %0d", mode, count_after[CNT_UNTRACKED] - count_before[CNT_UNTRACKED]));
+  end
+endtask
+
 task automatic run_meet_test(string name);
   case (name)
     "store_load_fill_ports": test_store_load_fill_ports();
+    "homeless_d2p_once": test_homeless_d2p_once();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
