@@ -467,7 +467,9 @@ Miss handling and modes
      - ``mshr_full_reclaim``, ``mshr8_mshr_full``, ``mshr24_mshr_full``
    * - Homeless and Homeless-D2P: READ_L2, one per demand, none on retries
      - ``miss_modes``, ``random_modes``, ``mode_trace_counters``,
-       ``random_prefetch_homeless``, ``homeless_d2p_once``
+       ``random_prefetch_homeless``, ``homeless_d2p_once``,
+       ``full_file_retries`` (five demands wait while every entry holds a
+       demand, and retry on each other's L2Acks and fills, in every mode)
    * - Mode change applies to later decisions only
      - ``random_modes``, ``two_cache_modes``, ``random_llc_mode_churn`` (a
        new mode and watermark every few cycles)
