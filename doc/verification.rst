@@ -1880,7 +1880,10 @@ the listed rows reach rarely:
        watermark above the MSHR file reads as its size)
    * - ``+MODE_PERIOD=N``
      - the mode of every cache changes every N/2 to 3N/2 cycles, and the
-       watermark takes every value from 0 to one past the MSHR file
+       watermark takes every value from 0 to one past the MSHR file. It
+       starts after the test's own restart, and ``reset_mid_traffic`` ignores
+       it, because an APB write cut by a reset would resume without its setup
+       phase.
    * - ``+STORE_PCT=N``, ``+RFO_PCT=N``
      - the share of stores and RFOs in the traffic, in percent
    * - ``+DEPTH=N``

@@ -133,6 +133,19 @@ task automatic mode_changer(int period);
   end
 endtask
 
+// +MODE_PERIOD starts the fast mode changer once. A test that restarts the cache
+// calls this after the restart, because an APB access cut by the reset would
+// resume without its setup phase.
+bit churn_started;
+
+task automatic start_mode_churn();
+  if (!$test$plusargs("MODE_PERIOD") || churn_started) return;
+  churn_started = 1'b1;
+  fork
+    mode_changer(0);
+  join_none
+endtask
+
 // +MODE=N and +WATERMARK=N hold every cache in one miss mode and watermark. A
 // reset puts both back to their reset values, so this runs again after each.
 // +SHARED_PCT=N makes the home node grant S to that share of READ_SHARED reads,
@@ -197,10 +210,8 @@ endtask
 
 task automatic run_random_test(string name);
   apply_mode_knobs();
-  if ($test$plusargs("MODE_PERIOD") && name != "random_modes" && name != "random_stress")
-    fork
-      mode_changer(0);
-    join_none
+  if (!(name inside {"random_modes", "random_stress", "random_credit_starve", "reset_mid_traffic"}))
+    start_mode_churn();
   case (name)
     "random_llc": begin
       int write_backs;
@@ -231,6 +242,7 @@ task automatic run_random_test(string name);
       home_lat_mode = 0;
       restart();
       apply_mode_knobs();
+      start_mode_churn();
       fork
         credit_toggler(300);
       join_none
