@@ -1902,6 +1902,82 @@ lines once and then only hits. Every test also prints the most read IDs that
 were outstanding at once for each cache, which shows how close the traffic
 came to the ID limits.
 
+Results of the sweeps
+---------------------
+
+The sweeps for this release ran 375 simulations in the simulator, on seeds
+that are not in the list. Each random test ran on plain seeds and with the
+plusargs above (every miss mode, watermarks 0, 1, 16 and 31, mode churn, ID
+pressure, hot evicting pools and S grants), and the directed ``id_limits`` ran
+at watermarks 0, 1, 16 and 31 and at the limits of 8 and 24 entries. The other
+parameter sets are those of the test list: 8 and 24 MSHR entries, retry
+queues of 16 and 32, 8 prefetch-queue entries, and 8 sets with the smallest
+queues and MSHR file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Default parameters
+     - Other parameter sets
+   * - ``random_llc``
+     - 37
+     - 23
+   * - ``random_l2``
+     - 26
+     - none
+   * - ``random_hot``
+     - 41
+     - 15
+   * - ``random_backpressure``
+     - 19
+     - 14
+   * - ``random_credit_starve``
+     - 18
+     - 8, one failed (bench)
+   * - ``random_modes``
+     - 10
+     - 9
+   * - ``random_errors``
+     - 18
+     - 8
+   * - ``random_snoops``
+     - 20
+     - 8
+   * - ``random_stress``
+     - 16
+     - 9
+   * - ``random_tlb``
+     - 11
+     - none
+   * - ``random_prefetch``
+     - 20, two failed (bench)
+     - 6
+   * - ``reset_mid_traffic``
+     - 16
+     - 14
+   * - ``id_limits``, ``store_load_fill_ports``, ``homeless_d2p_once``
+     - 6
+     - 3
+
+No run showed a design fault. The three failures were in the bench and are
+fixed. ``random_prefetch`` in the Homeless modes (seeds 4045 and 4046) took a
+prefetch sent as READ_L2 for an error, although the mode table sends a
+prefetch that may not allocate as READ_L2 in those modes.
+``random_credit_starve`` with ``+MODE_PERIOD=6`` at 24 MSHR entries (seed
+9036) restarted the cache in the middle of an APB write of the mode changer,
+and the write resumed without its setup phase, which the register block's APB
+assertion caught.
+
+The sweeps left out the rows with two caches and the atomics, which are swept
+with the coherence tests, and ``random_l2`` and ``random_tlb`` at other
+parameters. Most rows ran on fewer than 20 seeds at each parameter set, as the
+table shows. ``+MODE_PERIOD`` was not combined with ``reset_mid_traffic`` or
+``random_prefetch``, and no sweep ran in Verilator. The plusargs raise the
+rate of meetings on one line, but no cover point counts how often a store, a
+load and a fill met in one cycle in a random run.
+
 What was run
 ============
 
