@@ -1905,7 +1905,7 @@ came to the ID limits.
 Results of the sweeps
 ---------------------
 
-The sweeps for this release ran 375 simulations in the simulator, on seeds
+The sweeps for this release ran 385 simulations in the simulator, on seeds
 that are not in the list. Each random test ran on plain seeds and with the
 plusargs above (every miss mode, watermarks 0, 1, 16 and 31, mode churn, ID
 pressure, hot evicting pools and S grants), and the directed ``id_limits`` ran
@@ -1926,7 +1926,7 @@ queues and MSHR file.
      - 23
    * - ``random_l2``
      - 26
-     - none
+     - 3
    * - ``random_hot``
      - 41
      - 15
@@ -1934,8 +1934,8 @@ queues and MSHR file.
      - 19
      - 14
    * - ``random_credit_starve``
-     - 18
-     - 8, one failed (bench)
+     - 20
+     - 11, one failed (bench)
    * - ``random_modes``
      - 10
      - 9
@@ -1950,7 +1950,7 @@ queues and MSHR file.
      - 9
    * - ``random_tlb``
      - 11
-     - none
+     - 2
    * - ``random_prefetch``
      - 20, two failed (bench)
      - 6
@@ -1968,11 +1968,12 @@ prefetch that may not allocate as READ_L2 in those modes.
 ``random_credit_starve`` with ``+MODE_PERIOD=6`` at 24 MSHR entries (seed
 9036) restarted the cache in the middle of an APB write of the mode changer,
 and the write resumed without its setup phase, which the register block's APB
-assertion caught.
+assertion caught. After the fixes both seeds pass, and so do five more seeds of
+``random_credit_starve`` with ``+MODE_PERIOD=6`` (counted in the table).
 
 The sweeps left out the rows with two caches and the atomics, which are swept
-with the coherence tests, and ``random_l2`` and ``random_tlb`` at other
-parameters. Most rows ran on fewer than 20 seeds at each parameter set, as the
+with the coherence tests. ``random_l2`` and ``random_tlb`` ran on only a few
+seeds at other parameters. Most rows ran on fewer than 20 seeds at each parameter set, as the
 table shows. ``+MODE_PERIOD`` was not combined with ``reset_mid_traffic`` or
 ``random_prefetch``, and no sweep ran in Verilator. The plusargs raise the
 rate of meetings on one line, but no cover point counts how often a store, a
