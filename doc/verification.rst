@@ -1971,8 +1971,8 @@ and the write resumed without its setup phase, which the register block's APB
 assertion caught. After the fixes both seeds pass, and so do five more seeds of
 ``random_credit_starve`` with ``+MODE_PERIOD=6`` (counted in the table).
 
-The sweeps left out the rows with two caches and the atomics, which are swept
-with the coherence tests. ``random_l2`` and ``random_tlb`` ran on only a few
+The sweeps left out the rows with two caches and the atomics, which section
+Seed sweeps of two caches, errors and reset covers. ``random_l2`` and ``random_tlb`` ran on only a few
 seeds at other parameters. Most rows ran on fewer than 20 seeds at each parameter set, as the
 table shows. ``+MODE_PERIOD`` was not combined with ``reset_mid_traffic`` or
 ``random_prefetch``, and no sweep ran in Verilator. The plusargs raise the
