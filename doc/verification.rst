@@ -1957,7 +1957,7 @@ queues and MSHR file.
    * - ``reset_mid_traffic``
      - 16
      - 14
-   * - ``id_limits``, ``store_load_fill_ports``, ``homeless_d2p_once``
+   * - ``id_limits``, ``store_load_fill_ports``, ``full_file_retries``
      - 6
      - 3
 

@@ -91,7 +91,7 @@ endtask
 // the mode table gives (nothing, one READ_L2 or one untracked read each) and
 // nothing more on their retries, and after the file drains each line has been
 // read as the mode gives.
-task automatic test_homeless_d2p_once();
+task automatic test_full_file_retries();
   localparam int Waiting = 5;
   home_lat_mode = 0;
   prefetcher_off();
@@ -153,7 +153,7 @@ endtask
 task automatic run_meet_test(string name);
   case (name)
     "store_load_fill_ports": test_store_load_fill_ports();
-    "homeless_d2p_once": test_homeless_d2p_once();
+    "full_file_retries": test_full_file_retries();
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask
