@@ -8,7 +8,9 @@ module mdl_tb
     parameter int NUM_SETS     = NUM_SETS_DEF,
     parameter int MSHR_ENTRIES = MSHR_ENTRIES_DEF,
     parameter int RQ_ENTRIES   = RQ_ENTRIES_DEF,
-    parameter int PFQ_ENTRIES  = PFQ_ENTRIES_DEF
+    parameter int PFQ_ENTRIES  = PFQ_ENTRIES_DEF,
+    // Names of the tests to build, separated by spaces, or every test when empty
+    parameter string TESTS     = ""
 );
 
   logic                          clk;
@@ -424,6 +426,40 @@ module mdl_tb
   // Lines that random tests draw from
   paddr_t pool[$];
 
+  // Test dispatch
+  //
+  // Each test has an initial block of its own that starts when reset ends and
+  // runs the test if +TEST names it. Verilator inlines every task into the
+  // process that calls it, so one process per test keeps its C++ in pieces that
+  // compile in parallel, and a build of a few tests (TESTS) leaves out the rest.
+  bit     test_started;
+  bit     test_claimed;
+
+  function automatic bit test_built(string name);
+    int length;
+    if (TESTS == "") return 1'b1;
+    length = name.len();
+    for (int i = 0; i + length <= TESTS.len(); i++) begin
+      if ((i == 0 || TESTS[i-1] == " ") && (i + length == TESTS.len() || TESTS[i+length] == " ") &&
+          TESTS.substr(i, i + length - 1) == name)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+`define MDL_TEST(NAME, CALL) \
+  if (test_built(NAME)) begin \
+    initial begin \
+      wait (test_started); \
+      if (test_name == NAME) begin \
+        test_claimed = 1'b1; \
+        CALL; \
+        wait_quiet(); \
+        end_test(); \
+      end \
+    end \
+  end
+
   `include "hit_tests.svh"
   `include "miss_tests.svh"
   `include "snoop_tests.svh"
@@ -464,27 +500,29 @@ module mdl_tb
              test_name, seed, NUM_CACHES, NUM_SETS, MSHR_ENTRIES, RQ_ENTRIES);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    run_test(test_name);
-    wait_quiet();
-    end_test();
+    test_started = 1'b1;
+
+    // A name that no test claimed fails the run
+    @(posedge clk);
+    if (!test_claimed) begin
+      tb_error($sformatf("no test named %s", test_name));
+      end_test();
+    end
   end
 
-  task automatic run_test(string name);
-    case (name)
-      "hit_latency": test_hit_latency();
-      "hit_bandwidth": test_hit_bandwidth();
-      "bank_conflict": test_bank_conflict();
-      "store_forward": test_store_forward();
-      "store_order_replay": test_store_order_replay();
-      "load_meets_install": test_load_meets_install();
-      "ecc_load_correctable": test_ecc_load_correctable();
-      "ecc_full_store_correctable": test_ecc_full_store_correctable();
-      "ecc_partial_store_correctable": test_ecc_partial_store_correctable();
-      "ecc_double_bit": test_ecc_double_bit();
-      "tlb_miss_fault": test_tlb_miss_fault();
-      "apb_registers": test_apb_registers();
-      default: run_amo_test(name);
-    endcase
-  endtask
+  `MDL_TEST("hit_latency", test_hit_latency())
+  `MDL_TEST("hit_bandwidth", test_hit_bandwidth())
+  `MDL_TEST("bank_conflict", test_bank_conflict())
+  `MDL_TEST("store_forward", test_store_forward())
+  `MDL_TEST("store_order_replay", test_store_order_replay())
+  `MDL_TEST("load_meets_install", test_load_meets_install())
+  `MDL_TEST("ecc_load_correctable", test_ecc_load_correctable())
+  `MDL_TEST("ecc_full_store_correctable", test_ecc_full_store_correctable())
+  `MDL_TEST("ecc_partial_store_correctable", test_ecc_partial_store_correctable())
+  `MDL_TEST("ecc_double_bit", test_ecc_double_bit())
+  `MDL_TEST("tlb_miss_fault", test_tlb_miss_fault())
+  `MDL_TEST("apb_registers", test_apb_registers())
+
+`undef MDL_TEST
 
 endmodule

@@ -1537,24 +1537,20 @@ task automatic test_lr_snoop_sweep();
   tb_check(failed > 0, "no snoop fell between LR and SC without the hold-off");
 endtask
 
-task automatic run_amo_test(string name);
-  case (name)
-    "amo_ops": test_amo_ops();
-    "amo_lock_snoop": test_amo_lock_snoop();
-    "lr_sc": test_lr_sc();
-    "lr_holdoff": test_lr_holdoff();
-    "lr_snoop_sweep": test_lr_snoop_sweep();
-    "cbo_states": test_cbo_states();
-    "cmo_ids_reused": test_cmo_ids_reused();
-    "cmo_watchdog_retire": test_cmo_watchdog_retire();
-    "cbo_zero_loads": test_cbo_zero_loads();
-    "amo_reset": test_seq_reset(1'b0);
-    "cbo_reset": test_seq_reset(1'b1);
-    "random_atomics": test_random_atomics(op_count(4000));
-    "amo_errors": test_amo_errors();
-    "amo_error_records": test_amo_error_records();
-    "cbo_races": test_cbo_races();
-    "ordered_retry": test_ordered_retry();
-    default: run_corner_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("amo_ops", test_amo_ops())
+`MDL_TEST("amo_lock_snoop", test_amo_lock_snoop())
+`MDL_TEST("lr_sc", test_lr_sc())
+`MDL_TEST("lr_holdoff", test_lr_holdoff())
+`MDL_TEST("lr_snoop_sweep", test_lr_snoop_sweep())
+`MDL_TEST("cbo_states", test_cbo_states())
+`MDL_TEST("cmo_ids_reused", test_cmo_ids_reused())
+`MDL_TEST("cmo_watchdog_retire", test_cmo_watchdog_retire())
+`MDL_TEST("cbo_zero_loads", test_cbo_zero_loads())
+`MDL_TEST("amo_reset", test_seq_reset(1'b0))
+`MDL_TEST("cbo_reset", test_seq_reset(1'b1))
+`MDL_TEST("random_atomics", test_random_atomics(op_count(4000)))
+`MDL_TEST("amo_errors", test_amo_errors())
+`MDL_TEST("amo_error_records", test_amo_error_records())
+`MDL_TEST("cbo_races", test_cbo_races())
+`MDL_TEST("ordered_retry", test_ordered_retry())

@@ -1132,19 +1132,15 @@ endtask
 
 `include "untracked_tests.svh"
 
-task automatic run_corner_test(string name);
-  case (name)
-    "untracked_fill_after_alloc": test_untracked_fill_after_alloc();
-    "snoop_after_reclaim": test_snoop_after_reclaim();
-    "dirty_victim_uncorrectable": test_dirty_victim_uncorrectable();
-    "reset_with_misses_in_flight": test_reset_with_misses_in_flight();
-    "lost_way": test_lost_way();
-    "store_meets_install": test_store_meets_install();
-    "partial_store_bank_loss": test_partial_store_bank_loss();
-    "store_meets_uninstalled_fill": test_store_meets_uninstalled_fill();
-    "rq_parity_error": test_rq_parity_error();
-    "repair_under_fill_stream": test_repair_under_fill_stream();
-    "mshr_parity_reuse": test_mshr_parity_reuse();
-    default: run_untracked_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("untracked_fill_after_alloc", test_untracked_fill_after_alloc())
+`MDL_TEST("snoop_after_reclaim", test_snoop_after_reclaim())
+`MDL_TEST("dirty_victim_uncorrectable", test_dirty_victim_uncorrectable())
+`MDL_TEST("reset_with_misses_in_flight", test_reset_with_misses_in_flight())
+`MDL_TEST("lost_way", test_lost_way())
+`MDL_TEST("store_meets_install", test_store_meets_install())
+`MDL_TEST("partial_store_bank_loss", test_partial_store_bank_loss())
+`MDL_TEST("store_meets_uninstalled_fill", test_store_meets_uninstalled_fill())
+`MDL_TEST("rq_parity_error", test_rq_parity_error())
+`MDL_TEST("repair_under_fill_stream", test_repair_under_fill_stream())
+`MDL_TEST("mshr_parity_reuse", test_mshr_parity_reuse())

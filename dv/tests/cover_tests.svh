@@ -87,10 +87,6 @@ task automatic test_ce_held_load();
   end
 endtask
 
-task automatic run_cover_test(string name);
-  case (name)
-    "adopt_store_shared": test_adopt_store_shared();
-    "ce_held_load": test_ce_held_load();
-    default: tb_error($sformatf("no test named %s", name));
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("adopt_store_shared", test_adopt_store_shared())
+`MDL_TEST("ce_held_load", test_ce_held_load())

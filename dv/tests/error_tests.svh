@@ -1663,18 +1663,14 @@ task automatic test_scrub_after_correct();
   end
 endtask
 
-task automatic run_error_test(string name);
-  case (name)
-    "injection_campaign": test_injection_campaign();
-    "injection_campaign_queues": test_injection_campaign_queues();
-    "watchdog_missing_response": test_watchdog_missing_response();
-    "error_response_merged": test_error_response_merged();
-    "poison_flip": test_poison_flip();
-    "state_parity_clean": test_state_parity_clean();
-    "upgrade_error_response": test_upgrade_error_response();
-    "ecc_clean_refetch": test_ecc_clean_refetch();
-    "tag_parity_clean": test_tag_parity_clean();
-    "scrub_after_correct": test_scrub_after_correct();
-    default: run_stream_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("injection_campaign", test_injection_campaign())
+`MDL_TEST("injection_campaign_queues", test_injection_campaign_queues())
+`MDL_TEST("watchdog_missing_response", test_watchdog_missing_response())
+`MDL_TEST("error_response_merged", test_error_response_merged())
+`MDL_TEST("poison_flip", test_poison_flip())
+`MDL_TEST("state_parity_clean", test_state_parity_clean())
+`MDL_TEST("upgrade_error_response", test_upgrade_error_response())
+`MDL_TEST("ecc_clean_refetch", test_ecc_clean_refetch())
+`MDL_TEST("tag_parity_clean", test_tag_parity_clean())
+`MDL_TEST("scrub_after_correct", test_scrub_after_correct())

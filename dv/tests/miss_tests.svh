@@ -568,19 +568,15 @@ endtask
 
 `include "review_tests.svh"
 
-task automatic run_miss_test(string name);
-  case (name)
-    "miss_secondary": test_miss_secondary();
-    "store_miss": test_store_miss();
-    "mshr_full_standard": test_mshr_full(0);
-    "mshr_full_reclaim": test_mshr_full(3);
-    "rq_full": test_rq_full();
-    "dirty_evict": test_dirty_evict();
-    "fill_stream": test_fill_stream();
-    "header_rate": test_header_rate();
-    "miss_modes": test_miss_modes();
-    "homeless_d2p_once": test_homeless_d2p_once();
-    "watermark_sweep": test_watermark_sweep();
-    default: run_snoop_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("miss_secondary", test_miss_secondary())
+`MDL_TEST("store_miss", test_store_miss())
+`MDL_TEST("mshr_full_standard", test_mshr_full(0))
+`MDL_TEST("mshr_full_reclaim", test_mshr_full(3))
+`MDL_TEST("rq_full", test_rq_full())
+`MDL_TEST("dirty_evict", test_dirty_evict())
+`MDL_TEST("fill_stream", test_fill_stream())
+`MDL_TEST("header_rate", test_header_rate())
+`MDL_TEST("miss_modes", test_miss_modes())
+`MDL_TEST("homeless_d2p_once", test_homeless_d2p_once())
+`MDL_TEST("watermark_sweep", test_watermark_sweep())

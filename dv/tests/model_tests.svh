@@ -449,12 +449,8 @@ task automatic test_miss_before_compack();
   wait_quiet();
 endtask
 
-task automatic run_model_test(string name);
-  case (name)
-    "snoop_after_writeback_taken": test_snoop_after_writeback_taken();
-    "release_after_old_loads": test_release_after_old_loads();
-    "adopt_in_decision_cycle": test_adopt_in_decision_cycle();
-    "miss_before_compack": test_miss_before_compack();
-    default: run_error_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("snoop_after_writeback_taken", test_snoop_after_writeback_taken())
+`MDL_TEST("release_after_old_loads", test_release_after_old_loads())
+`MDL_TEST("adopt_in_decision_cycle", test_adopt_in_decision_cycle())
+`MDL_TEST("miss_before_compack", test_miss_before_compack())

@@ -605,13 +605,9 @@ task automatic test_random_prefetch();
   figure("random_prefetch_lines_offered", real'(pf_model.offered_lines.size()), "lines");
 endtask
 
-task automatic run_prefetch_test(string name);
-  case (name)
-    "prefetch_port_wait": test_prefetch_port_wait();
-    "prefetch_page_cross": test_prefetch_page_cross();
-    "prefetch_toggle": test_prefetch_toggle();
-    "prefetch_reset": test_prefetch_reset();
-    "random_prefetch": test_random_prefetch();
-    default: run_miss_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("prefetch_port_wait", test_prefetch_port_wait())
+`MDL_TEST("prefetch_page_cross", test_prefetch_page_cross())
+`MDL_TEST("prefetch_toggle", test_prefetch_toggle())
+`MDL_TEST("prefetch_reset", test_prefetch_reset())
+`MDL_TEST("random_prefetch", test_random_prefetch())

@@ -140,89 +140,103 @@ task automatic test_reset_mid_traffic();
   test_random(600, 32, 4, 40, 10);
 endtask
 
-task automatic run_random_test(string name);
-  case (name)
-    "random_llc": begin
-      int write_backs;
-      home_lat_mode = 1;
-      test_random(op_count(4000), 96, 6, 35, 10);
+task automatic test_random_llc();
+  int write_backs;
+  home_lat_mode = 1;
+  test_random(op_count(4000), 96, 6, 35, 10);
 
-      // More lines than ways per set, so dirty victims must leave
-      write_backs = 0;
-      foreach (req_log[i]) if (req_log[i].op == REQ_WRITE_BACK) write_backs++;
-      $display("random_llc: %0d requests, %0d of them write-backs", req_log.size(), write_backs);
-      tb_check(write_backs > 0, "no write-back was sent");
-    end
-    "random_l2": begin
-      home_lat_mode = 2;
-      test_random(4000, 200, 12, 30, 10);
-    end
-    "random_hot": begin
-      home_lat_mode = 0;
-      test_random(3000, 6, 2, 45, 10);
-    end
-    "random_backpressure": begin
-      home_lat_mode = 2;
-      set_backpressure(35);
-      test_random(3000, 96, 6, 35, 10);
-    end
-    "random_credit_starve": begin
-      home_credits = 2;
-      home_lat_mode = 0;
-      restart();
-      fork
-        credit_toggler(300);
-      join_none
-      test_random(3000, 96, 6, 35, 10);
-      home_credit_hold = 1'b0;
-    end
-    "random_modes": begin
-      home_lat_mode = 2;
-      fork
-        mode_changer(400);
-      join_none
-      test_random(4000, 96, 6, 30, 25);
-    end
-    "reset_mid_traffic": test_reset_mid_traffic();
-    "random_snoops": begin
-      home_lat_mode = 0;
-      make_pool(40, 4);
-      fork
-        snoop_injector(20);
-      join_none
-      random_traffic(4000, 40, 10, NUM_CACHES);
-      wait_quiet();
-      test_random(200, 40, 4, 40, 10);
-    end
-    "random_stress": begin
-      home_lat_mode = 2;
-      home_credits = 3;
-      restart();
-      set_backpressure(25);
-      make_pool(24, 3);
-      fork
-        snoop_injector(40);
-        mode_changer(500);
-        credit_toggler(400);
-        error_injector(300);
-      join_none
-      random_traffic(5000, 40, 20, NUM_CACHES);
-      wait_quiet();
-      home_err_line.delete();
-      test_random(200, 24, 3, 40, 10);
-    end
-    "random_errors": begin
-      home_lat_mode = 2;
-      make_pool(160, 8);
-      fork
-        error_injector(40);
-      join_none
-      random_traffic(3000, 35, 10, NUM_CACHES);
-      wait_quiet();
-      tb_check(loads_error > 0, "no load met an error response");
-      home_err_line.delete();
-      test_random(300, 160, 8, 35, 10);
-    end
-    default: run_cover_test(name);
-  endcase
+  // More lines than ways per set, so dirty victims must leave
+  write_backs = 0;
+  foreach (req_log[i]) if (req_log[i].op == REQ_WRITE_BACK) write_backs++;
+  $display("random_llc: %0d requests, %0d of them write-backs", req_log.size(), write_backs);
+  tb_check(write_backs > 0, "no write-back was sent");
 endtask
+
+task automatic test_random_l2();
+  home_lat_mode = 2;
+  test_random(4000, 200, 12, 30, 10);
+endtask
+
+task automatic test_random_hot();
+  home_lat_mode = 0;
+  test_random(3000, 6, 2, 45, 10);
+endtask
+
+task automatic test_random_backpressure();
+  home_lat_mode = 2;
+  set_backpressure(35);
+  test_random(3000, 96, 6, 35, 10);
+endtask
+
+task automatic test_random_credit_starve();
+  home_credits = 2;
+  home_lat_mode = 0;
+  restart();
+  fork
+    credit_toggler(300);
+  join_none
+  test_random(3000, 96, 6, 35, 10);
+  home_credit_hold = 1'b0;
+endtask
+
+task automatic test_random_modes();
+  home_lat_mode = 2;
+  fork
+    mode_changer(400);
+  join_none
+  test_random(4000, 96, 6, 30, 25);
+endtask
+
+task automatic test_random_snoops();
+  home_lat_mode = 0;
+  make_pool(40, 4);
+  fork
+    snoop_injector(20);
+  join_none
+  random_traffic(4000, 40, 10, NUM_CACHES);
+  wait_quiet();
+  test_random(200, 40, 4, 40, 10);
+endtask
+
+task automatic test_random_stress();
+  home_lat_mode = 2;
+  home_credits = 3;
+  restart();
+  set_backpressure(25);
+  make_pool(24, 3);
+  fork
+    snoop_injector(40);
+    mode_changer(500);
+    credit_toggler(400);
+    error_injector(300);
+  join_none
+  random_traffic(5000, 40, 20, NUM_CACHES);
+  wait_quiet();
+  home_err_line.delete();
+  test_random(200, 24, 3, 40, 10);
+endtask
+
+task automatic test_random_errors();
+  home_lat_mode = 2;
+  make_pool(160, 8);
+  fork
+    error_injector(40);
+  join_none
+  random_traffic(3000, 35, 10, NUM_CACHES);
+  wait_quiet();
+  tb_check(loads_error > 0, "no load met an error response");
+  home_err_line.delete();
+  test_random(300, 160, 8, 35, 10);
+endtask
+
+// Dispatch
+`MDL_TEST("random_llc", test_random_llc())
+`MDL_TEST("random_l2", test_random_l2())
+`MDL_TEST("random_hot", test_random_hot())
+`MDL_TEST("random_backpressure", test_random_backpressure())
+`MDL_TEST("random_credit_starve", test_random_credit_starve())
+`MDL_TEST("random_modes", test_random_modes())
+`MDL_TEST("reset_mid_traffic", test_reset_mid_traffic())
+`MDL_TEST("random_snoops", test_random_snoops())
+`MDL_TEST("random_stress", test_random_stress())
+`MDL_TEST("random_errors", test_random_errors())

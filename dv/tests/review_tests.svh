@@ -400,20 +400,16 @@ task automatic test_random_tlb();
   wait_quiet();
 endtask
 
-task automatic run_review_test(string name);
-  case (name)
-    "store_restart": test_store_restart();
-    "adopt_untracked": test_adopt_untracked();
-    "uninstalled_fill_release": test_uninstalled_fill_release();
-    "writeback_ownership": test_writeback_ownership();
-    "poison_response": test_poison_response();
-    "error_response": test_error_response();
-    "id_limit": test_id_limit();
-    "reclaim_three": test_reclaim_three();
-    "reclaim_beat": test_reclaim_beat();
-    "reclaim_unsent": test_reclaim_unsent();
-    "adopt_shared_upgrade": test_adopt_shared_upgrade();
-    "random_tlb": test_random_tlb();
-    default: run_random_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("store_restart", test_store_restart())
+`MDL_TEST("adopt_untracked", test_adopt_untracked())
+`MDL_TEST("uninstalled_fill_release", test_uninstalled_fill_release())
+`MDL_TEST("writeback_ownership", test_writeback_ownership())
+`MDL_TEST("poison_response", test_poison_response())
+`MDL_TEST("error_response", test_error_response())
+`MDL_TEST("id_limit", test_id_limit())
+`MDL_TEST("reclaim_three", test_reclaim_three())
+`MDL_TEST("reclaim_beat", test_reclaim_beat())
+`MDL_TEST("reclaim_unsent", test_reclaim_unsent())
+`MDL_TEST("adopt_shared_upgrade", test_adopt_shared_upgrade())
+`MDL_TEST("random_tlb", test_random_tlb())

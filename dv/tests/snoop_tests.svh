@@ -409,12 +409,8 @@ task automatic test_snoop_meets_upgrade();
   end
 endtask
 
-task automatic run_snoop_test(string name);
-  case (name)
-    "snoop_states": test_snoop_states();
-    "snoop_wb_buffer": test_snoop_wb_buffer();
-    "store_meets_snoop": test_store_meets_snoop();
-    "snoop_meets_upgrade": test_snoop_meets_upgrade();
-    default: run_review_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("snoop_states", test_snoop_states())
+`MDL_TEST("snoop_wb_buffer", test_snoop_wb_buffer())
+`MDL_TEST("store_meets_snoop", test_store_meets_snoop())
+`MDL_TEST("snoop_meets_upgrade", test_snoop_meets_upgrade())

@@ -750,11 +750,7 @@ task automatic test_mode_trace_counters();
   end
 endtask
 
-task automatic run_stream_test(string name);
-  case (name)
-    "prefetch_stream": test_prefetch_stream();
-    "tso_store_stream": test_tso_store_stream();
-    "mode_trace_counters": test_mode_trace_counters();
-    default: run_prefetch_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("prefetch_stream", test_prefetch_stream())
+`MDL_TEST("tso_store_stream", test_tso_store_stream())
+`MDL_TEST("mode_trace_counters", test_mode_trace_counters())

@@ -143,10 +143,6 @@ task automatic test_untracked_fill_drop();
   end
 endtask
 
-task automatic run_untracked_test(string name);
-  case (name)
-    "id_limits": test_id_limits();
-    "untracked_fill_drop": test_untracked_fill_drop();
-    default: run_window_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("id_limits", test_id_limits())
+`MDL_TEST("untracked_fill_drop", test_untracked_fill_drop())

@@ -943,21 +943,17 @@ task automatic test_window_miss_meets_eviction();
   tb_check(evicted >= 28, $sformatf("the dirty line was written back in %0d rounds of 56", evicted));
 endtask
 
-task automatic run_window_test(string name);
-  case (name)
-    "window_same_line_misses": test_window_same_line_misses();
-    "window_last_free_entry": window_last_entry(1'b0);
-    "window_last_reclaimable_entry": window_last_entry(1'b1);
-    "window_miss_after_reclaim": test_window_miss_after_reclaim();
-    "window_miss_meets_retire": test_window_miss_meets_retire();
-    "window_reclaim_sweep": test_window_reclaim_sweep();
-    "window_wb_ack_release": test_window_wb_ack_release();
-    "window_adopt_untracked": test_window_adopt_untracked();
-    "reclaim_alloc_latency": test_reclaim_alloc_latency();
-    "window_rfo_misses": test_window_rfo_misses();
-    "window_reclaim_lane_hit": test_window_reclaim_lane_hit();
-    "window_adopt_at_limit": test_window_adopt_at_limit();
-    "window_miss_meets_eviction": test_window_miss_meets_eviction();
-    default: run_model_test(name);
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("window_same_line_misses", test_window_same_line_misses())
+`MDL_TEST("window_last_free_entry", window_last_entry(1'b0))
+`MDL_TEST("window_last_reclaimable_entry", window_last_entry(1'b1))
+`MDL_TEST("window_miss_after_reclaim", test_window_miss_after_reclaim())
+`MDL_TEST("window_miss_meets_retire", test_window_miss_meets_retire())
+`MDL_TEST("window_reclaim_sweep", test_window_reclaim_sweep())
+`MDL_TEST("window_wb_ack_release", test_window_wb_ack_release())
+`MDL_TEST("window_adopt_untracked", test_window_adopt_untracked())
+`MDL_TEST("reclaim_alloc_latency", test_reclaim_alloc_latency())
+`MDL_TEST("window_rfo_misses", test_window_rfo_misses())
+`MDL_TEST("window_reclaim_lane_hit", test_window_reclaim_lane_hit())
+`MDL_TEST("window_adopt_at_limit", test_window_adopt_at_limit())
+`MDL_TEST("window_miss_meets_eviction", test_window_miss_meets_eviction())
