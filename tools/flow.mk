@@ -14,8 +14,9 @@ LIB_DIR      := $(PLATFORM_DIR)/lib/NLDM
 SIM_TIMEOUT         ?= 1200
 SIM_COMPILE_TIMEOUT ?= 600
 
-# Words for random_start=N in the test list: a random initial state of the design
-export SIM_RANDOM_START_WORDS = --two-state=random:{} --two-state-module $(TOP)
+# Words for random_start=N[:MODULE] in the test list: a random initial state of
+# MODULE, the design's top by default
+export SIM_RANDOM_START_WORDS = --two-state=random:{seed} --two-state-module {module}
 
 # $ROWS holds the rows, $OUT gets rows/N for each and results.txt with
 # "N pass|fail|timeout"; $SIM_JOBS rows run at once
