@@ -19,23 +19,20 @@ BUILD = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--
          "-o", "sim"]
 TARGET, TIMEOUT = 90.0, 1200
 
-# The simulator's random-start words: an option with {} for the seed, then one that names
-# a module. Verilator randomizes the initial state of every module instead.
-START = os.environ["SIM_RANDOM_START_WORDS"].split()
-START_SEED = re.compile(re.escape(START[0]).replace(r"\{\}", r"(\d+)") + r"|random_start=(\d+)")
+# random_start=N[:MODULE]. Verilator randomizes the initial state of every module, not
+# only the one named.
+START = re.compile(r"random_start=(\d+)(:\w+)?")
 
 
 def split_row(words):
     """Splits a row of the test list into the words of its build and of its run."""
     build, run, rest = [], [], iter(words)
     for word in rest:
-        seed = START_SEED.fullmatch(word)
+        start = START.fullmatch(word)
         if word in ("-F", "-f", "--top"):
             build += ["--top-module" if word == "--top" else word, next(rest)]
-        elif word == START[1]:
-            next(rest)
-        elif seed:
-            run += ["+verilator+rand+reset+2", f"+verilator+seed+{seed.group(1) or seed.group(2)}"]
+        elif start:
+            run += ["+verilator+rand+reset+2", f"+verilator+seed+{start.group(1)}"]
         elif word.startswith(("-G", "+")):
             (build if word.startswith("-G") else run).append(word)
         else:

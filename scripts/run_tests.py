@@ -36,7 +36,9 @@ def simulator_words(words):
     for word in words:
         key, _, value = word.partition("=")
         if key == "random_start" and value:
-            row += os.environ["SIM_RANDOM_START_WORDS"].replace("{}", value).split()
+            seed, _, module = value.partition(":")
+            row += os.environ["SIM_RANDOM_START_WORDS"].replace("{seed}", seed).replace(
+                "{module}", module or os.environ["TOP"]).split()
         else:
             row.append(word)
     if "-F" not in row and "-f" not in row:
