@@ -176,8 +176,8 @@ module mdl_tb_cover_mshr
 
   `include "mdl_assert.svh"
 
-  // Ninth load to a full entry. It waits in the retry queue when the entry's
-  // read is out and replays otherwise, and both bring it back through the pipe.
+  // Ninth load to a full entry whose read is not out yet, so it replays. Once
+  // the read is out, a ninth load waits in the retry queue instead.
   logic [NUM_MISS_PORTS-1:0] ninth_load;
 
   always_comb begin
@@ -185,7 +185,7 @@ module mdl_tb_cover_mshr
       ninth_load[port] = miss_req_i[port].valid && (miss_req_i[port].op.kind == OP_LOAD) &&
           hit_i[port] && !hit_no_merge_i[port] && !fill_race_i[port] &&
           (hit_loads_i[port] == MERGED_CNT_W'(MAX_MERGED)) &&
-          (decide_rsp_i[port].act inside {MISS_REPLAY, MISS_QUEUED});
+          (decide_rsp_i[port].act == MISS_REPLAY);
     end
   end
 
@@ -249,6 +249,7 @@ module mdl_tb_cover_link
     input logic     [NUM_LD_PORTS-1:0] ld_resp_valid_i,
     input ld_resp_t [NUM_LD_PORTS-1:0] ld_resp_i,
     input lane_hit_t [NUM_LANES-1:0] lane_hit_i,
+    input paddr_t   [NUM_LD_PORTS-1:0] hit_paddr_i,
     input logic     [NUM_LD_PORTS-1:0] data_error_i,
     input tag_wr_t  [           1:0] tag_wr_i,
     input logic                      rel_valid_i,
@@ -263,19 +264,22 @@ module mdl_tb_cover_link
 
   `include "mdl_assert.svh"
 
-  localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
-
   // A hit in S4 is answered in the next cycle unless its word was corrected.
   // It is answered in the cycle of its line's release when its way is written
   // then, which rule 3 allows.
   lane_hit_t [NUM_LD_PORTS-1:0] hit_q;
+  line_t     [NUM_LD_PORTS-1:0] hit_line_q;
   logic      [NUM_LD_PORTS-1:0] answered_at_release;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hit_q <= '0;
+      hit_q      <= '0;
+      hit_line_q <= '0;
     end else begin
       hit_q <= lane_hit_i[NUM_LD_PORTS-1:0];
+      for (int port = 0; port < NUM_LD_PORTS; port++) begin
+        hit_line_q[port] <= line_of(hit_paddr_i[port]);
+      end
     end
   end
 
@@ -285,7 +289,7 @@ module mdl_tb_cover_link
       for (int write = 0; write < 2; write++) begin
         if (ld_resp_valid_i[port] && (ld_resp_i[port].status == STATUS_DONE) &&
             hit_q[port].valid && !data_error_i[port] && rel_valid_i &&
-            ((set_t'(rel_line_i) & SET_MASK) == hit_q[port].set) && tag_wr_i[write].valid &&
+            (rel_line_i == hit_line_q[port]) && tag_wr_i[write].valid &&
             (tag_wr_i[write].set == hit_q[port].set) && (tag_wr_i[write].way == hit_q[port].way))
         begin
           answered_at_release[port] = 1'b1;
@@ -373,6 +377,11 @@ bind mdl_l1d mdl_tb_cover_link #(
     .ld_resp_valid_i (ld_resp_valid_o),
     .ld_resp_i       (ld_resp_o),
     .lane_hit_i      (lane_hit),
+    .hit_paddr_i     ({
+      u_pipe.g_load[2].u_lane.s4_q.op.op.paddr,
+      u_pipe.g_load[1].u_lane.s4_q.op.op.paddr,
+      u_pipe.g_load[0].u_lane.s4_q.op.op.paddr
+    }),
     .data_error_i    ({ras_data_evt[2].valid, ras_data_evt[1].valid, ras_data_evt[0].valid}),
     .tag_wr_i        (tag_wr),
     .rel_valid_i     (rel_valid_o),
