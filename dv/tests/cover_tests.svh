@@ -87,6 +87,39 @@ task automatic test_ce_held_load();
   end
 endtask
 
+// Nine loads to one new line while its read waits for a header credit. The
+// one credit goes to a read of another line and is not returned until the
+// loads are in, so the first eight share the unsent entry and the ninth
+// replays. Once the read is out, the ninth waits for the fill and hits.
+task automatic test_merge_ninth_unsent();
+  for (int round = 0; round < 4; round++) begin
+    paddr_t decoy;
+    paddr_t target;
+    longint since;
+    int ids[$];
+    home_credits = 1;
+    home_credit_hold = 1'b1;
+    restart();
+    since  = cycle;
+    decoy  = make_addr(fresh_tag(), urand(64), 0);
+    target = make_addr(fresh_tag(), urand(64), 0);
+    ids.push_back(ld(0, 0, decoy));
+    tick(20);
+    for (int i = 0; i < 9; i++) begin
+      ids.push_back(ld(0, i % 3, target | paddr_t'(8 * (i % 8)), SIZE_D, 1'b0, cycle + 1 + i / 3));
+    end
+    tick(30 + 4 * round);
+    home_credit_hold = 1'b0;
+    foreach (ids[i]) wait_load(ids[i]);
+    wait_quiet();
+    tb_check(requests_for(0, target, since) == 1,
+             $sformatf("line %h: %0d reads for nine loads", line_of(target),
+                       requests_for(0, target, since)));
+  end
+  home_credits = 16;
+endtask
+
 // Dispatch
 `MDL_TEST("adopt_store_shared", test_adopt_store_shared())
 `MDL_TEST("ce_held_load", test_ce_held_load())
+`MDL_TEST("merge_ninth_unsent", test_merge_ninth_unsent())
