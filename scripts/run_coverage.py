@@ -7,16 +7,16 @@ import os
 import re
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 from run_tests import read_known, read_tests
 
-# The testbench inlines its tests into one large coroutine, which builds far
-# faster unoptimized and still runs each test in seconds
+# Optimization of the C++ of the design and testbench, chosen by the build and run time of
+# the whole list
+OPT = "-O0"
 BUILD = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-         "-Wno-fatal", "-Wno-lint", "-Wno-style", "--build-jobs", "2", "-MAKEFLAGS", "OPT_FAST=-O0",
-         "-o", "sim"]
+         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-MAKEFLAGS", f"OPT_FAST={OPT}", "-o", "sim"]
 TARGET, TIMEOUT = 90.0, 1200
 
 # random_start=N[:MODULE]. Verilator randomizes the initial state of every module, not
@@ -54,7 +54,8 @@ def command(words, folder, log, timeout=None):
 
 def run_rows(tests, known, out, jobs):
     """Builds each compile group once, in a folder of its own that later runs reuse, and
-    runs each row once its group is built. Returns the rows that passed and those that failed."""
+    runs the rows of each group as soon as it is built. Returns the rows that passed and
+    those that failed."""
     rows, failed = [], []
     for name, words in tests:
         try:
@@ -62,37 +63,50 @@ def run_rows(tests, known, out, jobs):
         except ValueError as error:
             failed.append(name)
             print(f"FAILED   {name}: {error}")
-    groups = {build: out / "build" / (build[build.index("--top-module") + 1] + "_" +
-                                      hashlib.sha1(" ".join(build).encode()).hexdigest()[:8])
-              for build in dict.fromkeys(row[1] for row in rows)}
-    builds = ThreadPoolExecutor(jobs)
-    built = {build: builds.submit(command, BUILD + list(build) + ["-Mdir", str(folder.resolve())],
-                                  Path.cwd(), folder / "build.log")
-             for build, folder in groups.items()}
+    members = {}
+    for row in rows:
+        members.setdefault(row[1], []).append(row)
 
-    def run(row):
+    # A build of the top-level bench holds only the tests that its rows run. The groups with
+    # the most rows are built first.
+    def build(group):
+        top = group[group.index("--top-module") + 1]
+        key = hashlib.sha1(" ".join(group).encode()).hexdigest()[:8]
+        folder = (out / "build" / f"{top}_{key}").resolve()
+        names = [word.partition("=")[2] for row in members[group] for word in row[2]
+                 if word.startswith("+TEST=")]
+        only = [f'-GTESTS="{" ".join(sorted(set(names)))}"'] \
+            if top == os.environ["TB_TOP"] and len(names) == len(members[group]) else []
+        words = BUILD + ["--build-jobs", str(max(2, jobs // 2)), "--output-groups", str(jobs)]
+        words += list(group) + only
+        return command(words + ["-Mdir", str(folder)], Path.cwd(), folder / "build.log"), folder
+
+    def run(row, built):
+        verdict, folder = built
         data = (out / "rows" / row[0] / "coverage.dat").resolve()
         data.unlink(missing_ok=True)
-        if built[row[1]].result() != "passed":
-            return "does not build", groups[row[1]] / "build.log"
-        verdict = command([str((groups[row[1]] / "sim").resolve())] + row[2] +
-                          [f"+verilator+coverage+file+{data}"], data.parent,
-                          data.parent / "run.log", TIMEOUT)
-        return (verdict if data.exists() else "failed"), data
+        if verdict != "passed":
+            return "does not build", folder / "build.log"
+        verdict = command([str(folder / "sim")] + row[2] + [f"+verilator+coverage+file+{data}"],
+                          data.parent, data.parent / "run.log", TIMEOUT)
+        return (verdict if data.exists() else "failed"), data.parent
 
-    # Rows go in the order in which their groups are built, so that no row waits for a
-    # later group while an earlier one has rows left
-    order = list(groups)
-    rows.sort(key=lambda row: order.index(row[1]))
+    verdicts = {}
+    with ThreadPoolExecutor(jobs) as builds, ThreadPoolExecutor(jobs) as pool:
+        started = {builds.submit(build, group): group
+                   for group in sorted(members, key=lambda group: -len(members[group]))}
+        for done in as_completed(started):
+            for row in members[started[done]]:
+                verdicts[row[0]] = pool.submit(run, row, done.result())
     ran = []
-    with ThreadPoolExecutor(jobs) as pool:
-        for (name, _, _), (verdict, where) in zip(rows, pool.map(run, rows)):
-            if verdict == "passed":
-                ran.append(name)
-            else:
-                failed += [] if name in known else [name]
-                print(f"{'known' if name in known else 'FAILED':8s} {name}: {verdict} in "
-                      f"Verilator, see {where.parent if verdict != 'does not build' else where}")
+    for name, _, _ in rows:
+        verdict, where = verdicts[name].result()
+        if verdict == "passed":
+            ran.append(name)
+        else:
+            failed += [] if name in known else [name]
+            print(f"{'known' if name in known else 'FAILED':8s} {name}: {verdict} in "
+                  f"Verilator, see {where}")
     return ran, failed
 
 
