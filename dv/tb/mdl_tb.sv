@@ -428,11 +428,13 @@ module mdl_tb
 
   // Test dispatch
   //
-  // Each test has an initial block of its own that starts when reset ends and
-  // runs the test if +TEST names it. Verilator inlines every task into the
-  // process that calls it, so one process per test keeps its C++ in pieces that
-  // compile in parallel, and a build of a few tests (TESTS) leaves out the rest.
-  bit     test_started;
+  // Each test has an initial block of its own, and the one that +TEST names
+  // runs it. Verilator inlines every task into the process that calls it, so
+  // one process per test keeps its C++ in pieces that compile in parallel, and
+  // a build of a few tests (TESTS) leaves out the rest. The test's own process
+  // releases reset, so that it runs in the same order against the bus models as
+  // when one process did both, and random draws come out the same.
+  bit     test_ready;
   bit     test_claimed;
 
   function automatic bit test_built(string name);
@@ -450,9 +452,11 @@ module mdl_tb
 `define MDL_TEST(NAME, CALL) \
   if (test_built(NAME)) begin \
     initial begin \
-      wait (test_started); \
+      wait (test_ready); \
       if (test_name == NAME) begin \
         test_claimed = 1'b1; \
+        repeat (4) @(negedge clk); \
+        rst_n = 1'b1; \
         CALL; \
         wait_quiet(); \
         end_test(); \
@@ -498,9 +502,7 @@ module mdl_tb
     refm = new(mix64(longint'(seed) + 64'h5eed));
     $display("TEST %s SEED %0d: caches %0d, sets %0d, MSHR entries %0d, retry queue %0d",
              test_name, seed, NUM_CACHES, NUM_SETS, MSHR_ENTRIES, RQ_ENTRIES);
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    test_started = 1'b1;
+    test_ready = 1'b1;
 
     // A name that no test claimed fails the run
     @(posedge clk);
