@@ -170,14 +170,17 @@ def main():
 
     # Lines and branches of rtl/ less the exclusions. A part of the list may build none of
     # the lines that an exclusion names. The command line replaces the errors that the
-    # configuration ignores, so it repeats them.
+    # configuration ignores, so it repeats them. Verilator can also count a line as run
+    # while the branch that holds it has no count (for example the late free of an ID in
+    # mdl_link_ids.sv), which lcov calls inconsistent, and such a branch counts as missed.
     lcov = ["lcov", "--config-file", args.lcovrc, "--filter", "region,branch_region"]
-    lcov += ["--ignore-errors", "mismatch,unused"] if args.names else []
+    lcov += ["--ignore-errors", "mismatch,inconsistent" + (",unused" if args.names else "")]
     with (out / "lcov.log").open("w") as log:
         status = subprocess.run(lcov + ["-a", out / "folded.info", "-o", out / "rtl.info"],
                                 stdout=log, stderr=log).returncode
-    summary = subprocess.run(["lcov", "--rc", "branch_coverage=1", "--summary", out / "rtl.info"],
-                             capture_output=True, text=True).stdout if status == 0 else ""
+    summary = ["lcov", "--rc", "branch_coverage=1", "--ignore-errors", "inconsistent", "--summary"]
+    summary = subprocess.run(summary + [out / "rtl.info"], capture_output=True,
+                             text=True).stdout if status == 0 else ""
     print(summary.strip())
     figures = [re.search(rf"^\s*{kind}\.*:\s*([\d.]+)%", summary, re.MULTILINE)
                for kind in ("lines", "branches")]
