@@ -102,7 +102,7 @@ their row, on the design as committed.
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported after extraction (known issue), +15 ps setup and 0 ps hold with global-route parasitics | `make pnr` |
 | Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | no full run (known issue); 97.8% of lines and 97.8% of branches over 89 rows of a partial run, 38 of the 40 cover points seen hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | no full run yet (known issue); 98.8% of lines and 98.2% of branches over 111 rows of a partial run, all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (ten by induction, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
@@ -158,7 +158,8 @@ runs every line of `dv/tests.list` in the simulator, each in its own folder
 under `build/test`, and ends with a line such as `95 passed, 0 failed`. A line
 of the list names a test and then its words: plusargs (the bench test and its
 seed, as in `+TEST=hit_latency +SEED=3`), top parameters (`-GMSHR_ENTRIES=8`),
-`random_start=N` for a random initial state of the design, and for a unit
+`random_start=N` for a random initial state of the design (or
+`random_start=N:MODULE` for one module of a unit bench), and for a unit
 bench its own file list and top (`-F dv/unit/secded/tb_secded.f --top
 tb_secded`). Lines without a file list run the top-level bench of
 `dv/tb/mdl_tb.f`. A simulation compiles once for all lines that share their
@@ -177,9 +178,11 @@ at `PNR_PARAMS`, which `make pnr` also runs), `make equiv` (module `EQ_MODULE`
 synthesized alone and proved equal to the same module at revision `EQ_REV`,
 for a change that must keep the behaviour, such as a split), `make model` (the
 Murphi models, which need the Debian package rumur) and `make clean`. CI runs
-`.ci/run`, which covers lint, test, elab, the mutants with the equivalence
-proofs of `make mutant-proofs`, and the formal proofs, in about 26 minutes on
-an 8-core machine. Coverage is not yet in CI (see Known issues).
+`.ci/run`, which covers lint, test, elab, the formal proofs, the mutants with
+the equivalence proofs of `make mutant-proofs`, and coverage. Without
+coverage it took about 26 minutes on an 8-core machine. Coverage is estimated
+at about 17 minutes on eight free cores and has not yet finished a full run
+(see Known issues).
 
 ## Known issues
 
@@ -231,17 +234,16 @@ it.
   the forced grant of a partial store's read, and two are caught by checks
   added for them.
 - `make coverage` has not finished a full run, so its target is not shown
-  met and it is not in CI. Each top-level build in Verilator took about 32
-  minutes on the loaded machine, and the run was stopped after 80 minutes. The
-  89 rows that had passed by then measured 97.8% of the lines and 97.8% of the
-  branches of `rtl/`, with the exclusions and their reasons in
-  `dv/coverage.lcovrc`. In Verilator runs of parts of the list, 38 of the 40
-  cover points were hit. `cp_tag_write_replay_s4` missed its held-word bin,
-  and `cp_fill_waits_snoop`, which only the fill unit's own bench can reach
-  (a home node that keeps its obligations never sends Data for a line while a
-  snoop of that line waits in the cache), was moved into that unit and has not
-  been measured since. The rows added after those runs have not been run in
-  Verilator.
+  met, although it now runs in CI. The top-level bench builds in Verilator as
+  one function per test, and each build holds only the tests of its rows, so
+  the default build took 509 s of CPU time and its largest compile unit is
+  about 10 MB (it was one 40 MB file before). The whole list is estimated at
+  about 8,000 CPU seconds, or about 17 minutes on eight free cores, above the
+  12 minutes aimed at. A run with `JOBS=2` on the shared machine, at a load
+  of 15 to 68, had passed 109 of the 180 rows after 91 minutes,
+  with no failure. Those rows and the two fill-unit rows measured 98.8% of
+  the lines and 98.2% of the branches of `rtl/`, and all 40 cover points
+  were hit.
 
 Weaknesses that no failing test shows, found by reading the design or the
 benches:
@@ -263,9 +265,7 @@ benches:
 - The gate-level runs use one seed of two tests, without timing, snoop data,
   errors, atomics or prefetches.
 - The waiver of the store lane's busy-fill mutant is argued from tests, not
-  proved. Some cover points are looser than the plan's events
-  (`cp_merge_eight` takes a ninth load that replays or waits in the retry
-  queue, `cp_release_same_cycle` matches set and way).
+  proved.
 - Synthesis results moved by up to about 150 ps between runs on the same RTL
   while the machine was loaded, so the timing figures carry that spread.
 - After the AMO sequencer and the store lane were split into modules,
@@ -277,8 +277,6 @@ benches:
   same figures again, which points to the order in which synthesis meets the
   gates of the changed text rather than to the logic. The link gains 6 registers in the
   same run without any change to its RTL.
-- The test list's `unit_fill_2` row carries the simulator's own random-state
-  options instead of the `random_start` word.
 - A `-Wall` lint of the testbench in Verilator did not finish in 10 minutes,
   and Verilator does not reset a class handle declared in a function that a
   timed task inlines, so the bench clears such handles by hand.
