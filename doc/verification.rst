@@ -1024,7 +1024,7 @@ block called every test through nested dispatch tasks, and Verilator wrote
 all of it as one function in one 40 MB file that a single compiler process
 took minutes to build. A build of the top-level bench also gets the bench
 parameter ``TESTS`` with the names of the tests that its rows run, so a
-group of seven rows compiles seven tests and not all 107. Finally the C++ is
+group of seven rows compiles seven tests and not all 116. Finally the C++ is
 compiled at ``-O0``, which we chose by measurement (see the results below).
 The groups with the most rows are built first, and the rows of a group start
 as soon as it is built.
