@@ -1116,8 +1116,8 @@ Results of the last run
 
 The run was ``make coverage JOBS=2`` on the whole list (180 rows in 27
 compile groups, ten of them of the top-level bench), on eight cores that
-other jobs kept at a load of 15 to 68. It did not finish before this
-description was written. After 91 minutes 109 rows had passed, among them
+other jobs kept at a load of 5 to 68. It did not finish before this
+description was written. After 104 minutes 121 rows had passed, among them
 the whole default group (104 rows), and no row had failed. The figures below
 are summed up from those rows and from ``unit_fill_1`` and ``unit_fill_2``,
 which were run by ``make coverage NAMES=...`` because their group's turn had
@@ -1132,16 +1132,16 @@ not come, with the script's own last steps.
      - Result
    * - Lines of ``rtl/``, less the exclusions
      - 90%
-     - 98.8% (4,724 of 4,782)
+     - 99.2% (4,742 of 4,782)
    * - Branches of ``rtl/``, less the exclusions
      - 90%
-     - 98.2% (5,410 of 5,507)
+     - 98.7% (5,435 of 5,507)
    * - Cover points of ``dv/cover_points.list``
      - every one of 40 hit
      - all 40 hit
    * - Rows of the test list
      - 180, all passing
-     - 111 passed (109 of the run and 2 by ``NAMES``), none failed, the
+     - 123 passed (121 of the run and 2 by ``NAMES``), none failed, the
        rest not yet run
 
 The held-word bin of ``cp_tag_write_replay_s4`` is now reached by
@@ -1161,12 +1161,12 @@ its compiler time was spread over eight units of about 10 MB each, so it used
 509 s of CPU time against 595 s before. At ``-O1`` the same C++ took 794 s
 of CPU time to compile, against about 440 s at ``-O0``, and five rows ran in
 29% of their ``-O0`` CPU time (27 s against 96 s). Over the list the two
-levels come out about even, by our estimate about 8,000 CPU seconds for the
-builds and rows together, or about 17 minutes on eight free cores. The rows
-that had ended in the run below took 520 s of CPU time for 47 rows, with the
-random rows of the default build at 25 to 67 s each. We
+levels come out within about 5% of each other, by our estimate about 9,000
+CPU seconds for the builds and rows together, or about 19 minutes on eight
+free cores, with ``-O1`` slightly ahead. The 123 rows that had ended in the
+run below took 3,165 s of CPU time, with the random rows at 25 to 115 s each. We
 kept ``-O0``, which gives the first rows sooner and needs less memory per
-compiler process.
+compiler process, because the difference is within the error of the estimate.
 
 The models
 ==========

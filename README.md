@@ -102,7 +102,7 @@ their row, on the design as committed.
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported after extraction (known issue), +15 ps setup and 0 ps hold with global-route parasitics | `make pnr` |
 | Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | no full run yet (known issue); 98.8% of lines and 98.2% of branches over 111 rows of a partial run, all 40 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | no full run yet (known issue); 99.2% of lines and 98.7% of branches over 123 rows of a partial run, all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (ten by induction, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
@@ -181,7 +181,7 @@ Murphi models, which need the Debian package rumur) and `make clean`. CI runs
 `.ci/run`, which covers lint, test, elab, the formal proofs, the mutants with
 the equivalence proofs of `make mutant-proofs`, and coverage. Without
 coverage it took about 26 minutes on an 8-core machine. Coverage is estimated
-at about 17 minutes on eight free cores and has not yet finished a full run
+at about 19 minutes on eight free cores and has not yet finished a full run
 (see Known issues).
 
 ## Known issues
@@ -238,11 +238,11 @@ it.
   one function per test, and each build holds only the tests of its rows, so
   the default build took 509 s of CPU time and its largest compile unit is
   about 10 MB (it was one 40 MB file before). The whole list is estimated at
-  about 8,000 CPU seconds, or about 17 minutes on eight free cores, above the
+  about 9,000 CPU seconds, or about 19 minutes on eight free cores, above the
   12 minutes aimed at. A run with `JOBS=2` on the shared machine, at a load
-  of 15 to 68, had passed 109 of the 180 rows after 91 minutes,
-  with no failure. Those rows and the two fill-unit rows measured 98.8% of
-  the lines and 98.2% of the branches of `rtl/`, and all 40 cover points
+  of 5 to 68, had passed 121 of the 180 rows after 104 minutes,
+  with no failure. Those rows and the two fill-unit rows measured 99.2% of
+  the lines and 98.7% of the branches of `rtl/`, and all 40 cover points
   were hit.
 
 Weaknesses that no failing test shows, found by reading the design or the
