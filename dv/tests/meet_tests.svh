@@ -150,10 +150,6 @@ task automatic test_full_file_retries();
   end
 endtask
 
-task automatic run_meet_test(string name);
-  case (name)
-    "store_load_fill_ports": test_store_load_fill_ports();
-    "full_file_retries": test_full_file_retries();
-    default: tb_error($sformatf("no test named %s", name));
-  endcase
-endtask
+// Dispatch
+`MDL_TEST("store_load_fill_ports", test_store_load_fill_ports())
+`MDL_TEST("full_file_retries", test_full_file_retries())
