@@ -22,6 +22,7 @@ Physical address              48 bits                    36-bit tag, 6-bit set i
 ``NUM_SETS``                  64                         2 for formal proofs only
 ``MSHR_ENTRIES``              16                         8 to 24
 ``RQ_ENTRIES``                32                         16 to 32 (retry queue)
+``PFQ_ENTRIES``               16                         8 to 16 (prefetch queue)
 Transaction IDs               64                         56 to 63 are write-back IDs
 Write-back buffer             8 lines
 Fill buffer                   8 lines
@@ -1379,8 +1380,26 @@ first cycle after reset.
 Registers
 =========
 
-The registers sit on APB4 with 12 address bits and 32 data bits. Every access
-completes with no wait state (``pready_o`` high). An access to an unmapped
+The registers sit on APB4 with 12 address bits and 32 data bits, and the
+interrupt is one level output.
+
+==================  ====  =====  ======================================================
+Signal              Dir   Width  Meaning
+==================  ====  =====  ======================================================
+``psel_i``          in    1      select
+``penable_i``       in    1      access phase
+``pwrite_i``        in    1      write when high
+``paddr_i``         in    12     byte offset of the register
+``pwdata_i``        in    32     write data
+``pstrb_i``         in    4      byte enables of a write
+``pprot_i``         in    3      ignored
+``pready_o``        out   1      high in every cycle after reset
+``prdata_o``        out   32     read data
+``pslverr_o``       out   1      error response, for an unmapped offset only
+``irq_o``           out   1      interrupt, high while an enabled cause is set
+==================  ====  =====  ======================================================
+
+Every access completes with no wait state. An access to an unmapped
 offset is answered with ``pslverr_o`` and reads 0. Writes to read-only
 registers are ignored without an error. A write changes only the bytes
 whose ``pstrb_i`` bit is set, and ``pprot_i`` is ignored. Fields not listed
@@ -1388,7 +1407,8 @@ read 0 and ignore writes. Most fields sit in byte 0, so a write with
 ``pstrb_i[0]`` clear leaves them unchanged, and PF_CTRL.DISTANCE follows
 ``pstrb_i[1]``. In particular CNT_CLEAR, INJ_CTRL,
 WD_RELEASE and LOST_RELEASE do nothing without ``pstrb_i[0]``, and
-LOST_RELEASE takes way 0 when ``pstrb_i[1]`` is clear. LR_HOLDOFF and
+LOST_RELEASE takes way 0 when ``pstrb_i[1]`` is clear. A release of way 12
+to 15, or of a way that is not lost, changes nothing. LR_HOLDOFF and
 WD_LIMIT span bytes 0 and 1, and each byte follows its own strobe.
 
 =======  ================  ======  ============================  =====================================================
