@@ -104,9 +104,27 @@ victims), ``mdl_mshr_decide`` (the three-port decision), ``mdl_mshr_write``
 ``mdl_mshr_reserve`` (entries held for the retry queue) and ``mdl_mshr_issue``
 (request issue and the one-shot queue).
 
-The shared types live in ``mdl_pkg``, and the sequencer's own in
-``mdl_amo_pkg``. The SECDED encoder and decoder, the FIFO, the round-robin
-arbiter and the RAM wrapper are common modules.
+The other units are split in the same way. ``mdl_pipe`` holds the three
+load lanes (``mdl_pipe_load_lane``, each with its replay queue
+``mdl_pipe_replay_q``), the two store lanes (``mdl_pipe_store_lane``), the M
+lane (``mdl_pipe_mlane``), the bank arbiter (``mdl_bank_arb``) and the line
+mover (``mdl_line_mover``). ``mdl_ufill`` keeps its lines in
+``mdl_fill_buffer``, ``mdl_wb`` picks victims in ``mdl_victim``, and
+``mdl_link`` keeps its ID pool and ID table in ``mdl_link_ids``. ``mdl_pf`` is
+built from ``mdl_pf_train`` (training queue and stride table),
+``mdl_pf_queue`` and ``mdl_pf_pht`` (prefetch history table), and ``mdl_ras``
+from ``mdl_ras_scrub``, ``mdl_ras_repair`` (repairs and lost ways),
+``mdl_ras_watchdog`` and ``mdl_ras_records`` (record queue, counters and
+interrupt causes).
+
+The shared types live in ``mdl_pkg``. The lanes, the fill unit, the
+prefetcher, the error unit and the sequencer keep their own types in
+``mdl_pipe_pkg``, ``mdl_fill_pkg``, ``mdl_pf_pkg``, ``mdl_ras_pkg`` and
+``mdl_amo_pkg``. The SECDED encoder and decoder (``mdl_secded_pkg``), the
+FIFO, the round-robin arbiter and the RAM wrappers are common modules. The
+data banks use the one-port wrapper ``mdl_ram_1p`` and the stride table the
+1R1W wrapper ``mdl_ram_2p``, which map arrays over 4,096 bits onto the ASAP7
+macros of ``rtl/macros`` and keep smaller ones in flops.
 
 Pipeline
 ========
@@ -156,9 +174,10 @@ empty its head is the oldest landed replay, so a replay re-enters S0 in the
 next cycle as before.
 
 Bank rows are ``way * 64 + set``. Each bank allows one access a cycle. The S1
-arbiter gives a bank's S2 slot to one reader and honours slots reserved by
-store writes, fill writes and line reads. A load that loses replays, and a
-load that has replayed four times is given its bank ahead of fill writes.
+arbiter gives each bank's S2 slot in this order: store writes, scrub writes,
+partial-store reads, loads that have replayed four times, the line mover
+(fill writes and line reads), then the other loads, which take turns. A load
+that loses replays.
 
 A partial store reads its word like a load, merges its bytes in S4, encodes
 and writes. It writes only over a word whose syndrome is zero. A partial store
@@ -411,7 +430,7 @@ order.
 The line comes back in one of two ways. A tracked fill completes the request
 on ``st_done``, which the sequencer claims (``done_claim``) while it waits. A
 request that went to the retry queue comes back as a retried STORE with mask 0
-on its own store lane, which reports only how the pass ended: held, pending
+on store lane 0, which reports only how the pass ended: held, pending
 again, or answered by the lane.
 
 With the line held, we lock it and run at most two M-lane passes of kind
@@ -457,10 +476,12 @@ and not proven.
 Events and registers
 --------------------
 
-``mdl_pipe`` reports hits and misses and ``mdl_mshr`` the other events. Both
-drive one ``perf_evt_t`` each with the other fields at zero, so the top ORs
-them. ``mdl_csr`` drives the configuration (mode, watermark, prefetcher enable,
-LR hold-off, watchdog limit).
+``mdl_pipe`` reports hits, misses, useful prefetches and RFOs left without a
+miss port, ``mdl_pf`` the prefetcher's own events (issues, forced slots, queue
+and training drops, stale lines and late prefetches), and ``mdl_mshr`` the
+other events. Each drives one ``perf_evt_t`` with the other fields at zero,
+so the top ORs the three. ``mdl_csr`` drives the configuration (mode,
+watermark, prefetcher enable, LR hold-off, watchdog limit).
 
 Miss handling and the four policies
 ===================================
@@ -481,8 +502,10 @@ Beyond MSHR Capacity*.
 
 Standard
   Demands that find no entry wait in the retry queue, which has first access
-  to the pipe. RFOs and in-flight prefetches that find no entry are dropped and
-  the prefetch queue stalls (Section II-D of the paper).
+  to the pipe (Section II-D of the paper). RFOs and prefetches that may not
+  allocate are dropped and counted. In the paper the prefetch queue also
+  stalls, but ours keeps offering lines to free lane slots, and only its
+  forced slots wait while a prefetch would be dropped (see Prefetcher).
 
 Homeless
   Prefetch-class requests that may not allocate are sent to the next level as
@@ -824,7 +847,8 @@ What the models found
        missing in S3 in the same cycle as the fill's decision adopts the
        untracked ID. The fill installs or drops without serving it, and the
        entry waits for a response that never comes.
-     - The busy window starts at the pass's S0 (hazard rule 5).
+     - The busy window starts before the decision, at the pass's S1
+       (hazard rule 5, finding 5).
    * - 4
      - With the busy flag cleared at the final tag write, an entry retires
        before its CompAck frees the ID. A miss in that window finds the ID
@@ -910,18 +934,19 @@ from it as follows.
        ``56 - MSHR_ENTRIES`` IDs, and untracked and L2-only within 32.
      - Otherwise prefetches can hold every read ID, a demand that reclaimed
        an entry waits behind them, and the untracked count passes its limit.
-   * - A lane miss on a fill's line replays from the fill's install decision
-       until its CompAck.
+   * - A lane miss on a fill's line replays from the S1 of the fill's pass
+       until its CompAck is queued.
      - Otherwise a load can adopt an untracked request whose fill has
        already passed its MSHR check, and hang. The pipeline model fixed the
-       window (findings 3 and 4 above).
+       window (findings 3 to 5 above).
    * - A tag write replays hit loads up to S4 and a load held for
        correction, not only those in S2 and S3.
      - Found by the pipeline model (finding 2 above).
    * - The home node takes snoop data only from the recorded owner.
      - Found by the protocol model (finding 1 above).
-   * - ``fill_busy`` is raised for a slot's line from S0 of its pass until
-       its CompAck is queued, and dropped again if the pass replays.
+   * - ``fill_busy`` is raised for a slot's line at the end of the S0 cycle
+       of its pass, so lanes see it from the pass's S1, until its CompAck is
+       queued, and dropped again if the pass replays.
      - A registered line compare per slot is easier to time than a compare
        against the install decision in S3. A replayed pass searches for its
        entry again, so lane ops need not wait for it.
@@ -991,6 +1016,11 @@ from it as follows.
        answered RETRY.
      - The resend meets the error in the store lane, which reports it to the
        error unit and answers RETRY or ERROR as for a store.
+   * - In the standard mode the prefetch queue does not stall when the MSHR
+       file is full. Its lines still take free lane slots and are dropped at
+       the miss decision.
+     - A prefetch in a free slot costs the core nothing, and the forced
+       slots, which do cost a port's ready, already wait for room.
    * - An entry whose header is in the issue register is not reclaimed.
      - Its ID is known only at the handshake, so a reclaim in that cycle
        could lose the request that is being sent.
