@@ -9,9 +9,8 @@ run that covers it. A second review of the plan found six more cases, which
 follow in the second table. The prefetcher's distance, training queue and
 forced slots were reviewed in the same way, and the third table holds that
 result. Test names are those of ``dv/tests.list``, and the
-models are those of ``dv/model`` (run by ``make model``). "Planned" marks a
-test that is not written yet, and "known issue" a test that fails on the
-current design and stands in ``dv/known_issues.list``.
+models are those of ``dv/model`` (run by ``make model``). Every test named
+below is in the test list, and none of them stands in the known-issues list.
 
 First review
 ============
@@ -81,8 +80,8 @@ First review
      - Hang reaching the home node and the other cache
      - The way becomes a lost way with good parity, never a victim, answering
        ERROR to accesses within one bit of its tag until software releases it.
-     - ``injection_campaign``. Planned: ``lost_way`` (tag injection on a dirty
-       line, then traffic and snoops to the set)
+     - ``injection_campaign``, ``lost_way`` (tag injection on a dirty line,
+       then traffic, a snoop and the release of the way)
    * - 8
      - S4 with correction, alignment and sign extension needs about 2.4 ns, a
        partial-store merge and re-encode 2.7 ns and an AMO 4.3 ns, against
@@ -98,7 +97,7 @@ First review
        per two cycles needs 4.05 lines, so the fill channel cannot reach 90%.
      - Target missed
      - The fill buffer holds eight lines.
-     - ``prefetch_stream`` (``fill_channel_busy``, known issue),
+     - ``prefetch_stream`` (``fill_channel_busy``),
        ``fill_stream`` (``response_channel_data_busy``,
        ``fill_buffer_residency``)
    * - 10
@@ -149,8 +148,8 @@ Second review
        of the line then misses, finds the ID outstanding and adopts it, but
        the fill never looks again, so the load hangs.
      - Hang, or a duplicate request
-     - A lane miss on a fill's line replays from the fill's install decision,
-       compared directly in the decision cycle, until the fill's CompAck.
+     - A lane miss on a fill's line replays from the S1 of the fill's pass
+       until its CompAck is queued (hazard rule 5 of the microarchitecture).
      - ``adopt_untracked``, ``adopt_untracked_2``,
        ``adopt_in_decision_cycle``, pipeline model
    * - 3
@@ -217,13 +216,13 @@ Review of the pipelined miss path
 
 The miss path was later split over two stages to meet the clock: the searches
 moved to S2, the decision stayed in S3, and part of each write moved one cycle
-later (see *Meadowlands-L1D architecture*, Misses). That change was reviewed in
-the same way, and the four faults it found are numbered on from the first
-review. The review also worked through, and found safe, two misses to one new
-line in one cycle or in consecutive cycles, a fill that retires an entry or an
-ID, a queued CompAck or an adoption inside the window between search and
-decision, the room counts of the retry queue and the watermark under
-conservative counting, and the replay after a tag write.
+later (see *Meadowlands-L1D microarchitecture*, section Misses). That change
+was reviewed in the same way, and the four faults it found are numbered on
+from the first review. The review also worked through, and found safe, two
+misses to one new line in one cycle or in consecutive cycles, a fill that
+retires an entry or an ID, a queued CompAck or an adoption inside the window
+between search and decision, the room counts of the retry queue and the
+watermark under conservative counting, and the replay after a tag write.
 
 .. list-table::
    :header-rows: 1
