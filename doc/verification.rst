@@ -127,7 +127,6 @@ known-issues list (``dv/known_issues.list``) with its reason.
        ``reclaim_extra_latency``
      - ``reclaim_alloc_latency``, ``mshr8_reclaim_alloc_latency``,
        ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``
-       (known issue)
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
@@ -375,18 +374,17 @@ three load ports. ``<port>`` is a load port, 0 to 2.
 The allocation of an MSHR entry is not seen at the ports, so
 ``demand_alloc_latency_all_prefetch`` is measured through the read it sends.
 A miss with a free entry is written at the S3/S4 edge, one cycle after its S2
-tag result (architecture description, Pipeline). A demand that reclaims is
-counted as that one cycle plus the delay of its read header over the
-free-entry read header, both from acceptance, for one, two and three demands
-in a cycle. The worst round is printed.
+tag result (Meadowlands-L1D microarchitecture, section Pipeline). A demand
+that reclaims is counted as that one cycle plus the delay of its read header
+over the free-entry read header, both from acceptance, for one, two and three
+demands in a cycle. The worst round is printed.
 
 Features and rules
 ==================
 
 Each row names a feature or rule of the interface specification and the tests
-that cover it. A test that does not exist yet is marked planned and carries
-the name it will have. A test that exists but fails on the current design is
-marked known issue and stands in ``dv/known_issues.list``.
+that cover it. A test that exists but fails on the current design is marked
+known issue and stands in ``dv/known_issues.list``.
 
 Load path
 ---------
@@ -776,7 +774,7 @@ Errors
    * - Error records, error counters, overflow and interrupt causes match the
        model
      - error unit testbench, ``injection_campaign``
-   * - Watchdog retires a missing response (not built)
+   * - Watchdog retires a missing response
      - ``watchdog_missing_response``
    * - A retired CMO is answered CmoAck with error, and the CBO ERROR
      - ``unit_fill_cmo_retire``, ``cmo_watchdog_retire``
@@ -920,8 +918,8 @@ only after the snoop's answer.
 Model counterexamples
 ---------------------
 
-Every counterexample of the models (architecture description, section What
-the models found) becomes a directed test.
+Every counterexample of the models (Meadowlands-L1D microarchitecture,
+section What the models found) becomes a directed test.
 
 .. list-table::
    :header-rows: 1
@@ -1169,8 +1167,8 @@ the list after the run (``id_limits`` and ``untracked_fill_drop`` among them).
 The models
 ==========
 
-``make model`` runs the two Murphi models of the architecture description
-(section Protocol models). Both must finish with no error. The protocol model
+``make model`` runs the two Murphi models of the microarchitecture (section
+Protocol models). Both must finish with no error. The protocol model
 checks a single writer, the last write in every copy, current memory and, as a
 liveness property, that every transaction can finish. The pipeline model checks
 one copy per set, one MSHR entry per line, no duplicate or needless request,
@@ -1272,24 +1270,24 @@ holds only for the stated number of cycles after reset.
      - induction, depth 1
      - ``one_entry_per_line``, ``one_request_per_line``,
        ``one_read_per_line``, ``ids_in_model``
-     - 144
+     - 600
    * - ``mshr_lemmas_entries``
      - same top
      - induction, depth 1
      - the lemmas ``entries_keep_parity``, ``issue_register_held``,
        ``entries_own_their_ids``
-     - 214
+     - 600
    * - ``mshr_lemmas_ids``
      - same top
      - induction, depth 1
      - the lemma ``ids_match_entries``
-     - 220
+     - 600
    * - ``mshr_lemmas_search``
      - same top
      - induction, depth 1
      - the lemmas ``lanes_match_model``, ``searches_match_file``,
        ``id_searches_match_model``
-     - 108
+     - 600
    * - ``mshr_ports``
      - same top
      - induction, depth 2
@@ -1507,10 +1505,10 @@ take effect. The other rows of the list run without the property modules.
      - ``mdl_l1d``
      - ``dv/tb``
 
-The bench lists of ``dv/`` do not include ``formal/mdl_props.f`` yet, so
-``make test`` runs none of these properties. The lemmas of the formal tops
-(for example ``home_matches_link``, ``reads_held_busy`` and
-``nothing_retired``) describe the models and have no simulation form.
+The bench lists of ``dv/`` do not include ``formal/mdl_props.f``, so
+``make test`` runs these properties in the ``props_*`` rows only. The lemmas
+of the formal tops (for example ``home_matches_link``, ``reads_held_busy``
+and ``nothing_retired``) describe the models and have no simulation form.
 
 Proof results
 -------------
@@ -1984,9 +1982,8 @@ What was run
 
 Both models pass ``make model`` in their committed form. The tests, proofs,
 mutants, synthesis and layout report through their own make targets, and the
-README gives the measured results. The tests marked planned have not been
-written yet. The tests marked known issue fail on the current design, and
-``dv/known_issues.list`` gives the reason for each.
+README gives the measured results. The tests marked known issue fail on the
+current design, and ``dv/known_issues.list`` gives the reason for each.
 
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each
@@ -2025,10 +2022,10 @@ tag compare and the link were run with ``make mutants`` on a copy of the table
 holding only them. The two with new checks are killed, and ``make
 mutant-proofs`` proves the two equivalent rows. The proof was also run on a
 copy of a row that is not equivalent (the store lane's inverted S2 retry), and
-it fails there, which shows that it can fail. The two store lane rows that
-survived then (the granted bank read of a partial store and the check for a
-line being installed) were later proved equivalent and waived, as the mutation
-section describes.
+it fails there, which shows that it can fail. Of the two store lane rows
+that survived then, the granted bank read of a partial store was later proved
+equivalent and the check for a line being installed is waived, as the section
+Mutants describes.
 
 The AMO sequencer was split into ``mdl_amo``, ``mdl_amo_pass`` and
 ``mdl_amo_data``, and the store lane into ``mdl_pipe_store_lane`` and
