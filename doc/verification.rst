@@ -2151,6 +2151,10 @@ counts. They have not yet been run under Verilator on the later design.
      - fail, known issue
      - fail, known issue
 
+The three window rows that failed there pass in the simulator on the current
+design and have left the known-issues list. They have not been run in
+Verilator since.
+
 Seed sweeps of two caches, errors and reset
 -------------------------------------------
 
