@@ -1987,12 +1987,14 @@ current design, and ``dv/known_issues.list`` gives the reason for each.
 
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each
-(one for ``prefetch_stream``), which are not in the list. ``prefetch_stream``
-measured ``fill_channel_busy`` at 92.97% with 16 prefetch-queue entries and
-93.32% with 8 (93.84% and 94.18% at strides of 128 and 192 bytes, 99.83% for
-the loop unrolled over three ports). In ``prefetch_port_wait`` every port waited at most
-one cycle for a forced slot and accepted 0.86 loads a cycle (0.89 with 8
-entries), and every ready-low cycle was a forced cycle of the model.
+(one for ``prefetch_stream``), which are not in the list. On the current
+design ``prefetch_stream`` measured ``fill_channel_busy`` at 93.58% with 16
+prefetch-queue entries (93.66% and 92.71% at strides of 128 and 192 bytes,
+99.83% for the loop unrolled over three ports), and
+``pfq8_prefetch_stream`` at 94.79% with 8 (93.84%, 94.88% and 100.00%). In
+``prefetch_port_wait`` every port waited at most one cycle for a forced slot
+and accepted 0.86 loads a cycle (0.89 with 8 entries), and every ready-low
+cycle was a forced cycle of the model.
 
 Some prefetcher checks are bounds rather than exact values, for these reasons:
 
