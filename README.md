@@ -6,11 +6,12 @@ ports, a 5-cycle load-to-use hit, SECDED data in eight 8-byte banks, and a
 16-entry MSHR file that runs one of four miss policies chosen at run time. It
 is written in SystemVerilog for ASAP7 at 400 MHz.
 
-This is release 1.0. It has every feature of the requirements, and no data
-corruption or hang is known in it. Three sign-off figures are still missed:
-full-size timing at 400 MHz, a clean layout at reduced sizes with its
-equivalence proof, and a complete coverage run. They stand with their best
-figures and reasons under Known issues.
+This is release 1.0. It has every feature of the requirements, and no test
+shows data corruption or a hang in it. One corruption found by reading, which
+needs a fifth lost way, is listed among the weaknesses below. Three sign-off
+figures are still missed: full-size timing at 400 MHz, a clean layout at
+reduced sizes with its equivalence proof, and a complete coverage run. They
+stand with their best figures and reasons under Known issues.
 
 ```
    load ports (3) + TLB        store ports (2)                      APB4, irq
@@ -38,10 +39,10 @@ figures and reasons under Known issues.
                                                               snoop, snoop response)
 ```
 
-The documents are in `doc/`: `interface.rst` (everything seen at the ports
-and registers), `architecture.rst` (the design as built, with its departures
-from the plan), `design_review.rst` and `verification.rst` (the test plan).
-The register header is `include/mdl_l1d_regs.h`.
+The documents in `doc/` are the interface specification (everything seen at
+the ports and registers), the microarchitecture (the design as built, with its
+departures from the plan), the design review and the verification plan. The
+register header is `include/mdl_l1d_regs.h`.
 
 ## Features
 
@@ -92,10 +93,10 @@ their row, on the design as committed.
 | Loads per cycle to different banks | 3 | 3.00 (`hit_bandwidth`) | `make test` |
 | Load latency with a correctable error | at most 7 cycles | 6 cycles (`ecc_load_correctable`) | `make test` |
 | Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | 1 cycle, measured through the read header of one to three reclaiming demands (`reclaim_alloc_latency`), and checked in `unit_mshr_reclaim_burst` | `make test` |
-| Fill channel busy on a strided stream, 15-cycle L2 | 90% | 93.0% at a one-line stride, 93.8% and 94.2% at two and three lines (`prefetch_stream`) | `make test` |
+| Fill channel busy on a strided stream, 15-cycle L2 | 90% | 93.6% at a one-line stride, 93.7% and 92.7% at two and three lines (`prefetch_stream`) | `make test` |
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
-| Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
+| Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.5 cycles (`fill_stream`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner | 0 ps or more | -175 ps (known issue) | `make synth` |
 | Cells and area, full size | | 552,002 cells, 103,639 um2 | `make synth` |
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 1,469 router violations (known issue) | `make pnr` |
@@ -103,14 +104,14 @@ their row, on the design as committed.
 | Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | no full run (known issue); 97.8% of lines and 97.8% of branches over 89 rows of a partial run, 38 of the 40 cover points seen hit | `make coverage` |
-| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (ten by induction, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
+| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (nine by induction, one by PDR, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, thirteen proofs at 2 sets and 4 MSHR
 entries) run in CI. In the last run all thirteen passed, four at a time, in
 960 s, which is the time of the longest (`top_answers`). The Murphi models
 (`make model`) and the layout (`make pnr`) are outside CI. Their results are
-given in `doc/verification.rst` where they were run. The properties of the
+given in the verification plan where they were run. The properties of the
 proofs also run as concurrent assertions in the `props_*` rows of the test
 list.
 
@@ -146,7 +147,7 @@ before clock tree synthesis (`syn/reset_timing.tcl`). From then on its
 recovery and removal checks are repaired and reported like the data paths.
 After extraction, `syn/corner_slack.tcl` writes the worst setup and hold slack
 of each corner, and the checks fail on a negative slack or a missing section.
-The results are in `doc/verification.rst` (section Layout).
+The results are in the verification plan (section Layout).
 
 ## Running the tests
 
@@ -155,7 +156,7 @@ make test
 ```
 
 runs every line of `dv/tests.list` in the simulator, each in its own folder
-under `build/test`, and ends with a line such as `95 passed, 0 failed`. A line
+under `build/test`, and ends with a line such as `179 passed, 0 failed`. A line
 of the list names a test and then its words: plusargs (the bench test and its
 seed, as in `+TEST=hit_latency +SEED=3`), top parameters (`-GMSHR_ENTRIES=8`),
 `random_start=N` for a random initial state of the design, and for a unit
@@ -183,9 +184,9 @@ an 8-core machine. Coverage is not yet in CI (see Known issues).
 
 ## Known issues
 
-`dv/known_issues.list` lists the tests that fail and stay in the suite, one a
-line with its reason. They are run and reported by `make test` but do not fail
-it.
+`dv/known_issues.list` lists the tests and make targets that fail and stay in
+the suite, one a line with its reason. Listed tests are run and reported by
+`make test` but do not fail it. The list now holds only the layout.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS`. The router leaves 1,469
   violations on M4 at the pin edges of the prefetcher's fakeregfile_128x64
@@ -197,8 +198,8 @@ it.
   setup slack is +15 ps and the worst hold slack 0 ps over both corners.
   The equivalence proof of the routed netlist ends without an answer after
   its one-hour budget.
-- The prefetched stream has little margin over its 90% target (93.0% at a
-  one-line stride). Its loads all use one data bank, which its fills also
+- The prefetched stream has little margin over its 90% target (92.7% at a
+  three-line stride, 93.6% at one line). Its loads all use one data bank, which its fills also
   write, so that bank is nearly full at one line per two cycles, and each page
   crossing restarts the prefetcher's run. The figure holds only with forced
   prefetch slots every other cycle, which can lower each load port's ready in
@@ -224,7 +225,7 @@ it.
   `store_meets_uninstalled_fill`, which sweeps a store across fills in six
   slots that answer their loads without installing, because other checks hold
   the store off while the fill passes. That reason is argued from the tests
-  and the architecture description, not proved, and the row gives it in full.
+  and the microarchitecture, not proved, and the row gives it in full.
   Three other rows are proved equivalent (`make mutant-proofs`), among them
   the forced grant of a partial store's read, and two are caught by checks
   added for them.
@@ -251,6 +252,12 @@ benches:
   counted. DOUBLE injection has no effect on MSHR and retry-queue entries, for
   the reason the specification gives. No top-level test makes a late response
   meet a software release of its ID; the fill unit's bench does.
+- The error unit keeps four lost ways in its table. A fifth is still marked
+  lost in the array and logged, but LOST_COUNT reads at most 4, and a state
+  parity error on a lost way outside the table is repaired as if the way held
+  a good dirty line. It is then written back to the line of its corrupt tag,
+  or invalidated if the flip hit its dirty bit, which ends its protection. No
+  test makes five ways lost.
 - A demand that loses its miss port still keeps its line's entry from reclaim
   in that cycle.
 - A clean way invalidated because its tag failed its parity is released under
@@ -299,4 +306,4 @@ that differ are left out, and their readers are compared a cycle earlier.
 ## Tools
 
 The flow tools, their versions and the step that each one runs are described
-in `tools/README.rst`.
+in the README of `tools/`.
