@@ -54,6 +54,25 @@ ready is also low in a forced prefetch cycle (see Prefetcher). Channels without 
 line release, credits, TLB requests and answers) are taken in the cycle they
 are valid.
 
+Encodings
+---------
+
+The enumerations of the ports have these codes. The ``amo`` codes are given
+with the atomic operations.
+
+==============  ==========================================================================
+Type            Codes
+==============  ==========================================================================
+``size_e``      0 B, 1 H, 2 W, 3 D
+``status_e``    0 DONE, 1 RETRY, 2 ERROR, 3 TLB_MISS, 4 TLB_FAULT
+``st_op_e``     0 STORE, 1 RFO, 2 AMO, 3 LR, 4 SC, 5 CBO_CLEAN, 6 CBO_FLUSH, 7 CBO_INVAL,
+                8 CBO_ZERO
+``req_op_e``    0 READ_SHARED, 1 READ_UNIQUE, 2 READ_L2, 3 WRITE_BACK, 4 WRITE_CLEAN,
+                5 CLEAN_SHARED, 6 CLEAN_INV, 7 MAKE_INV
+``rsp_op_e``    0 DATA, 1 WB_ACK, 2 CMO_ACK, 3 L2_ACK
+``snp_op_e``    0 SNP_SHARED, 1 SNP_UNIQUE
+==============  ==========================================================================
+
 Load ports
 ==========
 
