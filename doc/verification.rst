@@ -267,7 +267,7 @@ three load ports. ``<port>`` is a load port, 0 to 2.
        ``mode_trace_<mode>_late``
      - ``mode_trace_counters``
      - CNT_PF_USEFUL and CNT_PF_LATE of the trace in each mode, equal to the
-       model's; the test fails if either is 0
+       model's. The test fails if either is 0.
    * - ``prefetch_stream_<stride>_useful``,
        ``prefetch_stream_<stride>_late``
      - ``prefetch_stream``
@@ -795,9 +795,9 @@ Errors
        the stride table, the prefetch queue, forced slots and stale drops,
        with its lines read in the model's order
      - ``prefetch_port_wait``, ``prefetch_page_cross``,
-       ``prefetch_toggle``, ``prefetch_reset``; every read of
+       ``prefetch_toggle``, ``prefetch_reset``. Every read of
        ``random_prefetch`` and ``prefetch_stream`` is for a line the test
-       asked for or the model offered to the queue
+       asked for or the model offered to the queue.
    * - Prefetches stay in the trigger's page, also where the next virtual
        page maps elsewhere
      - ``prefetch_page_cross``
