@@ -251,7 +251,7 @@ benches:
   interface specification gives, and the others of that cycle are only
   counted. DOUBLE injection has no effect on MSHR and retry-queue entries, for
   the reason the specification gives. No top-level test makes a late response
-  meet a software release of its ID; the fill unit's bench does.
+  meet a software release of its ID, though the fill unit's bench does.
 - The error unit keeps four lost ways in its table. A fifth is still marked
   lost in the array and logged, but LOST_COUNT reads at most 4, and a state
   parity error on a lost way outside the table is repaired as if the way held
