@@ -66,7 +66,7 @@ Make targets
      - no, a full run has not finished yet
    * - ``make mutants``
      - the 30 one-line RTL faults of ``dv/mutants.tsv``
-     - yes, per landed unit
+     - yes, the rows marked joined
    * - ``make mutant-proofs``
      - Yosys equivalence proofs of the mutant rows marked equivalent
      - yes
