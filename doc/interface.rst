@@ -19,7 +19,7 @@ Item                          Value                      Notes
 ============================  =========================  ========================================
 Capacity                      48 KB                      64 sets, 12 ways, 64-byte lines
 Physical address              48 bits                    36-bit tag, 6-bit set index, 6-bit offset
-``NUM_SETS``                  64                         2 for formal proofs only
+``NUM_SETS``                  64                         2 and 8 for proofs, layout and their tests
 ``MSHR_ENTRIES``              16                         8 to 24
 ``RQ_ENTRIES``                32                         16 to 32 (retry queue)
 ``PFQ_ENTRIES``               16                         8 to 16 (prefetch queue)
@@ -34,6 +34,9 @@ Reset                         ``rst_ni``                 active low, asynchronou
 A *line address* is the physical address without its low six bits
 (``line_t``, 42 bits). The set index is bits 11:6 of the physical address and
 lies inside the 4 KB page offset, so the index is known before translation.
+Below 64 sets only the low bits of the index are used, and the tag still
+holds bits 47:12 only, so addresses must keep the unused index bits zero
+there, or two lines share one copy.
 
 Cycle numbering
 ---------------
