@@ -34,9 +34,9 @@ Reset                         ``rst_ni``                 active low, asynchronou
 A *line address* is the physical address without its low six bits
 (``line_t``, 42 bits). The set index is bits 11:6 of the physical address and
 lies inside the 4 KB page offset, so the index is known before translation.
-Below 64 sets only the low bits of the index are used, and the tag still
-holds bits 47:12 only, so addresses must keep the unused index bits zero
-there, or two lines share one copy.
+Below 64 sets only the low bits of the index are used, and the tag holds
+bits 47:12 only, so addresses must keep the unused index bits zero there, or
+two lines share one copy.
 
 Cycle numbering
 ---------------
