@@ -1513,12 +1513,18 @@ and ``nothing_retired``) describe the models and have no simulation form.
 Proof results
 -------------
 
-``make formal JOBS=4`` was run once with the four MSHR lemma tasks, on RTL
-and formal tops equal to those of the current head. The machine was shared,
-with a load of 7 to 12 on its eight cores. The run took 960 s and ended
-``13 passed, 0 failed``. The MSHR, link, snoop and write-back proofs took less
-than half of their earlier times, partly because of the lighter load, while
-the three top proofs took as long or longer (610 s, 621 s and 818 s before).
+``make formal JOBS=4`` was run once with the four MSHR lemma tasks, on the
+current formal tops and on the RTL before the SECDED decoder's correctable
+rule moved into a package function. The machine was shared, with a load of 7
+to 12 on its eight cores. The run took 960 s and ended ``13 passed, 0
+failed``. The MSHR, link, snoop and write-back proofs took less than half of
+their earlier times, partly because of the lighter load, while the three top
+proofs took as long or longer (610 s, 621 s and 818 s before).
+
+After that change, ``snp`` and ``wb``, which read the decoder, were run again
+on the current RTL and passed in 118 s and 147 s, with a load near 45. The
+other eleven proofs, which leave the decoder out or hold it as a black box,
+were not run again.
 
 .. list-table::
    :header-rows: 1
