@@ -1523,8 +1523,9 @@ proofs took as long or longer (610 s, 621 s and 818 s before).
 
 After that change, ``snp`` and ``wb``, which read the decoder, were run again
 on the current RTL and passed in 118 s and 147 s, with a load near 45. The
-other eleven proofs, which leave the decoder out or hold it as a black box,
-were not run again.
+other eleven proofs were not run again. The MSHR and link proofs do not read
+the changed files, and the top proofs hold the decoder as a black box but do
+read the changed snoop unit.
 
 .. list-table::
    :header-rows: 1
