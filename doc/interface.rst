@@ -1616,7 +1616,7 @@ Index  Name (``counter_e``)   Counts
 2      CNT_L2_ONLY            READ_L2 headers sent
 3      CNT_RECLAIM            prefetch entries reclaimed by a demand
 4      CNT_D2P                demands that issued a READ_L2 (mode 2) or untracked read (mode 3)
-5      CNT_PF_USEFUL          first demand hits on lines installed by a prefetch (the line's
+5      CNT_PF_USEFUL          first load hits on lines installed by a prefetch (the line's
                               prefetch bit is then cleared)
 6      CNT_PF_LATE            prefetch fills whose line a demand asked for while the
                               prefetch was outstanding (prefetch history table, 16 entries)
