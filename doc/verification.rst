@@ -770,7 +770,9 @@ Errors
        dirty line answered ERROR and logged at every read
      - ``amo_error_records``
    * - Scrub of corrected words
-     - ``ecc_partial_store_correctable``, ``scrub_after_correct``
+     - ``ecc_partial_store_correctable``, ``scrub_after_correct``,
+       ``injection_campaign`` (a corrected word reads clean in t+5 after its
+       scrub)
    * - Error records, error counters, overflow and interrupt causes match the
        model
      - error unit testbench, ``injection_campaign``
