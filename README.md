@@ -85,7 +85,9 @@ register header is `include/mdl_l1d_regs.h`.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines or by the make target in
-their row, on the design as committed.
+their row. The `make test` figures were measured on the current design. The
+others come from the last run of their target, and the synthesis, layout,
+gate-level and coverage runs predate some later changes to the RTL.
 
 | Result | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -194,16 +196,16 @@ the suite, one a line with its reason. Listed tests are run and reported by
   refuses the layout's shorts, so the final slack of each corner is not
   reported. A second run with a 10 um macro halo left 1,205 violations at the
   four register files whose pins face the core edge. Every net is routed, and
-  with global-route parasitics the worst
-  setup slack is +15 ps and the worst hold slack 0 ps over both corners.
+  with global-route parasitics the worst setup slack is +15 ps and the worst
+  hold slack 0 ps over both corners.
   The equivalence proof of the routed netlist ends without an answer after
   its one-hour budget.
 - The prefetched stream has little margin over its 90% target (92.7% at a
-  three-line stride, 93.6% at one line). Its loads all use one data bank, which its fills also
-  write, so that bank is nearly full at one line per two cycles, and each page
-  crossing restarts the prefetcher's run. The figure holds only with forced
-  prefetch slots every other cycle, which can lower each load port's ready in
-  one cycle of six.
+  three-line stride, 93.6% at one line). Its loads all use one data bank,
+  which its fills also write, so that bank is nearly full at one line per
+  two cycles, and each page crossing restarts the prefetcher's run. The
+  figure holds only with forced prefetch slots every other cycle, which can
+  lower each load port's ready in one cycle of six.
 - Timing: `make synth` misses 400 MHz by 175 ps at the slow corner. The miss
   path was split into an S2 search and an S3 decision with its writes in two
   steps, which took the worst path from -803 ps to -215 ps before the atomics
