@@ -80,8 +80,9 @@ Make targets
      - layout, routing and equivalence
      - no
    * - ``make gate``
-     - one top-level test on the synthesized netlist and a reset from
-       unknown state, at the layout's parameters (also run by ``make pnr``)
+     - two top-level tests on the synthesized netlist, one with resets
+       under traffic, and a reset from unknown state, at the layout's
+       parameters (also run by ``make pnr``)
      - no
    * - ``make equiv``
      - one module synthesized alone and proved equal to the same module at
