@@ -175,14 +175,15 @@ multiply driven nets), `make synth` (full-size synthesis with reports in
 coverage` (the test list in Verilator, summed up by the Debian package lcov,
 with `JOBS` and `NAMES` as for `make test`), `make pnr` (synthesis, place and route and an equivalence proof of
 the routed netlist, at the top parameters given in `PNR_PARAMS`), `make gate`
-(one top-level test and a reset from unknown state on the synthesized netlist
-at `PNR_PARAMS`, which `make pnr` also runs), `make equiv` (module `EQ_MODULE`
-synthesized alone and proved equal to the same module at revision `EQ_REV`,
-for a change that must keep the behaviour, such as a split), `make model` (the
-Murphi models, which need the Debian package rumur) and `make clean`. CI runs
-`.ci/run`, which covers lint, test, elab, the mutants with the equivalence
-proofs of `make mutant-proofs`, and the formal proofs, in about 26 minutes on
-an 8-core machine. Coverage is not yet in CI (see Known issues).
+(two top-level tests, one with resets under traffic, and a reset from unknown
+state on the synthesized netlist at `PNR_PARAMS`, which `make pnr` also runs),
+`make equiv` (module `EQ_MODULE` synthesized alone and proved equal to the
+same module at revision `EQ_REV`, for a change that must keep the behaviour,
+such as a split), `make model` (the Murphi models, which need the Debian
+package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
+elab, the mutants with the equivalence proofs of `make mutant-proofs`, and
+the formal proofs, in about 26 minutes on an 8-core machine. Coverage is not
+yet in CI (see Known issues).
 
 ## Known issues
 
