@@ -173,10 +173,11 @@ whole design and refuses latches, combinational loops and undriven or
 multiply driven nets), `make synth` (full-size synthesis with reports in
 `build/synth`), `make mutants`, `make mutant-proofs`, `make formal`, `make
 coverage` (the test list in Verilator, summed up by the Debian package lcov,
-with `JOBS` and `NAMES` as for `make test`), `make pnr` (synthesis, place and route and an equivalence proof of
-the routed netlist, at the top parameters given in `PNR_PARAMS`), `make gate`
-(two top-level tests, one with resets under traffic, and a reset from unknown
-state on the synthesized netlist at `PNR_PARAMS`, which `make pnr` also runs),
+with `JOBS` and `NAMES` as for `make test`), `make pnr` (synthesis, place
+and route and an equivalence proof of the routed netlist, at the top
+parameters given in `PNR_PARAMS`), `make gate` (two top-level tests, one with
+resets under traffic, and a reset from unknown state on the synthesized
+netlist at `PNR_PARAMS`, which `make pnr` also runs),
 `make equiv` (module `EQ_MODULE` synthesized alone and proved equal to the
 same module at revision `EQ_REV`, for a change that must keep the behaviour,
 such as a split), `make model` (the Murphi models, which need the Debian
