@@ -1620,7 +1620,8 @@ synthesizes the netlist first, and ``make pnr`` hands it the netlist of its
 own synthesis step right after that step. The netlist runs with the ASAP7
 cell models and without timing, and no random start state is given, so every
 register starts as x and only the reset makes it known. There are three
-checks, and each prints a verdict line.
+checks, and each prints a verdict line, as does the synthesis step when it
+runs.
 
 .. list-table::
    :header-rows: 1
