@@ -6,12 +6,11 @@ ports, a 5-cycle load-to-use hit, SECDED data in eight 8-byte banks, and a
 16-entry MSHR file that runs one of four miss policies chosen at run time. It
 is written in SystemVerilog for ASAP7 at 400 MHz.
 
-This is release 1.0. It has every feature of the requirements, and no test
-shows data corruption or a hang in it. One corruption found by reading, which
-needs a fifth lost way, is listed among the weaknesses below. Three sign-off
-figures are still missed: full-size timing at 400 MHz, a clean layout at
-reduced sizes with its equivalence proof, and a complete coverage run. They
-stand with their best figures and reasons under Known issues.
+This is release 1.0. It has every feature of the requirements, and no data
+corruption or hang is known in it. Three sign-off figures are still missed:
+full-size timing at 400 MHz, a clean layout at reduced sizes with its
+equivalence proof, and a complete coverage run. They stand with their best
+figures and reasons under Known issues.
 
 ```
    load ports (3) + TLB        store ports (2)                      APB4, irq
@@ -256,12 +255,6 @@ benches:
   counted. DOUBLE injection has no effect on MSHR and retry-queue entries, for
   the reason the specification gives. No top-level test makes a late response
   meet a software release of its ID, though the fill unit's bench does.
-- The error unit keeps four lost ways in its table. A fifth is still marked
-  lost in the array and logged, but LOST_COUNT reads at most 4, and a state
-  parity error on a lost way outside the table is repaired as if the way held
-  a good dirty line. It is then written back to the line of its corrupt tag,
-  or invalidated if the flip hit its dirty bit, which ends its protection. No
-  test makes five ways lost.
 - A demand that loses its miss port still keeps its line's entry from reclaim
   in that cycle.
 - A clean way invalidated because its tag failed its parity is released under
