@@ -618,10 +618,10 @@ written back and invalidated. A dirty line with a bad tag cannot be written
 back, because its address is unknown. Its way becomes a lost way with good
 parity, which is never a victim and answers ERROR (poisoned data for a snoop)
 to every access whose tag is within one bit of the stored tag, until software
-releases it. The repair unit keeps a table of four lost ways, which LOST_COUNT
-counts and which lets a later state error on a lost way mark it lost again. A
-fifth lost way is marked in the array only, so LOST_COUNT stops at four and a
-state error on that way is repaired as if it held an ordinary line.
+releases it. The repair unit lists up to four lost ways in a table, which
+LOST_COUNT counts. A way lost while the table is full is marked in the array
+only. A lost way whose state fails its parity stays lost, in the table or not,
+and is never written back.
 
 A repair pass goes ahead of fill passes to its set. A fill that meets a bad
 tag or state replays, and if fills ranked ahead of the error unit it would
