@@ -106,7 +106,8 @@ victims), ``mdl_mshr_decide`` (the three-port decision), ``mdl_mshr_write``
 
 The other units are split in the same way. ``mdl_pipe`` holds the three
 load lanes (``mdl_pipe_load_lane``, each with its replay queue
-``mdl_pipe_replay_q``), the two store lanes (``mdl_pipe_store_lane``), the M
+``mdl_pipe_replay_q``), the two store lanes (``mdl_pipe_store_lane`` with
+``mdl_pipe_store_write``), the M
 lane (``mdl_pipe_mlane``), the bank arbiter (``mdl_bank_arb``) and the line
 mover (``mdl_line_mover``). ``mdl_ufill`` keeps its lines in
 ``mdl_fill_buffer``, ``mdl_wb`` picks victims in ``mdl_victim``, and
