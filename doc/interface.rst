@@ -19,9 +19,10 @@ Item                          Value                      Notes
 ============================  =========================  ========================================
 Capacity                      48 KB                      64 sets, 12 ways, 64-byte lines
 Physical address              48 bits                    36-bit tag, 6-bit set index, 6-bit offset
-``NUM_SETS``                  64                         2 for formal proofs only
+``NUM_SETS``                  64                         2 and 8 for proofs, layout and their tests
 ``MSHR_ENTRIES``              16                         8 to 24
 ``RQ_ENTRIES``                32                         16 to 32 (retry queue)
+``PFQ_ENTRIES``               16                         8 to 16 (prefetch queue)
 Transaction IDs               64                         56 to 63 are write-back IDs
 Write-back buffer             8 lines
 Fill buffer                   8 lines
@@ -33,6 +34,9 @@ Reset                         ``rst_ni``                 active low, asynchronou
 A *line address* is the physical address without its low six bits
 (``line_t``, 42 bits). The set index is bits 11:6 of the physical address and
 lies inside the 4 KB page offset, so the index is known before translation.
+Below 64 sets only the low bits of the index are used, and the tag holds
+bits 47:12 only, so addresses must keep the unused index bits zero there, or
+two lines share one copy.
 
 Cycle numbering
 ---------------
@@ -52,6 +56,25 @@ are computed from registered state and never wait for valid. A load port's
 ready is also low in a forced prefetch cycle (see Prefetcher). Channels without a ready (load and store responses, the
 line release, credits, TLB requests and answers) are taken in the cycle they
 are valid.
+
+Encodings
+---------
+
+The enumerations of the ports have these codes. The ``amo`` codes are given
+with the atomic operations.
+
+==============  ==========================================================================
+Type            Codes
+==============  ==========================================================================
+``size_e``      0 B, 1 H, 2 W, 3 D
+``status_e``    0 DONE, 1 RETRY, 2 ERROR, 3 TLB_MISS, 4 TLB_FAULT
+``st_op_e``     0 STORE, 1 RFO, 2 AMO, 3 LR, 4 SC, 5 CBO_CLEAN, 6 CBO_FLUSH, 7 CBO_INVAL,
+                8 CBO_ZERO
+``req_op_e``    0 READ_SHARED, 1 READ_UNIQUE, 2 READ_L2, 3 WRITE_BACK, 4 WRITE_CLEAN,
+                5 CLEAN_SHARED, 6 CLEAN_INV, 7 MAKE_INV
+``rsp_op_e``    0 DATA, 1 WB_ACK, 2 CMO_ACK, 3 L2_ACK
+``snp_op_e``    0 SNP_SHARED, 1 SNP_UNIQUE
+==============  ==========================================================================
 
 Load ports
 ==========
@@ -1379,8 +1402,26 @@ first cycle after reset.
 Registers
 =========
 
-The registers sit on APB4 with 12 address bits and 32 data bits. Every access
-completes with no wait state (``pready_o`` high). An access to an unmapped
+The registers sit on APB4 with 12 address bits and 32 data bits, and the
+interrupt is one level output.
+
+==================  ====  =====  ======================================================
+Signal              Dir   Width  Meaning
+==================  ====  =====  ======================================================
+``psel_i``          in    1      select
+``penable_i``       in    1      access phase
+``pwrite_i``        in    1      write when high
+``paddr_i``         in    12     byte offset of the register
+``pwdata_i``        in    32     write data
+``pstrb_i``         in    4      byte enables of a write
+``pprot_i``         in    3      ignored
+``pready_o``        out   1      high in every cycle after reset
+``prdata_o``        out   32     read data
+``pslverr_o``       out   1      error response, for an unmapped offset only
+``irq_o``           out   1      interrupt, high while an enabled cause is set
+==================  ====  =====  ======================================================
+
+Every access completes with no wait state. An access to an unmapped
 offset is answered with ``pslverr_o`` and reads 0. Writes to read-only
 registers are ignored without an error. A write changes only the bytes
 whose ``pstrb_i`` bit is set, and ``pprot_i`` is ignored. Fields not listed
@@ -1388,7 +1429,8 @@ read 0 and ignore writes. Most fields sit in byte 0, so a write with
 ``pstrb_i[0]`` clear leaves them unchanged, and PF_CTRL.DISTANCE follows
 ``pstrb_i[1]``. In particular CNT_CLEAR, INJ_CTRL,
 WD_RELEASE and LOST_RELEASE do nothing without ``pstrb_i[0]``, and
-LOST_RELEASE takes way 0 when ``pstrb_i[1]`` is clear. LR_HOLDOFF and
+LOST_RELEASE takes way 0 when ``pstrb_i[1]`` is clear. A release of way 12
+to 15, or of a way that is not lost, changes nothing. LR_HOLDOFF and
 WD_LIMIT span bytes 0 and 1, and each byte follows its own strobe.
 
 =======  ================  ======  ============================  =====================================================
@@ -1574,7 +1616,7 @@ Index  Name (``counter_e``)   Counts
 2      CNT_L2_ONLY            READ_L2 headers sent
 3      CNT_RECLAIM            prefetch entries reclaimed by a demand
 4      CNT_D2P                demands that issued a READ_L2 (mode 2) or untracked read (mode 3)
-5      CNT_PF_USEFUL          first demand hits on lines installed by a prefetch (the line's
+5      CNT_PF_USEFUL          first load hits on lines installed by a prefetch (the line's
                               prefetch bit is then cleared)
 6      CNT_PF_LATE            prefetch fills whose line a demand asked for while the
                               prefetch was outstanding (prefetch history table, 16 entries)

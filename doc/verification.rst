@@ -66,7 +66,7 @@ Make targets
      - yes
    * - ``make mutants``
      - the 30 one-line RTL faults of ``dv/mutants.tsv``
-     - yes, per landed unit
+     - yes, the rows marked joined
    * - ``make mutant-proofs``
      - Yosys equivalence proofs of the mutant rows marked equivalent
      - yes
@@ -80,8 +80,9 @@ Make targets
      - layout, routing and equivalence
      - no
    * - ``make gate``
-     - one top-level test on the synthesized netlist and a reset from
-       unknown state, at the layout's parameters (also run by ``make pnr``)
+     - two top-level tests on the synthesized netlist, one with resets
+       under traffic, and a reset from unknown state, at the layout's
+       parameters (also run by ``make pnr``)
      - no
    * - ``make equiv``
      - one module synthesized alone and proved equal to the same module at
@@ -127,7 +128,6 @@ known-issues list (``dv/known_issues.list``) with its reason.
        ``reclaim_extra_latency``
      - ``reclaim_alloc_latency``, ``mshr8_reclaim_alloc_latency``,
        ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``
-       (known issue)
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
@@ -268,7 +268,7 @@ three load ports. ``<port>`` is a load port, 0 to 2.
        ``mode_trace_<mode>_late``
      - ``mode_trace_counters``
      - CNT_PF_USEFUL and CNT_PF_LATE of the trace in each mode, equal to the
-       model's; the test fails if either is 0
+       model's. The test fails if either is 0.
    * - ``prefetch_stream_<stride>_useful``,
        ``prefetch_stream_<stride>_late``
      - ``prefetch_stream``
@@ -375,18 +375,17 @@ three load ports. ``<port>`` is a load port, 0 to 2.
 The allocation of an MSHR entry is not seen at the ports, so
 ``demand_alloc_latency_all_prefetch`` is measured through the read it sends.
 A miss with a free entry is written at the S3/S4 edge, one cycle after its S2
-tag result (architecture description, Pipeline). A demand that reclaims is
-counted as that one cycle plus the delay of its read header over the
-free-entry read header, both from acceptance, for one, two and three demands
-in a cycle. The worst round is printed.
+tag result (Meadowlands-L1D microarchitecture, section Pipeline). A demand
+that reclaims is counted as that one cycle plus the delay of its read header
+over the free-entry read header, both from acceptance, for one, two and three
+demands in a cycle. The worst round is printed.
 
 Features and rules
 ==================
 
 Each row names a feature or rule of the interface specification and the tests
-that cover it. A test that does not exist yet is marked planned and carries
-the name it will have. A test that exists but fails on the current design is
-marked known issue and stands in ``dv/known_issues.list``.
+that cover it. A test that exists but fails on the current design is marked
+known issue and stands in ``dv/known_issues.list``.
 
 Load path
 ---------
@@ -772,11 +771,13 @@ Errors
        dirty line answered ERROR and logged at every read
      - ``amo_error_records``
    * - Scrub of corrected words
-     - ``ecc_partial_store_correctable``, ``scrub_after_correct``
+     - ``ecc_partial_store_correctable``, ``scrub_after_correct``,
+       ``injection_campaign`` (a corrected word reads clean in t+5 after its
+       scrub)
    * - Error records, error counters, overflow and interrupt causes match the
        model
      - error unit testbench, ``injection_campaign``
-   * - Watchdog retires a missing response (not built)
+   * - Watchdog retires a missing response
      - ``watchdog_missing_response``
    * - A retired CMO is answered CmoAck with error, and the CBO ERROR
      - ``unit_fill_cmo_retire``, ``cmo_watchdog_retire``
@@ -797,9 +798,9 @@ Errors
        the stride table, the prefetch queue, forced slots and stale drops,
        with its lines read in the model's order
      - ``prefetch_port_wait``, ``prefetch_page_cross``,
-       ``prefetch_toggle``, ``prefetch_reset``; every read of
+       ``prefetch_toggle``, ``prefetch_reset``. Every read of
        ``random_prefetch`` and ``prefetch_stream`` is for a line the test
-       asked for or the model offered to the queue
+       asked for or the model offered to the queue.
    * - Prefetches stay in the trigger's page, also where the next virtual
        page maps elsewhere
      - ``prefetch_page_cross``
@@ -920,8 +921,8 @@ only after the snoop's answer.
 Model counterexamples
 ---------------------
 
-Every counterexample of the models (architecture description, section What
-the models found) becomes a directed test.
+Every counterexample of the models (Meadowlands-L1D microarchitecture,
+section What the models found) becomes a directed test.
 
 .. list-table::
    :header-rows: 1
@@ -1193,8 +1194,8 @@ compiler process, because the difference is within the error of the estimate.
 The models
 ==========
 
-``make model`` runs the two Murphi models of the architecture description
-(section Protocol models). Both must finish with no error. The protocol model
+``make model`` runs the two Murphi models of the microarchitecture (section
+Protocol models). Both must finish with no error. The protocol model
 checks a single writer, the last write in every copy, current memory and, as a
 liveness property, that every transaction can finish. The pipeline model checks
 one copy per set, one MSHR entry per line, no duplicate or needless request,
@@ -1296,24 +1297,24 @@ holds only for the stated number of cycles after reset.
      - induction, depth 1
      - ``one_entry_per_line``, ``one_request_per_line``,
        ``one_read_per_line``, ``ids_in_model``
-     - 144
+     - 600
    * - ``mshr_lemmas_entries``
      - same top
      - induction, depth 1
      - the lemmas ``entries_keep_parity``, ``issue_register_held``,
        ``entries_own_their_ids``
-     - 214
+     - 600
    * - ``mshr_lemmas_ids``
      - same top
      - induction, depth 1
      - the lemma ``ids_match_entries``
-     - 220
+     - 600
    * - ``mshr_lemmas_search``
      - same top
      - induction, depth 1
      - the lemmas ``lanes_match_model``, ``searches_match_file``,
        ``id_searches_match_model``
-     - 108
+     - 600
    * - ``mshr_ports``
      - same top
      - induction, depth 2
@@ -1531,20 +1532,27 @@ take effect. The other rows of the list run without the property modules.
      - ``mdl_l1d``
      - ``dv/tb``
 
-The bench lists of ``dv/`` do not include ``formal/mdl_props.f`` yet, so
-``make test`` runs none of these properties. The lemmas of the formal tops
-(for example ``home_matches_link``, ``reads_held_busy`` and
-``nothing_retired``) describe the models and have no simulation form.
+The bench lists of ``dv/`` do not include ``formal/mdl_props.f``, so
+``make test`` runs these properties in the ``props_*`` rows only. The lemmas
+of the formal tops (for example ``home_matches_link``, ``reads_held_busy``
+and ``nothing_retired``) describe the models and have no simulation form.
 
 Proof results
 -------------
 
-``make formal JOBS=4`` was run once with the four MSHR lemma tasks, on RTL
-and formal tops equal to those of the current head. The machine was shared,
-with a load of 7 to 12 on its eight cores. The run took 960 s and ended
-``13 passed, 0 failed``. The MSHR, link, snoop and write-back proofs took less
-than half of their earlier times, partly because of the lighter load, while
-the three top proofs took as long or longer (610 s, 621 s and 818 s before).
+``make formal JOBS=4`` was run once with the four MSHR lemma tasks, on the
+current formal tops and on the RTL before the SECDED decoder's correctable
+rule moved into a package function. The machine was shared, with a load of 7
+to 12 on its eight cores. The run took 960 s and ended ``13 passed, 0
+failed``. The MSHR, link, snoop and write-back proofs took less than half of
+their earlier times, partly because of the lighter load, while the three top
+proofs took as long or longer (610 s, 621 s and 818 s before).
+
+After that change, ``snp`` and ``wb``, which read the decoder, were run again
+on the current RTL and passed in 118 s and 147 s, with a load near 45. The
+other eleven proofs were not run again. The MSHR and link proofs do not read
+the changed files, and the top proofs hold the decoder as a black box but do
+read the changed snoop unit.
 
 .. list-table::
    :header-rows: 1
@@ -1636,7 +1644,8 @@ synthesizes the netlist first, and ``make pnr`` hands it the netlist of its
 own synthesis step right after that step. The netlist runs with the ASAP7
 cell models and without timing, and no random start state is given, so every
 register starts as x and only the reset makes it known. There are three
-checks, and each prints a verdict line.
+checks, and each prints a verdict line, as does the synthesis step when it
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -2008,18 +2017,19 @@ What was run
 
 Both models pass ``make model`` in their committed form. The tests, proofs,
 mutants, synthesis and layout report through their own make targets, and the
-README gives the measured results. The tests marked planned have not been
-written yet. The tests marked known issue fail on the current design, and
-``dv/known_issues.list`` gives the reason for each.
+README gives the measured results. The tests marked known issue fail on the
+current design, and ``dv/known_issues.list`` gives the reason for each.
 
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each
-(one for ``prefetch_stream``), which are not in the list. ``prefetch_stream``
-measured ``fill_channel_busy`` at 92.97% with 16 prefetch-queue entries and
-93.32% with 8 (93.84% and 94.18% at strides of 128 and 192 bytes, 99.83% for
-the loop unrolled over three ports). In ``prefetch_port_wait`` every port waited at most
-one cycle for a forced slot and accepted 0.86 loads a cycle (0.89 with 8
-entries), and every ready-low cycle was a forced cycle of the model.
+(one for ``prefetch_stream``), which are not in the list. On the current
+design ``prefetch_stream`` measured ``fill_channel_busy`` at 93.58% with 16
+prefetch-queue entries (93.66% and 92.71% at strides of 128 and 192 bytes,
+99.83% for the loop unrolled over three ports), and
+``pfq8_prefetch_stream`` at 94.79% with 8 (93.84%, 94.88% and 100.00%). In
+``prefetch_port_wait`` every port waited at most one cycle for a forced slot
+and accepted 0.86 loads a cycle (0.89 with 8 entries), and every ready-low
+cycle was a forced cycle of the model.
 
 Some prefetcher checks are bounds rather than exact values, for these reasons:
 
@@ -2049,10 +2059,10 @@ tag compare and the link were run with ``make mutants`` on a copy of the table
 holding only them. The two with new checks are killed, and ``make
 mutant-proofs`` proves the two equivalent rows. The proof was also run on a
 copy of a row that is not equivalent (the store lane's inverted S2 retry), and
-it fails there, which shows that it can fail. The two store lane rows that
-survived then (the granted bank read of a partial store and the check for a
-line being installed) were later proved equivalent and waived, as the mutation
-section describes.
+it fails there, which shows that it can fail. Of the two store lane rows
+that survived then, the granted bank read of a partial store was later proved
+equivalent and the check for a line being installed is waived, as the section
+Mutants describes.
 
 The AMO sequencer was split into ``mdl_amo``, ``mdl_amo_pass`` and
 ``mdl_amo_data``, and the store lane into ``mdl_pipe_store_lane`` and
@@ -2177,6 +2187,10 @@ counts. They have not yet been run under Verilator on the later design.
    * - ``window_reclaim_lane_hit``
      - fail, known issue
      - fail, known issue
+
+The three window rows that failed there pass in the simulator on the current
+design and have left the known-issues list. They have not been run in
+Verilator since.
 
 Seed sweeps of two caches, errors and reset
 -------------------------------------------
