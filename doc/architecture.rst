@@ -222,6 +222,15 @@ Rules 3, 5 and 6 were settled with the pipeline model, which shows a
 counterexample for each weaker timing (see Protocol models). Rule 8 is checked
 by assertions that compare the corrected results with the file as it is.
 
+The S3 checks of rules 3 and 5 against the tag writes of the current cycle do
+not compare sets in S3. Both tag writers know their set a cycle ahead. The M
+lane writes for the pass that is in its S3, and the line mover for the move
+that it plans next. A lane compares those two sets with its own in S2 and
+registers the results, and in S3 it only combines them with the writers' valid
+bits and ways. This keeps the set compare off the miss request and the MSHR
+decision behind it. An assertion in each lane checks the registered result
+against the write it stands for.
+
 Unit interfaces
 ===============
 

@@ -39,6 +39,7 @@ module mdl_line_mover
 
     // Completion
     output tag_wr_t   tag_wr_o,
+    output set_t      tag_wr_next_set_o,
     output lane_hit_t plru_touch_o,
     output m_done_t   done_o
 );
@@ -183,6 +184,8 @@ module mdl_line_mover
     plru_touch_o.set   = plan_q.set;
     plru_touch_o.way   = plan_q.wr_way;
   end
+
+  assign tag_wr_next_set_o = head_valid ? head.set : plan_q.set;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin

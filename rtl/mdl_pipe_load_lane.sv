@@ -44,6 +44,7 @@ module mdl_pipe_load_lane
     output set_t                      tag_rd_set_o,
     input  tag_entry_t [NUM_WAYS-1:0] tag_rd_ways_i,
     input  tag_wr_t    [         1:0] tag_wr_i,
+    input  set_t       [         1:0] tag_wr_next_set_i,
 
     // Banks
     output bank_rd_req_t                 rd_req_o,
@@ -111,6 +112,17 @@ module mdl_pipe_load_lane
     return ways;
   endfunction
 
+  // Tag writes of this cycle on the set, from the set compares registered a cycle ahead
+  function automatic logic early_write_hits(tag_wr_t [1:0] writes, logic [1:0] on_set);
+    return (writes[0].valid && on_set[0]) || (writes[1].valid && on_set[1]);
+  endfunction
+
+  function automatic logic early_write_hits_way(tag_wr_t [1:0] writes, logic [1:0] on_set,
+                                                way_t way);
+    return (writes[0].valid && on_set[0] && (writes[0].way == way)) ||
+        (writes[1].valid && on_set[1] && (writes[1].way == way));
+  endfunction
+
   function automatic logic fill_busy_hits(line_event_t [FB_ENTRIES-1:0] busy, line_t line);
     logic found;
     found = 1'b0;
@@ -142,17 +154,18 @@ module mdl_pipe_load_lane
   } s2_t;
 
   typedef struct packed {
-    logic     valid;
-    lane_op_t op;
-    status_e  status;
-    logic     read;
-    logic     hit;
-    way_t     hit_way;
-    logic     hit_prefetch;
-    logic     hit_dirty;
-    row_t     row;
-    logic     tag_written;
-    logic     fill_busy;
+    logic       valid;
+    lane_op_t   op;
+    status_e    status;
+    logic       read;
+    logic       hit;
+    way_t       hit_way;
+    logic       hit_prefetch;
+    logic       hit_dirty;
+    row_t       row;
+    logic       tag_written;
+    logic [1:0] write_on_set;
+    logic       fill_busy;
   } s3_t;
 
   typedef struct packed {
@@ -444,6 +457,7 @@ module mdl_pipe_load_lane
     s3_d.hit_dirty    = s2_cmp.state.dirty;
     s3_d.row          = rd_acc_o.row;
     s3_d.tag_written  = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
+    s3_d.write_on_set = {tag_wr_next_set_i[1] == s2_set, tag_wr_next_set_i[0] == s2_set};
     s3_d.fill_busy    = fill_busy_hits(fill_busy_i, line_of(s2_q.op.op.paddr));
   end
 
@@ -480,8 +494,8 @@ module mdl_pipe_load_lane
   // The busy line is taken with the S2 search, so a miss that searched in the
   // fill's S0 cycle still allocates, and its writes land just before the
   // fill's S3 search.
-  assign s3_blocked = s3_q.tag_written || tag_write_hits(
-      tag_wr_i, set_of(s3_q.op.op.paddr)
+  assign s3_blocked = s3_q.tag_written || early_write_hits(
+      tag_wr_i, s3_q.write_on_set
   ) || s3_q.fill_busy;
 
   always_comb begin
@@ -495,8 +509,8 @@ module mdl_pipe_load_lane
 
   assign s3_replay = (s3_miss && (s3_blocked || !miss_gnt_i)) || (s3_q.valid &&
       !s3_q.op.from_fill && (s3_q.status == STATUS_DONE) && s3_q.hit &&
-      tag_write_hits_way(
-      tag_wr_i, set_of(s3_q.op.op.paddr), s3_q.hit_way
+      early_write_hits_way(
+      tag_wr_i, s3_q.write_on_set, s3_q.hit_way
   ));
   assign miss_evt_o = miss_cand_o.valid && miss_cand_o.demand && miss_gnt_i;
 
@@ -775,6 +789,11 @@ module mdl_pipe_load_lane
   `MDL_ASSERT(rq_op_is_load, rq_valid_i |-> rq_op_i.kind == OP_LOAD)
   `MDL_ASSERT(no_accept_in_reset_exit, req_ready_o |-> active_q)
   `MDL_ASSERT(miss_rsp_valid, s4_q.valid && s4_q.miss_sent |-> miss_rsp_i[s4_q.miss_port].valid)
+  for (genvar port = 0; port < 2; port++) begin : g_early_write
+    `MDL_ASSERT(early_write_set,
+                s3_q.valid && tag_wr_i[port].valid |->
+                    s3_q.write_on_set[port] == (tag_wr_i[port].set == set_of(s3_q.op.op.paddr)))
+  end
   `MDL_ASSERT(
       load_never_dropped,
       s4_q.valid && s4_q.miss_sent && !s4_prefetch |-> miss_rsp_i[s4_q.miss_port].act != MISS_DROPPED)

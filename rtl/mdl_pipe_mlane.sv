@@ -42,6 +42,7 @@ module mdl_pipe_mlane
     output set_t                      plru_rd_set_o,
     input  plru_t                     plru_rd_i,
     output tag_wr_t                   tag_wr_o,
+    output set_t                      tag_wr_next_set_o,
 
     // Owners
     output m_s3_t m_s3_o,
@@ -364,6 +365,9 @@ module mdl_pipe_mlane
     tag_wr_o.way   = s4_q.act.tag_way;
     tag_wr_o.entry = s4_tag_val;
   end
+
+  // The pass in S3 is the only one that can write tags in the next cycle
+  assign tag_wr_next_set_o = s3_q.pass.set;
 
   always_comb begin
     wb_alloc_o       = '0;

@@ -42,6 +42,7 @@ module mdl_pipe_store_lane
     output set_t                      tag_rd_set_o,
     input  tag_entry_t [NUM_WAYS-1:0] tag_rd_ways_i,
     input  tag_wr_t    [         1:0] tag_wr_i,
+    input  set_t       [         1:0] tag_wr_next_set_i,
     input  logic       [         3:0] m_busy_valid_i,
     input  set_t       [         3:0] m_busy_set_i,
 
@@ -119,6 +120,11 @@ module mdl_pipe_store_lane
     return (writes[0].valid && (writes[0].set == set)) || (writes[1].valid && (writes[1].set == set));
   endfunction
 
+  // Tag writes of this cycle on the set, from the set compares registered a cycle ahead
+  function automatic logic early_write_hits(tag_wr_t [1:0] writes, logic [1:0] on_set);
+    return (writes[0].valid && on_set[0]) || (writes[1].valid && on_set[1]);
+  endfunction
+
   function automatic logic fill_busy_hits(line_event_t [FB_ENTRIES-1:0] busy, line_t line);
     logic found;
     found = 1'b0;
@@ -167,21 +173,22 @@ module mdl_pipe_store_lane
   } s2_t;
 
   typedef struct packed {
-    logic     valid;
-    lane_op_t op;
-    atom_t    atom;
-    logic     retry;
-    logic     perform;
-    logic     held;
-    logic     miss_path;
-    logic     lost;
-    logic     read;
-    logic     hit;
-    way_t     hit_way;
-    logic     hit_dirty;
-    row_t     row;
-    logic     tag_written;
-    logic     fill_busy;
+    logic       valid;
+    lane_op_t   op;
+    atom_t      atom;
+    logic       retry;
+    logic       perform;
+    logic       held;
+    logic       miss_path;
+    logic       lost;
+    logic       read;
+    logic       hit;
+    way_t       hit_way;
+    logic       hit_dirty;
+    row_t       row;
+    logic       tag_written;
+    logic [1:0] write_on_set;
+    logic       fill_busy;
   } s3_t;
 
   s1_t s1_q, s1_d;
@@ -364,7 +371,8 @@ module mdl_pipe_store_lane
     s3_d.hit_dirty = s2_cmp.state.dirty;
     s3_d.row = rd_acc_o.row;
     s3_d.tag_written = s2_q.tag_written || tag_write_hits(tag_wr_i, s2_set);
-    s3_d.fill_busy   = fill_busy_hits(fill_busy_i, line_of(s2_q.op.op.paddr));
+    s3_d.write_on_set = {tag_wr_next_set_i[1] == s2_set, tag_wr_next_set_i[0] == s2_set};
+    s3_d.fill_busy = fill_busy_hits(fill_busy_i, line_of(s2_q.op.op.paddr));
   end
 
   always_comb begin
@@ -400,8 +408,8 @@ module mdl_pipe_store_lane
 
   // A store miss also waits for every older store that may still fail, because
   // once sent it cannot be answered RETRY
-  assign s3_blocked = s3_q.tag_written || tag_write_hits(
-      tag_wr_i, set_of(s3_q.op.op.paddr)
+  assign s3_blocked = s3_q.tag_written || early_write_hits(
+      tag_wr_i, s3_q.write_on_set
   ) || s3_q.fill_busy || (is_store(
       s3_q.op
   ) && miss_block_i);
@@ -545,6 +553,11 @@ module mdl_pipe_store_lane
   `MDL_ASSERT(rq_op_is_store, rq_valid_i |-> rq_op_i.kind == OP_STORE)
   `MDL_ASSERT(rq_own_port, rq_valid_i |-> rq_op_i.port == PORT_W'(PORT))
   `MDL_ASSERT(store_mask_nonzero, req_valid_i && req_i.op == ST_OP_STORE |-> req_i.mask != '0)
+  for (genvar port = 0; port < 2; port++) begin : g_early_write
+    `MDL_ASSERT(early_write_set,
+                s3_q.valid && tag_wr_i[port].valid |->
+                    s3_q.write_on_set[port] == (tag_wr_i[port].set == set_of(s3_q.op.op.paddr)))
+  end
 `endif
 
 endmodule
