@@ -96,8 +96,8 @@ their row, on the design as committed.
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.6 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -175 ps (known issue) | `make synth` |
-| Cells and area, full size | | 552,002 cells, 103,639 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -248 ps (known issue) | `make synth` |
+| Cells and area, full size | | 555,166 cells, 103,938 um2 | `make synth` |
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 1,469 router violations (known issue) | `make pnr` |
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported after extraction (known issue), +15 ps setup and 0 ps hold with global-route parasitics | `make pnr` |
 | Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
@@ -203,18 +203,24 @@ it.
   crossing restarts the prefetcher's run. The figure holds only with forced
   prefetch slots every other cycle, which can lower each load port's ready in
   one cycle of six.
-- Timing: `make synth` misses 400 MHz by 175 ps at the slow corner. The miss
+- Timing: `make synth` misses 400 MHz by 248 ps at the slow corner. The miss
   path was split into an S2 search and an S3 decision with its writes in two
   steps, which took the worst path from -803 ps to -215 ps before the atomics
   were merged. Keeping a reclaim victim only from the demands that hit it puts
   the miss-port requests in front of the victim choice, so the victims are
   picked from registered state and the late exclusions (the issue's choice, a
   first beat, a fill's line and a demand's hit) drop them after the pick. The
-  only paths that still fail run from the error unit's lost-way register
-  through the lanes' miss requests and the miss-port choice, the victim drops
-  and the three-port decision into the MSHR entries and the one-shot queue.
-  Every other unit meets the clock. The block therefore has no layout at full
-  size.
+  lanes now compare their set with the tag writers' sets in S2, a cycle ahead
+  of the write, which took the set compare off the front of the worst path
+  (-343 ps before, with JOBS=3). The paths that still fail start at the tag
+  writers' valid bits and the store lanes' hold on store misses, and run
+  through the lanes' miss requests, the miss-port choice, the victim drops and
+  the three-port decision into the MSHR entries and the one-shot queue. In
+  the same run the atomic sequencer's operand select and adder (-94 ps), the
+  APB write of the watermark (-10 ps) and the scrub queue (-17 ps) also miss,
+  though their RTL did not change. Such paths move by up to about 150 ps
+  whenever the RTL elsewhere changes. The block therefore has no layout at
+  full size.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven.
