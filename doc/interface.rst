@@ -344,8 +344,8 @@ answered within 128 cycles plus its own latency, or, after an LR, within the
 hold-off below.
 
 LR hold-off. After an LR, the reserved line stays locked against snoops for
-LR_HOLDOFF cycles (reset 64). The hold-off starts in the cycle before the LR's
-answer is given, or earlier when the answer waited for the port, and uses the
+LR_HOLDOFF cycles. The hold-off starts in the cycle before the LR's answer is
+given, or earlier when the answer waited for the port, and uses the
 register's value at its start. A snoop whose line is held off is performed
 from the cycle after the hold-off ends. The hold-off lets a
 constrained LR/SC loop finish against a competing cache. It ends early when the
@@ -708,9 +708,8 @@ waits for the fill. When the fill grants S, the cache installs it, sends its
 CompAck and only then sends READ_UNIQUE for the store.
 
 When a miss needs a new MSHR entry, the MODE register decides. ``W`` is the
-WATERMARK register (reset 11 with 16 entries). A prefetch-class miss may
-allocate an entry only while the number of busy entries after its allocation is
-at most ``W``. A demand may take any free entry.
+WATERMARK register. A prefetch-class miss may allocate an entry only while the
+number of busy entries after its allocation is at most ``W``. A demand may take any free entry.
 
 ===============================================  ======================  =====================  ======================  ==============================
 Case                                             STANDARD (0)            HOMELESS (1)           HOMELESS_D2P (2)        RECLAIM (3, reset)
