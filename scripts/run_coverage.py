@@ -119,7 +119,8 @@ def cover_points(path):
             fields = dict(item.partition("\x02")[::2] for item in key.split("\x01")[1:])
             if fields.get("t") in ("user", "covergroup"):
                 name = fields["o"] if fields["t"] == "user" else fields["h"]
-                point = (fields.get("f"), fields.get("l"), fields.get("n"), name)
+                # One file reached by two paths (dv/tb and formal/../dv/tb) is one point
+                point = (os.path.normpath(fields.get("f", "")), fields.get("l"), fields.get("n"), name)
                 counts.setdefault(point, [name, 0])[1] += int(count)
     return counts.values()
 

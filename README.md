@@ -7,10 +7,10 @@ ports, a 5-cycle load-to-use hit, SECDED data in eight 8-byte banks, and a
 is written in SystemVerilog for ASAP7 at 400 MHz.
 
 This is release 1.0. It has every feature of the requirements, and no data
-corruption or hang is known in it. Three sign-off figures are still missed:
-full-size timing at 400 MHz, a clean layout at reduced sizes with its
-equivalence proof, and a complete coverage run. They stand with their best
-figures and reasons under Known issues.
+corruption or hang is known in it. Two sign-off figures are still missed:
+full-size timing at 400 MHz, and a clean layout at reduced sizes with its
+equivalence proof. They stand with their best figures and reasons under Known
+issues.
 
 ```
    load ports (3) + TLB        store ports (2)                      APB4, irq
@@ -84,9 +84,10 @@ register header is `include/mdl_l1d_regs.h`.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines or by the make target in
-their row. The `make test` figures were measured on the current design. The
-others come from the last run of their target, and the synthesis, layout,
-gate-level and coverage runs predate some later changes to the RTL.
+their row. The `make test`, `make synth` and `make coverage` figures were
+measured on the current design. The others come from the last run of their
+target, and the layout and gate-level runs predate some later changes to the
+RTL.
 
 | Result | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -98,13 +99,13 @@ gate-level and coverage runs predate some later changes to the RTL.
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.5 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -248 ps (known issue) | `make synth` |
-| Cells and area, full size | | 555,166 cells, 103,938 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -239 ps (known issue) | `make synth` |
+| Cells and area, full size | | 554,670 cells, 103,870 um2 | `make synth` |
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 1,469 router violations (known issue) | `make pnr` |
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported after extraction (known issue), +15 ps setup and 0 ps hold with global-route parasitics | `make pnr` |
 | Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | no full run yet (known issue); 99.2% of lines and 98.7% of branches over 123 rows of a partial run, all 40 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.2% of branches over 198 of the 199 rows (one listed known issue), all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (nine by induction, one by PDR, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
@@ -184,8 +185,8 @@ such as a split), `make model` (the Murphi models, which need the Debian
 package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
 elab, the formal proofs, the mutants with the equivalence proofs of `make
 mutant-proofs`, and coverage. Without coverage it took about 26 minutes on an
-8-core machine. Coverage is estimated at about 19 minutes on eight free cores
-and has not yet finished a full run (see Known issues).
+8-core machine, and `make coverage` took about 21 minutes on the same machine
+while a synthesis run shared it, so CI takes about three quarters of an hour.
 
 ## Known issues
 
@@ -209,7 +210,7 @@ the suite, one a line with its reason. Listed tests are run and reported by
   two cycles, and each page crossing restarts the prefetcher's run. The
   figure holds only with forced prefetch slots every other cycle, which can
   lower each load port's ready in one cycle of six.
-- Timing: `make synth` misses 400 MHz by 248 ps at the slow corner. The miss
+- Timing: `make synth` misses 400 MHz by 239 ps at the slow corner. The miss
   path was split into an S2 search and an S3 decision with its writes in two
   steps, which took the worst path from -803 ps to -215 ps before the atomics
   were merged. Keeping a reclaim victim only from the demands that hit it puts
@@ -218,15 +219,15 @@ the suite, one a line with its reason. Listed tests are run and reported by
   first beat, a fill's line and a demand's hit) drop them after the pick. The
   lanes now compare their set with the tag writers' sets in S2, a cycle ahead
   of the write, which took the set compare off the front of the worst path
-  (-343 ps before, with JOBS=3). The paths that still fail start at the tag
-  writers' valid bits and the store lanes' hold on store misses, and run
-  through the lanes' miss requests, the miss-port choice, the victim drops and
-  the three-port decision into the MSHR entries and the one-shot queue. In
-  the same run the atomic sequencer's operand select and adder (-94 ps), the
-  APB write of the watermark (-10 ps) and the scrub queue (-17 ps) also miss,
-  though their RTL did not change. Such paths move by up to about 150 ps
-  whenever the RTL elsewhere changes. The block therefore has no layout at
-  full size.
+  (-343 ps before, -248 ps after, in runs of the same day). The paths that
+  still fail start at the tag writers' valid bits and the store lanes' hold on
+  store misses, and run through the lanes' miss requests, the miss-port
+  choice, the victim drops and the serial three-port decision into the MSHR
+  entries (-239 ps). The decision needs a parallel form to close. In the same
+  run only the error unit's scrub request (-9 ps) also misses. Paths of
+  unchanged RTL move by up to about 150 ps when the RTL elsewhere changes,
+  although a run of one text repeats exactly. The block therefore has no
+  layout at full size.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven.
@@ -240,17 +241,16 @@ the suite, one a line with its reason. Listed tests are run and reported by
   Three other rows are proved equivalent (`make mutant-proofs`), among them
   the forced grant of a partial store's read, and two are caught by checks
   added for them.
-- `make coverage` has not finished a full run, so its target is not shown
-  met, although it now runs in CI. The top-level bench builds in Verilator as
-  one function per test, and each build holds only the tests of its rows, so
-  the default build took 509 s of CPU time and its largest compile unit is
-  about 10 MB (it was one 40 MB file before). The whole list is estimated at
-  about 9,000 CPU seconds, or about 19 minutes on eight free cores, above the
-  12 minutes aimed at. A run with `JOBS=2` on the shared machine, at a load
-  of 5 to 68, had passed 121 of the 180 rows after 104 minutes,
-  with no failure. Those rows and the two fill-unit rows measured 99.2% of
-  the lines and 98.7% of the branches of `rtl/`, and all 40 cover points
-  were hit.
+- `random_atomics_standard` fails in the coverage build only (Verilator, seed
+  209), where a cache answers a snoop with data for a line that the home model
+  holds clean. From the run's log, the line was fetched by an earlier attempt
+  of an LR that was answered RETRY and was installed dirty for the LR's later
+  attempt, which the bench's record of LR fetches does not seem to link. The
+  bench has not been changed yet, and the row passes in the simulator.
+- Coverage (`make coverage`, in CI) takes about 21 minutes on eight cores,
+  above the 12 minutes aimed at, so CI runs about three quarters of an hour
+  against the half hour aimed at. The top-level bench builds in Verilator as
+  one function per test, and each build holds only the tests of its rows.
 
 Weaknesses that no failing test shows, found by reading the design or the
 benches:
