@@ -1141,8 +1141,9 @@ The last run was ``make coverage JOBS=8`` on the whole list (199 rows) on an
 8-core machine that a full-size synthesis run shared for part of the time. It
 took 20.6 minutes of wall time and 124 minutes of CPU time. 198 rows passed.
 ``random_atomics_standard`` failed in Verilator at its seed (a snoop answered
-with data for a line the home model holds clean, which the bench's record of
-LR fetches appears to miss, see the known-issues list), while it passes in
+with data for a line the home model holds clean, because the atomics model
+ignores a grant older than the acceptance of a retried LR's last attempt, see
+the known-issues list), while it passes in
 the simulator. Its data are left out of the figures.
 
 .. list-table::

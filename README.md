@@ -243,10 +243,11 @@ the suite, one a line with its reason. Listed tests are run and reported by
   added for them.
 - `random_atomics_standard` fails in the coverage build only (Verilator, seed
   209), where a cache answers a snoop with data for a line that the home model
-  holds clean. From the run's log, the line was fetched by an earlier attempt
-  of an LR that was answered RETRY and was installed dirty for the LR's later
-  attempt, which the bench's record of LR fetches does not seem to link. The
-  bench has not been changed yet, and the row passes in the simulator.
+  holds clean. The line was fetched by an earlier attempt of an LR that was
+  answered RETRY and was installed dirty for the LR's later attempt, but the
+  atomics model ignores a grant older than the acceptance of the attempt that
+  was answered, so it never marks the line dirty. The bench has not been
+  changed yet, and the row passes in the simulator.
 - Coverage (`make coverage`, in CI) takes about 21 minutes on eight cores,
   above the 12 minutes aimed at, so CI runs about three quarters of an hour
   against the half hour aimed at. The top-level bench builds in Verilator as
