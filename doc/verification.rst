@@ -1137,9 +1137,10 @@ and each checks its loads and stores against the reference model:
 Results of the last run
 -----------------------
 
-The last run was ``make coverage JOBS=8`` on the whole list (199 rows) on an
-8-core machine that a full-size synthesis run shared for part of the time. It
-took 20.6 minutes of wall time and 124 minutes of CPU time. 198 rows passed.
+The last run was CI's ``make coverage`` with eight jobs on the whole list
+(199 rows) on an 8-core machine, in about 17 minutes. An earlier run of the
+same list, sharing the machine with a synthesis run, took 20.6 minutes of wall
+time and 124 minutes of CPU time. 198 rows passed.
 ``random_atomics_standard`` failed in Verilator at its seed (a snoop answered
 with data for a line the home model holds clean, because the atomics model
 ignores a grant older than the acceptance of a retried LR's last attempt, see
@@ -1155,10 +1156,10 @@ the simulator. Its data are left out of the figures.
      - Result
    * - Lines of ``rtl/``, less the exclusions
      - 90%
-     - 99.7% (4,828 of 4,843)
+     - 99.7% (4,837 of 4,852)
    * - Branches of ``rtl/``, less the exclusions
      - 90%
-     - 99.2% (5,521 of 5,565)
+     - 99.2% (5,531 of 5,575)
    * - Cover points of ``dv/cover_points.list``
      - every one of 40 hit
      - all 40 hit
@@ -1190,8 +1191,8 @@ of CPU time to compile, against about 440 s at ``-O0``, and five rows ran in
 29% of their ``-O0`` CPU time (27 s against 96 s). Over the list the two
 levels come out within about 5% of each other, by our estimate about 9,000
 CPU seconds for the builds and rows together, or about 19 minutes on eight
-free cores, with ``-O1`` slightly ahead. The full run above used about 7,400
-CPU seconds in 20.6 minutes. We kept ``-O0``, which gives the first rows sooner and needs less memory per
+free cores, with ``-O1`` slightly ahead. The earlier full run above used about
+7,400 CPU seconds in 20.6 minutes. We kept ``-O0``, which gives the first rows sooner and needs less memory per
 compiler process, because the difference is within the error of the estimate.
 
 The models

@@ -105,7 +105,7 @@ RTL.
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported after extraction (known issue), +15 ps setup and 0 ps hold with global-route parasitics | `make pnr` |
 | Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.2% of branches over 198 of the 199 rows (one listed known issue), all 40 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.2% of branches over 198 of the 199 rows in CI's last run (one listed known issue), all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (nine by induction, one by PDR, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
 | Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
@@ -184,9 +184,8 @@ same module at revision `EQ_REV`, for a change that must keep the behaviour,
 such as a split), `make model` (the Murphi models, which need the Debian
 package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
 elab, the formal proofs, the mutants with the equivalence proofs of `make
-mutant-proofs`, and coverage. Without coverage it took about 26 minutes on an
-8-core machine, and `make coverage` took about 21 minutes on the same machine
-while a synthesis run shared it, so CI takes about three quarters of an hour.
+mutant-proofs`, and coverage. Its last run on a clean clone took 44 minutes
+on an 8-core machine (258 checks passed), of which coverage took about 17.
 
 ## Known issues
 
@@ -248,7 +247,7 @@ the suite, one a line with its reason. Listed tests are run and reported by
   atomics model ignores a grant older than the acceptance of the attempt that
   was answered, so it never marks the line dirty. The bench has not been
   changed yet, and the row passes in the simulator.
-- Coverage (`make coverage`, in CI) takes about 21 minutes on eight cores,
+- Coverage (`make coverage`, in CI) takes about 17 minutes on eight cores,
   above the 12 minutes aimed at, so CI runs about three quarters of an hour
   against the half hour aimed at. The top-level bench builds in Verilator as
   one function per test, and each build holds only the tests of its rows.
