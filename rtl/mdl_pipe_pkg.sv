@@ -74,6 +74,27 @@ package mdl_pipe_pkg;
     amo_op_e amo;
   } atom_t;
 
+  // Kinds of store-lane op. The helpers take a whole op and look at one field.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_store(lane_op_t op);
+    return op.op.kind == OP_STORE;
+  endfunction
+
+  function automatic logic is_rfo(lane_op_t op);
+    return op.op.kind == OP_RFO;
+  endfunction
+
+  function automatic logic is_partial(lane_op_t op);
+    return op.op.mask != FULL_MASK;
+  endfunction
+
+  // An op that needs its line writable before the sequencer takes it
+  function automatic logic needs_line(atom_t atom);
+    return atom.line_op || (atom.op == ST_OP_AMO) || (atom.op == ST_OP_LR) ||
+        (atom.op == ST_OP_CBO_ZERO);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Store lane op entering S4
   typedef struct packed {
     logic                    valid;

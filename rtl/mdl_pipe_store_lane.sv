@@ -106,7 +106,7 @@ module mdl_pipe_store_lane
   localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
   localparam logic [LANE_W-1:0] LANE = LANE_W'(NUM_LD_PORTS + PORT);
 
-  // The helpers take a whole address or op and look at one field
+  // Helpers
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t set_of(paddr_t addr);
     return addr[LINE_OFF_W+:SET_W] & SET_MASK;
@@ -132,26 +132,6 @@ module mdl_pipe_store_lane
       found = found || (busy[slot].valid && (busy[slot].line == line));
     end
     return found;
-  endfunction
-
-  // Every op of store order: STORE, the ops for the sequencer and their line requests
-  function automatic logic is_store(lane_op_t op);
-    return op.op.kind == OP_STORE;
-  endfunction
-
-  function automatic logic is_rfo(lane_op_t op);
-    return op.op.kind == OP_RFO;
-  endfunction
-
-  function automatic logic is_partial(lane_op_t op);
-    return op.op.mask != FULL_MASK;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic needs_line(atom_t atom);
-    return atom.line_op || (atom.op == ST_OP_AMO) || (atom.op == ST_OP_LR) ||
-        (atom.op == ST_OP_CBO_ZERO);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

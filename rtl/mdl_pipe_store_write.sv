@@ -68,27 +68,10 @@ module mdl_pipe_store_write
 
   localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
 
-  // The helpers take a whole address or op and look at one field
+  // The helper takes a whole address and looks at one field
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t set_of(paddr_t addr);
     return addr[LINE_OFF_W+:SET_W] & SET_MASK;
-  endfunction
-
-  function automatic logic is_store(lane_op_t op);
-    return op.op.kind == OP_STORE;
-  endfunction
-
-  function automatic logic is_rfo(lane_op_t op);
-    return op.op.kind == OP_RFO;
-  endfunction
-
-  function automatic logic is_partial(lane_op_t op);
-    return op.op.mask != FULL_MASK;
-  endfunction
-
-  function automatic logic needs_line(atom_t atom);
-    return atom.line_op || (atom.op == ST_OP_AMO) || (atom.op == ST_OP_LR) ||
-        (atom.op == ST_OP_CBO_ZERO);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
