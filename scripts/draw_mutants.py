@@ -12,7 +12,8 @@ HEADER = """\
 # Deliberate test bugs. Each row is one fault that is applied to a copy of
 # rtl/ under build/ and never to the design, to show that its test fails.
 # status: pending until the unit's own tests pass, then joined (run in CI).
-# A waived or equivalent row gives its reason after a colon.
+# A waived or equivalent row gives its reason after a colon. A survived row is
+# not run in CI and stands in the README's known issues until a test catches it.
 """
 COLUMNS = ["file", "line", "old", "new", "test", "status"]
 OPERATORS = ["invert", "equality", "constant", "and_or", "drop_term", "stuck_bit"]
@@ -26,6 +27,7 @@ IF_LINE = re.compile(r"^(?:end\s+else\s+if|else\s+if|if)\s*\(")
 ASSIGN_LINE = re.compile(r"^(assign\s+)?([A-Za-z_][\w.\[\]:+\-' ]*?)\s*(<=|=)\s*(.+);$")
 BOOLEAN = re.compile(r"==|!=|&&|\|\||(?<![<>=!])[<>](?!=)|<=|>=|!(?!=)")
 DECLARATION = re.compile(r"^(logic|bit|int|integer|wire|reg|localparam|parameter|genvar|typedef|for)\b")
+CONSTANT_FUNCTION = re.compile(r"^function\s+automatic\s.*\(\s*(int|integer)\b[^,]*(,\s*(int|integer)\b[^,]*)*\)\s*;")
 CONSTANT = re.compile(r"\b(\d+)'([bdh])([0-9a-fA-F_]+)\b|(?<!['\w])(\d+)(?!['\w])")
 
 
@@ -123,9 +125,16 @@ def candidates(files):
     """Lines that carry a whole if condition or assignment, outside assertions."""
     control, data = [], []
     for path in files:
-        skip_depth = 0
+        skip_depth, elaboration = 0, False
         for number, line in enumerate(path.read_text().splitlines(), 1):
             code = line.split("//", 1)[0].strip()
+            # A function of integers alone sizes things at elaboration and holds no logic
+            if CONSTANT_FUNCTION.match(code):
+                elaboration = True
+            elif code.startswith("endfunction"):
+                elaboration = False
+            if elaboration:
+                continue
             if re.match(r"`ifn?def\s+SYNTHESIS", code) or (skip_depth and code.startswith("`if")):
                 skip_depth += 1
             elif skip_depth and code.startswith("`endif"):
@@ -159,8 +168,32 @@ def shuffled(items, count, workdir):
     return result.stdout.split()
 
 
-def pick_test(path, tests):
-    """A unit bench of the file's unit, else a top-level test on its topic."""
+def instances(source):
+    return set(re.findall(r"^\s*(mdl_\w+)\s+(?:#\s*\(|\w+\s*\()", source.read_text(), re.M))
+
+
+def bench_modules(tests, rtl):
+    """The RTL modules under each unit bench's top, by their instances."""
+    reach = {}
+    for name, words in tests:
+        if "--top" not in words or not any(word.startswith("dv/unit/") for word in words):
+            continue
+        top = words[words.index("--top") + 1]
+        found, todo = set(), [next(Path("dv/unit").glob(f"*/{top}.sv"))]
+        while todo:
+            for module in instances(todo.pop()) - found:
+                found.add(module)
+                if (rtl / f"{module}.sv").exists():
+                    todo.append(rtl / f"{module}.sv")
+        reach[name] = found
+    return reach
+
+
+def pick_test(path, tests, reach):
+    """The first unit bench row that holds the module, else a test on its topic."""
+    held = [name for name, modules in reach.items() if path.stem in modules]
+    if held:
+        return held[0]
     unit = path.stem.removeprefix("mdl_")
     keys = [unit, unit.split("_")[0]]
     keys += [TOPICS[key] for key in keys if key in TOPICS]
@@ -174,6 +207,29 @@ def pick_test(path, tests):
     return next((name for name, _ in tests if name.startswith("random")), tests[0][0])
 
 
+def follow(table):
+    """Moves each row whose old text is not at its line to the nearest line that holds it."""
+    text, moved, lost = table.read_text().splitlines(), 0, []
+    for index, line in enumerate(text):
+        row = line.split("\t")
+        if line.startswith("#") or row[0] == "file" or len(row) < 6:
+            continue
+        lines = [code.strip() for code in Path(row[0]).read_text().splitlines()]
+        number = int(row[1])
+        if number <= len(lines) and lines[number - 1] == row[2]:
+            continue
+        places = sorted((abs(place - number), place) for place, code in enumerate(lines, 1) if code == row[2])
+        if not places or (len(places) > 1 and places[0][0] == places[1][0]):
+            lost.append(f"{row[0]}:{row[1]}")
+            continue
+        row[1] = str(places[0][1])
+        text[index] = "\t".join(row)
+        moved += 1
+    table.write_text("".join(line + "\n" for line in text))
+    print(f"{moved} rows moved" + (f", no single line for {' '.join(lost)}" if lost else ""))
+    return 1 if lost else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants.tsv")
@@ -181,8 +237,16 @@ def main():
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--min-per-file", type=int, default=0,
+                        help="first draw rows in every file that holds fewer, then the rest of --count")
+    parser.add_argument("--exclude", action="append", default=[], help="an RTL file to leave out")
+    parser.add_argument("--follow", action="store_true",
+                        help="move rows whose text has left its line to the nearest line with that text")
     parser.add_argument("--workdir", default="build/mutants/draw")
     args = parser.parse_args()
+
+    if args.follow:
+        return follow(Path(args.table))
 
     table = Path(args.table)
     if table.exists() and not args.add:
@@ -199,8 +263,8 @@ def main():
         if words:
             tests.append((words[0], words[1:]))
 
-    files = sorted(path for path in Path(args.rtl).glob("mdl_*.sv")
-                   if not path.stem.endswith("_pkg") and path.stem != "mdl_l1d")
+    excluded = {Path(name) for name in args.exclude}
+    files = sorted(path for path in Path(args.rtl).glob("mdl_*.sv") if path not in excluded)
     control, data = candidates(files)
     lines = {}
     for item in control + data:
@@ -211,9 +275,27 @@ def main():
 
     workdir = Path(args.workdir)
     workdir.mkdir(parents=True, exist_ok=True)
-    half = min(args.count // 2, len(control))
-    drawn = shuffled(control, half, workdir) + shuffled(data, args.count - half, workdir)
 
+    # Files short of the minimum first, taking control and data lines in turn over the
+    # whole draw, then the rest from every file, so that half the draw is control
+    drawn, kinds = [], {"control": control, "data": data}
+    held = {path: sum(row[0] == str(path) for row in old_rows) for path in files}
+    picked = {"control": 0, "data": 0}
+    for path in files:
+        mine = {kind: shuffled([item for item in items if item.startswith(f"{path}:")], 10**6, workdir)
+                for kind, items in kinds.items()}
+        for _ in range(max(0, args.min_per_file - held[path])):
+            order = sorted(kinds, key=lambda kind: (picked[kind], kind != "control"))
+            kind = next((kind for kind in order if mine[kind]), None)
+            if kind:
+                drawn.append(mine[kind].pop(0))
+                picked[kind] += 1
+    rest = max(0, args.count - len(drawn))
+    half = min(max(0, args.count // 2 - picked["control"]), rest)
+    drawn += shuffled([item for item in control if item not in drawn], half, workdir)
+    drawn += shuffled([item for item in data if item not in drawn], rest - half, workdir)
+
+    reach = bench_modules(tests, Path(args.rtl))
     uses = {operator: 0 for operator in OPERATORS}
     rows = []
     for item in drawn:
@@ -226,7 +308,7 @@ def main():
             if faulty is not None and faulty != expression:
                 uses[operator] += 1
                 new = prefix + faulty + suffix
-                rows.append([path, number, text.strip(), new, pick_test(Path(path), tests), "pending"])
+                rows.append([path, number, text.strip(), new, pick_test(Path(path), tests, reach), "pending"])
                 break
 
     body = "".join("\t".join(row) + "\n" for row in rows)
