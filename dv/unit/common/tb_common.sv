@@ -1,4 +1,4 @@
-// FIFO and round-robin arbiter against queue and pointer models
+// FIFO, round-robin arbiter and RAM wrappers against queue, pointer and array models
 module tb_common #(
     parameter int unsigned NUM_CYCLES = 20000
 );
@@ -9,12 +9,19 @@ module tb_common #(
   localparam int unsigned DEPTHS[NUM_FIFOS] = '{1, 3, 4, 16};
   localparam int unsigned ARB_N = 5;
 
+  // One RAM on a single macro of its own depth, one small enough for flops
+  localparam int unsigned NUM_RAMS = 2;
+  localparam int unsigned RAM_W = 72;
+  localparam int unsigned RAM_DEPTHS[NUM_RAMS] = '{256, 24};
+  localparam int unsigned RAM_WIDTHS[NUM_RAMS] = '{64, 72};
+
   logic clk;
   logic rst_n;
 
   int unsigned errors;
   int unsigned pops;
   int unsigned grants;
+  int unsigned ram_reads;
 
   task automatic fail(string what);
     errors++;
@@ -152,6 +159,63 @@ module tb_common #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // RAM wrappers
+  // ---------------------------------------------------------------------------
+
+  logic        [NUM_RAMS-1:0]            ram_en;
+  logic        [NUM_RAMS-1:0]            ram_we;
+  logic        [NUM_RAMS-1:0][     15:0] ram_addr;
+  logic        [NUM_RAMS-1:0][RAM_W-1:0] ram_wdata;
+  logic        [NUM_RAMS-1:0][RAM_W-1:0] ram_rdata;
+  logic        [   RAM_W-1:0]            ram_model   [NUM_RAMS] [int unsigned];
+  logic        [   RAM_W-1:0]            ram_expected[NUM_RAMS];
+  logic        [NUM_RAMS-1:0]            ram_known;
+
+  for (genvar ram = 0; ram < NUM_RAMS; ram++) begin : g_ram
+    localparam int unsigned ADDR_W = $clog2(RAM_DEPTHS[ram]);
+    logic [RAM_WIDTHS[ram]-1:0] rdata;
+
+    mdl_ram_1p #(
+        .DEPTH(RAM_DEPTHS[ram]),
+        .WIDTH(RAM_WIDTHS[ram])
+    ) u_ram (
+        .clk_i  (clk),
+        .en_i   (ram_en[ram]),
+        .we_i   (ram_we[ram]),
+        .addr_i (ram_addr[ram][ADDR_W-1:0]),
+        .wdata_i(ram_wdata[ram][RAM_WIDTHS[ram]-1:0]),
+        .rdata_o(rdata)
+    );
+
+    assign ram_rdata[ram] = RAM_W'(rdata);
+  end
+
+  // Read data stay from one read to the next, and rows never written are not compared
+  task automatic check_rams();
+    for (int ram = 0; ram < NUM_RAMS; ram++) begin
+      if (ram_known[ram] && ram_rdata[ram] !== ram_expected[ram]) begin
+        fail($sformatf("ram %0d: read %h, expected %h", ram, ram_rdata[ram], ram_expected[ram]));
+      end
+    end
+  endtask
+
+  task automatic update_rams();
+    for (int ram = 0; ram < NUM_RAMS; ram++) begin
+      int unsigned row;
+      row = int'(ram_addr[ram]);
+      if (ram_en[ram] && ram_we[ram]) begin
+        ram_model[ram][row] = ram_wdata[ram] & ((RAM_W'(1) << RAM_WIDTHS[ram]) - 1'b1);
+      end else if (ram_en[ram]) begin
+        ram_known[ram] = ram_model[ram].exists(row);
+        if (ram_known[ram]) begin
+          ram_expected[ram] = ram_model[ram][row];
+          ram_reads++;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -172,12 +236,21 @@ module tb_common #(
     end
     req  = ARB_N'($urandom());
     take = $urandom_range(3) != 0;
+    for (int ram = 0; ram < NUM_RAMS; ram++) begin
+      ram_en[ram]    = $urandom_range(3) != 0;
+      ram_we[ram]    = $urandom_range(1) == 0;
+      ram_addr[ram]  = 16'($urandom_range(RAM_DEPTHS[ram] - 1));
+      ram_wdata[ram] = {$urandom(), $urandom(), $urandom()};
+    end
   endtask
 
   initial begin
     errors     = 0;
     pops       = 0;
     grants     = 0;
+    ram_reads  = 0;
+    ram_en     = '0;
+    ram_known  = '0;
     rst_n      = 1'b0;
     push_valid = '0;
     push_data  = '0;
@@ -194,9 +267,11 @@ module tb_common #(
       #1;
       check_fifos();
       check_arbiter();
+      check_rams();
       @(posedge clk);
       update_fifos();
       update_arbiter();
+      update_rams();
 
       if (cycle == NUM_CYCLES / 2) begin
         @(negedge clk);
@@ -204,17 +279,18 @@ module tb_common #(
         push_valid = '0;
         pop_ready  = '0;
         take       = 1'b0;
+        ram_en     = '0;
         model_reset();
         @(negedge clk);
         rst_n = 1'b1;
       end
     end
 
-    if (pops == 0 || grants == 0) begin
+    if (pops == 0 || grants == 0 || ram_reads == 0) begin
       fail("no traffic");
     end
     if (errors == 0) begin
-      $display("tb_common: %0d pops and %0d grants checked", pops, grants);
+      $display("tb_common: %0d pops, %0d grants and %0d RAM reads checked", pops, grants, ram_reads);
       $display("1 passed, 0 failed");
     end else begin
       $display("tb_common: %0d failures", errors);
