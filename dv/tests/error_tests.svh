@@ -863,6 +863,7 @@ task automatic injection_wb_buffer_case(int word, bit double_bit, bit by_snoop);
   longint since;
   int set;
   int ids[WORDS_PER_LINE];
+  int wb_id;
   string what;
   err_record_t got[$];
   what = $sformatf("write-back-buffer word %0d %s flip, %s", word, double_bit ? "double" : "single",
@@ -875,6 +876,7 @@ task automatic injection_wb_buffer_case(int word, bit double_bit, bit by_snoop);
   set = urand(64);
   since = cycle;
   line = -1;
+  wb_id = -1;
   if (by_snoop) begin
     // Twelve dirty lines take the credits, the thirteenth read evicts one of
     // them into the buffer, and its WRITE_BACK waits for a credit
@@ -916,6 +918,7 @@ task automatic injection_wb_buffer_case(int word, bit double_bit, bit by_snoop);
     wait_injected(0);
     tb_check(saw_request(0, line, REQ_WRITE_BACK, since), $sformatf(
              "%s: the line left without a write-back", what));
+    wb_id = request_id(0, line, REQ_WRITE_BACK, since);
   end
   if (double_bit) begin
     expect_record(1 << CLASS_POISON_OUT, 1 << (by_snoop ? UNIT_SNOOP : UNIT_WRITE_BACK), line, -1, -1,
@@ -923,8 +926,9 @@ task automatic injection_wb_buffer_case(int word, bit double_bit, bit by_snoop);
     expect_record(1 << CLASS_POISON_OUT, 1 << (by_snoop ? UNIT_SNOOP : UNIT_WRITE_BACK), line, -1, -1,
                   1'b0, -1, 1'b1, "the poisoned word sent out, second beat");
   end else begin
+    // A write-back's record holds its ID as info
     expect_record(1 << CLASS_CORRECTABLE, 1 << (by_snoop ? UNIT_SNOOP : UNIT_WRITE_BACK), line, -1, 0,
-                  1'b1, -1, 1'b0, "the corrected word sent out");
+                  1'b1, wb_id, 1'b0, "the corrected word sent out");
   end
   check_error_records(0, what, got);
 

@@ -17,6 +17,16 @@ function automatic bit saw_request(int c, longint line, req_op_e op, longint sin
   return 1'b0;
 endfunction
 
+// ID of the first request of a line and op sent at or after a cycle, or -1
+function automatic int request_id(int c, longint line, req_op_e op, longint since);
+  foreach (req_log[i]) begin
+    if (req_log[i].cache == c && longint'(req_log[i].line) == line && req_log[i].op == op &&
+        req_log[i].at >= since)
+      return int'(req_log[i].id);
+  end
+  return -1;
+endfunction
+
 // First read of a line sent at or after a cycle, or -1
 function automatic longint read_after(int c, longint line, longint since);
   foreach (req_log[i]) begin
