@@ -51,7 +51,7 @@ def prove(index, row, out):
         return "line gone"
 
     module = Path(row["file"]).stem
-    changed = row["old"].split("=")[0].replace("assign", "").split("[")[0].split(".")[0].strip()
+    changed = re.split("<?=", row["old"])[0].replace("assign", "").split("[")[0].split(".")[0].strip()
     blacklist = [] if changed.endswith("_o") else [changed]
     register = changed[:-2] + "_q" if changed.endswith("_d") else ""
 
