@@ -65,7 +65,7 @@ Make targets
        90% target
      - yes
    * - ``make mutants``
-     - the 30 one-line RTL faults of ``dv/mutants.tsv``
+     - the 107 one-line RTL faults of ``dv/mutants.tsv``
      - yes, the rows marked joined
    * - ``make mutant-proofs``
      - Yosys equivalence proofs of the mutant rows marked equivalent
@@ -1248,25 +1248,147 @@ added for them:
   the watchdog, and the atomics' reference model takes the retirement window
   in place of the CmoAck.
 
-Three rows are proved equivalent: the cleared tag write of the maintenance
-lane, whose every field is assigned again below it, the lost flag of the store
-lane's tag compare, which stays clear because a lost way never hits, and
-which the lane never reads, and the forced grant of a partial store's read,
-which is read only for a store that asked for the read in S1 and would have
-been retried there had it lost the bank.
+Of the first 30 rows, three are proved equivalent: the cleared tag write of
+the maintenance lane, whose every field is assigned again below it, the lost
+flag of the store lane's tag compare, which stays clear because a lost way
+never hits, and which the lane never reads, and the forced grant of a partial
+store's read, which is read only for a store that asked for the read in S1 and
+would have been retried there had it lost the bank.
 
-One row is waived. The store lane's check for a line with a fill in progress,
-inverted, still answers right with no busy fill slot or a busy slot of even
-index, and misses a lone busy slot of odd index. ``store_meets_install``,
-written for it first, meets a tracked fill with a store, and
-``store_meets_uninstalled_fill`` sweeps a store across load fills in six
-fill buffer positions that answer their loads without installing, so that
-their CompAck waits for a release pass. Neither sees a change of answer, read
-or value, because the maintenance lane's set conflict in S1 and the tag-write
-check hold the store off while the fill passes, and the MSHR file's
-assertion on merges after a fill's search never fired. This is argued from
-the tests, not proved. The fault changes the lane's miss offer, so a proof of
-the lane alone cannot show it equivalent.
+One of the first 30 rows is waived. The store lane's check for a line with a
+fill in progress, inverted, still answers right with no busy fill slot or a
+busy slot of even index, and misses a lone busy slot of odd index.
+``store_meets_install``, written for it first, meets a tracked fill with a
+store, and ``store_meets_uninstalled_fill`` sweeps a store across load fills
+in six fill buffer positions that answer their loads without installing, so
+that their CompAck waits for a release pass. Neither sees a change of answer,
+read or value, because the maintenance lane's set conflict in S1 and the
+tag-write check hold the store off while the fill passes, and the MSHR file's
+assertion on merges after a fill's search never fired. This is argued from the
+tests, not proved. The fault changes the lane's miss offer, so a proof of the
+lane alone cannot show it equivalent.
+
+Second draw
+-----------
+
+The table holds 107 rows. The first 30 were drawn over the units of the first
+release, and the other 77 were added so that every RTL file with logic holds
+at least two rows:
+
+.. code-block:: none
+
+   scripts/draw_mutants.py --add --min-per-file 2 --count 70 \
+     --exclude rtl/mdl_mshr_decide.sv --exclude rtl/mdl_ram_pkg.sv \
+     --exclude rtl/mdl_secded_pkg.sv
+
+The minimum alone takes 77 rows, more than the count, so no row was drawn
+past it. The script visits the files short of the minimum in turn and takes
+control lines (conditions and boolean assignments) and data lines by turns
+over the whole draw, which gave 39 control rows. The MSHR decision module is
+left out because it is being rewritten, and its rows will be drawn with the
+new version. The RAM and SECDED packages hold only functions of integers,
+which size the RAM macros and build the code table during elaboration, and
+the script skips such functions in every file. The other packages and the
+top level hold functions and glue that become logic, so they take rows like
+the modules. A row names the first unit testbench row of ``dv/tests.list``
+whose top holds the module. Where there is none, we named a top-level test
+that runs the line. When the RTL above a row moves, ``--follow`` moves the
+row to the nearest line that holds its text.
+
+Run against the tests named at the draw, 57 of the 77 rows were killed. Ten
+of the others are killed by another test of the list, which the row now
+names:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Fault
+     - Test named at the draw
+     - Test that kills it
+   * - store-lane scrub never granted (``mdl_bank_arb``), so the partial store
+       retries until the testbench's watchdog stops it
+     - ``scrub_after_correct``
+     - ``ecc_partial_store_correctable``
+   * - fill-buffer injection on every beat (``mdl_fill_buffer``)
+     - ``unit_fill_1``
+     - ``injection_campaign_queues``
+   * - prefetch-class entry count one too high (``mdl_mshr_count``)
+     - ``unit_mshr_random``
+     - ``unit_mshr_id_caps``
+   * - every free entry counted as a prefetch (``mdl_mshr_count``)
+     - ``unit_mshr_random``
+     - ``id_limits``
+   * - an entry still to be announced free offered to new misses
+       (``mdl_mshr_reserve``)
+     - ``unit_mshr_random``
+     - ``unit_mshr_parity``
+   * - first reclaim candidate always taken as sent (``mdl_mshr_victim``)
+     - ``unit_mshr_random``
+     - ``reclaim_unsent_one_credit``
+   * - retry-queue injection always ready at a load lane (``mdl_pipe``)
+     - ``rq_parity_error``
+     - ``rq_full``
+   * - replay head read from the wrong place (``mdl_pipe_replay_q``)
+     - ``bank_conflict``
+     - ``random_backpressure``
+   * - PLRU touch of way 8 applied to the 8-way tree (``mdl_pkg``)
+     - ``random_llc``
+     - ``unit_arr``
+   * - lost-way match without the tag compare (``mdl_ras_pkg``)
+     - ``unit_ras``
+     - ``lost_way``
+
+Five rows are killed by checks added for them:
+
+- The common unit testbench checks ``mdl_ram_1p`` against an array model on
+  one 256x64 macro of exactly its depth and on 24 rows of flops. It kills the
+  write on every read of the flop build, which ``unit_arr_sets2`` also kills,
+  and the forced address bit of the macro tile's full-address branch. No
+  shipped configuration builds that branch, because every bank depth is a
+  multiple of 12.
+- The victim testbench (``unit_victim``) checks the victim and clean-victim
+  choices of ``mdl_victim`` on random sets. It expects an eligible invalid way
+  when there is one, else the tree-PLRU way whenever that way is eligible,
+  else some eligible way, and the victim's dirty bit and line. It kills the
+  forced low bit of the first invalid way and the row that takes every
+  eligible way as invalid. Neither fault changes a value at the cache's ports,
+  only which line is evicted.
+- ``injection_campaign_queues`` requires the WRITE_BACK's ID in the info field
+  of a corrected write-back word's record, as the interface specification
+  gives (section Records of data words). It kills the forced low bit of the
+  write-back buffer's word event, which lands on that ID.
+
+``make mutant-proofs`` proves two rows equivalent. A clear of the error
+counters forced on by reset meets counters and increments that are already
+zero, and the retry queue's parity event has its forced bit assigned again
+with every other field. The proof of the retry queue compares every bit of its
+32 entries and took 6 minutes of processor time (17 minutes on the shared
+machine), against 20 s for the error counters.
+
+Two rows are waived, for the reasons in their status. A read past the depth
+of the RAM wrapper's flop build returns 1 in place of 0, but the banks never
+read past their rows and the wrapper's own ports allow such a read. The
+error package's first-way function returns way 1 for an empty mask, which no
+reader takes, but the repair pass drives its lost-way output from it beside a
+valid that stays low. With the store lane's busy-fill check, three rows of
+the table are waived.
+
+One row survives and does not join CI. The MSHR search's reclaim record of
+miss port 0, forced on, clears a lane's untracked-ID hit whenever the lane's
+S2 search found the entry that port 0 presented a cycle earlier. It survived
+``unit_mshr_random``, ``unit_mshr_mode_table``, both reclaim rows of the MSHR
+unit testbench, ``reclaim_three``, ``reclaim_beat``, ``mshr_full_reclaim``,
+five window tests of reclaims and adoption, ``adopt_untracked``,
+``untracked_fill_after_alloc`` and ``random_prefetch``. The decision reads the
+ID hit only when the lane hits no live entry, and an entry found in S2 was live
+a cycle earlier, so we expect a difference only when that entry is freed in
+between. No test meets that case, and the search module's ports carry the
+cleared hit, so a proof of that module alone cannot show it equivalent.
+
+The 72 new rows that join CI took 10 min 49 s with ``make mutants`` at
+``JOBS=3`` on the shared 8-core machine (10 min 41 s of processor time), clean
+runs of their 28 tests included.
 
 Formal proofs
 =============
