@@ -1390,6 +1390,16 @@ The 72 new rows that join CI took 10 min 49 s with ``make mutants`` at
 ``JOBS=3`` on the shared 8-core machine (10 min 41 s of processor time), clean
 runs of their 28 tests included.
 
+The whole stage was then run as CI runs it, also at ``JOBS=3`` on the shared
+machine. ``make mutants`` took 16 min 12 s for the 98 joined rows (17 min 30 s
+of processor time), and ``make mutant-proofs`` took 8 min 27 s for the five
+equivalent rows, 5 min 34 s of it for the retry queue. CI runs ``make
+mutants`` with one job per core, and the stage was not timed that way. In that
+run the FIFO's push row of the first draw (``rtl/mdl_fifo.sv`` line 39) was
+reported as a time-out and failed the target. Its assertions failed from
+cycle 6, but the testbench does not stop on an assertion failure, and
+``random_llc`` ran on to the 300 s limit of ``make mutants`` under the load.
+
 Formal proofs
 =============
 
