@@ -1399,6 +1399,8 @@ run the FIFO's push row of the first draw (``rtl/mdl_fifo.sv`` line 39) was
 reported as a time-out and failed the target. Its assertions failed from
 cycle 6, but the testbench does not stop on an assertion failure, and
 ``random_llc`` ran on to the 300 s limit of ``make mutants`` under the load.
+Both FIFO rows now name ``unit_common``, whose FIFO checks catch them in a
+few seconds (both killed with ``make mutants`` on a table of the two rows).
 
 Formal proofs
 =============
