@@ -3,7 +3,17 @@
 const
   NUM_CACHES: 2;
   NUM_LINES: 1;
-  MAX_ERRORS: 1;
+  -- What a run covers. The Makefile also runs the model with the ordered
+  -- requests off and every miss outcome on, as protocol-misses.
+  ORDERED_OPS: true;
+  MISS_OUTCOMES: false;
+  -- Untracked reads, READ_L2, the retry queue, and prefetches and RFOs
+  UNTRACKED_READS: MISS_OUTCOMES;
+  L2_READS: MISS_OUTCOMES;
+  RETRY_QUEUE: MISS_OUTCOMES;
+  PREFETCHES: MISS_OUTCOMES;
+  -- The home node may answer any read or CMO with an error
+  ERROR_ANSWERS: true;
 
 type
   Cache: scalarset(NUM_CACHES);
@@ -32,8 +42,31 @@ type
   -- WAITING: not sent. SENT: header sent. SNOOPED: sent, data taken by a snoop.
   WriteBack: enum { WB_NONE, WB_WAITING, WB_SENT, WB_SNOOPED };
 
-  ReqOp: enum { READ_SHARED, READ_UNIQUE, READ_L2, WRITE_BACK };
-  RspOp: enum { DATA, WB_ACK, L2_ACK };
+  ReqOp: enum { READ_SHARED, READ_UNIQUE, READ_L2, WRITE_BACK, WRITE_CLEAN,
+                CLEAN_SHARED, CLEAN_INV, MAKE_INV };
+  RspOp: enum { DATA, WB_ACK, CMO_ACK, L2_ACK };
+
+  -- Ordered requests other than a STORE, one at a time per cache
+  OrderedOp: enum { OP_NONE, OP_AMO, OP_LR, OP_CLEAN, OP_FLUSH, OP_INVAL };
+
+  -- LINE: waits for its line as the pending store miss. LOCKED: line held and
+  -- locked until the write pass. READS: a CBO waits for the line's reads.
+  -- DRAIN: CBO pass done, waits for the line's write-back. CMO_SENT: waits
+  -- for the CmoAck.
+  SeqPhase: enum { SEQ_LINE, SEQ_LOCKED, SEQ_READS, SEQ_DRAIN, SEQ_CMO_SENT };
+
+  Sequencer: record
+    op: OrderedOp;
+    phase: SeqPhase;
+    line: Line;
+  end;
+
+  -- undisturbed: no other cache has written the line since the LR
+  Reservation: record
+    valid: boolean;
+    line: Line;
+    undisturbed: boolean;
+  end;
 
   Request: record
     valid: boolean;
@@ -69,7 +102,7 @@ type
     dir: array [Cache] of Directory;
     phase: HomePhase;
     requester: Cache;
-    unique: boolean;
+    op: ReqOp;
     waiting: array [Cache] of boolean;
   end;
 
@@ -81,7 +114,12 @@ var
   retry: array [Cache] of array [Line] of RetryEntry;
   wb: array [Cache] of array [Line] of WriteBack;
   wb_data: array [Cache] of array [Line] of Value;
+  wb_clean: array [Cache] of array [Line] of boolean;
   pending_store: array [Cache] of boolean;
+
+  seq: array [Cache] of Sequencer;
+  reservation: array [Cache] of Reservation;
+  holdoff: array [Cache] of boolean;
 
   req: array [Cache] of array [Line] of Request;
   ack: array [Cache] of array [Line] of boolean;
@@ -93,7 +131,6 @@ var
 
   -- Last value written to the line anywhere
   latest: array [Line] of Value;
-  errors: 0..MAX_ERRORS;
 
 -- Helpers
 
@@ -121,6 +158,46 @@ begin
   undefine copy[c][l];
 end;
 
+function locked(c: Cache; l: Line): boolean;
+begin
+  return seq[c].op != OP_NONE & seq[c].line = l & seq[c].phase = SEQ_LOCKED;
+end;
+
+function held_off(c: Cache; l: Line): boolean;
+begin
+  return holdoff[c] & reservation[c].valid & reservation[c].line = l;
+end;
+
+-- A CBO keeps reads of its line from being sent until its CmoAck
+function cmo_hold(c: Cache; l: Line): boolean;
+begin
+  return (seq[c].op = OP_CLEAN | seq[c].op = OP_FLUSH | seq[c].op = OP_INVAL)
+    & seq[c].line = l;
+end;
+
+procedure clear_reservation(c: Cache);
+begin
+  reservation[c].valid := false;
+  undefine reservation[c].line;
+  undefine reservation[c].undisturbed;
+  holdoff[c] := false;
+end;
+
+-- An invalidation or a downgrade from E or M, given on rel_valid_o
+procedure release(c: Cache; l: Line);
+begin
+  if reservation[c].valid & reservation[c].line = l then
+    clear_reservation(c);
+  end;
+end;
+
+procedure end_ordered(c: Cache);
+begin
+  seq[c].op := OP_NONE;
+  undefine seq[c].phase;
+  undefine seq[c].line;
+end;
+
 procedure clear_retry(c: Cache; l: Line);
 begin
   if !retry[c][l].load & !retry[c][l].store then
@@ -133,12 +210,30 @@ begin
   assert v = latest[l] "load returns a value other than the last write";
 end;
 
-procedure perform_store(c: Cache; l: Line);
+procedure write_line(c: Cache; l: Line);
 begin
   assert state[c][l] = E | state[c][l] = M "store performed without write permission";
   latest[l] := 1 - latest[l];
   state[c][l] := M;
   copy[c][l] := latest[l];
+  for other: Cache do
+    if other != c & reservation[other].valid & reservation[other].line = l then
+      reservation[other].undisturbed := false;
+    end;
+  end;
+end;
+
+-- The pending store miss holds its line. An AMO or LR locks it for its
+-- write pass instead.
+procedure perform_store(c: Cache; l: Line);
+begin
+  if seq[c].op = OP_AMO | seq[c].op = OP_LR then
+    assert seq[c].phase = SEQ_LINE & seq[c].line = l "line granted to an AMO that did not ask";
+    assert state[c][l] = E | state[c][l] = M "AMO locks a line without write permission";
+    seq[c].phase := SEQ_LOCKED;
+  else
+    write_line(c, l);
+  end;
   pending_store[c] := false;
 end;
 
@@ -174,7 +269,8 @@ begin
     else
       retry[c][l].load := true;
     end;
-    if choice != 3 & !retried & !retry[c][l].issued & outstanding[c][l] = NONE & wb[c][l] = WB_NONE then
+    if choice != 3 & !retried & !retry[c][l].issued & outstanding[c][l] = NONE & wb[c][l] = WB_NONE
+       & !cmo_hold(c, l) then
       retry[c][l].issued := true;
       if choice = 1 then
         outstanding[c][l] := UNTRACKED;
@@ -231,27 +327,46 @@ begin
   end;
 end;
 
+-- Outcomes of a demand that this run allows. A hit or a merge gives the
+-- same state for every choice, so it takes only choice 0.
+function demand_choice(c: Cache; l: Line; is_store: boolean; choice: 0..3): boolean;
+begin
+  if mshr[c][l].valid
+     | (is_store ? (state[c][l] = E | state[c][l] = M) : state[c][l] != I) then
+    return choice = 0;
+  elsif choice = 0 then
+    return true;
+  elsif choice = 1 then
+    return RETRY_QUEUE & UNTRACKED_READS;
+  elsif choice = 2 then
+    return RETRY_QUEUE & L2_READS;
+  else
+    return RETRY_QUEUE;
+  end;
+end;
+
 -- Core operations
 
 ruleset c: Cache; l: Line; choice: 0..3 do
 
   rule "load"
-    !retry[c][l].load
+    !retry[c][l].load & demand_choice(c, l, false, choice)
   ==>
   begin
     load(c, l, choice, false);
   end;
 
   rule "load from the retry queue"
-    retry[c][l].load & (choice = 0 | choice = 3)
+    retry[c][l].load & (choice = 0 | choice = 3) & demand_choice(c, l, false, choice)
   ==>
   begin
     load(c, l, choice, true);
   end;
 
-  -- While a store miss is pending, a new store is answered RETRY and does nothing
+  -- While a store miss or another ordered request is pending, a new store is
+  -- answered RETRY and does nothing
   rule "store"
-    !pending_store[c]
+    !pending_store[c] & seq[c].op = OP_NONE & demand_choice(c, l, true, choice)
   ==>
   begin
     if state[c][l] != E & state[c][l] != M then
@@ -261,18 +376,20 @@ ruleset c: Cache; l: Line; choice: 0..3 do
   end;
 
   rule "store from the retry queue"
-    retry[c][l].store & (choice = 0 | choice = 3)
+    retry[c][l].store & (choice = 0 | choice = 3) & demand_choice(c, l, true, choice)
   ==>
   begin
     store(c, l, choice, true);
   end;
 
   -- Prefetch (unique false) or RFO (unique true). choice 0 takes an entry,
-  -- 1 sends an untracked read, 2 a READ_L2, 3 drops it.
+  -- 1 sends an untracked read, 2 a READ_L2. A dropped one changes nothing.
   ruleset unique: boolean do
     rule "prefetch or RFO"
-      !mshr[c][l].valid & outstanding[c][l] = NONE & wb[c][l] = WB_NONE
+      PREFETCHES & !mshr[c][l].valid & outstanding[c][l] = NONE & wb[c][l] = WB_NONE
       & (unique ? (state[c][l] = I | state[c][l] = S) : state[c][l] = I)
+      & (choice = 0 | (choice = 1 & UNTRACKED_READS & !cmo_hold(c, l))
+         | (choice = 2 & L2_READS & !cmo_hold(c, l)))
     ==>
     begin
       switch choice
@@ -291,12 +408,132 @@ ruleset c: Cache; l: Line; choice: 0..3 do
 
 end;
 
+-- Ordered requests other than a STORE
+
+ruleset c: Cache; l: Line do
+
+  -- An AMO or LR whose line is not held in E or M asks for it as a store miss
+  ruleset op: OrderedOp; choice: 0..3 do
+    rule "AMO or LR"
+      ORDERED_OPS & (op = OP_AMO | op = OP_LR) & !pending_store[c] & seq[c].op = OP_NONE
+      & demand_choice(c, l, true, choice)
+    ==>
+    begin
+      holdoff[c] := false;
+      if op = OP_LR then
+        clear_reservation(c);
+      end;
+      seq[c].op := op;
+      seq[c].line := l;
+      if state[c][l] = E | state[c][l] = M then
+        seq[c].phase := SEQ_LOCKED;
+      else
+        seq[c].phase := SEQ_LINE;
+        pending_store[c] := true;
+        store(c, l, choice, false);
+      end;
+    end;
+  end;
+
+  -- The read and write passes under the lock. LR_HOLDOFF may be zero.
+  ruleset hold: boolean do
+    rule "write pass"
+      locked(c, l) & (hold -> seq[c].op = OP_LR)
+    ==>
+    begin
+      assert state[c][l] = E | state[c][l] = M "locked line lost its write permission";
+      check_value(c, l, copy[c][l]);
+      if seq[c].op = OP_AMO then
+        write_line(c, l);
+      else
+        reservation[c].valid := true;
+        reservation[c].line := l;
+        reservation[c].undisturbed := true;
+        holdoff[c] := hold;
+      end;
+      end_ordered(c);
+    end;
+  end;
+
+  rule "SC"
+    ORDERED_OPS & !pending_store[c] & seq[c].op = OP_NONE
+  ==>
+  begin
+    if reservation[c].valid & reservation[c].line = l
+       & (state[c][l] = E | state[c][l] = M) then
+      assert reservation[c].undisturbed "SC succeeds after another cache wrote the line";
+      write_line(c, l);
+    end;
+    clear_reservation(c);
+  end;
+
+  rule "hold-off ends"
+    holdoff[c]
+  ==>
+  begin
+    holdoff[c] := false;
+  end;
+
+  ruleset op: OrderedOp do
+    rule "CBO"
+      ORDERED_OPS & (op = OP_CLEAN | op = OP_FLUSH | op = OP_INVAL)
+      & !pending_store[c] & seq[c].op = OP_NONE
+    ==>
+    begin
+      holdoff[c] := false;
+      seq[c].op := op;
+      seq[c].phase := SEQ_READS;
+      seq[c].line := l;
+    end;
+  end;
+
+  -- Once no read of the line is outstanding the CBO acts on the local copy
+  rule "CBO pass"
+    seq[c].op != OP_NONE & seq[c].line = l & seq[c].phase = SEQ_READS
+    & outstanding[c][l] = NONE
+  ==>
+  begin
+    if state[c][l] = M then
+      assert wb[c][l] = WB_NONE "dirty line already in the write-back buffer";
+      wb[c][l] := WB_WAITING;
+      wb_data[c][l] := copy[c][l];
+      wb_clean[c][l] := seq[c].op = OP_CLEAN;
+    end;
+    if seq[c].op = OP_CLEAN then
+      if state[c][l] = M then
+        state[c][l] := E;
+      end;
+    elsif state[c][l] != I then
+      release(c, l);
+      set_invalid(c, l);
+    end;
+    seq[c].phase := SEQ_DRAIN;
+  end;
+
+  rule "CBO sends its CMO"
+    seq[c].op != OP_NONE & seq[c].line = l & seq[c].phase = SEQ_DRAIN
+    & wb[c][l] = WB_NONE
+  ==>
+  begin
+    switch seq[c].op
+    case OP_CLEAN:
+      send_request(c, l, CLEAN_SHARED);
+    case OP_FLUSH:
+      send_request(c, l, CLEAN_INV);
+    else
+      send_request(c, l, MAKE_INV);
+    end;
+    seq[c].phase := SEQ_CMO_SENT;
+  end;
+
+end;
+
 -- Cache actions
 
 ruleset c: Cache; l: Line do
 
   rule "entry sends its read"
-    mshr[c][l].valid & outstanding[c][l] = NONE & wb[c][l] = WB_NONE
+    mshr[c][l].valid & outstanding[c][l] = NONE & wb[c][l] = WB_NONE & !cmo_hold(c, l)
   ==>
   begin
     outstanding[c][l] := TRACKED;
@@ -320,16 +557,18 @@ ruleset c: Cache; l: Line do
     free_mshr(c, l);
   end;
 
-  -- Ways with a live entry are never victims
+  -- Ways with a live entry and locked lines are never victims
   rule "evict"
-    state[c][l] != I & !mshr[c][l].valid
+    state[c][l] != I & !mshr[c][l].valid & !locked(c, l)
   ==>
   begin
     if state[c][l] = M then
       assert wb[c][l] = WB_NONE "second write-back of a line";
       wb[c][l] := WB_WAITING;
       wb_data[c][l] := copy[c][l];
+      wb_clean[c][l] := false;
     end;
+    release(c, l);
     set_invalid(c, l);
   end;
 
@@ -338,7 +577,7 @@ ruleset c: Cache; l: Line do
   ==>
   begin
     assert outstanding[c][l] = NONE "write-back with a read outstanding";
-    send_request(c, l, WRITE_BACK);
+    send_request(c, l, wb_clean[c][l] ? WRITE_CLEAN : WRITE_BACK);
     req[c][l].data := wb_data[c][l];
     wb[c][l] := WB_SENT;
   end;
@@ -361,8 +600,11 @@ ruleset c: Cache; l: Line do
       if rsp[c][l].failed then
         if outstanding[c][l] = TRACKED then
           if mshr[c][l].store then
-            -- store answered ERROR
+            -- store, AMO or LR answered ERROR
             pending_store[c] := false;
+            if seq[c].op != OP_NONE then
+              end_ordered(c);
+            end;
           end;
           free_mshr(c, l);
         end;
@@ -382,7 +624,8 @@ ruleset c: Cache; l: Line do
             mshr[c][l].loads := false;
             mshr[c][l].unique := true;
           elsif mshr[c][l].store then
-            state[c][l] := E;
+            -- an AMO or LR that fetched its line installs it in M
+            state[c][l] := seq[c].op = OP_NONE ? E : M;
             copy[c][l] := v;
             perform_store(c, l);
             free_mshr(c, l);
@@ -442,36 +685,59 @@ ruleset c: Cache; l: Line do
     end;
     wb[c][l] := WB_NONE;
     undefine wb_data[c][l];
+    undefine wb_clean[c][l];
     rsp[c][l].valid := false;
     undefine rsp[c][l].op;
     undefine rsp[c][l].failed;
   end;
 
-  -- Snoop pass
+  rule "CmoAck"
+    rsp[c][l].valid & rsp[c][l].op = CMO_ACK
+  ==>
+  begin
+    if seq[c].op = OP_NONE | seq[c].line != l | seq[c].phase != SEQ_CMO_SENT then
+      error "CmoAck without a CMO";
+    end;
+    end_ordered(c);
+    rsp[c][l].valid := false;
+    undefine rsp[c][l].op;
+    undefine rsp[c][l].failed;
+  end;
+
+  -- Snoop pass. A snoop to a locked or held-off line waits in the queue. A
+  -- line is present and in the write-back buffer only with the WRITE_CLEAN
+  -- of a CBO.CLEAN, and the data then come from the buffer.
   rule "snoop"
-    snp[c][l].valid & !srsp[c][l].valid
+    snp[c][l].valid & !srsp[c][l].valid & !locked(c, l) & !held_off(c, l)
   ==>
   begin
     srsp[c][l].valid := true;
     srsp[c][l].shared := false;
     srsp[c][l].has_data := false;
     if state[c][l] != I then
-      assert wb[c][l] = WB_NONE "line both present and in the write-back buffer";
+      assert wb[c][l] = WB_NONE | wb_clean[c][l] "line both present and in the write-back buffer";
       if state[c][l] = M then
+        assert wb[c][l] = WB_NONE "dirty line with a WRITE_CLEAN buffered";
         srsp[c][l].has_data := true;
         srsp[c][l].data := copy[c][l];
       end;
       if snp[c][l].unique then
+        release(c, l);
         set_invalid(c, l);
       else
+        if state[c][l] != S then
+          release(c, l);
+        end;
         state[c][l] := S;
         srsp[c][l].shared := true;
       end;
-    elsif wb[c][l] = WB_WAITING then
+    end;
+    if wb[c][l] = WB_WAITING then
       srsp[c][l].has_data := true;
       srsp[c][l].data := wb_data[c][l];
       wb[c][l] := WB_NONE;
       undefine wb_data[c][l];
+      undefine wb_clean[c][l];
     elsif wb[c][l] = WB_SENT then
       srsp[c][l].has_data := true;
       srsp[c][l].data := wb_data[c][l];
@@ -502,13 +768,12 @@ ruleset c: Cache; l: Line do
     rule "home takes a read"
       req[c][l].valid & (req[c][l].op = READ_SHARED | req[c][l].op = READ_UNIQUE)
       & home[l].phase = H_IDLE & !rsp[c][l].valid
-      & (!fail | errors < MAX_ERRORS)
+      & (!fail | ERROR_ANSWERS) & !(fail & broadcast)
     ==>
     begin
       home[l].requester := c;
-      home[l].unique := req[c][l].op = READ_UNIQUE;
+      home[l].op := req[c][l].op;
       if fail then
-        errors := errors + 1;
         rsp[c][l].valid := true;
         rsp[c][l].op := DATA;
         rsp[c][l].failed := true;
@@ -518,7 +783,7 @@ ruleset c: Cache; l: Line do
         home[l].phase := H_SNOOP;
         for other: Cache do
           if other != c then
-            if home[l].unique then
+            if home[l].op = READ_UNIQUE then
               if home[l].dir[other] != D_I | broadcast then
                 start_snoop(other, l, true);
               end;
@@ -544,13 +809,18 @@ ruleset c: Cache; l: Line do
     undefine req[c][l].op;
   end;
 
+  -- WRITE_CLEAN keeps the owner, WRITE_BACK ends it. Either is discarded
+  -- from a cache that is no longer the owner.
   rule "home takes a write-back"
-    req[c][l].valid & req[c][l].op = WRITE_BACK & home[l].phase = H_IDLE & !rsp[c][l].valid
+    req[c][l].valid & (req[c][l].op = WRITE_BACK | req[c][l].op = WRITE_CLEAN)
+    & home[l].phase = H_IDLE & !rsp[c][l].valid
   ==>
   begin
     if home[l].dir[c] = D_OWNER then
       home[l].memory := req[c][l].data;
-      home[l].dir[c] := D_I;
+      if req[c][l].op = WRITE_BACK then
+        home[l].dir[c] := D_I;
+      end;
     end;
     rsp[c][l].valid := true;
     rsp[c][l].op := WB_ACK;
@@ -558,6 +828,42 @@ ruleset c: Cache; l: Line do
     req[c][l].valid := false;
     undefine req[c][l].op;
     undefine req[c][l].data;
+  end;
+
+  -- CLEAN_SHARED snoops an owner of another cache with SNP_SHARED, the others
+  -- every other cache that may hold the line with SNP_UNIQUE. The issuing
+  -- cache is not snooped. An error answer performs nothing.
+  ruleset broadcast: boolean; fail: boolean do
+    rule "home takes a CMO"
+      req[c][l].valid
+      & (req[c][l].op = CLEAN_SHARED | req[c][l].op = CLEAN_INV | req[c][l].op = MAKE_INV)
+      & home[l].phase = H_IDLE & !rsp[c][l].valid
+      & (!fail | ERROR_ANSWERS) & !(fail & broadcast) & (!broadcast | req[c][l].op != CLEAN_SHARED)
+    ==>
+    begin
+      if fail then
+        rsp[c][l].valid := true;
+        rsp[c][l].op := CMO_ACK;
+        rsp[c][l].failed := true;
+      else
+        home[l].requester := c;
+        home[l].op := req[c][l].op;
+        home[l].phase := H_SNOOP;
+        for other: Cache do
+          if other != c then
+            if home[l].op = CLEAN_SHARED then
+              if home[l].dir[other] = D_OWNER then
+                start_snoop(other, l, false);
+              end;
+            elsif home[l].dir[other] != D_I | broadcast then
+              start_snoop(other, l, true);
+            end;
+          end;
+        end;
+      end;
+      req[c][l].valid := false;
+      undefine req[c][l].op;
+    end;
   end;
 
   rule "home takes a snoop response"
@@ -589,21 +895,54 @@ ruleset c: Cache; l: Line do
     end;
     home[l].phase := H_IDLE;
     undefine home[l].requester;
-    undefine home[l].unique;
+    undefine home[l].op;
     ack[c][l] := false;
   end;
 
 end;
 
+-- The CMO's snoops are done. No other cache holds the line dirty, or at all
+-- after CLEAN_INV and MAKE_INV, and the home level holds the last write.
+ruleset l: Line do
+  rule "home sends a CmoAck"
+    home[l].phase = H_SNOOP
+    & (home[l].op = CLEAN_SHARED | home[l].op = CLEAN_INV | home[l].op = MAKE_INV)
+    & !exists c: Cache do home[l].waiting[c] end
+  ==>
+  var c: Cache;
+  begin
+    c := home[l].requester;
+    assert home[l].memory = latest[l] "CMO completes with the home level stale";
+    for other: Cache do
+      if home[l].op = CLEAN_SHARED then
+        assert state[other][l] != M "CLEAN_SHARED completes with a dirty copy";
+      else
+        assert state[other][l] = I "CLEAN_INV or MAKE_INV completes with a copy left";
+      end;
+    end;
+    if home[l].op != CLEAN_SHARED then
+      home[l].dir[c] := D_I;
+    end;
+    rsp[c][l].valid := true;
+    rsp[c][l].op := CMO_ACK;
+    rsp[c][l].failed := false;
+    home[l].phase := H_IDLE;
+    undefine home[l].requester;
+    undefine home[l].op;
+  end;
+end;
+
 ruleset l: Line; exclusive: boolean do
   rule "home sends data"
-    home[l].phase = H_SNOOP & !exists c: Cache do home[l].waiting[c] end
+    home[l].phase = H_SNOOP
+    & (home[l].op = READ_SHARED | home[l].op = READ_UNIQUE)
+    & !exists c: Cache do home[l].waiting[c] end
   ==>
   var c: Cache;
       unique: boolean;
   begin
     c := home[l].requester;
-    unique := home[l].unique
+    unique := home[l].op = READ_UNIQUE
       | (exclusive & !exists other: Cache do other != c & home[l].dir[other] != D_I end);
     for other: Cache do
       if other != c & unique then
@@ -624,6 +963,8 @@ startstate
 begin
   for c: Cache do
     pending_store[c] := false;
+    end_ordered(c);
+    clear_reservation(c);
     for l: Line do
       set_invalid(c, l);
       free_mshr(c, l);
@@ -633,6 +974,7 @@ begin
       retry[c][l].issued := false;
       wb[c][l] := WB_NONE;
       undefine wb_data[c][l];
+      undefine wb_clean[c][l];
       req[c][l].valid := false;
       undefine req[c][l].op;
       undefine req[c][l].data;
@@ -659,9 +1001,8 @@ begin
     end;
     home[l].phase := H_IDLE;
     undefine home[l].requester;
-    undefine home[l].unique;
+    undefine home[l].op;
   end;
-  errors := 0;
 end;
 
 -- Properties
@@ -697,11 +1038,36 @@ invariant "memory is current when no cache owns dirty data"
     -> home[l].memory = latest[l]
   end;
 
+invariant "home records every copy"
+  forall l: Line do
+    forall c: Cache do
+      state[c][l] != I -> home[l].dir[c] != D_I
+    end
+  end;
+
+invariant "a locked line is writable"
+  forall l: Line do
+    forall c: Cache do
+      locked(c, l) -> (state[c][l] = E | state[c][l] = M)
+    end
+  end;
+
+invariant "the reservation is on a present line"
+  forall c: Cache do
+    reservation[c].valid -> state[c][reservation[c].line] != I
+  end;
+
+invariant "a hold-off belongs to the reservation"
+  forall c: Cache do
+    holdoff[c] -> reservation[c].valid
+  end;
+
 liveness "every transaction can finish"
   forall l: Line do
     home[l].phase = H_IDLE
     & forall c: Cache do
         !mshr[c][l].valid & outstanding[c][l] = NONE & wb[c][l] = WB_NONE
+        & seq[c].op = OP_NONE & !holdoff[c]
         & !retry[c][l].load & !retry[c][l].store
         & !req[c][l].valid & !rsp[c][l].valid & !ack[c][l]
         & !snp[c][l].valid & !srsp[c][l].valid
