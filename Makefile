@@ -80,9 +80,9 @@ coverage:
 formal:
 	@$(MAKE) --no-print-directory -C formal -j $(JOBS) FORMAL_BUILD=$(abspath $(BUILD))/formal
 
-# Protocol models, outside CI
+# Murphi models, each on one core
 model:
-	$(MAKE) -C dv/model
+	@$(MAKE) --no-print-directory -C dv/model
 
 # Full-size synthesis at the slow corner, with the worst paths into each unit
 # and into each stage of the pipeline lanes

@@ -1,30 +1,54 @@
 # Murphi models of the protocol and of the pipeline's line state. Each model is
-# compiled to C by rumur, built and run. A model that reports an error, or whose
-# verifier cannot be built, fails the run.
+# compiled to C by rumur, built and run on one thread. A model that reports an
+# error, runs out of its CPU time, or whose verifier cannot be built, fails the
+# run. The protocol model runs twice: as written, with the ordered requests and
+# error answers but only MSHR entries for misses, and as protocol-misses, with
+# every miss outcome and neither ordered requests nor error answers.
 
 MODEL_BUILD ?= ../../build/model
 RUMUR       ?= rumur
 CC          ?= cc
 MODEL_CFLAGS := -O2 -mcx16
+RUMUR_FLAGS  := --threads 1 --pack-state off
+# CPU seconds per model, twice the five minutes that a model is kept within
+MODEL_CPU   ?= 600
 
-MODELS := protocol pipeline
+MODELS := protocol protocol-misses pipeline
 
 .PHONY: all clean $(MODELS)
 
 all: $(MODELS)
 
-define model_rule
-$(1):
+# The second scope of the protocol model. All three lines must be found.
+$(MODEL_BUILD)/protocol-misses.m: protocol.m
 	@mkdir -p $(MODEL_BUILD)
-	@$(RUMUR) --output $(MODEL_BUILD)/$(1).c $(1).m
-	@$(CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread
-	@start=$$$$(date +%s); \
-	if $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; then \
+	@sed -e 's/^  ORDERED_OPS: true;$$/  ORDERED_OPS: false;/' \
+	  -e 's/^  MISS_OUTCOMES: false;$$/  MISS_OUTCOMES: true;/' \
+	  -e 's/^  ERROR_ANSWERS: true;$$/  ERROR_ANSWERS: false;/' $< > $@
+	@test "$$(diff $< $@ | grep -c '^>')" -eq 3 || \
+	  { echo "FAILED   protocol-misses, scope constants not found in $<"; rm -f $@; exit 1; }
+
+$(MODEL_BUILD)/%.m: %.m
+	@mkdir -p $(MODEL_BUILD)
+	@cp $< $@
+
+define model_rule
+$(1): $(MODEL_BUILD)/$(1).m
+	@cd $(MODEL_BUILD) && \
+	if ! $(RUMUR) $(RUMUR_FLAGS) --output $(1).c $(1).m > $(1).log 2>&1 || \
+	  ! $(CC) $(MODEL_CFLAGS) -o $(1) $(1).c -lpthread >> $(1).log 2>&1; then \
+	  echo "FAILED   $(1), verifier not built, see $(MODEL_BUILD)/$(1).log"; \
+	  tail -n 5 $(1).log; \
+	  exit 1; \
+	fi; \
+	start=$$$$(date +%s); \
+	if ( ulimit -t $(MODEL_CPU); ./$(1) ) > $(1).log 2>&1 && grep -q "No error found" $(1).log; then \
 	  echo "passed   $(1) ($$$$(( $$$$(date +%s) - start )) s)"; \
-	  grep -E "states, .* rules fired" $(MODEL_BUILD)/$(1).log; \
+	  grep -E "states, .* rules fired" $(1).log; \
 	else \
 	  echo "FAILED   $(1), see $(MODEL_BUILD)/$(1).log"; \
-	  grep -A 2 "error trace for" $(MODEL_BUILD)/$(1).log; \
+	  grep -A 2 "error trace for" $(1).log; \
+	  tail -n 3 $(1).log; \
 	  exit 1; \
 	fi
 endef
