@@ -353,7 +353,8 @@ next AMO, LR, SC or CBO reaches the sequencer, or when the line is released. An
 SC that succeeds in the hold-off continues the lock into its own. With
 LR_HOLDOFF at 0 there is no hold-off. Each LR starts a new hold-off, so a core
 must not repeat an LR without an SC or another operation between, or it can
-keep a snoop waiting for as long as it repeats.
+keep a snoop waiting for as long as it repeats. Like a locked line, a held-off
+line is never chosen as a victim.
 
 Cache-block operations
 ----------------------
@@ -385,6 +386,14 @@ discards dirty data. It behaves as CBO.FLUSH in this
 cache, which the RISC-V CMO extension permits, and differs only in its CMO.
 Every invalidation gives a release on ``rel_valid_o``. A CBO whose line needs a
 write-back slot while the write-back buffer is full waits for a free slot.
+A READ_L2 of the line counts as a read here, and it is held back until the
+CmoAck like the other reads.
+
+While the WRITE_CLEAN of a CBO.CLEAN waits in the write-back buffer, its line
+stays in E and is never chosen as a victim. Snoops to it are not held. They
+take their data from the buffer as the snoop table shows. When the CmoAck
+carries ``error``, the local effects of the table above stand and only the
+home node's part of the CMO is missing.
 
 CBO.ZERO is answered DONE after its zeros are written, or ERROR if the home
 node answers its read with an error. Its old data are never returned to the
