@@ -42,8 +42,12 @@ $(1): $(MODEL_BUILD)/$(1).m
 	  exit 1; \
 	fi; \
 	start=$$$$(date +%s); \
-	if ( ulimit -t $(MODEL_CPU); ./$(1) ) > $(1).log 2>&1 && grep -q "No error found" $(1).log; then \
-	  echo "passed   $(1) ($$$$(( $$$$(date +%s) - start )) s)"; \
+	sh -c '( ulimit -t $(MODEL_CPU); ./$(1) ) > $(1).log 2>&1; status=$$$$?; times > $(1).cpu; exit $$$$status'; \
+	status=$$$$?; \
+	wall=$$$$(( $$$$(date +%s) - start )); \
+	cpu=$$$$(awk 'NR == 2 { split($$$$1, t, "m"); printf "%d", t[1] * 60 + t[2] }' $(1).cpu); \
+	if [ $$$$status -eq 0 ] && grep -q "No error found" $(1).log; then \
+	  echo "passed   $(1) ($$$$wall s, $$$$cpu s CPU)"; \
 	  grep -E "states, .* rules fired" $(1).log; \
 	else \
 	  echo "FAILED   $(1), see $(MODEL_BUILD)/$(1).log"; \
