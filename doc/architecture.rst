@@ -776,24 +776,58 @@ The protocol model
 
 ``protocol.m`` has two caches, one home node and one line, at message level.
 Each cache has the line's array state, an MSHR entry, its outstanding request
-by ID owner (tracked, untracked or L2-only), its retry-queue state and its
-write-back buffer slot. Every channel is a one-place slot per cache and line.
-Loads, stores, prefetches and RFOs arrive at any time, and a miss may take any
-outcome that some miss mode allows (an entry, an untracked request, an L2-only
+by ID owner (tracked, untracked or L2-only), its retry-queue state, its
+write-back buffer slot, and the AMO sequencer with its line lock, reservation
+and LR hold-off. Every channel is a one-place slot per cache and line. Loads,
+stores, prefetches, RFOs and the ordered requests (AMO, LR, SC, CBO.CLEAN,
+CBO.FLUSH and CBO.INVAL) arrive at any time, and a miss may take any outcome
+that some miss mode allows (an entry, an untracked request, an L2-only
 request, the retry queue, or a drop), so the four modes are covered at once.
 Reclaims, evictions and the home node's choices (S or E grant, an error
 answer, snoops to caches that are not recorded holders) are free. A message
-that a state does not expect is an error. The model checks a single writer,
-that every valid copy holds the last write, that the home node's memory is
-current whenever no dirty copy exists, and that from every state all
-transactions can finish (a liveness property, which also rules out
-deadlock). It explores about 2.1 million states in about two and a half
-minutes on an otherwise idle machine, and took six under heavy load.
+that a state does not expect is an error.
+
+An AMO or LR whose line is not held in E or M asks for it as the pending
+store miss, and a fetched line is installed in M. With the line held, the
+sequencer locks it until a free step, its write pass, performs the operation.
+The free step stands for the lock bound of the interface specification (128
+cycles), so any path on which the lock is never released shows up as a
+deadlock. An LR may leave a hold-off behind,
+which another free step ends, as do the next ordered request and a release of
+the line. Snoops to a locked or held-off line wait in their slot. An SC
+succeeds on the reserved line held in E or M. A CBO holds back the line's
+reads, waits until none is outstanding, acts on the local copy (a WRITE_CLEAN
+or a WRITE_BACK of a dirty line, and an invalidation for CBO.FLUSH and
+CBO.INVAL), waits for the write-back to leave, and sends its CMO. The home
+node snoops the other cache and answers with a CmoAck (interface
+specification, home node obligation 14).
+
+The model checks a single writer, that every valid copy holds the last write,
+that every load, AMO and LR returns the last write, that the home node's
+memory is current whenever no dirty copy exists, that the home node records
+every copy, that a locked line stays writable, that the reservation lies on a
+present line, and that an SC never succeeds after another cache wrote its
+line. When the home node sends a CmoAck, its memory holds the last write and
+no other cache holds the line dirty, or at all after CLEAN_INV and MAKE_INV.
+From every state all transactions can finish, locks and hold-offs included
+(a liveness property, which also rules out deadlock).
+
+To stay within five minutes on one core, ``make model`` runs the model twice.
+As written it has the ordered requests and error answers, while a demand miss
+always takes an MSHR entry and there are no prefetches or RFOs, so there are
+no untracked reads, no READ_L2 and no retry queue. As ``protocol-misses`` it
+has every miss outcome and neither ordered requests nor error answers. No run
+therefore has a CBO that waits for an untracked read or a READ_L2, an AMO
+whose line request waits in the retry queue, or an error answer to an
+untracked read. The model lets a held-off line and a line whose WRITE_CLEAN
+is buffered be evicted, which the design never does, so it covers more than
+the design can do there.
 
 The model has one line, so it leaves out what depends on two lines: channel
 order across lines, victim choice and MSHR capacity. Capacity is covered
-instead by letting every miss take any policy outcome. It also leaves out the
-CMOs, WRITE_CLEAN and poison.
+instead by letting every miss take any policy outcome. It also leaves out
+CBO.ZERO, the illegal AMO, LR and SC forms, the sequencer's RETRY answers
+after a parity error, and poison.
 
 The pipeline model
 ------------------
@@ -826,10 +860,11 @@ conflicts, the correctable-error slot, the replay slot (a replayed load simply
 leaves), merged-load returns through the lanes (loads are answered at the end
 of the fill's pass) and the other lanes.
 
-Neither model has AMOs, LR/SC, the line lock, the LR hold-off, CBOs, CMOs or
-WRITE_CLEAN. They were added after the models and have not been model-checked.
-The crossing of a read and a CMO of one line at the home node, which the CBO's
-hold on reads of its line prevents, was found by the top-level tests.
+The pipeline model has no AMOs, LR/SC, line lock, LR hold-off, CBOs, CMOs or
+WRITE_CLEAN. The crossing of a read and a CMO of one line at the home node,
+which the CBO's hold on reads of its line prevents, was found by the
+top-level tests. The protocol model fails without that hold and passes with
+it.
 
 What the models found
 ---------------------
