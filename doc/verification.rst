@@ -71,8 +71,9 @@ Make targets
      - Yosys equivalence proofs of the mutant rows marked equivalent
      - yes
    * - ``make model``
-     - the two Murphi models in ``dv/model``
-     - no
+     - the two Murphi models in ``dv/model``, the protocol model in two
+       scopes
+     - yes
    * - ``make synth``
      - full-size synthesis and timing at 400 MHz
      - no
@@ -177,7 +178,7 @@ known-issues list (``dv/known_issues.list``) with its reason.
        ``random_errors``, ``two_cache_errors``
      - test
    * - Single writer and no deadlock for two caches,
-       transient states included
+       transient states, AMO locks, LR hold-offs and CMOs included
      - model verdicts
      - ``protocol.m``, ``pipeline.m``
      - model
@@ -1199,14 +1200,99 @@ The models
 ==========
 
 ``make model`` runs the two Murphi models of the microarchitecture (section
-Protocol models). Both must finish with no error. The protocol model
-checks a single writer, the last write in every copy, current memory and, as a
-liveness property, that every transaction can finish. The pipeline model checks
-one copy per set, one MSHR entry per line, no duplicate or needless request,
-every entry's request outstanding, every copy holding the last write and the
-release order of loads. Each model has been run on copies with the weaker
-timing of each finding, and each such copy fails, which shows that the checks
-can fail.
+Protocol models), the protocol model in two scopes, each verifier on one
+thread. Each run must end with no error within 600 s of CPU time, twice the
+five minutes that a model is kept within, and ``.ci/run`` runs the target.
+
+The protocol model checks a single writer, the last write in every copy and
+in every value that a load, AMO or LR returns, current memory, a home record
+for every copy, a locked line that stays writable, a reservation on a present
+line, no SC that succeeds after another cache wrote its line, and at every
+CmoAck memory holding the last write with no other copy left dirty (or left
+at all after CLEAN_INV and MAKE_INV). As a liveness property it checks that
+every transaction can finish, locks and hold-offs included. The pipeline model
+checks one copy per set, one MSHR entry per line, no duplicate or needless
+request, every entry's request outstanding, every copy holding the last write
+and the release order of loads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 12 12 12
+
+   * - Run
+     - Scope
+     - States
+     - CPU time
+     - Wall time
+   * - ``protocol``
+     - AMO, LR, SC, CBO.CLEAN, CBO.FLUSH, CBO.INVAL, error answers, misses
+       to MSHR entries only
+     - 591,076
+     - 71 s
+     - 193 s
+   * - ``protocol-misses``
+     - every miss outcome, prefetches and RFOs, no ordered requests and no
+       error answers
+     - 836,092
+     - 118 s
+     - 128 s
+   * - ``pipeline``
+     - as in the microarchitecture
+     - 1,257,178
+     - 73 s
+     - 207 s
+
+The figures are those of one run of ``make model`` with two jobs on a machine
+shared with other heavy jobs (a load average of 20 to 30 on eight cores), so
+the wall times run up to 2.8 times the CPU times. The run took about eight
+minutes in all, including the three verifiers' builds of about a minute and a
+half each. No run found a counterexample in the ordered requests, so they add
+no row to Model counterexamples. Before the split, the protocol
+model with every miss outcome and one error answer explored 2,146,510 states
+in 343 s of CPU time, already past five minutes, and with the ordered
+requests added it passed 1.8 million states with its queue still growing. We
+cut it as follows. Error answers are now free rather than limited to one per
+run, which took the miss scope from 2.1 to 1.3 million states, and that
+scope still spent over 190 s of CPU time with most of its liveness pass to
+go. The miss scope now leaves error answers out, and the ordered scope leaves
+out untracked reads, READ_L2, the retry queue, prefetches and RFOs (see
+Protocol models in the microarchitecture for what this misses). Rules whose
+choice cannot matter (a hit, a merge or a dropped prefetch) now fire once,
+which cut the rules fired per state from 13 to 9 without changing the states.
+
+Each model has been run on copies with a fault planted, and each such copy
+fails, which shows that the checks can fail. For the pipeline model and the
+first finding of the protocol model these are the weaker timings of the
+findings. For the ordered requests they are the faults below, each planted in
+a copy of the ordered scope and each reported within 4 s of CPU time. The
+three CBO faults first run into the model's one-place request slot (a second
+request for the line), so their copies also keep each request until the slot
+is free, and the table gives what these copies report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Reported
+   * - A snoop is performed on a locked line
+     - invariant "a locked line is writable"
+   * - The sequencer's write pass waits until no snoop is queued for its
+       line
+     - deadlock
+   * - A snoop that invalidates or downgrades the reserved line leaves the
+       reservation set
+     - invariant "the reservation is on a present line"
+   * - The home node sends the CmoAck before the CMO's snoops are answered
+     - a snoop response that the home node does not expect
+   * - A CBO acts on its line while a read of the line is outstanding
+     - a copy left at the CmoAck of CLEAN_INV or MAKE_INV
+   * - Reads of the line are not held back while a CBO is outstanding
+     - a copy left at the CmoAck of CLEAN_INV or MAKE_INV
+   * - The CMO is sent before the line's write-back has left
+     - memory not holding the last write at the CmoAck
+   * - The home node discards the snoop data of a MAKE_INV
+     - invariant "memory is current when no cache owns dirty data"
 
 Mutants
 =======
