@@ -3,8 +3,8 @@
 const
   NUM_CACHES: 2;
   NUM_LINES: 1;
-  -- What a run covers. The Makefile also runs the model with the ordered
-  -- requests off and every miss outcome on, as protocol-misses.
+  -- What a run covers. The Makefile also runs the model as protocol-misses,
+  -- with every miss outcome on and the ordered requests and error answers off.
   ORDERED_OPS: true;
   MISS_OUTCOMES: false;
   -- Untracked reads, READ_L2, the retry queue, and prefetches and RFOs
