@@ -1256,7 +1256,10 @@ run, which took the miss scope from 2.1 to 1.3 million states, and that
 scope still spent over 190 s of CPU time with most of its liveness pass to
 go. The miss scope now leaves error answers out, and the ordered scope leaves
 out untracked reads, READ_L2, the retry queue, prefetches and RFOs (see
-Protocol models in the microarchitecture for what this misses). Rules whose
+Protocol models in the microarchitecture for what this misses). With
+prefetch entries and their reclaims put back, the ordered scope passed 1.36
+million states in 107 s of CPU time with its queue still growing, so they
+stay out. Rules whose
 choice cannot matter (a hit, a merge or a dropped prefetch) now fire once,
 which cut the rules fired per state from 13 to 9 without changing the states.
 
