@@ -1455,7 +1455,14 @@ error (``inj_i``). The gaps of each proof are listed below.
   uncorrectable and poisoned paths would drop out of the proof. Free outputs
   let any read take any of these outcomes, which covers everything the decoder
   can do. ``top_answers`` holds the outputs at zero (no error), which is what
-  the decoder gives on zero data.
+  the decoder gives on zero data. The proof front end reads the decoder, so
+  the box is kept only for these reasons and for time. Read as written in
+  ``top_answers``, the decoder keeps the data paths and banks in the model
+  (2.73 million AND gates against 1.15 million). With a load of 30 to 40 on
+  the eight cores, that run was stopped at its 3,600 s bound in its last
+  frame. The bounded check alone, run again on the same model, passed
+  all 28 frames in 1,855 s, and the task with the box passed in 2,284 s
+  under the same load.
 - The assertions inside the RTL take no part in the proofs, because the front
   end defines ``SYNTHESIS`` and the assertion macros are then empty.
 - ``mshr_*`` drive the S2 lines of all five core lanes as free inputs, and

@@ -18,6 +18,8 @@ answers: read_slang -D FORMAL -D FAIR_HOME --blackboxed-module mdl_secded_dec -F
 delete */t:mdl_secded_dec
 # Decoder outputs are left free for the copies and loads, so any word may read as
 # corrected or poisoned. All data are zero in the answer check, so zero outputs mean no error there.
+# The front end reads the decoder, but read as written it keeps the data paths and banks in
+# the model, which more than doubles its gates, and the answer check then ran past its bound.
 ~answers: setundef -undriven -anyseq
 answers: setundef -undriven -zero
 prep -top mdl_l1d_formal
