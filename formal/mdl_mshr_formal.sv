@@ -25,6 +25,7 @@ module mdl_mshr_formal
     input op_kind_e [NUM_MISS_PORTS-1:0]             miss_kind_i,
     input logic     [NUM_MISS_PORTS-1:0]             miss_retried_i,
     input logic     [NUM_MISS_PORTS-1:0]             miss_upgrade_i,
+    input logic     [NUM_MISS_PORTS-1:0]             miss_cancel_i,
 
     // Configuration and retry queue
     input miss_mode_e                      mode_i,
@@ -117,6 +118,7 @@ module mdl_mshr_formal
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
       .miss_req_i      (miss_req),
+      .miss_cancel_i   (miss_cancel_i),
       .miss_rsp_o      (miss_rsp),
       .rq_hit_i        (rq_hit_i),
       .lane_line_i     (lane_line),
@@ -498,6 +500,7 @@ module mdl_mshr_formal
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .miss_req_i    (miss_req),
+      .miss_cancel_i (miss_cancel_i),
       .miss_rsp_o    (miss_rsp),
       .port_id_search(u_mshr.port_id_search),
       .port_wb_hit   (u_mshr.port_wb_hit),

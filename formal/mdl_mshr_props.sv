@@ -12,6 +12,7 @@ module mdl_mshr_props
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t                              cfg_i,
     input miss_req_t   [ NUM_MISS_PORTS-1:0] miss_req_i,
+    input logic        [ NUM_MISS_PORTS-1:0] miss_cancel_i,
     input miss_rsp_t   [ NUM_MISS_PORTS-1:0] miss_rsp_o,
     input id_search_t  [ NUM_MISS_PORTS-1:0] port_id_search,
     input logic        [ NUM_MISS_PORTS-1:0] port_wb_hit,
@@ -89,8 +90,9 @@ module mdl_mshr_props
 
   // A demand that must reclaim: reclaim mode, every entry a prefetch, one of them sent and
   // reclaimable. Lines that the file, the ID table, the write-back buffer, a one-shot or a
-  // fill already hold take other paths, so they are left out here. An entry is kept from
-  // reclaim only while a demand of the same cycle asks for its line.
+  // fill already hold take other paths, so they are left out here, and so is a miss that its
+  // lane cancels. An entry is kept from reclaim only while a demand of the same cycle asks for
+  // its line.
   logic [NUM_MISS_PORTS-1:0] fast_demand;
 
   always_comb begin
@@ -142,7 +144,7 @@ module mdl_mshr_props
         end
       end
 
-      fast_demand[port] = miss_req_i[port].valid
+      fast_demand[port] = miss_req_i[port].valid && !miss_cancel_i[port]
                        && (miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE})
                        && !earlier_demand && (cfg_i.mode == MODE_RECLAIM) && all_prefetch
                        && victim_open && !line_known;

@@ -8,6 +8,7 @@ bind mdl_mshr mdl_mshr_props #(
     .rst_ni        (rst_ni),
     .cfg_i         (cfg_i),
     .miss_req_i    (miss_req_i),
+    .miss_cancel_i (miss_cancel_i),
     .miss_rsp_o    (miss_rsp_o),
     .port_id_search(port_id_search),
     .port_wb_hit   (port_wb_hit),

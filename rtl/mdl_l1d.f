@@ -18,6 +18,7 @@ mdl_ufill_decide.sv
 mdl_ufill.sv
 mdl_rq.sv
 mdl_mshr_issue.sv
+mdl_mshr_class.sv
 mdl_mshr_decide.sv
 mdl_mshr_search.sv
 mdl_mshr_count.sv

@@ -144,6 +144,8 @@ module mdl_l1d
 
   // Misses
   miss_req_t                   [NUM_MISS_PORTS-1:0]               miss_req;
+  logic                        [NUM_MISS_PORTS-1:0]               miss_cancel;
+  miss_req_t                   [NUM_MISS_PORTS-1:0]               miss_sent;
   miss_rsp_t                   [NUM_MISS_PORTS-1:0]               miss_rsp;
   line_event_t                 [NUM_CORE_LANES-1:0]               lane_line;
   logic                        [NUM_CORE_LANES-1:0]               wb_lane_hit;
@@ -276,6 +278,7 @@ module mdl_l1d
       .bank_rdata_i    (bank_rdata),
       .lane_line_o     (lane_line),
       .miss_req_o      (miss_req),
+      .miss_cancel_o   (miss_cancel),
       .miss_rsp_i      (miss_rsp),
       .rq_hit_o        (rq_hit),
       .fill_busy_i     (fill_busy),
@@ -349,6 +352,7 @@ module mdl_l1d
       .rst_ni          (rst_ni),
       .cfg_i           (cfg),
       .miss_req_i      (miss_req),
+      .miss_cancel_i   (miss_cancel),
       .miss_rsp_o      (miss_rsp),
       .lane_line_i     (lane_line),
       .lane_id_search_i(lane_id_search),
@@ -605,6 +609,14 @@ module mdl_l1d
     pf_fill.prefetch = !fill_beat.demand;
   end
 
+  // The prefetcher trains on the misses that were sent, so a cancelled one is left out
+  always_comb begin
+    miss_sent = miss_req;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      miss_sent[port].valid = miss_req[port].valid && !miss_cancel[port];
+    end
+  end
+
   mdl_pf #(
       .PFQ_ENTRIES(PFQ_ENTRIES)
   ) u_pf (
@@ -617,7 +629,7 @@ module mdl_l1d
       .pf_op_o   (pf_op),
       .pf_force_o(pf_force),
       .pf_room_i (pf_room),
-      .miss_req_i(miss_req),
+      .miss_req_i(miss_sent),
       .fill_i    (pf_fill),
       .perf_o    (pf_perf)
   );

@@ -1,9 +1,9 @@
 // MSHR file: the entries of outstanding line misses, with their merged loads and pending store.
-// The misses of a cycle are decided in their S3 by mdl_mshr_decide from the searches of
-// mdl_mshr_search, the counts of mdl_mshr_count and the victims of mdl_mshr_victim, and
-// mdl_mshr_write turns the decisions into entry writes. Requests leave through mdl_mshr_issue,
-// and mdl_mshr_reserve holds freed entries for the retry queue. Entry parity, its error
-// records and injection stay here.
+// The misses of a cycle are decided in their S3 by mdl_mshr_decide from the classes of
+// mdl_mshr_class, the searches of mdl_mshr_search, the counts of mdl_mshr_count and the
+// victims of mdl_mshr_victim, and mdl_mshr_write turns the decisions into entry writes.
+// Requests leave through mdl_mshr_issue, and mdl_mshr_reserve holds freed entries for the
+// retry queue. Entry parity, its error records and injection stay here.
 module mdl_mshr
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -20,8 +20,9 @@ module mdl_mshr
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Misses from the lanes
+    // Misses from the lanes, offered from registered state, and their late cancels
     input  miss_req_t [NUM_MISS_PORTS-1:0] miss_req_i,
+    input  logic      [NUM_MISS_PORTS-1:0] miss_cancel_i,
     output miss_rsp_t [NUM_MISS_PORTS-1:0] miss_rsp_o,
     input  logic      [NUM_CORE_LANES-1:0] rq_hit_i,
 
@@ -349,6 +350,37 @@ module mdl_mshr
       .pf_room_o       (pf_room_o)
   );
 
+  // Classes of the ports, and the ports that the lanes' cancels leave
+  miss_class_e [NUM_MISS_PORTS-1:0]                     miss_class;
+  logic        [NUM_MISS_PORTS-1:0]                     alive;
+  logic        [NUM_MISS_PORTS-1:0][NUM_MISS_PORTS-1:0] leader;
+  logic        [NUM_MISS_PORTS-1:0][  MERGED_CNT_W-1:0] class_slot;
+  logic        [NUM_MISS_PORTS-1:0]                     oneshot_waiting;
+
+  mdl_mshr_class #(
+      .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
+  ) u_class (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .miss_req_i       (miss_req_i),
+      .hit_i            (hit),
+      .hit_loads_i      (hit_loads),
+      .hit_waiting_i    (hit_waiting),
+      .hit_no_merge_i   (hit_no_merge),
+      .fill_race_i      (port_fill_race),
+      .same_line_i      (port_same_line),
+      .oneshot_hit_i    (port_oneshot_hit),
+      .oneshot_busy_i   (oneshot_busy),
+      .id_search_i      (port_id_search),
+      .wb_hit_i         (port_wb_hit),
+      .cancel_i         (miss_cancel_i),
+      .class_o          (miss_class),
+      .alive_o          (alive),
+      .leader_o         (leader),
+      .load_slot_o      (class_slot),
+      .oneshot_waiting_o(oneshot_waiting)
+  );
+
   // Reclaim victims. The entry on a fill's line is found by its own compare, which is the
   // entry that the fill views, because the view index comes back too late from the fill unit.
   logic [MSHR_ENTRIES-1:0] fill_hit;
@@ -359,6 +391,7 @@ module mdl_mshr
     end
   end
 
+  logic      [NUM_MISS_PORTS-1:0] victim_early;
   logic      [NUM_MISS_PORTS-1:0] victim_found;
   mshr_idx_t [NUM_MISS_PORTS-1:0] victim_idx;
   logic      [NUM_MISS_PORTS-1:0] victim_sent;
@@ -381,6 +414,8 @@ module mdl_mshr
       .fill_hit_i      (fill_hit),
       .miss_req_i      (miss_req_i),
       .port_entry_hit_i(port_entry_hit),
+      .alive_i         (alive),
+      .early_o         (victim_early),
       .found_o         (victim_found),
       .idx_o           (victim_idx),
       .sent_o          (victim_sent),
@@ -405,47 +440,47 @@ module mdl_mshr
       .MSHR_ENTRIES   (MSHR_ENTRIES),
       .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
   ) u_decide (
-      .mode_i          (cfg_i.mode),
-      .watermark_i     (cfg_i.watermark),
-      .miss_req_i      (miss_req_i),
-      .hit_i           (hit),
-      .hit_idx_i       (hit_idx),
-      .hit_loads_i     (hit_loads),
-      .hit_waiting_i   (hit_waiting),
-      .hit_id_i        (hit_id),
-      .hit_no_merge_i  (hit_no_merge),
-      .fill_race_i     (port_fill_race),
-      .same_line_i     (port_same_line),
-      .oneshot_hit_i   (port_oneshot_hit),
-      .id_search_i     (port_id_search),
-      .wb_hit_i        (port_wb_hit),
-      .free_open_i     (free_open),
-      .free_reserved_i (free_reserved),
-      .victim_found_i  (victim_found),
-      .victim_idx_i    (victim_idx),
-      .victim_sent_i   (victim_sent),
-      .victim_id_i     (victim_id),
-      .busy_i          (busy),
-      .prefetch_ids_i  (prefetch_ids),
-      .untracked_ids_i (untracked_ids),
-      .oneshot_busy_i  (oneshot_busy),
-      .oneshot_free_i  (oneshot_free),
-      .rq_room_i       (rq_room),
-      .rsp_o           (decide_rsp),
-      .take_o          (take),
-      .adopt_o         (adopt),
-      .reclaim_o       (reclaim),
-      .add_load_o      (add_load),
-      .load_slot_o     (load_slot),
-      .add_store_o     (add_store),
-      .id_update_o     (id_update_o),
-      .rq_push_o       (decide_push),
-      .oneshot_push_o  (oneshot_push),
-      .oneshot_cancel_o(oneshot_cancel),
-      .release_o       (release_request),
-      .reclaim_cnt_o   (reclaim_cnt),
-      .pf_drop_cnt_o   (pf_drop_cnt),
-      .rq_retry_cnt_o  (rq_retry_cnt)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mode_i           (cfg_i.mode),
+      .watermark_i      (cfg_i.watermark),
+      .miss_req_i       (miss_req_i),
+      .alive_i          (alive),
+      .class_i          (miss_class),
+      .leader_i         (leader),
+      .load_slot_i      (class_slot),
+      .oneshot_waiting_i(oneshot_waiting),
+      .hit_idx_i        (hit_idx),
+      .hit_id_i         (hit_id),
+      .oneshot_hit_i    (port_oneshot_hit),
+      .id_search_i      (port_id_search),
+      .free_open_i      (free_open),
+      .free_reserved_i  (free_reserved),
+      .victim_early_i   (victim_early),
+      .victim_found_i   (victim_found),
+      .victim_idx_i     (victim_idx),
+      .victim_sent_i    (victim_sent),
+      .victim_id_i      (victim_id),
+      .busy_i           (busy),
+      .prefetch_ids_i   (prefetch_ids),
+      .untracked_ids_i  (untracked_ids),
+      .oneshot_free_i   (oneshot_free),
+      .rq_room_i        (rq_room),
+      .rsp_o            (decide_rsp),
+      .take_o           (take),
+      .adopt_o          (adopt),
+      .reclaim_o        (reclaim),
+      .add_load_o       (add_load),
+      .load_slot_o      (load_slot),
+      .add_store_o      (add_store),
+      .id_update_o      (id_update_o),
+      .rq_push_o        (decide_push),
+      .oneshot_push_o   (oneshot_push),
+      .oneshot_cancel_o (oneshot_cancel),
+      .release_o        (release_request),
+      .reclaim_cnt_o    (reclaim_cnt),
+      .pf_drop_cnt_o    (pf_drop_cnt),
+      .rq_retry_cnt_o   (rq_retry_cnt)
   );
 
   // Entries taken by this cycle's misses

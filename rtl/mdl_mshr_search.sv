@@ -87,9 +87,9 @@ module mdl_mshr_search
     assign miss_line[port] = line_of(miss_req_i[port].op.paddr);
   end
 
-  // S2 searches. Events that a registered input already shows are folded in here: an ID whose
-  // CompAck is queued is no longer found, and a one-shot header sent now is found by its new
-  // ID.
+  // S2 searches, and the lanes' lines compared with each other. Events that a registered input
+  // already shows are folded in here: an ID whose CompAck is queued is no longer found, and a
+  // one-shot header sent now is found by its new ID.
   logic       [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_q;
   logic       [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_d;
   logic       [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_q;
@@ -98,6 +98,8 @@ module mdl_mshr_search
   id_search_t [NUM_CORE_LANES-1:0]                      lane_id_d;
   logic       [NUM_CORE_LANES-1:0]                      lane_wb_q;
   logic       [NUM_CORE_LANES-1:0]                      lane_wb_d;
+  logic       [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_q;
+  logic       [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_d;
 
   always_comb begin
     for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
@@ -125,6 +127,9 @@ module mdl_mshr_search
       end
       lane_id_d[lane].hit = lane_id_d[lane].hit && lane_valid;
       lane_wb_d[lane]     = lane_valid && lane_wb_hit_i[lane];
+      for (int other = 0; other < NUM_CORE_LANES; other++) begin
+        lane_same_d[lane][other] = lane_line_i[lane].line == lane_line_i[other].line;
+      end
     end
   end
 
@@ -134,11 +139,13 @@ module mdl_mshr_search
       lane_oneshot_q <= '0;
       lane_id_q      <= '0;
       lane_wb_q      <= '0;
+      lane_same_q    <= '0;
     end else begin
       lane_entry_q   <= lane_entry_d;
       lane_oneshot_q <= lane_oneshot_d;
       lane_id_q      <= lane_id_d;
       lane_wb_q      <= lane_wb_d;
+      lane_same_q    <= lane_same_d;
     end
   end
 
@@ -204,7 +211,6 @@ module mdl_mshr_search
   logic       [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_hit;
   logic       [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_hit;
   id_search_t [NUM_CORE_LANES-1:0]                      lane_id_hit;
-  logic       [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_line;
   logic       [NUM_CORE_LANES-1:0]                      lane_fill_race;
 
   always_comb begin
@@ -238,9 +244,6 @@ module mdl_mshr_search
       end
 
       lane_fill_race[lane] = fill_in_s3_i && (fill_line_i == lane_line_q_i[lane].line);
-      for (int other = 0; other < NUM_CORE_LANES; other++) begin
-        lane_same_line[lane][other] = lane_line_q_i[lane].line == lane_line_q_i[other].line;
-      end
     end
   end
 
@@ -276,7 +279,7 @@ module mdl_mshr_search
         for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
           for (int other_lane = 0; other_lane < NUM_CORE_LANES; other_lane++) begin
             if (port_lane[port][lane] && port_lane[other][other_lane]
-                && lane_same_line[lane][other_lane]) begin
+                && lane_same_q[lane][other_lane]) begin
               port_same_line_o[port][other] = 1'b1;
             end
           end
@@ -331,6 +334,12 @@ module mdl_mshr_search
                 miss_req_i[port].valid |-> (port_entry_hit_o[port] == direct_entry))
     `MDL_ASSERT(corrected_oneshot_search,
                 miss_req_i[port].valid |-> (port_oneshot_hit_o[port] == direct_oneshot))
+
+    for (genvar other = 0; other < NUM_MISS_PORTS; other++) begin : g_same_line
+      `MDL_ASSERT(same_line_registered,
+                  miss_req_i[port].valid && miss_req_i[other].valid
+                  |-> port_same_line_o[port][other] == (miss_line[port] == miss_line[other]))
+    end
 
     // The records read an entry by its index only after a take
     `MDL_ASSERT(taken_entry_in_range, take_i[port] |-> (32'(entry_i[port]) < MSHR_ENTRIES))

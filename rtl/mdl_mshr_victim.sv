@@ -1,9 +1,10 @@
 // Reclaim victims of the MSHR file, lowest-numbered first, for up to three demands a cycle.
 // A prefetch entry can be reclaimed until its first beat arrives, but not while its header is
 // chosen for the issue register, a fill pass meets its line or its parity check failed. We
-// rank six candidates from registered state and drop the late ones after the pick: the entry
-// that the issue chooses now, the entry whose first beat arrives now, the entry on the line of
-// a fill pass and the entries that a demand of this cycle hits.
+// rank six candidates from registered state. The entries that a live demand of this cycle hits
+// are dropped first, which gives the victims a demand can plan on, and the late ones after
+// that: the entry that the issue chooses now, the entry whose first beat arrives now and the
+// entry on the line of a fill pass.
 module mdl_mshr_victim
   import mdl_pkg::*;
 #(
@@ -33,8 +34,11 @@ module mdl_mshr_victim
     input miss_req_t [NUM_MISS_PORTS-1:0]                   miss_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] port_entry_hit_i,
+    input logic      [NUM_MISS_PORTS-1:0]                   alive_i,
 
-    // Victims in the order the demands take them
+    // Victims left at each rank after the drops by this cycle's demands alone, and the victims
+    // after every drop, in the order the demands take them
+    output logic      [NUM_MISS_PORTS-1:0] early_o,
     output logic      [NUM_MISS_PORTS-1:0] found_o,
     output mshr_idx_t [NUM_MISS_PORTS-1:0] idx_o,
     output logic      [NUM_MISS_PORTS-1:0] sent_o,
@@ -94,15 +98,32 @@ module mdl_mshr_victim
     end
   end
 
-  // Late drops
+  // Drops. An entry that a live demand of this cycle hits is known early, and the others come
+  // late.
+  logic [MSHR_ENTRIES-1:0] port_dropped;
   logic [MSHR_ENTRIES-1:0] dropped;
 
   always_comb begin
-    dropped = issue_busy_i | arriving_i | fill_hit_i;
+    port_dropped = '0;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      if (miss_req_i[port].valid && (miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE})) begin
-        dropped = dropped | port_entry_hit_i[port];
+      if (alive_i[port] && (miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE})) begin
+        port_dropped = port_dropped | port_entry_hit_i[port];
       end
+    end
+    dropped = port_dropped | issue_busy_i | arriving_i | fill_hit_i;
+  end
+
+  // A demand plans its reclaim on the candidates left after the early drops
+  always_comb begin
+    logic [RANK_W-1:0] early_count;
+    early_count = '0;
+    for (int n = 0; n < CANDIDATES; n++) begin
+      if (cand_found[n] && ((cand_mask[n] & port_dropped) == '0)) begin
+        early_count = early_count + 1'b1;
+      end
+    end
+    for (int pick = 0; pick < NUM_MISS_PORTS; pick++) begin
+      early_o[pick] = early_count > RANK_W'(pick);
     end
   end
 
@@ -143,6 +164,7 @@ module mdl_mshr_victim
   for (genvar pick = 0; pick < NUM_MISS_PORTS; pick++) begin : g_pick_checks
     `MDL_ASSERT(victim_reclaimable, found_o[pick] |-> reclaimable[int'(idx_o[pick])])
     `MDL_ASSERT(victim_not_dropped, found_o[pick] |-> !dropped[int'(idx_o[pick])])
+    `MDL_ASSERT(found_planned, found_o[pick] |-> early_o[pick])
   end
   `MDL_ASSERT(one_arriving_entry, $onehot0(arriving_i))
   `MDL_ASSERT(one_fill_line, $onehot0(fill_hit_i))

@@ -50,6 +50,7 @@ module mdl_pipe
     // Misses and the retry queue
     output line_event_t [NUM_CORE_LANES-1:0] lane_line_o,
     output miss_req_t   [NUM_MISS_PORTS-1:0] miss_req_o,
+    output logic        [NUM_MISS_PORTS-1:0] miss_cancel_o,
     input  miss_rsp_t   [NUM_MISS_PORTS-1:0] miss_rsp_i,
     output logic        [NUM_CORE_LANES-1:0] rq_hit_o,
     input  line_event_t [    FB_ENTRIES-1:0] fill_busy_i,
@@ -481,20 +482,22 @@ module mdl_pipe
 
   always_comb begin
     int unsigned used;
-    used       = 0;
-    miss_gnt   = '0;
-    miss_port  = '0;
-    miss_req_o = '0;
+    used          = 0;
+    miss_gnt      = '0;
+    miss_port     = '0;
+    miss_req_o    = '0;
+    miss_cancel_o = '0;
     for (int demand_pass = 1; demand_pass >= 0; demand_pass--) begin
       for (int index = 0; index < NUM_CORE_LANES; index++) begin
         int unsigned lane;
         lane = MISS_ORDER[index];
         if (miss_cand[lane].valid && (miss_cand[lane].demand == demand_pass[0]) &&
             (used < NUM_MISS_PORTS)) begin
-          miss_gnt[lane]   = 1'b1;
-          miss_port[lane]  = PORT_W'(used);
-          miss_req_o[used] = miss_cand[lane].req;
-          used             = used + 1;
+          miss_gnt[lane]      = 1'b1;
+          miss_port[lane]     = PORT_W'(used);
+          miss_req_o[used]    = miss_cand[lane].req;
+          miss_cancel_o[used] = miss_cand[lane].cancel;
+          used                = used + 1;
         end
       end
     end
@@ -707,7 +710,8 @@ module mdl_pipe
   logic [NUM_CORE_LANES-1:0] rfo_drop_evt;
 
   for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_rfo_drop
-    assign rfo_drop_evt[lane] = miss_cand[lane].valid && !miss_cand[lane].demand && !miss_gnt[lane];
+    assign rfo_drop_evt[lane] = miss_cand[lane].valid && !miss_cand[lane].cancel
+        && !miss_cand[lane].demand && !miss_gnt[lane];
   end
 
   // Registered, so that the counter adders start from flops

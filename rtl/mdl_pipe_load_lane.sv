@@ -484,6 +484,8 @@ module mdl_pipe_load_lane
   // ---------------------------------------------------------------------------
 
   logic s3_miss;
+  logic s3_offer;
+  logic s3_cancel;
   logic s3_blocked;
   logic s3_replay;
 
@@ -493,16 +495,19 @@ module mdl_pipe_load_lane
   // installed, must not reach the MSHR file, or the line could be asked twice.
   // The busy line is taken with the S2 search, so a miss that searched in the
   // fill's S0 cycle still allocates, and its writes land just before the
-  // fill's S3 search.
-  assign s3_blocked = s3_q.tag_written || early_write_hits(
-      tag_wr_i, s3_q.write_on_set
-  ) || s3_q.fill_busy;
+  // fill's S3 search. The miss ports are given out from registered state only,
+  // so a tag write of this cycle on the set cancels the miss after it has its
+  // port.
+  assign s3_offer   = s3_miss && !s3_q.tag_written && !s3_q.fill_busy;
+  assign s3_cancel  = early_write_hits(tag_wr_i, s3_q.write_on_set);
+  assign s3_blocked = !s3_offer || s3_cancel;
 
   always_comb begin
     miss_cand_o           = '0;
-    miss_cand_o.valid     = s3_miss && !s3_blocked;
+    miss_cand_o.valid     = s3_offer;
+    miss_cand_o.cancel    = s3_cancel;
     miss_cand_o.demand    = !is_prefetch(s3_q.op);
-    miss_cand_o.req.valid = miss_cand_o.valid;
+    miss_cand_o.req.valid = s3_offer;
     miss_cand_o.req.lane  = LANE;
     miss_cand_o.req.op    = s3_q.op.op;
   end
@@ -512,7 +517,7 @@ module mdl_pipe_load_lane
       early_write_hits_way(
       tag_wr_i, s3_q.write_on_set, s3_q.hit_way
   ));
-  assign miss_evt_o = miss_cand_o.valid && miss_cand_o.demand && miss_gnt_i;
+  assign miss_evt_o = s3_offer && !s3_cancel && miss_cand_o.demand && miss_gnt_i;
 
   always_comb begin
     s4_d.valid        = s3_q.valid && !s3_replay;

@@ -114,9 +114,10 @@ package mdl_pipe_pkg;
     logic [NUM_ST_PORTS-1:0] forward;
   } st_s4_t;
 
-  // S3 miss offered to the miss ports
+  // S3 miss offered to the miss ports from registered state, and its late cancel
   typedef struct packed {
     logic      valid;
+    logic      cancel;
     logic      demand;
     miss_req_t req;
   } miss_cand_t;

@@ -377,7 +377,9 @@ module mdl_pipe_store_lane
   // ---------------------------------------------------------------------------
 
   logic s3_live;
+  logic s3_cancel;
   logic s3_blocked;
+  logic s3_want;
   logic s3_offer;
   logic s3_fail;
 
@@ -387,20 +389,23 @@ module mdl_pipe_store_lane
   assign wr_req_o.bank = bank_of(s3_q.op.op.paddr);
 
   // A store miss also waits for every older store that may still fail, because
-  // once sent it cannot be answered RETRY
-  assign s3_blocked = s3_q.tag_written || early_write_hits(
-      tag_wr_i, s3_q.write_on_set
-  ) || s3_q.fill_busy || (is_store(
-      s3_q.op
-  ) && miss_block_i);
+  // once sent it cannot be answered RETRY. The miss port is given from
+  // registered state, so this hold and a tag write of this cycle on the set
+  // cancel the miss after it has its port.
+  assign s3_cancel = early_write_hits(tag_wr_i, s3_q.write_on_set) || (is_store(s3_q.op)
+                                                                        && miss_block_i);
+  assign s3_blocked = s3_q.tag_written || s3_q.fill_busy || s3_cancel;
 
-  assign s3_offer = s3_q.valid && s3_q.miss_path && (s3_live || is_rfo(s3_q.op)) && !s3_blocked;
+  assign s3_want = s3_q.valid && s3_q.miss_path && (s3_live || is_rfo(s3_q.op))
+                && !s3_q.tag_written && !s3_q.fill_busy;
+  assign s3_offer = s3_want && !s3_cancel;
 
   always_comb begin
     miss_cand_o                 = '0;
-    miss_cand_o.valid           = s3_offer;
+    miss_cand_o.valid           = s3_want;
+    miss_cand_o.cancel          = s3_cancel;
     miss_cand_o.demand          = is_store(s3_q.op);
-    miss_cand_o.req.valid       = s3_offer;
+    miss_cand_o.req.valid       = s3_want;
     miss_cand_o.req.lane        = LANE;
     miss_cand_o.req.write       = 1'b1;
     miss_cand_o.req.upgrade     = s3_q.hit;

@@ -350,6 +350,21 @@ package mdl_pkg;
     MISS_DROPPED   = 3'd5
   } miss_act_e;
 
+  // Class of a miss in S3, from its own request and searches
+  typedef enum logic [3:0] {
+    CLASS_NONE         = 4'd0,
+    CLASS_DROP         = 4'd1,
+    CLASS_REPLAY       = 4'd2,
+    CLASS_MERGE        = 4'd3,
+    CLASS_WAIT_HIT     = 4'd4,
+    CLASS_FOLLOW       = 4'd5,
+    CLASS_WAIT_LINE    = 4'd6,
+    CLASS_WAIT_ID      = 4'd7,
+    CLASS_ADOPT        = 4'd8,
+    CLASS_NEW_PREFETCH = 4'd9,
+    CLASS_NEW_DEMAND   = 4'd10
+  } miss_class_e;
+
   // S4: registered decision of the miss in S3
   typedef struct packed {
     logic      valid;

@@ -3,6 +3,7 @@
 ../../../rtl/mdl_ras_pkg.sv
 ../../../rtl/mdl_rq.sv
 ../../../rtl/mdl_mshr_issue.sv
+../../../rtl/mdl_mshr_class.sv
 ../../../rtl/mdl_mshr_decide.sv
 ../../../rtl/mdl_mshr_search.sv
 ../../../rtl/mdl_mshr_count.sv

@@ -28,6 +28,7 @@ module tb_mshr
 
   cfg_t                                cfg;
   miss_req_t      [NUM_MISS_PORTS-1:0] miss_req;
+  logic           [NUM_MISS_PORTS-1:0] miss_cancel;
   miss_rsp_t      [NUM_MISS_PORTS-1:0] miss_rsp;
   id_search_t     [NUM_MISS_PORTS-1:0] id_search;
   logic           [NUM_MISS_PORTS-1:0] wb_hit;
@@ -86,6 +87,7 @@ module tb_mshr
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
       .miss_req_i      (miss_req),
+      .miss_cancel_i   (miss_cancel),
       .miss_rsp_o      (miss_rsp),
       .lane_line_i     (lane_line),
       .lane_id_search_i(lane_id_search),
@@ -1899,6 +1901,7 @@ module tb_mshr
 
   function automatic void clear_inputs();
     miss_req       = '0;
+    miss_cancel    = '0;
     early_held     = '0;
     lane_line      = '0;
     lane_id_search = '0;
