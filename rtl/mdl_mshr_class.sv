@@ -56,12 +56,28 @@ module mdl_mshr_class
       oneshot_waiting_o[port] = |(oneshot_hit_i[port] & ~oneshot_busy_i);
       oneshot_held[port]      = |(oneshot_hit_i[port] & oneshot_busy_i);
     end
+  end
 
-    // A prefetch on a port below a demand would be decided out of order, so it is dropped
+  // A port is alive unless its lane cancels it or a lower demand on its line is cancelled. The
+  // second keeps a follower from merging into an entry that is not written, and keeps the load
+  // slots of a line without gaps. Ports that are not alive take no part in the decision.
+  always_comb begin
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      alive_o[port] = valid[port] && !cancel_i[port];
+      for (int other = 0; other < port; other++) begin
+        if (same_line_i[port][other] && valid[other] && demand[other] && cancel_i[other]) begin
+          alive_o[port] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A prefetch on a port below a demand would be decided out of order, so it is dropped
+  always_comb begin
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       below_demand[port] = 1'b0;
       for (int other = port + 1; other < NUM_MISS_PORTS; other++) begin
-        if (valid[other] && demand[other]) begin
+        if (alive_o[other] && demand[other]) begin
           below_demand[port] = 1'b1;
         end
       end
@@ -79,7 +95,7 @@ module mdl_mshr_class
       lower_loads    = '0;
       found          = 1'b0;
       for (int other = 0; other < port; other++) begin
-        if (same_line_i[port][other] && valid[other] && (demand[other] || !demand[port])) begin
+        if (same_line_i[port][other] && alive_o[other] && (demand[other] || !demand[port])) begin
           if (!found) begin
             leader_o[port][other] = 1'b1;
           end
@@ -90,20 +106,6 @@ module mdl_mshr_class
         end
       end
       load_slot_o[port] = hit_i[port] ? hit_loads_i[port] + lower_loads : lower_loads;
-    end
-  end
-
-  // A port is alive unless its lane cancels it or a lower demand on its line is cancelled. The
-  // second keeps a follower from merging into an entry that is not written, and keeps the load
-  // slots of a line without gaps.
-  always_comb begin
-    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      alive_o[port] = valid[port] && !cancel_i[port];
-      for (int other = 0; other < port; other++) begin
-        if (same_line_i[port][other] && valid[other] && demand[other] && cancel_i[other]) begin
-          alive_o[port] = 1'b0;
-        end
-      end
     end
   end
 
