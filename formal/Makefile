@@ -1,8 +1,8 @@
-# Formal proofs at 2 sets and 4 MSHR entries. Each row is a job name, its wall-clock bound
-# in seconds, its .sby file and the task in that file. A proof that fails, passes its bound
-# or is left undecided fails the run, and so does one that leaves no verdict. Each bound
-# is at least twice the longest time seen for its proof and never under 600 s, so that a
-# slower machine does not time out a short proof.
+# Formal proofs at 2 sets and 4 MSHR entries, and the miss decision's also at 16 entries.
+# Each row is a job name, its wall-clock bound in seconds, its .sby file and the task in that
+# file. A proof that fails, passes its bound or is left undecided fails the run, and so does
+# one that leaves no verdict. Each bound is at least twice the longest time seen for its proof
+# and never under 600 s, so that a slower machine does not time out a short proof.
 
 FORMAL_BUILD ?= ../build/formal
 
@@ -19,6 +19,8 @@ PROOFS := \
   mshr_lemmas_entries:600:mshr:lemmas_entries \
   mshr_lemmas_search:600:mshr:lemmas_search \
   mshr_lemmas_lines:600:mshr:lemmas_lines \
+  mshr_decide_4:600:decide:entries4 \
+  mshr_decide_16:600:decide:entries16 \
   wb:600:wb: \
   snp:600:snp:
 
