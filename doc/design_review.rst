@@ -283,3 +283,94 @@ watermark under conservative counting, and the replay after a tag write.
        fields and the pending store one cycle later.
      - ``reclaim_three`` (``reclaim_extra_latency``), ``unit_mshr_reclaim_burst``,
        ``reclaim_alloc_latency``
+
+Review of the parallel miss decision
+====================================
+
+The miss decision was rewritten so that the three ports are decided in
+parallel (see *Meadowlands-L1D microarchitecture*, section Misses). Its
+description was reviewed before the design work, and the six faults found are
+numbered on from the review of the pipelined miss path. The review found safe
+three misses to one new line, a ninth load on one line, load and store and
+demand and prefetch mixes on one line, a merge into a prefetch entry in the
+cycle another demand reclaims, a reclaim followed by misses to either line in
+the next cycle, the watermark crossed by a lower port's allocation, and the
+budget of victims at 8 and 16 entries. The proof ``mshr_decide_4`` and
+``mshr_decide_16`` (``make formal``) shows that every port is answered as the
+serial decision answers it with cancelled ports left out, for any searches,
+counts, lists and cancels. It fails on copies of the design with each of the
+six faults put back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 14 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - Two loads of a new line are on ports 0 and 1. Port 0 plans a reclaim of
+       the only victim, whose first beat is accepted in the decision cycle.
+       The reclaim is lost, but port 1 still merges into the victim, and the
+       victim's ID moves to untracked while the prefetch still owns its
+       second beat.
+     - Data corruption or hang
+     - A reclaim is kept only when its victim survives the late exclusions.
+       Everything that follows from it (the take, the followers' merges, the
+       ID move, the record, the one-shot cancel and the events) is formed
+       from the kept reclaim.
+     - ``mshr_decide_4``, ``mshr_decide_16``
+   * - 18
+     - A store reclaims the only victim, which is lost late. The description
+       replayed the port, so the store was answered RETRY, which the
+       interface does not allow for this case, and a load's untracked read
+       went out cycles late.
+     - Requirement missed
+     - A demand whose reclaim is lost goes on as in the mode table's row
+       "none reclaimable": it waits in the retry queue and, in Reclaim mode,
+       sends its one-shot read. Its followers wait with it.
+     - ``mshr_decide_4``, ``mshr_decide_16``
+   * - 19
+     - The untracked count is 31. Port 0 reclaims a sent prefetch, whose ID
+       becomes untracked, and an RFO on port 1 that may not allocate sends an
+       untracked read, so the count reaches 33. The serial decision had the
+       same fault.
+     - Requirement missed (ID limit)
+     - A reclaim of a sent prefetch counts against the untracked room of the
+       ports above it in the same cycle, as the registered count already
+       does for the next cycles.
+     - ``mshr_decide_4``, ``mshr_decide_16``
+   * - 20
+     - A demand finds the one-shot read of its line waiting unsent. The
+       description gave no class for it, so it could send a second read or
+       wait on an ID the read does not have yet.
+     - Duplicate request or hang
+     - Stated in the description: such a demand is a new demand. With an
+       entry it takes the entry and cancels the one-shot read. Without one it
+       reclaims or waits in the retry queue, and it never sends a second
+       one-shot read.
+     - ``mshr_decide_4``, ``mshr_decide_16``
+   * - 21
+     - Two retried demands and a new demand meet one reserved entry and two
+       open entries. Depending on how the open rank counts the retried demand
+       that found no reserved entry, two ports take one open entry, or the new
+       demand reclaims while an open entry is free.
+     - Data corruption, or requirement missed
+     - A port counts in the rank of the list it asks: a retried demand in the
+       reserved rank, and in the open rank when no reserved entry was left at
+       its rank. The victim rank counts only new demands that found neither.
+     - ``mshr_decide_4``, ``mshr_decide_16``
+   * - 22
+     - A port cancelled by a tag write, or a kept reclaim, still held its
+       place in the retry queue, the one-shot queue or the victim list, so a
+       higher port was answered RETRY with a free slot, an RFO was dropped
+       with the one-shot queue not full, or a demand reclaimed the
+       second-lowest entry.
+     - Requirement missed (port answers and counters)
+     - Ranks count only ports that are alive after the lanes' cancels, and a
+       reclaim counts as a retry-queue or one-shot user only when its victim
+       is lost. The cancels are formed from registered state a few gates
+       deep, so they can enter the ranks.
+     - ``mshr_decide_4``, ``mshr_decide_16``

@@ -749,7 +749,7 @@ module mdl_mshr_formal
   end
 
   // A lane's S2 results, once corrected by the records of the last decisions, equal a search
-  // of the file made now
+  // of the file made now, and its registered line compares equal those of the lines it holds
   logic search_bad;
 
   always_comb begin
@@ -769,6 +769,12 @@ module mdl_mshr_formal
               && (u_mshr.oneshot_line[slot] == line_of_sel(
                   lane_s3_line_q[lane]
               )))) begin
+            search_bad = 1'b1;
+          end
+        end
+        for (int other = 0; other < NUM_CORE_LANES; other++) begin
+          if (lane_s3_valid_q[other] && (u_mshr.u_search.lane_same_q[lane][other]
+              != (line_of_sel(lane_s3_line_q[lane]) == line_of_sel(lane_s3_line_q[other])))) begin
             search_bad = 1'b1;
           end
         end
