@@ -164,6 +164,8 @@ module mdl_l1d
   logic                                                           mshr_req_ready;
   req_sent_t                                                      req_sent;
   req_sent_t                                                      beat_arrive;
+  id_event_t                                                      beat_taken;
+  id_event_t                                                      beat_held;
   id_update_t                  [NUM_MISS_PORTS-1:0]               id_update;
   logic                        [            ID_W:0]               untracked_cnt;
   logic                        [            ID_W:0]               free_ids;
@@ -374,6 +376,8 @@ module mdl_l1d
       .fill_reissue_i  (fill_reissue),
       .fill_retire_i   (fill_retire),
       .beat_arrive_i   (beat_arrive),
+      .beat_taken_i    (beat_taken),
+      .beat_held_i     (beat_held),
       .pend_st_o       (pend_st),
       .cmo_hold_i      (cmo_hold),
       .mshr_req_o      (mshr_req),
@@ -424,6 +428,8 @@ module mdl_l1d
       .mshr_req_ready_o (mshr_req_ready),
       .req_sent_o       (req_sent),
       .beat_arrive_o    (beat_arrive),
+      .beat_taken_o     (beat_taken),
+      .beat_held_o      (beat_held),
       .id_update_i      (id_update),
       .lane_line_i      (lane_line),
       .lane_search_o    (lane_id_search),

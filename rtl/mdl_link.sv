@@ -31,6 +31,8 @@ module mdl_link
     output logic                             mshr_req_ready_o,
     output req_sent_t                        req_sent_o,
     output req_sent_t                        beat_arrive_o,
+    output id_event_t                        beat_taken_o,
+    output id_event_t                        beat_held_o,
     input  id_update_t  [NUM_MISS_PORTS-1:0] id_update_i,
     input  line_event_t [NUM_CORE_LANES-1:0] lane_line_i,
     output id_search_t  [NUM_CORE_LANES-1:0] lane_search_o,
@@ -319,6 +321,17 @@ module mdl_link
                        && (lookup_owner == OWNER_MSHR);
     beat_arrive_o.entry = lookup_entry;
     beat_arrive_o.id = rsp_q.id;
+  end
+
+  // A first Data beat keeps its entry from reclaim from the cycle the channel hands it over:
+  // the beat taken now, and the beat that waits in the response register for the fill
+  always_comb begin
+    beat_taken_o       = '0;
+    beat_taken_o.valid = rsp_load && (rsp_i.op == RSP_DATA) && !rsp_i.beat;
+    beat_taken_o.id    = rsp_i.id;
+    beat_held_o        = '0;
+    beat_held_o.valid  = rsp_valid_q && rsp_is_data && !rsp_q.beat;
+    beat_held_o.id     = rsp_q.id;
   end
 
   always_comb begin

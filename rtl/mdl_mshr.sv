@@ -54,6 +54,8 @@ module mdl_mshr
     input  mshr_cmd_t  fill_reissue_i,
     input  mshr_cmd_t  fill_retire_i,
     input  req_sent_t  beat_arrive_i,
+    input  id_event_t  beat_taken_i = '0,
+    input  id_event_t  beat_held_i = '0,
     output pend_st_t   pend_st_o,
 
     // Line held by the AMO sequencer's CBO
@@ -384,10 +386,14 @@ module mdl_mshr
   // Reclaim victims. The entry on a fill's line is found by its own compare, which is the
   // entry that the fill views, because the view index comes back too late from the fill unit.
   logic [MSHR_ENTRIES-1:0] fill_hit;
+  logic [MSHR_ENTRIES-1:0] beat_seen;
 
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      fill_hit[idx] = fill_in_s3 && valid[idx] && (line[idx] == m_s3_i.line);
+      fill_hit[idx]  = fill_in_s3 && valid[idx] && (line[idx] == m_s3_i.line);
+      beat_seen[idx] = valid[idx] && entry_sent[idx]
+                    && ((beat_taken_i.valid && (beat_taken_i.id == entry_id[idx]))
+                        || (beat_held_i.valid && (beat_held_i.id == entry_id[idx])));
     end
   end
 
@@ -411,6 +417,7 @@ module mdl_mshr
       .issue_busy_i    (issue_busy),
       .errored_i       (errored_q),
       .arriving_i      (arrive_now),
+      .beat_seen_i     (beat_seen),
       .fill_hit_i      (fill_hit),
       .miss_req_i      (miss_req_i),
       .port_entry_hit_i(port_entry_hit),

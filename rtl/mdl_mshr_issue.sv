@@ -214,17 +214,21 @@ module mdl_mshr_issue
     end
   end
 
-  // A chosen request counts as held from this cycle on, whether or not it loads. This keeps
-  // the decision of the miss ports independent of the link's ready.
+  // A chosen request counts as held from this cycle on when the register can take it now,
+  // whether or not an ID is free for it. While the register holds another request that waits
+  // for a credit, the choice is not yet placed, so a demand can still reclaim its entry.
+  logic place_open;
+
   assign entry_held_o = entry_held;
+  assign place_open   = !req_q.valid || mshr_req_ready_i || withdraw;
 
   always_comb begin
     entry_busy_o   = entry_held;
     oneshot_busy_o = oneshot_held;
-    if (choice == SRC_ENTRY) begin
+    if ((choice == SRC_ENTRY) && place_open) begin
       entry_busy_o[int'(choice_idx)] = 1'b1;
     end
-    if (choice == SRC_ONESHOT) begin
+    if ((choice == SRC_ONESHOT) && place_open) begin
       oneshot_busy_o[int'(choice_idx)] = 1'b1;
     end
   end

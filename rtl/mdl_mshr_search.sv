@@ -288,21 +288,48 @@ module mdl_mshr_search
     end
   end
 
-  // What each port's line holds in the file
+  // What each lane's line holds in the file, found before the ports take their lanes so that
+  // the reductions over the entries stay off the port choice
+  logic      [NUM_CORE_LANES-1:0]                   lane_hit;
+  mshr_idx_t [NUM_CORE_LANES-1:0]                   lane_hit_idx;
+  logic      [NUM_CORE_LANES-1:0][MERGED_CNT_W-1:0] lane_hit_loads;
+  logic      [NUM_CORE_LANES-1:0]                   lane_hit_waiting;
+  id_t       [NUM_CORE_LANES-1:0]                   lane_hit_id;
+  logic      [NUM_CORE_LANES-1:0]                   lane_hit_no_merge;
+
   always_comb begin
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      lane_hit[lane]          = lane_entry_hit[lane] != '0;
+      lane_hit_idx[lane]      = '0;
+      lane_hit_loads[lane]    = '0;
+      lane_hit_waiting[lane]  = 1'b0;
+      lane_hit_id[lane]       = '0;
+      lane_hit_no_merge[lane] = (lane_entry_hit[lane] & no_merge_i) != '0;
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (lane_entry_hit[lane][idx]) begin
+          lane_hit_idx[lane]     = lane_hit_idx[lane] | mshr_idx_t'(idx);
+          lane_hit_loads[lane]   = lane_hit_loads[lane] | loads_i[idx];
+          lane_hit_waiting[lane] = lane_hit_waiting[lane] | waiting_i[idx];
+          lane_hit_id[lane]      = lane_hit_id[lane] | id_i[idx];
+        end
+      end
+    end
+
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      hit_o[port]          = port_entry_hit_o[port] != '0;
+      hit_o[port]          = 1'b0;
       hit_idx_o[port]      = '0;
       hit_loads_o[port]    = '0;
       hit_waiting_o[port]  = 1'b0;
       hit_id_o[port]       = '0;
-      hit_no_merge_o[port] = (port_entry_hit_o[port] & no_merge_i) != '0;
-      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-        if (port_entry_hit_o[port][idx]) begin
-          hit_idx_o[port]     = hit_idx_o[port] | mshr_idx_t'(idx);
-          hit_loads_o[port]   = hit_loads_o[port] | loads_i[idx];
-          hit_waiting_o[port] = hit_waiting_o[port] | waiting_i[idx];
-          hit_id_o[port]      = hit_id_o[port] | id_i[idx];
+      hit_no_merge_o[port] = 1'b0;
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        if (port_lane[port][lane]) begin
+          hit_o[port]          = hit_o[port] | lane_hit[lane];
+          hit_idx_o[port]      = hit_idx_o[port] | lane_hit_idx[lane];
+          hit_loads_o[port]    = hit_loads_o[port] | lane_hit_loads[lane];
+          hit_waiting_o[port]  = hit_waiting_o[port] | lane_hit_waiting[lane];
+          hit_id_o[port]       = hit_id_o[port] | lane_hit_id[lane];
+          hit_no_merge_o[port] = hit_no_merge_o[port] | lane_hit_no_merge[lane];
         end
       end
     end

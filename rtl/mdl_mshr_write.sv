@@ -89,7 +89,8 @@ module mdl_mshr_write
   // of this cycle's misses
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      logic [MERGED_CNT_W-1:0] added;
+      logic       [MERGED_CNT_W-1:0] added;
+      merged_ld_t [  MAX_MERGED-1:0] loads;
       entry_d_o[idx] = entry_q_i[idx];
       added          = '0;
 
@@ -122,10 +123,15 @@ module mdl_mshr_write
         end
       end
       entry_d_o[idx].num_loads = entry_d_o[idx].num_loads + added;
+      loads                    = entry_d_o[idx].loads;
 
+      // A take leaves the merged loads to the merges, which never meet a take, because no
+      // reader looks past num_loads. Clearing them would hang every load bit on the take's
+      // select.
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         if (take_i[port] && (32'(entry_i[port]) == idx)) begin
           entry_d_o[idx]             = '0;
+          entry_d_o[idx].loads       = loads;
           entry_d_o[idx].valid       = 1'b1;
           entry_d_o[idx].line        = line_of(miss_req_i[port].op.paddr);
           entry_d_o[idx].demand      = miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE};

@@ -480,24 +480,38 @@ module mdl_pipe
   // Miss ports
   // ---------------------------------------------------------------------------
 
+  // Each lane counts the offering lanes ahead of it in the order, so the ports are given out in
+  // parallel
   always_comb begin
-    int unsigned used;
-    used          = 0;
     miss_gnt      = '0;
     miss_port     = '0;
     miss_req_o    = '0;
     miss_cancel_o = '0;
-    for (int demand_pass = 1; demand_pass >= 0; demand_pass--) begin
-      for (int index = 0; index < NUM_CORE_LANES; index++) begin
-        int unsigned lane;
-        lane = MISS_ORDER[index];
-        if (miss_cand[lane].valid && (miss_cand[lane].demand == demand_pass[0]) &&
-            (used < NUM_MISS_PORTS)) begin
-          miss_gnt[lane]      = 1'b1;
-          miss_port[lane]     = PORT_W'(used);
-          miss_req_o[used]    = miss_cand[lane].req;
-          miss_cancel_o[used] = miss_cand[lane].cancel;
-          used                = used + 1;
+    for (int index = 0; index < NUM_CORE_LANES; index++) begin
+      int unsigned lane;
+      logic [2:0] ahead;
+      lane  = MISS_ORDER[index];
+      ahead = '0;
+      for (int other = 0; other < NUM_CORE_LANES; other++) begin
+        int unsigned other_lane;
+        other_lane = MISS_ORDER[other];
+        if (miss_cand[other_lane].valid
+            && ((miss_cand[other_lane].demand && !miss_cand[lane].demand)
+                || ((miss_cand[other_lane].demand == miss_cand[lane].demand) && (other < index))))
+        begin
+          ahead = ahead + 1'b1;
+        end
+      end
+      if (miss_cand[lane].valid && (ahead < 3'(NUM_MISS_PORTS))) begin
+        miss_gnt[lane]  = 1'b1;
+        miss_port[lane] = PORT_W'(ahead);
+      end
+    end
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        if (miss_gnt[lane] && (miss_port[lane] == PORT_W'(port))) begin
+          miss_req_o[port]    = miss_req_o[port] | miss_cand[lane].req;
+          miss_cancel_o[port] = miss_cancel_o[port] | miss_cand[lane].cancel;
         end
       end
     end
