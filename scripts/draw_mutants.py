@@ -182,6 +182,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
     parser.add_argument("--workdir", default="build/mutants/draw")
+    parser.add_argument("--files", nargs="+", help="draw only from these RTL files")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -201,6 +202,11 @@ def main():
 
     files = sorted(path for path in Path(args.rtl).glob("mdl_*.sv")
                    if not path.stem.endswith("_pkg") and path.stem != "mdl_l1d")
+    if args.files:
+        wanted = {Path(name).resolve() for name in args.files}
+        files = [path for path in files if path.resolve() in wanted]
+        if len(files) != len(wanted):
+            sys.exit("--files names a file that is not an RTL file with logic")
     control, data = candidates(files)
     lines = {}
     for item in control + data:
