@@ -95,11 +95,12 @@ Unit            Role
 ``mdl_csr``     APB4 registers, counters, interrupt
 ==============  =====================================================================
 
-The MSHR file is built from eight modules. ``mdl_mshr`` holds the entries,
+The MSHR file is built from nine modules. ``mdl_mshr`` holds the entries,
 their parity and injection, and instantiates ``mdl_mshr_search`` (the S2
 searches and the records that correct them in S3), ``mdl_mshr_count`` (busy
 entries, ID counts and retry-queue room), ``mdl_mshr_victim`` (reclaim
-victims), ``mdl_mshr_decide`` (the three-port decision), ``mdl_mshr_write``
+victims), ``mdl_mshr_class`` (the class of each miss port),
+``mdl_mshr_decide`` (the three-port decision), ``mdl_mshr_write``
 (entry writes, the fill unit's view and the pending store),
 ``mdl_mshr_reserve`` (entries held for the retry queue) and ``mdl_mshr_issue``
 (request issue and the one-shot queue).
@@ -279,8 +280,15 @@ MSHR file compares it with its entries and its one-shot queue, the link with
 its ID table and the write-back buffer with its slots, and the MSHR file
 registers all four results for S3. A missing operation raises ``miss_req_o``
 in its S3, at most three a cycle, demands first, and ``lane`` names the lane
-whose results it takes. A fourth miss replays, and an RFO left without a port
-ends there and is counted as a dropped prefetch. ``write`` marks a STORE or RFO
+whose results it takes. The ports are given out from registered S3 state only
+(valid, missed, tag read not overwritten, line not busy in the fill unit). A
+tag write of the cycle on the lane's set, and for a store the hold behind an
+older store that may still fail, raise ``miss_cancel_o`` for the lane's port
+instead. A cancelled lane replays or fails its store as a blocked lane does,
+its port is answered MISS_REPLAY, and the prefetcher does not train on it. A
+fourth miss replays, also when a cancelled lane took the port it would have
+had, and an RFO left without a port ends there and is counted as a dropped
+prefetch. ``write`` marks a STORE or RFO
 and ``upgrade`` a line present in S. ``mdl_mshr`` registers one answer per
 request, valid in S4:
 
@@ -335,12 +343,94 @@ at the next edge from registers. Until then the decision adds the pending loads
 to an entry's load count, and the fill unit's view shows them. The link takes
 the owner updates at the S3/S4 edge and counts them in its untracked count one
 cycle later, so the decision adds last cycle's reclaims to that count and
-takes off last cycle's adoptions. The victims are picked from registered
-state. A first beat accepted in the decision cycle, and a demand of the cycle
-whose line holds a victim, remove that entry from the victims after the pick,
-and the next victim moves up. Among the lanes only a missing demand keeps an
-entry from reclaim, and a lane that hits or a prefetch-class miss on the
-entry's line does not.
+takes off last cycle's adoptions. A take writes the merged loads as they
+were, because nothing reads past the cleared load count, and this keeps the
+take's select off the load fields.
+
+Miss decision
+-------------
+
+The three ports are decided in parallel by ``mdl_mshr_class`` and
+``mdl_mshr_decide``. Each port is classified from its own request and its own
+corrected search, and then takes from each list of entries or slots the
+candidate at its rank, the number of lower ports that ask the same list.
+Every list and every room is used from its first place, so a port takes from a
+list exactly when the candidate at its rank exists: when a lower port asked
+and found nothing, the list was already empty at a lower rank. No port waits
+for a lower port's result, only for the few bits that say what the lower
+ports ask for.
+
+=============  ==================================================================
+Class          Condition
+=============  ==================================================================
+merge          demand that hits a live entry that still merges (a load within
+               eight loads, or a store)
+wait on hit    ninth load on a sent entry
+follow         demand whose line a lower port leads in this cycle
+wait on line   demand whose line is in the write-back buffer
+wait on ID     demand whose line has a tracked or L2-only request outstanding
+adopt          demand whose line has an untracked read outstanding
+new demand     demand on a new line, also when the line's one-shot read waits
+               unsent (an entry then cancels the read, and no second read is
+               sent)
+new prefetch   prefetch-class miss on a new line with no one-shot read waiting
+replay         demand whose line's fill is being claimed or installed, or whose
+               one-shot read is on the link
+drop           any other prefetch-class miss, and a prefetch-class miss below a
+               demand
+=============  ==================================================================
+
+The lanes compare their S2 lines with each other, and the five-by-five result
+is registered with the searches, so the port matrix of same-line misses needs
+no line compare in S3. On a new line the leader of a port is the lowest lower
+live port on the same line, and a prefetch-class port never leads a demand. A
+follower merges into the entry its leader takes, waits on what its leader
+waits on, or replays with it. The loads of one line take their slots in port
+order, so a load's slot is the entry's load count plus the lower loads of its
+line. For example, three loads of one new line on ports 0, 1 and 2 take one
+entry with loads in slots 0, 1 and 2.
+
+The lists are formed from the entry and reservation flops: the first three
+open entries, the first three reserved entries and six reclaim candidates.
+Entries taken at the last edge are already valid there. A retried demand takes
+a reserved entry while one is left at its rank among retried demands, and
+otherwise counts in the open rank. An adopt or a new demand that finds an
+entry takes it. A new demand that finds none reclaims in Reclaim mode at its
+victim rank, which counts the lower new demands that found no entry. The
+limits are read from "room for n more" bits, each a compare of a registered
+count with its limit: below the watermark after n more allocations,
+prefetch-ID and untracked-ID room after n more, and a free retry-queue slot
+and one-shot slot after n more pushes. A port reads place n of each, where n
+counts the lower ports that use that room. A reclaim of a sent prefetch counts
+against the untracked room of the ports above it. The prefetch-class ports
+sit above every demand, and once one of them cannot allocate or send its
+one-shot read, no higher one can, so a prefetch port needs only the number of
+new-line prefetch ports below it.
+
+Two kinds of signal come late, and neither enters a class. A port is alive
+unless its lane cancels it or a lower demand on its line is cancelled. The
+cancels are formed from registered state a few gates deep (the writers' valid
+bits with the set compares made in S2, and the store hold), so the ranks count
+only live ports, and a dead port takes nothing and answers MISS_REPLAY. The
+second kind are the victims' late exclusions. The victim module first drops
+the entries that a live demand port hits, which keeps the entry a demand
+merges into from being reclaimed, and a demand plans its reclaim on the
+candidates left. It then drops the entry the issue register takes in this
+cycle, the entry whose first beat is accepted and the entry on the line of the
+fill pass in S3, and each reclaiming port takes the kept candidate at its
+victim rank. These remove at most one entry each, and the ports that hit and
+the ports that reclaim number at most three, so six candidates leave a victim
+for every planned reclaim whenever six or more entries are reclaimable. A
+reclaim whose victim is lost goes on as the mode table's row "none
+reclaimable", and it counts as a retry-queue and one-shot user for the ports
+above it only then. Only a live demand port's hit keeps an entry from reclaim:
+a lane that hits in the cache, a lane without a port and a prefetch-class miss
+on the entry's line do not.
+
+The proof jobs ``mshr_decide_4`` and ``mshr_decide_16`` of ``make formal``
+compare the decision with its serial form, kept in ``formal/``, which decides
+the ports one after another with the counts the lower ports leave, for any
+searches, counts, lists and cancels.
 
 Retry queue
 -----------
