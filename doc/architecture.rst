@@ -416,11 +416,13 @@ second kind are the victims' late exclusions. The victim module first drops
 the entries that a live demand port hits, which keeps the entry a demand
 merges into from being reclaimed, and a demand plans its reclaim on the
 candidates left. It then drops the entry the issue register takes in this
-cycle, the entry whose first beat is accepted and the entry on the line of the
-fill pass in S3, and each reclaiming port takes the kept candidate at its
-victim rank. These remove at most one entry each, and the ports that hit and
-the ports that reclaim number at most three, so six candidates leave a victim
-for every planned reclaim whenever six or more entries are reclaimable. A
+cycle (only while the register can take it), the entries whose first Data beat
+the link has taken from the response channel (in this cycle, or earlier while
+the beat waits for the fill buffer), and the entry on the line of the fill
+pass in S3. Each reclaiming port takes the kept candidate at its victim rank.
+These late drops remove at most four entries, and the ports that hit and the
+ports that reclaim number at most three, so seven candidates leave a victim
+for every planned reclaim whenever seven or more entries are reclaimable. A
 reclaim whose victim is lost goes on as the mode table's row "none
 reclaimable", and it counts as a retry-queue and one-shot user for the ports
 above it only then. Only a live demand port's hit keeps an entry from reclaim:
@@ -632,8 +634,9 @@ choose their way on arrival (Section V-A.6).
 
 A reclaim writes the demand into the entry at the S3/S4 edge. If the prefetch
 had sent its request, its ID moves to the ID table as untracked. If not, the
-prefetch is dropped. The first accepted beat of the prefetch's Data response
-makes the entry unreclaimable in that cycle. Because the fill buffer holds at
+prefetch is dropped. The first beat of the prefetch's Data response makes the
+entry unreclaimable from the cycle the link takes it from the response
+channel. Because the fill buffer holds at
 most eight responses, at least eight of 16 prefetch entries stay reclaimable.
 
 The ID pool has 64 IDs, eight of them for write-backs. Prefetch-class entries,
