@@ -25,6 +25,7 @@ module mdl_mshr_formal
     input op_kind_e [NUM_MISS_PORTS-1:0]             miss_kind_i,
     input logic     [NUM_MISS_PORTS-1:0]             miss_retried_i,
     input logic     [NUM_MISS_PORTS-1:0]             miss_upgrade_i,
+    input logic     [NUM_MISS_PORTS-1:0]             miss_cancel_i,
 
     // Configuration and retry queue
     input miss_mode_e                      mode_i,
@@ -117,6 +118,7 @@ module mdl_mshr_formal
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
       .miss_req_i      (miss_req),
+      .miss_cancel_i   (miss_cancel_i),
       .miss_rsp_o      (miss_rsp),
       .rq_hit_i        (rq_hit_i),
       .lane_line_i     (lane_line),
@@ -498,6 +500,7 @@ module mdl_mshr_formal
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .miss_req_i    (miss_req),
+      .miss_cancel_i (miss_cancel_i),
       .miss_rsp_o    (miss_rsp),
       .port_id_search(u_mshr.port_id_search),
       .port_wb_hit   (u_mshr.port_wb_hit),
@@ -746,7 +749,7 @@ module mdl_mshr_formal
   end
 
   // A lane's S2 results, once corrected by the records of the last decisions, equal a search
-  // of the file made now
+  // of the file made now, and its registered line compares equal those of the lines it holds
   logic search_bad;
 
   always_comb begin
@@ -766,6 +769,12 @@ module mdl_mshr_formal
               && (u_mshr.oneshot_line[slot] == line_of_sel(
                   lane_s3_line_q[lane]
               )))) begin
+            search_bad = 1'b1;
+          end
+        end
+        for (int other = 0; other < NUM_CORE_LANES; other++) begin
+          if (lane_s3_valid_q[other] && (u_mshr.u_search.lane_same_q[lane][other]
+              != (line_of_sel(lane_s3_line_q[lane]) == line_of_sel(lane_s3_line_q[other])))) begin
             search_bad = 1'b1;
           end
         end

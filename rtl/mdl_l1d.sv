@@ -144,6 +144,8 @@ module mdl_l1d
 
   // Misses
   miss_req_t                   [NUM_MISS_PORTS-1:0]               miss_req;
+  logic                        [NUM_MISS_PORTS-1:0]               miss_cancel;
+  miss_req_t                   [NUM_MISS_PORTS-1:0]               miss_sent;
   miss_rsp_t                   [NUM_MISS_PORTS-1:0]               miss_rsp;
   line_event_t                 [NUM_CORE_LANES-1:0]               lane_line;
   logic                        [NUM_CORE_LANES-1:0]               wb_lane_hit;
@@ -162,6 +164,8 @@ module mdl_l1d
   logic                                                           mshr_req_ready;
   req_sent_t                                                      req_sent;
   req_sent_t                                                      beat_arrive;
+  id_event_t                                                      beat_taken;
+  id_event_t                                                      beat_held;
   id_update_t                  [NUM_MISS_PORTS-1:0]               id_update;
   logic                        [            ID_W:0]               untracked_cnt;
   logic                        [            ID_W:0]               free_ids;
@@ -276,6 +280,7 @@ module mdl_l1d
       .bank_rdata_i    (bank_rdata),
       .lane_line_o     (lane_line),
       .miss_req_o      (miss_req),
+      .miss_cancel_o   (miss_cancel),
       .miss_rsp_i      (miss_rsp),
       .rq_hit_o        (rq_hit),
       .fill_busy_i     (fill_busy),
@@ -349,6 +354,7 @@ module mdl_l1d
       .rst_ni          (rst_ni),
       .cfg_i           (cfg),
       .miss_req_i      (miss_req),
+      .miss_cancel_i   (miss_cancel),
       .miss_rsp_o      (miss_rsp),
       .lane_line_i     (lane_line),
       .lane_id_search_i(lane_id_search),
@@ -370,6 +376,8 @@ module mdl_l1d
       .fill_reissue_i  (fill_reissue),
       .fill_retire_i   (fill_retire),
       .beat_arrive_i   (beat_arrive),
+      .beat_taken_i    (beat_taken),
+      .beat_held_i     (beat_held),
       .pend_st_o       (pend_st),
       .cmo_hold_i      (cmo_hold),
       .mshr_req_o      (mshr_req),
@@ -420,6 +428,8 @@ module mdl_l1d
       .mshr_req_ready_o (mshr_req_ready),
       .req_sent_o       (req_sent),
       .beat_arrive_o    (beat_arrive),
+      .beat_taken_o     (beat_taken),
+      .beat_held_o      (beat_held),
       .id_update_i      (id_update),
       .lane_line_i      (lane_line),
       .lane_search_o    (lane_id_search),
@@ -605,6 +615,14 @@ module mdl_l1d
     pf_fill.prefetch = !fill_beat.demand;
   end
 
+  // The prefetcher trains on the misses that were sent, so a cancelled one is left out
+  always_comb begin
+    miss_sent = miss_req;
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      miss_sent[port].valid = miss_req[port].valid && !miss_cancel[port];
+    end
+  end
+
   mdl_pf #(
       .PFQ_ENTRIES(PFQ_ENTRIES)
   ) u_pf (
@@ -617,7 +635,7 @@ module mdl_l1d
       .pf_op_o   (pf_op),
       .pf_force_o(pf_force),
       .pf_room_i (pf_room),
-      .miss_req_i(miss_req),
+      .miss_req_i(miss_sent),
       .fill_i    (pf_fill),
       .perf_o    (pf_perf)
   );

@@ -87,9 +87,9 @@ module mdl_mshr_search
     assign miss_line[port] = line_of(miss_req_i[port].op.paddr);
   end
 
-  // S2 searches. Events that a registered input already shows are folded in here: an ID whose
-  // CompAck is queued is no longer found, and a one-shot header sent now is found by its new
-  // ID.
+  // S2 searches, and the lanes' lines compared with each other. Events that a registered input
+  // already shows are folded in here: an ID whose CompAck is queued is no longer found, and a
+  // one-shot header sent now is found by its new ID.
   logic       [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_q;
   logic       [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_d;
   logic       [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_q;
@@ -98,6 +98,8 @@ module mdl_mshr_search
   id_search_t [NUM_CORE_LANES-1:0]                      lane_id_d;
   logic       [NUM_CORE_LANES-1:0]                      lane_wb_q;
   logic       [NUM_CORE_LANES-1:0]                      lane_wb_d;
+  logic       [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_q;
+  logic       [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_d;
 
   always_comb begin
     for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
@@ -125,6 +127,9 @@ module mdl_mshr_search
       end
       lane_id_d[lane].hit = lane_id_d[lane].hit && lane_valid;
       lane_wb_d[lane]     = lane_valid && lane_wb_hit_i[lane];
+      for (int other = 0; other < NUM_CORE_LANES; other++) begin
+        lane_same_d[lane][other] = lane_line_i[lane].line == lane_line_i[other].line;
+      end
     end
   end
 
@@ -134,11 +139,13 @@ module mdl_mshr_search
       lane_oneshot_q <= '0;
       lane_id_q      <= '0;
       lane_wb_q      <= '0;
+      lane_same_q    <= '0;
     end else begin
       lane_entry_q   <= lane_entry_d;
       lane_oneshot_q <= lane_oneshot_d;
       lane_id_q      <= lane_id_d;
       lane_wb_q      <= lane_wb_d;
+      lane_same_q    <= lane_same_d;
     end
   end
 
@@ -204,7 +211,6 @@ module mdl_mshr_search
   logic       [NUM_CORE_LANES-1:0][   MSHR_ENTRIES-1:0] lane_entry_hit;
   logic       [NUM_CORE_LANES-1:0][ONESHOT_ENTRIES-1:0] lane_oneshot_hit;
   id_search_t [NUM_CORE_LANES-1:0]                      lane_id_hit;
-  logic       [NUM_CORE_LANES-1:0][ NUM_CORE_LANES-1:0] lane_same_line;
   logic       [NUM_CORE_LANES-1:0]                      lane_fill_race;
 
   always_comb begin
@@ -238,9 +244,6 @@ module mdl_mshr_search
       end
 
       lane_fill_race[lane] = fill_in_s3_i && (fill_line_i == lane_line_q_i[lane].line);
-      for (int other = 0; other < NUM_CORE_LANES; other++) begin
-        lane_same_line[lane][other] = lane_line_q_i[lane].line == lane_line_q_i[other].line;
-      end
     end
   end
 
@@ -276,7 +279,7 @@ module mdl_mshr_search
         for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
           for (int other_lane = 0; other_lane < NUM_CORE_LANES; other_lane++) begin
             if (port_lane[port][lane] && port_lane[other][other_lane]
-                && lane_same_line[lane][other_lane]) begin
+                && lane_same_q[lane][other_lane]) begin
               port_same_line_o[port][other] = 1'b1;
             end
           end
@@ -285,21 +288,48 @@ module mdl_mshr_search
     end
   end
 
-  // What each port's line holds in the file
+  // What each lane's line holds in the file, found before the ports take their lanes so that
+  // the reductions over the entries stay off the port choice
+  logic      [NUM_CORE_LANES-1:0]                   lane_hit;
+  mshr_idx_t [NUM_CORE_LANES-1:0]                   lane_hit_idx;
+  logic      [NUM_CORE_LANES-1:0][MERGED_CNT_W-1:0] lane_hit_loads;
+  logic      [NUM_CORE_LANES-1:0]                   lane_hit_waiting;
+  id_t       [NUM_CORE_LANES-1:0]                   lane_hit_id;
+  logic      [NUM_CORE_LANES-1:0]                   lane_hit_no_merge;
+
   always_comb begin
+    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+      lane_hit[lane]          = lane_entry_hit[lane] != '0;
+      lane_hit_idx[lane]      = '0;
+      lane_hit_loads[lane]    = '0;
+      lane_hit_waiting[lane]  = 1'b0;
+      lane_hit_id[lane]       = '0;
+      lane_hit_no_merge[lane] = (lane_entry_hit[lane] & no_merge_i) != '0;
+      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+        if (lane_entry_hit[lane][idx]) begin
+          lane_hit_idx[lane]     = lane_hit_idx[lane] | mshr_idx_t'(idx);
+          lane_hit_loads[lane]   = lane_hit_loads[lane] | loads_i[idx];
+          lane_hit_waiting[lane] = lane_hit_waiting[lane] | waiting_i[idx];
+          lane_hit_id[lane]      = lane_hit_id[lane] | id_i[idx];
+        end
+      end
+    end
+
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      hit_o[port]          = port_entry_hit_o[port] != '0;
+      hit_o[port]          = 1'b0;
       hit_idx_o[port]      = '0;
       hit_loads_o[port]    = '0;
       hit_waiting_o[port]  = 1'b0;
       hit_id_o[port]       = '0;
-      hit_no_merge_o[port] = (port_entry_hit_o[port] & no_merge_i) != '0;
-      for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-        if (port_entry_hit_o[port][idx]) begin
-          hit_idx_o[port]     = hit_idx_o[port] | mshr_idx_t'(idx);
-          hit_loads_o[port]   = hit_loads_o[port] | loads_i[idx];
-          hit_waiting_o[port] = hit_waiting_o[port] | waiting_i[idx];
-          hit_id_o[port]      = hit_id_o[port] | id_i[idx];
+      hit_no_merge_o[port] = 1'b0;
+      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
+        if (port_lane[port][lane]) begin
+          hit_o[port]          = hit_o[port] | lane_hit[lane];
+          hit_idx_o[port]      = hit_idx_o[port] | lane_hit_idx[lane];
+          hit_loads_o[port]    = hit_loads_o[port] | lane_hit_loads[lane];
+          hit_waiting_o[port]  = hit_waiting_o[port] | lane_hit_waiting[lane];
+          hit_id_o[port]       = hit_id_o[port] | lane_hit_id[lane];
+          hit_no_merge_o[port] = hit_no_merge_o[port] | lane_hit_no_merge[lane];
         end
       end
     end
@@ -331,6 +361,12 @@ module mdl_mshr_search
                 miss_req_i[port].valid |-> (port_entry_hit_o[port] == direct_entry))
     `MDL_ASSERT(corrected_oneshot_search,
                 miss_req_i[port].valid |-> (port_oneshot_hit_o[port] == direct_oneshot))
+
+    for (genvar other = 0; other < NUM_MISS_PORTS; other++) begin : g_same_line
+      `MDL_ASSERT(same_line_registered,
+                  miss_req_i[port].valid && miss_req_i[other].valid
+                  |-> port_same_line_o[port][other] == (miss_line[port] == miss_line[other]))
+    end
 
     // The records read an entry by its index only after a take
     `MDL_ASSERT(taken_entry_in_range, take_i[port] |-> (32'(entry_i[port]) < MSHR_ENTRIES))

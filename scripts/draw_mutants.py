@@ -243,6 +243,7 @@ def main():
     parser.add_argument("--follow", action="store_true",
                         help="move rows whose text has left its line to the nearest line with that text")
     parser.add_argument("--workdir", default="build/mutants/draw")
+    parser.add_argument("--files", nargs="+", help="draw only from these RTL files")
     args = parser.parse_args()
 
     if args.follow:
@@ -265,6 +266,11 @@ def main():
 
     excluded = {Path(name) for name in args.exclude}
     files = sorted(path for path in Path(args.rtl).glob("mdl_*.sv") if path not in excluded)
+    if args.files:
+        wanted = {Path(name).resolve() for name in args.files}
+        files = [path for path in files if path.resolve() in wanted]
+        if len(files) != len(wanted):
+            sys.exit("--files names an RTL file that is not in the draw")
     control, data = candidates(files)
     lines = {}
     for item in control + data:
