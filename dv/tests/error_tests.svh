@@ -1663,6 +1663,228 @@ task automatic test_scrub_after_correct();
   end
 endtask
 
+// ---------------------------------------------------------------------------
+// Late responses and software release
+// ---------------------------------------------------------------------------
+
+// The first flit taken for each ID and the access phase of the last WD_RELEASE
+// write, kept by a monitor while a round of the test below runs
+longint late_first_flit[NUM_IDS];
+longint release_access;
+bit late_watch;
+
+task automatic watch_late_link();
+  while (late_watch) begin
+    @(posedge clk);
+    if (rsp_valid[0] === 1'b1 && rsp_ready[0] === 1'b1 && late_first_flit[int'(rsp[0].id)] < 0)
+      late_first_flit[int'(rsp[0].id)] = cycle;
+    if (psel[0] === 1'b1 && penable[0] === 1'b1 && pwrite[0] === 1'b1 && pready[0] === 1'b1 &&
+        paddr[0] == ERR_WINDOW_WD_RELEASE)
+      release_access = cycle;
+  end
+endtask
+
+function automatic longint id_acked_at(int id, longint since);
+  foreach (ack_log[i]) if (ack_log[i].cache == 0 && int'(ack_log[i].id) == id && ack_log[i].at >= since)
+    return ack_log[i].at;
+  return -1;
+endfunction
+
+// Two loads of lines whose Data the home node holds are retired by the watchdog.
+// Both Data then arrive late, and software writes the second ID to WD_RELEASE
+// with its access phase in cycle A, LEAD cycles after the hold ends (or before,
+// when LEAD is negative), so that the second Data's first flit is taken from
+// A+2 back to a few cycles before A. That flit arrived before the release. With
+// HELD the request channel is closed before the Data arrive, so the first
+// CompAck waits in the cache, the release comes after the second Data's first
+// flit was taken, and loads of new lines want IDs until the channel opens.
+// Each late Data gets its CompAck and installs nothing, no load is answered
+// from it, and the home model fails the test if either ID is used again before
+// its CompAck. Returns the second flit's cycle less A.
+task automatic late_release_round(bit held, bit late_error, int lead, output longint delta,
+                                  output longint lat_rsp, output longint lat_apb);
+  localparam int Limit = 100;
+  paddr_t targets[2];
+  longint lines[2];
+  int ids[2];
+  int loads[2];
+  int fresh[$];
+  longint since;
+  longint start;
+  longint acks[2];
+  logic [APB_DATA_W-1:0] value;
+  logic [63:0] quarantine;
+  err_record_t got[$];
+  string what;
+  what = $sformatf("late %sData, release %0d cycles after the hold%s", late_error ? "error " : "",
+                   lead, held ? ", request channel held" : "");
+  fresh_error_case();
+  apb_write(0, REG_WD_LIMIT, Limit);
+  delta = 0;
+  lat_rsp = -1;
+  lat_apb = -1;
+
+  // Two reads held at the home node until the watchdog retires them
+  since = cycle;
+  for (int i = 0; i < 2; i++) begin
+    targets[i] = make_addr(fresh_tag(), urand(64), 0);
+    lines[i] = line_key(targets[i]);
+    home_hold_line[lines[i]] = 1'b1;
+    refm.error_response(lines[i], 0, cycle);
+    loads[i] = ld(0, i, targets[i] | paddr_t'(8 * urand(8)));
+    ids[i] = -1;
+  end
+  for (int t = 0; t < 100 && (ids[0] < 0 || ids[1] < 0); t++) begin
+    tick();
+    foreach (req_log[r])
+      for (int i = 0; i < 2; i++)
+        if (req_log[r].cache == 0 && longint'(req_log[r].line) == lines[i] && req_log[r].at >= since)
+          ids[i] = int'(req_log[r].id);
+  end
+  tb_check(ids[0] >= 0 && ids[1] >= 0, $sformatf("%s: the loads sent no reads", what));
+  if (ids[0] < 0 || ids[1] < 0) begin
+    home_hold_line.delete();
+    wait_quiet();
+    return;
+  end
+  for (int t = 0; t < 2 * Limit + 4 * NUM_IDS && !(load_finished(loads[0]) && load_finished(loads[1]));
+       t++)
+    tick();
+  for (int i = 0; i < 2; i++) begin
+    tb_check(load_finished(loads[i]) && ld_log[loads[i]].status == STATUS_ERROR, $sformatf(
+             "%s: load on ID %0d answered %s", what, ids[i], load_finished(loads[i]) ?
+             ld_log[loads[i]].status.name() : "nothing"));
+    expect_record(1 << CLASS_WATCHDOG, 1 << UNIT_WATCHDOG, lines[i], -1, -1, 1'b0, ids[i], 1'b0,
+                  "the retired ID");
+    if (late_error) begin
+      home_err_line[lines[i]] = 1;
+      expect_record(1 << CLASS_ERROR_RESPONSE, 1 << UNIT_LINK, lines[i], -1, -1, 1'b0, ids[i], 1'b0,
+                    "the late error response");
+    end
+  end
+  apb_read(0, ERR_WINDOW_QUARANTINE_LO, value);
+  quarantine[31:0] = value;
+  apb_read(0, ERR_WINDOW_QUARANTINE_HI, value);
+  quarantine[63:32] = value;
+  tb_check(quarantine == ((64'h1 << ids[0]) | (64'h1 << ids[1])), $sformatf(
+           "%s: quarantine reads %h, expected IDs %0d and %0d", what, quarantine, ids[0], ids[1]));
+
+  // The late Data and the release
+  foreach (late_first_flit[i]) late_first_flit[i] = -1;
+  release_access = -1;
+  late_watch = 1'b1;
+  fork
+    watch_late_link();
+  join_none
+  @(negedge clk);
+  start = cycle;
+  if (held) begin
+    home_req_bp_pct = 100;
+    @(negedge clk);
+    home_hold_line.delete();
+    for (int t = 0; t < 60 && late_first_flit[ids[1]] < 0; t++) tick();
+    tb_check(late_first_flit[ids[1]] >= 0 && id_acked_at(ids[0], start) < 0, $sformatf(
+             "%s: the second Data was not taken while the first CompAck waited", what));
+    tick(lead);
+    apb_write(0, ERR_WINDOW_WD_RELEASE, 32'(ids[1]));
+    for (int i = 0; i < 8; i++) fresh.push_back(ld(0, i % 3, make_addr(fresh_tag(), urand(64), 0)));
+    tick(20);
+    home_req_bp_pct = 0;
+  end else begin
+    fork
+      begin
+        repeat (lead > 0 ? lead : 0) @(negedge clk);
+        apb_write(0, ERR_WINDOW_WD_RELEASE, 32'(ids[1]));
+      end
+      begin
+        repeat (lead < 0 ? -lead : 0) @(negedge clk);
+        home_hold_line.delete();
+        lat_rsp = cycle;
+      end
+    join
+  end
+  for (int t = 0; t < 400 && (id_acked_at(ids[0], start) < 0 || id_acked_at(ids[1], start) < 0); t++)
+    tick();
+  late_watch = 1'b0;
+  for (int i = 0; i < 2; i++) begin
+    acks[i] = id_acked_at(ids[i], start);
+    tb_check(late_first_flit[ids[i]] >= 0 && acks[i] > late_first_flit[ids[i]], $sformatf(
+             "%s: late Data on ID %0d taken in %0d, CompAck in %0d", what, ids[i],
+             late_first_flit[ids[i]], acks[i]));
+  end
+  tb_check(release_access >= 0, $sformatf("%s: no WD_RELEASE access seen", what));
+  delta = late_first_flit[ids[1]] - release_access;
+  tb_info($sformatf("%s: IDs %0d and %0d, second Data taken %0d cycles after the release's access",
+                    what, ids[0], ids[1], delta));
+  if (!held && lat_rsp >= 0) begin
+    lat_apb = release_access - (start + (lead > 0 ? lead : 0));
+    lat_rsp = late_first_flit[ids[1]] - lat_rsp;
+  end
+  // A flit taken from A+3 on came after the release, outside the home node's
+  // obligations, so such a round would not test the rule
+  tb_check(delta <= 2, $sformatf("%s: the second Data came %0d cycles after the release", what,
+                                 delta));
+
+  apb_read(0, ERR_WINDOW_QUARANTINE_LO, value);
+  quarantine[31:0] = value;
+  apb_read(0, ERR_WINDOW_QUARANTINE_HI, value);
+  quarantine[63:32] = value;
+  tb_check(quarantine == 0, $sformatf("%s: quarantine reads %h after the late Data", what,
+                                      quarantine));
+  wait_quiet();
+  for (int i = 0; i < 2; i++) begin
+    refm.error_acked(lines[i], 0, cycle);
+    // The home node granted the late Data, which the cache dropped
+    refm.dir_set(lines[i], 0, DIR_I);
+    refm.set_clean(lines[i], 0);
+  end
+  home_err_line.delete();
+  foreach (fresh[i])
+    tb_check(ld_log[fresh[i]].status == STATUS_DONE, $sformatf(
+             "%s: load of a new line answered %s", what, ld_log[fresh[i]].status.name()));
+  check_error_records(0, what, got);
+
+  // Nothing was installed, so each line is read again
+  since = cycle;
+  for (int i = 0; i < 2; i++)
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, (w + i) % 3, targets[i] | paddr_t'(8 * w)));
+  wait_quiet();
+  for (int i = 0; i < 2; i++)
+    tb_check(reads_since(0, lines[i], since) == 1, $sformatf(
+             "%s: %0d reads of the line of ID %0d after its late Data", what,
+             reads_since(0, lines[i], since), ids[i]));
+  check_error_records(0, {what, ", reload"}, got);
+endtask
+
+// The release lands from two cycles after the second Data's first flit back to
+// three cycles before it, with and without an error in the late Data. The
+// first round measures the latencies of the hold and the write.
+task automatic test_watchdog_release_late();
+  longint delta;
+  longint lat_rsp;
+  longint lat_apb;
+  longint lat_rsp_first;
+  longint lat_apb_first;
+  int reached[int];
+  home_lat_mode = 0;
+  late_release_round(1'b0, 1'b0, 12, delta, lat_rsp_first, lat_apb_first);
+  tb_info($sformatf("late release: Data %0d and write %0d cycles after their start", lat_rsp_first,
+                    lat_apb_first));
+  for (int want = -3; want <= 2; want++) begin
+    for (int late_error = 0; late_error < 2; late_error++) begin
+      int lead;
+      lead = int'(lat_rsp_first - lat_apb_first) - want;
+      late_release_round(1'b0, late_error[0], lead, delta, lat_rsp, lat_apb);
+      reached[int'(delta)] = 1;
+    end
+  end
+  for (int want = -3; want <= 2; want++)
+    tb_check(reached.exists(want), $sformatf(
+             "late release: no round with the first flit %0d cycles after the release's access", want));
+  for (int round = 0; round < 8; round++) late_release_round(1'b1, round % 2, round / 2, delta, lat_rsp,
+                                                             lat_apb);
+endtask
+
 // Dispatch
 `MDL_TEST("injection_campaign", test_injection_campaign())
 `MDL_TEST("injection_campaign_queues", test_injection_campaign_queues())
@@ -1674,3 +1896,4 @@ endtask
 `MDL_TEST("ecc_clean_refetch", test_ecc_clean_refetch())
 `MDL_TEST("tag_parity_clean", test_tag_parity_clean())
 `MDL_TEST("scrub_after_correct", test_scrub_after_correct())
+`MDL_TEST("watchdog_release_late", test_watchdog_release_late())
