@@ -1335,6 +1335,89 @@ task automatic test_amo_error_records();
     amo_record_case((round % 2 == 0) ? ST_OP_LR : ST_OP_AMO, round >= 4);
 endtask
 
+// The same on a line held clean in E, whose fill took the flip. A correctable
+// word is logged by the maintenance lane with DIRTY at 0 and, after an LR,
+// scrubbed. An uncorrectable word answers the AMO or LR with ERROR and is
+// logged as kept (class 1), and the line is not invalidated, so the next load
+// of the word finds it, logs it as a clean line's word and refetches the line.
+task automatic amo_record_clean_case(st_op_e op, bit double_bit);
+  paddr_t target;
+  paddr_t word_addr;
+  longint line;
+  longint since;
+  int set;
+  int bank;
+  int port;
+  int id;
+  string what;
+  err_record_t got[$];
+  what = $sformatf("%s on a %s flip in a clean line", op.name(), double_bit ? "double" : "single");
+  fresh_error_case();
+  set = urand(64);
+  bank = urand(WORDS_PER_LINE);
+  port = urand(NUM_LD_PORTS);
+  target = make_addr(fresh_tag(), set, 0);
+  line = line_key(target);
+  word_addr = target | paddr_t'(8 * bank);
+
+  // The line in E, with the flip written by its fill
+  arm_injection(INJ_DATA, bank, double_bit);
+  wait_load(ld(0, port, target | paddr_t'(8 * ((bank + 3) % WORDS_PER_LINE))));
+  wait_injected(0);
+  wait_quiet();
+
+  // The home node still holds the right value, so the model takes the word as
+  // poisoned only while the sequencer reads it
+  if (double_bit) refm.mark_poison(word_index(word_addr));
+  since = cycle;
+  id = (op == ST_OP_LR) ? lr(0, word_addr) : amo(0, AMO_ADD, word_addr, rand64());
+  wait_store(id);
+  wait_quiet();
+  tb_check(store_status_is(id, double_bit ? STATUS_ERROR : STATUS_DONE), $sformatf(
+           "%s: answered %s", what, st_log[id].status.name()));
+  tb_check(reads_since(0, line, since) == 0 && last_release(0, line, since) < 0, $sformatf(
+           "%s: the line was read again or released", what));
+  expect_record(1 << (double_bit ? CLASS_UE_DIRTY : CLASS_CORRECTABLE), 1 << UNIT_MAINTENANCE, line,
+                set, 0, 1'b1, -1, 1'b0, "the word read by the sequencer");
+  check_error_records(0, what, got);
+  if (double_bit) begin
+    version_t ver;
+    ver = refm.current(word_index(word_addr));
+    ver.value = refm.home_value(word_index(word_addr));
+    ver.poison = 1'b0;
+    ver.created = cycle;
+    ver.st_accept = cycle;
+    refm.add_version(word_index(word_addr), ver);
+  end
+
+  // The word read again
+  since = cycle;
+  id = ld(0, (port + 1) % NUM_LD_PORTS, word_addr);
+  wait_load(id);
+  wait_quiet();
+  tb_check(ld_log[id].status == STATUS_DONE, $sformatf("%s: load of the word answered %s", what,
+                                                      ld_log[id].status.name()));
+  if (double_bit) begin
+    tb_check(reads_since(0, line, since) == 1, $sformatf(
+             "%s: %0d reads after the load of the uncorrectable word", what,
+             reads_since(0, line, since)));
+    expect_record(1 << CLASS_UE_CLEAN, 1 << ((port + 1) % NUM_LD_PORTS), line, set, 0, 1'b1, -1,
+                  1'b0, "the load of the uncorrectable word");
+  end else begin
+    tb_check(ld_log[id].resp - ld_log[id].accept == 5 && reads_since(0, line, since) == 0,
+             $sformatf("%s: load of the word answered after %0d cycles with %0d reads, expected a hit in 5",
+                       what, ld_log[id].resp - ld_log[id].accept, reads_since(0, line, since)));
+  end
+  check_error_records(0, {what, ", read again"}, got);
+endtask
+
+task automatic test_amo_error_records_clean();
+  amo_model_on();
+  home_lat_mode = 0;
+  for (int round = 0; round < 8; round++)
+    amo_record_clean_case((round % 2 == 0) ? ST_OP_LR : ST_OP_AMO, round >= 4);
+endtask
+
 // A snoop swept across CBO.CLEAN, CBO.FLUSH and CBO.INVAL of a dirty line, and
 // CBOs of a line whose write-back is waiting for its WbAck
 task automatic test_cbo_races();
@@ -1638,6 +1721,7 @@ endtask
 `MDL_TEST("random_atomics", test_random_atomics(op_count(4000)))
 `MDL_TEST("amo_errors", test_amo_errors())
 `MDL_TEST("amo_error_records", test_amo_error_records())
+`MDL_TEST("amo_error_records_clean", test_amo_error_records_clean())
 `MDL_TEST("cbo_races", test_cbo_races())
 `MDL_TEST("cbo_read_passes", test_cbo_read_passes())
 `MDL_TEST("ordered_retry", test_ordered_retry())
