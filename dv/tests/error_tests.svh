@@ -788,6 +788,35 @@ task automatic injection_rq_load_case(bit double_bit);
   apb_write(0, REG_MODE, 32'(MODE_RECLAIM));
 endtask
 
+// Fields of a word record from the fill buffer, or of a corrected word sent out
+// by the write-back buffer or the snoop unit: the word's address, the set of its
+// line, the syndrome of the injected flip, way and DIRTY at 0, and the ID of
+// the transaction that carries the word (INFO -1 leaves it unchecked)
+task automatic check_word_records(err_record_t got[$], int cls, int unit, paddr_t word_addr, int set,
+                                  int flips, int info, string what);
+  int found;
+  found = 0;
+  foreach (got[g]) begin
+    if (got[g].cls != cls || got[g].unit != unit) continue;
+    found++;
+    tb_check(word_index(got[g].addr) == word_index(word_addr) && got[g].addr[WORD_OFF_W-1:0] == 0 &&
+             got[g].set == set && got[g].way == 0 && got[g].dirty == 0 &&
+             got[g].syndrome == data_flip_syndrome(flips) && (info < 0 || got[g].info == info),
+             $sformatf("%s: record %s, expected address %h, set %0d, syndrome %h, info %0d", what,
+                       show_record(got[g]), word_addr & ~paddr_t'(7), set, data_flip_syndrome(flips),
+                       info));
+  end
+  tb_check(found > 0, $sformatf("%s: no record of class %0d from unit %0d to check", what, cls, unit));
+endtask
+
+function automatic int read_id_of(int c, longint line, req_op_e op, longint since);
+  foreach (req_log[i])
+    if (req_log[i].cache == c && longint'(req_log[i].line) == line && req_log[i].op == op &&
+        req_log[i].at >= since)
+      return int'(req_log[i].id);
+  return -1;
+endfunction
+
 // A flip in word BANK of the next Data beat. The load of that word waiting on
 // the fill gets the corrected word (single) or ERROR (double), and the fill
 // buffer logs it. The line installs with the flip, so a later load of the word
@@ -825,6 +854,9 @@ task automatic injection_fill_buffer_case(int word, bit double_bit);
   expect_record(1 << (double_bit ? CLASS_UE_DIRTY : CLASS_CORRECTABLE), 1 << UNIT_FILL_BUFFER, line,
                 set, 0, 1'b1, -1, 1'b0, "the merged load of the flipped word");
   check_error_records(0, {what, ", at the fill"}, got);
+  check_word_records(got, double_bit ? CLASS_UE_DIRTY : CLASS_CORRECTABLE, UNIT_FILL_BUFFER,
+                     target | paddr_t'(8 * word), set, double_bit ? 2 : 1,
+                     read_id_of(0, line, REQ_READ_SHARED, since), what);
 
   // The installed word
   port = word % 3;
@@ -927,6 +959,12 @@ task automatic injection_wb_buffer_case(int word, bit double_bit, bit by_snoop);
                   1'b1, -1, 1'b0, "the corrected word sent out");
   end
   check_error_records(0, what, got);
+  // The snoop's ID is not logged by the home model, so a snoop's record is
+  // checked without it
+  if (!double_bit)
+    check_word_records(got, CLASS_CORRECTABLE, by_snoop ? UNIT_SNOOP : UNIT_WRITE_BACK,
+                       target | paddr_t'(8 * word), set, 1, by_snoop ? -1 :
+                       read_id_of(0, line, REQ_WRITE_BACK, since), what);
 
   // The line read back from the home node
   for (int w = 0; w < WORDS_PER_LINE; w++) ids[w] = ld(0, w % 3, target | paddr_t'(8 * w));
