@@ -93,6 +93,7 @@ package mdl_tb_amo_pkg;
     longint   seq;
     st_item_t item;
     longint   accept;
+    longint   first;  // acceptance of the request's first attempt
     bit       illegal;
     int       writes[$];  // the golden model's in-flight handles, one a word
   } seq_op_t;
@@ -122,6 +123,7 @@ package mdl_tb_amo_pkg;
     bit cmo_failed[longint];  // key: line * MAX_CACHES + cache, a CmoAck with error
     sc_expect_e sc_expected[MAX_CACHES];
     longint lr_fill[longint];  // key: line * MAX_CACHES + cache, the grant an LR installed dirty
+    longint first_accept[MAX_CACHES][longint];  // key: seq, until an answer other than RETRY
 
     // Counts for the tests
     int sc_passed;
@@ -133,6 +135,8 @@ package mdl_tb_amo_pkg;
       op.seq = seq;
       op.item = item;
       op.accept = now;
+      if (!first_accept[cache].exists(seq)) first_accept[cache][seq] = now;
+      op.first = first_accept[cache][seq];
       op.illegal = item.op inside {ST_OP_AMO, ST_OP_LR, ST_OP_SC} && !amo_mask_legal(item.mask) ||
           item.op == ST_OP_AMO && int'(item.amo) > int'(AMO_MAXU);
       case (item.op)
@@ -168,7 +172,10 @@ package mdl_tb_amo_pkg;
       if (op.item.op == ST_OP_SC) sc_expected[op.cache] = sc_expectation(op);
       if (op.item.op inside {ST_OP_LR, ST_OP_SC} && !(status == STATUS_RETRY && now == op.accept + 5))
         resv[op.cache].valid = 1'b0;
-      if (status != STATUS_RETRY) answer_time(op, now);
+      if (status != STATUS_RETRY) begin
+        answer_time(op, now);
+        first_accept[op.cache].delete(op.seq);
+      end
       case (status)
         STATUS_DONE: begin
           checks++;
@@ -406,12 +413,10 @@ package mdl_tb_amo_pkg;
                  )
                  ));
       // An LR that fetched its line with its own READ_UNIQUE installed it dirty.
-      // One served by a fill it waited for may have left it clean.
+      // One served by a fill it waited for may have left it clean. Either fill
+      // may have been asked for by an earlier attempt that was answered RETRY.
       line = line_key(op.item.paddr);
-      if (refm.grant_time(line, op.cache) >= op.accept) begin
-        if (own_fetch(op.cache, line, op.accept)) refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
-        else lr_fill[line*MAX_CACHES+op.cache] = refm.grant_time(line, op.cache);
-      end
+      fetched(op, line);
       resv[op.cache].valid  = 1'b1;
       resv[op.cache].addr   = op.item.paddr;
       resv[op.cache].accept = op.accept;
@@ -468,10 +473,48 @@ package mdl_tb_amo_pkg;
       if (op.item.op == ST_OP_CBO_ZERO) foreach (op.writes[i]) write_owned(op, op.writes[i], now);
     endfunction
 
-    function automatic bit own_fetch(int cache, longint line, longint since);
-      foreach (req_log[i]) begin
+    // Whether the read that the line's last grant answered was a READ_UNIQUE
+    // sent since the request's first attempt. One cache has one read of a line
+    // outstanding at a time, so that read is the last one sent before the grant.
+    // An RFO of the line taken since the read before it may have sent it
+    // instead, and the request then waited for that fill.
+    function automatic bit own_fetch(int cache, longint line, longint since, longint grant);
+      int found;
+      longint previous;
+      found = -1;
+      previous = -1;
+      for (int i = req_log.size() - 1; i >= 0 && previous < 0; i--) begin
         if (req_log[i].cache == cache && longint'(req_log[i].line) == line &&
-            req_log[i].at >= since && req_log[i].op == REQ_READ_UNIQUE)
+            req_log[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE}) begin
+          if (found >= 0) previous = req_log[i].at;
+          else if (req_log[i].at <= grant) found = i;
+        end
+      end
+      if (found < 0 || req_log[found].at < since || req_log[found].op != REQ_READ_UNIQUE) return 1'b0;
+      foreach (st_log[id]) begin
+        if (st_log[id].cache == cache && st_log[id].op == ST_OP_RFO && line_key(st_log[id].paddr) == line &&
+            st_log[id].accept > previous && st_log[id].accept <= req_log[found].at)
+          return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // A fill is in progress until its CompAck, so a grant older than the
+    // request's first attempt still served it when that CompAck came later.
+    // The line is then dirty after the request's own READ_UNIQUE, and either
+    // way after a fill that it waited for.
+    function automatic void fetched(seq_op_t op, longint line);
+      longint grant;
+      grant = refm.grant_time(line, op.cache);
+      if (grant < op.first && fill_acked(op.cache, line, grant, op.first)) return;
+      if (own_fetch(op.cache, line, op.first, grant)) refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
+      else lr_fill[line*MAX_CACHES+op.cache] = grant;
+    endfunction
+
+    function automatic bit fill_acked(int cache, longint line, longint grant, longint since);
+      foreach (ack_log[i]) begin
+        if (ack_log[i].cache == cache && ack_log[i].line == line && ack_log[i].beat0 >= grant &&
+            ack_log[i].at < since)
           return 1'b1;
       end
       return 1'b0;
@@ -483,10 +526,7 @@ package mdl_tb_amo_pkg;
     function automatic void fetched_unwritten(seq_op_t op);
       longint line;
       line = line_key(op.item.paddr);
-      if (refm.dir_get(line, op.cache) != DIR_E || refm.grant_time(line, op.cache) < op.accept)
-        return;
-      if (own_fetch(op.cache, line, op.accept)) refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
-      else lr_fill[line*MAX_CACHES+op.cache] = refm.grant_time(line, op.cache);
+      if (refm.dir_get(line, op.cache) == DIR_E) fetched(op, line);
     endfunction
 
     // The copy that an LR took from a fill it waited for, unless a later grant
@@ -517,6 +557,7 @@ package mdl_tb_amo_pkg;
     function automatic void reset_sync();
       ops.delete();
       lr_fill.delete();
+      for (int c = 0; c < MAX_CACHES; c++) first_accept[c].delete();
       for (int c = 0; c < MAX_CACHES; c++) resv[c].valid = 1'b0;
     endfunction
   endclass
