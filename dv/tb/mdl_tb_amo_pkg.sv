@@ -93,7 +93,7 @@ package mdl_tb_amo_pkg;
     longint   seq;
     st_item_t item;
     longint   accept;
-    longint   first;  // acceptance of the request's first attempt
+    longint   first;  // acceptance of the request's first attempt that the cache took
     bit       illegal;
     int       writes[$];  // the golden model's in-flight handles, one a word
   } seq_op_t;
@@ -123,7 +123,7 @@ package mdl_tb_amo_pkg;
     bit cmo_failed[longint];  // key: line * MAX_CACHES + cache, a CmoAck with error
     sc_expect_e sc_expected[MAX_CACHES];
     longint lr_fill[longint];  // key: line * MAX_CACHES + cache, the grant an LR installed dirty
-    longint first_accept[MAX_CACHES][longint];  // key: seq, until an answer other than RETRY
+    longint first_taken[MAX_CACHES][longint];  // key: seq, until an answer other than RETRY
 
     // Counts for the tests
     int sc_passed;
@@ -135,8 +135,7 @@ package mdl_tb_amo_pkg;
       op.seq = seq;
       op.item = item;
       op.accept = now;
-      if (!first_accept[cache].exists(seq)) first_accept[cache][seq] = now;
-      op.first = first_accept[cache][seq];
+      op.first = first_taken[cache].exists(seq) ? first_taken[cache][seq] : now;
       op.illegal = item.op inside {ST_OP_AMO, ST_OP_LR, ST_OP_SC} && !amo_mask_legal(item.mask) ||
           item.op == ST_OP_AMO && int'(item.amo) > int'(AMO_MAXU);
       case (item.op)
@@ -172,9 +171,13 @@ package mdl_tb_amo_pkg;
       if (op.item.op == ST_OP_SC) sc_expected[op.cache] = sc_expectation(op);
       if (op.item.op inside {ST_OP_LR, ST_OP_SC} && !(status == STATUS_RETRY && now == op.accept + 5))
         resv[op.cache].valid = 1'b0;
+      // An attempt answered RETRY in t+5 was not taken and had no effect. One
+      // answered RETRY later may have left a read or a wait for a fill behind.
       if (status != STATUS_RETRY) begin
         answer_time(op, now);
-        first_accept[op.cache].delete(op.seq);
+        first_taken[op.cache].delete(op.seq);
+      end else if (now != op.accept + 5 && !first_taken[op.cache].exists(op.seq)) begin
+        first_taken[op.cache][op.seq] = op.accept;
       end
       case (status)
         STATUS_DONE: begin
@@ -414,7 +417,7 @@ package mdl_tb_amo_pkg;
                  ));
       // An LR that fetched its line with its own READ_UNIQUE installed it dirty.
       // One served by a fill it waited for may have left it clean. Either fill
-      // may have been asked for by an earlier attempt that was answered RETRY.
+      // may have been asked for by an earlier attempt answered RETRY after t+5.
       line = line_key(op.item.paddr);
       fetched(op, line);
       resv[op.cache].valid  = 1'b1;
@@ -474,7 +477,7 @@ package mdl_tb_amo_pkg;
     endfunction
 
     // Whether the read that the line's last grant answered was a READ_UNIQUE
-    // sent since the request's first attempt. One cache has one read of a line
+    // sent since the request's first taken attempt. One cache has one read of a line
     // outstanding at a time, so that read is the last one sent before the grant.
     // An RFO of the line taken since the read before it may have sent it
     // instead, and the request then waited for that fill.
@@ -500,7 +503,7 @@ package mdl_tb_amo_pkg;
     endfunction
 
     // A fill is in progress until its CompAck, so a grant older than the
-    // request's first attempt still served it when that CompAck came later.
+    // request's first taken attempt still served it when that CompAck came later.
     // The line is then dirty after the request's own READ_UNIQUE, and either
     // way after a fill that it waited for.
     function automatic void fetched(seq_op_t op, longint line);
@@ -557,7 +560,7 @@ package mdl_tb_amo_pkg;
     function automatic void reset_sync();
       ops.delete();
       lr_fill.delete();
-      for (int c = 0; c < MAX_CACHES; c++) first_accept[c].delete();
+      for (int c = 0; c < MAX_CACHES; c++) first_taken[c].delete();
       for (int c = 0; c < MAX_CACHES; c++) resv[c].valid = 1'b0;
     endfunction
   endclass
