@@ -707,8 +707,28 @@ write and its answer would therefore be reported as a wrong old value. The
 tests have not met that case, because the snoop that moves the line takes
 longer than the answer. An LR that fetched its line with its own READ_UNIQUE
 leaves it dirty in the model, as the specification says. After an LR that was
-served by a fill it waited for (a load's or a prefetch's), a snoop may return
-the line's data or none.
+served by a fill it waited for (a load's, a prefetch's or an RFO's), a snoop
+may return the line's data or none. The same holds for an AMO or LR answered
+ERROR on its word.
+
+A fill counts for such a request from the acceptance of the first attempt
+that the cache took (one not answered RETRY in t+5), because an attempt that
+waited in the retry queue and was then answered RETRY can leave its read or
+its wait for a fill to the next attempt. It counts until the fill's CompAck,
+because the line is installed at the end of the fill. A grant whose CompAck
+was sent before that acceptance gave the line that the request found in E or
+M. A READ_UNIQUE counts as the request's own unless an RFO of the line was
+taken after the cache's previous read of that line, since the RFO's untracked
+read cannot be told apart from it at the link. Until this rule the model
+counted only grants from the acceptance of the attempt that was answered.
+``random_atomics_standard`` then failed in Verilator at its seed 209: an LR
+retried in t+5 several times was taken just after the two beats of a
+READ_SHARED granted E, waited for that fill and installed the line dirty, so a
+later snoop returned data that the model did not allow. Two looser forms of
+the rule failed in the seed sweep. Counting from the first attempt of all took
+an older AMO's READ_UNIQUE as an LR's own (``random_atomics_hot``, seed
+1001), and taking every READ_UNIQUE took an RFO's (``random_atomics_standard``,
+seed 1001).
 
 Errors
 ------
@@ -764,12 +784,23 @@ Errors
      - ``injection_campaign_queues``, ``rq_parity_error``
    * - Flips in fill-buffer and write-back-buffer words: corrected or
        poisoned on the way and logged by the fill buffer, the write-back
-       buffer or the snoop unit, the installed word read as an array error
+       buffer or the snoop unit, the installed word read as an array error.
+       The records of the fill buffer and the corrected words sent out are
+       checked field by field: the word's address, the set of its line, the
+       syndrome of the injected flip, way and DIRTY at 0, and the ID of the
+       Data response or write-back that carried the word. A snoop's ID is not
+       checked, because the home model does not log it.
      - ``injection_campaign_queues``, ``dirty_victim_uncorrectable``
    * - Words read by the sequencer: a correctable word logged by the
        maintenance lane and scrubbed after an LR, an uncorrectable word in a
        dirty line answered ERROR and logged at every read
      - ``amo_error_records``
+   * - The same in a line held clean in E: the record's DIRTY at 0, the
+       corrected word scrubbed after an LR (a later load hits in t+5 with no
+       new record), and an uncorrectable word answered ERROR, logged as kept
+       (class 1) and left in place, so that the next load logs it as a clean
+       line's word (class 2) and refetches the line once
+     - ``amo_error_records_clean``
    * - Scrub of corrected words
      - ``ecc_partial_store_correctable``, ``scrub_after_correct``,
        ``injection_campaign`` (a corrected word reads clean in t+5 after its
@@ -790,6 +821,17 @@ Errors
      - ``unit_fill_release_late``, and ``unit_fill_release_late_held``
        with the request channel mostly held, so that late flits wait in the
        response register behind a CompAck
+   * - The same at the top: two loads retired by the watchdog, then both
+       Data late, with WD_RELEASE of the second ID written so that its first
+       flit is taken from two cycles after the write's access phase back to
+       four cycles before it, with and without ``error`` in the late Data.
+       In half the rounds the request channel is closed before the Data
+       arrive, the release comes while the first CompAck waits, and loads of
+       new lines want IDs until the channel opens. Each late Data gets one
+       CompAck and installs nothing, no ID is used again before its CompAck,
+       quarantine reads 0 afterwards, and the records are the two watchdog
+       records and, for an error, the two error-response records.
+     - ``watchdog_release_late``
    * - Prefetcher: training, degree three within the page, useful and late
        counts, PF_CTRL
      - prefetcher unit testbench (``dv/unit/pf``), ``prefetch_stream``,
@@ -1143,9 +1185,11 @@ same list, sharing the machine with a synthesis run, took 20.6 minutes of wall
 time and 124 minutes of CPU time. 198 rows passed.
 ``random_atomics_standard`` failed in Verilator at its seed (a snoop answered
 with data for a line the home model holds clean, because the atomics model
-ignores a grant older than the acceptance of a retried LR's last attempt, see
-the known-issues list), while it passes in
-the simulator. Its data are left out of the figures.
+ignored a grant older than the acceptance of a retried LR's last attempt),
+while it passed in the simulator. Its data are left out of the figures. The
+model has since been fixed (section Atomics, LR/SC and cache-block
+operations), and the row passes in both simulators, but the whole list has
+not been run again under coverage.
 
 .. list-table::
    :header-rows: 1
@@ -2098,7 +2142,9 @@ LR. ``injection_campaign_queues`` and ``dirty_victim_uncorrectable`` found no
 record of the fill buffer, the write-back buffer or the snoop unit.
 ``unit_fill_release_late`` saw an ID reused while its late Data still owed a
 CompAck, and ``unit_fill_release_late_held`` fails when the ID table does not
-look at the late flit waiting in the response register. No top-level test yet meets a release with a late response.
+look at the late flit waiting in the response register. At the top,
+``watchdog_release_late`` now meets a release with a late response (see
+Late releases, word records and the atomics model below).
 
 The seven directed tests added last (``homeless_d2p_once``, ``watermark_sweep``
 with its two rows at 8 and 24 MSHR entries, ``store_meets_snoop``,
@@ -2266,3 +2312,41 @@ the value of the previous call instead. ``snoop_after_reclaim`` failed there
 for this reason, because the home model's ``snoop_ahead`` sent every snoop
 after the first round to the first round's line. A handle that is read before
 it is written must therefore be set to null by an assignment.
+
+Late releases, word records and the atomics model
+-------------------------------------------------
+
+``watchdog_release_late`` and ``amo_error_records_clean`` are new, and
+``injection_campaign_queues`` now checks each word record of the fill buffer,
+the write-back buffer and the snoop unit field by field. The three rows pass
+at their list seeds in the simulator and in a Verilator build with the options
+of the coverage target, with the same check counts in both (4,937, 1,042 and
+9,362). In ``watchdog_release_late`` the second late Data's first flit was
+taken from two cycles after the release's access phase to five cycles before
+it, and in the rounds with the request channel held the new loads took the
+released IDs again as soon as their CompAcks had gone.
+
+Each was run on a copy of the RTL with the checked behaviour broken, and each
+failed there:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Broken copy
+   * - ``watchdog_release_late``
+     - the link's ID table lets a release through while a late first flit of
+       its ID waits in the response register (the late Data's CompAck is
+       never sent, first seen with the flit two cycles after the access
+       phase), and, in a second copy, lets a release free a quarantined ID
+       whatever late flit was seen (the same, at one cycle)
+   * - ``amo_error_records_clean``
+     - the error unit takes an uncorrectable word that the sequencer read
+       in a clean line as one to refetch (a class 2 record of unit 5 and no
+       record at the next load). ``amo_error_records`` passes on that copy.
+   * - ``injection_campaign_queues``
+     - word records logged with info 0 (the write-back records, which expect
+       ID 56), and, in a second copy, with the address of word 0 of the line
+       (the fill-buffer and snoop records). The campaign as it was before
+       passes on both copies.
