@@ -2321,7 +2321,8 @@ Late releases, word records and the atomics model
 the write-back buffer and the snoop unit field by field. The three rows pass
 at their list seeds in the simulator and in a Verilator build with the options
 of the coverage target, with the same check counts in both (4,937, 1,042 and
-9,362). In ``watchdog_release_late`` the second late Data's first flit was
+9,362). The campaign then gained a check that the read or write-back carrying
+each word was found (9,386 checks), which was run in the simulator only. In ``watchdog_release_late`` the second late Data's first flit was
 taken from two cycles after the release's access phase to five cycles before
 it, and in the rounds with the request channel held the new loads took the
 released IDs again as soon as their CompAcks had gone.

@@ -854,9 +854,10 @@ task automatic injection_fill_buffer_case(int word, bit double_bit);
   expect_record(1 << (double_bit ? CLASS_UE_DIRTY : CLASS_CORRECTABLE), 1 << UNIT_FILL_BUFFER, line,
                 set, 0, 1'b1, -1, 1'b0, "the merged load of the flipped word");
   check_error_records(0, {what, ", at the fill"}, got);
+  id = read_id_of(0, line, REQ_READ_SHARED, since);
+  tb_check(id >= 0, $sformatf("%s: no READ_SHARED of the line", what));
   check_word_records(got, double_bit ? CLASS_UE_DIRTY : CLASS_CORRECTABLE, UNIT_FILL_BUFFER,
-                     target | paddr_t'(8 * word), set, double_bit ? 2 : 1,
-                     read_id_of(0, line, REQ_READ_SHARED, since), what);
+                     target | paddr_t'(8 * word), set, double_bit ? 2 : 1, id, what);
 
   // The installed word
   port = word % 3;
@@ -961,10 +962,13 @@ task automatic injection_wb_buffer_case(int word, bit double_bit, bit by_snoop);
   check_error_records(0, what, got);
   // The snoop's ID is not logged by the home model, so a snoop's record is
   // checked without it
-  if (!double_bit)
+  if (!double_bit) begin
+    int wb_id;
+    wb_id = by_snoop ? -1 : read_id_of(0, line, REQ_WRITE_BACK, since);
+    tb_check(by_snoop || wb_id >= 0, $sformatf("%s: no WRITE_BACK of the line", what));
     check_word_records(got, CLASS_CORRECTABLE, by_snoop ? UNIT_SNOOP : UNIT_WRITE_BACK,
-                       target | paddr_t'(8 * word), set, 1, by_snoop ? -1 :
-                       read_id_of(0, line, REQ_WRITE_BACK, since), what);
+                       target | paddr_t'(8 * word), set, 1, wb_id, what);
+  end
 
   // The line read back from the home node
   for (int w = 0; w < WORDS_PER_LINE; w++) ids[w] = ld(0, w % 3, target | paddr_t'(8 * w));
