@@ -676,7 +676,9 @@ performed before the CMO has reached it.
        and the other cache then read, and two resets in mid-traffic, each
        with a load and an LR waiting for the first cycle after it. The AMO
        counters count only the increments taken after the last reset.
-     - ``random_atomics_injection``
+     - ``random_atomics_injection``, and at seed 1006
+       ``random_atomics_injection_wb_alloc``, which fails in Verilator
+       (known issue)
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
 read of a random pool line with an error about every N cycles, and
