@@ -2360,3 +2360,36 @@ failed there:
        ID 56), and, in a second copy, with the address of word 0 of the line
        (the fill-buffer and snoop records). The campaign as it was before
        passes on both copies.
+
+After the fix of the atomics model, the eight ``random_atomics`` rows of the
+list were run at their list seeds and at seeds 1001 to 1020 with their own
+words, two simulations at a time in each simulator. The Verilator runs used
+a build with the options of the coverage target, less coverage and at
+``-O1``, and ``random_atomics_standard`` also ran at its list seed under
+``make coverage``. Twenty seeds a row were planned in the simulator too, but
+only seven had finished when this was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Row
+     - Simulator, seeds 1001 to 1007
+     - Verilator, seeds 1001 to 1020
+   * - ``random_atomics_standard``, ``_homeless``, ``_d2p``, ``_reclaim``,
+       ``_modes``, ``_hot``, ``_evict``
+     - 7 each, all pass
+     - 20 each, all pass
+   * - ``random_atomics_injection``
+     - 7, all pass
+     - 20, one failed (seed 1006)
+
+Every row also passed at its list seed in both simulators. At seed 1006 the
+write-back buffer's assertion ``alloc_line_not_held`` fired in Verilator one
+cycle after the WbAck of a CBO.CLEAN's WRITE_CLEAN, while flips were armed.
+The simulator's run of that seed takes other timing and passes, so the cause
+is not known. The seed joined the list as ``random_atomics_injection_wb_alloc``
+with its reason in the known issues. The directed rows that use the atomics
+model (``amo_*``, ``lr_*``, ``cbo_*``, ``cmo_*``, ``ordered_retry`` and
+``state_parity_clean``) and ``props_random_atomics`` pass in the simulator
+with the fixed model.
