@@ -826,7 +826,7 @@ Errors
    * - The same at the top: two loads retired by the watchdog, then both
        Data late, with WD_RELEASE of the second ID written so that its first
        flit is taken from two cycles after the write's access phase back to
-       four cycles before it, with and without ``error`` in the late Data.
+       five cycles before it, with and without ``error`` in the late Data.
        In half the rounds the request channel is closed before the Data
        arrive, the release comes while the first CompAck waits, and loads of
        new lines want IDs until the channel opens. Each late Data gets one
