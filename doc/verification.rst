@@ -2367,24 +2367,26 @@ words, two simulations at a time in each simulator. The Verilator runs used
 a build with the options of the coverage target, less coverage and at
 ``-O1``, and ``random_atomics_standard`` also ran at its list seed under
 ``make coverage``. Twenty seeds a row were planned in the simulator too, but
-only seven had finished when this was written.
+only eight had finished when the sweep was stopped.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - Row
-     - Simulator, seeds 1001 to 1007
+     - Simulator, seeds 1001 to 1008
      - Verilator, seeds 1001 to 1020
    * - ``random_atomics_standard``, ``_homeless``, ``_d2p``, ``_reclaim``,
        ``_modes``, ``_hot``, ``_evict``
-     - 7 each, all pass
+     - 8 each, all pass
      - 20 each, all pass
    * - ``random_atomics_injection``
-     - 7, all pass
+     - 8, all pass
      - 20, one failed (seed 1006)
 
-Every row also passed at its list seed in both simulators. At seed 1006 the
+Every row also passed at its list seed in Verilator. In the simulator only
+``random_atomics_standard`` was run at its list seed with the fixed model, and
+it passed. At seed 1006 the
 write-back buffer's assertion ``alloc_line_not_held`` fired in Verilator one
 cycle after the WbAck of a CBO.CLEAN's WRITE_CLEAN, while flips were armed.
 The simulator's run of that seed takes other timing and passes, so the cause
