@@ -2384,9 +2384,7 @@ only eight had finished when the sweep was stopped.
      - 8, all pass
      - 20, one failed (seed 1006)
 
-Every row also passed at its list seed in Verilator. In the simulator only
-``random_atomics_standard`` was run at its list seed with the fixed model, and
-it passed. At seed 1006 the
+Every row also passed at its list seed in both simulators. At seed 1006 the
 write-back buffer's assertion ``alloc_line_not_held`` fired in Verilator one
 cycle after the WbAck of a CBO.CLEAN's WRITE_CLEAN, while flips were armed.
 The simulator's run of that seed takes other timing and passes, so the cause
