@@ -475,6 +475,7 @@ module mdl_tb
   `include "stream_tests.svh"
   `include "corner_tests.svh"
   `include "window_tests.svh"
+  `include "decision_tests.svh"
   `include "amo_tests.svh"
   `include "cover_tests.svh"
   `include "meet_tests.svh"
