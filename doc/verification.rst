@@ -127,7 +127,9 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - ``demand_alloc_latency_all_prefetch`` <= 2 cycles,
        ``reclaim_extra_latency``
      - ``reclaim_alloc_latency``, ``mshr8_reclaim_alloc_latency``,
-       ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``
+       ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``,
+       ``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat``,
+       ``mshr8_window_reclaim_victim_beat``
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
@@ -333,6 +335,18 @@ three load ports. ``<port>`` is a load port, 0 to 2.
      - ``window_reclaim_lane_hit``
      - worst allocation of a reclaiming demand after its tag result, with
        other lanes hitting the reclaimed entry's line
+   * - ``demand_alloc_latency_lanes_on_prefetches``
+     - ``mshr8_reclaim_lanes_on_prefetches``
+     - worst allocation of a reclaiming demand after its tag result, with the
+       other four lanes on lines of the prefetch entries
+   * - ``demand_alloc_latency_victim_beat``
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
+     - the same, with the first victim's first Data beat swept across the
+       decision
+   * - ``victim_beat_sweep_first``, ``_last``
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
+     - the earliest and latest demand S3 of that sweep, from the first beat.
+       The sweep must put the S3 on the beat with and without merges.
    * - ``window_rfo_misses_dropped``
      - ``window_rfo_misses``
      - RFOs that sent nothing, each allowed and counted
@@ -912,6 +926,37 @@ model checks that no line and no ID has two requests outstanding.
      - ``window_adopt_at_limit``
    * - A reclaim while other lanes hit in S3 on the reclaimable entry's line
      - ``window_reclaim_lane_hit``
+   * - A reclaim at 8 entries, every entry a prefetch, while the other four
+       lanes hit, merge, store or send an RFO on lines of chosen entries, from
+       two cycles before the demand's S3 to two after
+     - ``mshr8_reclaim_lanes_on_prefetches``
+   * - A reclaim whose first victim takes its first Data beat in the decision
+       cycle, alone and with two merges that drop the next two victims
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
+   * - A merge into a prefetch entry from two cycles before to two after a
+       demand that would reclaim it, with every entry a prefetch or only that
+       one
+     - ``window_merge_then_reclaim``
+   * - Three or four misses of one new line in one cycle (loads, a STORE, an
+       RFO) with free entries, one free entry, one prefetch entry or only
+       demand entries
+     - ``window_same_line_three_ports``
+   * - The retry queue's last one or two places taken by two or three demands
+       in one cycle or in consecutive cycles
+     - ``window_rq_room``
+   * - The watermark crossed by the second of two RFOs in one cycle or in
+       consecutive cycles, in the standard, Homeless and reclaim modes
+     - ``window_watermark_second_miss``
+
+The specification does not number the entries that misses take, so
+``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat`` and
+``window_merge_then_reclaim`` take the k-th RFO after a reset to hold entry k,
+as ``window_miss_after_reclaim`` does. Nor does it say whether a demand that
+finds the reclaimed prefetch's read untracked, with only prefetch entries
+left, reclaims an entry of its own or waits, so ``window_merge_then_reclaim``
+allows one or two reclaims in those rounds. ``window_rq_room`` checks only how
+many demands of one cycle are answered RETRY, because the specification does
+not say which ports of a cycle take the last places of the retry queue.
 
 For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
 ahead of the cache's own held read of the line, which obligation 1 allows
