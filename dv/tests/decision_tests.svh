@@ -829,6 +829,510 @@ task automatic test_window_watermark_second_miss();
   apb_write(0, REG_WATERMARK, 32'((MSHR_ENTRIES * 7) / 10));
 endtask
 
+// ---------------------------------------------------------------------------
+// Reclaims that lose their last victim in the decision cycle
+// ---------------------------------------------------------------------------
+
+// One prefetch entry is left and its Data are let go (beat setup), or two are
+// left unsent, with the header credits spent, and one credit is given (issue
+// setup). The demands come at a swept offset from the first beat or from the
+// header of the first prefetch, so that in one round the last victim drops out
+// in the decision cycle. The demand then goes on as the mode table gives: it
+// reclaims another entry or waits in the retry queue with one untracked read,
+// and a STORE is never answered RETRY for it. In the beat setup such a read
+// leaves as soon as one of a demand that found only demand entries. The
+// demands are a lone load or STORE, or loads of one line on two ports with or
+// without a STORE of that line, which must follow their leader.
+typedef enum int {
+  LOST_BEAT,
+  LOST_ISSUE
+} lost_setup_e;
+
+typedef enum int {
+  GROUP_LOAD,
+  GROUP_STORE,
+  GROUP_TWO_LOADS,
+  GROUP_TWO_LOADS_STORE
+} lost_group_e;
+
+// Cycles from acceptance to the untracked read of a demand that finds only
+// demand entries, in the reclaim mode
+task automatic untracked_read_latency(output int latency);
+  paddr_t fillers[$];
+  paddr_t line;
+  longint since;
+  int id;
+  since = cycle;
+  hold_demands(MSHR_ENTRIES, fillers);
+  tick(40);
+  line = make_addr(fresh_tag(), 46, 0);
+  id = ld(0, 0, line);
+  tick(40);
+  home_hold_line.delete();
+  wait_quiet();
+  latency = int'(first_request(0, line, since) - ld_log[id].accept);
+  figure("untracked_read_latency", real'(latency), "cycles from acceptance");
+endtask
+
+task automatic lost_victim_rounds(lost_setup_e setups[$], lost_group_e groups[$], string figure_name);
+  int baseline;
+  int on_event[lost_setup_e];
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  restart();
+  prefetcher_off();
+  home_lat_mode = 0;
+  untracked_read_latency(baseline);
+  foreach (setups[i]) on_event[setups[i]] = 0;
+
+  foreach (setups[s]) begin
+    foreach (groups[g]) begin
+      for (int gap = -6; gap <= 2; gap++) begin
+        paddr_t prefetch[$];
+        paddr_t fillers[$];
+        paddr_t target;
+        lost_setup_e setup;
+        lost_group_e group;
+        int ids[$];
+        int store_id;
+        int port;
+        int offset;
+        int first;
+        int first_reads;
+        int second_reads;
+        longint since;
+        longint mark;
+        longint event_at;
+        decide_counts_t start;
+        decide_counts_t finish;
+        decide_counts_t delta;
+        string what;
+        setup = setups[s];
+        group = groups[g];
+        port = (gap + 6) % NUM_LD_PORTS;
+        home_credits = setup == LOST_ISSUE ? MSHR_ENTRIES - 2 : 16;
+        home_credit_hold = setup == LOST_ISSUE;
+        restart();
+        prefetcher_off();
+        home_lat_mode = 0;
+        apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+        since = cycle;
+        if (setup == LOST_BEAT) begin
+          hold_rfos(1, prefetch);
+          wait_reads(0, line_key(prefetch[0]), since, 1);
+          hold_demands(MSHR_ENTRIES - 1, fillers);
+          tick(40);
+        end else begin
+          hold_demands(MSHR_ENTRIES - 2, fillers);
+          tick(40);
+          hold_rfos(2, prefetch);
+          tick(20);
+          tb_check(reads_since(0, line_key(prefetch[0]), since) == 0, $sformatf(
+                   "%s setup: a prefetch header left without a credit", setup.name()));
+        end
+
+        read_decide_counts(start);
+        target = make_addr(fresh_tag(), 47, 0);
+        home_hold_line[line_key(target)] = 1'b1;
+        mark = cycle + 10;
+        store_id = -1;
+        case (group)
+          GROUP_LOAD: ids.push_back(ld(0, port, target | paddr_t'(8 * port), SIZE_D, 1'b0, mark + gap));
+          GROUP_STORE: store_id = st(0, target | 56, rand64(), 8'hff, mark + gap);
+          default: begin
+            for (int k = 0; k < 2; k++)
+              ids.push_back(ld(0, k, target | paddr_t'(8 * k), SIZE_D, 1'b0, mark + gap));
+            if (group == GROUP_TWO_LOADS_STORE) store_id = st(0, target | 56, rand64(), 8'hff, mark + gap);
+          end
+        endcase
+        while (cycle < mark) tick();
+        if (setup == LOST_BEAT) home_hold_line.delete(line_key(prefetch[0]));
+        else u_home.credits_init[0] = 1;
+        tick(30);
+        if (setup == LOST_ISSUE) begin
+          home_credit_hold = 1'b0;
+          u_home.credits_init[0] = 16;
+        end
+        home_hold_line.delete();
+        wait_quiet();
+        read_decide_counts(finish);
+        delta = counts_since(start, finish);
+
+        // Where the decision fell against the beat or the first header. In the
+        // issue setup either prefetch may send first, and the other one waits.
+        event_at = -1;
+        first = 0;
+        if (setup == LOST_BEAT) begin
+          foreach (ack_log[i])
+            if (ack_log[i].line == line_key(prefetch[0]) && ack_log[i].beat0 >= since) event_at = ack_log[i].beat0;
+        end else begin
+          event_at = read_after(0, line_key(prefetch[0]), since);
+          if (read_after(0, line_key(prefetch[1]), since) >= 0 &&
+              (event_at < 0 || read_after(0, line_key(prefetch[1]), since) < event_at)) begin
+            first = 1;
+            event_at = read_after(0, line_key(prefetch[1]), since);
+          end
+        end
+        tb_check(event_at >= 0, $sformatf("%s setup: no %s for the prefetch", setup.name(),
+                                          setup == LOST_BEAT ? "beat" : "header"));
+        offset = int'((mark + gap + 3) - event_at);
+        if (offset == 0) on_event[setup]++;
+        what = $sformatf("%s, %s, S3 %0d cycles after the %s", setup.name(), group.name(), offset,
+                         setup == LOST_BEAT ? "first beat" : "first prefetch header");
+        $display("%s: %s", what, show_counts(delta));
+
+        foreach (ids[i]) begin
+          check_done(ids[i], what);
+          tb_check(ld_log[ids[i]].accept == mark + gap, $sformatf("%s: a load was accepted %0d cycles late",
+                                                                 what, ld_log[ids[i]].accept - mark - gap));
+        end
+        if (store_id >= 0) begin
+          check_store_done(store_id, what);
+          tb_check(st_log[store_id].attempts == 1 && st_log[store_id].accept == mark + gap, $sformatf(
+                   "%s: the STORE was accepted in %0d after %0d attempts, planned for %0d", what,
+                   st_log[store_id].accept, st_log[store_id].attempts, mark + gap));
+        end
+        check_one_read(target, since, what);
+        foreach (fillers[i]) check_one_read(fillers[i], since, what);
+        first_reads = reads_since(0, line_key(prefetch[first]), since);
+        tb_check(first_reads == 1, $sformatf("%s: the first prefetch line was read %0d times", what,
+                                             first_reads));
+
+        // Beat setup: the prefetch can be reclaimed until its beat, and a beat
+        // before the decision may also free the entry before it.
+        if (setup == LOST_BEAT && offset < 0)
+          tb_check(delta.reclaim == 1 && delta.d2p == 0, $sformatf("%s: %s", what, show_counts(delta)));
+        else if (setup == LOST_BEAT && offset == 0)
+          tb_check(delta.reclaim == 0 && delta.d2p == 1, $sformatf(
+                   "%s: %s, expected the beat to keep the entry and one untracked read", what,
+                   show_counts(delta)));
+        else if (setup == LOST_BEAT)
+          tb_check(delta.reclaim == 0 && delta.d2p <= 1, $sformatf("%s: %s", what, show_counts(delta)));
+
+        // Issue setup: while the first prefetch waits for its credit the other
+        // one is reclaimed and never sent. Once the first has sent, the other
+        // waits and the first is reclaimed.
+        if (setup == LOST_ISSUE) begin
+          second_reads = reads_since(0, line_key(prefetch[1 - first]), since);
+          if (offset < 0)
+            tb_check(delta.reclaim == 1 && delta.d2p == 0 && second_reads == 0 && delta.pf_drop == 1,
+                     $sformatf("%s: %s, the other prefetch line read %0d times, expected it reclaimed unsent",
+                               what, show_counts(delta), second_reads));
+          else if (offset > 0)
+            tb_check(delta.reclaim == 1 && delta.d2p == 0 && second_reads == 1, $sformatf(
+                     "%s: %s, the other prefetch line read %0d times", what, show_counts(delta),
+                     second_reads));
+          else
+            tb_check(delta.reclaim + delta.d2p == 1 &&
+                     (second_reads == 1 || (delta.reclaim == 1 && delta.pf_drop == 1)), $sformatf(
+                     "%s: %s, the other prefetch line read %0d times", what, show_counts(delta),
+                     second_reads));
+        end
+
+        // A pass decided again after a replay sends its read at least three
+        // cycles later, so one cycle of slack is allowed
+        if (setup == LOST_BEAT && delta.d2p == 1 && ids.size() > 0)
+          tb_check(first_request(0, target, since) - ld_log[ids[0]].accept <= baseline + 1, $sformatf(
+                   "%s: the untracked read left %0d cycles after acceptance, %0d with only demand entries",
+                   what, first_request(0, target, since) - ld_log[ids[0]].accept, baseline));
+      end
+    end
+  end
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  foreach (on_event[setup])
+    tb_check(on_event[setup] >= groups.size(), $sformatf(
+             "%s setup: the decision fell on the event in %0d rounds of %0d groups", setup.name(),
+             on_event[setup], groups.size()));
+  figure(figure_name, real'(baseline), "cycles from acceptance to an untracked read");
+endtask
+
+task automatic test_reclaim_beat_single_victim();
+  lost_victim_rounds('{LOST_BEAT}, '{GROUP_LOAD, GROUP_STORE}, "single_victim_untracked_read_latency");
+endtask
+
+task automatic test_window_reclaim_victim_lost();
+  lost_victim_rounds('{LOST_BEAT, LOST_ISSUE}, '{GROUP_TWO_LOADS, GROUP_TWO_LOADS_STORE},
+                     "victim_lost_untracked_read_latency");
+endtask
+
+// ---------------------------------------------------------------------------
+// A reclaim of a sent prefetch against the untracked ID limit
+// ---------------------------------------------------------------------------
+
+// One entry holds a sent RFO and the others demands, and 31 RFOs above the
+// watermark hold untracked reads, one below the limit. A demand to a new line
+// reclaims the RFO's entry, whose read joins the untracked ones and makes 32.
+// An RFO to a new line decided in the same cycle (after the demand, on a higher
+// miss port) or later must then be dropped and counted. One decided a cycle or
+// two before the demand still finds room and sends its untracked read.
+task automatic test_window_reclaim_at_untracked_limit();
+  for (int round = 0; round < 10; round++) begin
+    paddr_t prefetch[$];
+    paddr_t fillers[$];
+    paddr_t untracked[$];
+    paddr_t demand;
+    paddr_t probe;
+    longint since;
+    longint at;
+    int gap;
+    int port;
+    int id;
+    int probe_id;
+    int sent;
+    bit room;
+    decide_counts_t start;
+    decide_counts_t finish;
+    decide_counts_t delta;
+    string what;
+    gap = round % 5 - 2;
+    port = round % NUM_LD_PORTS;
+    room = gap < 0;
+    what = $sformatf("RFO decided %0d cycles after the reclaiming demand on port %0d", gap, port);
+    home_credits = 16;
+    home_credit_hold = 1'b0;
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+    since = cycle;
+    hold_rfos(1, prefetch);
+    wait_reads(0, line_key(prefetch[0]), since, 1);
+    hold_demands(MSHR_ENTRIES - 1, fillers);
+    tick(40);
+    apb_write(0, REG_WATERMARK, 32'h0);
+    at = cycle + 3;
+    for (int i = 0; i < UNTRACKED_LIMIT - 1; i++) begin
+      untracked.push_back(make_addr(fresh_tag(), i % 64, 0));
+      home_hold_line[line_key(untracked[i])] = 1'b1;
+      void'(rfo(0, untracked[i], at + 2 * i));
+    end
+    tick(2 * UNTRACKED_LIMIT + 30);
+    sent = 0;
+    foreach (untracked[i]) sent += reads_since(0, line_key(untracked[i]), since);
+    tb_check(sent == UNTRACKED_LIMIT - 1, $sformatf("%s: %0d of %0d RFOs sent their read", what, sent,
+                                                    UNTRACKED_LIMIT - 1));
+
+    read_decide_counts(start);
+    demand = make_addr(fresh_tag(), 48, 0);
+    probe = make_addr(fresh_tag(), 49, 0);
+    home_hold_line[line_key(demand)] = 1'b1;
+    home_hold_line[line_key(probe)] = 1'b1;
+    at = cycle + 6;
+    id = ld(0, port, demand | paddr_t'(8 * port), SIZE_D, 1'b0, at);
+    probe_id = rfo(0, probe, at + gap);
+    tick(30);
+    read_decide_counts(finish);
+    delta = counts_since(start, finish);
+
+    tb_check(ld_log.exists(id) ? 1'b0 : 1'b1, $sformatf("%s: the demand was answered before its Data", what));
+    check_store_done(probe_id, what);
+    tb_check(st_log[probe_id].accept == at + gap, $sformatf("%s: the RFO was accepted %0d cycles late",
+                                                            what, st_log[probe_id].accept - at - gap));
+    tb_check(reads_since(0, line_key(probe), since) == (room ? 1 : 0), $sformatf(
+             "%s: the RFO sent %0d reads with the untracked count at %0d", what,
+             reads_since(0, line_key(probe), since), room ? UNTRACKED_LIMIT - 1 : UNTRACKED_LIMIT));
+    tb_check(delta.reclaim == 1 && delta.d2p == 0 && delta.untracked == (room ? 1 : 0) &&
+             delta.pf_drop == (room ? 0 : 1), $sformatf("%s: %s", what, show_counts(delta)));
+    home_hold_line.delete();
+    wait_quiet();
+    check_done(id, what);
+    check_one_read(demand, since, what);
+    check_one_read(prefetch[0], since, what);
+    foreach (untracked[i]) check_one_read(untracked[i], since, what);
+  end
+  apb_write(0, REG_WATERMARK, 32'((MSHR_ENTRIES * 7) / 10));
+endtask
+
+// ---------------------------------------------------------------------------
+// A demand on a line whose one-shot read waits unsent
+// ---------------------------------------------------------------------------
+
+// With the header credits spent, a load of line L that finds only demand entries
+// places a one-shot read for L (untracked in the reclaim mode, READ_L2 in the
+// Homeless-D2P mode), in every other round behind the one-shot read of a load of
+// another line. Or, with free entries and WATERMARK at 0, an RFO of L places one
+// behind that of another RFO. A second load of L comes zero to three cycles
+// later. Each line is read once in the reclaim mode, and in the Homeless-D2P
+// mode once with READ_SHARED after at most one READ_L2. The home node checks
+// that no two reads of a line are outstanding.
+task automatic test_window_oneshot_waiting_demand();
+  for (int round = 0; round < 32; round++) begin
+    paddr_t fillers[$];
+    paddr_t target;
+    paddr_t other;
+    bit free_entries;
+    bit behind;
+    int gap;
+    int mode;
+    int ids[$];
+    int shared_reads;
+    int unique_reads;
+    int l2_reads;
+    longint since;
+    longint at;
+    req_rec_t reads[$];
+    string what;
+    gap = round % 4;
+    behind = (round / 4) % 2;
+    free_entries = (round / 8) % 2;
+    mode = (round / 16) ? 2 : 3;
+    what = $sformatf("mode %0d, %s, second load %0d cycles later%s", mode, free_entries ?
+                     "free entries, RFO" : "only demand entries, load", gap, behind ?
+                     ", behind another one-shot read" : "");
+    home_credits = free_entries ? 0 : MSHR_ENTRIES;
+    home_credit_hold = 1'b1;
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    apb_write(0, REG_MODE, 32'(mode));
+    since = cycle;
+    if (free_entries) apb_write(0, REG_WATERMARK, 32'h0);
+    else begin
+      hold_demands(MSHR_ENTRIES, fillers);
+      tick(40);
+    end
+
+    target = make_addr(fresh_tag(), 50, 0);
+    other = make_addr(fresh_tag(), 51, 0);
+    at = cycle + 4;
+    if (free_entries) begin
+      if (behind) void'(rfo(0, other, at - 1));
+      void'(rfo(0, target, at));
+    end else begin
+      if (behind) ids.push_back(ld(0, 2, other, SIZE_D, 1'b0, at - 1));
+      ids.push_back(ld(0, 0, target, SIZE_D, 1'b0, at));
+    end
+    ids.push_back(ld(0, 1, target | 8, SIZE_D, 1'b0, at + gap));
+    tick(30);
+    reads_of(0, line_key(target), since, reads);
+    tb_check(reads.size() == 0, $sformatf("%s: %0d reads left without a credit", what, reads.size()));
+    home_credit_hold = 1'b0;
+    u_home.credits_init[0] = 16;
+    tick(10);
+    home_hold_line.delete();
+    wait_quiet();
+
+    foreach (ids[i]) check_done(ids[i], what);
+    foreach (fillers[i]) check_one_read(fillers[i], since, what);
+    reads_of(0, line_key(target), since, reads);
+    shared_reads = 0;
+    unique_reads = 0;
+    l2_reads = 0;
+    foreach (reads[i]) begin
+      if (reads[i].op == REQ_READ_SHARED) shared_reads++;
+      if (reads[i].op == REQ_READ_UNIQUE) unique_reads++;
+      if (reads[i].op == REQ_READ_L2) l2_reads++;
+    end
+    if (mode == 3)
+      tb_check(reads.size() == 1, $sformatf("%s: %0d reads of the line", what, reads.size()));
+    else
+      tb_check(shared_reads == 1 && unique_reads == 0 && l2_reads <= 1, $sformatf(
+               "%s: %0d READ_SHARED, %0d READ_UNIQUE and %0d READ_L2 for the line", what,
+               shared_reads, unique_reads, l2_reads));
+  end
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  apb_write(0, REG_MODE, 32'h3);
+  apb_write(0, REG_WATERMARK, 32'((MSHR_ENTRIES * 7) / 10));
+endtask
+
+// ---------------------------------------------------------------------------
+// The retry queue's last place after a reclaim on a lower port
+// ---------------------------------------------------------------------------
+
+// One entry holds a sent RFO, the others demands, and the retry queue has one
+// place left (filled in the standard mode, where its demands send nothing). In
+// the reclaim mode a demand to a new line reclaims the RFO's entry, and a second
+// demand on a higher port finds no entry and no victim: a load of a new line, or
+// a load of a dirty line whose write-back waits for its WbAck. The reclaim takes
+// no place, so the second demand must wait in the queue and not be answered
+// RETRY. It is decided in the same cycle as the reclaim or one cycle later.
+task automatic test_window_rq_room_reclaim();
+  for (int round = 0; round < 8; round++) begin
+    paddr_t prefetch[$];
+    paddr_t fillers[$];
+    paddr_t demand;
+    paddr_t second;
+    bit written_back;
+    bit on_buffer;
+    int gap;
+    int id;
+    int second_id;
+    int retried;
+    longint since;
+    longint at;
+    decide_counts_t start;
+    decide_counts_t finish;
+    decide_counts_t delta;
+    string what;
+    gap = round % 2;
+    on_buffer = (round / 2) % 2;
+    what = $sformatf("second demand %0d cycles after the reclaim, %s", gap, on_buffer ?
+                     "its line in the write-back buffer" : "a new line");
+    home_credits = 16;
+    home_credit_hold = 1'b0;
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+    since = cycle;
+    second = make_addr(fresh_tag(), 52, 0);
+    if (on_buffer) begin
+      warm(0, second | 8, 1'b1);
+      wait_quiet();
+      home_hold_wback = 1'b1;
+      evict_by_loads(0, second, since, written_back);
+      tb_check(written_back, $sformatf("%s: the dirty line was never written back", what));
+      wait_core_idle();
+    end
+
+    hold_rfos(1, prefetch);
+    wait_reads(0, line_key(prefetch[0]), since, 1);
+    hold_demands(MSHR_ENTRIES - 1, fillers);
+    tick(40);
+    apb_write(0, REG_MODE, 32'h0);
+    retried = loads_retried;
+    for (int i = 0; i < RQ_ENTRIES - 1; i++) fillers.push_back(make_addr(fresh_tag(), 16 + i % 32, 0));
+    for (int i = MSHR_ENTRIES - 1; i < fillers.size(); i++) void'(ld(0, i % NUM_LD_PORTS, fillers[i]));
+    tick(RQ_ENTRIES / NUM_LD_PORTS + 30);
+    tb_check(loads_retried == retried, $sformatf("%s: %0d loads answered RETRY while the queue filled",
+                                                 what, loads_retried - retried));
+    apb_write(0, REG_MODE, 32'h3);
+
+    read_decide_counts(start);
+    demand = make_addr(fresh_tag(), 53, 0);
+    home_hold_line[line_key(demand)] = 1'b1;
+    ld_reissue_retry = 1'b0;
+    at = cycle + 4;
+    id = ld(0, 0, demand, SIZE_D, 1'b0, at);
+    second_id = ld(0, 1, second | 8, SIZE_D, 1'b0, at + gap);
+    tick(30);
+    tb_check(!ld_log.exists(second_id) || ld_log[second_id].status != STATUS_RETRY, $sformatf(
+             "%s: the second demand was answered RETRY with a place left in the queue", what));
+    home_hold_wback = 1'b0;
+    home_hold_line.delete();
+    wait_quiet();
+    ld_reissue_retry = 1'b1;
+    if (ld_log.exists(second_id) && ld_log[second_id].status == STATUS_RETRY) begin
+      second_id = ld(0, 1, second | 8);
+      wait_quiet();
+    end
+    read_decide_counts(finish);
+    delta = counts_since(start, finish);
+    check_done(id, what);
+    check_done(second_id, what);
+    tb_check(delta.reclaim == 1 && delta.rq_retry == 0 && delta.d2p == (on_buffer ? 0 : 1), $sformatf(
+             "%s: %s", what, show_counts(delta)));
+    check_one_read(demand, since, what);
+    foreach (fillers[i]) check_one_read(fillers[i], since, what);
+    tb_check(reads_since(0, line_key(second), at) == 1, $sformatf(
+             "%s: the second demand's line was read %0d times", what,
+             reads_since(0, line_key(second), at)));
+  end
+  apb_write(0, REG_MODE, 32'h3);
+endtask
+
 // Dispatch
 `MDL_TEST("reclaim_lanes_on_prefetches", test_reclaim_lanes_on_prefetches())
 `MDL_TEST("window_reclaim_victim_beat", test_window_reclaim_victim_beat())
@@ -836,3 +1340,8 @@ endtask
 `MDL_TEST("window_same_line_three_ports", test_window_same_line_three_ports())
 `MDL_TEST("window_rq_room", test_window_rq_room())
 `MDL_TEST("window_watermark_second_miss", test_window_watermark_second_miss())
+`MDL_TEST("reclaim_beat_single_victim", test_reclaim_beat_single_victim())
+`MDL_TEST("window_reclaim_victim_lost", test_window_reclaim_victim_lost())
+`MDL_TEST("window_reclaim_at_untracked_limit", test_window_reclaim_at_untracked_limit())
+`MDL_TEST("window_oneshot_waiting_demand", test_window_oneshot_waiting_demand())
+`MDL_TEST("window_rq_room_reclaim", test_window_rq_room_reclaim())
