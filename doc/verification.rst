@@ -947,6 +947,23 @@ model checks that no line and no ID has two requests outstanding.
    * - The watermark crossed by the second of two RFOs in one cycle or in
        consecutive cycles, in the standard, Homeless and reclaim modes
      - ``window_watermark_second_miss``
+   * - The only prefetch entry's first beat swept across the decision of a
+       lone load or STORE, which must not be answered RETRY and must send its
+       untracked read from its first pass
+     - ``reclaim_beat_single_victim``
+   * - The last victims lost in the decision cycle to a first beat or to a
+       header leaving, with two loads of one line and a STORE following the
+       reclaiming load
+     - ``window_reclaim_victim_lost``
+   * - An RFO deciding with or after a reclaim of a sent prefetch, with the
+       untracked reads one below their limit
+     - ``window_reclaim_at_untracked_limit``
+   * - A demand on a line whose one-shot read waits for a credit, with free
+       entries or only demand entries, in the reclaim and Homeless-D2P modes
+     - ``window_oneshot_waiting_demand``
+   * - The retry queue's last place taken by a demand on a higher port than a
+       reclaim of the same cycle or the cycle before
+     - ``window_rq_room_reclaim``
 
 The specification does not number the entries that misses take, so
 ``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat`` and
@@ -957,6 +974,21 @@ left, reclaims an entry of its own or waits, so ``window_merge_then_reclaim``
 allows one or two reclaims in those rounds. ``window_rq_room`` checks only how
 many demands of one cycle are answered RETRY, because the specification does
 not say which ports of a cycle take the last places of the retry queue.
+
+The beat and header sweeps take their expected outcome from the cycle of the
+event at the ports. A first beat accepted in the demand's S3 keeps its entry
+(interface specification, Where requests meet, Reclaim and fill), so with one
+prefetch entry left ``reclaim_beat_single_victim`` and
+``window_reclaim_victim_lost`` expect no reclaim and one untracked read in
+that round. While a prefetch's header waits for a credit, the next prefetch
+entry is reclaimed and never sent, as in the example of Miss modes at the
+link, so the header setup of ``window_reclaim_victim_lost`` expects a reclaim
+in every round before the header leaves. In the round of the header itself
+either outcome is accepted. The retry-queue room and the one-shot room of a
+port whose miss is cancelled late by a tag write of its set, and a cycle with
+two retried demands and a core demand on one reserved and two free entries,
+cannot be placed in one cycle from the ports, so no top-level test covers
+them.
 
 For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
 ahead of the cache's own held read of the line, which obligation 1 allows
