@@ -2101,6 +2101,62 @@ mutants, synthesis and layout report through their own make targets, and the
 README gives the measured results. The tests marked known issue fail on the
 current design, and ``dv/known_issues.list`` gives the reason for each.
 
+The decision tests and the rows that exercise the miss decision (every
+``window_*`` row, ``reclaim_alloc_latency``, ``reclaim_three``,
+``reclaim_beat``, ``reclaim_unsent``, ``reclaim_unsent_one_credit``,
+``reclaim_beat_single_victim``, ``mode_trace_counters``, ``random_modes``,
+``random_llc``, ``random_stress``, ``homeless_d2p_once``,
+``full_file_retries`` and the rows at 8 and 24 MSHR entries, 55 in all) were
+run on the serial decision and on the parallel one. On both, 53 pass and
+``reclaim_beat_single_victim`` and ``window_reclaim_victim_lost`` fail as
+known issues. ``window_reclaim_at_untracked_limit`` failed on the serial
+decision and passes on the parallel one.
+
+Each decision test was also run on a copy of ``rtl/`` under ``build/`` with one
+line of the decision, the victim choice or their counts changed, and failed
+there. The changes below were made on the serial decision and again, where
+the line still exists, on the parallel one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Line changed
+     - Rows that failed
+   * - A kept victim does not move up past a dropped one
+     - ``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat``
+   * - Three reclaim candidates instead of six
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
+   * - A demand's hit on an entry does not drop it from the victims
+     - ``mshr8_reclaim_lanes_on_prefetches``, ``window_merge_then_reclaim``
+   * - A first beat does not drop its entry from the victims
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``,
+       ``reclaim_beat_single_victim``, ``window_reclaim_victim_lost``
+   * - A merge makes its entry a demand entry one cycle late
+     - ``window_merge_then_reclaim``
+   * - A prefetch-class miss follows a demand of its line
+     - ``window_same_line_three_ports``
+   * - Every port of a cycle takes the first retry-queue place
+     - ``window_rq_room``
+   * - The retry-queue room leaves out the last cycle's pushes
+     - ``window_rq_room``
+   * - A reclaim takes a retry-queue place
+     - ``window_rq_room_reclaim``
+   * - Every prefetch of a cycle reads the first watermark bit
+     - ``window_watermark_second_miss``
+   * - The untracked room leaves out the reclaims of lower ports, or of the
+       last cycle
+     - ``window_reclaim_at_untracked_limit``
+   * - A demand ignores its line's one-shot read on the request channel
+     - ``window_oneshot_waiting_demand``
+
+Most of these were also caught by assertions of the design. The first-beat,
+last-cycle push and late-merge changes were run again with the assertions
+compiled out, and the bench's own checks (the reference model, the port
+checks and the hang watchdog) failed each of them. A demand that places its
+own one-shot read while its line's read waits in the one-shot queue was not
+caught by ``window_oneshot_waiting_demand``, and the ports do not show why.
+
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each
 (one for ``prefetch_stream``), which are not in the list. On the current
