@@ -2131,7 +2131,8 @@ the line still exists, on the parallel one.
      - ``mshr8_reclaim_lanes_on_prefetches``, ``window_merge_then_reclaim``
    * - A first beat does not drop its entry from the victims
      - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``,
-       ``reclaim_beat_single_victim``, ``window_reclaim_victim_lost``
+       and with more errors ``reclaim_beat_single_victim`` and
+       ``window_reclaim_victim_lost``, which fail on the unchanged design too
    * - A merge makes its entry a demand entry one cycle late
      - ``window_merge_then_reclaim``
    * - A prefetch-class miss follows a demand of its line
