@@ -2148,7 +2148,8 @@ the line still exists, on the parallel one.
    * - The untracked room leaves out the reclaims of lower ports, or of the
        last cycle
      - ``window_reclaim_at_untracked_limit``
-   * - A demand ignores its line's one-shot read on the request channel
+   * - A demand ignores its line's one-shot read on the request channel, or
+       places its own while that read waits in the queue
      - ``window_oneshot_waiting_demand``
 
 Most of these were also caught by assertions of the design. The first-beat,
@@ -2156,7 +2157,9 @@ last-cycle push and late-merge changes were run again with the assertions
 compiled out, and the bench's own checks (the reference model, the port
 checks and the hang watchdog) failed each of them. A demand that places its
 own one-shot read while its line's read waits in the one-shot queue was not
-caught by ``window_oneshot_waiting_demand``, and the ports do not show why.
+caught by ``window_oneshot_waiting_demand`` while that read had only one read
+ahead of it. With two reads ahead, the test fails on that change in the
+parallel decision (two READ_L2 of one line).
 
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each

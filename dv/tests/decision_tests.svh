@@ -1150,9 +1150,9 @@ endtask
 
 // With the header credits spent, a load of line L that finds only demand entries
 // places a one-shot read for L (untracked in the reclaim mode, READ_L2 in the
-// Homeless-D2P mode), in every other round behind the one-shot read of a load of
-// another line. Or, with free entries and WATERMARK at 0, an RFO of L places one
-// behind that of another RFO. A second load of L comes zero to three cycles
+// Homeless-D2P mode), in every other round behind the one-shot reads of loads of
+// two other lines. Or, with free entries and WATERMARK at 0, an RFO of L places
+// one, alone or behind those of two other RFOs. A second load of L comes zero to three cycles
 // later. Each line is read once in the reclaim mode, and in the Homeless-D2P
 // mode once with READ_SHARED after at most one READ_L2. The home node checks
 // that no two reads of a line are outstanding.
@@ -1160,7 +1160,6 @@ task automatic test_window_oneshot_waiting_demand();
   for (int round = 0; round < 32; round++) begin
     paddr_t fillers[$];
     paddr_t target;
-    paddr_t other;
     bit free_entries;
     bit behind;
     int gap;
@@ -1179,7 +1178,7 @@ task automatic test_window_oneshot_waiting_demand();
     mode = (round / 16) ? 2 : 3;
     what = $sformatf("mode %0d, %s, second load %0d cycles later%s", mode, free_entries ?
                      "free entries, RFO" : "only demand entries, load", gap, behind ?
-                     ", behind another one-shot read" : "");
+                     ", behind two other one-shot reads" : "");
     home_credits = free_entries ? 0 : MSHR_ENTRIES;
     home_credit_hold = 1'b1;
     restart();
@@ -1194,13 +1193,13 @@ task automatic test_window_oneshot_waiting_demand();
     end
 
     target = make_addr(fresh_tag(), 50, 0);
-    other = make_addr(fresh_tag(), 51, 0);
     at = cycle + 4;
     if (free_entries) begin
-      if (behind) void'(rfo(0, other, at - 1));
+      for (int k = 0; k < 2 && behind; k++) void'(rfo(0, make_addr(fresh_tag(), 51 + k, 0), at - 2 + k));
       void'(rfo(0, target, at));
     end else begin
-      if (behind) ids.push_back(ld(0, 2, other, SIZE_D, 1'b0, at - 1));
+      for (int k = 0; k < 2 && behind; k++)
+        ids.push_back(ld(0, 2, make_addr(fresh_tag(), 51 + k, 0), SIZE_D, 1'b0, at - 2 + k));
       ids.push_back(ld(0, 0, target, SIZE_D, 1'b0, at));
     end
     ids.push_back(ld(0, 1, target | 8, SIZE_D, 1'b0, at + gap));
