@@ -1152,10 +1152,10 @@ endtask
 // places a one-shot read for L (untracked in the reclaim mode, READ_L2 in the
 // Homeless-D2P mode), in every other round behind the one-shot reads of loads of
 // two other lines. Or, with free entries and WATERMARK at 0, an RFO of L places
-// one, alone or behind those of two other RFOs. A second load of L comes zero to three cycles
-// later. Each line is read once in the reclaim mode, and in the Homeless-D2P
-// mode once with READ_SHARED after at most one READ_L2. The home node checks
-// that no two reads of a line are outstanding.
+// one, alone or behind those of two other RFOs. A second load of L comes zero to
+// three cycles later. Each line is read once in the reclaim mode, and in the
+// Homeless-D2P mode once with READ_SHARED after at most one READ_L2. The home
+// node checks that no two reads of a line are outstanding.
 task automatic test_window_oneshot_waiting_demand();
   for (int round = 0; round < 32; round++) begin
     paddr_t fillers[$];
