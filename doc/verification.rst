@@ -2107,10 +2107,15 @@ The decision tests and the rows that exercise the miss decision (every
 ``reclaim_beat_single_victim``, ``mode_trace_counters``, ``random_modes``,
 ``random_llc``, ``random_stress``, ``homeless_d2p_once``,
 ``full_file_retries`` and the rows at 8 and 24 MSHR entries, 55 in all) were
-run on the serial decision and on the parallel one. On both, 53 pass and
-``reclaim_beat_single_victim`` and ``window_reclaim_victim_lost`` fail as
-known issues. ``window_reclaim_at_untracked_limit`` failed on the serial
-decision and passes on the parallel one.
+run on the serial decision and on each version of the parallel one. On the
+serial decision 52 passed. ``reclaim_beat_single_victim`` and
+``window_reclaim_victim_lost`` failed because a first beat in the decision
+cycle did not keep its entry and a waiting header kept the next prefetch entry
+from reclaim as well, and ``window_reclaim_at_untracked_limit`` failed because
+an RFO above a same-cycle reclaim still sent its untracked read. On the
+current parallel decision 54 pass, and ``window_reclaim_victim_lost`` fails in
+one round of its header setup, with the demands' S3 one cycle before the
+first header leaves (see ``dv/known_issues.list``).
 
 Each decision test was also run on a copy of ``rtl/`` under ``build/`` with one
 line of the decision, the victim choice or their counts changed, and failed
@@ -2132,7 +2137,8 @@ the line still exists, on the parallel one.
    * - A first beat does not drop its entry from the victims
      - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``,
        and with more errors ``reclaim_beat_single_victim`` and
-       ``window_reclaim_victim_lost``, which fail on the unchanged design too
+       ``window_reclaim_victim_lost``, which failed on the unchanged serial
+       decision too
    * - A merge makes its entry a demand entry one cycle late
      - ``window_merge_then_reclaim``
    * - A prefetch-class miss follows a demand of its line
