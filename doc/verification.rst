@@ -2120,7 +2120,7 @@ first header leaves (see ``dv/known_issues.list``).
 Each decision test was also run on a copy of ``rtl/`` under ``build/`` with one
 line of the decision, the victim choice or their counts changed, and failed
 there. The changes below were made on the serial decision and again, where
-the line still exists, on the parallel one.
+the line still existed, on the first version of the parallel one.
 
 .. list-table::
    :header-rows: 1
