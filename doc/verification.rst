@@ -2141,6 +2141,10 @@ the line still existed, on the first version of the parallel one.
        decision too
    * - A merge makes its entry a demand entry one cycle late
      - ``window_merge_then_reclaim``
+   * - On the current parallel decision, a first beat keeps its entry only
+       from the cycle after the response channel takes it
+     - ``reclaim_beat_single_victim``, and ``window_reclaim_victim_lost`` with
+       its beat rounds
    * - A prefetch-class miss follows a demand of its line
      - ``window_same_line_three_ports``
    * - Every port of a cycle takes the first retry-queue place
