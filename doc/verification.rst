@@ -128,7 +128,9 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - ``demand_alloc_latency_all_prefetch`` <= 2 cycles,
        ``reclaim_extra_latency``
      - ``reclaim_alloc_latency``, ``mshr8_reclaim_alloc_latency``,
-       ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``
+       ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``,
+       ``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat``,
+       ``mshr8_window_reclaim_victim_beat``
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
@@ -334,6 +336,18 @@ three load ports. ``<port>`` is a load port, 0 to 2.
      - ``window_reclaim_lane_hit``
      - worst allocation of a reclaiming demand after its tag result, with
        other lanes hitting the reclaimed entry's line
+   * - ``demand_alloc_latency_lanes_on_prefetches``
+     - ``mshr8_reclaim_lanes_on_prefetches``
+     - worst allocation of a reclaiming demand after its tag result, with the
+       other four lanes on lines of the prefetch entries
+   * - ``demand_alloc_latency_victim_beat``
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
+     - the same, with the first victim's first Data beat swept across the
+       decision
+   * - ``victim_beat_sweep_first``, ``_last``
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
+     - the earliest and latest demand S3 of that sweep, from the first beat.
+       The sweep must put the S3 on the beat with and without merges.
    * - ``window_rfo_misses_dropped``
      - ``window_rfo_misses``
      - RFOs that sent nothing, each allowed and counted
@@ -957,6 +971,69 @@ model checks that no line and no ID has two requests outstanding.
      - ``window_adopt_at_limit``
    * - A reclaim while other lanes hit in S3 on the reclaimable entry's line
      - ``window_reclaim_lane_hit``
+   * - A reclaim at 8 entries, every entry a prefetch, while the other four
+       lanes hit, merge, store or send an RFO on lines of chosen entries, from
+       two cycles before the demand's S3 to two after
+     - ``mshr8_reclaim_lanes_on_prefetches``
+   * - A reclaim whose first victim takes its first Data beat in the decision
+       cycle, alone and with two merges that drop the next two victims
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
+   * - A merge into a prefetch entry from two cycles before to two after a
+       demand that would reclaim it, with every entry a prefetch or only that
+       one
+     - ``window_merge_then_reclaim``
+   * - Three or four misses of one new line in one cycle (loads, a STORE, an
+       RFO) with free entries, one free entry, one prefetch entry or only
+       demand entries
+     - ``window_same_line_three_ports``
+   * - The retry queue's last one or two places taken by two or three demands
+       in one cycle or in consecutive cycles
+     - ``window_rq_room``
+   * - The watermark crossed by the second of two RFOs in one cycle or in
+       consecutive cycles, in the standard, Homeless and reclaim modes
+     - ``window_watermark_second_miss``
+   * - The only prefetch entry's first beat swept across the decision of a
+       lone load or STORE, which must not be answered RETRY and must send its
+       untracked read from its first pass
+     - ``reclaim_beat_single_victim``
+   * - The last victims lost in the decision cycle to a first beat or to a
+       header leaving, with two loads of one line and a STORE following the
+       reclaiming load
+     - ``window_reclaim_victim_lost``
+   * - An RFO deciding with or after a reclaim of a sent prefetch, with the
+       untracked reads one below their limit
+     - ``window_reclaim_at_untracked_limit``
+   * - A demand on a line whose one-shot read waits for a credit, with free
+       entries or only demand entries, in the reclaim and Homeless-D2P modes
+     - ``window_oneshot_waiting_demand``
+   * - The retry queue's last place taken by a demand on a higher port than a
+       reclaim of the same cycle or the cycle before
+     - ``window_rq_room_reclaim``
+
+The specification does not number the entries that misses take, so
+``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat`` and
+``window_merge_then_reclaim`` take the k-th RFO after a reset to hold entry k,
+as ``window_miss_after_reclaim`` does. Nor does it say whether a demand that
+finds the reclaimed prefetch's read untracked, with only prefetch entries
+left, reclaims an entry of its own or waits, so ``window_merge_then_reclaim``
+allows one or two reclaims in those rounds. ``window_rq_room`` checks only how
+many demands of one cycle are answered RETRY, because the specification does
+not say which ports of a cycle take the last places of the retry queue.
+
+The beat and header sweeps take their expected outcome from the cycle of the
+event at the ports. A first beat accepted in the demand's S3 keeps its entry
+(interface specification, Where requests meet, Reclaim and fill), so with one
+prefetch entry left ``reclaim_beat_single_victim`` and
+``window_reclaim_victim_lost`` expect no reclaim and one untracked read in
+that round. While a prefetch's header waits for a credit, the next prefetch
+entry is reclaimed and never sent, as in the example of Miss modes at the
+link, so the header setup of ``window_reclaim_victim_lost`` expects a reclaim
+in every round before the header leaves. In the round of the header itself
+either outcome is accepted. The retry-queue room and the one-shot room of a
+port whose miss is cancelled late by a tag write of its set, and a cycle with
+two retried demands and a core demand on one reserved and two free entries,
+cannot be placed in one cycle from the ports, so no top-level test covers
+them.
 
 For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
 ahead of the cache's own held read of the line, which obligation 1 allows
@@ -2299,6 +2376,76 @@ Both models pass ``make model`` in their committed form. The tests, proofs,
 mutants, synthesis and layout report through their own make targets, and the
 README gives the measured results. The tests marked known issue fail on the
 current design, and ``dv/known_issues.list`` gives the reason for each.
+
+The decision tests and the rows that exercise the miss decision (every
+``window_*`` row, ``reclaim_alloc_latency``, ``reclaim_three``,
+``reclaim_beat``, ``reclaim_unsent``, ``reclaim_unsent_one_credit``,
+``reclaim_beat_single_victim``, ``mode_trace_counters``, ``random_modes``,
+``random_llc``, ``random_stress``, ``homeless_d2p_once``,
+``full_file_retries`` and the rows at 8 and 24 MSHR entries, 55 in all) were
+run on the serial decision and on each version of the parallel one. On the
+serial decision 52 passed. ``reclaim_beat_single_victim`` and
+``window_reclaim_victim_lost`` failed because a first beat in the decision
+cycle did not keep its entry and a waiting header kept the next prefetch entry
+from reclaim as well, and ``window_reclaim_at_untracked_limit`` failed because
+an RFO above a same-cycle reclaim still sent its untracked read. On the
+current parallel decision 54 pass, and ``window_reclaim_victim_lost`` fails in
+one round of its header setup, with the demands' S3 one cycle before the
+first header leaves (see ``dv/known_issues.list``).
+
+Each decision test was also run on a copy of ``rtl/`` under ``build/`` with one
+line of the decision, the victim choice or their counts changed, and failed
+there. The changes below were made on the serial decision and again, where
+the line still existed, on the first version of the parallel one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Line changed
+     - Rows that failed
+   * - A kept victim does not move up past a dropped one
+     - ``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat``
+   * - Three reclaim candidates instead of six
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
+   * - A demand's hit on an entry does not drop it from the victims
+     - ``mshr8_reclaim_lanes_on_prefetches``, ``window_merge_then_reclaim``
+   * - A first beat does not drop its entry from the victims
+     - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``,
+       and with more errors ``reclaim_beat_single_victim`` and
+       ``window_reclaim_victim_lost``, which failed on the unchanged serial
+       decision too
+   * - A merge makes its entry a demand entry one cycle late
+     - ``window_merge_then_reclaim``
+   * - On the current parallel decision, a first beat keeps its entry only
+       from the cycle after the response channel takes it
+     - ``reclaim_beat_single_victim``, and ``window_reclaim_victim_lost`` with
+       its beat rounds
+   * - A prefetch-class miss follows a demand of its line
+     - ``window_same_line_three_ports``
+   * - Every port of a cycle takes the first retry-queue place
+     - ``window_rq_room``
+   * - The retry-queue room leaves out the last cycle's pushes
+     - ``window_rq_room``
+   * - A reclaim takes a retry-queue place
+     - ``window_rq_room_reclaim``
+   * - Every prefetch of a cycle reads the first watermark bit
+     - ``window_watermark_second_miss``
+   * - The untracked room leaves out the reclaims of lower ports, or of the
+       last cycle
+     - ``window_reclaim_at_untracked_limit``
+   * - A demand ignores its line's one-shot read on the request channel, or
+       places its own while that read waits in the queue
+     - ``window_oneshot_waiting_demand``
+
+Most of these were also caught by assertions of the design. The first-beat,
+last-cycle push and late-merge changes were run again with the assertions
+compiled out, and the bench's own checks (the reference model, the port
+checks and the hang watchdog) failed each of them. A demand that places its
+own one-shot read while its line's read waits in the one-shot queue was not
+caught by ``window_oneshot_waiting_demand`` while that read had only one read
+ahead of it. With two reads ahead, the test fails on that change in the
+parallel decision (two READ_L2 of one line).
 
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each
