@@ -321,7 +321,7 @@ six faults put back.
        Everything that follows from it (the take, the followers' merges, the
        ID move, the record, the one-shot cancel and the events) is formed
        from the kept reclaim.
-     - ``mshr_decide_4``, ``mshr_decide_16``
+     - ``mshr_decide_4``, ``mshr_decide_16``, ``window_reclaim_victim_lost``, ``window_reclaim_victim_beat``
    * - 18
      - A store reclaims the only victim, which is lost late. The description
        replayed the port, so the store was answered RETRY, which the
@@ -331,7 +331,7 @@ six faults put back.
      - A demand whose reclaim is lost goes on as in the mode table's row
        "none reclaimable": it waits in the retry queue and, in Reclaim mode,
        sends its one-shot read. Its followers wait with it.
-     - ``mshr_decide_4``, ``mshr_decide_16``
+     - ``mshr_decide_4``, ``mshr_decide_16``, ``reclaim_beat_single_victim``
    * - 19
      - The untracked count is 31. Port 0 reclaims a sent prefetch, whose ID
        becomes untracked, and an RFO on port 1 that may not allocate sends an
@@ -341,7 +341,7 @@ six faults put back.
      - A reclaim of a sent prefetch counts against the untracked room of the
        ports above it in the same cycle, as the registered count already
        does for the next cycles.
-     - ``mshr_decide_4``, ``mshr_decide_16``
+     - ``mshr_decide_4``, ``mshr_decide_16``, ``window_reclaim_at_untracked_limit``
    * - 20
      - A demand finds the one-shot read of its line waiting unsent. The
        description gave no class for it, so it could send a second read or
@@ -351,7 +351,7 @@ six faults put back.
        entry it takes the entry and cancels the one-shot read. Without one it
        reclaims or waits in the retry queue, and it never sends a second
        one-shot read.
-     - ``mshr_decide_4``, ``mshr_decide_16``
+     - ``mshr_decide_4``, ``mshr_decide_16``, ``window_oneshot_waiting_demand``
    * - 21
      - Two retried demands and a new demand meet one reserved entry and two
        open entries. Depending on how the open rank counts the retried demand
@@ -373,4 +373,4 @@ six faults put back.
        reclaim counts as a retry-queue or one-shot user only when its victim
        is lost. The cancels are formed from registered state a few gates
        deep, so they can enter the ranks.
-     - ``mshr_decide_4``, ``mshr_decide_16``
+     - ``mshr_decide_4``, ``mshr_decide_16``, ``window_rq_room_reclaim``, ``window_rq_room``
