@@ -6,9 +6,11 @@ ports, a 5-cycle load-to-use hit, SECDED data in eight 8-byte banks, and a
 16-entry MSHR file that runs one of four miss policies chosen at run time. It
 is written in SystemVerilog for ASAP7 at 400 MHz.
 
-This is release 1.0. It has every feature of the requirements, and no data
-corruption or hang is known in it. Two sign-off figures are still missed:
-full-size timing at 400 MHz, and a clean layout at reduced sizes with its
+This is release 1.0 with a parallel miss decision. It has every feature of
+the requirements, and no data corruption or hang is known in it, but one
+assertion of the write-back buffer fires in one random test under error
+injection in Verilator and is not yet explained. Two sign-off figures are
+still missed: full-size timing at 400 MHz, and a clean layout with its
 equivalence proof. They stand with their best figures and reasons under Known
 issues.
 
@@ -51,8 +53,9 @@ register header is `include/mdl_l1d_regs.h`.
 - TSO store order: stores are performed in order, a store that cannot be
   performed is answered RETRY with every younger store, and the core restarts
   from the oldest with the restart bit.
-- MSHR file of 16 entries (8 to 24) with three misses decided a cycle, up to
-  eight merged loads an entry, demand and prefetch classes, and the four miss
+- MSHR file of 16 entries (8 to 24) with three misses decided a cycle in
+  parallel, each port by its own class and its rank in the entry, victim and
+  slot lists, up to eight merged loads an entry, demand and prefetch classes, and the four miss
   modes (standard, Homeless, Homeless-D2P and the default reclaiming mode).
   A demand takes over an entry held by a prefetch, which continues as an
   untracked fill, and a demand may adopt an outstanding untracked request.
@@ -94,28 +97,29 @@ RTL.
 | Load-to-use latency on a hit | 5 cycles | 5 cycles (`hit_latency`) | `make test` |
 | Loads per cycle to different banks | 3 | 3.00 (`hit_bandwidth`) | `make test` |
 | Load latency with a correctable error | at most 7 cycles | 6 cycles (`ecc_load_correctable`) | `make test` |
-| Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | 1 cycle, measured through the read header of one to three reclaiming demands (`reclaim_alloc_latency`), and checked in `unit_mshr_reclaim_burst` | `make test` |
+| Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | 1 cycle, measured through the read header of one to three reclaiming demands (`reclaim_alloc_latency`), with every lane on a prefetch entry's line at 8 entries (`mshr8_reclaim_lanes_on_prefetches`), and checked in `unit_mshr_reclaim_burst` | `make test` |
 | Fill channel busy on a strided stream, 15-cycle L2 | 90% | 93.6% at a one-line stride, 93.7% and 92.7% at two and three lines (`prefetch_stream`) | `make test` |
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.5 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner | 0 ps or more | -239 ps (known issue) | `make synth` |
-| Cells and area, full size | | 554,670 cells, 103,870 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -392 ps (known issue) | `make synth` |
+| Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +121 ps | `make synth` |
+| Cells and area, full size | | 558,759 cells, 104,242 um2 | `make synth` |
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 1,469 router violations (known issue) | `make pnr` |
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported after extraction (known issue), +15 ps setup and 0 ps hold with global-route parasitics | `make pnr` |
 | Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.2% of branches over 198 of the 199 rows in CI's last run (one listed known issue), all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (nine by induction, one by PDR, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
-| Mutants killed | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived (known issue) | `make mutants`, `make mutant-proofs` |
+| Mutants killed | 30, at most 2 waived | 113 rows: 103 killed, 5 proved equivalent, 4 waived, 1 survived (known issue) | `make mutants`, `make mutant-proofs` |
 
-The formal proofs (`make formal`, thirteen proofs at 2 sets and 4 MSHR
-entries) run in CI. In the last run all thirteen passed, four at a time, in
-960 s, which is the time of the longest (`top_answers`). The Murphi models
-(`make model`) and the layout (`make pnr`) are outside CI. Their results are
-given in the verification plan where they were run. The properties of the
-proofs also run as concurrent assertions in the `props_*` rows of the test
-list.
+The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
+entries, two of them the miss decision against its serial form at 4 and 16
+entries) and the Murphi models (`make model`: the protocol model in two
+scopes, one with the AMO lock, the LR hold-off and the CMOs, and the pipeline
+model) run in CI. The layout (`make pnr`) is outside CI, and its results are
+given in the verification plan. The properties of the proofs also run as
+concurrent assertions in the `props_*` rows of the test list.
 
 ## Layout
 
@@ -191,7 +195,7 @@ on an 8-core machine (258 checks passed), of which coverage took about 17.
 
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
-`make test` but do not fail it. The list now holds only the layout.
+`make test` but do not fail it. It holds the layout and two tests.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS`. The router leaves 1,469
   violations on M4 at the pin edges of the prefetcher's fakeregfile_128x64
@@ -209,44 +213,52 @@ the suite, one a line with its reason. Listed tests are run and reported by
   two cycles, and each page crossing restarts the prefetcher's run. The
   figure holds only with forced prefetch slots every other cycle, which can
   lower each load port's ready in one cycle of six.
-- Timing: `make synth` misses 400 MHz by 239 ps at the slow corner. The miss
-  path was split into an S2 search and an S3 decision with its writes in two
-  steps, which took the worst path from -803 ps to -215 ps before the atomics
-  were merged. Keeping a reclaim victim only from the demands that hit it puts
-  the miss-port requests in front of the victim choice, so the victims are
-  picked from registered state and the late exclusions (the issue's choice, a
-  first beat, a fill's line and a demand's hit) drop them after the pick. The
-  lanes now compare their set with the tag writers' sets in S2, a cycle ahead
-  of the write, which took the set compare off the front of the worst path
-  (-343 ps before, -248 ps after, in runs of the same day). The paths that
-  still fail start at the tag writers' valid bits and the store lanes' hold on
-  store misses, and run through the lanes' miss requests, the miss-port
-  choice, the victim drops and the serial three-port decision into the MSHR
-  entries (-239 ps). The decision needs a parallel form to close. In the same
-  run only the error unit's scrub request (-9 ps) also misses. Paths of
-  unchanged RTL move by up to about 150 ps when the RTL elsewhere changes,
-  although a run of one text repeats exactly. The block therefore has no
-  layout at full size.
+- Timing: `make synth` misses 400 MHz by 392 ps at the slow corner before
+  repair, and the layout estimate of the same run meets it by 121 ps. The
+  three-port miss decision is now parallel: each port is classified alone
+  from registered S2 results, ports that meet on a line are settled by a
+  registered same-line matrix, and each port takes the candidate or slot at
+  its rank in lists formed from registered state. That removed the serial
+  port-to-port counts, but the late qualifiers (a lane's cancel, the store
+  lanes' hold, a victim lost to a first beat or the issue's choice) still gate
+  the take, and the take still selects the fields written into the entries.
+  The worst path runs from a store lane's S3 register through a select with a
+  fan-out of 104 and the take into the entry fields written on a take (about
+  60 levels). The first parallel version measured -261 ps, and the fixes for
+  the verifier's cases (a first beat keeping its entry from the cycle the
+  link takes it) moved the late signals deeper. The main branch before the
+  change measured -239 ps with the serial decision, which exceeded the
+  untracked-ID limit and reclaimed an entry whose first beat arrived in the
+  decision cycle. In the same run the link's ID update (-151 ps) and the
+  scrub queue (-114 ps) also miss. Paths of unchanged RTL move by up to about
+  150 ps when the RTL elsewhere changes, because synthesis relaxes the whole
+  clock while one path misses by far. The block therefore has no layout at
+  full size.
+- `window_reclaim_victim_lost` fails in one setup: when a demand's S3 is one
+  cycle before the first prefetch's header leaves, the demand sends an
+  untracked read instead of reclaiming the other, unsent prefetch entry,
+  which the specification's example reclaims while the header waits for its
+  credit. The specification does not say whether that cycle still counts as
+  waiting.
+- `random_atomics_injection_wb_alloc` fails in Verilator only (seed 1006): the
+  write-back buffer's assertion `alloc_line_not_held` fires one cycle after
+  the WbAck of a CBO.CLEAN's WRITE_CLEAN while flips are armed. The
+  simulator's run of the seed takes other timing and passes. It is not yet
+  explained, so it may be a design fault.
 - The lock bound of the interface specification (128 cycles) is argued from
   the maintenance lane's limits and checked by an assertion in the sequencer,
   but not proven.
-- One of the 30 mutants of `dv/mutants.tsv` is waived: the store lane's check
-  for a line whose fill is in progress, inverted, misses a lone busy fill slot
-  of odd index. No test has shown a change at the ports, including
-  `store_meets_uninstalled_fill`, which sweeps a store across fills in six
-  slots that answer their loads without installing, because other checks hold
-  the store off while the fill passes. That reason is argued from the tests
-  and the microarchitecture, not proved, and the row gives it in full.
-  Three other rows are proved equivalent (`make mutant-proofs`), among them
-  the forced grant of a partial store's read, and two are caught by checks
-  added for them.
-- `random_atomics_standard` fails in the coverage build only (Verilator, seed
-  209), where a cache answers a snoop with data for a line that the home model
-  holds clean. The line was fetched by an earlier attempt of an LR that was
-  answered RETRY and was installed dirty for the LR's later attempt, but the
-  atomics model ignores a grant older than the acceptance of the attempt that
-  was answered, so it never marks the line dirty. The bench has not been
-  changed yet, and the row passes in the simulator.
+- Mutants: four rows of `dv/mutants.tsv` are waived, against the two that the
+  requirements allow. The store lane's check for a line whose fill is in
+  progress, inverted, misses a lone busy fill slot of odd index, and no test
+  has shown a change at the ports. A read past the depth of the RAM wrapper's
+  flop build and the default way of an empty mask are never reached by the
+  design. The miss decision's default wait ID is caught by the decision proof
+  (`mshr_decide_4`), which the mutant runner does not run, and no simulation
+  shows it. One row survives and stays out of CI: the MSHR search's reclaim
+  record of miss port 0 forced on, which would need a lane whose entry is
+  freed between its S2 search and S3 decision. Each row gives its reason in
+  full.
 - Coverage (`make coverage`, in CI) takes about 17 minutes on eight cores,
   above the 12 minutes aimed at, so CI runs about three quarters of an hour
   against the half hour aimed at. The top-level bench builds in Verilator as
@@ -260,18 +272,34 @@ benches:
 - One error record a cycle enters the record queue, in the order that the
   interface specification gives, and the others of that cycle are only
   counted. DOUBLE injection has no effect on MSHR and retry-queue entries, for
-  the reason the specification gives. No top-level test makes a late response
-  meet a software release of its ID, though the fill unit's bench does.
-- A demand that loses its miss port still keeps its line's entry from reclaim
-  in that cycle.
+  the reason the specification gives.
+- A lane cancelled in S3 by a tag write still holds its miss port for that
+  cycle, and an RFO that loses its port to it is dropped and counted in
+  CNT_PF_DROP. The interface specification does not cover that case.
+- The MSHR unit bench and the MSHR proof tie the inputs that carry a first
+  response beat to zero, so only the top-level tests exercise the beat's
+  exclusion from reclaim.
+- Two retried demands and a core demand meeting one reserved entry, and a
+  port cancelled by a tag write, cannot be set up from the ports. Only the
+  decision proof covers them.
+- The atomics model accepts either a clean or a dirty line after an LR that
+  may have used an RFO's read.
+- A partial store merged in the fill buffer corrects the old word without an
+  error record. The installed word is logged when it is next read.
+- The protocol model runs in two scopes to stay within five minutes each, and
+  neither holds a CBO waiting on an untracked read or READ_L2, an AMO whose
+  line request waits in the retry queue, error answers to untracked reads,
+  CBO.ZERO, illegal AMO forms or poison.
 - A clean way invalidated because its tag failed its parity is released under
   its stored tag, which may be one bit away from the line that loads read
   before the flip. The core's TSO rule cannot match such a release to that
   line.
 - The top-level proofs are bounded, carry no error injection and drive only
-  STORE and RFO on the store ports, and the SECDED decoder is a black box in
-  them. The soundness of the MSHR lemma tasks, which each assume every lemma
-  of the previous cycle, is argued in `formal/mshr.sby`, not checked by a tool.
+  STORE and RFO on the store ports. The SECDED decoder is a black box with
+  free outputs in `top_copies` and `top_loads`, and with outputs held at zero
+  in `top_answers`. With the decoder read as written, the answer check ran
+  past its bound on a loaded machine. The soundness of the MSHR lemma tasks,
+  which each assume every lemma of the previous cycle, is argued in `formal/mshr.sby`, not checked by a tool.
 - The gate-level runs use one seed of two tests, without timing, snoop data,
   errors, atomics or prefetches.
 - The waiver of the store lane's busy-fill mutant is argued from tests, not
@@ -285,8 +313,8 @@ benches:
   equal to the old ones (`make equiv`), each synthesizes alone to the same
   cells, area and slack as before, and a rerun of the old design gave the
   same figures again, which points to the order in which synthesis meets the
-  gates of the changed text rather than to the logic. The link gains 6 registers in the
-  same run without any change to its RTL.
+  gates of the changed text rather than to the logic. The link gains 6
+  registers in the same run without any change to its RTL.
 - A `-Wall` lint of the testbench in Verilator did not finish in 10 minutes,
   and Verilator does not reset a class handle declared in a function that a
   timed task inlines, so the bench clears such handles by hand.
@@ -302,6 +330,9 @@ mutant-proofs` (Yosys, `scripts/prove_mutants.py`), which shows that the
 mutated module's ports and registers equal those of the unchanged one. Where
 the mutated line is a register's next state, only the bits of that register
 that differ are left out, and their readers are compared a cycle earlier.
+The second draw put at least two rows into every RTL file with logic
+(`--min-per-file`), and rows whose text has moved are moved to the nearest
+line with that text (`--follow`).
 
 ## Tools
 
