@@ -65,14 +65,17 @@ SYNTH = SYNTH_TOP=$(TOP) \
   SYNTH_STAGE_GROUPS="$(SYNTH_STAGES)" \
   SYNTH_PARAMS="$(SYNTH_PARAMS)" \
   SYNTH_HINTS=$(SYNTH_HINTS) \
+  SYNTH_KEEP_MODULES="$(SYNTH_KEEP_MODULES)" \
   gatesyn tools/synth.tcl
 
 # Router and equivalence checker
 #
 # Layout runs the gate-level checks on the synthesized netlist, then the stock
 # flow on the router from that netlist, checks wiring, routing violations and
-# both corners' slack, and proves the routed netlist equal to the RTL with the
-# stages of synthesis as hints.
+# both corners' slack, and proves each unit of the routed netlist equal to its
+# RTL with the stages of synthesis as hints. The units are kept as modules in
+# synthesis (SYNTH_KEEP_MODULES) and in layout (PNR_KEEP_MODULES), and the
+# virtual clock of the ports follows the clock tree (PNR_ALIGN_VIRTUAL_CLOCKS).
 ROUTER    := $(shell command -v laypnr)
 PNR_FLOW  = $(PNR_DIR)/flow
 PNR_FINAL = $(PNR_FLOW)/results/asap7/$(TOP)/base
@@ -96,29 +99,55 @@ $(MAKE) --no-print-directory gate GATE_NETLIST=$(abspath $(SYNTH_DIR)/$(TOP).v) 
   GATE_DIR=$(PNR_DIR)/gate || touch $(PNR_DIR)/failed
 cp $(SYNTH_DIR)/$(TOP).v $(PNR_FINAL)/1_2_yosys.v
 cp $(SDC) $(PNR_FINAL)/1_2_yosys.sdc
-start=$$(date +%s); $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+start=$$(date +%s); PNR_ALIGN_VIRTUAL_CLOCKS=1 PNR_KEEP_MODULES=$(if $(SYNTH_KEEP_MODULES),1,0) \
+  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_FLOW)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) \
   -o $(abspath $(PNR_FINAL))/1_2_yosys.v -o $(abspath $(PNR_FINAL))/1_2_yosys.sdc \
   > $(PNR_DIR)/flow.log 2>&1 || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAILED   layout flow"; \
   touch $(PNR_DIR)/failed; }; echo "layout took $$(( $$(date +%s) - start )) s on $(JOBS) threads"
 $(PYTHON) tools/pnr_check.py $(PNR_LOGS) $(PNR_FINAL) $(PNR_REPORTS) || touch $(PNR_DIR)/failed
-gatesyn ref --top $(TOP) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
-  $(addprefix -G ,$(SYNTH_PARAMS)) -o $(PNR_DIR)/eq/in/ref.v --findings $(PNR_DIR)/eq/ref.findings \
-  -F $(RTL_LIST) > $(PNR_DIR)/eq/ref.log 2>&1 || { tail -n 20 $(PNR_DIR)/eq/ref.log; exit 1; }
-cp $(PNR_FINAL)/6_final.v $(PNR_DIR)/eq/in/routed.v
+$(MAKE) --no-print-directory pnr-proofs PNR_DIR=$(PNR_DIR) SYNTH_PARAMS="$(SYNTH_PARAMS)" || touch $(PNR_DIR)/failed
+test ! -e $(PNR_DIR)/failed
+endef
+
+# Proofs of the routed netlist, one a unit (PNR_UNITS), each against a
+# reference of the unit alone at its share of SYNTH_PARAMS. The job names the
+# clock and the reset. Each proof has PNR_PROOF_BUDGET seconds, and only a
+# proved equivalence passes.
+PNR_PROOF_BUDGET ?= 1800
+PNR_EQ = $(abspath $(PNR_DIR)/eq)
+unit_params = $(foreach param,$(SYNTH_PARAMS),$(if $(shell grep -lw \
+  "parameter.*$(firstword $(subst =, ,$(param)))" rtl/$(1).sv),-G $(param)))
+
+define PNR_PROOF
+rm -rf $(PNR_EQ)/$(1) && mkdir -p $(PNR_EQ)/$(1)/in
+cp $(PNR_FINAL)/6_final.v $(PNR_EQ)/$(1)/in/routed.v
+cp -r $(PNR_EQ)/stages $(PNR_EQ)/$(1)/in/stages
+{ gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
+  $(call unit_params,$(1)) -o $(PNR_EQ)/$(1)/in/ref.v --findings $(PNR_EQ)/$(1)/ref.findings \
+  -F $(RTL_LIST) > $(PNR_EQ)/$(1)/ref.log 2>&1 && \
 printf '%s\n' "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
   "  - ['in/routed.v', 'in/ref.v.boxes']" \
-  "verilog_design1_top: '$(TOP)'" \
-  "verilog_design2_top: '$(TOP)'" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
   "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]" \
-  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" "hints: ['stages']" \
-  "budget_wall_s: 3600" "report_json: report.json" "log_file: eqcheck.log" > $(PNR_DIR)/eq/job.yaml
-cd $(PNR_DIR)/eq && { eqcheck --config job.yaml > run.log 2>&1 && \
-  echo "passed   routed netlist equal to the RTL"; } || \
-  { tail -n 5 run.log; echo "FAILED   routed netlist equal to the RTL"; touch ../failed; }
-test ! -e $(PNR_DIR)/failed
+  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" \
+  "reset: {rst_ni: 0}" "hints: ['in/stages']" "budget_wall_s: $(PNR_PROOF_BUDGET)" \
+  "report_json: report.json" "log_file: eqcheck.log" > $(PNR_EQ)/$(1)/job.yaml && \
+  cd $(PNR_EQ)/$(1) && eqcheck --config job.yaml > run.log 2>&1; } && \
+  echo "passed   routed $(1) equal to its RTL" | tee -a $(PNR_EQ)/results.txt || \
+  { echo "FAILED   routed $(1) equal to its RTL (exit $$?)" | tee -a $(PNR_EQ)/results.txt; \
+    tail -n 5 $(PNR_EQ)/$(1)/run.log; touch $(PNR_EQ)/failed; }
+
+endef
+
+define PNR_PROOFS_RECIPE
+rm -f $(PNR_EQ)/results.txt $(PNR_EQ)/failed
+test -e $(PNR_FINAL)/6_final.v || { echo "FAILED   no routed netlist"; exit 1; }
+$(foreach unit,$(PNR_UNITS),$(call PNR_PROOF,$(unit)))
+test ! -e $(PNR_EQ)/failed
 endef
 
 # Equivalence of one module against the same module at another revision. The

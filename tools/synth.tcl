@@ -75,6 +75,12 @@ read_rtl {*}$options $files
 foreach port [setting SYNTH_RESET] {
   set_reset_inputs $port
 }
+
+# Kept modules keep the ports of the text and are built where they stand,
+# against the timing of the whole design
+if {[setting SYNTH_KEEP_MODULES] ne ""} {
+  set_keep_hierarchy -in_place {*}[setting SYNTH_KEEP_MODULES]
+}
 link_design $top
 
 # Constraints
