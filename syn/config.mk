@@ -34,6 +34,17 @@ export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# Macros in spines with their pins facing out (macro_placement.tcl). Rows
+# stop 8 um short of a macro's side, which leaves a routing channel in
+# front of every pin edge.
+export MACRO_PLACEMENT_TCL = $(CONFIG_DIR)/macro_placement.tcl
+export MACRO_ROWS_HALO_X   = 8
+export MACRO_ROWS_HALO_Y   = 2
+
+# The units stay modules of their own, so that the routed netlist can be
+# proved unit by unit
+export OPENROAD_HIERARCHICAL = 1
+
 # The reset is timed once placement has buffered it
 export PRE_CTS_TCL = $(CONFIG_DIR)/reset_timing.tcl
 

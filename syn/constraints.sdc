@@ -12,15 +12,22 @@ set output_min 0
 set port_load  4.0
 
 create_clock -name clk_i -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 50 [get_clocks clk_i]
+
+# The ports are timed against a virtual copy of the clock, which layout keeps
+# at the tree's insertion delay once the tree is built. The neighbours run on
+# a tree like ours, so a port delay counts from the edge that our registers
+# see. Against the ideal clock a 50 ps minimum input delay would meet a tree
+# of about 220 ps, and hold repair would pad every input path by the tree.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 50 [get_clocks {clk_i clk_ports}]
 
 # Every input but the clock gets both delays, the reset included
 set timed_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
 
-set_input_delay -max $input_max -clock clk_i $timed_inputs
-set_input_delay -min $input_min -clock clk_i $timed_inputs
-set_output_delay -max $output_max -clock clk_i [all_outputs]
-set_output_delay -min $output_min -clock clk_i [all_outputs]
+set_input_delay -max $input_max -clock clk_ports $timed_inputs
+set_input_delay -min $input_min -clock clk_ports $timed_inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $timed_inputs
 set_load $port_load [all_outputs]
