@@ -29,7 +29,8 @@ PARAMS_sets2   := NUM_SETS=2
 check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \
   { echo "FAILED   $(1), see $(BUILD)/log/$(1).log"; tail -n 20 $(BUILD)/log/$(1).log; exit 1; }
 
-.PHONY: all lint test elab coverage formal model synth mutants mutant-proofs equiv pnr gate clean
+.PHONY: all lint test elab coverage formal model synth mutants mutant-proofs equiv pnr pnr-proofs \
+  gate clean
 
 all: lint test elab
 
@@ -107,11 +108,22 @@ equiv:
 PNR_DIR    := $(BUILD)/pnr
 PNR_PARAMS := NUM_SETS=8 MSHR_ENTRIES=8 RQ_ENTRIES=16 PFQ_ENTRIES=8
 
+# The units stay modules through synthesis and layout, and the routed netlist
+# is proved equal to the RTL one unit at a time (pnr-proofs, which also runs
+# alone on a finished layout).
+PNR_UNITS := mdl_pipe mdl_arr mdl_mshr mdl_rq mdl_link mdl_ufill mdl_wb mdl_snp \
+  mdl_amo mdl_pf mdl_ras mdl_csr
+
 pnr: SYNTH_DIR := $(PNR_DIR)/synth
 pnr: SYNTH_PARAMS := $(PNR_PARAMS)
 pnr: SYNTH_HINTS := $(PNR_DIR)/eq/stages
+pnr: SYNTH_KEEP_MODULES := $(PNR_UNITS)
 pnr:
 	$(PNR_RECIPE)
+
+pnr-proofs: SYNTH_PARAMS ?= $(PNR_PARAMS)
+pnr-proofs:
+	@$(PNR_PROOFS_RECIPE)
 
 # Gate-level runs at the layout's parameters, outside CI: two top-level tests on
 # the synthesized netlist, one of them with resets under traffic, and a reset
