@@ -29,14 +29,15 @@ proc macro_height {inst} {
   return [expr {double([[$inst getMaster] getHeight]) / $::dbu}]
 }
 
-# Data banks by bank number, the rest by name
+# Data banks by bank number, the rest by name. Names may hold escaped
+# brackets.
 set banks [dict create]
 set others {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
   }
-  if {[regexp {g_bank\[(\d+)\]} [$inst getName] -> bank]} {
+  if {[regexp {g_bank\\?\[(\d+)\\?\]} [$inst getName] -> bank]} {
     dict lappend banks $bank $inst
   } else {
     lappend others $inst
