@@ -110,10 +110,10 @@ report_checks -path_count 20 > $out/paths.txt
 
 # Worst paths into each stage: each unit of the top, then named groups
 set stages {}
-foreach cell [get_cells -quiet u_*.*] {
-  set unit [lindex [split [get_full_name $cell] "."] 0]
-  if {![dict exists $stages $unit]} {
-    dict set stages $unit "$unit.*"
+foreach cell [concat [get_cells -quiet u_*.*] [get_cells -quiet -hierarchical u_*/*]] {
+  if {[regexp {^([^./]+)([./])} [get_full_name $cell] -> unit separator] &&
+      ![dict exists $stages $unit]} {
+    dict set stages $unit "$unit$separator*"
   }
 }
 foreach {name pattern} [setting SYNTH_STAGE_GROUPS] {
@@ -121,13 +121,16 @@ foreach {name pattern} [setting SYNTH_STAGE_GROUPS] {
 }
 set summary [open $out/stages.txt w]
 dict for {name pattern} $stages {
-  set ends [get_cells -quiet $pattern]
+  set ends [get_cells -quiet -hierarchical $pattern]
   if {[llength $ends] == 0} {
     puts $summary [format "%-16s no cells match %s" $name $pattern]
     continue
   }
   set report $out/paths_$name.txt
-  report_checks -to $ends -path_count 5 > $report
+  if {[catch {report_checks -to $ends -path_count 5 > $report} message]} {
+    puts $summary [format "%-16s not reported: %s" $name $message]
+    continue
+  }
   set channel [open $report r]
   set slack "no timed path"
   foreach line [split [read $channel] "\n"] {
