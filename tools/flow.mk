@@ -112,10 +112,11 @@ test ! -e $(PNR_DIR)/failed
 endef
 
 # Proofs of the routed netlist, one a unit (PNR_UNITS), each against a
-# reference of the unit alone at its share of SYNTH_PARAMS. The job names the
-# clock and the reset. Each proof has PNR_PROOF_BUDGET seconds, and only a
-# proved equivalence passes.
+# reference of the unit alone at its share of SYNTH_PARAMS, PNR_PROOF_JOBS at
+# a time. The job names the clock and the reset. Each proof has
+# PNR_PROOF_BUDGET seconds, and only a proved equivalence passes.
 PNR_PROOF_BUDGET ?= 1800
+PNR_PROOF_JOBS   ?= 2
 PNR_EQ = $(abspath $(PNR_DIR)/eq)
 unit_params = $(foreach param,$(SYNTH_PARAMS),$(if $(shell grep -lw \
   "parameter.*$(firstword $(subst =, ,$(param)))" rtl/$(1).sv),-G $(param)))
@@ -124,7 +125,7 @@ define PNR_PROOF
 rm -rf $(PNR_EQ)/$(1) && mkdir -p $(PNR_EQ)/$(1)/in
 cp $(PNR_FINAL)/6_final.v $(PNR_EQ)/$(1)/in/routed.v
 cp -r $(PNR_EQ)/stages $(PNR_EQ)/$(1)/in/stages
-{ gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
+start=$$(date +%s); { gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
   $(call unit_params,$(1)) -o $(PNR_EQ)/$(1)/in/ref.v --findings $(PNR_EQ)/$(1)/ref.findings \
   -F $(RTL_LIST) > $(PNR_EQ)/$(1)/ref.log 2>&1 && \
 printf '%s\n' "input_paths:" \
@@ -134,20 +135,21 @@ printf '%s\n' "input_paths:" \
   "verilog_design2_top: '$(1)'" \
   "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]" \
   "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" \
-  "reset: {rst_ni: 0}" "hints: ['in/stages']" "budget_wall_s: $(PNR_PROOF_BUDGET)" \
-  "report_json: report.json" "log_file: eqcheck.log" > $(PNR_EQ)/$(1)/job.yaml && \
+  "reset: {rst_ni: 0}" "reset_cycles: 2" "hints: ['in/stages']" \
+  "budget_wall_s: $(PNR_PROOF_BUDGET)" "report_json: report.json" "log_file: eqcheck.log" \
+  > $(PNR_EQ)/$(1)/job.yaml && \
   cd $(PNR_EQ)/$(1) && eqcheck --config job.yaml > run.log 2>&1; } && \
-  echo "passed   routed $(1) equal to its RTL" | tee -a $(PNR_EQ)/results.txt || \
-  { echo "FAILED   routed $(1) equal to its RTL (exit $$?)" | tee -a $(PNR_EQ)/results.txt; \
-    tail -n 5 $(PNR_EQ)/$(1)/run.log; touch $(PNR_EQ)/failed; }
-
+  echo "passed   routed $(1) equal to its RTL in $$(( $$(date +%s) - start )) s" | tee -a $(PNR_EQ)/results.txt || \
+  { echo "FAILED   routed $(1) equal to its RTL (exit $$?) after $$(( $$(date +%s) - start )) s" | \
+    tee -a $(PNR_EQ)/results.txt; tail -n 3 $(PNR_EQ)/$(1)/run.log; }
 endef
 
 define PNR_PROOFS_RECIPE
-rm -f $(PNR_EQ)/results.txt $(PNR_EQ)/failed
+rm -f $(PNR_EQ)/results.txt
 test -e $(PNR_FINAL)/6_final.v || { echo "FAILED   no routed netlist"; exit 1; }
-$(foreach unit,$(PNR_UNITS),$(call PNR_PROOF,$(unit)))
-test ! -e $(PNR_EQ)/failed
+$(MAKE) --no-print-directory -k -j $(PNR_PROOF_JOBS) $(addprefix pnr-proof-,$(PNR_UNITS)) \
+  PNR_DIR=$(PNR_DIR) SYNTH_PARAMS="$(SYNTH_PARAMS)"
+test "$$(grep -c '^passed' $(PNR_EQ)/results.txt)" -eq $(words $(PNR_UNITS))
 endef
 
 # Equivalence of one module against the same module at another revision. The
