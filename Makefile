@@ -125,6 +125,9 @@ pnr-proofs: SYNTH_PARAMS ?= $(PNR_PARAMS)
 pnr-proofs:
 	@$(PNR_PROOFS_RECIPE)
 
+pnr-proof-%:
+	@$(call PNR_PROOF,$*)
+
 # Gate-level runs at the layout's parameters, outside CI: two top-level tests on
 # the synthesized netlist, one of them with resets under traffic, and a reset
 # from unknown state. Without GATE_NETLIST
