@@ -16,8 +16,9 @@ create_clock -name clk_i -period $clock_period [get_ports $clock_port]
 # The ports are timed against a virtual copy of the clock, which layout keeps
 # at the tree's insertion delay once the tree is built. The neighbours run on
 # a tree like ours, so a port delay counts from the edge that our registers
-# see. Against the ideal clock a 50 ps minimum input delay would meet a tree
-# of about 220 ps, and hold repair would pad every input path by the tree.
+# see. Against the ideal clock a 50 ps minimum input delay would meet the
+# tree's whole latency (about 460 ps at WC), and hold repair would pad every
+# input path by it.
 create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty 50 [get_clocks {clk_i clk_ports}]
 
