@@ -74,10 +74,11 @@ SYNTH = SYNTH_TOP=$(TOP) \
 # flow on the router from that netlist, checks wiring, routing violations and
 # both corners' slack, and proves each unit of the routed netlist equal to its
 # RTL with the stages of synthesis as hints. The units are kept as modules in
-# synthesis (SYNTH_KEEP_MODULES) and in layout (PNR_KEEP_MODULES). The virtual
-# clock of the ports follows the clock tree from a hook after detailed
-# placement, because the router did not take PNR_ALIGN_VIRTUAL_CLOCKS=1 from
-# the environment under the stock scripts (LPN-0034 at clock tree synthesis).
+# synthesis (SYNTH_KEEP_MODULES) and in layout (hooks/keep_modules.tcl). The
+# virtual clock of the ports follows the clock tree from a hook after detailed
+# placement. Both are hooks because the router took neither PNR_KEEP_MODULES
+# nor PNR_ALIGN_VIRTUAL_CLOCKS from the environment under the stock scripts
+# (LPN-0034 at clock tree synthesis, and units with new ports).
 ROUTER    := $(shell command -v laypnr)
 PNR_FLOW  = $(PNR_DIR)/flow
 PNR_FINAL = $(PNR_FLOW)/results/asap7/$(TOP)/base
@@ -101,8 +102,8 @@ $(MAKE) --no-print-directory gate GATE_NETLIST=$(abspath $(SYNTH_DIR)/$(TOP).v) 
   GATE_DIR=$(PNR_DIR)/gate || touch $(PNR_DIR)/failed
 cp $(SYNTH_DIR)/$(TOP).v $(PNR_FINAL)/1_2_yosys.v
 cp $(SDC) $(PNR_FINAL)/1_2_yosys.sdc
-start=$$(date +%s); PNR_KEEP_MODULES=$(if $(SYNTH_KEEP_MODULES),1,0) \
-  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+start=$$(date +%s); $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  $(if $(SYNTH_KEEP_MODULES),PRE_FLOORPLAN_TCL=$(abspath tools/hooks/keep_modules.tcl)) \
   POST_DETAIL_PLACE_TCL=$(abspath tools/hooks/ports_follow_tree.tcl) \
   WORK_HOME=$(abspath $(PNR_FLOW)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) \
