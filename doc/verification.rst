@@ -1801,95 +1801,227 @@ netlist matches the RTL on that traffic only.
 Layout
 ======
 
-``make pnr JOBS=4`` was run once at the sizes of ``PNR_PARAMS`` (8 sets, 8
-MSHR entries, 16 retry-queue entries, 8 prefetch-queue entries) on a shared
-machine whose load stayed between 20 and 38 on its eight cores, so the run
-times below are several times those of an idle machine. It fails: the router
-leaves violations at the prefetcher's register-file macros, extraction then
-refuses the layout, and the final slack of each corner is not reported. The
-recipe of that run stopped at the failed step, so the layout checks and the
-proof were then run by hand with its own commands on what the flow had left.
-The recipe now goes on to both after a failed step.
+``make pnr`` lays the block out at the sizes of ``PNR_PARAMS`` (8 sets, 8
+MSHR entries, 16 retry-queue entries, 8 prefetch-queue entries). The twelve
+units of the top stay modules through synthesis and layout, so that the
+routed netlist can be proved one unit at a time (``make pnr-proofs``).
+
+Macro placement
+---------------
+
+Every macro of the platform has its pins on one long side, on M4. We place
+them in spines (``syn/macro_placement.tcl``): two columns back to back, 2.16
+um apart, with the pins of the west column facing west and those of the east
+column facing east, so that no pin edge faces another macro or the core
+edge. Rows stop 8 um short of each macro's side (``MACRO_ROWS_HALO_X``),
+which leaves a routing channel in front of every pin edge. Each data bank
+fills one row of a spine, its fakeram_512x8 on the west side and its
+fakeram_256x64 on the east side, and the data-bank spines stand in the
+middle of the core, with the lanes' cells on both sides. The eight
+fakeregfile_128x64 tables of the prefetcher form a spine of their own at the
+west side. At the layout's sizes the core is 380 um square, and the three
+spines stand 127 um apart: the prefetcher's at 64 um, banks 0 to 4 at 191 um
+and banks 5 to 7 at 318 um. The macro placer finds no unfixed macro and
+keeps these places.
+
+The data-bank spines routed without a violation. The prefetcher's spine did
+not: of the 1,357 violations that detailed routing left, 1,289 lie at the
+west pin edge of its west column (x = 55 um, mostly M4 spacing and shorts),
+54 at the east pin edge of its east column and 14 within 10 um west of it.
+The register files' pins are 0.144 um apart on M4, twice as dense as those of
+fakeram_256x64, and their spine stands 54 um from the west edge of the core.
+Why the west edge fares so much worse than the east edge was not examined. A
+wider channel there, or the spine moved towards the middle with both pin
+edges facing the lanes, is the next thing to try.
+
+Port timing and hold
+--------------------
+
+The ports are timed against a virtual clock, ``clk_ports``, and layout has it
+follow the clock tree from detailed placement on. Against the ideal clock,
+the 50 ps minimum input delay meets the whole tree latency, and hold repair
+pads every input path by it. The reset stays a false path until placement
+has buffered it, and from clock tree synthesis on it is timed like the data
+paths (``syn/reset_timing.tcl``).
+
+This has not reduced the hold buffers yet. The flow gives the virtual clock
+one latency for both corners: the earliest arrival of the fast
+corner's tree (252 ps) and the latest of the slow corner's (463 ps). At WC
+an input path is therefore still launched about 210 ps before the registers
+see the clock, and the worst hold slack before repair was -205 ps, from a
+load port into ``s1_pc_q`` of load lane 1. The same spread takes about 210
+ps of setup from the paths between ports (a load port to ``tlb_req_o``),
+where the worst setup slack lay after global routing. A mode for each
+corner, which gives each corner its own latency, is the next thing to try.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
+   * - Run
+     - Hold buffers after clock tree synthesis
+     - Tree latency at WC
+   * - Earlier run, ports on the ideal clock, flat netlist of older RTL
+     - 54,119
+     - about 220 ps
+   * - This run, ports on the aligned virtual clock, units kept
+     - 69,979 hold-buffer instances in the netlist written after the step,
+       where 28,371 endpoints had violated hold before repair
+     - 460 ps to 479 ps
+
+Results
+-------
+
+``make pnr JOBS=4`` was run on a shared machine whose load stayed between
+20 and 40 on its eight cores. The first run was stopped in clock tree
+synthesis once the router had warned that it had not taken the flow
+variable for the virtual clock, and the flow was resumed from
+detailed placement of that run with the hook that now sets it. The steps
+before detailed placement do not see that hook. The hook that keeps the
+modules' ports was added after this run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
    * - Figure
      - Target
      - ``make pnr``
-   * - Synthesized cells and area
+   * - Synthesized cells and area, units kept
      -
-     - 312,413 cells (57,114 registers), 55,592 um2, 24 macros
-   * - Cells and area after global routing
+     - 332,913 cells (58,808 registers), 58,018 um2, 24 macros
+   * - Worst setup slack before repair (synthesis estimate)
      -
-     - 424,081 instances, 64,243 um2 in a die of 375 um by 375 um
-   * - Nets left open (wiring check)
+     - -274 ps (``u_amo``), -251 ps (``u_mshr``)
+   * - Gate-level checks of the synthesized netlist
+     - pass
+     - ``random_llc``, ``reset_mid_traffic`` and the reset from x pass
+   * - Worst setup slack after clock tree synthesis
+     - 0 ps or more
+     - -0.75 ps (WC)
+   * - Die
+     -
+     - 383 um square, core 380 um square
+   * - Worst setup slack after global routing
+     - 0 ps or more
+     - -3.7 ps (WC), total -35.7 ps
+   * - Hold buffers added at global routing
+     -
+     - 938
+   * - Antenna violations after global routing
      - none
      - 0
-   * - Router DRC violations
-     - none
-     - 1,469 (known issue)
-   * - Antenna violations
-     - none
-     - 0
-   * - Worst setup slack, WC and BC, after extraction
+   * - Nets routed, router violations, antenna violations after detailed routing
+     - every net, none, none
+     - the flow stopped in detailed routing with nets left unrouted and 1,357
+       violations, no antenna violation (known issue)
+   * - Worst setup and hold slack after extraction, WC and BC
      - 0 ps or more
-     - not reported, extraction refused 37 shorts (known issue)
-   * - Worst hold slack, WC and BC, after extraction
-     - 0 ps or more
-     - not reported (known issue)
-   * - Worst setup and hold slack over both corners, global-route
-       parasitics
-     - 0 ps or more
-     - +15 ps (``ld_req_valid_i[2]`` to ``tlb_req_o[94]``) and 0 ps
-   * - Routed netlist equal to the RTL
-     - proved
-     - no answer within the proof's 3,600 s budget (known issue)
+     - not reported, the flow stopped before extraction (known issue)
+   * - Units of the netlist after clock tree synthesis equal to their RTL
+     - every unit proved
+     - none, all twelve refused by the equivalence checker (see below)
    * - Run time
      -
-     - synthesis 9 min, flow 63 min up to the failed final report
+     - synthesis and gate-level checks 12 min (05:28 to 05:40 UTC), floorplan
+       4 min, global placement 18 min, resizing 4 min, detailed placement of
+       the resumed run 5 min, clock tree synthesis 23 min, global routing 13
+       min, detailed routing 6 min until the flow stopped at 07:07 UTC
 
-Synthesis estimates the worst setup slack at -300 ps before any repair (from
-the maintenance lane's S3 register through the reclaim victim pick into the
-MSHR entries), on the RTL of the run before the later timing fixes of main.
-The router's repairs close it:
-setup slack was +200 ps after placement, +73 ps after clock tree synthesis and
-+15 ps after global routing, where the worst path runs from port to port
-through the TLB request. The reset's recovery checks kept 418 ps and its
-removal checks 14 ps after global routing.
+Equivalence of the units
+------------------------
 
-Hold at BC costs the most. Clock tree synthesis inserted 54,119 hold buffers
-(7.4% of the cell area) against a worst hold slack of -384 ps at a load lane's
-S1 register. We expect most of them on paths from the input ports, whose
-minimum delay of 50 ps counts from the ideal clock while the registers see
-the tree's latency (about 220 ps at WC), but this was not broken down.
+Each unit of the laid-out netlist is proved against its own RTL at its
+share of the parameters, in mode replace with the clock and the reset
+(``rst_ni`` low for two cycles) named in the job. The flow stopped in
+detailed routing, so there is no routed netlist, and the proofs ran on the
+netlist after clock tree synthesis, written from the router's database with
+the hierarchy kept (``make pnr-proofs`` on it). The equivalence checker refused all twelve units
+without a proof: in eleven an output to the top had lost its driver, and
+``mdl_pf`` had gained a port. The router had moved logic and buffers across
+the units' ports, because its setting to keep the modules' ports did not
+reach it from the environment. The recipe now sets it by a hook before the
+floorplan, which has not been through a layout run yet.
 
-Of the 1,469 violations, 1,263 touch the supply straps of a macro on M4, and
-every one lies at the pin edge of a fakeregfile_128x64 macro (the
-prefetcher's stride table). The macro placer packed the eight register
-files about 2 um apart, inside the 2 um halo of the config. Five of them have
-their pins facing a neighbour and carry all the violations. Two whose pins
-face open space, one with its pins facing a neighbour and the 16 data-bank
-macros route cleanly. The routed netlist for the equivalence proof was
-written from the router's database with the fill, decap and tap cells left
-out, since the final report that writes it did not finish. The proof of
-that netlist (411,608 cells) against the RTL used its whole budget of one hour
-and ended without an answer, having matched none of the registers of the two
-netlists. Its job file names the clock but not the reset, which is the first
-thing to try next. The router rebuilt 623 cones of logic during repair, which
-also makes the proof harder.
+The synthesized netlist of the same run, whose units are built in place
+with the ports of the text, was proved unit by unit in the same way (``make
+pnr-proofs PNR_PROOF_BUDGET=900`` on that netlist, 06:55 to 07:24 UTC, load
+about 24):
 
-A second run of the flow from the same netlist, with a 10 um macro halo
-(``MACRO_PLACE_HALO=10 10`` on the command line), placed the register files
-10 um apart or more. It reached +17 ps setup and 0 ps hold after global
-routing, and the router left 1,205 violations. All of them lie at the pins of
-the four register files in the column at the right edge of the core, whose
-pins face the core boundary, while the four with a 10 um channel in front of
-their pins route cleanly. The flow stopped with the failed routing step (68
-min in all), and the config keeps its 2 um halo. The best figure is therefore 1,205 violations, and the
-next step is a macro placement that turns every register file's pins away
-from the core edge and from its neighbours (``MACRO_PLACEMENT_TCL``).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Unit
+     - Synthesized netlist against its RTL
+     - Run time
+   * - ``mdl_csr``
+     - proved equal
+     - 22 s
+   * - ``mdl_amo``
+     - proved equal
+     - 23 s
+   * - ``mdl_rq``
+     - proved equal
+     - 61 s
+   * - ``mdl_pf``
+     - proved equal
+     - 47 s
+   * - ``mdl_snp``
+     - proved equal
+     - 68 s
+   * - ``mdl_wb``
+     - proved equal
+     - 214 s
+   * - ``mdl_ufill``
+     - proved equal
+     - 292 s
+   * - ``mdl_ras``
+     - proved equal
+     - 327 s
+   * - ``mdl_link``
+     - proved equal
+     - 590 s
+   * - ``mdl_arr``
+     - proved equal
+     - 203 s
+   * - ``mdl_mshr``
+     - no answer within the 900 s budget
+     - 844 s
+   * - ``mdl_pipe``
+     - no answer within the 900 s budget
+     - 854 s
+
+The proofs ran two at a time with a budget of 900 s each. The two that ran
+out of it are the largest units, and the hints of synthesis, which name the
+stages of the whole top, did not apply to a unit alone.
+
+Full size
+---------
+
+The full-size block (default parameters) was laid out under the stock flow
+of ``syn/config.mk`` and ``syn/constraints.sdc`` at the revision before
+these changes (``make pnr PNR_PARAMS= JOBS=4``, with the gate-level checks
+skipped). Synthesis gave 554,670 cells, 103,870 um2 and a die of 513 um. The
+run started at 05:17 UTC under a load of 12 to 40 and was stopped after 91
+minutes, in the setup repair of clock tree synthesis, to make room for the
+proofs above: synthesis took 11 minutes, floorplan and macro placement 9,
+global placement 40, resizing 7, detailed placement 8 and clock tree
+synthesis 16 until it was stopped. Clock tree
+synthesis built a tree of 587 ps to 619 ps at WC, and its setup repair had
+reached +43 ps. Routing could not have ended within the three hours, so the
+sizes of ``PNR_PARAMS`` stand.
+
+Earlier runs
+------------
+
+Before these changes, ``make pnr`` at the same sizes on a flat netlist
+(312,413 cells) left 1,469 router violations at the pin edges of the
+prefetcher's register files, which the macro placer had packed 2 um apart,
+and 1,205 with a 10 um halo, at the four whose pins faced the core edge.
+Extraction refused those layouts, and the proof of the whole routed netlist
+ended without an answer after its hour. Clock tree synthesis then inserted
+54,119 hold buffers.
 
 Seed sweeps
 ===========
