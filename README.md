@@ -105,9 +105,9 @@ RTL.
 | Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -392 ps (known issue) | `make synth` |
 | Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +121 ps | `make synth` |
 | Cells and area, full size | | 558,759 cells, 104,242 um2 | `make synth` |
-| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 1,469 router violations (known issue) | `make pnr` |
-| Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported after extraction (known issue), +15 ps setup and 0 ps hold with global-route parasitics | `make pnr` |
-| Routed netlist equal to the RTL | proved | no answer within the one-hour budget (known issue) | `make pnr` |
+| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | nets left unrouted, 1,357 router violations, no antenna violation (known issue) | `make pnr` |
+| Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported, since nothing was extracted (known issue), -3.7 ps setup after global routing | `make pnr` |
+| Routed netlist equal to the RTL, unit by unit | every unit proved | no routed netlist; after clock tree synthesis all twelve units were refused, and on the synthesized netlist ten units were proved and `mdl_mshr` and `mdl_pipe` gave no answer in 900 s (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.2% of branches over 198 of the 199 rows in CI's last run (one listed known issue), all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (nine by induction, one by PDR, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
@@ -123,10 +123,13 @@ concurrent assertions in the `props_*` rows of the test list.
 
 ## Layout
 
-`make pnr` synthesizes the design, lays it out under the stock
-OpenROAD-flow-scripts flow from `syn/config.mk` and `syn/constraints.sdc`,
-checks the routed layout (`tools/pnr_check.py`) and proves the routed netlist
-equal to the RTL. The full design has about 550,000 cells, far more than the
+`make pnr` synthesizes the design with the twelve units kept as modules,
+lays it out under the stock OpenROAD-flow-scripts flow from `syn/config.mk`
+and `syn/constraints.sdc`, checks the routed layout (`tools/pnr_check.py`) and
+proves the routed netlist equal to the RTL one unit at a time (`make
+pnr-proofs`). The macros are placed by `syn/macro_placement.tcl` in spines,
+two columns back to back with their pins facing out and an 8 um channel in
+front of every pin edge, and the data banks sit mid-core beside the lanes. The full design has about 550,000 cells, far more than the
 flow can take in reasonable time, so we lay it out whole at reduced sizes,
 which are set by `PNR_PARAMS` in the Makefile:
 
@@ -142,11 +145,13 @@ the fewest at which the data banks still map onto SRAM macros (a bank of 96
 rows of 72 bits is one fakeram_256x64 and one fakeram_512x8), so every unit
 keeps its structure. At 2 or 4 sets the banks fall back to flops and the
 design grows (342,234 cells at 2 sets). Even at these sizes synthesis gives
-312,413 cells, because most of the logic sits in parts that no parameter
+332,913 cells, because most of the logic sits in parts that no parameter
 scales: the fill, write-back and snoop buffers, the lanes and the link's ID
 table.
 
-Every port has a minimum and a maximum delay in the SDC. The reset (`rst_ni`)
+Every port has a minimum and a maximum delay in the SDC, against a virtual
+copy of the clock that layout keeps at the clock tree's insertion delay, so
+that a port delay counts from the edge that the registers see. The reset (`rst_ni`)
 reaches every register and has no buffer tree until placement repairs it, so
 the SDC makes it a false path, and the layout config drops that exception
 before clock tree synthesis (`syn/reset_timing.tcl`). From then on its
@@ -197,16 +202,24 @@ on an 8-core machine (258 checks passed), of which coverage took about 17.
 the suite, one a line with its reason. Listed tests are run and reported by
 `make test` but do not fail it. It holds the layout and two tests.
 
-- `make pnr` fails at the sizes of `PNR_PARAMS`. The router leaves 1,469
-  violations on M4 at the pin edges of the prefetcher's fakeregfile_128x64
-  macros, which the macro placer packs about 2 um apart, and extraction then
-  refuses the layout's shorts, so the final slack of each corner is not
-  reported. A second run with a 10 um macro halo left 1,205 violations at the
-  four register files whose pins face the core edge. Every net is routed, and
-  with global-route parasitics the worst setup slack is +15 ps and the worst
-  hold slack 0 ps over both corners.
-  The equivalence proof of the routed netlist ends without an answer after
-  its one-hour budget.
+- `make pnr` fails at the sizes of `PNR_PARAMS`. In the last run (macro
+  spines with pin channels, ports on the virtual clock, units kept as
+  modules) detailed routing stopped with nets unrouted and 1,357 violations,
+  1,289 of them at the west pin edge of the prefetcher's register-file spine,
+  so nothing was extracted and no corner slack was reported. The worst setup
+  slack was -3.7 ps after global routing. Clock tree synthesis inserted 69,979
+  hold buffers, more than the 54,119 of the earlier flat layout, because one
+  latency of the virtual clock (252 ps from BC, 463 ps from WC) spans both
+  corners. The router moved logic across the units' ports, so the
+  equivalence checker refused every unit of the netlist after clock tree
+  synthesis. On the synthesized netlist ten units were proved equal and
+  `mdl_mshr` and `mdl_pipe` gave no answer in 900 s. The best earlier figure
+  was 1,205 router violations with every net routed. That run had a 10 um
+  macro halo and the flat flow. A full-size layout under the stock config was
+  stopped after 91 minutes in clock tree synthesis, so the reduced sizes stand.
+  The layout figures come from a run that was resumed from detailed
+  placement, and the hook that keeps the units' ports has not yet been
+  through a layout run.
 - The prefetched stream has little margin over its 90% target (92.7% at a
   three-line stride, 93.6% at one line). Its loads all use one data bank,
   which its fills also write, so that bank is nearly full at one line per
