@@ -184,17 +184,18 @@ multiply driven nets), `make synth` (full-size synthesis with reports in
 `build/synth`), `make mutants`, `make mutant-proofs`, `make formal`, `make
 coverage` (the test list in Verilator, summed up by the Debian package lcov,
 with `JOBS` and `NAMES` as for `make test`), `make pnr` (synthesis, place
-and route and an equivalence proof of the routed netlist, at the top
-parameters given in `PNR_PARAMS`), `make gate` (two top-level tests, one with
+and route and equivalence proofs of the routed netlist, at the top
+parameters given in `PNR_PARAMS`), `make pnr-proofs` (the proofs of the
+routed netlist, one a unit, on a finished layout), `make gate` (two top-level tests, one with
 resets under traffic, and a reset from unknown state on the synthesized
 netlist at `PNR_PARAMS`, which `make pnr` also runs),
 `make equiv` (module `EQ_MODULE` synthesized alone and proved equal to the
 same module at revision `EQ_REV`, for a change that must keep the behaviour,
 such as a split), `make model` (the Murphi models, which need the Debian
 package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
-elab, the formal proofs, the mutants with the equivalence proofs of `make
-mutant-proofs`, and coverage. Its last run on a clean clone took 44 minutes
-on an 8-core machine (258 checks passed), of which coverage took about 17.
+elab, the Murphi models, the mutants with the equivalence proofs of `make
+mutant-proofs`, coverage and the formal proofs. The formal and mutant proofs
+run beside the simulations on half the cores.
 
 ## Known issues
 
