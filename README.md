@@ -102,9 +102,9 @@ RTL.
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.5 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -392 ps (known issue) | `make synth` |
-| Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +121 ps | `make synth` |
-| Cells and area, full size | | 558,759 cells, 104,242 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -291 ps (known issue) | `make synth` |
+| Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +72 ps | `make synth` |
+| Cells and area, full size | | 559,385 cells, 104,179 um2 | `make synth` |
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | nets left unrouted, 1,357 router violations, no antenna violation (known issue) | `make pnr` |
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported, since nothing was extracted (known issue), -3.7 ps setup after global routing | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | no routed netlist; after clock tree synthesis all twelve units were refused, and on the synthesized netlist ten units were proved and `mdl_mshr` and `mdl_pipe` gave no answer in 900 s (known issue) | `make pnr`, `make pnr-proofs` |
@@ -227,8 +227,8 @@ the suite, one a line with its reason. Listed tests are run and reported by
   two cycles, and each page crossing restarts the prefetcher's run. The
   figure holds only with forced prefetch slots every other cycle, which can
   lower each load port's ready in one cycle of six.
-- Timing: `make synth` misses 400 MHz by 392 ps at the slow corner before
-  repair, and the layout estimate of the same run meets it by 121 ps. The
+- Timing: `make synth` misses 400 MHz by 291 ps at the slow corner before
+  repair, and the layout estimate of the same run meets it by 72 ps. The
   three-port miss decision is now parallel: each port is classified alone
   from registered S2 results, ports that meet on a line are settled by a
   registered same-line matrix, and each port takes the candidate or slot at
@@ -236,15 +236,17 @@ the suite, one a line with its reason. Listed tests are run and reported by
   port-to-port counts, but the late qualifiers (a lane's cancel, the store
   lanes' hold, a victim lost to a first beat or the issue's choice) still gate
   the take, and the take still selects the fields written into the entries.
-  The worst path runs from a store lane's S3 register through a select with a
-  fan-out of 104 and the take into the entry fields written on a take (about
-  60 levels). The first parallel version measured -261 ps, and the fixes for
-  the verifier's cases (a first beat keeping its entry from the cycle the
-  link takes it) moved the late signals deeper. The main branch before the
+  The worst path runs from a store lane's S3 register through the take into
+  the entry fields written on a take (about 60 levels). The first parallel
+  version measured -261 ps. The fixes for the verifier's cases (a first beat
+  keeping its entry from the cycle the link takes it) moved the late signals
+  deeper, and the same RTL measured -392 ps before the ports were timed on a
+  virtual clock and -291 ps after. The main branch before the
   change measured -239 ps with the serial decision, which exceeded the
   untracked-ID limit and reclaimed an entry whose first beat arrived in the
-  decision cycle. In the same run the link's ID update (-151 ps) and the
-  scrub queue (-114 ps) also miss. Paths of unchanged RTL move by up to about
+  decision cycle. In the same run the link's ID update (-30 ps), the
+  prefetcher's training write (-28 ps) and the AMO sequencer (-24 ps) also
+  miss. Paths of unchanged RTL move by up to about
   150 ps when the RTL elsewhere changes, because synthesis relaxes the whole
   clock while one path misses by far. The block therefore has no layout at
   full size.
