@@ -74,7 +74,10 @@ module mdl_amo
     input  logic        cmo_ready_i,
     input  cmo_ack_t    cmo_ack_i,
     output line_event_t cmo_hold_o,
-    input  logic        cmo_busy_i
+    input  logic        cmo_busy_i,
+
+    // Line of a CBO from its completed pass to its CmoAck
+    output line_event_t cmo_line_o
 );
 
   `include "mdl_assert.svh"
@@ -570,6 +573,9 @@ module mdl_amo
   assign cmo_hold_o.valid = (state_q != SEQ_IDLE) && (state_q != SEQ_RESP) &&
       ((op_q == ST_OP_CBO_CLEAN) || (op_q == ST_OP_CBO_FLUSH) || (op_q == ST_OP_CBO_INVAL));
   assign cmo_hold_o.line = line_q;
+
+  assign cmo_line_o.valid = cmo_hold_o.valid && (state_q inside {SEQ_DRAIN, SEQ_CMO, SEQ_ACK});
+  assign cmo_line_o.line = line_q;
 
   assign wb_line_o = line_q;
   assign wb_clean_o = clean_q;

@@ -124,6 +124,7 @@ module mdl_l1d
   mdl_fill_pkg::link_cmo_t                                        link_cmo;
   mdl_fill_pkg::link_cmo_ack_t                                    cmo_ack;
   line_event_t                                                    cmo_hold;
+  line_event_t                                                    cmo_line;
   logic                                                           cmo_busy;
   logic                                                           wd_retire_ready;
   line_t                                                          wd_retire_line;
@@ -244,6 +245,8 @@ module mdl_l1d
   way_mask_t                                                      busy_ways;
   line_t                                                          wb_amo_line;
   logic                                                           wb_amo_hit;
+  line_t                                                          wb_repair_line;
+  logic                                                           wb_repair_hit;
   wb_event_t                                                      wb_amo_clean;
   cmo_req_t                                                       amo_cmo;
 
@@ -529,6 +532,8 @@ module mdl_l1d
       .release_o    (wb_release),
       .amo_line_i   (wb_amo_line),
       .amo_hit_o    (wb_amo_hit),
+      .repair_line_i(wb_repair_line),
+      .repair_hit_o (wb_repair_hit),
       .inj_i        (inj),
       .inj_done_o   (wb_inj_done)
   );
@@ -603,7 +608,8 @@ module mdl_l1d
       .cmo_ready_i    (cmo_ready),
       .cmo_ack_i      (cmo_ack_t'(cmo_ack)),
       .cmo_hold_o     (cmo_hold),
-      .cmo_busy_i     (cmo_busy)
+      .cmo_busy_i     (cmo_busy),
+      .cmo_line_o     (cmo_line)
   );
 
   // Prefetcher. Its history table sees the first beat of every data response
@@ -664,6 +670,9 @@ module mdl_l1d
       .m_scrub_o        (m_scrub),
       .m_scrub_gnt_i    (m_scrub_gnt),
       .m_done_i         (m_done),
+      .wb_repair_line_o (wb_repair_line),
+      .wb_repair_hit_i  (wb_repair_hit),
+      .cmo_line_i       (cmo_line),
       .req_valid_i      (req_valid_o),
       .req_ready_i      (req_ready_i),
       .req_i            (req_o),

@@ -41,6 +41,9 @@ module mdl_ras
     output ras_scrub_wr_t m_scrub_o,
     input  logic          m_scrub_gnt_i,
     input  m_done_t       m_done_i,
+    output line_t         wb_repair_line_o,
+    input  logic          wb_repair_hit_i,
+    input  line_event_t   cmo_line_i,
 
     // Link channels as seen at the ports, headers and error flags only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -413,6 +416,9 @@ module mdl_ras
       .victim_i       (victim_i),
       .act_o          (repair_act),
       .m_done_i       (m_done_i),
+      .wb_line_o      (wb_repair_line_o),
+      .wb_hit_i       (wb_repair_hit_i),
+      .cmo_line_i     (cmo_line_i),
       .lost_valid_o   (lost_d.valid),
       .lost_way_o     (lost_d.way),
       .lost_tag_o     (lost_d.tag),

@@ -47,6 +47,12 @@ module mdl_ras_repair
     output m_act_t  act_o,
     input  m_done_t m_done_i,
 
+    // Write-back buffer search for the line a write-back fix would move, and the
+    // line of a CBO between its pass and its CmoAck
+    output line_t       wb_line_o,
+    input  logic        wb_hit_i,
+    input  line_event_t cmo_line_i,
+
     // A dirty way whose tag went bad
     output logic lost_valid_o,
     output way_t lost_way_o,
@@ -207,6 +213,14 @@ module mdl_ras_repair
   assign reads_invalid = !bad_entry.state.valid && !bad_entry.state.dirty;
   assign keep_lost     = near_lost && (!reads_invalid || untracked_q);
 
+  // A CBO's pass has left its line clean or invalid until the CmoAck, so a bad state
+  // there is dropped. A write-back would either give the line a second buffer slot
+  // next to the WRITE_CLEAN copy or follow the line's own CMO, and a snoop replaying
+  // on the bad way can hold that CmoAck at the home node.
+  logic cmo_held;
+
+  assign cmo_held = cmo_line_i.valid && (cmo_line_i.line == {bad_entry.tag, m_s3_i.set});
+
   always_comb begin
     fix_relost     = 1'b0;
     fix_write_back = 1'b0;
@@ -217,7 +231,7 @@ module mdl_ras_repair
         fix_relost = 1'b1;
       end else if (bad_state_bad && keep_lost) begin
         fix_lost = 1'b1;
-      end else if (maybe_dirty && bad_tag_ok && !duplicate) begin
+      end else if (maybe_dirty && bad_tag_ok && !duplicate && !cmo_held) begin
         fix_write_back = 1'b1;
       end else if (maybe_dirty && !bad_tag_ok) begin
         fix_lost = 1'b1;
@@ -231,7 +245,9 @@ module mdl_ras_repair
       own_entry.state.valid && !own_entry.state.dirty && !own_entry.state.lost &&
       (own_entry.tag == s3_entry.tag) && !own_bad;
   assign free_lost = s3_release && own_entry.state.lost;
-  assign s3_replay = fix_write_back && !victim_i.wb_free;
+
+  assign wb_line_o = {bad_entry.tag, m_s3_i.set};
+  assign s3_replay = fix_write_back && (!victim_i.wb_free || wb_hit_i);
 
   always_comb begin
     act_o = '0;

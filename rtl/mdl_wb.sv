@@ -49,6 +49,10 @@ module mdl_wb
     input  line_t amo_line_i = '0,
     output logic  amo_hit_o,
 
+    // Repair pass, which must not write back a line held here
+    input  line_t repair_line_i = '0,
+    output logic  repair_hit_o,
+
     // Error injection into the next word of the chosen bank written into a slot
     input  inj_t inj_i = '0,
     output logic inj_done_o
@@ -406,6 +410,17 @@ module mdl_wb
     for (int unsigned slot = 0; slot < WB_ENTRIES; slot++) begin
       if (busy[slot] && (line_q[slot] == amo_line_i)) begin
         amo_hit_o = 1'b1;
+      end
+    end
+  end
+
+  // Repair line search. A line leaving in this cycle is no longer found, and one
+  // allocated by the pass ahead is found already.
+  always_comb begin
+    repair_hit_o = alloc_i.valid && (alloc_i.line == repair_line_i);
+    for (int unsigned slot = 0; slot < WB_ENTRIES; slot++) begin
+      if (busy[slot] && !release_gnt[slot] && (line_q[slot] == repair_line_i)) begin
+        repair_hit_o = 1'b1;
       end
     end
   end

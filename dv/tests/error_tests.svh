@@ -1349,6 +1349,72 @@ task automatic test_state_parity_clean();
   end
 endtask
 
+// A CBO.CLEAN's own state write takes the flip while its WRITE_CLEAN waits for
+// the WbAck, and a load then finds the bad state. The CBO has left the line
+// clean, so the way is invalidated and released with no WRITE_BACK, and the
+// load fetches the line again after the CmoAck. The load comes at a different
+// distance from the WRITE_CLEAN in each round.
+task automatic test_state_parity_write_clean();
+  if (amo_ref == null) amo_ref = new();
+  home_lat_mode = 0;
+  for (int round = 0; round < 6; round++) begin
+    paddr_t target;
+    longint line;
+    longint since;
+    longint released;
+    int port;
+    int id;
+    int id_load;
+    string what;
+    what = $sformatf("round %0d", round);
+    fresh_error_case();
+    target = make_addr(fresh_tag(), urand(64), 0);
+    line = line_key(target);
+    port = urand(NUM_LD_PORTS);
+    warm(0, target | 8, 1'b1);
+    wait_quiet();
+    since = cycle;
+
+    // The CBO's clean state is the next state write
+    u_home.hold_wback_ack[0] = 1'b1;
+    arm_injection(INJ_STATE, 0, 1'b0);
+    id = st(0, target, '0, 8'hff, 0, ST_OP_CBO_CLEAN);
+    for (int t = 0; t < 400 && !saw_request(0, line, REQ_WRITE_CLEAN, since); t++) tick();
+    tb_check(saw_request(0, line, REQ_WRITE_CLEAN, since), $sformatf(
+             "%s: no WRITE_CLEAN for the CBO.CLEAN of a dirty line", what));
+    wait_injected(0);
+    tick(4 * round);
+
+    // The load replays on the bad state while the copy waits
+    id_load = ld(0, port, target | 16);
+    tick(120);
+    tb_check(link_requests(0, line, REQ_WRITE_BACK, since) == 0, $sformatf(
+             "%s: the line was written back while its WRITE_CLEAN waited for the WbAck", what));
+    released = cycle;
+    u_home.hold_wback_ack[0] = 1'b0;
+    wait_store(id);
+    wait_load(id_load);
+    wait_quiet();
+    tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+             "%s: CBO.CLEAN answered %s", what, st_log[id].status.name()));
+    tb_check(ld_log[id_load].status == STATUS_DONE, $sformatf(
+             "%s: load answered %s, expected DONE", what, ld_log[id_load].status.name()));
+    tb_check(link_requests(0, line, REQ_WRITE_CLEAN, since) == 1 &&
+             link_requests(0, line, REQ_WRITE_BACK, since) == 0, $sformatf(
+             "%s: %0d WRITE_CLEAN and %0d WRITE_BACK of the line, expected one WRITE_CLEAN",
+             what, link_requests(0, line, REQ_WRITE_CLEAN, since),
+             link_requests(0, line, REQ_WRITE_BACK, since)));
+    tb_check(last_release(0, line, since) >= 0 &&
+             last_release(0, line, since) < ld_log[id_load].resp, $sformatf(
+             "%s: the line was not released before the load's answer", what));
+    tb_check(reads_since(0, line, released) == 1, $sformatf(
+             "%s: %0d reads after the CmoAck, expected one refetch", what,
+             reads_since(0, line, released)));
+    for (int w = 0; w < WORDS_PER_LINE; w++) void'(ld(0, w % 3, target | paddr_t'(8 * w)));
+    wait_quiet();
+  end
+endtask
+
 // A store finds its line in S in both caches, and the READ_UNIQUE of its
 // upgrade is answered with an error. The home node then no longer counts this
 // cache as a holder, so the other cache takes the line in E and writes it
@@ -1938,6 +2004,7 @@ endtask
 `MDL_TEST("error_response_merged", test_error_response_merged())
 `MDL_TEST("poison_flip", test_poison_flip())
 `MDL_TEST("state_parity_clean", test_state_parity_clean())
+`MDL_TEST("state_parity_write_clean", test_state_parity_write_clean())
 `MDL_TEST("upgrade_error_response", test_upgrade_error_response())
 `MDL_TEST("ecc_clean_refetch", test_ecc_clean_refetch())
 `MDL_TEST("tag_parity_clean", test_tag_parity_clean())
