@@ -726,6 +726,16 @@ LOST_COUNT counts. A way lost while the table is full is marked in the array
 only. A lost way whose state fails its parity stays lost, in the table or not,
 and is never written back.
 
+A CBO's pass leaves its line clean or invalid, and the sequencer reports the
+line (``cmo_line``) from then until the CmoAck. A bad state on that line is
+invalidated and not written back. This happens when the injected flip lands on
+the CBO's own state write. For a CBO.CLEAN, a write-back would then put the
+line in a second buffer slot next to its WRITE_CLEAN copy, or send a
+WRITE_BACK while the line's CMO is outstanding. A snoop that replays on the bad
+way can also hold that CmoAck at the home node, so the repair must not wait
+for it. Any other repair write-back replays while the write-back buffer still
+holds its line, because the buffer keeps a line in one slot only.
+
 A repair pass goes ahead of fill passes to its set. A fill that meets a bad
 tag or state replays, and if fills ranked ahead of the error unit it would
 re-enter the lane every time the set came free, so a stream of fills could

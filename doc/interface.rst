@@ -1171,7 +1171,10 @@ Errors at the ports
        an M line with a flipped dirty bit), so a way whose state fails its
        parity and reads valid or dirty is written back (WRITE_BACK) and
        invalidated, even when it reads S or E. Until the WbAck a snoop finds
-       it in the write-back buffer and gets its data.
+       it in the write-back buffer and gets its data. The exception is the
+       line of a CBO.CLEAN, CBO.FLUSH or CBO.INVAL whose pass is done and
+       whose CmoAck has not arrived. The pass left that way clean or invalid,
+       so it is invalidated (with a release) and not written back.
    * - tag parity error on a dirty line
      - the way becomes *lost*: never a victim, and every access or snoop whose
        tag is within one bit of the stored tag is answered ERROR (snoop data

@@ -678,8 +678,7 @@ performed before the CMO has reached it.
        with a load and an LR waiting for the first cycle after it. The AMO
        counters count only the increments taken after the last reset.
      - ``random_atomics_injection``, and at seed 1006
-       ``random_atomics_injection_wb_alloc``, which fails in Verilator
-       (known issue)
+       ``random_atomics_injection_wb_alloc``
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
 read of a random pool line with an error about every N cycles, and
@@ -772,6 +771,11 @@ Errors
        parity cannot tell it from a dirty line, released, fetched again once,
        and absent for a later snoop
      - ``state_parity_clean``
+   * - State flip on a CBO.CLEAN's own state write, found by a load while the
+       WRITE_CLEAN waits for its WbAck: no WRITE_BACK while it waits or
+       after, the line released before the load's answer and fetched again
+       once after the CmoAck
+     - ``state_parity_write_clean``
    * - Six lost ways, two past the lost-way table: each marked and reported,
        LOST_COUNT at 4, and state errors on lost ways in and outside the
        table (check, lost and dirty bit) keeping them lost with no write-back
@@ -2612,7 +2616,14 @@ write-back buffer's assertion ``alloc_line_not_held`` fired in Verilator one
 cycle after the WbAck of a CBO.CLEAN's WRITE_CLEAN, while flips were armed.
 The simulator's run of that seed takes other timing and passes, so the cause
 is not known. The seed joined the list as ``random_atomics_injection_wb_alloc``
-with its reason in the known issues. The directed rows that use the atomics
+with its reason in the known issues. A trace of the write-back buffer later
+showed the cause. The flip had landed on the CBO.CLEAN's own state write, and a
+repair pass wrote the way back while the WRITE_CLEAN slot of the same line
+still waited for its WbAck. The repair now drops such a way instead (see
+*Meadowlands-L1D microarchitecture*, Errors), ``state_parity_write_clean``
+sets up the case directly and failed on the old design in the simulator, and
+both rows pass in both simulators.
+The directed rows that use the atomics
 model (``amo_*``, ``lr_*``, ``cbo_*``, ``cmo_*``, ``ordered_retry`` and
 ``state_parity_clean``) and ``props_random_atomics`` pass in the simulator
 with the fixed model.
