@@ -7,10 +7,8 @@ ports, a 5-cycle load-to-use hit, SECDED data in eight 8-byte banks, and a
 is written in SystemVerilog for ASAP7 at 400 MHz.
 
 This is release 1.0 with a parallel miss decision. It has every feature of
-the requirements, and no data corruption or hang is known in it, but one
-assertion of the write-back buffer fires in one random test under error
-injection in Verilator and is not yet explained. Two sign-off figures are
-still missed: full-size timing at 400 MHz, and a clean layout with its
+the requirements, and no data corruption or hang is known in it. Two sign-off
+figures are still missed: full-size timing at 400 MHz, and a clean layout with its
 equivalence proof. They stand with their best figures and reasons under Known
 issues.
 
@@ -87,8 +85,10 @@ register header is `include/mdl_l1d_regs.h`.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines or by the make target in
-their row. The `make test`, `make synth` and `make coverage` figures were
-measured on the current design. The others come from the last run of their
+their row. The `make test` and `make coverage` figures were measured on the
+current design, and the `make synth` figures on the design before the last
+change to the error unit's repair, which adds a line compare to the repair's
+decision. The others come from the last run of their
 target, and the layout and gate-level runs predate some later changes to the
 RTL.
 
@@ -201,7 +201,7 @@ run beside the simulations on half the cores.
 
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
-`make test` but do not fail it. It holds the layout and two tests.
+`make test` but do not fail it. It holds the layout and one test.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS`. In the last run (macro
   spines with pin channels, ports on the virtual clock, units kept as
@@ -256,14 +256,6 @@ the suite, one a line with its reason. Listed tests are run and reported by
   which the specification's example reclaims while the header waits for its
   credit. The specification does not say whether that cycle still counts as
   waiting.
-- `random_atomics_injection_wb_alloc` fails in Verilator only (seed 1006): the
-  write-back buffer's assertion `alloc_line_not_held` fires one cycle after
-  the WbAck of a CBO.CLEAN's WRITE_CLEAN while flips are armed. The
-  simulator's run of the seed takes other timing and passes. It is not yet
-  explained, so it may be a design fault.
-- The lock bound of the interface specification (128 cycles) is argued from
-  the maintenance lane's limits and checked by an assertion in the sequencer,
-  but not proven.
 - Mutants: four rows of `dv/mutants.tsv` are waived, against the two that the
   requirements allow. The store lane's check for a line whose fill is in
   progress, inverted, misses a lone busy fill slot of odd index, and no test
