@@ -85,10 +85,10 @@ register header is `include/mdl_l1d_regs.h`.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines or by the make target in
-their row. The `make test` and `make coverage` figures were measured on the
-current design, and the `make synth` figures on the design before the last
-change to the error unit's repair, which adds a line compare to the repair's
-decision. The others come from the last run of their
+their row. The `make test` figures were measured on the current design. The
+`make synth`, `make coverage` and `make formal` figures come from the design
+before the last change to the error unit's repair, which adds a line compare
+to the repair's decision. The others come from the last run of their
 target, and the layout and gate-level runs predate some later changes to the
 RTL.
 
@@ -109,8 +109,8 @@ RTL.
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported, since nothing was extracted (known issue), -3.7 ps setup after global routing | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | no routed netlist; after clock tree synthesis all twelve units were refused, and on the synthesized netlist ten units were proved and `mdl_mshr` and `mdl_pipe` gave no answer in 900 s (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.2% of branches over 198 of the 199 rows in CI's last run (one listed known issue), all 40 cover points hit | `make coverage` |
-| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 13 of 13 pass (nine by induction, one by PDR, three bounded at 16, 24 and 28 cycles), longest 960 s | `make formal` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.4% of branches over 213 of the 215 rows (two listed known issues), all 40 cover points hit | `make coverage` |
+| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,912 s on a loaded machine | `make formal` |
 | Mutants killed | 30, at most 2 waived | 113 rows: 103 killed, 5 proved equivalent, 4 waived, 1 survived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
@@ -195,7 +195,9 @@ such as a split), `make model` (the Murphi models, which need the Debian
 package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
 elab, the Murphi models, the mutants with the equivalence proofs of `make
 mutant-proofs`, coverage and the formal proofs. The formal and mutant proofs
-run beside the simulations on half the cores.
+run beside the simulations on half the cores. Its last run on a clean clone
+(357 checks passed) took 69 minutes on an 8-core machine that was running a
+second CI run and other jobs at the same time, so it was not timed alone.
 
 ## Known issues
 
