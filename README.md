@@ -269,10 +269,12 @@ the suite, one a line with its reason. Listed tests are run and reported by
   record of miss port 0 forced on, which would need a lane whose entry is
   freed between its S2 search and S3 decision. Each row gives its reason in
   full.
-- Coverage (`make coverage`, in CI) takes about 17 minutes on eight cores,
-  above the 12 minutes aimed at, so CI runs about three quarters of an hour
-  against the half hour aimed at. The top-level bench builds in Verilator as
-  one function per test, and each build holds only the tests of its rows.
+- CI misses the half hour aimed at. A clean-clone run took 69 minutes on a
+  loaded 8-core machine, of which coverage took about 40, and it has not
+  been timed alone. Earlier, alone, coverage took about 17 minutes and the
+  whole run 44, before the model runs and 77 more mutant rows joined. The
+  top-level bench builds in Verilator as one function per test, and each
+  build holds only the tests of its rows.
 
 Weaknesses that no failing test shows, found by reading the design or the
 benches:
