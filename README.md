@@ -86,9 +86,8 @@ register header is `include/mdl_l1d_regs.h`.
 
 Figures are printed by the tests as `FIGURE` lines or by the make target in
 their row. The `make test` figures were measured on the current design. The
-`make synth`, `make coverage` and `make formal` figures come from the design
-before the last change to the error unit's repair, which adds a line compare
-to the repair's decision. The others come from the last run of their
+`make synth` figures come from the design before the last change to the
+error unit's repair, which adds a line compare to the repair's decision. The others come from the last run of their
 target, and the layout and gate-level runs predate some later changes to the
 RTL.
 
@@ -109,8 +108,8 @@ RTL.
 | Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported, since nothing was extracted (known issue), -3.7 ps setup after global routing | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | no routed netlist; after clock tree synthesis all twelve units were refused, and on the synthesized netlist ten units were proved and `mdl_mshr` and `mdl_pipe` gave no answer in 900 s (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.4% of branches over 213 of the 215 rows (two listed known issues), all 40 cover points hit | `make coverage` |
-| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,912 s on a loaded machine | `make formal` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.4% of branches over 215 of the 216 rows (one listed known issue), all 40 cover points hit | `make coverage` |
+| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,999 s on a loaded machine | `make formal` |
 | Mutants killed | 30, at most 2 waived | 113 rows: 103 killed, 5 proved equivalent, 4 waived, 1 survived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
@@ -196,8 +195,8 @@ package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
 elab, the Murphi models, the mutants with the equivalence proofs of `make
 mutant-proofs`, coverage and the formal proofs. The formal and mutant proofs
 run beside the simulations on half the cores. Its last run on a clean clone
-(357 checks passed) took 69 minutes on an 8-core machine that was running a
-second CI run and other jobs at the same time, so it was not timed alone.
+(358 checks passed) took 53 minutes on an 8-core machine that was running a
+second CI run for most of that time, so it was not timed alone.
 
 ## Known issues
 
@@ -269,9 +268,8 @@ the suite, one a line with its reason. Listed tests are run and reported by
   record of miss port 0 forced on, which would need a lane whose entry is
   freed between its S2 search and S3 decision. Each row gives its reason in
   full.
-- CI misses the half hour aimed at. A clean-clone run took 69 minutes on a
-  loaded 8-core machine, of which coverage took about 40, and it has not
-  been timed alone. Earlier, alone, coverage took about 17 minutes and the
+- CI misses the half hour aimed at. A clean-clone run took 53 minutes on a
+  loaded 8-core machine, and it has not been timed alone. Earlier, alone, coverage took about 17 minutes and the
   whole run 44, before the model runs and 77 more mutant rows joined. The
   top-level bench builds in Verilator as one function per test, and each
   build holds only the tests of its rows.
