@@ -135,7 +135,6 @@ module mdl_mshr
   logic  [MSHR_ENTRIES-1:0] retire_now;
   logic  [MSHR_ENTRIES-1:0] arrive_now;
   logic  [MSHR_ENTRIES-1:0] issue_held;
-  logic  [MSHR_ENTRIES-1:0] issue_busy;
   logic  [MSHR_ENTRIES-1:0] no_merge;
   logic  [MSHR_ENTRIES-1:0] parity_calc;
   logic  [MSHR_ENTRIES-1:0] parity_bad;
@@ -201,6 +200,7 @@ module mdl_mshr
   logic      [NUM_MISS_PORTS-1:0] take;
   logic      [NUM_MISS_PORTS-1:0] adopt;
   logic      [NUM_MISS_PORTS-1:0] reclaim;
+  logic      [  MSHR_ENTRIES-1:0] taken;
 
   mdl_mshr_issue #(
       .MSHR_ENTRIES   (MSHR_ENTRIES),
@@ -213,7 +213,7 @@ module mdl_mshr
       .write_i            (write),
       .line_i             (line),
       .entry_held_o       (issue_held),
-      .entry_busy_o       (issue_busy),
+      .entry_taken_i      (taken),
       .sent_o             (sent),
       .oneshot_push_i     (oneshot_push),
       .oneshot_cancel_i   (oneshot_cancel),
@@ -414,7 +414,6 @@ module mdl_mshr
       .sent_i          (entry_sent),
       .id_i            (entry_id),
       .issue_held_i    (issue_held),
-      .issue_busy_i    (issue_busy),
       .errored_i       (errored_q),
       .arriving_i      (arrive_now),
       .beat_seen_i     (beat_seen),
@@ -491,8 +490,6 @@ module mdl_mshr
   );
 
   // Entries taken by this cycle's misses
-  logic [MSHR_ENTRIES-1:0] taken;
-
   always_comb begin
     taken = '0;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
@@ -788,7 +785,7 @@ module mdl_mshr
                                        inside {PHASE_UNSENT, PHASE_SENT}))
                                 : !valid[int'(decide_rsp[port].entry)]))
     `MDL_ASSERT(reclaim_not_arriving,
-                reclaim[port] |-> !arrive_now[int'(decide_rsp[port].entry)] && !issue_busy[int'(decide_rsp[port].entry)])
+                reclaim[port] |-> !arrive_now[int'(decide_rsp[port].entry)] && !issue_held[int'(decide_rsp[port].entry)])
     `MDL_ASSERT(merge_before_fill,
                 (add_load[port] || add_store[port]) && !take[port]
                 |-> !no_merge[int'(decide_rsp[port].entry)] && !fill_pass[int'(decide_rsp[port].entry)])

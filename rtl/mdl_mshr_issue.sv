@@ -22,7 +22,7 @@ module mdl_mshr_issue
     input  logic      [MSHR_ENTRIES-1:0] write_i,
     input  line_t     [MSHR_ENTRIES-1:0] line_i,
     output logic      [MSHR_ENTRIES-1:0] entry_held_o,
-    output logic      [MSHR_ENTRIES-1:0] entry_busy_o,
+    input  logic      [MSHR_ENTRIES-1:0] entry_taken_i,
     output req_sent_t                    sent_o,
 
     // One-shot requests
@@ -214,20 +214,16 @@ module mdl_mshr_issue
     end
   end
 
-  // A chosen request counts as held from this cycle on when the register can take it now,
-  // whether or not an ID is free for it. While the register holds another request that waits
-  // for a credit, the choice is not yet placed, so a demand can still reclaim its entry.
+  // A chosen one-shot counts as held from this cycle on when the register can take it now,
+  // whether or not an ID is free for it. A chosen entry stays reclaimable until it is in the
+  // register.
   logic place_open;
 
   assign entry_held_o = entry_held;
   assign place_open   = !req_q.valid || mshr_req_ready_i || withdraw;
 
   always_comb begin
-    entry_busy_o   = entry_held;
     oneshot_busy_o = oneshot_held;
-    if ((choice == SRC_ENTRY) && place_open) begin
-      entry_busy_o[int'(choice_idx)] = 1'b1;
-    end
     if ((choice == SRC_ONESHOT) && place_open) begin
       oneshot_busy_o[int'(choice_idx)] = 1'b1;
     end
@@ -235,11 +231,14 @@ module mdl_mshr_issue
 
   // Output register, loaded only when an ID is free for it
   logic          load;
+  logic          load_reclaimed;
   logic [ID_W:0] free_ids_left;
 
   assign free_ids_left = free_ids_i - (ID_W + 1)'(accept);
   assign load          = (choice != SRC_NONE) && (!req_q.valid || accept || withdraw)
                       && (free_ids_left != '0);
+
+  assign load_reclaimed = (choice == SRC_ENTRY) && entry_taken_i[int'(choice_idx)];
 
   always_comb begin
     req_d     = req_q;
@@ -253,6 +252,13 @@ module mdl_mshr_issue
       req_d     = choice_req;
       src_d     = choice;
       src_idx_d = choice_idx;
+    end
+
+    // A demand that reclaims the chosen entry at this edge keeps it out. Only the valid bit
+    // and the source wait for the late take, so the payload mux stays off that path.
+    if (load && load_reclaimed) begin
+      req_d.valid = 1'b0;
+      src_d       = SRC_NONE;
     end
   end
 

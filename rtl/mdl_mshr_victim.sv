@@ -1,10 +1,10 @@
 // Reclaim victims of the MSHR file, lowest-numbered first, for up to three demands a cycle.
-// A prefetch entry can be reclaimed until its first beat arrives, but not while its header is
-// chosen for the issue register, a fill pass meets its line or its parity check failed. We
-// rank seven candidates from registered state. The entries that a live demand of this cycle
+// A prefetch entry can be reclaimed until its first beat arrives, but not while its header
+// waits in the issue register, a fill pass meets its line or its parity check failed. We
+// rank six candidates from registered state. The entries that a live demand of this cycle
 // hits are dropped first, which gives the victims a demand can plan on, and the late ones
-// after that: the entry that the issue chooses now, the entries whose first beat the link has
-// taken or passes to the fill now, and the entry on the line of a fill pass.
+// after that: the entries whose first beat the link has taken or passes to the fill now, and
+// the entry on the line of a fill pass.
 module mdl_mshr_victim
   import mdl_pkg::*;
 #(
@@ -23,7 +23,6 @@ module mdl_mshr_victim
     input logic [MSHR_ENTRIES-1:0] sent_i,
     input id_t  [MSHR_ENTRIES-1:0] id_i,
     input logic [MSHR_ENTRIES-1:0] issue_held_i,
-    input logic [MSHR_ENTRIES-1:0] issue_busy_i,
     input logic [MSHR_ENTRIES-1:0] errored_i,
     input logic [MSHR_ENTRIES-1:0] arriving_i,
     input logic [MSHR_ENTRIES-1:0] beat_seen_i,
@@ -48,10 +47,10 @@ module mdl_mshr_victim
 
   `include "mdl_assert.svh"
 
-  // A demand port either reclaims or hits, so three victims and the four single late drops
-  // never need more than seven candidates. The arriving entry is the one whose first beat
+  // A demand port either reclaims or hits, so three victims and the three single late drops
+  // never need more than six candidates. The arriving entry is the one whose first beat
   // waits in the link, so it is not counted twice.
-  localparam int unsigned CANDIDATES = NUM_MISS_PORTS + 4;
+  localparam int unsigned CANDIDATES = NUM_MISS_PORTS + 3;
   localparam int unsigned RANK_W = $clog2(CANDIDATES + 1);
   localparam int unsigned COUNT_W = $clog2(MSHR_ENTRIES + 1);
 
@@ -112,7 +111,7 @@ module mdl_mshr_victim
         port_dropped = port_dropped | port_entry_hit_i[port];
       end
     end
-    dropped = port_dropped | issue_busy_i | arriving_i | beat_seen_i | fill_hit_i;
+    dropped = port_dropped | arriving_i | beat_seen_i | fill_hit_i;
   end
 
   // A demand plans its reclaim on the candidates left after the early drops

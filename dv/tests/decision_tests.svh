@@ -1010,21 +1010,17 @@ task automatic lost_victim_rounds(lost_setup_e setups[$], lost_group_e groups[$]
           tb_check(delta.reclaim == 0 && delta.d2p <= 1, $sformatf("%s: %s", what, show_counts(delta)));
 
         // Issue setup: while the first prefetch waits for its credit the other
-        // one is reclaimed and never sent. Once the first has sent, the other
-        // waits and the first is reclaimed.
+        // one is reclaimed and never sent, also in the cycle before the first
+        // header is valid on the request channel. From that cycle on the first
+        // counts as sent, the other waits and the first is reclaimed.
         if (setup == LOST_ISSUE) begin
           second_reads = reads_since(0, line_key(prefetch[1 - first]), since);
           if (offset < 0)
             tb_check(delta.reclaim == 1 && delta.d2p == 0 && second_reads == 0 && delta.pf_drop == 1,
                      $sformatf("%s: %s, the other prefetch line read %0d times, expected it reclaimed unsent",
                                what, show_counts(delta), second_reads));
-          else if (offset > 0)
-            tb_check(delta.reclaim == 1 && delta.d2p == 0 && second_reads == 1, $sformatf(
-                     "%s: %s, the other prefetch line read %0d times", what, show_counts(delta),
-                     second_reads));
           else
-            tb_check(delta.reclaim + delta.d2p == 1 &&
-                     (second_reads == 1 || (delta.reclaim == 1 && delta.pf_drop == 1)), $sformatf(
+            tb_check(delta.reclaim == 1 && delta.d2p == 0 && second_reads == 1, $sformatf(
                      "%s: %s, the other prefetch line read %0d times", what, show_counts(delta),
                      second_reads));
         end
