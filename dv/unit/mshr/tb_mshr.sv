@@ -428,10 +428,9 @@ module tb_mshr
   // retried miss or a hit of one lets it go or the hold runs out
   int         held_since               [  MSHR_ENTRIES];
   int         last_release_event;
-  // Reclaimable entries of the previous cycle's decisions, lowest first, and the unsent
-  // prefetch entry that the issue logic may have been about to send
+  // Reclaimable entries of the previous cycle's decisions, lowest first. An entry that the
+  // issue logic chooses in the decision cycle is still one of them.
   int         eligible_next            [             $];
-  int         unsent_prefetch_next;
   id_update_t updates_q                [NUM_MISS_PORTS];
   int         busy_at_decision;
   int         prefetch_ids_at_decision;
@@ -1150,14 +1149,10 @@ module tb_mshr
             break;
           end
           if (!seen_in(eligible_next[index], reclaims_seen)) begin
-            if (eligible_next[index] == unsent_prefetch_next) begin
-              skipped++;
-            end else begin
-              skipped += 2;
-            end
+            skipped++;
           end
         end
-        if (!listed || skipped > 1) begin
+        if (!listed || skipped > 0) begin
           fail($sformatf(
                "%s, entry %0d is not the lowest-numbered reclaimable prefetch entry", what, victim
                ));
@@ -1308,9 +1303,8 @@ module tb_mshr
       end
     end
 
-    // Reclaimable entries, lowest first, and the entry the issue logic may be about to send
+    // Reclaimable entries, lowest first
     eligible_next.delete();
-    unsent_prefetch_next = -1;
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       bit held;
       held = mshr_req.valid && mshr_req.owner == OWNER_MSHR && int'(mshr_req.entry) == idx;
@@ -1318,10 +1312,6 @@ module tb_mshr
           entries[idx].phase inside {P_UNSENT, P_SENT} && !held && !hit_now[idx] &&
           !(beat_arrive.valid && int'(beat_arrive.entry) == idx)) begin
         eligible_next.push_back(idx);
-      end
-      if (unsent_prefetch_next < 0 && entries[idx].valid && !entries[idx].demand &&
-          entries[idx].phase == P_UNSENT && !held) begin
-        unsent_prefetch_next = idx;
       end
     end
 
@@ -1863,8 +1853,7 @@ module tb_mshr
       demands[tag].live = 1'b0;
     end
     eligible_next.delete();
-    unsent_prefetch_next = -1;
-    last_release_event   = -1;
+    last_release_event = -1;
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       held_since[idx] = -1;
     end
