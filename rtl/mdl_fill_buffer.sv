@@ -28,6 +28,10 @@ module mdl_fill_buffer
     input word_t                merge_data_i,
     input logic    [       7:0] merge_mask_i,
 
+    // Old word of the store merge, as decoded
+    output logic [CHECK_W-1:0] merge_syndrome_o,
+    output logic               merge_corrected_o,
+
     // Line read for the line mover
     input  fb_idx_t                      line_slot_i,
     output code_t   [WORDS_PER_LINE-1:0] line_data_o,
@@ -91,8 +95,8 @@ module mdl_fill_buffer
   mdl_secded_dec u_merge_dec (
       .code_i    (old_code),
       .data_o    (old_data),
-      .syndrome_o(),
-      .ce_o      (),
+      .syndrome_o(merge_syndrome_o),
+      .ce_o      (merge_corrected_o),
       .ue_o      (old_bad),
       .poison_o  ()
   );

@@ -106,6 +106,7 @@ module mdl_l1d
   ras_data_evt_t               [NUM_CORE_LANES-1:0]               ras_data_evt;
   ras_data_evt_t                                                  amo_data_evt;
   word_err_t                   [  NUM_LD_PORTS-1:0]               fill_word_evt;
+  word_err_t                                                      fill_merge_evt;
   word_err_t                                                      wb_word_evt;
   word_err_t                                                      snp_word_evt;
   ras_par_evt_t                [NUM_CORE_LANES-1:0]               ras_par_evt;
@@ -488,6 +489,7 @@ module mdl_l1d
       .fb_rd_data_o   (fb_rd_data),
       .fill_ret_o     (fill_ret),
       .word_evt_o     (fill_word_evt),
+      .merge_evt_o    (fill_merge_evt),
       .st_done_o      (st_done),
       .st_done_ready_i(st_done_ready),
       .pend_st_i      (pend_st),
@@ -656,6 +658,7 @@ module mdl_l1d
       .data_evt_i       (ras_data_evt),
       .m_data_evt_i     (amo_data_evt),
       .fill_evt_i       (fill_word_evt),
+      .fill_merge_evt_i (fill_merge_evt),
       .wb_evt_i         (wb_word_evt),
       .snp_evt_i        (snp_word_evt),
       .par_evt_i        (ras_par_evt),

@@ -22,6 +22,7 @@ module mdl_ras
     input ras_data_evt_t  [NUM_CORE_LANES-1:0] data_evt_i,
     input ras_data_evt_t                       m_data_evt_i = '0,
     input word_err_t      [  NUM_LD_PORTS-1:0] fill_evt_i = '0,
+    input word_err_t                           fill_merge_evt_i = '0,
     input word_err_t                           wb_evt_i = '0,
     input word_err_t                           snp_evt_i = '0,
     input ras_par_evt_t   [NUM_CORE_LANES-1:0] par_evt_i,
@@ -103,7 +104,8 @@ module mdl_ras
   localparam int unsigned CAND_WB_POISON = CAND_DATA + NUM_LANE_SOURCES;
   localparam int unsigned CAND_SNP_POISON = CAND_WB_POISON + 1;
   localparam int unsigned CAND_FILL = CAND_SNP_POISON + 1;
-  localparam int unsigned CAND_WB_WORD = CAND_FILL + NUM_LD_PORTS;
+  localparam int unsigned CAND_FILL_MERGE = CAND_FILL + NUM_LD_PORTS;
+  localparam int unsigned CAND_WB_WORD = CAND_FILL_MERGE + 1;
   localparam int unsigned CAND_SNP_WORD = CAND_WB_WORD + 1;
   localparam int unsigned NUM_CANDIDATES = CAND_SNP_WORD + 1;
 
@@ -230,6 +232,7 @@ module mdl_ras
   link_evt_t                             retired_q;
   link_evt_t                             retired_d;
   word_err_t      [    NUM_LD_PORTS-1:0] fill_word_q;
+  word_err_t                             fill_merge_q;
   word_err_t                             wb_word_q;
   word_err_t                             snp_word_q;
   lost_evt_t                             lost_q;
@@ -282,6 +285,7 @@ module mdl_ras
       retired_q    <= '0;
       lost_q       <= '0;
       fill_word_q  <= '0;
+      fill_merge_q <= '0;
       wb_word_q    <= '0;
       snp_word_q   <= '0;
     end else begin
@@ -296,6 +300,7 @@ module mdl_ras
       retired_q                 <= retired_d;
       lost_q                    <= lost_d;
       fill_word_q               <= fill_evt_i;
+      fill_merge_q              <= fill_merge_evt_i;
       wb_word_q                 <= wb_evt_i;
       snp_word_q                <= snp_evt_i;
     end
@@ -561,6 +566,8 @@ module mdl_ras
       cand_valid[CAND_FILL+lane] = fill_word_q[lane].valid;
       cand[CAND_FILL+lane]       = word_record(UNIT_FILL, fill_word_q[lane]);
     end
+    cand_valid[CAND_FILL_MERGE] = fill_merge_q.valid;
+    cand[CAND_FILL_MERGE]       = word_record(UNIT_FILL, fill_merge_q);
     cand_valid[CAND_WB_WORD]  = wb_word_q.valid;
     cand[CAND_WB_WORD]        = word_record(UNIT_WB, wb_word_q);
     cand_valid[CAND_SNP_WORD] = snp_word_q.valid;

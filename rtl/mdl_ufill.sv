@@ -43,6 +43,7 @@ module mdl_ufill
     // Merged loads and the pending store
     output fill_ret_t [NUM_LD_PORTS-1:0] fill_ret_o,
     output word_err_t [NUM_LD_PORTS-1:0] word_evt_o,
+    output word_err_t                    merge_evt_o,
     output st_done_t                     st_done_o,
     input  logic                         st_done_ready_i,
     input  pend_st_t                     pend_st_i,
@@ -176,33 +177,37 @@ module mdl_ufill
   fb_idx_t [NUM_LD_PORTS-1:0]             ret_word_slot;
   logic    [NUM_LD_PORTS-1:0][BANK_W-1:0] ret_word_idx;
   code_t   [NUM_LD_PORTS-1:0]             ret_word_code;
+  logic    [     CHECK_W-1:0]             merge_syndrome;
+  logic                                   merge_corrected;
 
   logic inj_fill;
 
   assign inj_fill = inj_i.arm && (inj_i.target == INJ_QUEUE) && (inj_i.target_queue == INJ_FILL_BUFFER);
 
   mdl_fill_buffer u_buffer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .beat_valid_i (beat_fire && !fill_i.flit.error),
-      .beat_slot_i  (beat_slot),
-      .beat_sel_i   (fill_i.flit.beat),
-      .beat_data_i  (fill_i.flit.data),
-      .beat_poison_i(fill_i.flit.poison),
-      .inj_valid_i  (inj_fill),
-      .inj_word_i   (inj_i.bank),
-      .inj_double_i (inj_i.double_bit),
-      .inj_done_o   (inj_done_o),
-      .merge_valid_i(merge_valid_q),
-      .merge_slot_i (merge_slot_q),
-      .merge_word_i (merge_word_q),
-      .merge_data_i (merge_data_q),
-      .merge_mask_i (merge_mask_q),
-      .line_slot_i  (fb_rd_slot_i),
-      .line_data_o  (fb_rd_data_o),
-      .word_slot_i  (ret_word_slot),
-      .word_idx_i   (ret_word_idx),
-      .word_data_o  (ret_word_code)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .beat_valid_i     (beat_fire && !fill_i.flit.error),
+      .beat_slot_i      (beat_slot),
+      .beat_sel_i       (fill_i.flit.beat),
+      .beat_data_i      (fill_i.flit.data),
+      .beat_poison_i    (fill_i.flit.poison),
+      .inj_valid_i      (inj_fill),
+      .inj_word_i       (inj_i.bank),
+      .inj_double_i     (inj_i.double_bit),
+      .inj_done_o       (inj_done_o),
+      .merge_valid_i    (merge_valid_q),
+      .merge_slot_i     (merge_slot_q),
+      .merge_word_i     (merge_word_q),
+      .merge_data_i     (merge_data_q),
+      .merge_mask_i     (merge_mask_q),
+      .merge_syndrome_o (merge_syndrome),
+      .merge_corrected_o(merge_corrected),
+      .line_slot_i      (fb_rd_slot_i),
+      .line_data_o      (fb_rd_data_o),
+      .word_slot_i      (ret_word_slot),
+      .word_idx_i       (ret_word_idx),
+      .word_data_o      (ret_word_code)
   );
 
   // ---------------------------------------------------------------------------
@@ -308,6 +313,24 @@ module mdl_ufill
       merge_mask_q <= pend_st_i.mask;
     end
   end
+
+  // A partial store reads the old word, so a corrected one is logged as for a merged load. A
+  // full store replaces the word unread.
+  word_err_t merge_evt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_evt_q <= '0;
+    end else begin
+      merge_evt_q.valid    <= merge_valid_q && merge_corrected && (merge_mask_q != 8'hff);
+      merge_evt_q.line     <= meta_q[merge_slot_q].line;
+      merge_evt_q.word     <= merge_word_q;
+      merge_evt_q.syndrome <= merge_syndrome;
+      merge_evt_q.id       <= meta_q[merge_slot_q].id;
+    end
+  end
+
+  assign merge_evt_o = merge_evt_q;
 
   always_comb begin
     fill_claim_o       = '0;

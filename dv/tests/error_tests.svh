@@ -884,6 +884,66 @@ task automatic injection_fill_buffer_case(int word, bit double_bit);
   check_error_records(0, what, got);
 endtask
 
+// A flip in word BANK of the next Data beat, under the pending STORE of that
+// word. A partial store reads the old word as it merges into the fill buffer,
+// so the corrected word gives one class 0 record of the fill buffer with the
+// READ_UNIQUE's ID, and the line installs with the merged word re-encoded. A
+// full store replaces the word unread and logs nothing. Either way the
+// installed word then reads clean.
+task automatic injection_fill_store_case(int word, bit full);
+  paddr_t target;
+  paddr_t word_addr;
+  paddr_t other;
+  longint line;
+  longint since;
+  int set;
+  int id;
+  int store_id;
+  int ids[WORDS_PER_LINE];
+  string what;
+  err_record_t got[$];
+  what = $sformatf("fill-buffer word %0d single flip under a %s STORE", word, full ? "full" : "partial");
+  fresh_error_case();
+  set = urand(64);
+  target = make_addr(fresh_tag(), set, 0);
+  line = line_key(target);
+  word_addr = target | paddr_t'(8 * word);
+
+  // A few held reads first, so that the READ_UNIQUE's ID is not the first one
+  for (int k = 0; k <= word % 3; k++) begin
+    other = make_addr(fresh_tag(), (set + 1 + k) % 64, 0);
+    home_hold_line[line_key(other)] = 1'b1;
+    void'(ld(0, k, other));
+  end
+  tick(20);
+  arm_queue_injection(QUEUE_FILL_BUFFER, word, 1'b0);
+  since = cycle;
+  store_id = st(0, word_addr, rand64(), full ? 8'hff : 8'h3c);
+  wait_store(store_id);
+  wait_injected(0);
+  home_hold_line.delete();
+  wait_quiet();
+  check_store_done(store_id, what);
+  id = read_id_of(0, line, REQ_READ_UNIQUE, since);
+  tb_check(id >= 0, $sformatf("%s: no READ_UNIQUE of the line", what));
+  if (!full)
+    expect_record(1 << CLASS_CORRECTABLE, 1 << UNIT_FILL_BUFFER, line, set, 0, 1'b1, id, 1'b0,
+                  "the old word read by the partial store");
+  check_error_records(0, {what, ", at the fill"}, got);
+  if (!full) check_word_records(got, CLASS_CORRECTABLE, UNIT_FILL_BUFFER, word_addr, set, 1, id, what);
+
+  // The installed line, the stored word hit in t+5 with no correction
+  for (int w = 0; w < WORDS_PER_LINE; w++) ids[w] = ld(0, w % 3, target | paddr_t'(8 * w));
+  wait_quiet();
+  for (int w = 0; w < WORDS_PER_LINE; w++)
+    tb_check(ld_log[ids[w]].status == STATUS_DONE, $sformatf("%s: load of word %0d answered %s", what, w,
+                                                            ld_log[ids[w]].status.name()));
+  tb_check(ld_log[ids[word]].resp - ld_log[ids[word]].accept == 5, $sformatf(
+           "%s: load of the stored word after %0d cycles, expected 5", what,
+           ld_log[ids[word]].resp - ld_log[ids[word]].accept));
+  check_error_records(0, {what, ", read back"}, got);
+endtask
+
 // A flip in word BANK of the next dirty line read into the write-back buffer.
 // A single flip is corrected on the way out and logged by the unit that sends
 // it, and the home model checks the data. A double flip leaves with its poison bit, logged as poison sent out by
@@ -1004,6 +1064,7 @@ task automatic test_injection_campaign_queues();
   for (int word = 0; word < WORDS_PER_LINE; word++) begin
     injection_fill_buffer_case(word, 1'b0);
     injection_fill_buffer_case(word, 1'b1);
+    injection_fill_store_case(word, word % 2);
   end
   for (int word = 0; word < WORDS_PER_LINE; word++) begin
     injection_wb_buffer_case(word, word % 2, 1'b0);
