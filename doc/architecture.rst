@@ -415,19 +415,28 @@ only live ports, and a dead port takes nothing and answers MISS_REPLAY. The
 second kind are the victims' late exclusions. The victim module first drops
 the entries that a live demand port hits, which keeps the entry a demand
 merges into from being reclaimed, and a demand plans its reclaim on the
-candidates left. It then drops the entry the issue register takes in this
-cycle (only while the register can take it), the entries whose first Data beat
+candidates left. It then drops the entries whose first Data beat
 the link has taken from the response channel (in this cycle, or earlier while
 the beat waits for the fill buffer), and the entry on the line of the fill
 pass in S3. Each reclaiming port takes the kept candidate at its victim rank.
-These late drops remove at most four entries, and the ports that hit and the
-ports that reclaim number at most three, so seven candidates leave a victim
-for every planned reclaim whenever seven or more entries are reclaimable. A
+These late drops remove at most three entries, and the ports that hit and the
+ports that reclaim number at most three, so six candidates leave a victim
+for every planned reclaim whenever six or more entries are reclaimable. A
 reclaim whose victim is lost goes on as the mode table's row "none
 reclaimable", and it counts as a retry-queue and one-shot user for the ports
 above it only then. Only a live demand port's hit keeps an entry from reclaim:
 a lane that hits in the cache, a lane without a port and a prefetch-class miss
 on the entry's line do not.
+
+The entry whose read sits in the issue register is never a candidate, but the
+entry that the issue picks in the decision cycle still is. That pick is loaded
+at the same edge as the reclaim, so the register compares it with the entries
+taken at that edge and stays empty when its pick was reclaimed. It picks again
+in the next cycle, usually the demand's own read, which then goes first. Only
+the register's valid bit and source wait for the take, and the payload is
+loaded as before. Dropping the pick from the candidates would be simpler, but
+it costs a demand its reclaim in the cycle before the previous header goes
+out, when the pick is often the only unsent prefetch left.
 
 The proof jobs ``mshr_decide_4`` and ``mshr_decide_16`` of ``make formal``
 compare the decision with its serial form, kept in ``formal/``, which decides
@@ -678,7 +687,12 @@ This keeps the fill buffer draining, so the response channel never blocks the
 WbAcks that would free the write-back buffer.
 
 The pending store's bytes are merged into an E-granted fill before the data
-write, and the line installs as M. When the fill grants S, it installs as S,
+write, and the line installs as M. A partial store decodes the old word in the
+fill buffer and merges its bytes into the corrected data. When that word had a
+correctable error, the fill unit reports it to the error unit a cycle later,
+with the Data response's ID, because the merged word is written back with
+good check bits and no later read would see the error. A full store replaces
+the word without reporting anything. When the fill grants S, it installs as S,
 is acknowledged, and the entry asks again with READ_UNIQUE. Every Data response
 is acknowledged once, after its pass and its merged loads, and the CompAck is
 never held for a later request.
@@ -765,10 +779,10 @@ code words in a fixed slot after the read, and the error unit decodes them
 again, so the scrub queue can drop a word that was rewritten in between. The
 sequencer's source never asks for an invalidation, because its line is locked,
 so an uncorrectable word there is simply kept and logged. Words decoded
-outside the banks (merged-load returns in the fill unit, beats leaving the
-write-back buffer as the link takes them, and snoop beats as the channel
-takes them) arrive already classified with their line, word and syndrome,
-and are only logged. Their per-class counts are summed and registered apart
+outside the banks (merged-load returns and store merges in the fill unit,
+beats leaving the write-back buffer as the link takes them, and snoop beats as
+the channel takes them) arrive already classified with their line, word and
+syndrome, and are only logged. Their per-class counts are summed and registered apart
 from those of the bank words, whose classes come late from the decoders, and
 the two increments are added to the counters a cycle later. Only one record a
 cycle enters the queue, and the others set the overflow flag but are still

@@ -260,9 +260,11 @@ watermark under conservative counting, and the replay after a tag write.
      - The reclaim's one-bit effects are written at the S3/S4 edge with the
        entry: the victim leaves the issue choice and the fill claims, and the
        link treats its ID as untracked from the next cycle. A first beat in
-       the decision cycle still removes its entry from the victims.
+       the decision cycle still removes its entry from the victims. An entry
+       that the issue picks in the decision cycle stays a victim, and when it
+       is reclaimed the issue register is not loaded at that edge.
      - ``reclaim_beat``, ``unit_mshr_reclaim_race``,
-       ``window_reclaim_sweep``
+       ``window_reclaim_sweep``, ``window_reclaim_victim_lost``
    * - 15
      - A load finds its line in a sent write-back slot in cycle c, the WbAck
        releases the slot between c and c+2, and the load enters the retry

@@ -764,7 +764,7 @@ the cycle its miss is decided, and the demands of one cycle take different
 entries. A prefetch entry is not reclaimable in a cycle in which:
 
 - its read is the next read header for the request channel and waits to be
-  sent, or is chosen for that place in this cycle,
+  sent,
 - the first beat of its Data response is accepted,
 - a fill pass of its line is in the maintenance lane,
 - its parity check has failed, or
@@ -774,6 +774,18 @@ The demand then takes the next reclaimable entry. If none is left, it goes on
 as in the row "none reclaimable" of the mode table. For example, with every
 entry held by prefetches and entry 0's read waiting for a credit, a demand
 reclaims entry 1, and entry 0's read is sent.
+
+One read at a time waits as the next read header. It holds that place up to
+and including the cycle before its header is first valid on the request
+channel, and it counts as sent from that cycle on. Another read can take the
+place at the end of that last cycle, or at the end of any cycle in which the
+place is empty. A read that is picked for the place in the decision cycle has
+not taken it yet, so its entry is still reclaimable, and a reclaim keeps the
+read from ever being sent. In the example above, a demand decided in the last
+cycle before entry 0's header is valid still reclaims entry 1, although entry
+1's read would have taken the place at the end of that cycle. A demand
+decided one cycle later finds entry 0 sent and entry 1's read waiting, so it
+reclaims entry 0, whose read continues untracked.
 
 A demand that finds an untracked read outstanding for its line adopts it: it
 takes an entry and sends nothing, and the untracked fill serves it. A store
@@ -1160,6 +1172,10 @@ Errors at the ports
        data carry its poison bit.
    * - partial store, correctable word
      - RETRY. The word is scrubbed, so the resent store finds it clean.
+   * - partial store that waits on a fill, correctable word in the fill
+       buffer
+     - performed on the corrected word, which is installed with good check
+       bits
    * - partial store, uncorrectable word
      - performed, and the word stays poisoned
    * - full store, poisoned word
@@ -1240,7 +1256,11 @@ Records of data words
 A word is checked wherever it is decoded: when a load, a partial store or the
 atomic sequencer reads it from its bank, when the fill buffer returns it to a
 merged load, and when the write-back buffer or the snoop unit sends it on the
-link. Each such word with a nonzero syndrome gives a record as follows.
+link. Each such word with a nonzero syndrome gives a record as follows. A
+partial store that waits on a fill also reads its old word as it merges into
+the line in the fill buffer. There only a corrected word gives a record. An
+uncorrectable or poisoned old word stays poisoned, as in a bank, and is logged
+where it is next read.
 
 .. list-table::
    :header-rows: 1
@@ -1267,6 +1287,10 @@ link. Each such word with a nonzero syndrome gives a record as follows.
    * - returned by the fill buffer to a merged load and answered ERROR
      - 1, 12
      - at every return
+   * - read by a partial store that merges into the fill buffer, corrected
+     - 0, 12
+     - once, as the store merges. The merged word is installed with good
+       check bits, so no later read logs it.
    * - sent corrected in a write-back or in snoop data
      - 0, 9 or 10
      - at every beat sent, for the first corrected word of the beat
@@ -1501,9 +1525,9 @@ next record is read. At most one record enters the queue in a cycle. When
 events of one cycle give several records, the first of them in this order is
 kept: lost way, watchdog, error response, MSHR parity, retry-queue parity, tag
 or state parity (units 0 to 5), bank words (units 0 to 5), poison sent out
-(units 9 and 10), fill-buffer words (load ports 0 to 2), and corrected words
-sent out (units 9 and 10). The others are dropped as when the queue is full,
-but every event is counted.
+(units 9 and 10), fill-buffer words (load ports 0 to 2, then the store
+merge), and corrected words sent out (units 9 and 10). The others are dropped
+as when the queue is full, but every event is counted.
 
 =======  ============  =================================================================
 Bits     ERR_INFO      Meaning
@@ -1594,7 +1618,9 @@ uncorrectable (see Poisoned words).
        The line installs with the flipped word, which then reads as a data
        error of the array.
      - class 0 (single) or 1 (double) from unit 12 for each merged load of the
-       word, then the record of the unit that reads the installed word
+       word, then the record of the unit that reads the installed word. A
+       partial store that merges into the word after a single flip gives one
+       class 0 record from unit 12 instead of the later one.
    * - write-back-buffer word
      - word BANK of the next line read into the write-back buffer
      - single: the word is corrected when sent, and the WRITE_BACK and snoop

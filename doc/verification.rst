@@ -810,7 +810,10 @@ Errors
        checked field by field: the word's address, the set of its line, the
        syndrome of the injected flip, way and DIRTY at 0, and the ID of the
        Data response or write-back that carried the word. A snoop's ID is not
-       checked, because the home model does not log it.
+       checked, because the home model does not log it. A single flip under a
+       STORE that waits on the fill: a partial store gives one such record
+       with the READ_UNIQUE's ID, a full store none, and the stored word then
+       hits in t+5 with no record.
      - ``injection_campaign_queues``, ``dirty_victim_uncorrectable``
    * - Words read by the sequencer: a correctable word logged by the
        maintenance lane and scrubbed after an LR, an uncorrectable word in a
@@ -1000,8 +1003,9 @@ model checks that no line and no ID has two requests outstanding.
        lone load or STORE, which must not be answered RETRY and must send its
        untracked read from its first pass
      - ``reclaim_beat_single_victim``
-   * - The last victims lost in the decision cycle to a first beat or to a
-       header leaving, with two loads of one line and a STORE following the
+   * - The last victim lost in the decision cycle to a first beat, and two
+       unsent prefetches swept across the cycle in which the first one's
+       header leaves, with two loads of one line and a STORE following the
        reclaiming load
      - ``window_reclaim_victim_lost``
    * - An RFO deciding with or after a reclaim of a sent prefetch, with the
@@ -1029,11 +1033,13 @@ event at the ports. A first beat accepted in the demand's S3 keeps its entry
 (interface specification, Where requests meet, Reclaim and fill), so with one
 prefetch entry left ``reclaim_beat_single_victim`` and
 ``window_reclaim_victim_lost`` expect no reclaim and one untracked read in
-that round. While a prefetch's header waits for a credit, the next prefetch
-entry is reclaimed and never sent, as in the example of Miss modes at the
-link, so the header setup of ``window_reclaim_victim_lost`` expects a reclaim
-in every round before the header leaves. In the round of the header itself
-either outcome is accepted. The retry-queue room and the one-shot room of a
+that round. A read waits as the next read header up to and including the
+cycle before its header is valid on the request channel, and counts as sent
+from then on (Miss modes at the link). So in the header setup of
+``window_reclaim_victim_lost`` the other prefetch entry is reclaimed and never
+sent in every round up to the cycle before the first header, and from the
+header's own cycle on the first entry is reclaimed and the other one's read
+is sent once. The retry-queue room and the one-shot room of a
 port whose miss is cancelled late by a tag write of its set, and a cycle with
 two retried demands and a core demand on one reserved and two free entries,
 cannot be placed in one cycle from the ports, so no top-level test covers
@@ -2525,9 +2531,15 @@ serial decision 52 passed. ``reclaim_beat_single_victim`` and
 cycle did not keep its entry and a waiting header kept the next prefetch entry
 from reclaim as well, and ``window_reclaim_at_untracked_limit`` failed because
 an RFO above a same-cycle reclaim still sent its untracked read. On the
-current parallel decision 54 pass, and ``window_reclaim_victim_lost`` fails in
-one round of its header setup, with the demands' S3 one cycle before the
-first header leaves (see ``dv/known_issues.list``).
+parallel decision that dropped the issue's pick from the victims, 54 passed
+and ``window_reclaim_victim_lost`` failed in one round of its header setup,
+with the demands' S3 one cycle before the first header left. The pick now
+stays a victim, and the checks of that test in the header's own round are
+now exact. The 53 rows of the list named above, ``sets8_random_llc``,
+the seven ``unit_mshr_*`` rows, ``props_unit_mshr_random`` and
+``props_random_llc`` pass on it, and so do ``mshr_decide_4`` and
+``mshr_decide_16``, whose reference needed no change because the victims are
+inputs of the proof.
 
 Each decision test was also run on a copy of ``rtl/`` under ``build/`` with one
 line of the decision, the victim choice or their counts changed, and failed
@@ -2557,6 +2569,15 @@ the line still existed, on the first version of the parallel one.
        from the cycle after the response channel takes it
      - ``reclaim_beat_single_victim``, and ``window_reclaim_victim_lost`` with
        its beat rounds
+   * - The issue's pick in the decision cycle dropped from the victims (the
+       design before the pick stayed a victim)
+     - ``window_reclaim_victim_lost`` in the round one cycle before the first
+       header
+   * - A reclaim of the issue's pick does not keep it out of the issue
+       register
+     - ``window_reclaim_sweep`` and ``window_reclaim_victim_lost`` (wrong load
+       data, and the assertions ``claim_of_viewed_entry`` and
+       ``entry_found_by_line``)
    * - A prefetch-class miss follows a demand of its line
      - ``window_same_line_three_ports``
    * - Every port of a cycle takes the first retry-queue place
@@ -2906,3 +2927,51 @@ The directed rows that use the atomics
 model (``amo_*``, ``lr_*``, ``cbo_*``, ``cmo_*``, ``ordered_retry`` and
 ``state_parity_clean``) and ``props_random_atomics`` pass in the simulator
 with the fixed model.
+
+The next read header and the store merge's record
+-------------------------------------------------
+
+The entry that the issue picks in the decision cycle now stays a reclaim
+victim, as the rule for the next read header gives (interface specification,
+Miss modes at the link), and a partial store that merges into a correctable
+word in the fill buffer logs a record (Records of data words). The header
+rounds of ``window_reclaim_victim_lost`` are checked to that rule, including
+the round of the header's own cycle, which used to accept either outcome. The
+MSHR unit testbench no longer lets a reclaim skip the issue's pick. The
+injection campaign (``injection_campaign_queues``) gained one case for each
+word of the line, a single flip under a partial STORE in the even words and
+under a full STORE in the odd ones, with the record's fields taken from the
+request log and the testbench's syndrome of one flip.
+
+The new checks were run on copies of the RTL under ``build/``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Copy
+     - Result
+   * - The design before the change (the pick dropped from the victims)
+     - ``window_reclaim_victim_lost`` fails in the round one cycle before the
+       first header, in both groups of its header setup. The seven
+       ``unit_mshr_*`` rows pass there, so the unit testbench's stricter
+       check has not been shown to catch the old design.
+   * - No record for the store merge
+     - ``injection_campaign_queues`` finds no record in the four partial-store
+       cases
+   * - A record for full stores as well
+     - ``injection_campaign_queues`` finds an unexpected record in the four
+       full-store cases
+
+On the changed design ``make lint`` passes, and so do 118 rows of the list in
+the simulator: the decision rows named in What was run, ``sets8_random_llc``,
+the ``unit_mshr_*``, ``unit_fill_*``, ``unit_ras`` and ``props_*`` rows of
+those units, and every row whose name is about errors, injection, ECC,
+poison, parity, stores or fills, with ``dirty_victim_uncorrectable`` and
+``two_cache_llc``. The proofs
+``mshr_decide_4`` (47 s) and ``mshr_decide_16`` (46 s) pass. The mutant rows
+of the changed RTL files, moved to their new lines, were run with ``make
+mutants``, and all 15 were killed (six in the MSHR file, its issue and its
+victims, nine in the fill unit, the fill buffer, the error unit and the top).
+The other proofs, synthesis, coverage and the rest of the list were not run
+after the change.
