@@ -2969,9 +2969,10 @@ the ``unit_mshr_*``, ``unit_fill_*``, ``unit_ras`` and ``props_*`` rows of
 those units, and every row whose name is about errors, injection, ECC,
 poison, parity, stores or fills, with ``dirty_victim_uncorrectable`` and
 ``two_cache_llc``. The proofs
-``mshr_decide_4`` (47 s) and ``mshr_decide_16`` (46 s) pass. The mutant rows
+``mshr_decide_4`` (47 s) and ``mshr_decide_16`` (46 s) pass, and so do the
+MSHR file's ``mshr_ports`` and its four ``mshr_lemmas_*`` proofs. The mutant rows
 of the changed RTL files, moved to their new lines, were run with ``make
 mutants``, and all 15 were killed (six in the MSHR file, its issue and its
 victims, nine in the fill unit, the fill buffer, the error unit and the top).
-The other proofs, synthesis, coverage and the rest of the list were not run
-after the change.
+The link, write-back, snoop and top-level proofs, synthesis, coverage and
+the rest of the list were not run after the change.
