@@ -1043,6 +1043,172 @@ task automatic lost_victim_rounds(lost_setup_e setups[$], lost_group_e groups[$]
   figure(figure_name, real'(baseline), "cycles from acceptance to an untracked read");
 endtask
 
+// ---------------------------------------------------------------------------
+// A reclaim of the read that the issue picks in the decision cycle
+// ---------------------------------------------------------------------------
+
+// The issue setup of window_reclaim_victim_lost in each of the four modes, with
+// a lone load or a lone STORE, alone or followed one cycle later by a load of
+// another new line. Two RFOs wait without a credit, and one credit is given at
+// a swept offset from the demand's S3, so that in one round the demand is
+// decided in the cycle in which the other RFO's read is picked for the place
+// its predecessor leaves. Expected outcomes follow the mode table and the rule
+// for the next read header (Miss modes at the link):
+//
+// - modes 0 to 2: no reclaim, both RFOs send their read once, and the demands
+//   wait in the retry queue (one READ_L2 each in mode 2);
+// - mode 3, S3 before the first header's cycle: the other RFO's entry is
+//   reclaimed and never sent. A second demand decided in the header's own cycle
+//   finds the first RFO sent and reclaims it, and one decided earlier finds
+//   nothing reclaimable and sends one untracked read;
+// - mode 3, S3 in or after the first header's cycle: the first RFO is
+//   reclaimed and its read goes on untracked, and a second demand finds the
+//   other RFO waiting and sends one untracked read.
+//
+// Every demand's line is read once with the opcode of its access, besides its
+// READ_L2 in mode 2. A STORE must be taken at its first pass in mode 3 only,
+// since in the other modes it comes back from the retry queue.
+task automatic test_window_reclaim_issue_pick();
+  int on_event[4];
+  foreach (on_event[m]) on_event[m] = 0;
+  for (int mode = 0; mode < 4; mode++) begin
+    for (int variant = 0; variant < 4; variant++) begin
+      for (int gap = -5; gap <= 1; gap++) begin
+        paddr_t prefetch[$];
+        paddr_t fillers[$];
+        paddr_t target;
+        paddr_t second;
+        bit is_store;
+        bit has_second;
+        int load_id;
+        int second_id;
+        int store_id;
+        int first;
+        int offset;
+        int other_reads;
+        int first_reads;
+        longint since;
+        longint mark;
+        longint event_at;
+        decide_counts_t start;
+        decide_counts_t finish;
+        decide_counts_t delta;
+        decide_counts_t want;
+        string what;
+        is_store = variant % 2;
+        has_second = variant / 2;
+        home_credits = MSHR_ENTRIES - 2;
+        home_credit_hold = 1'b1;
+        restart();
+        prefetcher_off();
+        home_lat_mode = 0;
+        apb_write(0, REG_MODE, 32'(mode));
+        apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+        since = cycle;
+        hold_demands(MSHR_ENTRIES - 2, fillers);
+        tick(40);
+        hold_rfos(2, prefetch);
+        tick(20);
+        tb_check(reads_since(0, line_key(prefetch[0]), since) == 0 &&
+                 reads_since(0, line_key(prefetch[1]), since) == 0,
+                 $sformatf("mode %0d: an RFO header left without a credit", mode));
+
+        read_decide_counts(start);
+        target = make_addr(fresh_tag(), 47, 0);
+        second = make_addr(fresh_tag(), 45, 0);
+        home_hold_line[line_key(target)] = 1'b1;
+        home_hold_line[line_key(second)] = 1'b1;
+        mark = cycle + 10;
+        load_id = -1;
+        second_id = -1;
+        store_id = -1;
+        if (is_store) store_id = st(0, target | 56, rand64(), 8'hff, mark + gap);
+        else load_id = ld(0, 1, target | 8, SIZE_D, 1'b0, mark + gap);
+        if (has_second) second_id = ld(0, 2, second | 16, SIZE_D, 1'b0, mark + gap + 1);
+        while (cycle < mark) tick();
+        u_home.credits_init[0] = 1;
+        tick(30);
+        home_credit_hold = 1'b0;
+        u_home.credits_init[0] = 16;
+        home_hold_line.delete();
+        wait_quiet();
+        read_decide_counts(finish);
+        delta = counts_since(start, finish);
+
+        // Either RFO may send first, and the other one waits
+        first = 0;
+        event_at = read_after(0, line_key(prefetch[0]), since);
+        if (read_after(0, line_key(prefetch[1]), since) >= 0 &&
+            (event_at < 0 || read_after(0, line_key(prefetch[1]), since) < event_at)) begin
+          first = 1;
+          event_at = read_after(0, line_key(prefetch[1]), since);
+        end
+        tb_check(event_at >= 0, $sformatf("mode %0d: no header for either RFO", mode));
+        offset = int'((mark + gap + 3) - event_at);
+        if (offset == -1) on_event[mode]++;
+        what = $sformatf("mode %0d, %s%s, S3 %0d cycles after the first RFO header", mode,
+                         is_store ? "STORE" : "load", has_second ? " and a load a cycle later" : "",
+                         offset);
+        $display("%s: %s", what, show_counts(delta));
+
+        if (is_store) begin
+          check_store_done(store_id, what);
+          if (mode == 3)
+            tb_check(st_log[store_id].attempts == 1, $sformatf("%s: the STORE took %0d attempts", what,
+                                                               st_log[store_id].attempts));
+        end else check_done(load_id, what);
+        if (has_second) check_done(second_id, what);
+        foreach (fillers[i]) check_one_read(fillers[i], since, what);
+
+        // Each demand's line: one read of its access's opcode, and its READ_L2
+        // in the Homeless-D2P mode
+        tb_check(saw_request(0, line_key(target), is_store ? REQ_READ_UNIQUE : REQ_READ_SHARED, since) &&
+                 !saw_request(0, line_key(target), is_store ? REQ_READ_SHARED : REQ_READ_UNIQUE, since),
+                 $sformatf("%s: the demand's line was not read with %s alone", what,
+                           is_store ? "READ_UNIQUE" : "READ_SHARED"));
+        tb_check(reads_since(0, line_key(target), since) == (mode == 2 ? 2 : 1), $sformatf(
+                 "%s: the demand's line has %0d requests", what, reads_since(0, line_key(target), since)));
+        if (has_second)
+          tb_check(saw_request(0, line_key(second), REQ_READ_SHARED, since) &&
+                   reads_since(0, line_key(second), since) == (mode == 2 ? 2 : 1), $sformatf(
+                   "%s: the second demand's line has %0d requests", what,
+                   reads_since(0, line_key(second), since)));
+
+        first_reads = reads_since(0, line_key(prefetch[first]), since);
+        other_reads = reads_since(0, line_key(prefetch[1 - first]), since);
+        tb_check(first_reads == 1, $sformatf("%s: the first RFO line was read %0d times", what, first_reads));
+
+        want = '{default: 0};
+        if (mode != 3) begin
+          tb_check(other_reads == 1, $sformatf("%s: the other RFO line was read %0d times", what, other_reads));
+          tb_check(delta.reclaim == 0 && delta.pf_drop == 0 && delta.d2p == (mode == 2 ? 1 + has_second : 0),
+                   $sformatf("%s: %s", what, show_counts(delta)));
+        end else begin
+          if (offset < 0) begin
+            want.reclaim = 1 + (has_second && offset == -1);
+            want.pf_drop = 1;
+            want.d2p = has_second && offset < -1;
+          end else begin
+            want.reclaim = 1;
+            want.d2p = has_second;
+          end
+          tb_check(other_reads == (offset < 0 ? 0 : 1), $sformatf(
+                   "%s: the other RFO line was read %0d times", what, other_reads));
+          tb_check(delta.reclaim == want.reclaim && delta.pf_drop == want.pf_drop && delta.d2p == want.d2p,
+                   $sformatf("%s: %s, expected %0d reclaims, %0d prefetch drops, %0d D2P", what,
+                             show_counts(delta), want.reclaim, want.pf_drop, want.d2p));
+        end
+      end
+    end
+  end
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  apb_write(0, REG_MODE, 32'(MODE_RECLAIM));
+  foreach (on_event[m])
+    tb_check(on_event[m] >= 4, $sformatf("mode %0d: the decision fell in the cycle before the first header in %0d rounds of 4",
+                                         m, on_event[m]));
+endtask
+
 task automatic test_reclaim_beat_single_victim();
   lost_victim_rounds('{LOST_BEAT}, '{GROUP_LOAD, GROUP_STORE}, "single_victim_untracked_read_latency");
 endtask
@@ -1337,6 +1503,7 @@ endtask
 `MDL_TEST("window_watermark_second_miss", test_window_watermark_second_miss())
 `MDL_TEST("reclaim_beat_single_victim", test_reclaim_beat_single_victim())
 `MDL_TEST("window_reclaim_victim_lost", test_window_reclaim_victim_lost())
+`MDL_TEST("window_reclaim_issue_pick", test_window_reclaim_issue_pick())
 `MDL_TEST("window_reclaim_at_untracked_limit", test_window_reclaim_at_untracked_limit())
 `MDL_TEST("window_oneshot_waiting_demand", test_window_oneshot_waiting_demand())
 `MDL_TEST("window_rq_room_reclaim", test_window_rq_room_reclaim())
