@@ -1048,8 +1048,8 @@ endtask
 // ---------------------------------------------------------------------------
 
 // The issue setup of window_reclaim_victim_lost in each of the four modes, with
-// a lone load or a lone STORE, alone or followed one cycle later by a load of
-// another new line. Two RFOs wait without a credit, and one credit is given at
+// a lone load or a lone STORE, alone or with a load of another new line in the
+// same cycle on a higher port or one cycle later. Two RFOs wait without a credit, and one credit is given at
 // a swept offset from the demand's S3, so that in one round the demand is
 // decided in the cycle in which the other RFO's read is picked for the place
 // its predecessor leaves. Expected outcomes follow the mode table and the rule
@@ -1059,8 +1059,8 @@ endtask
 //   wait in the retry queue (one READ_L2 each in mode 2);
 // - mode 3, S3 before the first header's cycle: the other RFO's entry is
 //   reclaimed and never sent. A second demand decided in the header's own cycle
-//   finds the first RFO sent and reclaims it, and one decided earlier finds
-//   nothing reclaimable and sends one untracked read;
+//   finds the first RFO sent and reclaims it, and one decided earlier, or in
+//   the same cycle, finds nothing reclaimable and sends one untracked read;
 // - mode 3, S3 in or after the first header's cycle: the first RFO is
 //   reclaimed and its read goes on untracked, and a second demand finds the
 //   other RFO waiting and sends one untracked read.
@@ -1072,7 +1072,7 @@ task automatic test_window_reclaim_issue_pick();
   int on_event[4];
   foreach (on_event[m]) on_event[m] = 0;
   for (int mode = 0; mode < 4; mode++) begin
-    for (int variant = 0; variant < 4; variant++) begin
+    for (int variant = 0; variant < 6; variant++) begin
       for (int gap = -5; gap <= 1; gap++) begin
         paddr_t prefetch[$];
         paddr_t fillers[$];
@@ -1080,6 +1080,7 @@ task automatic test_window_reclaim_issue_pick();
         paddr_t second;
         bit is_store;
         bit has_second;
+        int second_gap;
         int load_id;
         int second_id;
         int store_id;
@@ -1096,7 +1097,8 @@ task automatic test_window_reclaim_issue_pick();
         decide_counts_t want;
         string what;
         is_store = variant % 2;
-        has_second = variant / 2;
+        has_second = variant >= 2;
+        second_gap = variant >= 4 ? 0 : 1;
         home_credits = MSHR_ENTRIES - 2;
         home_credit_hold = 1'b1;
         restart();
@@ -1124,7 +1126,7 @@ task automatic test_window_reclaim_issue_pick();
         store_id = -1;
         if (is_store) store_id = st(0, target | 56, rand64(), 8'hff, mark + gap);
         else load_id = ld(0, 1, target | 8, SIZE_D, 1'b0, mark + gap);
-        if (has_second) second_id = ld(0, 2, second | 16, SIZE_D, 1'b0, mark + gap + 1);
+        if (has_second) second_id = ld(0, 2, second | 16, SIZE_D, 1'b0, mark + gap + second_gap);
         while (cycle < mark) tick();
         u_home.credits_init[0] = 1;
         tick(30);
@@ -1147,7 +1149,8 @@ task automatic test_window_reclaim_issue_pick();
         offset = int'((mark + gap + 3) - event_at);
         if (offset == -1) on_event[mode]++;
         what = $sformatf("mode %0d, %s%s, S3 %0d cycles after the first RFO header", mode,
-                         is_store ? "STORE" : "load", has_second ? " and a load a cycle later" : "",
+                         is_store ? "STORE" : "load", !has_second ? "" : second_gap == 0 ?
+                         " and a load in the same cycle" : " and a load a cycle later",
                          offset);
         $display("%s: %s", what, show_counts(delta));
 
@@ -1185,9 +1188,9 @@ task automatic test_window_reclaim_issue_pick();
                    $sformatf("%s: %s", what, show_counts(delta)));
         end else begin
           if (offset < 0) begin
-            want.reclaim = 1 + (has_second && offset == -1);
+            want.reclaim = 1 + (has_second && second_gap == 1 && offset == -1);
             want.pf_drop = 1;
-            want.d2p = has_second && offset < -1;
+            want.d2p = has_second && (second_gap == 0 || offset < -1);
           end else begin
             want.reclaim = 1;
             want.d2p = has_second;
@@ -1205,9 +1208,123 @@ task automatic test_window_reclaim_issue_pick();
   home_credit_hold = 1'b0;
   apb_write(0, REG_MODE, 32'(MODE_RECLAIM));
   foreach (on_event[m])
-    tb_check(on_event[m] >= 4, $sformatf("mode %0d: the decision fell in the cycle before the first header in %0d rounds of 4",
+    tb_check(on_event[m] >= 6, $sformatf("mode %0d: the decision fell in the cycle before the first header in %0d rounds of 6",
                                          m, on_event[m]));
 endtask
+
+// The same setup in the reclaim mode, but the first RFO's read is taken back out
+// of the issue register by a CBO.CLEAN of its line, and a load of a new line is
+// swept across that cycle. A demand decided while the first read waits as the
+// next header reclaims the other RFO, and one decided after the withdrawal
+// reclaims the first RFO, whose read was never sent (entries are taken in
+// order after a reset). Either way exactly one RFO line is read once, after
+// the CmoAck if it is the CBO's line, the load's line is read once, and the
+// CBO sends its CLEAN_SHARED once.
+task automatic test_window_reclaim_withdrawn_pick();
+  int first_dropped;
+  int other_dropped;
+  bit order_broken;
+  first_dropped = 0;
+  other_dropped = 0;
+  order_broken = 1'b0;
+  amo_model_on();
+  for (int gap = -8; gap <= 6; gap++) begin
+    paddr_t prefetch[$];
+    paddr_t fillers[$];
+    paddr_t target;
+    int load_id;
+    int cbo_id;
+    int first_reads;
+    int other_reads;
+    longint since;
+    longint mark;
+    longint cmo_at;
+    decide_counts_t start;
+    decide_counts_t finish;
+    decide_counts_t delta;
+    string what;
+    what = $sformatf("load planned %0d cycles after the CBO", gap);
+    home_credits = MSHR_ENTRIES - 2;
+    home_credit_hold = 1'b1;
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    apb_write(0, REG_MODE, 32'(MODE_RECLAIM));
+    apb_write(0, REG_WATERMARK, 32'(MSHR_ENTRIES));
+    since = cycle;
+    hold_demands(MSHR_ENTRIES - 2, fillers);
+    tick(40);
+    hold_rfos(2, prefetch);
+    tick(20);
+
+    read_decide_counts(start);
+    target = make_addr(fresh_tag(), 47, 0);
+    home_hold_line[line_key(target)] = 1'b1;
+    mark = cycle + 10;
+    cbo_id = cbo(0, ST_OP_CBO_CLEAN, prefetch[0], mark);
+    load_id = ld(0, 1, target | 8, SIZE_D, 1'b0, mark + gap);
+    tick(40);
+    home_credit_hold = 1'b0;
+    u_home.credits_init[0] = 16;
+    home_hold_line.delete();
+    wait_quiet();
+    read_decide_counts(finish);
+    delta = counts_since(start, finish);
+    $display("%s: %s", what, show_counts(delta));
+
+    check_done(load_id, what);
+    check_store_done(cbo_id, what);
+    foreach (fillers[i]) check_one_read(fillers[i], since, what);
+    tb_check(saw_request(0, line_key(target), REQ_READ_SHARED, since) &&
+             reads_since(0, line_key(target), since) == 1, $sformatf(
+             "%s: the load's line has %0d requests", what, reads_since(0, line_key(target), since)));
+    tb_check(count_line_requests(line_key(prefetch[0]), REQ_CLEAN_SHARED, since) == 1, $sformatf(
+             "%s: the CBO sent %0d CLEAN_SHARED", what,
+             count_line_requests(line_key(prefetch[0]), REQ_CLEAN_SHARED, since)));
+    cmo_at = request_at(line_key(prefetch[0]), REQ_CLEAN_SHARED, since);
+
+    first_reads = reads_since(0, line_key(prefetch[0]), since);
+    other_reads = reads_since(0, line_key(prefetch[1]), since);
+    tb_check(first_reads + other_reads == 1 && first_reads <= 1, $sformatf(
+             "%s: the RFO lines were read %0d and %0d times, expected one of them once", what,
+             first_reads, other_reads));
+    if (first_reads == 1)
+      tb_check(read_after(0, line_key(prefetch[0]), since) > cmo_at, $sformatf(
+               "%s: the CBO's line was read at %0d, before its CLEAN_SHARED at %0d", what,
+               read_after(0, line_key(prefetch[0]), since), cmo_at));
+    tb_check(delta.reclaim == 1 && delta.pf_drop == 1 && delta.d2p == 0, $sformatf("%s: %s", what,
+                                                                                  show_counts(delta)));
+    if (first_reads == 0) first_dropped++;
+    if (other_reads == 0) begin
+      other_dropped++;
+      if (first_dropped > 0) order_broken = 1'b1;
+    end
+  end
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  tb_check(first_dropped > 0 && other_dropped > 0 && !order_broken, $sformatf(
+           "the other RFO was dropped in %0d rounds and the CBO's RFO in %0d, %s", other_dropped,
+           first_dropped, order_broken ? "not in one run" : "in one run"));
+endtask
+
+// Count and first cycle of one line's requests of one opcode
+function automatic int count_line_requests(longint line, req_op_e op, longint since);
+  int count;
+  count = 0;
+  foreach (req_log[i])
+    if (req_log[i].cache == 0 && longint'(req_log[i].line) == line && req_log[i].op == op &&
+        req_log[i].at >= since)
+      count++;
+  return count;
+endfunction
+
+function automatic longint request_at(longint line, req_op_e op, longint since);
+  foreach (req_log[i])
+    if (req_log[i].cache == 0 && longint'(req_log[i].line) == line && req_log[i].op == op &&
+        req_log[i].at >= since)
+      return req_log[i].at;
+  return -1;
+endfunction
 
 task automatic test_reclaim_beat_single_victim();
   lost_victim_rounds('{LOST_BEAT}, '{GROUP_LOAD, GROUP_STORE}, "single_victim_untracked_read_latency");
@@ -1504,6 +1621,7 @@ endtask
 `MDL_TEST("reclaim_beat_single_victim", test_reclaim_beat_single_victim())
 `MDL_TEST("window_reclaim_victim_lost", test_window_reclaim_victim_lost())
 `MDL_TEST("window_reclaim_issue_pick", test_window_reclaim_issue_pick())
+`MDL_TEST("window_reclaim_withdrawn_pick", test_window_reclaim_withdrawn_pick())
 `MDL_TEST("window_reclaim_at_untracked_limit", test_window_reclaim_at_untracked_limit())
 `MDL_TEST("window_oneshot_waiting_demand", test_window_oneshot_waiting_demand())
 `MDL_TEST("window_rq_room_reclaim", test_window_rq_room_reclaim())
