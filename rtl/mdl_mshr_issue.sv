@@ -394,6 +394,9 @@ module mdl_mshr_issue
       oneshot_not_tracked,
       mshr_req_o.valid && (src_q == SRC_ONESHOT) |-> mshr_req_o.owner inside {OWNER_UNTRACKED, OWNER_L2})
   `MDL_ASSERT(held_entry_unsent, (entry_held & ~unsent_i) == '0)
+  // An entry reclaimed at the edge of its load would still be unsent, so check its line too
+  `MDL_ASSERT(held_entry_line,
+              req_q.valid && (src_q == SRC_ENTRY) |-> (line_i[int'(src_idx_q)] == req_q.line))
 `endif
 
 endmodule

@@ -169,6 +169,26 @@ module mdl_mshr_victim
   end
   `MDL_ASSERT(one_arriving_entry, $onehot0(arriving_i))
   `MDL_ASSERT(one_fill_line, $onehot0(fill_hit_i))
+
+  // The candidates cover every victim rank that a reclaim can use. This fails if the late
+  // drops ever remove more than three candidates.
+  logic [COUNT_W-1:0] left_count;
+  logic [COUNT_W-1:0] hit_count;
+
+  always_comb begin
+    left_count = '0;
+    hit_count  = '0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      left_count = left_count + COUNT_W'(reclaimable[idx] && !dropped[idx]);
+      hit_count  = hit_count + COUNT_W'(port_dropped[idx]);
+    end
+  end
+
+  for (genvar pick = 0; pick < NUM_MISS_PORTS; pick++) begin : g_rank_checks
+    `MDL_ASSERT(
+        victim_within_candidates,
+        (32'(hit_count) + pick < NUM_MISS_PORTS) && (32'(left_count) > pick) |-> found_o[pick])
+  end
 `endif
 
 endmodule
