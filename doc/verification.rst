@@ -1008,6 +1008,16 @@ model checks that no line and no ID has two requests outstanding.
        header leaves, with two loads of one line and a STORE following the
        reclaiming load
      - ``window_reclaim_victim_lost``
+   * - The read that the issue picks for the place its predecessor leaves,
+       reclaimed in the decision cycle, in all four modes, with a load or a
+       STORE, alone or with a load of another line in the same or the next
+       cycle, at 8, 16 and 24 entries
+     - ``window_reclaim_issue_pick``, ``mshr8_window_reclaim_issue_pick``,
+       ``mshr24_window_reclaim_issue_pick``
+   * - A load decided across the cycle in which a CBO.CLEAN takes the first
+       RFO's read back out of the issue register, with the other RFO's read
+       picked for the place
+     - ``window_reclaim_withdrawn_pick``
    * - An RFO deciding with or after a reclaim of a sent prefetch, with the
        untracked reads one below their limit
      - ``window_reclaim_at_untracked_limit``
@@ -2976,3 +2986,99 @@ mutants``, and all 15 were killed (six in the MSHR file, its issue and its
 victims, nine in the fill unit, the fill buffer, the error unit and the top).
 The link, write-back, snoop and top-level proofs, synthesis, coverage and
 the rest of the list were not run after the change.
+
+The issue's pick as a reclaim victim
+------------------------------------
+
+A reclaim of the issue's pick squashes the register's load at the same edge,
+and we checked that squash for the hazards it could bring. The link allocates
+an ID and spends a credit only when it takes a valid request, so a squashed
+load holds neither. The issue has no rotating priority. A reclaimed pick
+becomes a demand entry, which is picked first in the next cycle, so an entry
+is squashed at most once and each squash costs one header slot. An entry
+whose parity check failed is still picked and sent, because its Data answer
+its loads with ERROR, and it leaves the victims from the next cycle as it did
+before the change.
+
+``window_reclaim_issue_pick`` runs the header setup of
+``window_reclaim_victim_lost`` in all four modes, with a lone load or STORE,
+alone or with a load of another new line on a higher port in the same cycle
+or one cycle later. In modes 0 to 2 nothing is reclaimed, both RFO lines are
+read once and each demand waits in the retry queue, with one READ_L2 in the
+Homeless-D2P mode. In the reclaim mode the outcome follows the cycle of the
+first header:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - First demand's S3
+     - Expected
+   * - before the header's cycle
+     - the other RFO is reclaimed and never sent (one prefetch drop). A load
+       in the same cycle sends one untracked read. A load one cycle later
+       reclaims the first RFO when it is decided in the header's cycle, and
+       otherwise sends one untracked read.
+   * - in or after the header's cycle
+     - the first RFO is reclaimed and its read goes on untracked, the other
+       RFO's read is sent once, and a second load sends one untracked read
+
+Every demand's line is read once with READ_SHARED for a load and READ_UNIQUE
+for a STORE. A STORE must be taken at its first pass only in the reclaim mode.
+In modes 0 to 2 it waits in the retry queue, and it was answered RETRY once in
+three rounds of seed 251, which we have not traced. ``window_reclaim_withdrawn_pick``
+sweeps a load across the cycle in which a CBO.CLEAN of the first RFO's line
+withdraws its read from the register. A load decided before the withdrawal
+reclaims the other RFO and one decided after it reclaims the first, whose read
+was never sent. Either way one RFO line is read once (the CBO's line only
+after its CLEAN_SHARED), and the sweep must show both outcomes in that order.
+
+Two assertions were added. ``held_entry_line`` (issue) checks that an entry
+in the register still holds the register's line, because an entry reclaimed
+at the edge of its load is unsent again and still passes
+``held_entry_unsent``. ``victim_within_candidates`` (victims) checks that a
+victim is found at every rank that a reclaim can use while enough entries are
+left after the drops, which is what the six candidates rely on.
+
+The new rows were run on copies of the RTL under ``build/``, each with both
+new tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Copy
+     - Result
+   * - The squash removed, so the register is loaded with the reclaimed
+       prefetch
+     - both fail: the reference model finds a load answered with another
+       line's data, the demand's line is never read, the reclaimed RFO's
+       line is read and ``held_entry_line`` fires. ``window_reclaim_victim_lost``
+       fails too, and ``unit_mshr_random`` and ``unit_mshr_reclaim_race``
+       pass.
+   * - The squash applied without a load, so a reclaim of the pick clears a
+       read that waits for its credit
+     - both fail on ``request_handshake``, and the issue-pick rounds also
+       lose both RFO reads
+   * - The pick dropped from the victims (the RTL before the change)
+     - both fail, in the rounds one cycle before the first header and in the
+       withdrawal's cycle, with an untracked read in place of the reclaim
+   * - An entry counted as sent one cycle after its header is valid
+     - ``window_reclaim_issue_pick`` fails where the first or the second
+       demand is decided in the header's own cycle. The withdrawal test
+       passes, since it has no header in its window.
+   * - No squash in a cycle with a withdrawal
+     - ``window_reclaim_withdrawn_pick`` fails: a load answered with another
+       line's data, two RFO lines read, and ``held_entry_line`` fires. The
+       issue-pick test passes.
+
+On the design all four new rows pass, and so do the 52 decision rows (every
+``window_*`` and ``reclaim_*`` row, the ``mshr8_*`` rows,
+``mshr24_window_*``, ``mode_trace_counters``, ``mshr8_mode_trace_counters``,
+``random_modes``, ``random_llc`` and the seven ``unit_mshr_*`` rows), with
+``props_random_llc`` and ``props_unit_mshr_random``. The ``mshr_ports`` proof
+now proves the two new assertions instead of assuming them, and passes
+(129 s), and ``mshr_decide_4`` (33 s), ``mshr_decide_16`` (38 s) and the four
+``mshr_lemmas_*`` proofs (174 s to 252 s) pass with them in the RTL. The rest
+of the list, the other proofs, the mutants, coverage and synthesis were not
+run.
