@@ -359,6 +359,7 @@ module mdl_tb_store_bfm
         log_store(rec, port, resp.status, sb[idx].attempts);
       end
       STATUS_RETRY: begin
+        if (cycle != rec.accept + 5) store_late_retries[sb[idx].item.id]++;
         drop(sb[idx]);
         retried(idx, rec);
       end

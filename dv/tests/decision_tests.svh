@@ -1326,6 +1326,56 @@ function automatic longint request_at(longint line, req_op_e op, longint since);
   return -1;
 endfunction
 
+// ---------------------------------------------------------------------------
+// A STORE that waits in the retry queue
+// ---------------------------------------------------------------------------
+
+// In every mode a STORE that finds every entry held by demands waits in the
+// retry queue as the pending store miss (with one untracked read in the
+// reclaim mode, one READ_L2 in the Homeless-D2P mode).
+// Its answer is DONE after its fill, and no RETRY may come later than t+5
+// (Stores). The demands' Data are let go at a swept time, so the fills of
+// every entry meet the STORE's retried pass, on a word of each bank in turn.
+task automatic test_store_waits_in_retry_queue();
+  int late;
+  late = 0;
+  for (int mode = 0; mode < 4; mode++) begin
+    for (int round = 0; round < 16; round++) begin
+      paddr_t fillers[$];
+      paddr_t target;
+      int store_id;
+      longint since;
+      string what;
+      what = $sformatf("mode %0d, Data let go %0d cycles after the STORE, word %0d", mode, round,
+                       round % 8);
+      home_credits = 16;
+      home_credit_hold = 1'b0;
+      restart();
+      prefetcher_off();
+      home_lat_mode = 0;
+      apb_write(0, REG_MODE, 32'(mode));
+      since = cycle;
+      hold_demands(MSHR_ENTRIES, fillers);
+      tick(40);
+      target = make_addr(fresh_tag(), 47, 0);
+      store_id = st(0, target | paddr_t'(8 * (round % 8)), rand64(), 8'hff, cycle + 2);
+      tick(2 + round);
+      home_hold_line.delete();
+      wait_quiet();
+      check_store_done(store_id, what);
+      foreach (fillers[i]) check_one_read(fillers[i], since, what);
+      tb_check(saw_request(0, line_key(target), REQ_READ_UNIQUE, since), $sformatf(
+               "%s: the STORE's line was not read with READ_UNIQUE", what));
+      if (store_late_retries.exists(store_id)) begin
+        late++;
+        tb_check(1'b0, $sformatf("%s: the STORE was answered RETRY %0d times later than t+5", what,
+                                 store_late_retries[store_id]));
+      end
+    end
+  end
+  $display("STOREs answered RETRY later than t+5 in %0d of 64 rounds", late);
+endtask
+
 task automatic test_reclaim_beat_single_victim();
   lost_victim_rounds('{LOST_BEAT}, '{GROUP_LOAD, GROUP_STORE}, "single_victim_untracked_read_latency");
 endtask
@@ -1622,6 +1672,7 @@ endtask
 `MDL_TEST("window_reclaim_victim_lost", test_window_reclaim_victim_lost())
 `MDL_TEST("window_reclaim_issue_pick", test_window_reclaim_issue_pick())
 `MDL_TEST("window_reclaim_withdrawn_pick", test_window_reclaim_withdrawn_pick())
+`MDL_TEST("store_waits_in_retry_queue", test_store_waits_in_retry_queue())
 `MDL_TEST("window_reclaim_at_untracked_limit", test_window_reclaim_at_untracked_limit())
 `MDL_TEST("window_oneshot_waiting_demand", test_window_oneshot_waiting_demand())
 `MDL_TEST("window_rq_room_reclaim", test_window_rq_room_reclaim())
