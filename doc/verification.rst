@@ -3024,9 +3024,9 @@ first header:
        RFO's read is sent once, and a second load sends one untracked read
 
 Every demand's line is read once with READ_SHARED for a load and READ_UNIQUE
-for a STORE. A STORE must be taken at its first pass only in the reclaim mode.
-In modes 0 to 2 it waits in the retry queue, and it was answered RETRY once in
-three rounds of seed 251, which we have not traced. ``window_reclaim_withdrawn_pick``
+for a STORE. A STORE must be taken at its first pass only in the reclaim mode,
+because in modes 0 to 2 it waits in the retry queue and may meet the known
+issue below. ``window_reclaim_withdrawn_pick``
 sweeps a load across the cycle in which a CBO.CLEAN of the first RFO's line
 withdraws its read from the register. A load decided before the withdrawal
 reclaims the other RFO and one decided after it reclaims the first, whose read
@@ -3082,3 +3082,16 @@ now proves the two new assertions instead of assuming them, and passes
 ``mshr_lemmas_*`` proofs (174 s to 252 s) pass with them in the RTL. The rest
 of the list, the other proofs, the mutants, coverage and synthesis were not
 run.
+
+A STORE that waits in the retry queue was answered RETRY in a few rounds of
+the issue-pick test, long after its acceptance (53 cycles in the round we
+traced). ``store_waits_in_retry_queue`` sets this up in every mode: every
+entry holds a demand, a STORE to a new line waits in the retry queue, and the
+demands' Data are let go 2 to 17 cycles later, with the STORE on each word in
+turn. The store-port model now counts RETRY answers that come later than t+5.
+The interface specification (Stores) allows only the pending store miss's
+DONE or ERROR after t+5, and the test fails in 6 of 64 rounds, in every mode,
+on the design and on the RTL before the issue-pick change. The section Order,
+retry and answers lets an AMO, LR or CBO.ZERO that comes back from the retry
+queue be answered RETRY, so the specification must say which rule holds for
+a STORE. The row is on the known-issue list until it does.
