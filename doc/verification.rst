@@ -3079,15 +3079,15 @@ On the design all four new rows pass, and so do the 52 decision rows (every
 ``props_random_llc`` and ``props_unit_mshr_random``. The ``mshr_ports`` proof
 now proves the two new assertions instead of assuming them, and passes
 (129 s), and ``mshr_decide_4`` (33 s), ``mshr_decide_16`` (38 s) and the four
-``mshr_lemmas_*`` proofs (174 s to 252 s) pass with them in the RTL. The rest
-of the list, the other proofs, the mutants, coverage and synthesis were not
+``mshr_lemmas_*`` proofs (174 s to 252 s) pass with them in the RTL, and so
+does ``make lint`` on its five parameter sets. The rest of the list, the other proofs, the mutants, coverage and synthesis were not
 run.
 
 A STORE that waits in the retry queue was answered RETRY in a few rounds of
 the issue-pick test, long after its acceptance (53 cycles in the round we
 traced). ``store_waits_in_retry_queue`` sets this up in every mode: every
 entry holds a demand, a STORE to a new line waits in the retry queue, and the
-demands' Data are let go 2 to 17 cycles later, with the STORE on each word in
+demands' Data are let go 0 to 15 cycles after the STORE, which is on each word in
 turn. The store-port model now counts RETRY answers that come later than t+5.
 The interface specification (Stores) allows only the pending store miss's
 DONE or ERROR after t+5, and the test fails in 6 of 64 rounds, in every mode,
