@@ -3080,7 +3080,9 @@ On the design all four new rows pass, and so do the 52 decision rows (every
 now proves the two new assertions instead of assuming them, and passes
 (129 s), and ``mshr_decide_4`` (33 s), ``mshr_decide_16`` (38 s) and the four
 ``mshr_lemmas_*`` proofs (174 s to 252 s) pass with them in the RTL, and so
-does ``make lint`` on its five parameter sets. The rest of the list, the other proofs, the mutants, coverage and synthesis were not
+does ``make lint`` on its five parameter sets. ``reclaim_unsent_one_credit``,
+``random_llc_id_pressure``, ``random_llc_mode_churn``, ``mshr24_random_llc``
+and ``mshr24_mode_trace_counters`` pass as well. The rest of the list, the other proofs, the mutants, coverage and synthesis were not
 run.
 
 A STORE that waits in the retry queue was answered RETRY in a few rounds of
