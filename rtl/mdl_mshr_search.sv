@@ -370,6 +370,22 @@ module mdl_mshr_search
 
     // The records read an entry by its index only after a take
     `MDL_ASSERT(taken_entry_in_range, take_i[port] |-> (32'(entry_i[port]) < MSHR_ENTRIES))
+
+    // Every answer names an entry of the file, with or without a take
+    `MDL_ASSERT(answer_entry_in_range, 32'(entry_i[port]) < MSHR_ENTRIES)
+  end
+
+  // A lane's line never holds a live entry and an ID outside the file at once, because a
+  // demand adopts such an ID and the one-shot reads of a line give way to its entry. A
+  // lane's ID search is therefore empty whenever its entry search hits.
+  for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_lane_check
+    logic header_on_line;
+
+    assign header_on_line = req_sent_i.valid && (header_i.owner != OWNER_MSHR)
+                         && (header_i.line == lane_line_i[lane].line);
+
+    `MDL_ASSERT(no_outside_id_on_entry_line,
+                (lane_entry_d[lane] != '0) |-> (lane_id_search_i[lane] == '0) && !header_on_line)
   end
 `endif
 
