@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Proves each mutant marked equivalent equal to the unchanged module, by Yosys's equiv passes."""
+"""Proves each mutant marked equivalent equal to the unchanged module, by Yosys's equiv passes
+or, where the module has a miter in formal/mutants, by SymbiYosys under that miter's rules."""
 
 import argparse
 import re
@@ -29,6 +30,31 @@ hierarchy -top equiv
 SEARCH = "equiv_simple\nequiv_status"
 PROOF = "equiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert"
 
+# A module whose inputs follow a rule that it asserts, and that the fault depends on, is proved
+# in formal/mutants/MODULE.sv instead: the unchanged module and the mutated one, renamed
+# MODULE_mutant, on the same inputs under that rule, with every output compared. Only the
+# miter's own assertion is kept, and a model without it is no proof.
+MITER_DEPTH = 3
+MITER_BOUND = 900
+MITER = """\
+[options]
+mode prove
+depth {depth}
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -F rtl/mdl_l1d.f mutant.sv miter.sv --top {module}_miter
+prep -top {module}_miter
+chformal -assert -remove {module} {module}_mutant
+
+[files]
+rtl/ {rtl}/
+mutant.sv {work}/mutant.sv
+miter.sv {miter}
+"""
+
 
 def run_yosys(work, name, module, register, blacklist, passes):
     script = work / f"{name}.ys"
@@ -43,6 +69,29 @@ def run_yosys(work, name, module, register, blacklist, passes):
     return run.returncode == 0, log
 
 
+def prove_miter(work, module, miter):
+    source = (work / "rtl" / f"{module}.sv").read_text()
+    renamed = re.sub(rf"^module {module}$", f"module {module}_mutant", source, flags=re.M)
+    if renamed == source:
+        return f"no module {module} to rename"
+    (work / "mutant.sv").write_text(renamed)
+    (work / "miter.sby").write_text(MITER.format(depth=MITER_DEPTH, module=module,
+                                                 rtl=Path("rtl").resolve(), work=work,
+                                                 miter=miter.resolve()))
+    try:
+        run = subprocess.run(["sby", "-f", "-d", str(work / "sby"), str(work / "miter.sby")],
+                             capture_output=True, text=True, check=False, timeout=MITER_BOUND)
+    except subprocess.TimeoutExpired:
+        return f"not proved in {MITER_BOUND} s"
+    (work / "sby.log").write_text(run.stdout + run.stderr)
+    prep = work / "sby" / "model" / "design_prep.il"
+    if not prep.exists() or not re.search(r"cell \$(assert|check) ", prep.read_text()):
+        return f"no assertion in the miter, see {work / 'sby.log'}"
+    if run.returncode != 0 or "DONE (PASS" not in run.stdout:
+        return f"not proved, see {work / 'sby.log'}"
+    return "proved"
+
+
 def prove(index, row, out):
     work = out / f"m{index:02d}"
     shutil.rmtree(work, ignore_errors=True)
@@ -51,6 +100,9 @@ def prove(index, row, out):
         return "line gone"
 
     module = Path(row["file"]).stem
+    miter = Path("formal") / "mutants" / f"{module}.sv"
+    if miter.exists():
+        return prove_miter(work, module, miter)
     changed = re.split("<?=", row["old"])[0].replace("assign", "").split("[")[0].split(".")[0].strip()
     blacklist = [] if changed.endswith("_o") else [changed]
     register = changed[:-2] + "_q" if changed.endswith("_d") else ""
