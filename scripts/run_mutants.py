@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -11,7 +12,33 @@ from pathlib import Path
 
 from run_tests import read_tests, run_batch, simulator_words
 
-COPIED = ("rtl", "dv")
+COPIED = ("rtl", "dv", "formal")
+PROOF_ROW = re.compile(r"^\s*(\w+):\d+:\w+:\w*\s*\\?$")
+
+
+def read_proofs(makefile):
+    """Job names of the proofs that the formal Makefile lists."""
+    return {match.group(1) for line in Path(makefile).read_text().splitlines()
+            if (match := PROOF_ROW.match(line))}
+
+
+def run_proof(job, root, build):
+    """Runs one formal job of root/formal; returns pass, fail (a counterexample), or why not."""
+    build = Path(build).resolve()
+    shutil.rmtree(build, ignore_errors=True)
+    subprocess.run(["make", "--no-print-directory", "-C", str(Path(root) / "formal"), job,
+                    f"FORMAL_BUILD={build}"], capture_output=True, text=True, check=False)
+    verdict = build / f"{job}.verdict"
+    log = build / f"{job}.log"
+    if not verdict.exists() or not log.exists():
+        return "no verdict"
+    verdict = verdict.read_text().strip()
+    if verdict == "pass":
+        return "pass"
+    if verdict == "timeout":
+        return "timeout"
+    # Only a counterexample counts; an error or an undecided induction is no verdict
+    return "fail" if "DONE (FAIL" in log.read_text(errors="replace") else "no verdict"
 
 
 def read_table(path):
@@ -34,7 +61,7 @@ def apply_mutant(copy, row):
 
 
 def run_mutant(index, row, words, out):
-    """Returns killed, survived, timeout, does not build or line gone."""
+    """Returns killed, survived, timeout, does not build, line gone or no verdict."""
     copy = out / f"m{index:02d}"
     shutil.rmtree(copy, ignore_errors=True)
     for folder in COPIED:
@@ -42,6 +69,11 @@ def run_mutant(index, row, words, out):
 
     if not apply_mutant(copy, row):
         return "line gone"
+
+    # A row that names a formal proof is killed by a counterexample on the mutated copy
+    if words is None:
+        verdict = run_proof(row["test"], copy, copy / "formal_build")
+        return {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
 
     env = dict(os.environ, WORDS=" ".join(words))
     build = subprocess.run(os.environ["SIM_CHECK"], shell=True, cwd=copy, env=env,
@@ -59,12 +91,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants.tsv")
     parser.add_argument("--tests", default="dv/tests.list")
+    parser.add_argument("--proofs", default="formal/Makefile")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--all", action="store_true", help="also run rows that have not joined")
     args = parser.parse_args()
 
-    for needed in (args.table, args.tests):
+    for needed in (args.table, args.tests, args.proofs):
         if not Path(needed).exists():
             print(f"{needed} is missing")
             print("0 passed, 1 failed")
@@ -72,6 +105,7 @@ def main():
 
     rows = read_table(args.table)
     tests = dict(read_tests(args.tests))
+    proofs = read_proofs(args.proofs)
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
@@ -83,20 +117,25 @@ def main():
         elif status == "joined" or args.all:
             chosen.append(index)
 
-    # Each test must pass on the unchanged design first
+    # Each test and proof must pass on the unchanged design first
     names = sorted({rows[index - 1]["test"] for index in chosen})
-    missing = [name for name in names if name not in tests]
+    missing = [name for name in names if name not in tests and name not in proofs]
+    jobs = sorted(name for name in names if name in proofs and name not in tests)
     names = [name for name in names if name in tests]
     clean = dict(zip(names, run_batch([simulator_words(tests[name]) for name in names],
                                       out / "clean", args.jobs)))
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        clean.update(zip(jobs, pool.map(
+            lambda job: run_proof(job, ".", out / "clean_formal" / job), jobs)))
     for name in missing:
-        clean[name] = "not in the test list"
+        clean[name] = "not in the test list or the formal proofs"
 
     def verdict(index):
         row = rows[index - 1]
         if clean[row["test"]] != "pass":
             return f"test {row['test']} fails on the unchanged design ({clean[row['test']]})"
-        return run_mutant(index, row, simulator_words(tests[row["test"]]), out)
+        words = simulator_words(tests[row["test"]]) if row["test"] in tests else None
+        return run_mutant(index, row, words, out)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(zip(chosen, pool.map(verdict, chosen)))
