@@ -11,6 +11,7 @@ from pathlib import Path
 HEADER = """\
 # Deliberate test bugs. Each row is one fault that is applied to a copy of
 # rtl/ under build/ and never to the design, to show that its test fails.
+# test: a row of dv/tests.list, or a proof of formal/Makefile, killed by a counterexample.
 # status: pending until the unit's own tests pass, then joined (run in CI).
 # A waived or equivalent row gives its reason after a colon. A survived row is
 # not run in CI and stands in the README's known issues until a test catches it.
