@@ -65,10 +65,11 @@ Make targets
        90% target
      - yes
    * - ``make mutants``
-     - the 107 one-line RTL faults of ``dv/mutants.tsv``
+     - the 113 one-line RTL faults of ``dv/mutants.tsv``
      - yes, the rows marked joined
    * - ``make mutant-proofs``
-     - Yosys equivalence proofs of the mutant rows marked equivalent
+     - equivalence proofs of the mutant rows marked equivalent, in Yosys or,
+       for a module with a miter in ``formal/mutants``, in SymbiYosys
      - yes
    * - ``make model``
      - the two Murphi models in ``dv/model``, the protocol model in two
@@ -1428,7 +1429,13 @@ Mutants
 =======
 
 Every row of ``dv/mutants.tsv`` is applied to a copy of ``rtl/`` and run
-against the test that it names. A row whose fault cannot change anything at
+against the test that it names. A row may also name a proof of ``make
+formal`` (a job of ``formal/Makefile``, such as ``mshr_decide_4``). The runner
+then copies ``formal/`` beside the mutated RTL, runs that job on the copy and
+counts the row killed only when the proof reports a counterexample. A proof
+that passes leaves the row survived, and an error, a time-out or an undecided
+induction gives no verdict, which fails the target like a survivor. Like a
+test, the proof must first pass on the unchanged design. A row whose fault cannot change anything at
 the ports is proved equivalent instead, and the reason stands in its status.
 ``make mutant-proofs`` gives the proof for each such row. It reads the
 mutated module and the unchanged one, flattens both, matches registers by
@@ -1590,17 +1597,78 @@ reader takes, but the repair pass drives its lost-way output from it beside a
 valid that stays low. With the store lane's busy-fill check, three rows of
 the table are waived.
 
-One row survives and does not join CI. The MSHR search's reclaim record of
-miss port 0, forced on, clears a lane's untracked-ID hit whenever the lane's
-S2 search found the entry that port 0 presented a cycle earlier. It survived
-``unit_mshr_random``, ``unit_mshr_mode_table``, both reclaim rows of the MSHR
-unit testbench, ``reclaim_three``, ``reclaim_beat``, ``mshr_full_reclaim``,
-five window tests of reclaims and adoption, ``adopt_untracked``,
-``untracked_fill_after_alloc`` and ``random_prefetch``. The decision reads the
-ID hit only when the lane hits no live entry, and an entry found in S2 was live
-a cycle earlier, so we expect a difference only when that entry is freed in
-between. No test meets that case, and the search module's ports carry the
-cleared hit, so a proof of that module alone cannot show it equivalent.
+Rows of the miss decision and search
+------------------------------------
+
+The decision's default wait ID, forced to 1 (``rtl/mdl_mshr_decide.sv``
+line 236), changes only the wait ID of a retry-queue push that waits for an
+entry or a line. The queue never reads that ID, and the push's parity bit is
+computed over the ID it carries, so no simulation of the cache shows it. The
+decision proof ``mshr_decide_4`` compares every push field with the serial
+decision's and fails on it, so the row now names that proof and joins CI. On
+a table holding only this row, ``make mutants`` at ``JOBS=2`` took 55 s on the
+shared machine, the clean proof and the mutated one included, and the mutated
+proof found its counterexample in the first second. Two more rows checked the
+runner. The same proof named by the MSHR search's reclaim row, a file that
+the proof does not read, was reported survived, and a copy of the wait-ID row
+whose new text does not parse was reported as giving no verdict.
+
+The MSHR search's reclaim record of miss port 0, forced on
+(``rtl/mdl_mshr_search.sv`` line 196), survived every test it was run
+against. It makes the search clear the ID result of a lane whose S2 search
+found the entry that port 0 answered with in the previous cycle, whether or
+not that port reclaimed it. The decision reads a lane's ID result only when
+the lane hits no live entry, and the write and decision read its fields only
+after a hit. A cleared result therefore changes an answer only if it held an
+ID while the lane's line also held an entry. That does not happen: a demand
+adopts an untracked ID of its line instead of taking an entry, a one-shot
+read gives way to an entry of its line (it is cancelled, or its line
+replays while it is being sent), and a reclaim moves a sent prefetch's ID to
+untracked in the same edge that gives its entry another line. The search
+now asserts this for every lane (``no_outside_id_on_entry_line``): when the
+lane's S2 line matches a live entry, its ID search is empty and no one-shot
+header of that line is leaving. It also asserts that every answer names an
+entry of the file (``answer_entry_in_range``), because the records index the
+lanes' results with it.
+
+Under these two rules the row is equivalent, but the search module alone is
+not, because its ports take any input. ``make mutant-proofs`` therefore
+proves it with the miter in ``formal/mutants/mdl_mshr_search.sv``, which
+drives the unchanged module and the mutated copy with the same inputs,
+assumes the two rules, compares every output in every cycle after reset and
+is proved by induction at depth 3 in SymbiYosys. The script renames the
+mutated module, keeps only the miter's own assertion, and counts a model
+without an assertion as a failure. The proof took about 30 s. It fails when
+the rule on the lanes is left out (a counterexample in the induction step),
+and it fails on the forced take record of port 0 (line 194), which is not
+equivalent (a counterexample at the second cycle after reset), so it can
+fail. ``no_outside_id_on_entry_line`` held in 31 rows of the simulator: the
+seven MSHR unit rows and ``props_unit_mshr_random``, the adoption, reclaim,
+untracked-fill and window rows of the miss path, ``random_llc`` in three
+setups, ``random_prefetch`` in two modes, ``random_modes``,
+``random_hot_evict_shared`` and ``snoop_after_reclaim``. Both assertions then
+held in 15 rows, among them ``random_llc`` at 8 and 24 MSHR entries and
+``random_atomics_reclaim``. On a copy of the RTL in which a demand on a line
+with an untracked read takes a new entry instead of adopting the read,
+``no_outside_id_on_entry_line`` failed in ``adopt_untracked`` and
+``unit_mshr_random``.
+
+The rule is checked by simulation, not proved, so the equivalence holds
+only as far as the simulations show the rule. The formal MSHR proofs do not
+carry it either: ``read_slang`` drops the concurrent assertions of the RTL
+(a read of ``mdl_fifo`` gives no assertion cell), and the proofs check only
+the properties in ``formal/``.
+
+With these two rows the table holds 113 rows: 104 joined, 6 proved
+equivalent and 3 waived, and none survives. ``make mutant-proofs`` then took
+24 min 35 s for the six equivalent rows on the shared machine at a load
+average of about 30, most of it for the retry queue's proof, against 8 min
+27 s for five rows in the earlier run below. The whole mutant stage and CI
+were not run again, so the added cost to CI is estimated from these runs at
+about one minute of ``make mutants`` and half a minute of proof, which runs
+beside the simulations. The four rows were also checked in Verilator:
+``adopt_untracked`` and ``unit_mshr_random`` pass in the coverage build with
+both new assertions.
 
 The 72 new rows that join CI took 10 min 49 s with ``make mutants`` at
 ``JOBS=3`` on the shared 8-core machine (10 min 41 s of processor time), clean
