@@ -1666,9 +1666,8 @@ average of about 30, most of it for the retry queue's proof, against 8 min
 27 s for five rows in the earlier run below. The whole mutant stage and CI
 were not run again, so the added cost to CI is estimated from these runs at
 about one minute of ``make mutants`` and half a minute of proof, which runs
-beside the simulations. The four rows were also checked in Verilator:
-``adopt_untracked`` and ``unit_mshr_random`` pass in the coverage build with
-both new assertions.
+beside the simulations. In Verilator, ``adopt_untracked`` and
+``unit_mshr_random`` pass in the coverage build with both new assertions.
 
 The 72 new rows that join CI took 10 min 49 s with ``make mutants`` at
 ``JOBS=3`` on the shared 8-core machine (10 min 41 s of processor time), clean
