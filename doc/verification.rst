@@ -1662,8 +1662,8 @@ the properties in ``formal/``.
 With these two rows the table holds 113 rows: 104 joined, 6 proved
 equivalent and 3 waived, and none survives. ``make mutant-proofs`` then took
 24 min 35 s for the six equivalent rows on the shared machine at a load
-average of about 30, most of it for the retry queue's proof, against 8 min
-27 s for five rows in the earlier run below. The whole mutant stage and CI
+average of about 30, against 8 min 27 s for five rows in the earlier run
+below. The whole mutant stage and CI
 were not run again, so the added cost to CI is estimated from these runs at
 about one minute of ``make mutants`` and half a minute of proof, which runs
 beside the simulations. In Verilator, ``adopt_untracked`` and
