@@ -692,8 +692,9 @@ performed before the CMO has reached it.
        and the other cache then read, and two resets in mid-traffic, each
        with a load and an LR waiting for the first cycle after it. The AMO
        counters count only the increments taken after the last reset.
-     - ``random_atomics_injection``, and at seed 1006
-       ``random_atomics_injection_wb_alloc``
+     - ``random_atomics_injection``, at seed 1006
+       ``random_atomics_injection_wb_alloc``, and at seed 1015
+       ``random_atomics_injection_repair_fill`` (a known issue)
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
 read of a random pool line with an error about every N cycles, and
@@ -1666,8 +1667,12 @@ average of about 30, against 8 min 27 s for five rows in the earlier run
 below. The whole mutant stage and CI
 were not run again, so the added cost to CI is estimated from these runs at
 about one minute of ``make mutants`` and half a minute of proof, which runs
-beside the simulations. In Verilator, ``adopt_untracked`` and
-``unit_mshr_random`` pass in the coverage build with both new assertions.
+beside the simulations. On the committed table, ``make mutants`` on the two
+rows of the search and the wait-ID row took 74 s at ``JOBS=2``. The lane
+write-back hit of line 129 with its AND made an OR and the wait-ID row were
+killed, and the reclaim row was reported equivalent. In Verilator,
+``adopt_untracked`` and ``unit_mshr_random`` pass in the coverage build with
+both new assertions.
 
 The 72 new rows that join CI took 10 min 49 s with ``make mutants`` at
 ``JOBS=3`` on the shared 8-core machine (10 min 41 s of processor time), clean
@@ -2940,21 +2945,35 @@ words, two simulations at a time in each simulator. The Verilator runs used
 a build with the options of the coverage target, less coverage and at
 ``-O1``, and ``random_atomics_standard`` also ran at its list seed under
 ``make coverage``. Twenty seeds a row were planned in the simulator too, but
-only eight had finished when the sweep was stopped.
+only eight had finished when the sweep was stopped. The simulator's other
+twelve seeds, 1009 to 1020, were run later on the design of this release
+(after the repair fix below), from lists in the build folder that copy each
+row's words with its seed replaced, two simulations at a time:
+
+.. code-block:: none
+
+   make test TESTS=build/sweep/atomics_1009.list BUILD=build/sweep/b1009 JOBS=2
+
+``random_atomics_injection_wb_alloc`` has the words of
+``random_atomics_injection`` and another seed, so at these seeds the two rows
+are one simulation, which ran once and counts for both.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Row
      - Simulator, seeds 1001 to 1008
+     - Simulator, seeds 1009 to 1020
      - Verilator, seeds 1001 to 1020
    * - ``random_atomics_standard``, ``_homeless``, ``_d2p``, ``_reclaim``,
        ``_modes``, ``_hot``, ``_evict``
      - 8 each, all pass
+     - 12 each, all pass
      - 20 each, all pass
-   * - ``random_atomics_injection``
+   * - ``random_atomics_injection`` and ``_injection_wb_alloc``
      - 8, all pass
+     - 12, one failed (seed 1015)
      - 20, one failed (seed 1006)
 
 Every row also passed at its list seed in both simulators. At seed 1006 the
@@ -2969,6 +2988,34 @@ still waited for its WbAck. The repair now drops such a way instead (see
 *Meadowlands-L1D microarchitecture*, Errors), ``state_parity_write_clean``
 sets up the case directly and failed on the old design in the simulator, and
 both rows pass in both simulators.
+
+At seed 1015 ``random_atomics_injection`` failed in the simulator with a
+design fault. Its first error is ``cache 1 sent REQ_WRITE_BACK for line
+0000006dd11ef21c while ID 0 is outstanding for it`` at cycle 36125. A trace
+of cache 1 shows the cause. The cache held the line in S, a flip had left its
+way with a bad state, and a READ_UNIQUE of the line was out for a store. Its
+Data arrived at cycle 36102, and the fill's pass replayed twice. The repair
+pass on the set (S3 at cycle 36117) took the way as maybe dirty and moved it
+to the write-back buffer, six cycles before the fill's pass installed the
+line with the store. The WRITE_BACK left at 36125, ahead of the fill's CompAck
+at 36128, and the home node took its stale data, so the store was lost. The
+cache reads only lines that it does not hold in E or M, so a read of the
+line in flight shows that the bad way was clean and could be dropped, as the
+repair already does for a CBO's line. The repair has no view of the cache's
+reads, so a fix needs a search of the link's ID table for the line, and the
+RTL was not changed. The seed joined the list as
+``random_atomics_injection_repair_fill`` with its reason in the known issues.
+The new row fails in the simulator under ``make test`` and passes in
+Verilator under ``make coverage``, whose run of the seed takes another
+course (54,088 cycles against 52,998), as seed 1006 did the other way round.
+
+At 10 of the 12 seeds (all but 1011 and 1019), the four rows that differ
+only in ``+MODE`` (``_standard``, ``_homeless``, ``_d2p`` and ``_reclaim``)
+gave the same run, with the same checks and cycle count. The decision reads
+the mode only for a miss that cannot take an entry, and these runs held at
+most 13 read IDs of a cache at once against 16 MSHR entries, so the four
+rows cover the miss modes more thinly than their names suggest.
+
 The directed rows that use the atomics
 model (``amo_*``, ``lr_*``, ``cbo_*``, ``cmo_*``, ``ordered_retry`` and
 ``state_parity_clean``) and ``props_random_atomics`` pass in the simulator
