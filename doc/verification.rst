@@ -65,10 +65,11 @@ Make targets
        90% target
      - yes
    * - ``make mutants``
-     - the 107 one-line RTL faults of ``dv/mutants.tsv``
+     - the 113 one-line RTL faults of ``dv/mutants.tsv``
      - yes, the rows marked joined
    * - ``make mutant-proofs``
-     - Yosys equivalence proofs of the mutant rows marked equivalent
+     - equivalence proofs of the mutant rows marked equivalent, in Yosys or,
+       for a module with a miter in ``formal/mutants``, in SymbiYosys
      - yes
    * - ``make model``
      - the two Murphi models in ``dv/model``, the protocol model in two
@@ -691,8 +692,9 @@ performed before the CMO has reached it.
        and the other cache then read, and two resets in mid-traffic, each
        with a load and an LR waiting for the first cycle after it. The AMO
        counters count only the increments taken after the last reset.
-     - ``random_atomics_injection``, and at seed 1006
-       ``random_atomics_injection_wb_alloc``
+     - ``random_atomics_injection``, at seed 1006
+       ``random_atomics_injection_wb_alloc``, and at seed 1015
+       ``random_atomics_injection_repair_fill`` (a known issue)
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
 read of a random pool line with an error about every N cycles, and
@@ -1444,7 +1446,13 @@ Mutants
 =======
 
 Every row of ``dv/mutants.tsv`` is applied to a copy of ``rtl/`` and run
-against the test that it names. A row whose fault cannot change anything at
+against the test that it names. A row may also name a proof of ``make
+formal`` (a job of ``formal/Makefile``, such as ``mshr_decide_4``). The runner
+then copies ``formal/`` beside the mutated RTL, runs that job on the copy and
+counts the row killed only when the proof reports a counterexample. A proof
+that passes leaves the row survived, and an error, a time-out or an undecided
+induction gives no verdict, which fails the target like a survivor. Like a
+test, the proof must first pass on the unchanged design. A row whose fault cannot change anything at
 the ports is proved equivalent instead, and the reason stands in its status.
 ``make mutant-proofs`` gives the proof for each such row. It reads the
 mutated module and the unchanged one, flattens both, matches registers by
@@ -1606,17 +1614,81 @@ reader takes, but the repair pass drives its lost-way output from it beside a
 valid that stays low. With the store lane's busy-fill check, three rows of
 the table are waived.
 
-One row survives and does not join CI. The MSHR search's reclaim record of
-miss port 0, forced on, clears a lane's untracked-ID hit whenever the lane's
-S2 search found the entry that port 0 presented a cycle earlier. It survived
-``unit_mshr_random``, ``unit_mshr_mode_table``, both reclaim rows of the MSHR
-unit testbench, ``reclaim_three``, ``reclaim_beat``, ``mshr_full_reclaim``,
-five window tests of reclaims and adoption, ``adopt_untracked``,
-``untracked_fill_after_alloc`` and ``random_prefetch``. The decision reads the
-ID hit only when the lane hits no live entry, and an entry found in S2 was live
-a cycle earlier, so we expect a difference only when that entry is freed in
-between. No test meets that case, and the search module's ports carry the
-cleared hit, so a proof of that module alone cannot show it equivalent.
+Rows of the miss decision and search
+------------------------------------
+
+The decision's default wait ID, forced to 1 (``rtl/mdl_mshr_decide.sv``
+line 236), changes only the wait ID of a retry-queue push that waits for an
+entry or a line. The queue never reads that ID, and the push's parity bit is
+computed over the ID it carries, so no simulation of the cache shows it. The
+decision proof ``mshr_decide_4`` compares every push field with the serial
+decision's and fails on it, so the row now names that proof and joins CI. On
+a table holding only this row, ``make mutants`` at ``JOBS=2`` took 55 s on the
+shared machine, the clean proof and the mutated one included, and the mutated
+proof found its counterexample in the first second. Two more rows checked the
+runner. The same proof named by the MSHR search's reclaim row, a file that
+the proof does not read, was reported survived, and a copy of the wait-ID row
+whose new text does not parse was reported as giving no verdict.
+
+The MSHR search's reclaim record of miss port 0, forced on
+(``rtl/mdl_mshr_search.sv`` line 196), survived every test it was run
+against. It makes the search clear the ID result of a lane whose S2 search
+found the entry that port 0 answered with in the previous cycle, whether or
+not that port reclaimed it. The decision reads a lane's ID result only when
+the lane hits no live entry, and the write and decision read its fields only
+after a hit. A cleared result therefore changes an answer only if it held an
+ID while the lane's line also held an entry. That does not happen: a demand
+adopts an untracked ID of its line instead of taking an entry, a one-shot
+read gives way to an entry of its line (it is cancelled, or its line
+replays while it is being sent), and a reclaim moves a sent prefetch's ID to
+untracked in the same edge that gives its entry another line. The search
+now asserts this for every lane (``no_outside_id_on_entry_line``): when the
+lane's S2 line matches a live entry, its ID search is empty and no one-shot
+header of that line is leaving. It also asserts that every answer names an
+entry of the file (``answer_entry_in_range``), because the records index the
+lanes' results with it.
+
+Under these two rules the row is equivalent, but the search module alone is
+not, because its ports take any input. ``make mutant-proofs`` therefore
+proves it with the miter in ``formal/mutants/mdl_mshr_search.sv``, which
+drives the unchanged module and the mutated copy with the same inputs,
+assumes the two rules, compares every output in every cycle after reset and
+is proved by induction at depth 3 in SymbiYosys. The script renames the
+mutated module, keeps only the miter's own assertion, and counts a model
+without an assertion as a failure. The proof took about 30 s. It fails when
+the rule on the lanes is left out (a counterexample in the induction step),
+and it fails on the forced take record of port 0 (line 194), which is not
+equivalent (a counterexample at the second cycle after reset), so it can
+fail. ``no_outside_id_on_entry_line`` held in 31 rows of the simulator: the
+seven MSHR unit rows and ``props_unit_mshr_random``, the adoption, reclaim,
+untracked-fill and window rows of the miss path, ``random_llc`` in three
+setups, ``random_prefetch`` in two modes, ``random_modes``,
+``random_hot_evict_shared`` and ``snoop_after_reclaim``. Both assertions then
+held in 15 rows, among them ``random_llc`` at 8 and 24 MSHR entries and
+``random_atomics_reclaim``. On a copy of the RTL in which a demand on a line
+with an untracked read takes a new entry instead of adopting the read,
+``no_outside_id_on_entry_line`` failed in ``adopt_untracked`` and
+``unit_mshr_random``.
+
+The rule is checked by simulation, not proved, so the equivalence holds
+only as far as the simulations show the rule. The formal MSHR proofs do not
+carry it either: ``read_slang`` drops the concurrent assertions of the RTL
+(a read of ``mdl_fifo`` gives no assertion cell), and the proofs check only
+the properties in ``formal/``.
+
+With these two rows the table holds 113 rows: 104 joined, 6 proved
+equivalent and 3 waived, and none survives. ``make mutant-proofs`` then took
+24 min 35 s for the six equivalent rows on the shared machine at a load
+average of about 30, against 8 min 27 s for five rows in the earlier run
+below. The whole mutant stage and CI
+were not run again, so the added cost to CI is estimated from these runs at
+about one minute of ``make mutants`` and half a minute of proof, which runs
+beside the simulations. On the committed table, ``make mutants`` on the two
+rows of the search and the wait-ID row took 74 s at ``JOBS=2``. The lane
+write-back hit of line 129 with its AND made an OR and the wait-ID row were
+killed, and the reclaim row was reported equivalent. In Verilator,
+``adopt_untracked`` and ``unit_mshr_random`` pass in the coverage build with
+both new assertions.
 
 The 72 new rows that join CI took 10 min 49 s with ``make mutants`` at
 ``JOBS=3`` on the shared 8-core machine (10 min 41 s of processor time), clean
@@ -2904,21 +2976,35 @@ words, two simulations at a time in each simulator. The Verilator runs used
 a build with the options of the coverage target, less coverage and at
 ``-O1``, and ``random_atomics_standard`` also ran at its list seed under
 ``make coverage``. Twenty seeds a row were planned in the simulator too, but
-only eight had finished when the sweep was stopped.
+only eight had finished when the sweep was stopped. The simulator's other
+twelve seeds, 1009 to 1020, were run later on the design of this release
+(after the repair fix below), from lists in the build folder that copy each
+row's words with its seed replaced, two simulations at a time:
+
+.. code-block:: none
+
+   make test TESTS=build/sweep/atomics_1009.list BUILD=build/sweep/b1009 JOBS=2
+
+``random_atomics_injection_wb_alloc`` has the words of
+``random_atomics_injection`` and another seed, so at these seeds the two rows
+are one simulation, which ran once and counts for both.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Row
      - Simulator, seeds 1001 to 1008
+     - Simulator, seeds 1009 to 1020
      - Verilator, seeds 1001 to 1020
    * - ``random_atomics_standard``, ``_homeless``, ``_d2p``, ``_reclaim``,
        ``_modes``, ``_hot``, ``_evict``
      - 8 each, all pass
+     - 12 each, all pass
      - 20 each, all pass
-   * - ``random_atomics_injection``
+   * - ``random_atomics_injection`` and ``_injection_wb_alloc``
      - 8, all pass
+     - 12, one failed (seed 1015)
      - 20, one failed (seed 1006)
 
 Every row also passed at its list seed in both simulators. At seed 1006 the
@@ -2933,6 +3019,34 @@ still waited for its WbAck. The repair now drops such a way instead (see
 *Meadowlands-L1D microarchitecture*, Errors), ``state_parity_write_clean``
 sets up the case directly and failed on the old design in the simulator, and
 both rows pass in both simulators.
+
+At seed 1015 ``random_atomics_injection`` failed in the simulator with a
+design fault. Its first error is ``cache 1 sent REQ_WRITE_BACK for line
+0000006dd11ef21c while ID 0 is outstanding for it`` at cycle 36125. A trace
+of cache 1 shows the cause. The cache held the line in S, a flip had left its
+way with a bad state, and a READ_UNIQUE of the line was out for a store. Its
+Data arrived at cycle 36102, and the fill's pass replayed twice. The repair
+pass on the set (S3 at cycle 36117) took the way as maybe dirty and moved it
+to the write-back buffer, six cycles before the fill's pass installed the
+line with the store. The WRITE_BACK left at 36125, ahead of the fill's CompAck
+at 36128, and the home node took its stale data, so the store was lost. The
+cache reads only lines that it does not hold in E or M, so a read of the
+line in flight shows that the bad way was clean and could be dropped, as the
+repair already does for a CBO's line. The repair has no view of the cache's
+reads, so a fix needs a search of the link's ID table for the line, and the
+RTL was not changed. The seed joined the list as
+``random_atomics_injection_repair_fill`` with its reason in the known issues.
+The new row fails in the simulator under ``make test`` and passes in
+Verilator under ``make coverage``, whose run of the seed takes another
+course (54,088 cycles against 52,998), as seed 1006 did the other way round.
+
+At 10 of the 12 seeds (all but 1011 and 1019), the four rows that differ
+only in ``+MODE`` (``_standard``, ``_homeless``, ``_d2p`` and ``_reclaim``)
+gave the same run, with the same checks and cycle count. The decision reads
+the mode only for a miss that cannot take an entry, and these runs held at
+most 13 read IDs of a cache at once against 16 MSHR entries, so the four
+rows cover the miss modes more thinly than their names suggest.
+
 The directed rows that use the atomics
 model (``amo_*``, ``lr_*``, ``cbo_*``, ``cmo_*``, ``ordered_retry`` and
 ``state_parity_clean``) and ``props_random_atomics`` pass in the simulator
