@@ -1735,6 +1735,23 @@ The harness drives the line held by a CBO freely, and its link model refuses
 a read of that line, so the proofs also cover a read taken back out of the
 issue register.
 
+The link's first-beat inputs of the file (``beat_taken``, ``beat_held``) come
+from a model of the link's response register. In any cycle, the first Data
+beat of an outstanding read that is not L2-only may be taken from the response
+channel while the register is empty or is handing its beat to the fill
+buffer. The beat then stays held until the fill buffer accepts it
+(``beat_arrive``). The model also lets a first beat arrive without passing the
+register, which the link never does, so the proofs cover more orders than the
+link can produce. ``reclaim_takes_open_prefetch`` and
+``demand_allocates_within_two`` treat an entry whose first beat is taken or
+held like one whose beat arrives: it must not be reclaimed, and it does not
+make a demand's reclaim compulsory. ``ids_match_entries`` also states that a
+held beat belongs to an ID that is still outstanding with no beat in. With
+these inputs free, all five MSHR tasks pass (times below). A copy of the file
+under ``build/`` that kept only held beats from reclaim, not the beat being
+taken, failed ``mshr_ports`` on ``reclaim_takes_open_prefetch`` in the
+induction step. The MSHR unit testbench still ties both inputs to zero.
+
 The lemmas that made depth 1 possible tie the file's registered S2 searches to
 the models. The file searches each lane's line in S2, registers the result and
 corrects it in S3 with records of the previous cycle's decisions, so an

@@ -38,6 +38,8 @@ module mdl_mshr_formal
     input logic                hdr_ready_i,
     input logic                rsp_fire_i,
     input logic [ENV_ID_W-1:0] rsp_id_i,
+    input logic                taken_fire_i,
+    input logic [ENV_ID_W-1:0] taken_id_i,
     input logic                pass_fire_i,
     input logic [ENV_ID_W-1:0] pass_id_i,
     input logic                ack_fire_i,
@@ -98,6 +100,8 @@ module mdl_mshr_formal
   mshr_cmd_t                                        fill_reissue;
   mshr_cmd_t                                        fill_retire;
   req_sent_t                                        beat_arrive;
+  id_event_t                                        beat_taken;
+  id_event_t                                        beat_held;
   pend_st_t                                         pend_st;
   line_event_t                                      cmo_hold;
   mshr_req_t                                        mshr_req;
@@ -141,6 +145,8 @@ module mdl_mshr_formal
       .fill_reissue_i  (fill_reissue),
       .fill_retire_i   (fill_retire),
       .beat_arrive_i   (beat_arrive),
+      .beat_taken_i    (beat_taken),
+      .beat_held_i     (beat_held),
       .pend_st_o       (pend_st),
       .cmo_hold_i      (cmo_hold),
       .mshr_req_o      (mshr_req),
@@ -359,6 +365,39 @@ module mdl_mshr_formal
     beat_arrive.id    = id_t'(rsp_id_i);
   end
 
+  // The link takes a first Data beat from the response channel into its response register, a
+  // cycle or more before the fill buffer accepts it there. The model lets a beat also reach
+  // the fill buffer without passing the register, which is more than the link can do.
+  logic                held_valid_q;
+  logic [ENV_ID_W-1:0] held_id_q;
+  logic                held_leaves;
+
+  assign held_leaves = held_valid_q && do_rsp && (rsp_id_i == held_id_q);
+
+  always_comb begin
+    beat_taken       = '0;
+    beat_taken.valid = rst_n && taken_fire_i && (id_state_q[taken_id_i] == ENV_SENT)
+                    && (id_owner_q[taken_id_i] != OWNER_L2)
+                    && (!held_valid_q || held_leaves) && !(held_valid_q && (taken_id_i == held_id_q))
+                    && !(do_rsp && (rsp_id_i == taken_id_i));
+    beat_taken.id    = id_t'(taken_id_i);
+    beat_held        = '0;
+    beat_held.valid  = held_valid_q;
+    beat_held.id     = id_t'(held_id_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+      held_id_q    <= '0;
+    end else if (beat_taken.valid) begin
+      held_valid_q <= 1'b1;
+      held_id_q    <= taken_id_i;
+    end else if (held_leaves) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
   logic [ENV_IDS-1:0] l2_freeing;
 
   always_comb begin
@@ -507,6 +546,8 @@ module mdl_mshr_formal
       .m_s3_i        (m_s3),
       .lane_line_q   (u_mshr.lane_line_q),
       .beat_arrive_i (beat_arrive),
+      .beat_taken_i  (beat_taken),
+      .beat_held_i   (beat_held),
       .fill_claim_i  (fill_claim),
       .entry_q       (u_mshr.entry_q),
       .take          (u_mshr.take),
@@ -723,6 +764,9 @@ module mdl_mshr_formal
           end
         end
       end
+    end
+    if (held_valid_q && (id_state_q[held_id_q] != ENV_SENT)) begin
+      id_bad = 1'b1;
     end
     for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
       if (oneshots[slot].valid && (!model_line(

@@ -19,6 +19,8 @@ module mdl_mshr_props
     input m_s3_t                             m_s3_i,
     input line_event_t [ NUM_CORE_LANES-1:0] lane_line_q,
     input req_sent_t                         beat_arrive_i,
+    input id_event_t                         beat_taken_i,
+    input id_event_t                         beat_held_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input mshr_cmd_t                         fill_claim_i,
     input mshr_view_t  [   MSHR_ENTRIES-1:0] entry_q,
@@ -33,6 +35,13 @@ module mdl_mshr_props
 
   function automatic logic names_entry(logic valid, mshr_idx_t idx, int unsigned entry);
     return valid && (32'(idx) == entry);
+  endfunction
+
+  // The link has taken the first Data beat of a sent entry's ID, in this cycle or earlier
+  function automatic logic first_beat_taken(mshr_view_t entry);
+    return (entry.phase == PHASE_SENT)
+        && ((beat_taken_i.valid && (beat_taken_i.id == entry.id))
+            || (beat_held_i.valid && (beat_held_i.id == entry.id)));
   endfunction
 
   // Lines held inside the file: live entries and queued one-shot requests
@@ -77,8 +86,9 @@ module mdl_mshr_props
           if (32'(decide_rsp[port].entry) == entry) begin
             bad_reclaim[port] = !entry_q[entry].valid || entry_q[entry].demand
                              || !(entry_q[entry].phase inside {PHASE_UNSENT, PHASE_SENT})
-                             || names_entry(beat_arrive_i.valid, beat_arrive_i.entry, entry) ||
-                names_entry(fill_claim_i.valid, fill_claim_i.idx, entry);
+                             || names_entry(beat_arrive_i.valid, beat_arrive_i.entry, entry)
+                             || first_beat_taken(entry_q[entry])
+                             || names_entry(fill_claim_i.valid, fill_claim_i.idx, entry);
           end
         end
         if (32'(decide_rsp[port].entry) >= MSHR_ENTRIES) begin
@@ -91,8 +101,9 @@ module mdl_mshr_props
   // A demand that must reclaim: reclaim mode, every entry a prefetch, one of them sent and
   // reclaimable. Lines that the file, the ID table, the write-back buffer, a one-shot or a
   // fill already hold take other paths, so they are left out here, and so is a miss that its
-  // lane cancels. An entry is kept from reclaim only while a demand of the same cycle asks for
-  // its line.
+  // lane cancels. Besides an entry whose first beat has arrived, been taken by the link or whose
+  // fill is claimed, an entry is kept from reclaim only while a demand of the same cycle asks
+  // for its line.
   logic [NUM_MISS_PORTS-1:0] fast_demand;
 
   always_comb begin
@@ -137,6 +148,8 @@ module mdl_mshr_props
         end
         if ((entry_q[entry].phase == PHASE_SENT) && !names_entry(
                 beat_arrive_i.valid, beat_arrive_i.entry, entry
+            ) && !first_beat_taken(
+                entry_q[entry]
             ) && !names_entry(
                 fill_claim_i.valid, fill_claim_i.idx, entry
             ) && !victim_hit) begin

@@ -15,6 +15,8 @@ bind mdl_mshr mdl_mshr_props #(
     .m_s3_i        (m_s3_i),
     .lane_line_q   (lane_line_q),
     .beat_arrive_i (beat_arrive_i),
+    .beat_taken_i  (beat_taken_i),
+    .beat_held_i   (beat_held_i),
     .fill_claim_i  (fill_claim_i),
     .entry_q       (entry_q),
     .take          (take),
