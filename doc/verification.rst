@@ -1708,7 +1708,7 @@ holds only for the stated number of cycles after reset.
        ``credits_within_queue``
      - 600
    * - ``top_copies``
-     - ``mdl_l1d_formal``, AIG (abc bmc3)
+     - ``mdl_l1d_formal``, SMT (btormc)
      - bounded, 24 cycles
      - ``one_copy_per_set``
      - 2400
@@ -1813,23 +1813,26 @@ queue's ``lock_i``, the link's CMO, hold, watchdog and WRITE_CLEAN inputs, the
 write-back buffer's ``clean_i`` and ``amo_line_i``), and no top injects an
 error (``inj_i``). The gaps of each proof are listed below.
 
-- The SECDED decoder is read as written in ``snp`` and ``wb``. Their
-  properties are about snoops, beats and slots and do not depend on the
-  decoded data.
-- The top proofs still blackbox the decoder and leave its outputs free. The
-  core there stores only zero data and the home node returns zero data, so
-  the real decoder would never report an error, and the corrected,
-  uncorrectable and poisoned paths would drop out of the proof. Free outputs
-  let any read take any of these outcomes, which covers everything the decoder
-  can do. ``top_answers`` holds the outputs at zero (no error), which is what
-  the decoder gives on zero data. The proof front end reads the decoder, so
-  the box is kept only for these reasons and for time. Read as written in
-  ``top_answers``, the decoder keeps the data paths and banks in the model
-  (2.73 million AND gates against 1.15 million). With a load of 30 to 40 on
-  the eight cores, that run was stopped at its 3,600 s bound in its last
-  frame. The bounded check alone, run again on the same model, passed
-  all 28 frames in 1,855 s, and the task with the box passed in 2,284 s
-  under the same load.
+- Every proof reads the SECDED decoder as written, and no task assumes
+  anything of its outputs. In ``snp`` and ``wb`` the properties are about
+  snoops, beats and slots and do not depend on the decoded data. In the top
+  proofs the core stores only zero data and the home node returns zero data
+  with no poison, so every word the cache writes is the zero code word, and a
+  decoder can report an error only on a word read before it was first written
+  (banks and buffers start with any contents). The corrected, uncorrectable
+  and poisoned paths are therefore not reached from written data in the top
+  proofs, and they are covered by simulation.
+- With the decoder in the model, the data banks and buffers stay in the top
+  model too. Built as an AIG for ``abc bmc3``, the model of ``top_answers``
+  has 1.47 million AND gates and 110,141 registers (1.12 million and 85,926
+  with the black box), and building it took 25 minutes and about 10 GB. With a
+  load of 18 to 45 on the eight cores, that run reached its last frame after 40
+  minutes and was stopped there at its 3,600 s bound. Three such models at
+  once would not fit in the memory of the machine either. The top proofs
+  therefore run on btormc, whose word-level model keeps memories as arrays
+  and is built in a few minutes with less than 1 GB. A copy of the load lane
+  under ``build/`` that answered with the wrong tag failed ``top_loads`` on
+  btormc at step 13.
 - The assertions inside the RTL take no part in the proofs, because the front
   end defines ``SYNTHESIS`` and the assertion macros are then empty.
 - ``mshr_*`` drive the S2 lines of all five core lanes as free inputs, and
