@@ -1708,17 +1708,17 @@ holds only for the stated number of cycles after reset.
        ``credits_within_queue``
      - 600
    * - ``top_copies``
-     - ``mdl_l1d_formal``, SMT (btormc)
+     - ``mdl_l1d_formal``, AIG (abc bmc3)
      - bounded, 24 cycles
      - ``one_copy_per_set``
      - 2400
    * - ``top_loads``
-     - same top
+     - same top, SMT (btormc)
      - bounded, 16 cycles
      - ``answer_for_accepted_load``
      - 2400
    * - ``top_answers``
-     - same top, with a fair home node
+     - same top, AIG (abc bmc3), with a fair home node
      - bounded, 28 cycles
      - ``load_answered_in_time`` (the first load accepted is answered
        within 24 cycles)
@@ -1813,26 +1813,36 @@ queue's ``lock_i``, the link's CMO, hold, watchdog and WRITE_CLEAN inputs, the
 write-back buffer's ``clean_i`` and ``amo_line_i``), and no top injects an
 error (``inj_i``). The gaps of each proof are listed below.
 
-- Every proof reads the SECDED decoder as written, and no task assumes
-  anything of its outputs. In ``snp`` and ``wb`` the properties are about
-  snoops, beats and slots and do not depend on the decoded data. In the top
-  proofs the core stores only zero data and the home node returns zero data
-  with no poison, so every word the cache writes is the zero code word, and a
-  decoder can report an error only on a word read before it was first written
-  (banks and buffers start with any contents). The corrected, uncorrectable
-  and poisoned paths are therefore not reached from written data in the top
-  proofs, and they are covered by simulation.
+- ``snp``, ``wb`` and ``top_loads`` read the SECDED decoder as written and
+  assume nothing of its outputs. In ``snp`` and ``wb`` the properties are
+  about snoops, beats and slots and do not depend on the decoded data. In the
+  top proofs the core stores only zero data and the home node returns zero
+  data with no poison, so every word the cache writes is the zero code word,
+  and a decoder can report an error only on a word read before it was first
+  written (banks and buffers start with any contents). In ``top_loads`` the
+  corrected, uncorrectable and poisoned paths are therefore not reached from
+  written data, and they are covered by simulation.
+- ``top_copies`` and ``top_answers`` still hold the decoder as a black box.
+  In ``top_copies`` its outputs are free, so any read may take any outcome,
+  which covers everything the decoder can do. ``top_answers`` holds the
+  outputs at zero (no error), which is what the decoder gives on a written
+  zero word but not on a word read before it was written, so that task
+  assumes that no such read reaches a load's answer.
 - With the decoder in the model, the data banks and buffers stay in the top
   model too. Built as an AIG for ``abc bmc3``, the model of ``top_answers``
   has 1.47 million AND gates and 110,141 registers (1.12 million and 85,926
   with the black box), and building it took 25 minutes and about 10 GB. With a
-  load of 18 to 45 on the eight cores, that run reached its last frame after 40
-  minutes and was stopped there at its 3,600 s bound. Three such models at
-  once would not fit in the memory of the machine either. The top proofs
-  therefore run on btormc, whose word-level model keeps memories as arrays
-  and is built in a few minutes with less than 1 GB. A copy of the load lane
-  under ``build/`` that answered with the wrong tag failed ``top_loads`` on
-  btormc at step 13.
+  load of 18 to 45 on the eight cores, that run reached its last frame after
+  40 minutes and was stopped there at its 3,600 s bound. Built for btormc, the
+  word-level model keeps memories as arrays and is built in a few minutes
+  with less than 1 GB, and ``top_loads`` passed on it in 1,679 s. On btormc,
+  ``top_copies`` reached step 21 of 23 in 32 minutes and ``top_answers``
+  step 23 of 27 in 30 minutes (alone) and step 22 in 33 minutes (in ``make
+  formal``). Each of these three runs was then killed for lack of memory,
+  with btormc at 4 to 5 GB, on a machine shared with other jobs, so neither
+  proof has a verdict with the decoder read as written. A copy of the load
+  lane under ``build/`` that answered with the wrong tag failed ``top_loads``
+  on btormc at step 13.
 - The assertions inside the RTL take no part in the proofs, because the front
   end defines ``SYNTHESIS`` and the assertion macros are then empty.
 - ``mshr_*`` drive the S2 lines of all five core lanes as free inputs, and
@@ -1921,6 +1931,77 @@ and ``nothing_retired``) describe the models and have no simulation form.
 Proof results
 -------------
 
+``make formal JOBS=4`` was run once, nice'd, on the current formal tops with
+the decoder read as written in all three top tasks on btormc and the MSHR
+proof's first-beat inputs free. The machine was shared, with a load of 18 to
+53 on its eight cores and at times less than 1 GB of free memory. The run
+took 45 minutes and ended ``13 passed, 2 failed``. ``top_copies`` and
+``top_answers`` failed because btormc was killed for lack of memory, as the
+section above describes, and both went back to the black box on ``abc bmc3``,
+the form that passed in the earlier runs below. That form was not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Proof
+     - Result
+     - Time (s)
+   * - ``top_answers`` (decoder read as written, btormc)
+     - no verdict, killed at step 22 of 27
+     - 2,707
+   * - ``top_copies`` (decoder read as written, btormc)
+     - no verdict, killed at step 21 of 23
+     - 2,400
+   * - ``top_loads`` (decoder read as written, btormc)
+     - passed
+     - 1,679
+   * - ``link_lines``
+     - passed
+     - 800
+   * - ``mshr_ports``
+     - passed
+     - 435
+   * - ``link_ports``
+     - passed
+     - 204
+   * - ``mshr_lemmas_ids``
+     - passed
+     - 165
+   * - ``link_reads``
+     - passed
+     - 154
+   * - ``mshr_lemmas_entries``
+     - passed
+     - 115
+   * - ``mshr_lemmas_lines``
+     - passed
+     - 92
+   * - ``mshr_lemmas_search``
+     - passed
+     - 79
+   * - ``wb``
+     - passed
+     - 53
+   * - ``mshr_decide_16``
+     - passed
+     - 30
+   * - ``snp``
+     - passed
+     - 30
+   * - ``mshr_decide_4``
+     - passed
+     - 24
+
+Before that run, the five MSHR tasks with the free first-beat inputs passed
+one at a time, with a load of 25 to 45: ``mshr_ports`` in 126 s,
+``mshr_lemmas_ids`` in 309 s, ``mshr_lemmas_entries`` in 224 s,
+``mshr_lemmas_lines`` in 315 s and ``mshr_lemmas_search`` in 160 s. The
+``props_unit_mshr_random`` and ``props_random_llc`` rows passed with the
+changed property module.
+
+The runs below predate both changes.
+
 ``make formal JOBS=4`` was run once with the four MSHR lemma tasks, on the
 current formal tops and on the RTL before the SECDED decoder's correctable
 rule moved into a package function. The machine was shared, with a load of 7
@@ -1982,8 +2063,10 @@ read the changed snoop unit.
      - passed
      - 14
 
-Each bound in ``formal/Makefile`` is at least twice the longest time seen for
-its proof, and the older rows keep their bounds. The bounds of the four lemma
+Each bound in ``formal/Makefile`` was set to at least twice the longest time
+seen for its proof, and the older rows keep their bounds. ``top_loads``, with
+the decoder read as written, took 1,679 s against its 2,400 s bound, and that
+bound was not changed. The bounds of the four lemma
 tasks are twice the longest of this run and of their single runs, which saw a
 similar load. On a machine loaded three times over, ``mshr_lemmas_ids`` and
 ``mshr_lemmas_entries`` would come close to their bounds. After the CBO's held
