@@ -721,11 +721,15 @@ The model takes the old value of an AMO or LR from the golden memory when the
 answer is given. A write by the other cache that falls between the AMO's
 write and its answer would therefore be reported as a wrong old value. The
 tests have not met that case, because the snoop that moves the line takes
-longer than the answer. An LR that fetched its line with its own READ_UNIQUE
-leaves it dirty in the model, as the specification says. After an LR that was
-served by a fill it waited for (a load's, a prefetch's or an RFO's), a snoop
-may return the line's data or none. The same holds for an AMO or LR answered
-ERROR on its word.
+longer than the answer. An LR that fetched its line leaves it dirty in the
+model, as the specification says. This includes an LR whose READ_UNIQUE was
+sent by an RFO of the line, because the LR is a demand miss like a STORE and
+merges into the RFO's entry, adopts its untracked read or waits for it (see
+*Meadowlands-L1D interface specification*, Atomic memory operations and LR
+and SC). After an LR that was served by an older fill (a load's or a
+prefetch's READ_SHARED granted E, or a fill already under way when the LR was
+taken), a snoop may return the line's data or none. The same holds for an AMO
+or LR answered ERROR on its word.
 
 A fill counts for such a request from the acceptance of the first attempt
 that the cache took (one not answered RETRY in t+5), because an attempt that
@@ -733,9 +737,8 @@ waited in the retry queue and was then answered RETRY can leave its read or
 its wait for a fill to the next attempt. It counts until the fill's CompAck,
 because the line is installed at the end of the fill. A grant whose CompAck
 was sent before that acceptance gave the line that the request found in E or
-M. A READ_UNIQUE counts as the request's own unless an RFO of the line was
-taken after the cache's previous read of that line, since the RFO's untracked
-read cannot be told apart from it at the link. Until this rule the model
+M. Every READ_UNIQUE of the line sent from that acceptance on counts as
+the request's own. Until this rule the model
 counted only grants from the acceptance of the attempt that was answered.
 ``random_atomics_standard`` then failed in Verilator at its seed 209: an LR
 retried in t+5 several times was taken just after the two beats of a
@@ -744,7 +747,19 @@ later snoop returned data that the model did not allow. Two looser forms of
 the rule failed in the seed sweep. Counting from the first attempt of all took
 an older AMO's READ_UNIQUE as an LR's own (``random_atomics_hot``, seed
 1001), and taking every READ_UNIQUE took an RFO's (``random_atomics_standard``,
-seed 1001).
+seed 1001). The model then left out a READ_UNIQUE if an RFO of the line had
+been taken since the cache's previous read of the line, and accepted a clean
+or a dirty line after such an LR.
+
+That exception is gone, since the specification allows only the dirty line.
+With the stricter model the 19 rows of the list with atomics in their names
+(``amo_*``, ``lr_*``, ``random_atomics_*`` and ``props_random_atomics``) pass
+at their list seeds in the simulator, and so do ``random_atomics_standard``
+at seeds 1001 and 1002. A probe of the model in a copy of the testbench found
+one LR in ``random_atomics_standard`` at its list seed whose READ_UNIQUE was
+sent after an RFO of its line had been taken, and that line was dirty. We did
+not run the rows in Verilator, and no directed test sets up an LR on the line
+of an RFO whose read is still waiting.
 
 Errors
 ------

@@ -415,9 +415,10 @@ package mdl_tb_amo_pkg;
                      ver.value, op.item.mask
                  )
                  ));
-      // An LR that fetched its line with its own READ_UNIQUE installed it dirty.
-      // One served by a fill it waited for may have left it clean. Either fill
-      // may have been asked for by an earlier attempt answered RETRY after t+5.
+      // An LR that fetched its line installed it dirty, also when it merged into
+      // an RFO's entry or adopted its read. One served by an older fill may have
+      // left it clean. Either fill may have been asked for by an earlier attempt
+      // answered RETRY after t+5.
       line = line_key(op.item.paddr);
       fetched(op, line);
       resv[op.cache].valid  = 1'b1;
@@ -477,35 +478,24 @@ package mdl_tb_amo_pkg;
     endfunction
 
     // Whether the read that the line's last grant answered was a READ_UNIQUE
-    // sent since the request's first taken attempt. One cache has one read of a line
-    // outstanding at a time, so that read is the last one sent before the grant.
-    // An RFO of the line taken since the read before it may have sent it
-    // instead, and the request then waited for that fill.
+    // sent since the request's first taken attempt. One cache has one read of a
+    // line outstanding at a time, so that read is the last one sent before the
+    // grant. An RFO's READ_UNIQUE sent in that time counts as the request's own.
+    // The request is a demand miss like a STORE, so it merges into the RFO's
+    // entry, adopts its untracked read or waits for it, and it fetched its line.
     function automatic bit own_fetch(int cache, longint line, longint since, longint grant);
-      int found;
-      longint previous;
-      found = -1;
-      previous = -1;
-      for (int i = req_log.size() - 1; i >= 0 && previous < 0; i--) begin
+      for (int i = req_log.size() - 1; i >= 0; i--) begin
         if (req_log[i].cache == cache && longint'(req_log[i].line) == line &&
-            req_log[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE}) begin
-          if (found >= 0) previous = req_log[i].at;
-          else if (req_log[i].at <= grant) found = i;
-        end
+            req_log[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE} && req_log[i].at <= grant)
+          return req_log[i].at >= since && req_log[i].op == REQ_READ_UNIQUE;
       end
-      if (found < 0 || req_log[found].at < since || req_log[found].op != REQ_READ_UNIQUE) return 1'b0;
-      foreach (st_log[id]) begin
-        if (st_log[id].cache == cache && st_log[id].op == ST_OP_RFO && line_key(st_log[id].paddr) == line &&
-            st_log[id].accept > previous && st_log[id].accept <= req_log[found].at)
-          return 1'b0;
-      end
-      return 1'b1;
+      return 1'b0;
     endfunction
 
     // A fill is in progress until its CompAck, so a grant older than the
     // request's first taken attempt still served it when that CompAck came later.
-    // The line is then dirty after the request's own READ_UNIQUE, and either
-    // way after a fill that it waited for.
+    // The line is then dirty after a READ_UNIQUE sent for the request, and
+    // either way after a fill that it only waited for.
     function automatic void fetched(seq_op_t op, longint line);
       longint grant;
       grant = refm.grant_time(line, op.cache);
