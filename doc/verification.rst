@@ -495,7 +495,7 @@ Miss handling and modes
      - ``id_limit``, ``mshr24_id_limit``, ``random_llc_id_pressure`` (RFOs
        against the 60-cycle LLC, up to 44 read IDs outstanding)
    * - Reclaim unreclaimable from the first beat, unsent prefetch dropped
-     - ``reclaim_beat``, ``reclaim_unsent``
+     - ``reclaim_beat``, ``reclaim_unsent``, ``unit_mshr_reclaim_beat``
    * - Three misses decided a cycle, each may reclaim
      - ``reclaim_three``, ``mshr8_reclaim_three``
    * - Adoption of an untracked read, store adopting READ_SHARED upgrades
@@ -511,6 +511,30 @@ Miss handling and modes
    * - A prefetch-class miss at the untracked limit one, two and four cycles
        after an adoption, in the reclaim and Homeless modes
      - ``window_adopt_at_limit``
+
+The MSHR unit testbench (``dv/unit/mshr``) drives the file's first-beat
+inputs from its link model, as the microarchitecture describes the link
+(sections Miss decision and MSHR file and link). The link takes a first Data
+beat from the response channel in one cycle (``beat_taken``), may hold it in
+its register for one to three cycles, as it does while the fill buffer cannot
+take it (``beat_held``), and hands it to the fill buffer in the cycle after
+that (``beat_arrive`` for an entry's ID). The entry's owner is read in that last
+cycle. In the random rows 30% of the beats are held (``+BEAT_HOLD=N`` sets the
+percentage). The model takes a sent prefetch entry out of the reclaim
+candidates in every cycle in which its first beat is taken, held or handed
+over, and fails a reclaim of it.
+
+``unit_mshr_reclaim_beat`` fills the file with sent prefetches and then, in
+each of 24 rounds, lets the link take, hold or hand over the first beat of one
+of the three lowest entries in the decision cycle of one to three reclaiming
+demands, each timing in eight rounds. The demands must reclaim the lowest
+entries without that one, in port order. It was run on two copies of the RTL
+under ``build/``, one where a beat taken in the decision cycle does not keep
+its entry and one where a held beat does not. It failed on each copy in all
+eight rounds of that timing, and ``unit_mshr_random`` passed on both, with
+one reclaim in its run that passed over an entry with a first beat. The
+design's assertions did not fire on either copy. Before this change the
+testbench held both inputs at zero, so neither copy could have failed it.
 
 Fills, write-backs and the link
 -------------------------------
@@ -590,7 +614,8 @@ Each pair of the interface specification's section Where requests meet:
        ``random_hot_evict_shared`` (14 lines in one set, half the loads
        granted S)
    * - Reclaim and fill
-     - ``reclaim_beat``, ``window_reclaim_sweep``, ``snoop_after_reclaim``
+     - ``reclaim_beat``, ``window_reclaim_sweep``, ``snoop_after_reclaim``,
+       ``unit_mshr_reclaim_beat``
    * - Write-back and miss, write-back and snoop
      - ``snoop_wb_buffer``, ``dirty_evict``, ``window_wb_ack_release``
    * - Eviction and load hit

@@ -50,6 +50,8 @@ module tb_mshr
   mshr_cmd_t                           fill_reissue;
   mshr_cmd_t                           fill_retire;
   req_sent_t                           beat_arrive;
+  id_event_t                           beat_taken;
+  id_event_t                           beat_held;
   pend_st_t                            pend_st;
   mshr_req_t                           mshr_req;
   logic                                mshr_req_ready;
@@ -109,6 +111,8 @@ module tb_mshr
       .fill_reissue_i  (fill_reissue),
       .fill_retire_i   (fill_retire),
       .beat_arrive_i   (beat_arrive),
+      .beat_taken_i    (beat_taken),
+      .beat_held_i     (beat_held),
       .pend_st_o       (pend_st),
       .mshr_req_o      (mshr_req),
       .mshr_req_ready_i(mshr_req_ready),
@@ -184,6 +188,7 @@ module tb_mshr
   int generate_percent;
   int evict_percent;
   int grant_shared_percent;
+  int beat_hold_percent;
 
   // Sums of the event outputs
   int sum_full;
@@ -214,7 +219,10 @@ module tb_mshr
   int       header_count;
   int       oneshot_headers;
 
+  // A fill's first beat is taken from the response channel in cycle taken and
+  // reaches the fill buffer in cycle start, its owner read then
   typedef struct {
+    int        taken;
     int        start;
     int        id;
     owner_e    owner;
@@ -229,6 +237,7 @@ module tb_mshr
   int    last_start;
   int    forced_id;
   int    forced_cycle;
+  int    forced_hold;
   int    sent_id;
 
   function automatic int lowest_free_id();
@@ -431,6 +440,8 @@ module tb_mshr
   // Reclaimable entries of the previous cycle's decisions, lowest first, and the unsent
   // prefetch entry that the issue logic may have been about to send
   int         eligible_next            [             $];
+  int         beat_kept_next           [             $];
+  int         beat_kept_reclaims;
   int         unsent_prefetch_next;
   id_update_t updates_q                [NUM_MISS_PORTS];
   int         busy_at_decision;
@@ -462,6 +473,8 @@ module tb_mshr
     fill_reissue   = '0;
     fill_retire    = '0;
     beat_arrive    = '0;
+    beat_taken     = '0;
+    beat_held      = '0;
     req_sent       = '0;
     id_done        = '0;
     line_release   = '0;
@@ -498,10 +511,11 @@ module tb_mshr
       req_sent.id    = id_t'(sent_id);
     end
 
-    // Responses: one new Data response every two cycles at most
+    // Responses: the link's register holds one flit, so a first beat is taken only after the
+    // last one reached the fill buffer and its second beat was taken with it
     if ((forced_cycle == cycle) && (forced_id >= 0)) begin
-      start_fill(forced_id);
-    end else if (responses_on && (last_start + 2 <= cycle)) begin
+      start_fill(forced_id, forced_hold);
+    end else if (responses_on && (last_start + 1 <= cycle)) begin
       int pick;
       pick = -1;
       for (int id = 0; id < READ_IDS; id++) begin
@@ -511,13 +525,26 @@ module tb_mshr
         end
       end
       if (pick >= 0) begin
-        start_fill(pick);
+        start_fill(pick, ($urandom_range(99) < beat_hold_percent) ? $urandom_range(1, 3) : 0);
       end
     end
 
     foreach (fills[index]) begin
       int offset;
+      int id;
       offset = cycle - fills[index].start;
+      id     = fills[index].id;
+      if (cycle == fills[index].taken) begin
+        beat_taken.valid = 1'b1;
+        beat_taken.id    = id_t'(id);
+      end else if (offset < 0) begin
+        beat_held.valid = 1'b1;
+        beat_held.id    = id_t'(id);
+      end
+      if (offset == 0) begin
+        fills[index].owner = link_ids[id].owner;
+        fills[index].entry = link_ids[id].entry;
+      end
       if (offset == 0 && fills[index].owner == OWNER_MSHR) begin
         beat_arrive.valid = 1'b1;
         beat_arrive.entry = fills[index].entry;
@@ -670,7 +697,7 @@ module tb_mshr
 
   function automatic bit line_filling(line_t line);
     foreach (fills[index]) begin
-      if (fills[index].line == line) begin
+      if (fills[index].line == line && cycle >= fills[index].start) begin
         return 1'b1;
       end
     end
@@ -764,9 +791,10 @@ module tb_mshr
     end
   endtask
 
-  task automatic start_fill(int id);
+  task automatic start_fill(int id, int hold);
     fill_t fill;
-    fill.start = cycle;
+    fill.taken = cycle;
+    fill.start = cycle + 1 + hold;
     fill.id = id;
     fill.owner = link_ids[id].owner;
     fill.entry = link_ids[id].entry;
@@ -777,7 +805,7 @@ module tb_mshr
     fill.reissue = 1'b0;
     fills.push_back(fill);
     link_ids[id].started = 1'b1;
-    last_start           = cycle;
+    last_start           = fill.start;
   endtask
 
   // A demand whose line is present completes in its lane
@@ -1163,6 +1191,12 @@ module tb_mshr
                ));
         end
         reclaims_seen.push_back(victim);
+        foreach (beat_kept_next[index]) begin
+          if (beat_kept_next[index] < victim) begin
+            beat_kept_reclaims++;
+            break;
+          end
+        end
         if (entries[victim].phase == P_SENT) begin
           bit found;
           found = 1'b0;
@@ -1308,16 +1342,22 @@ module tb_mshr
       end
     end
 
-    // Reclaimable entries, lowest first, and the entry the issue logic may be about to send
+    // Reclaimable entries, lowest first, and the entry the issue logic may be about to send.
+    // A first beat keeps its entry from the cycle the link takes it.
     eligible_next.delete();
+    beat_kept_next.delete();
     unsent_prefetch_next = -1;
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       bit held;
+      bit beat;
       held = mshr_req.valid && mshr_req.owner == OWNER_MSHR && int'(mshr_req.entry) == idx;
+      beat = (beat_arrive.valid && int'(beat_arrive.entry) == idx) ||
+          (entries[idx].phase == P_SENT && beat_taken.valid && beat_taken.id == entries[idx].id) ||
+          (entries[idx].phase == P_SENT && beat_held.valid && beat_held.id == entries[idx].id);
       if (entries[idx].valid && !entries[idx].demand && !entries[idx].bad &&
-          entries[idx].phase inside {P_UNSENT, P_SENT} && !held && !hit_now[idx] &&
-          !(beat_arrive.valid && int'(beat_arrive.entry) == idx)) begin
-        eligible_next.push_back(idx);
+          entries[idx].phase inside {P_UNSENT, P_SENT} && !held && !hit_now[idx]) begin
+        if (beat) beat_kept_next.push_back(idx);
+        else eligible_next.push_back(idx);
       end
       if (unsent_prefetch_next < 0 && entries[idx].valid && !entries[idx].demand &&
           entries[idx].phase == P_UNSENT && !held) begin
@@ -1863,6 +1903,7 @@ module tb_mshr
       demands[tag].live = 1'b0;
     end
     eligible_next.delete();
+    beat_kept_next.delete();
     unsent_prefetch_next = -1;
     last_release_event   = -1;
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
@@ -1886,6 +1927,7 @@ module tb_mshr
     last_start   = -10;
     forced_id    = -1;
     forced_cycle = -1;
+    forced_hold  = 0;
     last_id_done = '0;
     last_release = '0;
     inj_pending  = '0;
@@ -1919,6 +1961,8 @@ module tb_mshr
     fill_reissue   = '0;
     fill_retire    = '0;
     beat_arrive    = '0;
+    beat_taken     = '0;
+    beat_held      = '0;
     id_done        = '0;
     line_release   = '0;
     inj_ready      = 1'b0;
@@ -2059,8 +2103,8 @@ module tb_mshr
     drain();
     if (mode == MODE_RECLAIM && sum_reclaim == 0) fail("no reclaim in random traffic");
     if (mode != MODE_STANDARD && oneshot_headers == 0) fail("no one-shot request");
-    $display("tb_mshr: %0d decisions, %0d headers, %0d one-shots, %0d reclaims, %0d demands",
-             decisions, header_count, oneshot_headers, sum_reclaim, demands_done);
+    $display("tb_mshr: %0d decisions, %0d headers, %0d one-shots, %0d reclaims (%0d past a first beat), %0d demands",
+             decisions, header_count, oneshot_headers, sum_reclaim, beat_kept_reclaims, demands_done);
   endtask
 
   // Reset in the middle of random traffic, with a miss in the first cycle after it
@@ -2140,12 +2184,13 @@ module tb_mshr
       fail($sformatf("%0d prefetch entries, expected a full file", count_entries(0)));
     end
 
-    // The lowest prefetch entry's first beat arrives in the decision cycle
+    // The lowest prefetch entry's first beat reaches the fill buffer in the decision cycle
     race_entry = -1;
     if (beat_race) begin
       race_entry   = 0;
       forced_id    = int'(entries[0].id);
-      forced_cycle = cycle + 1;
+      forced_cycle = cycle;
+      forced_hold  = 0;
     end
 
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
@@ -2175,6 +2220,97 @@ module tb_mshr
       end
     end
     drain();
+  endtask
+
+  // A first beat meets one to three reclaiming demands. In each round one of the three lowest
+  // prefetch entries has its first beat taken in the decision cycle, held by the link in it, or
+  // reaching the fill buffer in it, and the demands must reclaim the lowest entries without it.
+  task automatic test_reclaim_beat(int rounds);
+    int seen[3];
+    mode          = MODE_RECLAIM;
+    cfg.watermark = 5'(MSHR_ENTRIES);
+    for (int kind = 0; kind < 3; kind++) seen[kind] = 0;
+
+    for (int round = 0; round < rounds; round++) begin
+      int line_index;
+      int kind;
+      int race_entry;
+      int demands_now;
+      int ahead;
+      int decision;
+      int victims[$];
+
+      // A file full of sent prefetches
+      responses_on = 1'b0;
+      line_index   = 0;
+      while (line_index < MSHR_ENTRIES) begin
+        for (int port = 0; port < NUM_MISS_PORTS && line_index < MSHR_ENTRIES; port++) begin
+          stage(port, make_miss(OP_PREFETCH, test_line(1000 * round + line_index), 0, 1'b0));
+          line_index++;
+        end
+        run_cycle();
+      end
+      run_cycle();
+      wait_sent(200);
+      if (count_entries(0) != MSHR_ENTRIES) begin
+        fail($sformatf("round %0d: %0d prefetch entries, expected a full file", round,
+                       count_entries(0)));
+      end
+
+      // Take, hold or arrival of the race entry's first beat against the decision cycle
+      kind        = round % 3;
+      race_entry  = $urandom_range(2);
+      demands_now = $urandom_range(race_entry + 1, NUM_MISS_PORTS);
+      ahead       = $urandom_range(1, 3);
+      decision    = cycle + ahead + 1;
+      forced_id   = int'(entries[race_entry].id);
+      case (kind)
+        0: begin
+          forced_cycle = decision;
+          forced_hold  = $urandom_range(3);
+        end
+        1: begin
+          forced_cycle = decision - ahead;
+          forced_hold  = ahead + $urandom_range(2);
+        end
+        default: begin
+          forced_cycle = decision - ahead;
+          forced_hold  = ahead - 1;
+        end
+      endcase
+      seen[kind]++;
+      while (cycle < decision - 1) begin
+        @(cycle_done);
+      end
+
+      for (int port = 0; port < demands_now; port++) begin
+        stage(port, new_demand(OP_LOAD, test_line(1000 * round + 500 + port)));
+      end
+      sum_reclaim = 0;
+      run_cycle();
+      run_cycle();
+      forced_id = -1;
+
+      for (int idx = 0; idx < MSHR_ENTRIES && victims.size() < demands_now; idx++) begin
+        if (idx != race_entry) victims.push_back(idx);
+      end
+      for (int port = 0; port < demands_now; port++) begin
+        expect_act(port, MISS_ALLOCATED);
+        if (int'(miss_rsp[port].entry) != victims[port]) begin
+          fail($sformatf("round %0d, beat %s of entry %0d: port %0d reclaimed entry %0d, expected %0d",
+                         round, (kind == 0) ? "taken" : (kind == 1) ? "held" : "arriving",
+                         race_entry, port, miss_rsp[port].entry, victims[port]));
+        end
+      end
+      if (sum_reclaim != demands_now) begin
+        fail($sformatf("round %0d: %0d reclaims counted, expected %0d", round, sum_reclaim,
+                       demands_now));
+      end
+      drain();
+    end
+    if (seen[0] == 0 || seen[1] == 0 || seen[2] == 0) fail("a beat timing was never raced");
+    $display("tb_mshr: %0d rounds, beats taken %0d, held %0d, arriving %0d in the decision cycle",
+             rounds, seen[0], seen[1], seen[2]);
   endtask
 
   // The mode table with a small watermark
@@ -2486,6 +2622,8 @@ module tb_mshr
     generate_percent     = 0;
     evict_percent        = 0;
     grant_shared_percent = 30;
+    beat_hold_percent    = 30;
+    beat_kept_reclaims   = 0;
     sum_full             = 0;
     sum_untracked        = 0;
     sum_l2               = 0;
@@ -2510,6 +2648,7 @@ module tb_mshr
       seed = 0;
     end
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+    void'($value$plusargs("BEAT_HOLD=%d", beat_hold_percent));
     if (!$value$plusargs("MODE=%s", mode_name)) mode_name = "reclaim";
     case (mode_name)
       "standard": mode = MODE_STANDARD;
@@ -2529,6 +2668,7 @@ module tb_mshr
       "upgrade":       test_upgrade();
       "reclaim_burst": test_reclaim_burst(1'b0);
       "reclaim_race":  test_reclaim_burst(1'b1);
+      "reclaim_beat":  test_reclaim_beat(24);
       "mode_table":    test_mode_table();
       "merge_limit":   test_merge_limit();
       "rq_order":      test_rq_order();
