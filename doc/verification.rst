@@ -423,11 +423,32 @@ Load path
        TLB_FAULT (fault first), remapped pages
      - ``tlb_miss_fault``, ``random_tlb``
    * - Secondary misses merge (up to eight), the ninth waits
-     - ``miss_secondary``
+     - ``miss_secondary``, ``random_merge``, ``random_merge_standard``
    * - RETRY when the retry queue is full, reissue hits later
      - ``rq_full``, ``rq16_rq_full``, ``rq32_rq_full``
    * - Load response order free, matched by tag
      - every random test
+
+``miss_secondary`` sends one primary miss and seven to twelve loads of its
+line in a fixed pattern, one line at a time. ``random_merge`` and
+``random_merge_standard`` (the reclaim and standard modes) send 300 bursts of
+8 to 24 operations on one or two new lines each, with the 60-cycle LLC
+latency. In a burst 88% of the operations are loads of random size, offset,
+sign and port, 8% STOREs with random masks and 4% RFOs, and the bursts
+overlap. The reference model checks every load. A line that was never
+released may have been read with READ_SHARED only once, so a ninth load that
+sent a second read would fail the test. A load meets a read when it is
+accepted from eight cycles before the read's header (but after the line's
+previous read was acknowledged) and answered after its first beat. The test
+fails unless at least 100 reads were met by two or more loads and 20 by nine
+or more. At the list seeds these counts were 436 and 252 in the reclaim mode
+and 445 and 225 in the standard mode. ``random_merge`` was run on two copies
+of the RTL under ``build/``, one where a ninth load merges into its entry and
+one where a ninth load on a sent entry allocates an entry of its own. It
+failed on both (a hang with loads never answered, and on the second copy
+also answers with tags that no load holds and a design assertion of the fill
+unit). ``miss_secondary`` fails on both copies too. With the design's
+assertions compiled out the first copy fails both tests in the same way.
 
 Store path
 ----------

@@ -316,6 +316,103 @@ task automatic test_random_errors();
   test_random(300, 160, 8, 35, 10);
 endtask
 
+// Bursts of loads from the three ports on missing lines, with STOREs and RFOs of
+// the same lines among them, so that many loads meet one read: up to eight
+// merge into its entry and the others wait for its fill. A line that was never
+// released must have been read with READ_SHARED at most once.
+task automatic test_random_merge();
+  paddr_t lines[$];
+  int loads_of[longint][$];
+  int shared_reads[longint];
+  longint read_done[longint];
+  int merged;
+  int crowded;
+
+  apply_mode_knobs();
+  home_lat_mode = 1;
+  for (int burst = 0; burst < op_count(300); burst++) begin
+    int width;
+    int count;
+    lines.delete();
+    width = 1 + urand(2);
+    for (int i = 0; i < width; i++) lines.push_back(make_addr(fresh_tag(), urand(NUM_SETS), 0));
+    count = 8 + urand(17);
+    for (int i = 0; i < count; i++) begin
+      paddr_t addr;
+      int kind;
+      addr = lines[urand(lines.size())] | paddr_t'(8 * urand(8));
+      kind = urand(100);
+      if (kind < 8) begin
+        void'(st(0, addr, rand64(), random_mask()));
+      end else if (kind < 12) begin
+        void'(rfo(0, addr));
+      end else begin
+        int size;
+        size = urand(4);
+        void'(ld(0, urand(3), addr | paddr_t'(urand(8) & ~((1 << size) - 1)), size_e'(size),
+                 urand(2)));
+      end
+      if (urand(8) == 0) tick();
+    end
+    while (queued(0) > 48 && !test_over) tick();
+    tick(urand(24));
+  end
+  wait_quiet();
+
+  // Loads that met a read: accepted from a few cycles before its header, after the line's
+  // previous read was acknowledged, and answered after its first beat
+  foreach (ld_log[id]) begin
+    if (ld_log[id].cache == 0 && ld_log[id].status == STATUS_DONE)
+      loads_of[line_key(ld_log[id].paddr)].push_back(id);
+  end
+  merged  = 0;
+  crowded = 0;
+  foreach (req_log[r]) begin
+    longint line;
+    longint beat;
+    longint ack_at;
+    longint from;
+    int waiting;
+    if (req_log[r].cache != 0 || !(req_log[r].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE}))
+      continue;
+    line = longint'(req_log[r].line);
+    if (req_log[r].op == REQ_READ_SHARED) shared_reads[line]++;
+    beat = -1;
+    foreach (ack_log[a]) begin
+      if (beat < 0 && ack_log[a].cache == 0 && ack_log[a].id == req_log[r].id &&
+          ack_log[a].line == line && ack_log[a].beat0 > req_log[r].at) begin
+        beat   = ack_log[a].beat0;
+        ack_at = ack_log[a].at;
+      end
+    end
+    from = req_log[r].at - 8;
+    if (read_done.exists(line) && read_done[line] > from) from = read_done[line];
+    if (beat < 0) continue;
+    read_done[line] = ack_at;
+    if (!loads_of.exists(line)) continue;
+    waiting = 0;
+    for (int i = 0; i < loads_of[line].size(); i++) begin
+      int id;
+      id = loads_of[line][i];
+      if (ld_log[id].accept >= from && ld_log[id].accept < beat && ld_log[id].resp > beat)
+        waiting++;
+    end
+    if (waiting >= 2) merged++;
+    if (waiting >= 9) crowded++;
+  end
+  foreach (shared_reads[line]) begin
+    checks++;
+    if (shared_reads[line] > 1 && !rel_count[0].exists(line))
+      tb_error($sformatf("line %h read %0d times with READ_SHARED and never released", line,
+                         shared_reads[line]));
+  end
+  $display("random_merge: %0d reads met by two or more loads, %0d by nine or more", merged,
+           crowded);
+  tb_check(merged >= 100 && crowded >= 20, $sformatf(
+           "too few loads met one read: %0d reads with two or more, %0d with nine or more",
+           merged, crowded));
+endtask
+
 // Dispatch
 `MDL_TEST("random_llc", test_random_llc())
 `MDL_TEST("random_l2", test_random_l2())
@@ -327,3 +424,4 @@ endtask
 `MDL_TEST("random_snoops", test_random_snoops())
 `MDL_TEST("random_stress", test_random_stress())
 `MDL_TEST("random_errors", test_random_errors())
+`MDL_TEST("random_merge", test_random_merge())
