@@ -435,20 +435,29 @@ line in a fixed pattern, one line at a time. ``random_merge`` and
 8 to 24 operations on one or two new lines each, with the 60-cycle LLC
 latency. In a burst 88% of the operations are loads of random size, offset,
 sign and port, 8% STOREs with random masks and 4% RFOs, and the bursts
-overlap. The reference model checks every load. A line that was never
-released may have been read with READ_SHARED only once, so a ninth load that
-sent a second read would fail the test. A load meets a read when it is
-accepted from eight cycles before the read's header (but after the line's
-previous read was acknowledged) and answered after its first beat. The test
-fails unless at least 100 reads were met by two or more loads and 20 by nine
-or more. At the list seeds these counts were 436 and 252 in the reclaim mode
-and 445 and 225 in the standard mode. ``random_merge`` was run on two copies
-of the RTL under ``build/``, one where a ninth load merges into its entry and
-one where a ninth load on a sent entry allocates an entry of its own. It
-failed on both (a hang with loads never answered, and on the second copy
-also answers with tags that no load holds and a design assertion of the fill
-unit). ``miss_secondary`` fails on both copies too. With the design's
-assertions compiled out the first copy fails both tests in the same way.
+overlap. The cache has four header credits, and the home node holds back the
+credits it owes for 150 to 450 cycles at a time, so that loads also meet
+entries whose read is still waiting. The reference model checks every load. A
+line that was never released may have been read with READ_SHARED only once,
+so a ninth load that sent a second read would fail the test. A load meets a
+read when it is accepted from eight cycles before the read's header (but
+after the line's previous read was acknowledged) and answered after its first
+beat. The test fails unless at least 100 reads were met by two or more loads
+and 20 by nine or more. At the list seeds these counts were 367 and 182 in
+the reclaim mode and 356 and 191 in the standard mode. Both rows also pass in
+a Verilator build of the coverage target (``make coverage NAMES=...``), and
+together they hit ``cp_merge_eight`` (a ninth load on a full entry whose read
+is not out yet) 7,172 times.
+
+``random_merge`` was run on two copies of the RTL under ``build/``. On the
+first a ninth load merges into its entry, and the test failed on the hang
+check with 49 loads never answered. On the second a ninth load on a sent
+entry allocates an entry of its own, and the test failed on the home model's
+check of a second read for an outstanding line, with design assertions of
+the MSHR file, the link and the fill unit. ``miss_secondary`` fails on both
+copies too, so neither fault is one that only the new rows find. With the
+design's assertions compiled out, the first copy fails both tests in the same
+way.
 
 Store path
 ----------

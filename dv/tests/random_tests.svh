@@ -318,8 +318,9 @@ endtask
 
 // Bursts of loads from the three ports on missing lines, with STOREs and RFOs of
 // the same lines among them, so that many loads meet one read: up to eight
-// merge into its entry and the others wait for its fill. A line that was never
-// released must have been read with READ_SHARED at most once.
+// merge into its entry and the others wait for its fill, or replay while the
+// header waits for a credit. A line that was never released must have been
+// read with READ_SHARED at most once.
 task automatic test_random_merge();
   paddr_t lines[$];
   int loads_of[longint][$];
@@ -328,8 +329,13 @@ task automatic test_random_merge();
   int merged;
   int crowded;
 
+  home_credits = 4;
+  restart();
   apply_mode_knobs();
   home_lat_mode = 1;
+  fork
+    credit_toggler(300);
+  join_none
   for (int burst = 0; burst < op_count(300); burst++) begin
     int width;
     int count;
@@ -357,6 +363,7 @@ task automatic test_random_merge();
     while (queued(0) > 48 && !test_over) tick();
     tick(urand(24));
   end
+  home_credit_hold = 1'b0;
   wait_quiet();
 
   // Loads that met a read: accepted from a few cycles before its header, after the line's
