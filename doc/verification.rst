@@ -455,9 +455,8 @@ check with 49 loads never answered. On the second a ninth load on a sent
 entry allocates an entry of its own, and the test failed on the home model's
 check of a second read for an outstanding line, with design assertions of
 the MSHR file, the link and the fill unit. ``miss_secondary`` fails on both
-copies too, so neither fault is one that only the new rows find. With the
-design's assertions compiled out, the first copy fails both tests in the same
-way.
+copies too, so neither fault is one that only the new rows find. The design's
+assertions did not fire on the first copy.
 
 Store path
 ----------
