@@ -564,6 +564,10 @@ eight rounds of that timing, and ``unit_mshr_random`` passed on both, with
 one reclaim in its run that passed over an entry with a first beat. The
 design's assertions did not fire on either copy. Before this change the
 testbench held both inputs at zero, so neither copy could have failed it.
+With the new link model the 19 joined rows of ``dv/mutants.tsv`` that name an
+MSHR unit row were run again (``make mutants`` on a table of those rows) and
+are all still killed. The row of the MSHR search's reclaim record still
+survives ``unit_mshr_random``.
 
 Fills, write-backs and the link
 -------------------------------
