@@ -710,6 +710,10 @@ performed before the CMO has reached it.
    * - A snoop swept across an LR and its SC, with and without the hold-off.
        With it every SC succeeds.
      - ``lr_snoop_sweep``
+   * - An LR taken while an RFO's READ_UNIQUE of its line waits for a header
+       credit, in an entry or as an untracked read that the LR's entry
+       cancels, leaves the line dirty, so a snoop returns its data
+     - ``lr_on_rfo_read``
    * - A STORE beside an ordered request and one behind it answered RETRY
        and performed after it, for AMO, LR, SC and each CBO
      - ``ordered_retry``
@@ -816,8 +820,21 @@ at their list seeds in the simulator, and so do ``random_atomics_standard``
 at seeds 1001 and 1002. A probe of the model in a copy of the testbench found
 one LR in ``random_atomics_standard`` at its list seed whose READ_UNIQUE was
 sent after an RFO of its line had been taken, and that line was dirty. We did
-not run the rows in Verilator, and no directed test sets up an LR on the line
-of an RFO whose read is still waiting.
+not run the rows in Verilator.
+
+``lr_on_rfo_read`` sets the case up directly in 16 rounds. The cache starts
+without header credits, an RFO misses, and the LR follows while the RFO's read
+waits. The RFO holds an entry (reclaim and standard modes), or its untracked
+read waits in the one-shot queue behind two others (watermark 0) and the LR's
+entry cancels it. The credits then come, and the test requires one read of
+the line, sent after the LR was taken, and data in the answer to a snoop of
+the line after the LR. When the untracked read stood alone, it waited as the
+next header, and the LR was answered RETRY in t+5 until that header left, so
+the rounds put two reads ahead of it. On a copy of the RTL under ``build/``
+where a fill that carries a pending store with no byte enabled installs the
+line clean, ``lr_on_rfo_read`` failed in every round, both on its own snoop
+check and on the home model's check of a dirty line, and ``lr_sc`` failed
+too.
 
 Errors
 ------

@@ -1706,12 +1706,68 @@ task automatic test_lr_snoop_sweep();
   tb_check(failed > 0, "no snoop fell between LR and SC without the hold-off");
 endtask
 
+// An LR taken while an RFO's READ_UNIQUE of its line waits for a header credit,
+// with the RFO in an entry (reclaim and standard modes) or placed as an
+// untracked read behind two others (watermark 0), which the LR's entry then
+// cancels. Either way the LR fetches its line, so the line is dirty afterwards
+// and a snoop of it returns data.
+task automatic test_lr_on_rfo_read();
+  amo_model_on();
+  for (int round = 0; round < 16; round++) begin
+    paddr_t target;
+    longint since;
+    bit untracked;
+    int mode;
+    int id_lr;
+    int first;
+    int found;
+    string what;
+    untracked = round % 2;
+    mode = (!untracked && (round / 2) % 2) ? 0 : 3;
+    what = $sformatf("round %0d, mode %0d, RFO %s", round, mode,
+                     untracked ? "untracked" : "in an entry");
+    home_credits = 0;
+    home_credit_hold = 1'b1;
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    apb_write(0, REG_MODE, 32'(mode));
+    if (untracked) apb_write(0, REG_WATERMARK, 32'h0);
+    since = cycle;
+    target = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+    for (int k = 0; k < 2 && untracked; k++) void'(rfo(0, make_addr(fresh_tag(), 40 + k, 0)));
+    void'(rfo(0, target));
+    tick(4 + urand(8));
+    id_lr = lr(0, target, urand(2));
+    tick(20);
+    tb_check(requests_for(0, target, since) == 0, $sformatf("%s: a read sent without a credit",
+                                                          what));
+    home_credit_hold = 1'b0;
+    u_home.credits_init[0] = 16;
+    wait_store(id_lr);
+    tb_check(store_status_is(id_lr, STATUS_DONE), $sformatf("%s: LR answered %s", what,
+                                                          st_log[id_lr].status.name()));
+    tb_check(requests_for(0, target, since) == 1, $sformatf("%s: %0d reads of the line", what,
+                                                          requests_for(0, target, since)));
+    tb_check(st_log[id_lr].accept < first_request(0, target, since), $sformatf(
+             "%s: the LR was taken in %0d, after its line's read left", what,
+             st_log[id_lr].accept));
+    first = snp_log.size();
+    snoop(0, target, (round / 4) % 2 ? SNP_UNIQUE : SNP_SHARED);
+    wait_quiet();
+    found = last_snoop(0, line_key(target), first);
+    tb_check(found >= 0 && snp_log[found].has_data, $sformatf(
+             "%s: the snoop after the LR returned no data", what));
+  end
+endtask
+
 // Dispatch
 `MDL_TEST("amo_ops", test_amo_ops())
 `MDL_TEST("amo_lock_snoop", test_amo_lock_snoop())
 `MDL_TEST("lr_sc", test_lr_sc())
 `MDL_TEST("lr_holdoff", test_lr_holdoff())
 `MDL_TEST("lr_snoop_sweep", test_lr_snoop_sweep())
+`MDL_TEST("lr_on_rfo_read", test_lr_on_rfo_read())
 `MDL_TEST("cbo_states", test_cbo_states())
 `MDL_TEST("cmo_ids_reused", test_cmo_ids_reused())
 `MDL_TEST("cmo_watchdog_retire", test_cmo_watchdog_retire())
