@@ -1394,8 +1394,9 @@ The held-word bin of ``cp_tag_write_replay_s4`` is now reached by
 ``ce_held_load``. Its SnpUnique invalidates the corrected word's line, and in
 one round the snoop's tag write falls in the cycle in which the word is held
 in S5, which rule 3 of the architecture description (Pipeline) replays. The
-tightened ``cp_merge_eight`` is reached only by ``merge_ninth_unsent`` (24
-times in its run), and the tightened ``cp_release_same_cycle`` by seven rows,
+tightened ``cp_merge_eight`` is reached by ``merge_ninth_unsent`` (24
+times in its run) and by ``random_merge`` and ``random_merge_standard``, which
+came later (7,172 times in a coverage run of those two rows alone), and the tightened ``cp_release_same_cycle`` by seven rows,
 most often by ``release_after_old_loads``. ``cp_fill_waits_snoop`` was counted
 342 times from the two fill-unit rows.
 
