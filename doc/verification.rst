@@ -814,9 +814,9 @@ been taken since the cache's previous read of the line, and accepted a clean
 or a dirty line after such an LR.
 
 That exception is gone, since the specification allows only the dirty line.
-With the stricter model the 19 rows of the list with atomics in their names
-(``amo_*``, ``lr_*``, ``random_atomics_*`` and ``props_random_atomics``) pass
-at their list seeds in the simulator, and so do ``random_atomics_standard``
+With the stricter model the 20 rows of the list with atomics in their names
+(``amo_*``, ``lr_*``, ``random_atomics_*`` and ``props_random_atomics``,
+``lr_on_rfo_read`` below included) pass at their list seeds in the simulator, and so do ``random_atomics_standard``
 at seeds 1001 and 1002. A probe of the model in a copy of the testbench found
 one LR in ``random_atomics_standard`` at its list seed whose READ_UNIQUE was
 sent after an RFO of its line had been taken, and that line was dirty. We did
