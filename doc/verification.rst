@@ -424,11 +424,40 @@ Load path
        TLB_FAULT (fault first), remapped pages
      - ``tlb_miss_fault``, ``random_tlb``
    * - Secondary misses merge (up to eight), the ninth waits
-     - ``miss_secondary``
+     - ``miss_secondary``, ``random_merge``, ``random_merge_standard``
    * - RETRY when the retry queue is full, reissue hits later
      - ``rq_full``, ``rq16_rq_full``, ``rq32_rq_full``
    * - Load response order free, matched by tag
      - every random test
+
+``miss_secondary`` sends one primary miss and seven to twelve loads of its
+line in a fixed pattern, one line at a time. ``random_merge`` and
+``random_merge_standard`` (the reclaim and standard modes) send 300 bursts of
+8 to 24 operations on one or two new lines each, with the 60-cycle LLC
+latency. In a burst 88% of the operations are loads of random size, offset,
+sign and port, 8% STOREs with random masks and 4% RFOs, and the bursts
+overlap. The cache has four header credits, and the home node holds back the
+credits it owes for 150 to 450 cycles at a time, so that loads also meet
+entries whose read is still waiting. The reference model checks every load. A
+line that was never released may have been read with READ_SHARED only once,
+so a ninth load that sent a second read would fail the test. A load meets a
+read when it is accepted from eight cycles before the read's header (but
+after the line's previous read was acknowledged) and answered after its first
+beat. The test fails unless at least 100 reads were met by two or more loads
+and 20 by nine or more. At the list seeds these counts were 367 and 182 in
+the reclaim mode and 356 and 191 in the standard mode. Both rows also pass in
+a Verilator build of the coverage target (``make coverage NAMES=...``), and
+together they hit ``cp_merge_eight`` (a ninth load on a full entry whose read
+is not out yet) 7,172 times.
+
+``random_merge`` was run on two copies of the RTL under ``build/``. On the
+first a ninth load merges into its entry, and the test failed on the hang
+check with 49 loads never answered. On the second a ninth load on a sent
+entry allocates an entry of its own, and the test failed on the home model's
+check of a second read for an outstanding line, with design assertions of
+the MSHR file, the link and the fill unit. ``miss_secondary`` fails on both
+copies too, so neither fault is one that only the new rows find. The design's
+assertions did not fire on the first copy.
 
 Store path
 ----------
@@ -496,7 +525,7 @@ Miss handling and modes
      - ``id_limit``, ``mshr24_id_limit``, ``random_llc_id_pressure`` (RFOs
        against the 60-cycle LLC, up to 44 read IDs outstanding)
    * - Reclaim unreclaimable from the first beat, unsent prefetch dropped
-     - ``reclaim_beat``, ``reclaim_unsent``
+     - ``reclaim_beat``, ``reclaim_unsent``, ``unit_mshr_reclaim_beat``
    * - Three misses decided a cycle, each may reclaim
      - ``reclaim_three``, ``mshr8_reclaim_three``
    * - Adoption of an untracked read, store adopting READ_SHARED upgrades
@@ -512,6 +541,34 @@ Miss handling and modes
    * - A prefetch-class miss at the untracked limit one, two and four cycles
        after an adoption, in the reclaim and Homeless modes
      - ``window_adopt_at_limit``
+
+The MSHR unit testbench (``dv/unit/mshr``) drives the file's first-beat
+inputs from its link model, as the microarchitecture describes the link
+(sections Miss decision and MSHR file and link). The link takes a first Data
+beat from the response channel in one cycle (``beat_taken``), may hold it in
+its register for one to three cycles, as it does while the fill buffer cannot
+take it (``beat_held``), and hands it to the fill buffer in the cycle after
+that (``beat_arrive`` for an entry's ID). The entry's owner is read in that last
+cycle. In the random rows 30% of the beats are held (``+BEAT_HOLD=N`` sets the
+percentage). The model takes a sent prefetch entry out of the reclaim
+candidates in every cycle in which its first beat is taken, held or handed
+over, and fails a reclaim of it.
+
+``unit_mshr_reclaim_beat`` fills the file with sent prefetches and then, in
+each of 24 rounds, lets the link take, hold or hand over the first beat of one
+of the three lowest entries in the decision cycle of one to three reclaiming
+demands, each timing in eight rounds. The demands must reclaim the lowest
+entries without that one, in port order. It was run on two copies of the RTL
+under ``build/``, one where a beat taken in the decision cycle does not keep
+its entry and one where a held beat does not. It failed on each copy in all
+eight rounds of that timing, and ``unit_mshr_random`` passed on both, with
+one reclaim in its run that passed over an entry with a first beat. The
+design's assertions did not fire on either copy. Before this change the
+testbench held both inputs at zero, so neither copy could have failed it.
+With the new link model the 19 joined rows of ``dv/mutants.tsv`` that name an
+MSHR unit row were run again (``make mutants`` on a table of those rows) and
+are all still killed. The row of the MSHR search's reclaim record still
+survives ``unit_mshr_random``.
 
 Fills, write-backs and the link
 -------------------------------
@@ -591,7 +648,8 @@ Each pair of the interface specification's section Where requests meet:
        ``random_hot_evict_shared`` (14 lines in one set, half the loads
        granted S)
    * - Reclaim and fill
-     - ``reclaim_beat``, ``window_reclaim_sweep``, ``snoop_after_reclaim``
+     - ``reclaim_beat``, ``window_reclaim_sweep``, ``snoop_after_reclaim``,
+       ``unit_mshr_reclaim_beat``
    * - Write-back and miss, write-back and snoop
      - ``snoop_wb_buffer``, ``dirty_evict``, ``window_wb_ack_release``
    * - Eviction and load hit
@@ -653,6 +711,10 @@ performed before the CMO has reached it.
    * - A snoop swept across an LR and its SC, with and without the hold-off.
        With it every SC succeeds.
      - ``lr_snoop_sweep``
+   * - An LR taken while an RFO's READ_UNIQUE of its line waits for a header
+       credit, in an entry or as an untracked read that the LR's entry
+       cancels, leaves the line dirty, so a snoop returns its data
+     - ``lr_on_rfo_read``
    * - A STORE beside an ordered request and one behind it answered RETRY
        and performed after it, for AMO, LR, SC and each CBO
      - ``ordered_retry``
@@ -723,11 +785,15 @@ The model takes the old value of an AMO or LR from the golden memory when the
 answer is given. A write by the other cache that falls between the AMO's
 write and its answer would therefore be reported as a wrong old value. The
 tests have not met that case, because the snoop that moves the line takes
-longer than the answer. An LR that fetched its line with its own READ_UNIQUE
-leaves it dirty in the model, as the specification says. After an LR that was
-served by a fill it waited for (a load's, a prefetch's or an RFO's), a snoop
-may return the line's data or none. The same holds for an AMO or LR answered
-ERROR on its word.
+longer than the answer. An LR that fetched its line leaves it dirty in the
+model, as the specification says. This includes an LR whose READ_UNIQUE was
+sent by an RFO of the line, because the LR is a demand miss like a STORE and
+merges into the RFO's entry, adopts its untracked read or waits for it (see
+*Meadowlands-L1D interface specification*, Atomic memory operations and LR
+and SC). After an LR that was served by an older fill (a load's or a
+prefetch's READ_SHARED granted E, or a fill already under way when the LR was
+taken), a snoop may return the line's data or none. The same holds for an AMO
+or LR answered ERROR on its word.
 
 A fill counts for such a request from the acceptance of the first attempt
 that the cache took (one not answered RETRY in t+5), because an attempt that
@@ -735,9 +801,8 @@ waited in the retry queue and was then answered RETRY can leave its read or
 its wait for a fill to the next attempt. It counts until the fill's CompAck,
 because the line is installed at the end of the fill. A grant whose CompAck
 was sent before that acceptance gave the line that the request found in E or
-M. A READ_UNIQUE counts as the request's own unless an RFO of the line was
-taken after the cache's previous read of that line, since the RFO's untracked
-read cannot be told apart from it at the link. Until this rule the model
+M. Every READ_UNIQUE of the line sent from that acceptance on counts as
+the request's own. Until this rule the model
 counted only grants from the acceptance of the attempt that was answered.
 ``random_atomics_standard`` then failed in Verilator at its seed 209: an LR
 retried in t+5 several times was taken just after the two beats of a
@@ -746,7 +811,32 @@ later snoop returned data that the model did not allow. Two looser forms of
 the rule failed in the seed sweep. Counting from the first attempt of all took
 an older AMO's READ_UNIQUE as an LR's own (``random_atomics_hot``, seed
 1001), and taking every READ_UNIQUE took an RFO's (``random_atomics_standard``,
-seed 1001).
+seed 1001). The model then left out a READ_UNIQUE if an RFO of the line had
+been taken since the cache's previous read of the line, and accepted a clean
+or a dirty line after such an LR.
+
+That exception is gone, since the specification allows only the dirty line.
+With the stricter model the 20 rows of the list with atomics in their names
+(``amo_*``, ``lr_*``, ``random_atomics_*`` and ``props_random_atomics``,
+``lr_on_rfo_read`` below included) pass at their list seeds in the simulator, and so do ``random_atomics_standard``
+at seeds 1001 and 1002. A probe of the model in a copy of the testbench found
+one LR in ``random_atomics_standard`` at its list seed whose READ_UNIQUE was
+sent after an RFO of its line had been taken, and that line was dirty. We did
+not run the rows in Verilator.
+
+``lr_on_rfo_read`` sets the case up directly in 16 rounds. The cache starts
+without header credits, an RFO misses, and the LR follows while the RFO's read
+waits. The RFO holds an entry (reclaim and standard modes), or its untracked
+read waits in the one-shot queue behind two others (watermark 0) and the LR's
+entry cancels it. The credits then come, and the test requires one read of
+the line, sent after the LR was taken, and data in the answer to a snoop of
+the line after the LR. When the untracked read stood alone, it waited as the
+next header, and the LR was answered RETRY in t+5 until that header left, so
+the rounds put two reads ahead of it. On a copy of the RTL under ``build/``
+where a fill that carries a pending store with no byte enabled installs the
+line clean, ``lr_on_rfo_read`` failed in every round, both on its own snoop
+check and on the home model's check of a dirty line, and ``lr_sc`` failed
+too.
 
 Errors
 ------
@@ -1322,8 +1412,9 @@ The held-word bin of ``cp_tag_write_replay_s4`` is now reached by
 ``ce_held_load``. Its SnpUnique invalidates the corrected word's line, and in
 one round the snoop's tag write falls in the cycle in which the word is held
 in S5, which rule 3 of the architecture description (Pipeline) replays. The
-tightened ``cp_merge_eight`` is reached only by ``merge_ninth_unsent`` (24
-times in its run), and the tightened ``cp_release_same_cycle`` by seven rows,
+tightened ``cp_merge_eight`` is reached by ``merge_ninth_unsent`` (24
+times in its run) and by ``random_merge`` and ``random_merge_standard``, which
+came later (7,172 times in a coverage run of those two rows alone), and the tightened ``cp_release_same_cycle`` by seven rows,
 most often by ``release_after_old_loads``. ``cp_fill_waits_snoop`` was counted
 342 times from the two fill-unit rows.
 
