@@ -461,6 +461,13 @@ lines, and counts untracked and L2-only IDs and free read IDs in registers. It
 frees an ID at the CompAck handshake of a Data response, or on L2Ack or
 CmoAck. IDs 56 to 63 belong to the eight write-back slots.
 
+The owner, entry and demand bit of the response in the link's response
+register are read from the ID table a cycle ahead, for the ID that the
+register will hold next, with that cycle's table writes applied. At the output
+only the owner updates of ``id_update`` that reach the table at the next edge
+are compared with the register's ID. This keeps the 64-way table read off the
+path from a first beat through ``beat_arrive`` into the miss decision.
+
 Fills
 -----
 

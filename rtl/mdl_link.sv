@@ -93,6 +93,7 @@ module mdl_link
   mshr_idx_t lookup_entry;
   logic      lookup_demand;
   logic      arrival_retired;
+  logic      rsp_load;
   // Only the line and the kind of request of a retired ID matter
   /* verilator lint_off UNUSEDSIGNAL */
   id_entry_t retire_entry;
@@ -121,6 +122,7 @@ module mdl_link
       .alloc_entry_i    (alloc_entry),
       .update_i         (id_update_i),
       .lookup_id_i      (lookup_id),
+      .arrival_load_i   (rsp_load),
       .lookup_state_o   (lookup_state),
       .lookup_owner_o   (lookup_owner),
       .lookup_entry_o   (lookup_entry),
@@ -165,7 +167,6 @@ module mdl_link
   logic      rsp_take;
   logic      rsp_drop;
   logic      rsp_pass;
-  logic      rsp_load;
   logic      rsp_frees;
   logic      beat1_expected_q;
   logic      beat1_due;

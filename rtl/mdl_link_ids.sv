@@ -25,6 +25,7 @@ module mdl_link_ids
 
     // Response lookup, and whether a response now taken off the channel is a late one
     input  id_t       lookup_id_i,
+    input  logic      arrival_load_i,
     output id_state_e lookup_state_o,
     output owner_e    lookup_owner_o,
     output mshr_idx_t lookup_entry_o,
@@ -163,18 +164,64 @@ module mdl_link_ids
     end
   end
 
-  // Lookups
+  // Response lookup, read a cycle ahead
+  //
+  // The response register's ID fans out to the whole table too late for the first beat's
+  // claim on its entry, so the owner, entry and demand are registered here for the ID that
+  // the response register holds next, with this cycle's table writes applied. The register
+  // is reloaded every cycle, so it always equals the table at that ID. Only the owner
+  // updates that reach the table at the next edge are compared at the output.
+  function automatic id_entry_t written(id_t id, id_entry_t stored);
+    id_entry_t entry;
+    entry = stored;
+    if (alloc_valid_q && (alloc_id_q == id)) begin
+      entry = alloc_entry_q;
+    end
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      if (update_q[port].valid && (update_q[port].id == id)) begin
+        entry.owner = update_q[port].owner;
+        entry.entry = update_q[port].entry;
+      end
+    end
+    return entry;
+  endfunction
+
+  // Only the owner, entry and demand are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  id_entry_t lookup_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  owner_e    lookup_owner_q;
+  mshr_idx_t lookup_entry_q;
+  logic      lookup_demand_q;
+
+  always_comb begin
+    if (arrival_load_i) begin
+      lookup_next = written(arrival_id_i, table_q[arrival_id_i]);
+    end else if (retire_i.valid) begin
+      lookup_next = written(retire_id_i, table_q[retire_id_i]);
+    end else begin
+      lookup_next = written(lookup_id_i, table_q[lookup_id_i]);
+    end
+  end
+
+  // Not reset, like the table
+  always_ff @(posedge clk_i) begin
+    lookup_owner_q  <= lookup_next.owner;
+    lookup_entry_q  <= lookup_next.entry;
+    lookup_demand_q <= lookup_next.demand;
+  end
+
   always_comb begin
     lookup_state_o = state_q[lookup_id_i];
-    lookup_owner_o = table_q[lookup_id_i].owner;
-    lookup_entry_o = table_q[lookup_id_i].entry;
+    lookup_owner_o = lookup_owner_q;
+    lookup_entry_o = lookup_entry_q;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       if (update_q[port].valid && (update_q[port].id == lookup_id_i)) begin
         lookup_owner_o = update_q[port].owner;
         lookup_entry_o = update_q[port].entry;
       end
     end
-    lookup_demand_o   = table_q[lookup_id_i].demand;
+    lookup_demand_o   = lookup_demand_q;
     arrival_retired_o = 1'b0;
     for (int id = 0; id < READ_IDS; id++) begin
       if (arrival_id_i == id_t'(id)) begin
@@ -626,6 +673,9 @@ module mdl_link_ids
                   |-> (update_i[port].id != update_i[other].id))
     end
   end
+  `MDL_ASSERT(
+      lookup_matches_table,
+      (state_q[lookup_id_i] != ID_FREE) |-> (lookup_owner_q == table_q[lookup_id_i].owner) && (lookup_entry_q == table_q[lookup_id_i].entry) && (lookup_demand_q == table_q[lookup_id_i].demand))
   `MDL_ASSERT(untracked_count_matches, untracked_now == untracked_count)
   `MDL_ASSERT(count_select_onehot, $onehot(count_sel_q))
   `MDL_ASSERT(free_count_matches, free_ids_q == free_count)
