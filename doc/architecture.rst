@@ -547,8 +547,14 @@ With the line held, we lock it and run at most two M-lane passes of kind
 sequencer, and the write pass writes the tag as M and the new code word to one
 bank, or zeros to all eight for CBO.ZERO. In between, decode, the ALU
 (``mdl_amo_alu``) and encode take a register stage each, because an AMO's
-read-operate-write is about 4.3 ns. These stages sit in ``mdl_amo_data``, and
-the state machine in ``mdl_amo`` picks what each of their registers loads.
+read-operate-write is about 4.3 ns. The decode stage also registers the ALU's
+op, its size and both operands, a 32-bit half already widened to 64 bits, so
+the ALU stage holds only the add or compare and the select. The add and the
+compare (the borrow of a subtraction) take their carries from a Kogge-Stone
+prefix written out in the RTL, because synthesis builds a plain ``+`` and
+``<`` of 64 bits as ripple chains that miss the clock. These stages sit in
+``mdl_amo_data``, and the state machine in ``mdl_amo`` picks what each of
+their registers loads.
 The S3 decision of a pass (the tag write, the word access, a CBO's write-back
 slot and its replay) and the spotting of the fill that grants the line are in
 ``mdl_amo_pass``. A word move is a line move with

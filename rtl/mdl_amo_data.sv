@@ -48,9 +48,18 @@ module mdl_amo_data
     return (mask == MASK_DOUBLE) ? word : {{HALF_W{half[HALF_W-1]}}, half};
   endfunction
 
+  // ALU operand: the whole word, or one 32-bit half widened, sign-extended for MIN and MAX
+  function automatic word_t operand(word_t word, logic double, logic high, logic extend);
+    logic [HALF_W-1:0] half;
+    half = high ? word[WORD_W-1:HALF_W] : word[HALF_W-1:0];
+    return double ? word : {{HALF_W{extend && half[HALF_W-1]}}, half};
+  endfunction
+
   word_t src_q;
   code_t raw_q;
   word_t old_q;
+  word_t a_q;
+  word_t b_q;
   code_t code_q;
 
   // Decode, compute, encode
@@ -71,12 +80,40 @@ module mdl_amo_data
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The ALU's op, size and operands are loaded with the old word, so that the ALU cycle
+  // starts from registers and carries only the add or compare and the select
+  amo_op_e alu_op;
+  logic    alu_double;
+  logic    alu_high;
+  logic    alu_signed;
+  amo_op_e alu_op_q;
+  logic    alu_double_q;
+  logic    alu_high_q;
+
+  assign alu_op     = (op_i == ST_OP_AMO) ? amo_i : AMO_SWAP;
+  assign alu_double = mask_i == MASK_DOUBLE;
+  assign alu_high   = mask_i == MASK_WORD_HIGH;
+  assign alu_signed = (alu_op == AMO_MIN) || (alu_op == AMO_MAX);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alu_op_q     <= AMO_SWAP;
+      alu_double_q <= 1'b0;
+      alu_high_q   <= 1'b0;
+    end else if (decode_i) begin
+      alu_op_q     <= alu_op;
+      alu_double_q <= alu_double;
+      alu_high_q   <= alu_high;
+    end
+  end
+
   mdl_amo_alu u_alu (
-      .op_i    ((op_i == ST_OP_AMO) ? amo_i : AMO_SWAP),
-      .double_i(mask_i == MASK_DOUBLE),
-      .high_i  (mask_i == MASK_WORD_HIGH),
+      .op_i    (alu_op_q),
+      .double_i(alu_double_q),
+      .high_i  (alu_high_q),
       .old_i   (old_q),
-      .src_i   (src_q),
+      .a_i     (a_q),
+      .b_i     (b_q),
       .result_o(alu_result)
   );
 
@@ -100,6 +137,8 @@ module mdl_amo_data
     end
     if (decode_i) begin
       old_q <= raw_data;
+      a_q   <= operand(raw_data, alu_double, alu_high, alu_signed);
+      b_q   <= operand(src_q, alu_double, alu_high, alu_signed);
     end
     if (encode_i) begin
       code_q <= new_code;
