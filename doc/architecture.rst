@@ -518,9 +518,11 @@ Snoops
 credits. Each snoop takes one M-lane pass. SnpUnique invalidates and SnpShared
 downgrades E or M to S. An M line is read through the line mover and kept as
 code words, which are corrected as each response beat is built and sent with
-poison on uncorrectable words. A line found only in the write-back buffer
-is answered from there. The queue tells the fill unit when a snoop to the
-fill's line is still waiting, and the fill then replays.
+poison on uncorrectable words. The code words of a beat are picked with the
+response arbiter's one-hot grant, not with an encoded entry index, so the
+grant reaches the decoders through one AND-OR level. A line found only in the
+write-back buffer is answered from there. The queue tells the fill unit when a
+snoop to the fill's line is still waiting, and the fill then replays.
 
 AMO sequencer
 -------------

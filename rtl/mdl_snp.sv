@@ -353,11 +353,14 @@ module mdl_snp
   logic                         resp_done;
   logic                         resp_take;
   entry_idx_t                   next_idx;
+  entry_mask_t                  next_sel;
   logic                         next_beat;
+  logic                         next_has_data;
   entry_mask_t                  resp_candidates;
   entry_mask_t                  resp_gnt;
   logic        [    BEAT_W-1:0] beat_data;
   logic        [BEAT_WORDS-1:0] beat_poison;
+  logic        [BEAT_WORDS-1:0] beat_stored_poison;
 
   assign out_load  = !out_valid_q || srsp_ready_i;
   assign resp_done = out_valid_q && srsp_ready_i && out_last_q;
@@ -379,9 +382,12 @@ module mdl_snp
       .gnt_o (resp_gnt)
   );
 
-  // Beat 1 of the line in flight goes ahead of any new response
-  assign next_idx  = beat1_pending_q ? out_idx_q : entry_index(resp_gnt);
-  assign next_beat = beat1_pending_q;
+  // Beat 1 of the line in flight goes ahead of any new response. The beat's words and
+  // flags are picked with the one-hot grant, so the grant does not pass an encoder first.
+  assign next_idx      = beat1_pending_q ? out_idx_q : entry_index(resp_gnt);
+  assign next_sel      = beat1_pending_q ? entry_onehot(out_idx_q) : resp_gnt;
+  assign next_beat     = beat1_pending_q;
+  assign next_has_data = (has_data_q & next_sel) != '0;
 
   // Words are kept as code words and corrected on the way out. A word that cannot
   // be corrected keeps its raw data and is sent poisoned.
@@ -389,10 +395,18 @@ module mdl_snp
 
   for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_beat
     code_t code;
+    logic  poisoned;
     word_t corrected;
     logic  uncorrectable;
 
-    assign code = data_q[next_idx][{next_beat, 2'(word)}];
+    always_comb begin
+      code     = '0;
+      poisoned = 1'b0;
+      for (int unsigned entry = 0; entry < SNPQ_ENTRIES; entry++) begin
+        code     = code | (data_q[entry][{next_beat, 2'(word)}] & {CODE_W{next_sel[entry]}});
+        poisoned = poisoned | (poison_q[entry][{next_beat, 2'(word)}] && next_sel[entry]);
+      end
+    end
 
     // ue_o already covers the poison code
     /* verilator lint_off PINCONNECTEMPTY */
@@ -407,7 +421,8 @@ module mdl_snp
     /* verilator lint_on PINCONNECTEMPTY */
 
     assign beat_data[word*WORD_W+:WORD_W] = uncorrectable ? code[WORD_W-1:0] : corrected;
-    assign beat_poison[word] = uncorrectable || poison_q[next_idx][{next_beat, 2'(word)}];
+    assign beat_stored_poison[word] = poisoned;
+    assign beat_poison[word] = uncorrectable || poisoned;
   end
 
   // The beat's syndromes wait beside the output register, and its corrected words are
@@ -427,14 +442,14 @@ module mdl_snp
     if (out_load && (beat1_pending_q || (resp_gnt != '0))) begin
       out_valid_d     = 1'b1;
       out_idx_d       = next_idx;
-      out_last_d      = next_beat || !has_data_q[next_idx];
-      beat1_pending_d = !next_beat && has_data_q[next_idx];
+      out_last_d      = next_beat || !next_has_data;
+      beat1_pending_d = !next_beat && next_has_data;
       out_d.sid       = snoop_q[next_idx].sid;
       out_d.shared    = shared_q[next_idx];
-      out_d.has_data  = has_data_q[next_idx];
+      out_d.has_data  = next_has_data;
       out_d.beat      = next_beat;
-      out_d.data      = has_data_q[next_idx] ? beat_data : '0;
-      out_d.poison    = has_data_q[next_idx] ? beat_poison : '0;
+      out_d.data      = next_has_data ? beat_data : '0;
+      out_d.poison    = next_has_data ? beat_poison : '0;
     end
   end
 
@@ -442,10 +457,8 @@ module mdl_snp
     out_syndrome_d = out_syndrome_q;
     out_lost_d     = out_lost_q;
     if (out_load && (beat1_pending_q || (resp_gnt != '0))) begin
-      out_syndrome_d = has_data_q[next_idx] ? beat_syndrome : '0;
-      for (int word = 0; word < BEAT_WORDS; word++) begin
-        out_lost_d[word] = poison_q[next_idx][{next_beat, 2'(word)}];
-      end
+      out_syndrome_d = next_has_data ? beat_syndrome : '0;
+      out_lost_d     = beat_stored_poison;
     end
   end
 
