@@ -470,6 +470,13 @@ lines, and counts untracked and L2-only IDs and free read IDs in registers. It
 frees an ID at the CompAck handshake of a Data response, or on L2Ack or
 CmoAck. IDs 56 to 63 belong to the eight write-back slots.
 
+The owner, entry and demand bit of the response in the link's response
+register are read from the ID table a cycle ahead, for the ID that the
+register will hold next, with that cycle's table writes applied. At the output
+only the owner updates of ``id_update`` that reach the table at the next edge
+are compared with the register's ID. This keeps the 64-way table read off the
+path from a first beat through ``beat_arrive`` into the miss decision.
+
 Fills
 -----
 
@@ -520,9 +527,11 @@ Snoops
 credits. Each snoop takes one M-lane pass. SnpUnique invalidates and SnpShared
 downgrades E or M to S. An M line is read through the line mover and kept as
 code words, which are corrected as each response beat is built and sent with
-poison on uncorrectable words. A line found only in the write-back buffer
-is answered from there. The queue tells the fill unit when a snoop to the
-fill's line is still waiting, and the fill then replays.
+poison on uncorrectable words. The code words of a beat are picked with the
+response arbiter's one-hot grant, not with an encoded entry index, so the
+grant reaches the decoders through one AND-OR level. A line found only in the
+write-back buffer is answered from there. The queue tells the fill unit when a
+snoop to the fill's line is still waiting, and the fill then replays.
 
 AMO sequencer
 -------------
@@ -549,8 +558,14 @@ With the line held, we lock it and run at most two M-lane passes of kind
 sequencer, and the write pass writes the tag as M and the new code word to one
 bank, or zeros to all eight for CBO.ZERO. In between, decode, the ALU
 (``mdl_amo_alu``) and encode take a register stage each, because an AMO's
-read-operate-write is about 4.3 ns. These stages sit in ``mdl_amo_data``, and
-the state machine in ``mdl_amo`` picks what each of their registers loads.
+read-operate-write is about 4.3 ns. The decode stage also registers the ALU's
+op, its size and both operands, a 32-bit half already widened to 64 bits, so
+the ALU stage holds only the add or compare and the select. The add and the
+compare (the borrow of a subtraction) take their carries from a Kogge-Stone
+prefix written out in the RTL, because synthesis builds a plain ``+`` and
+``<`` of 64 bits as ripple chains that miss the clock. These stages sit in
+``mdl_amo_data``, and the state machine in ``mdl_amo`` picks what each of
+their registers loads.
 The S3 decision of a pass (the tag write, the word access, a CBO's write-back
 slot and its replay) and the spotting of the fill that grants the line are in
 ``mdl_amo_pass``. A word move is a line move with
