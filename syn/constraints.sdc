@@ -13,22 +13,35 @@ set port_load  4.0
 
 create_clock -name clk_i -period $clock_period [get_ports $clock_port]
 
-# The ports are timed against a virtual copy of the clock, which layout keeps
-# at the tree's insertion delay once the tree is built. The neighbours run on
-# a tree like ours, so a port delay counts from the edge that our registers
-# see. Against the ideal clock a 50 ps minimum input delay would meet the
-# tree's whole latency (about 460 ps at WC), and hold repair would pad every
-# input path by it.
-create_clock -name clk_ports -period $clock_period
-set_clock_uncertainty 50 [get_clocks {clk_i clk_ports}]
+set_clock_uncertainty 50 [get_clocks clk_i]
+
+# Port delays count from the clock as our registers see it, because the
+# neighbours run on a tree like ours. Each delay is taken relative to the
+# clock pin of one register of load lane 0 (-reference_pin), so once the
+# tree is built every corner launches and captures at the ports with its own
+# tree latency. Against the clock port the 50 ps minimum input delay would
+# meet the tree's whole latency (about 460 ps at WC), and hold repair would
+# pad every input path by it. The register has this name only in the
+# synthesized netlist, so synthesis counts from the clock port, which is the
+# same while the clock is ideal. Layout (RESULTS_DIR set) stops if the name
+# is lost.
+set reference_register {u_pipe/g_load[0].u_lane.s1_q[0]$_DFF_PN0_}
+set reference_pin [get_pins -quiet $reference_register/CLK]
+if {[llength $reference_pin] == 1} {
+  set port_clock [list -clock clk_i -reference_pin $reference_pin]
+} elseif {[info exists ::env(RESULTS_DIR)]} {
+  error "no clock pin $reference_register/CLK to time the ports from"
+} else {
+  set port_clock [list -clock clk_i]
+}
 
 # Every input but the clock gets both delays, the reset included
 set timed_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
 
-set_input_delay -max $input_max -clock clk_ports $timed_inputs
-set_input_delay -min $input_min -clock clk_ports $timed_inputs
-set_output_delay -max $output_max -clock clk_ports [all_outputs]
-set_output_delay -min $output_min -clock clk_ports [all_outputs]
+set_input_delay -max $input_max {*}$port_clock $timed_inputs
+set_input_delay -min $input_min {*}$port_clock $timed_inputs
+set_output_delay -max $output_max {*}$port_clock [all_outputs]
+set_output_delay -min $output_min {*}$port_clock [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $timed_inputs
 set_load $port_load [all_outputs]
