@@ -4,8 +4,10 @@
 # west edge at R0 and on the east edge at MY. We place the macros in spines:
 # two columns back to back, so that no pin edge faces another macro or the
 # core edge. The rows cut beside each macro (MACRO_ROWS_HALO_X) leave a
-# routing channel in front of every pin edge, and the lanes' cells are placed
-# on both sides of the data-bank spines, which sit in the middle of the core.
+# routing channel in front of every pin edge. The prefetcher's spine stands
+# in the middle of the core with a data-bank spine on each side, and each
+# data-bank spine turns its wide macros towards the middle, where the lanes'
+# cells are placed.
 
 set block   [ord::get_db_block]
 set ::dbu [$block getDbUnitsPerMicron]
@@ -20,6 +22,12 @@ set core_height [expr {double([$core dy]) / $::dbu}]
 # in one column. Neither side has pins.
 set ::back_gap  2.16
 set ::stack_gap 4.32
+
+# The register files have their pins 0.144 um apart on M4, twice as dense as
+# the data banks'. In front of them we block placement 16 um out from the pin
+# edge, twice the channel that the row cut leaves, because detailed routing
+# left most of its violations at these edges with 8 um.
+set regfile_channel 16.0
 
 proc macro_width {inst} {
   return [expr {double([[$inst getMaster] getWidth]) / $::dbu}]
@@ -46,8 +54,9 @@ foreach inst [$block getInsts] {
 
 # A spine is a list of rows; a row holds a west macro (pins facing west)
 # and an east macro (pins facing east), either of which may be missing.
-# Each bank fills rows of its own, its narrow macros west and its wide ones
-# east, so that a bank's words leave on both sides at the same height.
+# Each bank fills rows of its own, its narrow macros on one side and its wide
+# ones on the other, so that a bank's words leave on both sides at the same
+# height. The wide macros go east unless the spine is mirrored.
 proc bank_rows {insts} {
   set sorted [lsort -command {apply {{a b} {
     expr {[macro_width $a] < [macro_width $b] ? -1 : ([macro_width $a] > [macro_width $b] ? 1 : 0)}
@@ -118,8 +127,8 @@ if {[llength $spine] > 0} {
   lappend data_spines $spine
 }
 
-# Remaining macros (the prefetcher's tables) in a spine of their own at the
-# west side, split where it would outgrow the core
+# Remaining macros (the prefetcher's tables) in spines of their own, split
+# where one would outgrow the core
 set other_spines {}
 set spine {}
 foreach row [plain_rows $others] {
@@ -133,8 +142,37 @@ if {[llength $spine] > 0} {
   lappend other_spines $spine
 }
 
+# Spines from west to east: the first half of the data-bank spines, the
+# prefetcher's, then the rest of the data-bank spines, mirrored so that their
+# wide macros face the middle as well
+proc mirrored {rows} {
+  set swapped {}
+  foreach row $rows {
+    lappend swapped [lreverse $row]
+  }
+  return $swapped
+}
+
+set west_count [expr {[llength $data_spines] / 2}]
+set spines [lrange $data_spines 0 [expr {$west_count - 1}]]
+set dense_spines {}
+foreach rows $other_spines {
+  lappend dense_spines [llength $spines]
+  lappend spines $rows
+}
+foreach rows [lrange $data_spines $west_count end] {
+  lappend spines [mirrored $rows]
+}
+
+# Placement blockage, in microns
+proc block_placement {x_low y_low x_high y_high} {
+  set block [ord::get_db_block]
+  odb::dbBlockage_create $block \
+    [expr {round($x_low * $::dbu)}] [expr {round($y_low * $::dbu)}] \
+    [expr {round($x_high * $::dbu)}] [expr {round($y_high * $::dbu)}]
+}
+
 # Spines stand at even steps across the core, centred in height
-set spines [concat $other_spines $data_spines]
 set spine_count [llength $spines]
 set index 0
 foreach rows $spines {
@@ -142,7 +180,8 @@ foreach rows $spines {
   set east_width [column_width $rows 1]
   set centre [expr {$core_left + $core_width * ($index + 0.5) / $spine_count}]
   set back   [expr {$centre - ($east_width - $west_width) / 2.0}]
-  set y [expr {$core_bottom + ($core_height - [spine_height $rows]) / 2.0}]
+  set bottom [expr {$core_bottom + ($core_height - [spine_height $rows]) / 2.0}]
+  set y $bottom
   foreach row $rows {
     lassign $row west east
     if {$west ne ""} {
@@ -154,6 +193,15 @@ foreach rows $spines {
       place_macro -macro_name [$east getName] -location [list $x $y] -orientation MY
     }
     set y [expr {$y + [row_height $row] + $::stack_gap}]
+  }
+
+  # Placement channels in front of both pin edges of a register-file spine
+  if {[lsearch -exact $dense_spines $index] >= 0} {
+    set top [expr {$bottom + [spine_height $rows]}]
+    set west_edge [expr {$back - $::back_gap / 2.0 - $west_width}]
+    set east_edge [expr {$back + $::back_gap / 2.0 + $east_width}]
+    block_placement [expr {$west_edge - $regfile_channel}] $bottom $west_edge $top
+    block_placement $east_edge $bottom [expr {$east_edge + $regfile_channel}] $top
   }
   incr index
 }
