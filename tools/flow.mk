@@ -74,11 +74,9 @@ SYNTH = SYNTH_TOP=$(TOP) \
 # flow on the router from that netlist, checks wiring, routing violations and
 # both corners' slack, and proves each unit of the routed netlist equal to its
 # RTL with the stages of synthesis as hints. The units are kept as modules in
-# synthesis (SYNTH_KEEP_MODULES) and in layout (hooks/keep_modules.tcl). The
-# virtual clock of the ports follows the clock tree from a hook after detailed
-# placement. Both are hooks because the router took neither PNR_KEEP_MODULES
-# nor PNR_ALIGN_VIRTUAL_CLOCKS from the environment under the stock scripts
-# (LPN-0034 at clock tree synthesis, and units with new ports).
+# synthesis (SYNTH_KEEP_MODULES) and in layout (hooks/keep_modules.tcl), a hook
+# because the router did not take PNR_KEEP_MODULES from the environment under
+# the stock scripts (units with new ports).
 ROUTER    := $(shell command -v laypnr)
 PNR_FLOW  = $(PNR_DIR)/flow
 PNR_FINAL = $(PNR_FLOW)/results/asap7/$(TOP)/base
@@ -104,7 +102,6 @@ cp $(SYNTH_DIR)/$(TOP).v $(PNR_FINAL)/1_2_yosys.v
 cp $(SDC) $(PNR_FINAL)/1_2_yosys.sdc
 start=$$(date +%s); $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   $(if $(SYNTH_KEEP_MODULES),PRE_FLOORPLAN_TCL=$(abspath tools/hooks/keep_modules.tcl)) \
-  POST_DETAIL_PLACE_TCL=$(abspath tools/hooks/ports_follow_tree.tcl) \
   WORK_HOME=$(abspath $(PNR_FLOW)) OPENROAD_EXE=$(ROUTER) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) \
   -o $(abspath $(PNR_FINAL))/1_2_yosys.v -o $(abspath $(PNR_FINAL))/1_2_yosys.sdc \
@@ -119,15 +116,18 @@ endef
 # reference of the unit alone at its share of SYNTH_PARAMS, PNR_PROOF_JOBS at
 # a time. The job names the clock and the reset. Each proof has
 # PNR_PROOF_BUDGET seconds, and only a proved equivalence passes.
+# PNR_NETLIST names another netlist of the flow, for a run that stopped
+# before the routed one was written.
 PNR_PROOF_BUDGET ?= 1800
 PNR_PROOF_JOBS   ?= 2
+PNR_NETLIST      ?= $(PNR_FINAL)/6_final.v
 PNR_EQ = $(abspath $(PNR_DIR)/eq)
 unit_params = $(foreach param,$(SYNTH_PARAMS),$(if $(shell grep -lw \
   "parameter.*$(firstword $(subst =, ,$(param)))" rtl/$(1).sv),-G $(param)))
 
 define PNR_PROOF
 rm -rf $(PNR_EQ)/$(1) && mkdir -p $(PNR_EQ)/$(1)/in
-cp $(PNR_FINAL)/6_final.v $(PNR_EQ)/$(1)/in/routed.v
+cp $(PNR_NETLIST) $(PNR_EQ)/$(1)/in/routed.v
 cp -r $(PNR_EQ)/stages $(PNR_EQ)/$(1)/in/stages
 start=$$(date +%s); { gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
   $(call unit_params,$(1)) -o $(PNR_EQ)/$(1)/in/ref.v --findings $(PNR_EQ)/$(1)/ref.findings \
@@ -150,7 +150,8 @@ endef
 
 define PNR_PROOFS_RECIPE
 rm -f $(PNR_EQ)/results.txt
-test -e $(PNR_FINAL)/6_final.v || { echo "FAILED   no routed netlist"; exit 1; }
+test -e $(PNR_NETLIST) || { echo "FAILED   no netlist $(PNR_NETLIST)"; exit 1; }
+mkdir -p $(PNR_EQ) && echo "proving the units of $(PNR_NETLIST)" | tee $(PNR_EQ)/netlist.txt
 $(MAKE) --no-print-directory -k -j $(PNR_PROOF_JOBS) $(addprefix pnr-proof-,$(PNR_UNITS)) \
   PNR_DIR=$(PNR_DIR) SYNTH_PARAMS="$(SYNTH_PARAMS)"
 test "$$(grep -c '^passed' $(PNR_EQ)/results.txt)" -eq $(words $(PNR_UNITS))
