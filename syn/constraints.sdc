@@ -21,10 +21,9 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 # tree is built every corner launches and captures at the ports with its own
 # tree latency. Against the clock port the 50 ps minimum input delay would
 # meet the tree's whole latency (about 460 ps at WC), and hold repair would
-# pad every input path by it. The register has this name only in the
-# synthesized netlist, so synthesis counts from the clock port, which is the
-# same while the clock is ideal. Layout (RESULTS_DIR set) stops if the name
-# is lost.
+# pad every input path by it. While the clock is ideal this is the same as
+# counting from the clock port, which synthesis does where it finds the
+# register or not. Layout (RESULTS_DIR set) stops if the name is lost.
 set reference_register {u_pipe/g_load[0].u_lane.s1_q[0]$_DFF_PN0_}
 set reference_pin [get_pins -quiet $reference_register/CLK]
 if {[llength $reference_pin] == 1} {
