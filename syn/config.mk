@@ -35,10 +35,13 @@ export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
 # Macros in spines with their pins facing out (macro_placement.tcl). Rows
-# stop 8 um short of a macro's side, which leaves a routing channel in
-# front of every pin edge.
+# stop 16 um short of a macro's side, which leaves a routing channel in
+# front of every pin edge. The prefetcher's register files have their pins
+# 0.144 um apart on M4, and with 8 um most of the router's violations lay at
+# their pin edges. The halo is one value for every macro, and a placement
+# blockage beside a macro would cover the end caps of the cut rows.
 export MACRO_PLACEMENT_TCL = $(CONFIG_DIR)/macro_placement.tcl
-export MACRO_ROWS_HALO_X   = 8
+export MACRO_ROWS_HALO_X   = 16
 export MACRO_ROWS_HALO_Y   = 2
 
 # The units stay modules of their own, so that the routed netlist can be

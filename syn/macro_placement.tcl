@@ -23,12 +23,6 @@ set core_height [expr {double([$core dy]) / $::dbu}]
 set ::back_gap  2.16
 set ::stack_gap 4.32
 
-# The register files have their pins 0.144 um apart on M4, twice as dense as
-# the data banks'. In front of them we block placement 16 um out from the pin
-# edge, twice the channel that the row cut leaves, because detailed routing
-# left most of its violations at these edges with 8 um.
-set regfile_channel 16.0
-
 proc macro_width {inst} {
   return [expr {double([[$inst getMaster] getWidth]) / $::dbu}]
 }
@@ -154,22 +148,9 @@ proc mirrored {rows} {
 }
 
 set west_count [expr {[llength $data_spines] / 2}]
-set spines [lrange $data_spines 0 [expr {$west_count - 1}]]
-set dense_spines {}
-foreach rows $other_spines {
-  lappend dense_spines [llength $spines]
-  lappend spines $rows
-}
+set spines [concat [lrange $data_spines 0 [expr {$west_count - 1}]] $other_spines]
 foreach rows [lrange $data_spines $west_count end] {
   lappend spines [mirrored $rows]
-}
-
-# Placement blockage, in microns
-proc block_placement {x_low y_low x_high y_high} {
-  set block [ord::get_db_block]
-  odb::dbBlockage_create $block \
-    [expr {round($x_low * $::dbu)}] [expr {round($y_low * $::dbu)}] \
-    [expr {round($x_high * $::dbu)}] [expr {round($y_high * $::dbu)}]
 }
 
 # Spines stand at even steps across the core, centred in height
@@ -180,8 +161,7 @@ foreach rows $spines {
   set east_width [column_width $rows 1]
   set centre [expr {$core_left + $core_width * ($index + 0.5) / $spine_count}]
   set back   [expr {$centre - ($east_width - $west_width) / 2.0}]
-  set bottom [expr {$core_bottom + ($core_height - [spine_height $rows]) / 2.0}]
-  set y $bottom
+  set y [expr {$core_bottom + ($core_height - [spine_height $rows]) / 2.0}]
   foreach row $rows {
     lassign $row west east
     if {$west ne ""} {
@@ -193,15 +173,6 @@ foreach rows $spines {
       place_macro -macro_name [$east getName] -location [list $x $y] -orientation MY
     }
     set y [expr {$y + [row_height $row] + $::stack_gap}]
-  }
-
-  # Placement channels in front of both pin edges of a register-file spine
-  if {[lsearch -exact $dense_spines $index] >= 0} {
-    set top [expr {$bottom + [spine_height $rows]}]
-    set west_edge [expr {$back - $::back_gap / 2.0 - $west_width}]
-    set east_edge [expr {$back + $::back_gap / 2.0 + $east_width}]
-    block_placement [expr {$west_edge - $regfile_channel}] $bottom $west_edge $top
-    block_placement $east_edge $bottom [expr {$east_edge + $regfile_channel}] $top
   }
   incr index
 }
