@@ -2453,189 +2453,244 @@ Macro placement
 Every macro of the platform has its pins on one long side, on M4. We place
 them in spines (``syn/macro_placement.tcl``): two columns back to back, 2.16
 um apart, with the pins of the west column facing west and those of the east
-column facing east, so that no pin edge faces another macro or the core
-edge. Rows stop 8 um short of each macro's side (``MACRO_ROWS_HALO_X``),
-which leaves a routing channel in front of every pin edge. Each data bank
-fills one row of a spine, its fakeram_512x8 on the west side and its
-fakeram_256x64 on the east side, and the data-bank spines stand in the
-middle of the core, with the lanes' cells on both sides. The eight
-fakeregfile_128x64 tables of the prefetcher form a spine of their own at the
-west side. At the layout's sizes the core is 380 um square, and the three
-spines stand 127 um apart: the prefetcher's at 64 um, banks 0 to 4 at 191 um
-and banks 5 to 7 at 318 um. The macro placer finds no unfixed macro and
-keeps these places.
+column facing east, so that no pin edge faces another macro. Each data bank
+fills one row of a spine, its fakeram_256x64 on one side and its
+fakeram_512x8 on the other. Rows stop 16 um short of each macro's side
+(``MACRO_ROWS_HALO_X``), which leaves a routing channel in front of every
+pin edge.
 
-The data-bank spines routed without a violation. The prefetcher's spine did
-not: of the 1,357 violations that detailed routing left, 1,289 lie at the
-west pin edge of its west column (x = 55 um, mostly M4 spacing and shorts),
-54 at the east pin edge of its east column and 14 within 10 um west of it.
-The register files' pins are 0.144 um apart on M4, twice as dense as those of
-fakeram_256x64, and their spine stands 54 um from the west edge of the core.
-Why the west edge fares so much worse than the east edge was not examined. A
-wider channel there, or the spine moved towards the middle with both pin
-edges facing the lanes, is the next thing to try.
+The eight fakeregfile_128x64 tables of the prefetcher form a spine in the
+middle of the core, with a data-bank spine on each side. Both data-bank
+spines turn their fakeram_256x64 towards the middle, where the lanes are
+placed, so only the fakeram_512x8 (30 pins each) face a core edge, 53 um
+away. At the layout's sizes the core is 380 um square, and the floorplan of
+the run below has these spines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 15 25
+
+   * - Spine
+     - Macros, west column and east column
+     - x (um)
+     - Height (um)
+   * - Banks 0 to 4
+     - 5 fakeram_512x8, 5 fakeram_256x64
+     - 53 to 76
+     - 78 to 305
+   * - Prefetcher
+     - 4 fakeregfile_128x64, 4 fakeregfile_128x64
+     - 182 to 200
+     - 117 to 265
+   * - Banks 5 to 7
+     - 3 fakeram_256x64, 3 fakeram_512x8
+     - 306 to 329
+     - 124 to 258
+
+The register files' pins are 0.144 um apart, twice as dense as those of
+fakeram_256x64. In the first attempt their spine stood at the west side with
+8 um channels, and 1,289 of the router's 1,357 violations lay at its west pin
+edge, 54 um from the core edge. Hence both changes: the spine now faces the
+lanes on both sides, and the channels are twice as wide. The halo is one
+value for all macros, so the data banks get 16 um as well. We first tried a
+16 um placement blockage at the register files alone, but it covered the end
+caps that the tap cell step puts at the ends of the cut rows, and detailed
+placement stopped (DPL-0033, 1,094 fixed cells under a blockage).
 
 Port timing and hold
 --------------------
 
-The ports are timed against a virtual clock, ``clk_ports``, and layout has it
-follow the clock tree from detailed placement on. Against the ideal clock,
-the 50 ps minimum input delay meets the whole tree latency, and hold repair
-pads every input path by it. The reset stays a false path until placement
-has buffered it, and from clock tree synthesis on it is timed like the data
-paths (``syn/reset_timing.tcl``).
+The neighbours of the cache run on a clock tree like ours, so a port delay
+counts from the clock edge as our registers see it. In
+``syn/constraints.sdc`` every input and output delay is given relative to
+the clock pin of one register of load lane 0
+(``u_pipe/g_load[0].u_lane.s1_q[0]``, with ``-reference_pin``). Once clock
+tree synthesis has made the clock propagated, each corner launches the
+inputs and captures the outputs at that pin's arrival in that corner. While
+the clock is ideal the pin's arrival is zero, so placement and synthesis see
+the same delays as from the clock port. Layout stops at the first read of
+the SDC if that register has lost its name. The reset stays a false path
+until placement has buffered it, and from clock tree synthesis on it is
+timed like the data paths (``syn/reset_timing.tcl``).
 
-This has not reduced the hold buffers yet. The flow gives the virtual clock
-one latency for both corners: the earliest arrival of the fast
-corner's tree (252 ps) and the latest of the slow corner's (463 ps). At WC
-an input path is therefore still launched about 210 ps before the registers
-see the clock, and the worst hold slack before repair was -205 ps, from a
-load port into ``s1_pc_q`` of load lane 1. The same spread takes about 210
-ps of setup from the paths between ports (a load port to ``tlb_req_o``),
-where the worst setup slack lay after global routing. A mode for each
-corner, which gives each corner its own latency, is the next thing to try.
+The first attempt timed the ports against a virtual clock that layout
+aligned with the tree. The router gives that clock one latency for both
+corners, the fast corner's earliest arrival (252 ps) and the slow corner's
+latest (463 ps), so at WC an input was launched about 210 ps before the
+registers saw the clock. A latency set on the virtual clock without
+``-source`` is dropped after the clock tree. The reference pin needs no
+change to the flow's scripts, and a mode for each corner was not tried.
+
+We tried it first on a small case, the platform's ``gcd`` example with the
+WC and BC corners, on the same router and flow. After the tree was built the
+minimum-delay path from an input launched at the reference pin's arrival of
+each corner (27.3 ps at WC, 15.6 ps at BC), and the SDC that each step
+writes keeps the reference pin.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Run
-     - Hold buffers after clock tree synthesis
-     - Tree latency at WC
-   * - Earlier run, ports on the ideal clock, flat netlist of older RTL
+     - Hold buffers inserted by clock tree synthesis
+     - Endpoints violating hold before repair
+     - Worst hold slack before repair
+   * - Ideal clock at the ports, flat netlist of older RTL
      - 54,119
-     - about 220 ps
-   * - This run, ports on the aligned virtual clock, units kept
-     - 69,979 hold-buffer instances in the netlist written after the step,
-       where 28,371 endpoints had violated hold before repair
-     - 460 ps to 479 ps
+     -
+     -
+   * - First attempt, virtual clock aligned with the tree
+     - 69,979
+     - 28,371
+     - -205 ps (WC)
+   * - This run, reference pin
+     - 51,049
+     - 27,413
+     - -45 ps
+
+The worst hold slack before repair went from -205 ps to -45 ps, and no
+longer lies on a port. It lies at the data registers of the load lanes'
+replay queues (``land_data_q``). The remaining repair answers short paths
+between registers, which must meet the 50 ps clock uncertainty of the SDC
+on top of the tree's skew, and we did not examine those paths further. The
+tree reached 469 ps to 498 ps at WC (skew 29 ps).
 
 Results
 -------
 
-``make pnr JOBS=4`` was run on a shared machine whose load stayed between
-20 and 40 on its eight cores. The first run was stopped in clock tree
-synthesis once the router had warned that it had not taken the flow
-variable for the virtual clock, and the flow was resumed from
-detailed placement of that run with the hook that now sets it. The steps
-before detailed placement do not see that hook. The hook that keeps the
-modules' ports was added after this run.
+``make pnr JOBS=4`` ran from the start at the sizes of ``PNR_PARAMS``, on a
+shared machine whose load stayed between 17 and 47 on its eight cores. At
+11:12 UTC only 0.6 GB of the machine's 23 GB was available, while clock tree
+synthesis held 4 GB of it, and nothing was stopped for it. An earlier start
+of the same run stopped in detailed placement on the blockages described
+above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 25 35
+   :widths: 38 18 32 12
 
    * - Figure
      - Target
-     - ``make pnr``
+     - Measured
+     - Make target
    * - Synthesized cells and area, units kept
      -
-     - 332,913 cells (58,808 registers), 58,018 um2, 24 macros
-   * - Worst setup slack before repair (synthesis estimate)
-     -
-     - -274 ps (``u_amo``), -251 ps (``u_mshr``)
+     - 331,802 cells (58,817 registers), 57,852 um2, 24 macros
+     - ``make pnr``
    * - Gate-level checks of the synthesized netlist
      - pass
      - ``random_llc``, ``reset_mid_traffic`` and the reset from x pass
-   * - Worst setup slack after clock tree synthesis
-     - 0 ps or more
-     - -0.75 ps (WC)
-   * - Die
+     - ``make pnr``
+   * - Die and core
      -
-     - 383 um square, core 380 um square
-   * - Worst setup slack after global routing
+     - 382 um square, core 380 um square
+     - ``make pnr``
+   * - Worst setup and hold slack after clock tree synthesis
      - 0 ps or more
-     - -3.7 ps (WC), total -35.7 ps
-   * - Hold buffers added at global routing
+     - +79 ps setup, +0.99 ps hold
+     - ``make pnr``
+   * - Hold buffers inserted by clock tree synthesis
      -
-     - 938
+     - 51,049 (69,979 in the first attempt)
+     - ``make pnr``
+   * - Worst setup and hold slack after global routing
+     - 0 ps or more
+     - +115 ps setup, +6.2 ps hold, 5,253 more hold buffers
+     - ``make pnr``
    * - Antenna violations after global routing
      - none
-     - 0
-   * - Nets routed, router violations, antenna violations after detailed routing
+     - 0, and 246 gcell edges over their capacity by 251 tracks
+     - ``make pnr``
+   * - Nets routed, router violations, antenna violations after detailed
+       routing
      - every net, none, none
-     - the flow stopped in detailed routing with nets left unrouted and 1,357
-       violations, no antenna violation (known issue)
+     - detailed routing was still running at 11:45 UTC, so not yet known (known issue)
+     - ``make pnr``
    * - Worst setup and hold slack after extraction, WC and BC
      - 0 ps or more
-     - not reported, the flow stopped before extraction (known issue)
-   * - Units of the netlist after clock tree synthesis equal to their RTL
+     - not reached by 11:45 UTC (known issue)
+     - ``make pnr``
+   * - Units of the laid-out netlist equal to their RTL
      - every unit proved
-     - none, all twelve refused by the equivalence checker (see below)
+     - on the netlist after clock tree synthesis, ``mdl_csr`` proved, 10 refused, 1 not finished (known issue)
+     - ``make pnr-proofs``
    * - Run time
      -
-     - synthesis and gate-level checks 12 min (05:28 to 05:40 UTC), floorplan
-       4 min, global placement 18 min, resizing 4 min, detailed placement of
-       the resumed run 5 min, clock tree synthesis 23 min, global routing 13
-       min, detailed routing 6 min until the flow stopped at 07:07 UTC
+     - synthesis and gate-level checks 7 min (10:22 to 10:29 UTC),
+       floorplan 4 min, global placement 16 min, resizing and detailed
+       placement 4 min, clock tree synthesis 22 min (until 11:15), global
+       routing 12 min (until 11:27), detailed routing from 11:30
+     -
 
 Equivalence of the units
 ------------------------
 
 Each unit of the laid-out netlist is proved against its own RTL at its
 share of the parameters, in mode replace with the clock and the reset
-(``rst_ni`` low for two cycles) named in the job. The flow stopped in
-detailed routing, so there is no routed netlist, and the proofs ran on the
-netlist after clock tree synthesis, written from the router's database with
-the hierarchy kept (``make pnr-proofs`` on it). The equivalence checker refused all twelve units
-without a proof: in eleven an output to the top had lost its driver, and
-``mdl_pf`` had gained a port. The router had moved logic and buffers across
-the units' ports, because its setting to keep the modules' ports did not
-reach it from the environment. The recipe now sets it by a hook before the
-floorplan, which has not been through a layout run yet.
+(``rst_ni`` low for two cycles) named in the job. The flow had not
+written the routed netlist by 11:45 UTC, so the proofs ran on the netlist
+after clock tree synthesis (``make pnr-proofs PNR_NETLIST=...``), which we
+wrote from the router's database with the hierarchy kept and the tap cells
+left out.
 
-The synthesized netlist of the same run, whose units are built in place
-with the ports of the text, was proved unit by unit in the same way (``make
-pnr-proofs PNR_PROOF_BUDGET=900`` on that netlist, 06:55 to 07:24 UTC, load
-about 24):
+The hook that keeps the modules' ports held: every unit kept the ports of
+the synthesized netlist. But ten units were refused within a minute each,
+because an output had no driver. The floorplan step of the flow removes
+logic whose outputs nothing reads (``eliminate_dead_logic``), and that
+includes the logic behind a unit output that the top leaves open
+(``m_act_o[110]`` of ``mdl_amo``, 633 output bits of ``mdl_pipe``). The
+netlist that the flow reads in has every unit output driven. The hook now
+skips that removal. We ran the floorplan step again with it on the same
+synthesized netlist, and its netlist has every unit output driven. The
+layout run above still had the removal.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 45 25
+   :widths: 20 40 40
 
    * - Unit
-     - Synthesized netlist against its RTL
-     - Run time
-   * - ``mdl_csr``
-     - proved equal
-     - 22 s
-   * - ``mdl_amo``
-     - proved equal
-     - 23 s
-   * - ``mdl_rq``
-     - proved equal
-     - 61 s
-   * - ``mdl_pf``
-     - proved equal
-     - 47 s
-   * - ``mdl_snp``
-     - proved equal
-     - 68 s
-   * - ``mdl_wb``
-     - proved equal
-     - 214 s
-   * - ``mdl_ufill``
-     - proved equal
-     - 292 s
-   * - ``mdl_ras``
-     - proved equal
-     - 327 s
-   * - ``mdl_link``
-     - proved equal
-     - 590 s
-   * - ``mdl_arr``
-     - proved equal
-     - 203 s
-   * - ``mdl_mshr``
-     - no answer within the 900 s budget
-     - 844 s
+     - Netlist after clock tree synthesis (layout run)
+     - Netlist after the floorplan step, removal skipped
    * - ``mdl_pipe``
-     - no answer within the 900 s budget
-     - 854 s
+     - refused in 31 s, an output without a driver
+     - not finished at 11:45 UTC
+   * - ``mdl_arr``
+     - not finished at 11:45 UTC
+     - not finished at 11:45 UTC
+   * - ``mdl_mshr``
+     - refused in 35 s, an output without a driver
+     - not finished at 11:45 UTC
+   * - ``mdl_rq``
+     - refused in 23 s, an output without a driver
+     - proved equal in 134 s
+   * - ``mdl_link``
+     - refused in 38 s, an output without a driver
+     - not finished at 11:45 UTC
+   * - ``mdl_ufill``
+     - refused in 32 s, an output without a driver
+     - not finished at 11:45 UTC
+   * - ``mdl_wb``
+     - refused in 14 s, an output without a driver
+     - not finished at 11:45 UTC
+   * - ``mdl_snp``
+     - refused in 10 s, an output without a driver
+     - proved equal in 137 s
+   * - ``mdl_amo``
+     - refused in 12 s, an output without a driver
+     - proved equal in 81 s
+   * - ``mdl_pf``
+     - refused in 15 s, an output without a driver
+     - proved equal in 168 s
+   * - ``mdl_ras``
+     - refused in 20 s, an output without a driver
+     - not finished at 11:45 UTC
+   * - ``mdl_csr``
+     - proved equal in 31 s
+     - proved equal in 31 s
 
-The proofs ran two at a time with a budget of 900 s each. The two that ran
-out of it are the largest units, and the hints of synthesis, which name the
-stages of the whole top, did not apply to a unit alone.
+The proofs of the first column ran two at a time with a budget of 1,800 s
+each, from 11:20 UTC, and those of the second column two at a time with a
+budget of 900 s each, at the same time.
 
 Full size
 ---------
@@ -2646,7 +2701,7 @@ these changes (``make pnr PNR_PARAMS= JOBS=4``, with the gate-level checks
 skipped). Synthesis gave 554,670 cells, 103,870 um2 and a die of 513 um. The
 run started at 05:17 UTC under a load of 12 to 40 and was stopped after 91
 minutes, in the setup repair of clock tree synthesis, to make room for the
-proofs above: synthesis took 11 minutes, floorplan and macro placement 9,
+proofs of the first attempt (below): synthesis took 11 minutes, floorplan and macro placement 9,
 global placement 40, resizing 7, detailed placement 8 and clock tree
 synthesis 16 until it was stopped. Clock tree
 synthesis built a tree of 587 ps to 619 ps at WC, and its setup repair had
@@ -2655,6 +2710,17 @@ sizes of ``PNR_PARAMS`` stand.
 
 Earlier runs
 ------------
+
+The first attempt at these sizes had the prefetcher's spine at the west
+side with 8 um channels and the ports on a virtual clock aligned with the
+tree. It was resumed from detailed placement after a change to the hooks,
+so it was not a run from the start. Clock tree synthesis inserted 69,979
+hold buffers, the worst setup slack after global routing was -3.7 ps, and
+detailed routing stopped with nets unrouted and 1,357 violations, 1,289 of
+them at the west pin edge of the prefetcher's spine. All twelve units of its
+netlist after clock tree synthesis were refused by the equivalence checker,
+and of its synthesized netlist ten units were proved while ``mdl_mshr`` and
+``mdl_pipe`` gave no answer within 900 s.
 
 Before these changes, ``make pnr`` at the same sizes on a flat netlist
 (312,413 cells) left 1,469 router violations at the pin edges of the
