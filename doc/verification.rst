@@ -2612,7 +2612,7 @@ above.
      - ``make pnr``
    * - Units of the laid-out netlist equal to their RTL
      - every unit proved
-     - on the netlist after clock tree synthesis, ``mdl_csr`` proved, 10 refused, 1 not finished (known issue)
+     - on the netlist after clock tree synthesis, ``mdl_arr`` and ``mdl_csr`` proved, 10 refused, 0 not finished (known issue)
      - ``make pnr-proofs``
    * - Run time
      -
@@ -2655,7 +2655,7 @@ layout run above still had the removal.
      - refused in 31 s, an output without a driver
      - not finished at 11:45 UTC
    * - ``mdl_arr``
-     - not finished at 11:45 UTC
+     - proved equal in 1222 s
      - not finished at 11:45 UTC
    * - ``mdl_mshr``
      - refused in 35 s, an output without a driver
@@ -2668,7 +2668,7 @@ layout run above still had the removal.
      - not finished at 11:45 UTC
    * - ``mdl_ufill``
      - refused in 32 s, an output without a driver
-     - not finished at 11:45 UTC
+     - proved equal in 873 s
    * - ``mdl_wb``
      - refused in 14 s, an output without a driver
      - not finished at 11:45 UTC
@@ -2683,14 +2683,15 @@ layout run above still had the removal.
      - proved equal in 168 s
    * - ``mdl_ras``
      - refused in 20 s, an output without a driver
-     - not finished at 11:45 UTC
+     - no answer (exit 2) after 904 s
    * - ``mdl_csr``
      - proved equal in 31 s
      - proved equal in 31 s
 
 The proofs of the first column ran two at a time with a budget of 1,800 s
 each, from 11:20 UTC, and those of the second column two at a time with a
-budget of 900 s each, at the same time.
+budget of 900 s each, at the same time. A proof without an answer within its
+budget counts as a failure.
 
 Full size
 ---------
