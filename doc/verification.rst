@@ -2612,7 +2612,7 @@ above.
      - ``make pnr``
    * - Units of the laid-out netlist equal to their RTL
      - every unit proved
-     - on the netlist after clock tree synthesis, ``mdl_arr`` and ``mdl_csr`` proved, 10 refused, 0 not finished (known issue)
+     - on the netlist after clock tree synthesis, ``mdl_arr`` and ``mdl_csr`` proved, the other ten refused (known issue)
      - ``make pnr-proofs``
    * - Run time
      -
