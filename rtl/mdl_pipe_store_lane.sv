@@ -6,6 +6,8 @@
 // AMO, LR, SC and CBO requests take the same order and hazards as a store but
 // write nothing here: we look the line up, ask for it as a store miss with no
 // byte enabled where the op needs it, and hand the op to the AMO sequencer in S4.
+// A STORE back from the retry queue that fails its pass waits in a one-entry repass
+// register and runs again, because as the pending store miss it is never answered RETRY.
 module mdl_pipe_store_lane
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
@@ -106,6 +108,10 @@ module mdl_pipe_store_lane
   localparam set_t SET_MASK = set_t'(NUM_SETS - 1);
   localparam logic [LANE_W-1:0] LANE = LANE_W'(NUM_LD_PORTS + PORT);
 
+  // A failed repass waits this long, so a fill or M-lane pass on its set can finish first
+  localparam int unsigned REPASS_DELAY = 8;
+  localparam int unsigned REPASS_W = $clog2(REPASS_DELAY);
+
   // Helpers
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t set_of(paddr_t addr);
@@ -180,6 +186,16 @@ module mdl_pipe_store_lane
   logic     rq_wait_q;
   logic     answer_wait;
 
+  // Repass register
+  logic                repass;
+  lane_op_t            repass_op;
+  logic                repass_valid_q;
+  logic                repass_valid_d;
+  logic [REPASS_W-1:0] repass_wait_q;
+  logic [REPASS_W-1:0] repass_wait_d;
+  lane_op_t            repass_op_q;
+  logic                repass_due;
+
   // ---------------------------------------------------------------------------
   // S0: source select
   // ---------------------------------------------------------------------------
@@ -193,6 +209,7 @@ module mdl_pipe_store_lane
   logic     s0_valid;
   logic     core_take;
   logic     rq_take;
+  logic     repass_take;
 
   always_comb begin
     core_op            = '0;
@@ -225,20 +242,33 @@ module mdl_pipe_store_lane
   end
 
   // The retry queue yields to a store the port has already taken, and the port
-  // then pauses for a cycle, since its ready must come from flops
-  assign req_ready_o = active_q && !rq_wait_q && !answer_wait && !pause_i;
+  // then pauses for a cycle, since its ready must come from flops. A due repass
+  // goes first and closes the port in its cycle.
+  assign repass_due = repass_valid_q && (repass_wait_q == '0);
+  assign req_ready_o = active_q && !rq_wait_q && !answer_wait && !pause_i && !repass_due;
   assign core_take = req_valid_i && req_ready_o;
+  assign repass_take = active_q && repass_due;
 
-  assign rq_ready_o = active_q && !core_take;
+  assign rq_ready_o = active_q && !core_take && !repass_take;
 
   assign rq_take = rq_valid_i && rq_ready_o;
-  assign s0_valid = rq_take || core_take;
-  assign s0_op = rq_take ? rq_op : core_op;
-  assign s0_atom = rq_take ? rq_atom : core_atom;
+  assign s0_valid = repass_take || rq_take || core_take;
+
+  always_comb begin
+    s0_op   = core_op;
+    s0_atom = core_atom;
+    if (repass_take) begin
+      s0_op   = repass_op_q;
+      s0_atom = '0;
+    end else if (rq_take) begin
+      s0_op   = rq_op;
+      s0_atom = rq_atom;
+    end
+  end
 
   assign s0_store_o = s0_valid && is_store(s0_op);
   assign s0_restart_o = core_take && req_i.restart;
-  assign s0_retried_o = rq_take;
+  assign s0_retried_o = repass_take || rq_take;
 
 
   // Stores already killed and not yet answered
@@ -478,6 +508,8 @@ module mdl_pipe_store_lane
       .answer_wait_o   (answer_wait),
       .pend_set_o      (pend_set_o),
       .pend_clear_o    (pend_clear_o),
+      .repass_o        (repass),
+      .repass_op_o     (repass_op),
       .lane_hit_o      (lane_hit_o),
       .rq_hit_o        (rq_hit_o),
       .hit_evt_o       (hit_evt_o),
@@ -509,24 +541,52 @@ module mdl_pipe_store_lane
   assign busy_set_o[3] = set_of(s3_q.op.op.paddr);
 
   // ---------------------------------------------------------------------------
+  // Repass of the pending store miss
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    repass_valid_d = repass_valid_q;
+    repass_wait_d  = repass_wait_q;
+    if (repass) begin
+      repass_valid_d = 1'b1;
+      repass_wait_d  = REPASS_W'(REPASS_DELAY - 1);
+    end else if (repass_take) begin
+      repass_valid_d = 1'b0;
+    end else if (repass_valid_q && (repass_wait_q != '0)) begin
+      repass_wait_d = repass_wait_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Flops
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q  <= 1'b0;
-      rq_wait_q <= 1'b0;
-      s1_q      <= '0;
-      s2_q      <= '0;
-      s3_q      <= '0;
-      par_evt_q <= '0;
+      active_q       <= 1'b0;
+      rq_wait_q      <= 1'b0;
+      repass_valid_q <= 1'b0;
+      repass_wait_q  <= '0;
+      s1_q           <= '0;
+      s2_q           <= '0;
+      s3_q           <= '0;
+      par_evt_q      <= '0;
     end else begin
-      active_q  <= 1'b1;
-      rq_wait_q <= rq_valid_i && !rq_ready_o;
-      s1_q      <= s1_d;
-      s2_q      <= s2_d;
-      s3_q      <= s3_d;
-      par_evt_q <= par_evt_d;
+      active_q       <= 1'b1;
+      rq_wait_q      <= rq_valid_i && !rq_ready_o;
+      repass_valid_q <= repass_valid_d;
+      repass_wait_q  <= repass_wait_d;
+      s1_q           <= s1_d;
+      s2_q           <= s2_d;
+      s3_q           <= s3_d;
+      par_evt_q      <= par_evt_d;
+    end
+  end
+
+  // Repass payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (repass) begin
+      repass_op_q <= repass_op;
     end
   end
 
@@ -537,6 +597,10 @@ module mdl_pipe_store_lane
 `ifndef SYNTHESIS
   `MDL_ASSERT(rq_op_is_store, rq_valid_i |-> rq_op_i.kind == OP_STORE)
   `MDL_ASSERT(rq_own_port, rq_valid_i |-> rq_op_i.port == PORT_W'(PORT))
+  // Only the pending store miss repasses, so nothing else of the port is queued meanwhile
+  `MDL_ASSERT(repass_alone, repass_valid_q |-> !rq_valid_i && !repass)
+  `MDL_ASSERT(repass_store, repass_valid_q |-> is_store(repass_op_q) && repass_op_q.op.retried)
+  `MDL_COVER(repass_taken, repass_take)
   `MDL_ASSERT(store_mask_nonzero, req_valid_i && req_i.op == ST_OP_STORE |-> req_i.mask != '0)
   for (genvar port = 0; port < 2; port++) begin : g_early_write
     `MDL_ASSERT(early_write_set,

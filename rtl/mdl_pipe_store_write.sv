@@ -1,9 +1,11 @@
 // S4 and S5 of a store lane.
 // In S4 a store that holds its write slot merges its bytes into the word it read, encodes
 // the result and writes it, and a store whose miss was sent learns from the miss port
-// whether it is pending or must be retried. An op for the AMO sequencer is handed over
-// here, a correctable word under a partial store is scrubbed, and S5 registers the
-// answer of the lane, the pending store miss or the sequencer.
+// whether it is pending or must be retried. A STORE back from the retry queue is the
+// pending store miss, so instead of a RETRY it is handed back to the lane for another
+// pass. An op for the AMO sequencer is handed over here, a correctable word under a
+// partial store is scrubbed, and S5 registers the answer of the lane, the pending store
+// miss or the sequencer.
 module mdl_pipe_store_write
   import mdl_pkg::*;
   import mdl_pipe_pkg::*;
@@ -57,6 +59,10 @@ module mdl_pipe_store_write
     output logic pend_set_o,
     output logic pend_clear_o,
 
+    // Pending store miss that failed its pass from the retry queue
+    output logic     repass_o,
+    output lane_op_t repass_op_o,
+
     // Results
     output lane_hit_t     lane_hit_o,
     output logic          rq_hit_o,
@@ -108,6 +114,7 @@ module mdl_pipe_store_write
   logic      s4_line_held;
   miss_act_e s4_act;
   logic      s4_respond;
+  logic      s4_repass;
   status_e   s4_status;
 
   always_comb begin
@@ -190,6 +197,12 @@ module mdl_pipe_store_write
     wr_acc_o.wdata = s4_wdata;
   end
 
+  // A retried STORE that fails its pass keeps its place as the pending store miss
+  assign s4_repass = s4_q.valid && is_store(s4_q.op) && s4_q.op.op.retried && !s4_q.atom.valid &&
+      !s4_q.op.entry_error && (s4_q.retry || s4_fail || doom_i);
+  assign repass_o = s4_repass;
+  assign repass_op_o = s4_q.op;
+
   always_comb begin
     s4_respond = 1'b0;
     s4_status  = STATUS_DONE;
@@ -199,6 +212,8 @@ module mdl_pipe_store_write
         s4_status  = STATUS_ERROR;
       end else if (is_rfo(s4_q.op)) begin
         s4_respond = 1'b1;
+      end else if (s4_repass) begin
+        s4_respond = 1'b0;
       end else if (s4_q.retry || s4_fail || doom_i) begin
         s4_respond = 1'b1;
         s4_status  = STATUS_RETRY;
@@ -418,6 +433,7 @@ module mdl_pipe_store_write
                                ) |-> s4_q.held != s4_q.miss_sent)
   `MDL_ASSERT(answer_once, !(amo_valid && amo_resp_ready_o && (s4_respond || done_valid)))
   `MDL_ASSERT(write_reserved, wr_acc_o.en |-> s4_q.written)
+  `MDL_ASSERT(repass_not_sent, s4_repass |-> !s4_pending && !s4_write)
   `MDL_ASSERT(scrub_word_correctable, scrub_hold_q.valid |-> $past(s4_ce))
   `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)
 `endif
