@@ -168,6 +168,10 @@ merged-load return. The port's ready comes from registered state, so a lane
 taken by an internal source, or forced for a prefetch, shows ready low in that
 cycle.
 
+A store lane picks the repass register of the pending store miss first (see
+Retry queue), then the core port, then the retry queue. When the queue has to
+yield to the core port, the port pauses for the next cycle.
+
 The replay slot is a six-entry queue that takes up to five replays a cycle,
 one from each of S1 to S4 and the held S5 word. The replays are decided late,
 behind the tag writes of the M lane, so they land in a register of one place
@@ -198,7 +202,8 @@ write takes effect.
 
 1. A store lane and the M lane never hold the same set between S1 and S4 at
    once. The younger replays, and when both would enter S1 in one cycle the M
-   lane wins. A store that replays is answered RETRY.
+   lane wins. A store that replays is answered RETRY, except a STORE back
+   from the retry queue, which runs again (see Retry queue).
 2. Two M-lane operations on one set are serialized until the first one's line
    move is done.
 3. A tag write in cycle W (taking effect at its end) replays every lane
@@ -455,6 +460,29 @@ checks the registered release only. A freed MSHR entry is reserved for the
 oldest waiter. Injection is valid/ready, oldest ready entry first, into the
 entry's own load lane or store lane 0, with a flag when the entry failed its
 parity check.
+
+A STORE that comes back from the queue is the pending store miss, so it must
+end with DONE or ERROR and never with RETRY. Its pass can still fail like any
+store pass. It can lose its bank slot, meet the M lane on its set, find a tag
+write or a busy fill slot on its line, have its miss port cancelled, or get
+MISS_REPLAY or MISS_RETRY from the decision. Its store lane then keeps it in a
+one-entry repass register instead of answering it. Eight cycles later the
+register takes the lane's S0 ahead of the core port and the retry queue (the
+port's ready is low in that cycle), and the store runs again with ``retried``
+set. The wait gives the fill or M-lane pass that stopped it time to finish, so
+we do not take the set again while it is still busy. The store stays pending
+in ``mdl_pipe`` throughout, so younger stores are still answered RETRY, and
+the lane reports no completion on ``rq_hit``, so an MSHR entry reserved for
+the store stays reserved for its next pass as for a replay. A pass that misses
+again is decided as before and may queue the store once more. Only STOREs
+repass. An AMO, LR or CBO.ZERO line request that fails its pass from the queue
+is answered RETRY, which the interface allows.
+
+For example, in the Homeless mode with every entry held by demands, a STORE
+waits in the queue for a freed entry. The first fill installs into the
+STORE's set while the STORE is in S2, so its S3 sees the tag write and the
+pass fails. The store repasses eight cycles after its S4, takes the reserved
+entry and is answered DONE after its own fill.
 
 MSHR file and link
 ------------------
@@ -1092,9 +1120,11 @@ from it as follows.
        completes lets a younger store be performed before an older one
        that was answered RETRY.
    * - A store that cannot be performed in its pass is answered RETRY
-       instead of replaying.
+       instead of replaying. Only the pending store miss back from the retry
+       queue repasses from a register in its lane.
      - With the retry state the core resends it in order, which keeps the
-       store lanes free of reordering logic.
+       store lanes free of reordering logic. The pending store miss is older
+       than every store in the lanes, so its repass needs no ordering.
    * - Prefetch-class and untracked requests stay within
        ``56 - MSHR_ENTRIES`` IDs, and untracked and L2-only within 32.
      - Otherwise prefetches can hold every read ID, a demand that reclaimed
