@@ -3090,10 +3090,56 @@ the issue-pick test, long after its acceptance (53 cycles in the round we
 traced). ``store_waits_in_retry_queue`` sets this up in every mode: every
 entry holds a demand, a STORE to a new line waits in the retry queue, and the
 demands' Data are let go 0 to 15 cycles after the STORE, which is on each word in
-turn. The store-port model now counts RETRY answers that come later than t+5.
-The interface specification (Stores) allows only the pending store miss's
-DONE or ERROR after t+5, and the test fails in 6 of 64 rounds, in every mode,
-on the design and on the RTL before the issue-pick change. The section Order,
-retry and answers lets an AMO, LR or CBO.ZERO that comes back from the retry
-queue be answered RETRY, so the specification must say which rule holds for
-a STORE. The row is on the known-issue list until it does.
+turn. The store-port model counts RETRY answers that come later than t+5. The
+interface specification (Stores) allows only the pending store miss's DONE or
+ERROR after t+5, and a STORE in the retry queue is the pending store miss.
+
+The retried pass of such a STORE ran through the store lane like any other
+store, and a pass that failed was answered RETRY. With the stage signals
+printed on a copy of the RTL under ``build/``, the six failing rounds at seed
+255 showed two causes. In five rounds a fill installed into the STORE's set
+while the STORE was in S1 or S2, so S3 saw the tag write and gave up the miss
+port. In the sixth the M lane held the set when the STORE reached S1. The
+lane's code shows that the same path also answered RETRY for a lost bank
+slot, a busy fill slot, a cancelled miss port, a correctable word under a
+partial store and MISS_REPLAY or MISS_RETRY from the decision.
+
+The store lane now keeps a retried STORE whose pass fails in a repass
+register and runs it again eight cycles later, ahead of the core port and the
+retry queue (microarchitecture, Retry queue). The pending state and any MSHR
+entry reserved for the store are kept. Two assertions check that nothing else
+of the port waits in the retry queue while the register is full and that only
+a retried STORE is held there, and ``repass_not_sent`` checks that a held
+store was neither written nor left pending in the MSHR file.
+
+On the design before the change the row fails in 6 of 64 rounds, in every
+mode. With the change it passes, with no late RETRY and two repasses at seed
+255 (one after a tag write, one after the M lane's set conflict), and it has
+left the known-issue list. The 57 rows whose names contain ``store``,
+``retry``, ``tso`` or ``ordered``, with ``full_file_retries``, the ``rq_*``,
+``window_*``, ``reclaim_*`` and ``unit_mshr_*`` rows, ``random_llc``,
+``random_modes`` and ``random_atomics_reclaim``, pass, and so does ``make
+lint`` on its five parameter sets. The six mutant rows of the two store-lane
+files were moved to their new lines and run: the three joined rows are
+killed, the two equivalent rows are proved again by ``make mutant-proofs``
+and the waived row is unchanged.
+
+Because the store lane's S0 now has a third source, we also ran 34 rows that
+send AMOs, LR/SC and CBOs or stress the store ports: the ``amo_*``,
+``cbo_*`` and ``lr_*`` rows, the ``random_atomics_*`` rows of the standard,
+Homeless, Homeless-D2P, hot and injection variants, ``props_random_atomics``,
+``props_random_llc``, ``random_llc`` at 8 and 24 entries and with a 16-entry
+retry queue, ``random_llc_id_pressure``, ``random_llc_mode_churn``,
+``random_backpressure``, ``random_errors``, ``random_hot``,
+``random_stress``, ``ecc_clean_refetch``, ``ecc_double_bit``,
+``state_parity_write_clean`` and both reset rows. All pass. Outside the list,
+``store_waits_in_retry_queue`` also passes at seeds 1 to 4 and at 8 MSHR
+entries.
+
+The store-port model still checks late RETRY answers only in this row. On a
+copy of the bench under ``build/`` that fails every top-level test on a
+STORE answered RETRY after t+5, eight store and random rows pass with the
+change, and ``random_llc``, ``random_modes`` and ``random_atomics`` at their
+listed seeds pass on the design before it too, so the random rows did not
+reach the fault. The rest of the list, coverage, the formal proofs and
+synthesis were not run after the change.
