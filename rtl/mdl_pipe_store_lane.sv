@@ -112,6 +112,8 @@ module mdl_pipe_store_lane
   localparam int unsigned REPASS_DELAY = 8;
   localparam int unsigned REPASS_W = $clog2(REPASS_DELAY);
 
+  typedef logic [REPASS_W-1:0] delay_t;
+
   // Helpers
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t set_of(paddr_t addr);
@@ -187,14 +189,14 @@ module mdl_pipe_store_lane
   logic     answer_wait;
 
   // Repass register
-  logic                repass;
-  lane_op_t            repass_op;
-  logic                repass_valid_q;
-  logic                repass_valid_d;
-  logic [REPASS_W-1:0] repass_wait_q;
-  logic [REPASS_W-1:0] repass_wait_d;
-  lane_op_t            repass_op_q;
-  logic                repass_due;
+  logic     repass;
+  lane_op_t repass_op;
+  logic     repass_valid_q;
+  logic     repass_valid_d;
+  delay_t   repass_wait_q;
+  delay_t   repass_wait_d;
+  lane_op_t repass_op_q;
+  logic     repass_due;
 
   // ---------------------------------------------------------------------------
   // S0: source select
@@ -266,7 +268,7 @@ module mdl_pipe_store_lane
     end
   end
 
-  assign s0_store_o = s0_valid && is_store(s0_op);
+  assign s0_store_o   = s0_valid && is_store(s0_op);
   assign s0_restart_o = core_take && req_i.restart;
   assign s0_retried_o = repass_take || rq_take;
 
@@ -549,7 +551,7 @@ module mdl_pipe_store_lane
     repass_wait_d  = repass_wait_q;
     if (repass) begin
       repass_valid_d = 1'b1;
-      repass_wait_d  = REPASS_W'(REPASS_DELAY - 1);
+      repass_wait_d  = delay_t'(REPASS_DELAY - 1);
     end else if (repass_take) begin
       repass_valid_d = 1'b0;
     end else if (repass_valid_q && (repass_wait_q != '0)) begin

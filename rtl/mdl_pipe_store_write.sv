@@ -198,8 +198,10 @@ module mdl_pipe_store_write
   end
 
   // A retried STORE that fails its pass keeps its place as the pending store miss
-  assign s4_repass = s4_q.valid && is_store(s4_q.op) && s4_q.op.op.retried && !s4_q.atom.valid &&
-      !s4_q.op.entry_error && (s4_q.retry || s4_fail || doom_i);
+  assign s4_repass = s4_q.valid && is_store(
+      s4_q.op
+  ) && s4_q.op.op.retried && !s4_q.atom.valid && !s4_q.op.entry_error &&
+      (s4_q.retry || s4_fail || doom_i);
   assign repass_o = s4_repass;
   assign repass_op_o = s4_q.op;
 
