@@ -480,8 +480,8 @@ is answered RETRY, which the interface allows.
 
 For example, in the Homeless mode with every entry held by demands, a STORE
 waits in the queue for a freed entry. The first fill installs into the
-STORE's set while the STORE is in S2, so its S3 sees the tag write and the
-pass fails. The store repasses eight cycles after its S4, takes the reserved
+STORE's set while the STORE is in S1 or S2, so its S3 sees the tag write and
+the pass fails. The store runs again eight cycles after its S4, allocates an
 entry and is answered DONE after its own fill.
 
 MSHR file and link
