@@ -3122,7 +3122,12 @@ left the known-issue list. The 57 rows whose names contain ``store``,
 lint`` on its five parameter sets. The six mutant rows of the two store-lane
 files were moved to their new lines and run: the three joined rows are
 killed, the two equivalent rows are proved again by ``make mutant-proofs``
-and the waived row is unchanged.
+and the waived row is unchanged. The lane's declarations were then given a
+named type for the delay and formatted, after which ``make lint``, the six
+mutant rows with their proofs and six of the rows above
+(``store_waits_in_retry_queue``, ``store_order_replay``,
+``store_meets_install``, ``random_llc``, ``amo_ops`` and ``rq_full``) were
+run again and pass.
 
 Because the store lane's S0 now has a third source, we also ran 34 rows that
 send AMOs, LR/SC and CBOs or stress the store ports: the ``amo_*``,
