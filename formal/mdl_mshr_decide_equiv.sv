@@ -134,6 +134,16 @@ module mdl_mshr_decide_equiv
   logic        [                1:0]                     reclaim_cnt;
   logic        [                1:0]                     pf_drop_cnt;
   logic        [                1:0]                     rq_retry_cnt;
+  logic        [ NUM_MISS_PORTS-1:0][  MSHR_ENTRIES-1:0] victim_mask;
+  logic        [ NUM_MISS_PORTS-1:0][  MSHR_ENTRIES-1:0] take_mask;
+  logic        [ NUM_MISS_PORTS-1:0][  MSHR_ENTRIES-1:0] merge_mask;
+  logic        [ NUM_MISS_PORTS-1:0]                     adopt_plan;
+
+  always_comb begin
+    for (int pick = 0; pick < NUM_MISS_PORTS; pick++) begin
+      victim_mask[pick] = victim_found_i[pick] ? MSHR_ENTRIES'(1) << victim_idx_i[pick] : '0;
+    end
+  end
 
   mdl_mshr_class #(
       .ONESHOT_ENTRIES(ONESHOT_ENTRIES)
@@ -182,6 +192,7 @@ module mdl_mshr_decide_equiv
       .victim_early_i   (victim_early_i),
       .victim_found_i   (victim_found_i),
       .victim_idx_i     (victim_idx_i),
+      .victim_mask_i    (victim_mask),
       .victim_sent_i    (victim_sent_i),
       .victim_id_i      (victim_id_i),
       .busy_i           (busy_i),
@@ -201,6 +212,9 @@ module mdl_mshr_decide_equiv
       .oneshot_push_o   (oneshot_push),
       .oneshot_cancel_o (oneshot_cancel),
       .release_o        (release_request),
+      .take_mask_o      (take_mask),
+      .merge_mask_o     (merge_mask),
+      .adopt_plan_o     (adopt_plan),
       .reclaim_cnt_o    (reclaim_cnt),
       .pf_drop_cnt_o    (pf_drop_cnt),
       .rq_retry_cnt_o   (rq_retry_cnt)
@@ -285,6 +299,24 @@ module mdl_mshr_decide_equiv
     end
   end
 
+  // The lists as the file forms them: open and reserved entries apart, and the victims found
+  // on distinct entries that are in neither list
+  logic lists_apart;
+
+  always_comb begin
+    lists_apart = (free_open_i & free_reserved_i) == '0;
+    for (int pick = 0; pick < NUM_MISS_PORTS; pick++) begin
+      if (victim_found_i[pick] && ((victim_mask[pick] & (free_open_i | free_reserved_i)) != '0)) begin
+        lists_apart = 1'b0;
+      end
+      for (int other = 0; other < pick; other++) begin
+        if ((victim_mask[pick] & victim_mask[other]) != '0) begin
+          lists_apart = 1'b0;
+        end
+      end
+    end
+  end
+
   // A cancelled port answers MISS_REPLAY, where the reference has no miss
   always_comb begin
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
@@ -309,6 +341,21 @@ module mdl_mshr_decide_equiv
       assert (id_update[port] == ref_id_update[port]);
       assert (rq_push[port] == ref_rq_push[port]);
       assert (packed_push[port] == ref_oneshot_push[port]);
+
+      // The entry writes select their fields by the masks and gate them by the take alone.
+      // That is sound when a take's mask names its entry and the take masks never meet.
+      if (ref_take[port]) begin
+        assert (take_mask[port] == MSHR_ENTRIES'(1) << ref_rsp[port].entry);
+        assert (adopt_plan[port] == ref_adopt[port]);
+      end
+      if (ref_add_load[port] || ref_add_store[port]) begin
+        assert (merge_mask[port] == MSHR_ENTRIES'(1) << ref_rsp[port].entry);
+      end
+      for (int other = port + 1; other < NUM_MISS_PORTS; other++) begin
+        if (lists_apart) begin
+          assert ((take_mask[port] & take_mask[other]) == '0);
+        end
+      end
     end
     assert (oneshot_cancel == ref_oneshot_cancel);
     assert (release_request == ref_release);

@@ -400,6 +400,7 @@ module mdl_mshr
   logic      [NUM_MISS_PORTS-1:0] victim_early;
   logic      [NUM_MISS_PORTS-1:0] victim_found;
   mshr_idx_t [NUM_MISS_PORTS-1:0] victim_idx;
+  logic      [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] victim_mask;
   logic      [NUM_MISS_PORTS-1:0] victim_sent;
   id_t       [NUM_MISS_PORTS-1:0] victim_id;
 
@@ -425,6 +426,7 @@ module mdl_mshr
       .early_o         (victim_early),
       .found_o         (victim_found),
       .idx_o           (victim_idx),
+      .mask_o          (victim_mask),
       .sent_o          (victim_sent),
       .id_o            (victim_id)
   );
@@ -442,6 +444,9 @@ module mdl_mshr
   logic     [               1:0]      reclaim_cnt;
   logic     [               1:0]      pf_drop_cnt;
   logic     [               1:0]      rq_retry_cnt;
+  logic     [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] take_mask;
+  logic     [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] merge_mask;
+  logic     [NUM_MISS_PORTS-1:0]                   adopt_plan;
 
   mdl_mshr_decide #(
       .MSHR_ENTRIES   (MSHR_ENTRIES),
@@ -466,6 +471,7 @@ module mdl_mshr
       .victim_early_i   (victim_early),
       .victim_found_i   (victim_found),
       .victim_idx_i     (victim_idx),
+      .victim_mask_i    (victim_mask),
       .victim_sent_i    (victim_sent),
       .victim_id_i      (victim_id),
       .busy_i           (busy),
@@ -485,6 +491,9 @@ module mdl_mshr
       .oneshot_push_o   (oneshot_push),
       .oneshot_cancel_o (oneshot_cancel),
       .release_o        (release_request),
+      .take_mask_o      (take_mask),
+      .merge_mask_o     (merge_mask),
+      .adopt_plan_o     (adopt_plan),
       .reclaim_cnt_o    (reclaim_cnt),
       .pf_drop_cnt_o    (pf_drop_cnt),
       .rq_retry_cnt_o   (rq_retry_cnt)
@@ -496,7 +505,9 @@ module mdl_mshr
   always_comb begin
     taken = '0;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      taken = taken | onehot_of(take[port], decide_rsp[port].entry);
+      if (take[port]) begin
+        taken = taken | take_mask[port];
+      end
     end
   end
 
@@ -518,11 +529,13 @@ module mdl_mshr
       .miss_req_i     (miss_req_i),
       .entry_i        (decide_entry),
       .take_i         (take),
-      .adopt_i        (adopt),
       .id_search_i    (port_id_search),
       .add_load_i     (add_load),
       .load_slot_i    (load_slot),
       .add_store_i    (add_store),
+      .take_mask_i    (take_mask),
+      .merge_mask_i   (merge_mask),
+      .adopt_plan_i   (adopt_plan),
       .merge_pending_o(merge_pending),
       .loads_o        (entry_loads),
       .view_idx_i     (view_idx_i),
@@ -536,7 +549,9 @@ module mdl_mshr
     written_d = taken | claim_now | reissue_now | retire_now | arrive_now | merge_pending |
         onehot_of(sent.valid, sent.entry);
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      written_d = written_d | onehot_of(add_load[port] || add_store[port], decide_rsp[port].entry);
+      if (add_load[port] || add_store[port]) begin
+        written_d = written_d | merge_mask[port];
+      end
     end
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       parity_d[idx] = written_q[idx] ? parity_calc[idx] : parity_q[idx];

@@ -43,6 +43,9 @@ module mdl_mshr_decide
     input id_t       [NUM_MISS_PORTS-1:0] victim_id_i,
     input logic      [        BUSY_W-1:0] busy_i,
 
+    // The victims above as one-hot entries
+    input logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] victim_mask_i,
+
     // IDs held by prefetch-class entries, untracked reads and READ_L2 together, and by the
     // untracked reads and READ_L2 alone
     input logic [ID_W:0] prefetch_ids_i,
@@ -65,6 +68,12 @@ module mdl_mshr_decide
     output mshr_req_t  [ NUM_MISS_PORTS-1:0]      oneshot_push_o,
     output logic       [ONESHOT_ENTRIES-1:0]      oneshot_cancel_o,
     output logic                                  release_o,
+
+    // Entry that each live port writes if it takes one, the entry that each port's merge
+    // reaches, and the ports that adopt if they take, none of which waits for the late qualifiers
+    output logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] take_mask_o,
+    output logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] merge_mask_o,
+    output logic [NUM_MISS_PORTS-1:0]                   adopt_plan_o,
 
     // Events
     output logic [1:0] reclaim_cnt_o,
@@ -90,20 +99,43 @@ module mdl_mshr_decide
     mshr_idx_t [PLACES-1:0] idx;
   } pick_t;
 
+  // Counts of set entries as thermometer codes, bit n set for at least n + 1, saturated at
+  // PLACES. Each entry's count up to itself comes from a prefix tree of such codes, so the
+  // places of a list are found side by side rather than one after another.
+  typedef logic [PLACES-1:0] code_t;
+
+  function automatic code_t code_sum(code_t low, code_t high);
+    code_t sum;
+    for (int n = 0; n < PLACES; n++) begin
+      sum[n] = low[n] || high[n];
+      for (int part = 0; part < n; part++) begin
+        sum[n] = sum[n] || (low[part] && high[n-1-part]);
+      end
+    end
+    return sum;
+  endfunction
+
   function automatic pick_t pick_lowest(logic [MSHR_ENTRIES-1:0] mask);
     pick_t                    pick;
-    logic  [MSHR_ENTRIES-1:0] rest;
-    pick = '0;
-    rest = mask;
-    for (int n = 0; n < NUM_MISS_PORTS; n++) begin
-      for (int idx = MSHR_ENTRIES - 1; idx >= 0; idx--) begin
-        if (rest[idx]) begin
-          pick.found[n] = 1'b1;
-          pick.idx[n]   = mshr_idx_t'(idx);
-        end
+    code_t [MSHR_ENTRIES-1:0] upto;
+    code_t [MSHR_ENTRIES-1:0] next;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      upto[idx] = code_t'(mask[idx]);
+    end
+    for (int span = 1; span < MSHR_ENTRIES; span = span * 2) begin
+      next = upto;
+      for (int idx = span; idx < MSHR_ENTRIES; idx++) begin
+        next[idx] = code_sum(upto[idx-span], upto[idx]);
       end
-      if (pick.found[n]) begin
-        rest[int'(pick.idx[n])] = 1'b0;
+      upto = next;
+    end
+    pick = '0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      for (int n = 0; n < NUM_MISS_PORTS; n++) begin
+        if (mask[idx] && upto[idx][n] && !upto[idx][n+1]) begin
+          pick.found[n] = 1'b1;
+          pick.idx[n]   = pick.idx[n] | mshr_idx_t'(idx);
+        end
       end
     end
     return pick;
@@ -133,6 +165,21 @@ module mdl_mshr_decide
 
   assign open_pick     = pick_lowest(free_open_i);
   assign reserved_pick = pick_lowest(free_reserved_i);
+
+  // The same places as one-hot entries
+  logic [PLACES-1:0][MSHR_ENTRIES-1:0] open_mask;
+  logic [PLACES-1:0][MSHR_ENTRIES-1:0] reserved_mask;
+
+  always_comb begin
+    for (int n = 0; n < PLACES; n++) begin
+      open_mask[n]     = open_pick.found[n] ? MSHR_ENTRIES'(1) << open_pick.idx[n] : '0;
+      reserved_mask[n] = reserved_pick.found[n] ? MSHR_ENTRIES'(1) << reserved_pick.idx[n] : '0;
+    end
+  end
+
+  // One-hot entries of the demands' and the prefetches' takes, set below
+  logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] entry_mask;
+  logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] prefetch_mask;
 
   // Place n of each room is whether n earlier takers still leave room
   always_comb begin
@@ -184,6 +231,7 @@ module mdl_mshr_decide
       got_reserved[port] = want_reserved[port] && reserved_pick.found[reserved_rank];
       want_open[port]    = needs_entry[port] && !got_reserved[port];
       entry_idx[port]    = reserved_pick.idx[reserved_rank];
+      entry_mask[port]   = reserved_mask[reserved_rank];
     end
 
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
@@ -191,7 +239,8 @@ module mdl_mshr_decide
       got_open[port]    = want_open[port] && open_pick.found[open_rank];
       entry_ready[port] = got_reserved[port] || got_open[port];
       if (!got_reserved[port]) begin
-        entry_idx[port] = open_pick.idx[open_rank];
+        entry_idx[port]  = open_pick.idx[open_rank];
+        entry_mask[port] = open_mask[open_rank];
       end
     end
   end
@@ -333,6 +382,7 @@ module mdl_mshr_decide
 
       alloc_prefetch[port] = new_prefetch[port] && can_alloc[lower];
       prefetch_idx[port] = open_pick.idx[opened+lower];
+      prefetch_mask[port] = open_mask[opened+lower];
       oneshot_prefetch[port] = new_prefetch[port] && !can_alloc[lower]
                             && (mode_i != MODE_STANDARD)
                             && prefetch_id_room[sent_alone+lower]
@@ -392,6 +442,41 @@ module mdl_mshr_decide
         end
         default: ;
       endcase
+    end
+  end
+
+  // Entries that the writes select their fields by, formed without the take's late
+  // qualifiers. The take entries of live ports never meet, so the take then gates the write of
+  // an entry and nothing else.
+  always_comb begin
+    for (int port = 0; port < NUM_MISS_PORTS; port++) begin
+      take_mask_o[port]  = '0;
+      merge_mask_o[port] = '0;
+      adopt_plan_o[port] = class_i[port] == CLASS_ADOPT;
+      case (class_i[port])
+        CLASS_MERGE: merge_mask_o[port] = MSHR_ENTRIES'(1) << hit_idx_i[port];
+        CLASS_FOLLOW: begin
+          for (int other = 0; other < port; other++) begin
+            if (leader_i[port][other]) begin
+              merge_mask_o[port] = take_mask_o[other];
+            end
+          end
+        end
+        CLASS_ADOPT, CLASS_NEW_DEMAND: begin
+          take_mask_o[port] = entry_mask[port];
+          if (want_victim[port]) begin
+            take_mask_o[port] = take_mask_o[port] | victim_mask_i[victim_rank[port]];
+          end
+        end
+        CLASS_NEW_PREFETCH: take_mask_o[port] = prefetch_mask[port];
+        default: ;
+      endcase
+      if (!alive_i[port]) begin
+        take_mask_o[port] = '0;
+      end
+      if (class_i[port] inside {CLASS_ADOPT, CLASS_NEW_DEMAND, CLASS_NEW_PREFETCH}) begin
+        merge_mask_o[port] = take_mask_o[port];
+      end
     end
   end
 
@@ -507,6 +592,14 @@ module mdl_mshr_decide
                 take_o[port] && !reclaim_o[port] |-> free_entry[int'(rsp_o[port].entry)])
     `MDL_ASSERT(reclaim_planned, reclaimed[port] |-> victim_early_i[victim_rank[port]])
     `MDL_ASSERT(prefetch_one_outcome, !(alloc_prefetch[port] && oneshot_prefetch[port]))
+    `MDL_ASSERT(take_mask_of_entry,
+                take_o[port] |-> take_mask_o[port] == MSHR_ENTRIES'(1) << rsp_o[port].entry)
+    `MDL_ASSERT(merge_mask_of_entry,
+                add_load_o[port] || add_store_o[port]
+                |-> merge_mask_o[port] == MSHR_ENTRIES'(1) << rsp_o[port].entry)
+    for (genvar other = port + 1; other < NUM_MISS_PORTS; other++) begin : g_pairs
+      `MDL_ASSERT(take_masks_apart, (take_mask_o[port] & take_mask_o[other]) == '0)
+    end
   end
 `endif
 

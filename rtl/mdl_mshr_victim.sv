@@ -39,11 +39,12 @@ module mdl_mshr_victim
 
     // Victims left at each rank after the drops by this cycle's demands alone, and the victims
     // after every drop, in the order the demands take them
-    output logic      [NUM_MISS_PORTS-1:0] early_o,
-    output logic      [NUM_MISS_PORTS-1:0] found_o,
-    output mshr_idx_t [NUM_MISS_PORTS-1:0] idx_o,
-    output logic      [NUM_MISS_PORTS-1:0] sent_o,
-    output id_t       [NUM_MISS_PORTS-1:0] id_o
+    output logic      [NUM_MISS_PORTS-1:0]                   early_o,
+    output logic      [NUM_MISS_PORTS-1:0]                   found_o,
+    output mshr_idx_t [NUM_MISS_PORTS-1:0]                   idx_o,
+    output logic      [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] mask_o,
+    output logic      [NUM_MISS_PORTS-1:0]                   sent_o,
+    output id_t       [NUM_MISS_PORTS-1:0]                   id_o
 );
 
   `include "mdl_assert.svh"
@@ -52,8 +53,61 @@ module mdl_mshr_victim
   // never need more than seven candidates. The arriving entry is the one whose first beat
   // waits in the link, so it is not counted twice.
   localparam int unsigned CANDIDATES = NUM_MISS_PORTS + 4;
-  localparam int unsigned RANK_W = $clog2(CANDIDATES + 1);
   localparam int unsigned COUNT_W = $clog2(MSHR_ENTRIES + 1);
+  localparam int unsigned ENTRY_LEVELS = $clog2(MSHR_ENTRIES);
+  localparam int unsigned CAND_LEVELS = $clog2(CANDIDATES);
+
+  // Counts are summed as thermometer codes, bit k set for at least k + 1, saturated at
+  // CANDIDATES. Two codes add in two gate levels, so a prefix tree of them stays a few gates
+  // deep, which binary adders over the entries do not.
+  typedef logic [CANDIDATES-1:0] thermo_t;
+
+  function automatic thermo_t thermo_sum(thermo_t low, thermo_t high);
+    thermo_t sum;
+    for (int k = 0; k < CANDIDATES; k++) begin
+      sum[k] = low[k] || high[k];
+      for (int part = 0; part < k; part++) begin
+        sum[k] = sum[k] || (low[part] && high[k-1-part]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Codes of the flags up to and including each place, by a prefix tree
+  typedef thermo_t [MSHR_ENTRIES-1:0] entry_codes_t;
+  typedef thermo_t [CANDIDATES-1:0] cand_codes_t;
+
+  function automatic entry_codes_t entry_prefix(logic [MSHR_ENTRIES-1:0] flags);
+    entry_codes_t codes;
+    entry_codes_t next;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      codes[idx] = thermo_t'(flags[idx]);
+    end
+    for (int level = 0; level < ENTRY_LEVELS; level++) begin
+      next = codes;
+      for (int idx = 1 << level; idx < MSHR_ENTRIES; idx++) begin
+        next[idx] = thermo_sum(codes[idx-(1<<level)], codes[idx]);
+      end
+      codes = next;
+    end
+    return codes;
+  endfunction
+
+  function automatic cand_codes_t cand_prefix(logic [CANDIDATES-1:0] flags);
+    cand_codes_t codes;
+    cand_codes_t next;
+    for (int n = 0; n < CANDIDATES; n++) begin
+      codes[n] = thermo_t'(flags[n]);
+    end
+    for (int level = 0; level < CAND_LEVELS; level++) begin
+      next = codes;
+      for (int n = 1 << level; n < CANDIDATES; n++) begin
+        next[n] = thermo_sum(codes[n-(1<<level)], codes[n]);
+      end
+      codes = next;
+    end
+    return codes;
+  endfunction
 
   logic [MSHR_ENTRIES-1:0] reclaimable;
 
@@ -65,20 +119,28 @@ module mdl_mshr_victim
   end
 
   // Candidates from registered state. Each entry's rank among the reclaimable ones is counted
-  // in parallel, so the candidates do not wait for each other.
-  logic      [  CANDIDATES-1:0]                   cand_found;
-  mshr_idx_t [  CANDIDATES-1:0]                   cand_idx;
-  logic      [  CANDIDATES-1:0]                   cand_sent;
-  id_t       [  CANDIDATES-1:0]                   cand_id;
-  logic      [  CANDIDATES-1:0][MSHR_ENTRIES-1:0] cand_mask;
+  // in a prefix tree, so the candidates do not wait for each other.
+  logic         [  CANDIDATES-1:0]                   cand_found;
+  mshr_idx_t    [  CANDIDATES-1:0]                   cand_idx;
+  logic         [  CANDIDATES-1:0]                   cand_sent;
+  id_t          [  CANDIDATES-1:0]                   cand_id;
+  logic         [  CANDIDATES-1:0][MSHR_ENTRIES-1:0] cand_mask;
 
-  logic      [MSHR_ENTRIES-1:0][     COUNT_W-1:0] below;
+  logic         [MSHR_ENTRIES-1:0][     COUNT_W-1:0] below;
+
+  entry_codes_t                                      upto;
 
   always_comb begin
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      below[idx] = '0;
-      for (int other = 0; other < idx; other++) begin
-        below[idx] = below[idx] + COUNT_W'(reclaimable[other]);
+    // The count below an entry is the code of the entries up to the one before it
+    upto  = entry_prefix(reclaimable);
+    below = '0;
+    for (int idx = 1; idx < MSHR_ENTRIES; idx++) begin
+      thermo_t code;
+      code = upto[idx-1];
+      for (int k = 0; k < CANDIDATES; k++) begin
+        if (code[k] && ((k == CANDIDATES - 1) || !code[k+1])) begin
+          below[idx] = below[idx] | COUNT_W'(k + 1);
+        end
       end
     end
 
@@ -117,43 +179,45 @@ module mdl_mshr_victim
 
   // A demand plans its reclaim on the candidates left after the early drops
   always_comb begin
-    logic [RANK_W-1:0] early_count;
-    early_count = '0;
+    logic        [CANDIDATES-1:0] left;
+    cand_codes_t                  left_upto;
+
     for (int n = 0; n < CANDIDATES; n++) begin
-      if (cand_found[n] && ((cand_mask[n] & port_dropped) == '0)) begin
-        early_count = early_count + 1'b1;
-      end
+      left[n] = cand_found[n] && ((cand_mask[n] & port_dropped) == '0);
     end
+    left_upto = cand_prefix(left);
     for (int pick = 0; pick < NUM_MISS_PORTS; pick++) begin
-      early_o[pick] = early_count > RANK_W'(pick);
+      early_o[pick] = left_upto[CANDIDATES-1][pick];
     end
   end
 
   // Every candidate that is kept moves up past the dropped ones before it. The drops come
-  // late, so each candidate's mask and rank are formed without adders in series.
+  // late, so the kept candidates before each one are counted in a prefix tree of codes.
   always_comb begin
-    logic [CANDIDATES-1:0]             kept;
-    logic [CANDIDATES-1:0][RANK_W-1:0] rank;
+    logic        [CANDIDATES-1:0] kept;
+    cand_codes_t                  kept_upto;
+    cand_codes_t                  rank;
 
     for (int n = 0; n < CANDIDATES; n++) begin
       kept[n] = cand_found[n] && ((cand_mask[n] & dropped) == '0);
     end
-    for (int n = 0; n < CANDIDATES; n++) begin
-      rank[n] = '0;
-      for (int earlier = 0; earlier < n; earlier++) begin
-        rank[n] = rank[n] + RANK_W'(kept[earlier]);
-      end
+    kept_upto = cand_prefix(kept);
+    rank[0]   = '0;
+    for (int n = 1; n < CANDIDATES; n++) begin
+      rank[n] = kept_upto[n-1];
     end
 
     found_o = '0;
     idx_o   = '0;
+    mask_o  = '0;
     sent_o  = '0;
     id_o    = '0;
     for (int pick = 0; pick < NUM_MISS_PORTS; pick++) begin
       for (int n = pick; n < CANDIDATES; n++) begin
-        if (kept[n] && (rank[n] == RANK_W'(pick))) begin
+        if (kept[n] && ((pick == 0) || rank[n][pick-1]) && !rank[n][pick]) begin
           found_o[pick] = 1'b1;
           idx_o[pick]   = cand_idx[n];
+          mask_o[pick]  = cand_mask[n];
           sent_o[pick]  = cand_sent[n];
           id_o[pick]    = cand_id[n];
         end
@@ -167,6 +231,8 @@ module mdl_mshr_victim
     `MDL_ASSERT(victim_reclaimable, found_o[pick] |-> reclaimable[int'(idx_o[pick])])
     `MDL_ASSERT(victim_not_dropped, found_o[pick] |-> !dropped[int'(idx_o[pick])])
     `MDL_ASSERT(found_planned, found_o[pick] |-> early_o[pick])
+    `MDL_ASSERT(mask_of_victim,
+                mask_o[pick] == (found_o[pick] ? (MSHR_ENTRIES'(1) << idx_o[pick]) : '0))
   end
   `MDL_ASSERT(one_arriving_entry, $onehot0(arriving_i))
   `MDL_ASSERT(one_fill_line, $onehot0(fill_hit_i))

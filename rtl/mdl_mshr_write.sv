@@ -29,11 +29,15 @@ module mdl_mshr_write
     input miss_req_t  [NUM_MISS_PORTS-1:0]      miss_req_i,
     input mshr_idx_t  [NUM_MISS_PORTS-1:0]      entry_i,
     input logic       [NUM_MISS_PORTS-1:0]      take_i,
-    input logic       [NUM_MISS_PORTS-1:0]      adopt_i,
     input id_search_t [NUM_MISS_PORTS-1:0]      id_search_i,
     input logic       [NUM_MISS_PORTS-1:0]      add_load_i,
     input logic       [NUM_MISS_PORTS-1:0][2:0] load_slot_i,
     input logic       [NUM_MISS_PORTS-1:0]      add_store_i,
+
+    // Entries that the takes and merges reach, and the ports that adopt if they take
+    input logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] take_mask_i,
+    input logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] merge_mask_i,
+    input logic [NUM_MISS_PORTS-1:0]                   adopt_plan_i,
 
     // Entries with a merge landing at this edge, and the load counts that include it
     output logic [MSHR_ENTRIES-1:0]                   merge_pending_o,
@@ -90,7 +94,8 @@ module mdl_mshr_write
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       logic       [MERGED_CNT_W-1:0] added;
-      merged_ld_t [  MAX_MERGED-1:0] loads;
+      mshr_view_t                    fresh;
+      logic                          taken;
       entry_d_o[idx] = entry_q_i[idx];
       added          = '0;
 
@@ -123,42 +128,53 @@ module mdl_mshr_write
         end
       end
       entry_d_o[idx].num_loads = entry_d_o[idx].num_loads + added;
-      loads                    = entry_d_o[idx].loads;
 
       // A take leaves the merged loads to the merges, which never meet a take, because no
-      // reader looks past num_loads. Clearing them would hang every load bit on the take's
-      // select.
+      // reader looks past num_loads. The taken value comes from the port whose take mask names
+      // this entry, and this cycle's merges go into it and into the entry as it stands, so the
+      // late take only picks one of the two.
+      fresh                    = '0;
+      fresh.loads              = entry_d_o[idx].loads;
+      fresh.valid              = 1'b1;
+      fresh.phase              = PHASE_UNSENT;
+      taken                    = 1'b0;
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if (take_i[port] && (32'(entry_i[port]) == idx)) begin
-          entry_d_o[idx]             = '0;
-          entry_d_o[idx].loads       = loads;
-          entry_d_o[idx].valid       = 1'b1;
-          entry_d_o[idx].line        = line_of(miss_req_i[port].op.paddr);
-          entry_d_o[idx].demand      = miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE};
-          entry_d_o[idx].write       = miss_req_i[port].write;
-          entry_d_o[idx].upgrade     = miss_req_i[port].upgrade;
-          entry_d_o[idx].upgrade_way = miss_req_i[port].upgrade_way;
-          entry_d_o[idx].phase       = PHASE_UNSENT;
-          if (adopt_i[port]) begin
-            entry_d_o[idx].id = id_search_i[port].id;
-            entry_d_o[idx].phase = (beat_arrive_i.valid
-                                    && (beat_arrive_i.id == id_search_i[port].id))
-                                 ? PHASE_ARRIVE : PHASE_SENT;
+        if (take_mask_i[port][idx]) begin
+          fresh.line        = line_of(miss_req_i[port].op.paddr);
+          fresh.demand      = miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE};
+          fresh.write       = miss_req_i[port].write;
+          fresh.upgrade     = miss_req_i[port].upgrade;
+          fresh.upgrade_way = miss_req_i[port].upgrade_way;
+          if (adopt_plan_i[port]) begin
+            fresh.id = id_search_i[port].id;
+            fresh.phase = (beat_arrive_i.valid && (beat_arrive_i.id == id_search_i[port].id))
+                        ? PHASE_ARRIVE : PHASE_SENT;
           end
         end
+        taken = taken || (take_i[port] && take_mask_i[port][idx]);
       end
 
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if ((add_load_i[port] || add_store_i[port]) && (32'(entry_i[port]) == idx)) begin
+        if ((add_load_i[port] || add_store_i[port]) && merge_mask_i[port][idx]) begin
           entry_d_o[idx].demand = 1'b1;
+          fresh.demand          = 1'b1;
           if (add_store_i[port]) begin
             entry_d_o[idx].write = 1'b1;
+            fresh.write          = 1'b1;
           end
           if (miss_req_i[port].upgrade && !entry_d_o[idx].upgrade) begin
             entry_d_o[idx].upgrade     = 1'b1;
             entry_d_o[idx].upgrade_way = miss_req_i[port].upgrade_way;
           end
+          if (miss_req_i[port].upgrade && !fresh.upgrade) begin
+            fresh.upgrade     = 1'b1;
+            fresh.upgrade_way = miss_req_i[port].upgrade_way;
+          end
         end
+      end
+
+      if (taken) begin
+        entry_d_o[idx] = fresh;
       end
     end
   end
