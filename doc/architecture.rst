@@ -347,6 +347,17 @@ takes off last cycle's adoptions. A take writes the merged loads as they
 were, because nothing reads past the cleared load count, and this keeps the
 take's select off the load fields.
 
+The fields of a taken entry do not wait for the take. For every port the
+decision gives the entry that its take would write and the entry that its
+merge reaches, as one-hot masks formed from the lists and the victims without
+the late qualifiers. The take masks of live ports never meet, so each entry
+builds its new line, class, phase and ID from the port whose take mask names
+it, and applies this cycle's merges both to that value and to the entry as it
+stands. The take, which still carries a lane's cancel and the victims' late
+drops, then only chooses between the two. For example, when ports 0 and 1 both
+ask for an open entry and port 0 is cancelled, port 1's take mask moves to the
+first open entry, and that entry is written with port 1's line.
+
 Miss decision
 -------------
 
@@ -391,7 +402,10 @@ line. For example, three loads of one new line on ports 0, 1 and 2 take one
 entry with loads in slots 0, 1 and 2.
 
 The lists are formed from the entry and reservation flops: the first three
-open entries, the first three reserved entries and six reclaim candidates.
+open entries, the first three reserved entries and seven reclaim candidates.
+Each entry's place in its list comes from the number of listed entries below
+it. These counts are summed as thermometer codes (bit n set for at least n + 1)
+in a prefix tree, so the places are found side by side in a few gate levels.
 Entries taken at the last edge are already valid there. A retried demand takes
 a reserved entry while one is left at its rank among retried demands, and
 otherwise counts in the open rank. An adopt or a new demand that finds an
@@ -419,7 +433,9 @@ candidates left. It then drops the entry the issue register takes in this
 cycle (only while the register can take it), the entries whose first Data beat
 the link has taken from the response channel (in this cycle, or earlier while
 the beat waits for the fill buffer), and the entry on the line of the fill
-pass in S3. Each reclaiming port takes the kept candidate at its victim rank.
+pass in S3. Each reclaiming port takes the kept candidate at its victim rank,
+and the kept candidates below each one are counted by a prefix tree of codes
+as well.
 These late drops remove at most four entries, and the ports that hit and the
 ports that reclaim number at most three, so seven candidates leave a victim
 for every planned reclaim whenever seven or more entries are reclaimable. A
@@ -432,7 +448,10 @@ on the entry's line do not.
 The proof jobs ``mshr_decide_4`` and ``mshr_decide_16`` of ``make formal``
 compare the decision with its serial form, kept in ``formal/``, which decides
 the ports one after another with the counts the lower ports leave, for any
-searches, counts, lists and cancels.
+searches, counts, lists and cancels. They also check that the take mask and
+the merge mask of a port name the entry that the serial form gives, and that
+no two take masks meet while the lists and victims are apart, as the file
+forms them.
 
 Retry queue
 -----------
