@@ -349,14 +349,16 @@ take's select off the load fields.
 
 The fields of a taken entry do not wait for the take. For every port the
 decision gives the entry that its take would write and the entry that its
-merge reaches, as one-hot masks formed from the lists and the victims without
-the late qualifiers. The take masks of live ports never meet, so each entry
-builds its new line, class, phase and ID from the port whose take mask names
-it, and applies this cycle's merges both to that value and to the entry as it
-stands. The take, which still carries a lane's cancel and the victims' late
-drops, then only chooses between the two. For example, when ports 0 and 1 both
-ask for an open entry and port 0 is cancelled, port 1's take mask moves to the
-first open entry, and that entry is written with port 1's line.
+merge reaches, as one-hot masks formed from the lists, the ranks and the
+victims, without the checks that decide whether the port takes (its rooms, or
+for a prefetch the outcome of the demands below it). The take masks of live
+ports never meet, so each entry builds its new line, class, phase and ID from
+the port whose take mask names it, and applies this cycle's merges both to
+that value and to the entry as it stands. The take, which still carries a
+lane's cancel and the victims' late drops, then only chooses between the two.
+For example, when ports 0 and 1 both ask for an open entry and port 0 is
+cancelled, port 1's take mask moves to the first open entry, and that entry is
+written with port 1's line.
 
 Miss decision
 -------------

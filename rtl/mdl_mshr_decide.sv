@@ -70,7 +70,7 @@ module mdl_mshr_decide
     output logic                                  release_o,
 
     // Entry that each live port writes if it takes one, the entry that each port's merge
-    // reaches, and the ports that adopt if they take, none of which waits for the late qualifiers
+    // reaches, and the ports that adopt if they take, none of which waits for the take
     output logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] take_mask_o,
     output logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] merge_mask_o,
     output logic [NUM_MISS_PORTS-1:0]                   adopt_plan_o,
@@ -445,9 +445,9 @@ module mdl_mshr_decide
     end
   end
 
-  // Entries that the writes select their fields by, formed without the take's late
-  // qualifiers. The take entries of live ports never meet, so the take then gates the write of
-  // an entry and nothing else.
+  // Entries that the writes select their fields by. They come from the lists, the ranks and
+  // the victims, and not from the checks that decide whether a port takes. The take entries of
+  // live ports never meet, so the take then gates the write of an entry and nothing else.
   always_comb begin
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       take_mask_o[port]  = '0;
