@@ -3211,3 +3211,25 @@ on the design and on the RTL before the issue-pick change. The section Order,
 retry and answers lets an AMO, LR or CBO.ZERO that comes back from the retry
 queue be answered RETRY, so the specification must say which rule holds for
 a STORE. The row is on the known-issue list until it does.
+
+Take masks with the issue's pick as a victim
+--------------------------------------------
+
+The take masks and the prefix-tree counts of the miss decision were merged
+with the change that keeps the issue's pick among the reclaim victims. The
+victims rank six candidates by the prefix trees, and the issue register's
+squash reads the entries taken at the edge, which now come from the take
+masks. No test was added for the merge.
+
+On the merged design ``make lint`` passes on its five parameter sets, and 65
+rows pass in the simulator: every ``window_*``, ``reclaim_*``, ``mshr8_*`` and
+``mshr24_*`` row, ``mode_trace_counters``, ``random_modes``, ``random_llc``,
+``full_file_retries``, ``homeless_d2p_once``, the seven ``unit_mshr_*`` rows,
+``props_unit_mshr_random`` and ``props_random_llc``. The proofs
+``mshr_decide_4`` (66 s), ``mshr_decide_16`` (100 s), ``mshr_ports`` (182 s)
+and the four ``mshr_lemmas_*`` proofs (184 s to 351 s) pass. The 21 joined
+mutant rows of the MSHR file's modules, moved to their new lines, were all
+killed by ``make mutants``, and ``make mutant-proofs`` proved the search's
+equivalent row. Full-size synthesis gives a worst slack of -277 ps, at an
+entry register of ``u_mshr``, with 558,878 cells. The rest of the list, the
+other proofs and coverage were not run.
