@@ -198,6 +198,7 @@ module mdl_l1d
   logic                                                           m_fill_ready;
   m_req_t                                                         m_snp_req;
   logic                                                           m_snp_ready;
+  tag_entry_t                  [      NUM_WAYS-1:0]               m_s2_ways;
   m_s3_t                                                          m_s3;
   m_act_t                                                         m_fill_act;
   m_act_t                                                         m_snp_act;
@@ -246,8 +247,11 @@ module mdl_l1d
   way_mask_t                                                      busy_ways;
   line_t                                                          wb_amo_line;
   logic                                                           wb_amo_hit;
-  line_t                                                          wb_repair_line;
+  line_t                                                          repair_line;
   logic                                                           wb_repair_hit;
+  logic                                                           link_repair_read;
+  logic                                                           mshr_repair_unsent;
+  logic                                                           repair_read;
   wb_event_t                                                      wb_amo_clean;
   cmo_req_t                                                       amo_cmo;
 
@@ -318,6 +322,7 @@ module mdl_l1d
       .m_snp_ready_o   (m_snp_ready),
       .m_ras_req_i     (m_ras_req),
       .m_ras_ready_o   (m_ras_ready),
+      .m_s2_ways_o     (m_s2_ways),
       .m_s3_o          (m_s3),
       .m_fill_act_i    (m_fill_act),
       .m_snp_act_i     (m_snp_act),
@@ -384,6 +389,8 @@ module mdl_l1d
       .beat_held_i     (beat_held),
       .pend_st_o       (pend_st),
       .cmo_hold_i      (cmo_hold),
+      .repair_line_i   (repair_line),
+      .repair_unsent_o (mshr_repair_unsent),
       .mshr_req_o      (mshr_req),
       .mshr_req_ready_i(mshr_req_ready),
       .req_sent_i      (req_sent),
@@ -446,6 +453,8 @@ module mdl_l1d
       .cmo_ack_o        (cmo_ack),
       .cmo_hold_i       (cmo_hold),
       .cmo_busy_o       (cmo_busy),
+      .repair_line_i    (repair_line),
+      .repair_read_o    (link_repair_read),
       .wd_retire_i      (wd_retire),
       .wd_retire_ready_o(wd_retire_ready),
       .wd_retire_line_o (wd_retire_line),
@@ -534,7 +543,7 @@ module mdl_l1d
       .release_o    (wb_release),
       .amo_line_i   (wb_amo_line),
       .amo_hit_o    (wb_amo_hit),
-      .repair_line_i(wb_repair_line),
+      .repair_line_i(repair_line),
       .repair_hit_o (wb_repair_hit),
       .inj_i        (inj),
       .inj_done_o   (wb_inj_done)
@@ -648,7 +657,10 @@ module mdl_l1d
       .perf_o    (pf_perf)
   );
 
-  // Error unit
+  // Error unit. A repair pass looks for reads of its bad way's line in the link's ID
+  // table and among the MSHR file's unsent requests.
+  assign repair_read = link_repair_read || mshr_repair_unsent;
+
   mdl_ras #(
       .NUM_SETS(NUM_SETS)
   ) u_ras (
@@ -667,14 +679,17 @@ module mdl_l1d
       .bank_req_i       (bank_watch),
       .m_req_o          (m_ras_req),
       .m_ready_i        (m_ras_ready),
+      .m_s2_ways_i      (m_s2_ways),
       .m_s3_i           (m_s3),
       .victim_i         (victim),
       .m_act_o          (m_ras_act),
       .m_scrub_o        (m_scrub),
       .m_scrub_gnt_i    (m_scrub_gnt),
       .m_done_i         (m_done),
-      .wb_repair_line_o (wb_repair_line),
+      .wb_repair_line_o (repair_line),
       .wb_repair_hit_i  (wb_repair_hit),
+      .repair_read_i    (repair_read),
+      .fill_busy_i      (fill_busy),
       .cmo_line_i       (cmo_line),
       .req_valid_i      (req_valid_o),
       .req_ready_i      (req_ready_i),

@@ -49,6 +49,10 @@ module mdl_link
     input  line_event_t   cmo_hold_i = '0,
     output logic          cmo_busy_o,
 
+    // Repair: a read of the line outstanding in the ID table
+    input  line_t repair_line_i = '0,
+    output logic  repair_read_o,
+
     // Watchdog retirement and software release of quarantined IDs
     input  id_event_t wd_retire_i = '0,
     output logic      wd_retire_ready_o,
@@ -146,7 +150,9 @@ module mdl_link
       .free_ids_o       (free_ids_o),
       .id_done_o        (id_done_o),
       .hold_line_i      (cmo_hold_i.line),
-      .hold_busy_o      (cmo_busy_o)
+      .hold_busy_o      (cmo_busy_o),
+      .repair_line_i    (repair_line_i),
+      .repair_read_o    (repair_read_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -61,7 +61,11 @@ module mdl_link_ids
 
     // A read of the line of a CBO, until its CompAck leaves
     input  line_t hold_line_i,
-    output logic  hold_busy_o
+    output logic  hold_busy_o,
+
+    // A read of the line of a repair's bad way, until its Data or answer is taken
+    input  line_t repair_line_i = '0,
+    output logic  repair_read_o
 );
 
   `include "mdl_assert.svh"
@@ -505,6 +509,17 @@ module mdl_link_ids
   end
 
   assign hold_busy_o = |hold_match;
+
+  logic [READ_IDS-1:0] repair_match;
+
+  always_comb begin
+    for (int id = 0; id < READ_IDS; id++) begin
+      repair_match[id] = outstanding(state_q[id]) && table_now[id].read &&
+          (table_now[id].line == repair_line_i);
+    end
+  end
+
+  assign repair_read_o = |repair_match;
 
   logic [READ_IDS-1:0] want_unique;
 

@@ -61,6 +61,10 @@ module mdl_mshr
     // Line held by the AMO sequencer's CBO
     input line_event_t cmo_hold_i = '0,
 
+    // Repair: a read of the line not sent yet, in an entry or the one-shot queue
+    input  line_t repair_line_i = '0,
+    output logic  repair_unsent_o,
+
     // Link
     output mshr_req_t                       mshr_req_o,
     input  logic                            mshr_req_ready_i,
@@ -232,6 +236,19 @@ module mdl_mshr
       .d2p_sent_o         (d2p_sent)
   );
 
+
+  // A read stays here up to the cycle the link takes its header, and the ID table has it
+  // from the next cycle on
+  always_comb begin
+    repair_unsent_o = 1'b0;
+    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      repair_unsent_o = repair_unsent_o || (unsent[idx] && (line[idx] == repair_line_i));
+    end
+    for (int slot = 0; slot < ONESHOT_ENTRIES; slot++) begin
+      repair_unsent_o = repair_unsent_o ||
+          (oneshot_valid[slot] && (oneshot_line[slot] == repair_line_i));
+    end
+  end
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_line
     assign miss_line[port] = line_of(miss_req_i[port].op.paddr);

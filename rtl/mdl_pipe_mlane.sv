@@ -45,6 +45,7 @@ module mdl_pipe_mlane
     output set_t                      tag_wr_next_set_o,
 
     // Owners
+    output tag_entry_t [NUM_WAYS-1:0] m_s2_ways_o,
     output m_s3_t m_s3_o,
     input m_act_t m_fill_act_i,
     input m_act_t m_snp_act_i,
@@ -253,6 +254,8 @@ module mdl_pipe_mlane
       end
     end
   end
+
+  assign m_s2_ways_o = s2_q.ways;
 
   always_comb begin
     s3_d.pass    = s2_q.pass;

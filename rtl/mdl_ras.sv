@@ -35,6 +35,7 @@ module mdl_ras
     output m_req_t        m_req_o,
     input  logic          m_ready_i,
     /* verilator lint_off UNUSEDSIGNAL */
+    input  tag_entry_t    [NUM_WAYS-1:0] m_s2_ways_i,
     input  m_s3_t         m_s3_i,
     input  victim_t       victim_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -44,6 +45,8 @@ module mdl_ras
     input  m_done_t       m_done_i,
     output line_t         wb_repair_line_o,
     input  logic          wb_repair_hit_i,
+    input  logic          repair_read_i,
+    input  line_event_t   [FB_ENTRIES-1:0] fill_busy_i,
     input  line_event_t   cmo_line_i,
 
     // Link channels as seen at the ports, headers and error flags only
@@ -417,12 +420,15 @@ module mdl_ras
       .req_src_o      (repair_req_src),
       .req_line_o     (repair_req_line),
       .req_take_i     (repair_take),
+      .m_s2_ways_i    (m_s2_ways_i),
       .m_s3_i         (m_s3_i),
       .victim_i       (victim_i),
       .act_o          (repair_act),
       .m_done_i       (m_done_i),
       .wb_line_o      (wb_repair_line_o),
       .wb_hit_i       (wb_repair_hit_i),
+      .read_busy_i    (repair_read_i),
+      .fill_busy_i    (fill_busy_i),
       .cmo_line_i     (cmo_line_i),
       .lost_valid_o   (lost_d.valid),
       .lost_way_o     (lost_d.way),

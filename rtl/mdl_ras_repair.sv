@@ -39,7 +39,9 @@ module mdl_ras_repair
     output line_t                req_line_o,
     input  logic                 req_take_i,
 
-    // S3 of a MOP_REPAIR pass. The victim is read only for its free buffer slot.
+    // S2 tags of the lane, then S3 of a MOP_REPAIR pass. The victim is read only for its
+    // free buffer slot.
+    input  tag_entry_t [NUM_WAYS-1:0] m_s2_ways_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  m_s3_t   m_s3_i,
     input  victim_t victim_i,
@@ -47,11 +49,14 @@ module mdl_ras_repair
     output m_act_t  act_o,
     input  m_done_t m_done_i,
 
-    // Write-back buffer search for the line a write-back fix would move, and the
-    // line of a CBO between its pass and its CmoAck
-    output line_t       wb_line_o,
-    input  logic        wb_hit_i,
-    input  line_event_t cmo_line_i,
+    // Searches for the line a write-back fix would move: the write-back buffer, a read
+    // of the line outstanding or waiting to be sent, and the fill slots whose pass is under
+    // way. Also the line of a CBO between its pass and its CmoAck.
+    output line_t                        wb_line_o,
+    input  logic                         wb_hit_i,
+    input  logic                         read_busy_i,
+    input  line_event_t [FB_ENTRIES-1:0] fill_busy_i,
+    input  line_event_t                  cmo_line_i,
 
     // A dirty way whose tag went bad
     output logic lost_valid_o,
@@ -113,6 +118,34 @@ module mdl_ras_repair
   assign req_src_o = req_release ? FB_IDX_W'(RELEASE_SRC) : FB_IDX_W'(req_idx);
   assign req_line_o  = req_release ? {release_q.tag, release_q.set} :
       {entry_q[req_idx].tag, entry_q[req_idx].set};
+
+  // ---------------------------------------------------------------------------
+  // S2: line of the bad way
+  // ---------------------------------------------------------------------------
+
+  // The bad way's tag is picked in S2 from the same tags that S3 sees, so the line
+  // searches of S3 start from a register
+  tag_t s2_bad_tag;
+  tag_t bad_tag_q;
+
+  always_comb begin
+    way_t s2_bad_way;
+    s2_bad_way   = first_way(tag_parity_bad(m_s2_ways_i) | state_parity_bad(m_s2_ways_i));
+    s2_bad_tag = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (s2_bad_way == way_t'(way)) begin
+        s2_bad_tag = m_s2_ways_i[way].tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_tag_q <= '0;
+    end else begin
+      bad_tag_q <= s2_bad_tag;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // S3 decision
@@ -221,6 +254,26 @@ module mdl_ras_repair
 
   assign cmo_held = cmo_line_i.valid && (cmo_line_i.line == {bad_entry.tag, m_s3_i.set});
 
+  // The cache reads only lines that it does not hold in E or M, so a bad state on a line
+  // with a read in flight is clean and is dropped. A write-back there would reach the
+  // home node ahead of the read's CompAck. Once the read's fill pass has decided, the
+  // way may hold the fill's E or M line, so the write-back waits until the CompAck is
+  // queued, which the link sends ahead of any later header of the line.
+  line_t bad_line;
+  logic  fill_seen;
+  logic  read_open;
+
+  assign bad_line = {bad_tag_q, m_s3_i.set};
+
+  always_comb begin
+    fill_seen = 1'b0;
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      fill_seen = fill_seen || (fill_busy_i[slot].valid && (fill_busy_i[slot].line == bad_line));
+    end
+  end
+
+  assign read_open = read_busy_i && !fill_seen;
+
   always_comb begin
     fix_relost     = 1'b0;
     fix_write_back = 1'b0;
@@ -231,7 +284,7 @@ module mdl_ras_repair
         fix_relost = 1'b1;
       end else if (bad_state_bad && keep_lost) begin
         fix_lost = 1'b1;
-      end else if (maybe_dirty && bad_tag_ok && !duplicate && !cmo_held) begin
+      end else if (maybe_dirty && bad_tag_ok && !duplicate && !cmo_held && !read_open) begin
         fix_write_back = 1'b1;
       end else if (maybe_dirty && !bad_tag_ok) begin
         fix_lost = 1'b1;
@@ -246,8 +299,8 @@ module mdl_ras_repair
       (own_entry.tag == s3_entry.tag) && !own_bad;
   assign free_lost = s3_release && own_entry.state.lost;
 
-  assign wb_line_o = {bad_entry.tag, m_s3_i.set};
-  assign s3_replay = fix_write_back && (!victim_i.wb_free || wb_hit_i);
+  assign wb_line_o = bad_line;
+  assign s3_replay = fix_write_back && (!victim_i.wb_free || wb_hit_i || fill_seen);
 
   always_comb begin
     act_o = '0;
@@ -513,6 +566,7 @@ module mdl_ras_repair
   `MDL_ASSERT(src_in_range, s3_mine && !s3_release |-> 32'(m_s3_i.src) < REPAIR_ENTRIES)
   `MDL_ASSERT(one_fix, $onehot0({fix_relost, fix_write_back, fix_lost, fix_invalidate}))
   `MDL_ASSERT(pass_set_matches, s3_mine |-> m_s3_i.set == s3_entry.set)
+  `MDL_ASSERT(bad_line_from_s2, s3_mine && (bad != '0) |-> bad_tag_q == bad_entry.tag)
   `MDL_ASSERT(own_way_in_range, s3_mine |-> s3_entry.way < way_t'(NUM_WAYS))
   for (genvar left = 0; left < LOST_ENTRIES; left++) begin : g_lost_unique
     for (genvar right = left + 1; right < LOST_ENTRIES; right++) begin : g_pair

@@ -43,6 +43,7 @@ module tb_ras #(
   bank_req_t      [     NUM_BANKS-1:0] bank_req;
   m_req_t                              m_req;
   logic                                m_ready;
+  tag_entry_t [NUM_WAYS-1:0]           m_s2_ways;
   m_s3_t                               m_s3;
   victim_t                             victim;
   m_act_t                              m_act;
@@ -86,6 +87,7 @@ module tb_ras #(
       .bank_req_i       (bank_req),
       .m_req_o          (m_req),
       .m_ready_i        (m_ready),
+      .m_s2_ways_i      (m_s2_ways),
       .m_s3_i           (m_s3),
       .victim_i         (victim),
       .m_act_o          (m_act),
@@ -94,6 +96,8 @@ module tb_ras #(
       .m_done_i         (m_done),
       .wb_repair_line_o (),
       .wb_repair_hit_i  (1'b0),
+      .repair_read_i    (1'b0),
+      .fill_busy_i      ('0),
       .cmo_line_i       ('0),
       .req_valid_i      (req_valid),
       .req_ready_i      (req_ready),
@@ -181,6 +185,16 @@ module tb_ras #(
   line_t       released      [ $];
   logic        probe_valid;
   set_t        probe_set;
+
+  // The pass's tags in S2, which the repair reads a cycle ahead of its S3
+  always_comb begin
+    m_s2_ways = '0;
+    if (lane_busy && lane_stage == 2) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        m_s2_ways[way] = array_q[lane_pass.line[SET_W-1:0]][way];
+      end
+    end
+  end
 
   always_comb begin
     m_s3 = '0;
