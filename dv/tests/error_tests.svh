@@ -1476,6 +1476,74 @@ task automatic test_state_parity_write_clean();
   end
 endtask
 
+// A store's READ_UNIQUE waits at the home node while its line is in S, and a
+// state flip lands on that way. The flip rides on the load hit that clears the
+// prefetch bit, which the line kept from its RFO fill through the downgrade. A
+// second load finds the bad state. The way is clean, because a read of the line
+// is outstanding, so the repair invalidates and releases it with no WRITE_BACK,
+// and the store is installed by its own fill. The reference model checks the
+// store's value through a load of the other cache.
+task automatic test_state_parity_upgrade();
+  home_lat_mode = 0;
+  prefetcher_off();
+  for (int round = 0; round < 4; round++) begin
+    paddr_t target;
+    paddr_t word;
+    longint line;
+    longint since;
+    int port;
+    int id;
+    int id_load;
+    string what;
+    what = $sformatf("round %0d", round);
+    fresh_error_case();
+    target = make_addr(fresh_tag(), urand(64), 0);
+    word = target | paddr_t'(8 * urand(WORDS_PER_LINE));
+    line = line_key(target);
+    port = urand(NUM_LD_PORTS);
+
+    // E with the prefetch bit, then S after the other cache's load
+    void'(rfo(0, target));
+    wait_quiet();
+    wait_load(ld(1, 0, target | 8));
+    wait_quiet();
+    since = cycle;
+
+    // The store's upgrade waits at the home node
+    home_hold_line[line] = 1'b1;
+    id = st(0, word, rand64());
+    for (int t = 0; t < 400 && !saw_request(0, line, REQ_READ_UNIQUE, since); t++) tick();
+    tb_check(saw_request(0, line, REQ_READ_UNIQUE, since), $sformatf(
+             "%s: no READ_UNIQUE for the store to the S line", what));
+
+    // The flip, then the load that finds it
+    arm_injection(INJ_STATE, 0, 1'b0);
+    wait_load(ld(0, port, target | 16));
+    wait_injected(0);
+    tick(2 * round);
+    id_load = ld(0, port, target | 24);
+    tick(150);
+    tb_check(link_requests(0, line, REQ_WRITE_BACK, since) == 0, $sformatf(
+             "%s: the S copy was written back while its READ_UNIQUE was outstanding", what));
+    tb_check(last_release(0, line, since) >= 0, $sformatf(
+             "%s: the S copy with the bad state was not released", what));
+
+    home_hold_line.delete();
+    wait_store(id);
+    wait_load(id_load);
+    wait_quiet();
+    tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+             "%s: store answered %s", what, st_log[id].status.name()));
+    tb_check(ld_log[id_load].status == STATUS_DONE, $sformatf(
+             "%s: load answered %s, expected DONE", what, ld_log[id_load].status.name()));
+    tb_check(link_requests(0, line, REQ_WRITE_BACK, since) == 0, $sformatf(
+             "%s: %0d WRITE_BACK of the line before it was written", what,
+             link_requests(0, line, REQ_WRITE_BACK, since)));
+    wait_load(ld(1, 0, word));
+    wait_quiet();
+  end
+endtask
+
 // A store finds its line in S in both caches, and the READ_UNIQUE of its
 // upgrade is answered with an error. The home node then no longer counts this
 // cache as a holder, so the other cache takes the line in E and writes it
@@ -2066,6 +2134,7 @@ endtask
 `MDL_TEST("poison_flip", test_poison_flip())
 `MDL_TEST("state_parity_clean", test_state_parity_clean())
 `MDL_TEST("state_parity_write_clean", test_state_parity_write_clean())
+`MDL_TEST("state_parity_upgrade", test_state_parity_upgrade())
 `MDL_TEST("upgrade_error_response", test_upgrade_error_response())
 `MDL_TEST("ecc_clean_refetch", test_ecc_clean_refetch())
 `MDL_TEST("tag_parity_clean", test_tag_parity_clean())
