@@ -94,7 +94,7 @@ module mdl_pipe
     output logic                          m_snp_ready_o,
     input  m_req_t                        m_ras_req_i,
     output logic                          m_ras_ready_o,
-    output tag_entry_t [      NUM_WAYS-1:0] m_s2_ways_o,
+    output tag_entry_t    [ NUM_WAYS-1:0] m_s2_ways_o,
     output m_s3_t                         m_s3_o,
     input  m_act_t                        m_fill_act_i,
     input  m_act_t                        m_snp_act_i,

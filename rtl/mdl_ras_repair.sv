@@ -39,9 +39,10 @@ module mdl_ras_repair
     output line_t                req_line_o,
     input  logic                 req_take_i,
 
-    // S2 tags of the lane, then S3 of a MOP_REPAIR pass. The victim is read only for its
-    // free buffer slot.
-    input  tag_entry_t [NUM_WAYS-1:0] m_s2_ways_i,
+    // Tags of the pass in S2
+    input tag_entry_t [NUM_WAYS-1:0] m_s2_ways_i,
+
+    // S3 of a MOP_REPAIR pass. The victim is read only for its free buffer slot.
     /* verilator lint_off UNUSEDSIGNAL */
     input  m_s3_t   m_s3_i,
     input  victim_t victim_i,
@@ -130,7 +131,7 @@ module mdl_ras_repair
 
   always_comb begin
     way_t s2_bad_way;
-    s2_bad_way   = first_way(tag_parity_bad(m_s2_ways_i) | state_parity_bad(m_s2_ways_i));
+    s2_bad_way = first_way(tag_parity_bad(m_s2_ways_i) | state_parity_bad(m_s2_ways_i));
     s2_bad_tag = '0;
     for (int way = 0; way < NUM_WAYS; way++) begin
       if (s2_bad_way == way_t'(way)) begin
