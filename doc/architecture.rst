@@ -750,6 +750,27 @@ way can also hold that CmoAck at the home node, so the repair must not wait
 for it. Any other repair write-back replays while the write-back buffer still
 holds its line, because the buffer keeps a line in one slot only.
 
+A bad state on a line with a read of this cache in flight is dropped as well.
+The cache reads only lines that it does not hold in E or M, so such a way is
+clean, and a write-back would reach the home node ahead of the read's CompAck
+and overwrite the newer data of the fill. The typical case is a line in S
+whose READ_UNIQUE for a store is outstanding. The fill of that read replays on
+the bad state, so the repair cannot wait for it. The repair looks for a read
+of the line in three places: the link's ID table (a read ID that is sent or
+whose Data has been taken), the MSHR file's unsent entries and the one-shot
+queue. A read is held in the MSHR file up to the cycle the link takes its
+header, and the ID table has it from the next cycle, so together they are
+exact in every cycle. Once the read's fill pass has decided (its fill slot is
+busy, from the pass to the queued CompAck), the way may hold the fill's E or
+M line. The write-back then replays until the CompAck is queued, because the
+link never sends a header ahead of a queued CompAck of the same line.
+
+These searches compare the bad way's line with 56 IDs, 20 MSHR and one-shot
+entries, eight fill slots and eight write-back slots. To keep them off the
+parity check and the way pick, the repair unit picks the bad way's tag in S2
+from the M lane's S2 tags, which are the tags that S3 sees a cycle later, and
+registers it. The searches in S3 then start from that register.
+
 A repair pass goes ahead of fill passes to its set. A fill that meets a bad
 tag or state replays, and if fills ranked ahead of the error unit it would
 re-enter the lane every time the set came free, so a stream of fills could

@@ -524,6 +524,12 @@ IDs 0 to 55 are used for reads and CMOs, IDs 56 to 63 for write-backs only
 read ID becomes free when the cache sends the CompAck of its Data response, or
 when its L2Ack or CmoAck arrives. A write-back ID becomes free at its WbAck.
 
+The cache never sends a WRITE_BACK or WRITE_CLEAN of a line while a read of
+that line from this cache is outstanding. The read counts as outstanding up to
+and including the flit that carries the CompAck of its Data, or until its
+L2Ack arrives, so the home node never sees a write-back of a line between its
+Data response and the CompAck.
+
 A CMO is sent only after every WRITE_BACK and WRITE_CLEAN of its line from this
 cache has been acknowledged, and after the CompAck of every read of its line
 that the cache sent earlier. From the time a CBO.CLEAN, CBO.FLUSH or CBO.INVAL
@@ -1187,10 +1193,18 @@ Errors at the ports
        an M line with a flipped dirty bit), so a way whose state fails its
        parity and reads valid or dirty is written back (WRITE_BACK) and
        invalidated, even when it reads S or E. Until the WbAck a snoop finds
-       it in the write-back buffer and gets its data. The exception is the
-       line of a CBO.CLEAN, CBO.FLUSH or CBO.INVAL whose pass is done and
-       whose CmoAck has not arrived. The pass left that way clean or invalid,
-       so it is invalidated (with a release) and not written back.
+       it in the write-back buffer and gets its data. There are two
+       exceptions, where the way is invalidated (with a release) and not
+       written back. The first is the line of a CBO.CLEAN, CBO.FLUSH or
+       CBO.INVAL whose pass is done and whose CmoAck has not arrived, because
+       the pass left that way clean or invalid. The second is a line with a
+       read of this cache outstanding (a load or store miss, an RFO, a
+       prefetch, an untracked read or a READ_L2, sent or still waiting to be
+       sent) whose fill has not yet been installed. The cache reads only lines
+       that it does not hold in E or M, so that way is clean. For example, a
+       line in S whose READ_UNIQUE for a store is outstanding is dropped, and
+       the Data response then installs the line with the store. Once the fill
+       has been installed, the write-back waits for its CompAck.
    * - tag parity error on a dirty line
      - the way becomes *lost*: never a victim, and every access or snoop whose
        tag is within one bit of the stored tag is answered ERROR (snoop data

@@ -691,8 +691,9 @@ performed before the CMO has reached it.
        and the other cache then read, and two resets in mid-traffic, each
        with a load and an LR waiting for the first cycle after it. The AMO
        counters count only the increments taken after the last reset.
-     - ``random_atomics_injection``, and at seed 1006
-       ``random_atomics_injection_wb_alloc``
+     - ``random_atomics_injection``, at seed 1006
+       ``random_atomics_injection_wb_alloc`` and at seed 1015
+       ``random_atomics_injection_repair_fill``
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
 read of a random pool line with an error about every N cycles, and
@@ -790,6 +791,12 @@ Errors
        after, the line released before the load's answer and fetched again
        once after the CmoAck
      - ``state_parity_write_clean``
+   * - State flip on a line in S whose store's READ_UNIQUE is held at the home
+       node (the flip on the load hit that clears the prefetch bit left by
+       the line's RFO fill, another load finding it): no WRITE_BACK of the
+       line, the S copy released while the read is held, the store answered
+       DONE by its own fill, and the other cache then reads the stored word
+     - ``state_parity_upgrade``
    * - Six lost ways, two past the lost-way table: each marked and reported,
        LOST_COUNT at 4, and state errors on lost ways in and outside the
        table (check, lost and dirty bit) keeping them lost with no write-back
@@ -2976,3 +2983,34 @@ mutants``, and all 15 were killed (six in the MSHR file, its issue and its
 victims, nine in the fill unit, the fill buffer, the error unit and the top).
 The link, write-back, snoop and top-level proofs, synthesis, coverage and
 the rest of the list were not run after the change.
+
+A repair write-back ahead of a read's CompAck
+---------------------------------------------
+
+``random_atomics_injection`` at seed 1015 lost a store in the simulator. The
+cache held a line in S with the prefetch bit, a store had sent the line's
+READ_UNIQUE, and a load hit that cleared the prefetch bit took a state flip.
+The fill of the READ_UNIQUE replayed on the bad state, and the repair pass of
+the set wrote the clean copy back six cycles before the fill installed the
+line with the store. The home node took the WRITE_BACK ahead of the CompAck
+and kept its stale data. The repair now drops a bad state on a line with a
+read of this cache in flight, and waits for the CompAck once the read's fill
+pass has decided (see *Meadowlands-L1D microarchitecture*, Errors). The seed
+joined the list as ``random_atomics_injection_repair_fill``, and
+``state_parity_upgrade`` sets up the case directly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Copy
+     - Result
+   * - The design before the change
+     - ``state_parity_upgrade`` fails in each of its four rounds with a
+       WRITE_BACK of the line while the READ_UNIQUE's ID is outstanding, and
+       the other cache then reads the stale word.
+       ``random_atomics_injection_repair_fill`` fails with the same first
+       error.
+   * - The changed design
+     - both rows pass
+
