@@ -3014,3 +3014,17 @@ joined the list as ``random_atomics_injection_repair_fill``, and
    * - The changed design
      - both rows pass
 
+On the changed design ``make lint`` passes, and so do these rows in the
+simulator: ``state_parity_upgrade``, ``random_atomics_injection_repair_fill``,
+every row whose name is about ECC, parity, repair, injection, lost ways or the
+write-back buffer, ``unit_ras``, ``unit_mshr_random``, ``unit_fill_1``,
+``unit_fill_cmo_retire``, ``random_llc`` and ``dirty_evict``. The 18 joined
+mutant rows of the changed RTL files, moved to their new lines, were all
+killed by ``make mutants``. The proofs ``link_reads``, ``link_ports``,
+``link_lines``, ``mshr_ports`` and the four ``mshr_lemmas_*`` pass.
+``random_atomics_injection`` also passes at seeds 1011 to 1014, 1016 and 1017. Full-size synthesis gives a worst slack of -159 ps
+(``u_mshr``) and +144 ps for ``u_ras``, against -291 ps and +50 ps for the
+design before the CBO repair change, with 558,529 cells. The MSHR file's
+decision did not change, so most of that difference is the spread of up to
+about 150 ps seen between synthesis runs of the same RTL.
+
