@@ -3018,7 +3018,8 @@ On the changed design ``make lint`` passes, and so do these rows in the
 simulator: ``state_parity_upgrade``, ``random_atomics_injection_repair_fill``,
 every row whose name is about ECC, parity, repair, injection, lost ways or the
 write-back buffer, ``unit_ras``, ``unit_mshr_random``, ``unit_fill_1``,
-``unit_fill_cmo_retire``, ``random_llc`` and ``dirty_evict``. The 18 joined
+``unit_fill_cmo_retire``, ``random_llc``, ``dirty_evict`` and the
+``props_*`` rows of the top, two caches, the atomics and the MSHR file. The 18 joined
 mutant rows of the changed RTL files, moved to their new lines, were all
 killed by ``make mutants``. The proofs ``link_reads``, ``link_ports``,
 ``link_lines``, ``mshr_ports`` and the four ``mshr_lemmas_*`` pass.
