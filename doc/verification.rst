@@ -3022,8 +3022,9 @@ write-back buffer, ``unit_ras``, ``unit_mshr_random``, ``unit_fill_1``,
 ``props_*`` rows of the top, two caches, the atomics and the MSHR file. The 18 joined
 mutant rows of the changed RTL files, moved to their new lines, were all
 killed by ``make mutants``. The proofs ``link_reads``, ``link_ports``,
-``link_lines``, ``mshr_ports``, the four ``mshr_lemmas_*`` and ``top_loads``
-(535 s) pass.
+``link_lines``, ``mshr_ports``, the four ``mshr_lemmas_*``, ``top_loads``
+(535 s) and ``top_copies`` (364 s) pass. ``top_answers`` was started but
+stopped unfinished, so it has not been run on this change.
 ``random_atomics_injection`` also passes at seeds 1011 to 1014, 1016 and 1017. Full-size synthesis gives a worst slack of -159 ps
 (``u_mshr``) and +144 ps for ``u_ras``, against -291 ps and +50 ps for the
 design before the CBO repair change, with 558,529 cells. The MSHR file's
