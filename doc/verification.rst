@@ -755,8 +755,8 @@ performed before the CMO has reached it.
        with a load and an LR waiting for the first cycle after it. The AMO
        counters count only the increments taken after the last reset.
      - ``random_atomics_injection``, at seed 1006
-       ``random_atomics_injection_wb_alloc``, and at seed 1015
-       ``random_atomics_injection_repair_fill`` (a known issue)
+       ``random_atomics_injection_wb_alloc`` and at seed 1015
+       ``random_atomics_injection_repair_fill``
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
 read of a random pool line with an error about every N cycles, and
@@ -882,6 +882,12 @@ Errors
        after, the line released before the load's answer and fetched again
        once after the CmoAck
      - ``state_parity_write_clean``
+   * - State flip on a line in S whose store's READ_UNIQUE is held at the home
+       node (the flip on the load hit that clears the prefetch bit left by
+       the line's RFO fill, another load finding it): no WRITE_BACK of the
+       line, the S copy released while the read is held, the store answered
+       DONE by its own fill, and the other cache then reads the stored word
+     - ``state_parity_upgrade``
    * - Six lost ways, two past the lost-way table: each marked and reported,
        LOST_COUNT at 4, and state errors on lost ways in and outside the
        table (check, lost and dirty bit) keeping them lost with no write-back
@@ -3547,3 +3553,51 @@ killed by ``make mutants``, and ``make mutant-proofs`` proved the search's
 equivalent row. Full-size synthesis gives a worst slack of -277 ps, at an
 entry register of ``u_mshr``, with 558,878 cells. The rest of the list, the
 other proofs and coverage were not run.
+
+A repair write-back ahead of a read's CompAck
+---------------------------------------------
+
+``random_atomics_injection`` at seed 1015 lost a store in the simulator. The
+cache held a line in S with the prefetch bit, a store had sent the line's
+READ_UNIQUE, and a load hit that cleared the prefetch bit took a state flip.
+The fill of the READ_UNIQUE replayed on the bad state, and the repair pass of
+the set wrote the clean copy back six cycles before the fill installed the
+line with the store. The home node took the WRITE_BACK ahead of the CompAck
+and kept its stale data. The repair now drops a bad state on a line with a
+read of this cache in flight, and waits for the CompAck once the read's fill
+pass has decided (see *Meadowlands-L1D microarchitecture*, Errors). The seed
+joined the list as ``random_atomics_injection_repair_fill``, and
+``state_parity_upgrade`` sets up the case directly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Copy
+     - Result
+   * - The design before the change
+     - ``state_parity_upgrade`` fails in each of its four rounds with a
+       WRITE_BACK of the line while the READ_UNIQUE's ID is outstanding, and
+       the other cache then reads the stale word.
+       ``random_atomics_injection_repair_fill`` fails with the same first
+       error.
+   * - The changed design
+     - both rows pass
+
+On the changed design ``make lint`` passes, and so do these rows in the
+simulator: ``state_parity_upgrade``, ``random_atomics_injection_repair_fill``,
+every row whose name is about ECC, parity, repair, injection, lost ways or the
+write-back buffer, ``unit_ras``, ``unit_mshr_random``, ``unit_fill_1``,
+``unit_fill_cmo_retire``, ``random_llc``, ``dirty_evict`` and the
+``props_*`` rows of the top, two caches, the atomics and the MSHR file. The 18 joined
+mutant rows of the changed RTL files, moved to their new lines, were all
+killed by ``make mutants``. The proofs ``link_reads``, ``link_ports``,
+``link_lines``, ``mshr_ports``, the four ``mshr_lemmas_*``, ``top_loads``
+(535 s) and ``top_copies`` (364 s) pass. ``top_answers`` was started but
+stopped unfinished, so it has not been run on this change.
+``random_atomics_injection`` also passes at seeds 1011 to 1014, 1016 and 1017. Full-size synthesis gives a worst slack of -159 ps
+(``u_mshr``) and +144 ps for ``u_ras``, against -291 ps and +50 ps for the
+design before the CBO repair change, with 558,529 cells. The MSHR file's
+decision did not change, so most of that difference is the spread of up to
+about 150 ps seen between synthesis runs of the same RTL.
+
