@@ -2569,7 +2569,16 @@ shared machine whose load stayed between 17 and 47 on its eight cores. At
 11:12 UTC only 0.6 GB of the machine's 23 GB was available, while clock tree
 synthesis held 4 GB of it, and nothing was stopped for it. An earlier start
 of the same run stopped in detailed placement on the blockages described
-above.
+above. The run's RTL is that of the block before the last changes to the
+miss decision, the store lanes and the repair pass.
+
+The run was stopped at 11:41 UTC, 11 minutes into detailed routing, with
+45,470 violations after the router's first pass. It was resumed at 12:05
+UTC with the same flow command from its global-routing database, on three
+threads, and detailed routing then took 36 minutes (8,971, 1,777, 842, 572,
+11 and finally 0 violations). Fill, the final report and extraction followed,
+and ``tools/pnr_check.py`` passed all seven of its checks on the flow's
+reports.
 
 .. list-table::
    :header-rows: 1
@@ -2610,22 +2619,27 @@ above.
    * - Nets routed, router violations, antenna violations after detailed
        routing
      - every net, none, none
-     - detailed routing was still running at 11:45 UTC, so not yet known (known issue)
+     - every net routed, 0 violations, 0 antenna violations
      - ``make pnr``
    * - Worst setup and hold slack after extraction, WC and BC
      - 0 ps or more
-     - not reached by 11:45 UTC (known issue)
+     - +147.5 ps setup and +28.8 ps hold at WC, +621.7 ps setup and
+       +1.6 ps hold at BC (``6_corner_slack.rpt``)
      - ``make pnr``
    * - Units of the laid-out netlist equal to their RTL
      - every unit proved
-     - on the netlist after clock tree synthesis, ``mdl_arr`` and ``mdl_csr`` proved, the other ten refused (known issue)
+     - on the routed netlist ``mdl_csr`` and ``mdl_arr`` proved; on the
+       netlist after clock tree synthesis ``mdl_arr`` and ``mdl_csr``
+       proved and the other ten refused (known issue)
      - ``make pnr-proofs``
    * - Run time
      -
      - synthesis and gate-level checks 7 min (10:22 to 10:29 UTC),
        floorplan 4 min, global placement 16 min, resizing and detailed
        placement 4 min, clock tree synthesis 22 min (until 11:15), global
-       routing 12 min (until 11:27), detailed routing from 11:30
+       routing 12 min (until 11:27), detailed routing from 11:30 until
+       stopped at 11:41, and after the resume 36 min of detailed routing
+       and 2 min of fill and final report (until 12:43)
      -
 
 Equivalence of the units
@@ -2633,11 +2647,16 @@ Equivalence of the units
 
 Each unit of the laid-out netlist is proved against its own RTL at its
 share of the parameters, in mode replace with the clock and the reset
-(``rst_ni`` low for two cycles) named in the job. The flow had not
-written the routed netlist by 11:45 UTC, so the proofs ran on the netlist
-after clock tree synthesis (``make pnr-proofs PNR_NETLIST=...``), which we
-wrote from the router's database with the hierarchy kept and the tap cells
-left out.
+(``rst_ni`` low for two cycles) named in the job. The table's proofs ran
+before the routed netlist existed, on the netlist after clock tree synthesis
+(``make pnr-proofs PNR_NETLIST=...``), which we wrote from the router's
+database with the hierarchy kept and the tap cells left out. On the routed
+netlist (``6_final.v``) only ``mdl_csr`` and ``mdl_arr`` were run, the two
+units that the floorplan's removal left whole: ``mdl_csr`` was proved equal
+in 5 s and ``mdl_arr`` in 118 s, each with the default budget of 1,800 s. The other ten units of the routed
+netlist were refused within 3 s each, for an output without a driver
+(``m_act_o[110]`` of ``mdl_amo``, for example), because they carry the same
+removal.
 
 The hook that keeps the modules' ports held: every unit kept the ports of
 the synthesized netlist. But ten units were refused within a minute each,
@@ -2659,25 +2678,25 @@ layout run above still had the removal.
      - Netlist after the floorplan step, removal skipped
    * - ``mdl_pipe``
      - refused in 31 s, an output without a driver
-     - not finished at 11:45 UTC
+     - stopped unfinished at 11:41 UTC
    * - ``mdl_arr``
      - proved equal in 1222 s
-     - not finished at 11:45 UTC
+     - stopped unfinished at 11:41 UTC
    * - ``mdl_mshr``
      - refused in 35 s, an output without a driver
-     - not finished at 11:45 UTC
+     - stopped unfinished at 11:41 UTC
    * - ``mdl_rq``
      - refused in 23 s, an output without a driver
      - proved equal in 134 s
    * - ``mdl_link``
      - refused in 38 s, an output without a driver
-     - not finished at 11:45 UTC
+     - stopped unfinished at 11:41 UTC
    * - ``mdl_ufill``
      - refused in 32 s, an output without a driver
      - proved equal in 873 s
    * - ``mdl_wb``
      - refused in 14 s, an output without a driver
-     - not finished at 11:45 UTC
+     - stopped unfinished at 11:41 UTC
    * - ``mdl_snp``
      - refused in 10 s, an output without a driver
      - proved equal in 137 s
@@ -2714,6 +2733,15 @@ synthesis 16 until it was stopped. Clock tree
 synthesis built a tree of 587 ps to 619 ps at WC, and its setup repair had
 reached +43 ps. Routing could not have ended within the three hours, so the
 sizes of ``PNR_PARAMS`` stand.
+
+A second full-size run (``make pnr PNR_PARAMS= JOBS=2``, niced, with the
+gate-level checks) started at 09:26 UTC on the RTL before the last changes
+to the miss decision, the store lanes and the repair. Synthesis gave 578,845
+cells (93,350 registers) and 106,434 um2, and all three gate-level checks
+passed on that full-size netlist. The run was stopped at 09:52 UTC, 11
+minutes into global placement, because the machine had 2 GB of its 23 GB
+left while two top-level proofs held about 9 GB and the layout at the
+reduced sizes was starting. It showed nothing beyond the first run.
 
 Earlier runs
 ------------
@@ -3307,7 +3335,8 @@ RTL was not changed. The seed joined the list as
 ``random_atomics_injection_repair_fill`` with its reason in the known issues.
 The new row fails in the simulator under ``make test`` and passes in
 Verilator under ``make coverage``, whose run of the seed takes another
-course (54,088 cycles against 52,998), as seed 1006 did the other way round.
+course (54,088 cycles against 52,998), as seed 1006 did the other way round. The repair now drops such a way (see A repair write-back ahead of a read's
+CompAck below), and the row passes in both simulators.
 
 At 10 of the 12 seeds (all but 1011 and 1019), the four rows that differ
 only in ``+MODE`` (``_standard``, ``_homeless``, ``_d2p`` and ``_reclaim``)

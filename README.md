@@ -8,8 +8,9 @@ is written in SystemVerilog for ASAP7 at 400 MHz.
 
 This is release 1.0 with a parallel miss decision. It has every feature of
 the requirements, and no data corruption or hang is known in it. Two sign-off
-figures are still missed: full-size timing at 400 MHz, and a clean layout with its
-equivalence proof. They stand with their best figures and reasons under Known
+figures are still missed: full-size timing at 400 MHz, and the unit-by-unit
+equivalence proof of the layout, which is routed clean and meets both corners
+at reduced sizes. They stand with their best figures and reasons under Known
 issues.
 
 ```
@@ -50,7 +51,9 @@ register header is `include/mdl_l1d_regs.h`.
   store-to-load forwarding.
 - TSO store order: stores are performed in order, a store that cannot be
   performed is answered RETRY with every younger store, and the core restarts
-  from the oldest with the restart bit.
+  from the oldest with the restart bit. The pending store miss is never
+  answered RETRY: a STORE back from the retry queue whose pass fails runs
+  again from a repass register in its store lane.
 - MSHR file of 16 entries (8 to 24) with three misses decided a cycle in
   parallel, each port by its own class and its rank in the entry, victim and
   slot lists, up to eight merged loads an entry, demand and prefetch classes, and the four miss
@@ -86,10 +89,9 @@ register header is `include/mdl_l1d_regs.h`.
 
 Figures are printed by the tests as `FIGURE` lines or by the make target in
 their row. The `make test` figures were measured on the current design. The
-`make synth` figures come from the design before the last change to the
-error unit's repair, which adds a line compare to the repair's decision. The others come from the last run of their
-target, and the layout and gate-level runs predate some later changes to the
-RTL.
+`make synth` and `make gate` figures come from the final RTL. The layout
+figures come from the last `make pnr` run, whose RTL predates the last changes
+to the miss decision, the store lanes and the repair.
 
 | Result | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -101,16 +103,16 @@ RTL.
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.5 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -291 ps (known issue) | `make synth` |
-| Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +72 ps | `make synth` |
-| Cells and area, full size | | 559,385 cells, 104,179 um2 | `make synth` |
-| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | nets left unrouted, 1,357 router violations, no antenna violation (known issue) | `make pnr` |
-| Layout: worst setup and hold slack, WC and BC | 0 ps or more | not reported, since nothing was extracted (known issue), -3.7 ps setup after global routing | `make pnr` |
-| Routed netlist equal to the RTL, unit by unit | every unit proved | no routed netlist; after clock tree synthesis all twelve units were refused, and on the synthesized netlist ten units were proved and `mdl_mshr` and `mdl_pipe` gave no answer in 900 s (known issue) | `make pnr`, `make pnr-proofs` |
-| Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset (also at full size) | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.7% of lines and 99.4% of branches over 215 of the 216 rows (one listed known issue), all 40 cover points hit | `make coverage` |
-| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,999 s on a loaded machine | `make formal` |
-| Mutants killed | 30, at most 2 waived | 113 rows: 103 killed, 5 proved equivalent, 4 waived, 1 survived (known issue) | `make mutants`, `make mutant-proofs` |
+| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -191 ps in the MSHR file, every other unit met (known issue) | `make synth` |
+| Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +40 ps | `make synth` |
+| Cells and area, full size | | 565,384 cells, 105,042 um2 | `make synth` |
+| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (RTL before the last changes, see Known issues) | `make pnr` |
+| Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +147.5 ps setup, +28.8 ps hold; BC +621.7 ps setup, +1.6 ps hold | `make pnr` |
+| Routed netlist equal to the RTL, unit by unit | every unit proved | `mdl_csr` and `mdl_arr` proved on the routed netlist; the other ten refused because the floorplan removed logic behind unused unit outputs, and with that removal skipped six units of the floorplan's netlist were proved (known issue) | `make pnr`, `make pnr-proofs` |
+| Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over all 227 rows, all 40 cover points hit | `make coverage` |
+| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
+| Mutants killed | 30, at most 2 waived | 117 rows: 108 killed (one by the proof `mshr_decide_4`), 6 proved equivalent, 3 waived (known issue) | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
 entries, two of them the miss decision against its serial form at 4 and 16
@@ -127,10 +129,14 @@ lays it out under the stock OpenROAD-flow-scripts flow from `syn/config.mk`
 and `syn/constraints.sdc`, checks the routed layout (`tools/pnr_check.py`) and
 proves the routed netlist equal to the RTL one unit at a time (`make
 pnr-proofs`). The macros are placed by `syn/macro_placement.tcl` in spines,
-two columns back to back with their pins facing out and an 8 um channel in
-front of every pin edge, and the data banks sit mid-core beside the lanes. The full design has about 550,000 cells, far more than the
-flow can take in reasonable time, so we lay it out whole at reduced sizes,
-which are set by `PNR_PARAMS` in the Makefile:
+two columns back to back with their pins facing out and a 16 um channel in
+front of every pin edge. The prefetcher's register files stand mid-core, and
+a data-bank spine on each side turns its wide macros towards them and the
+lanes. The full design has about 560,000 cells, far more than the flow can
+take on this machine: a full-size run was stopped in global placement 26
+minutes after its start, when the machine ran short of memory, and an
+earlier one after 91 minutes in clock tree synthesis. So we lay it out whole
+at reduced sizes, which are set by `PNR_PARAMS` in the Makefile:
 
 | Parameter | Layout | Default |
 | --- | --- | --- |
@@ -148,9 +154,10 @@ design grows (342,234 cells at 2 sets). Even at these sizes synthesis gives
 scales: the fill, write-back and snoop buffers, the lanes and the link's ID
 table.
 
-Every port has a minimum and a maximum delay in the SDC, against a virtual
-copy of the clock that layout keeps at the clock tree's insertion delay, so
-that a port delay counts from the edge that the registers see. The reset (`rst_ni`)
+Every port has a minimum and a maximum delay in the SDC, relative to the
+clock pin of one register of load lane 0 (`-reference_pin`), so that once the
+tree is built each corner's port delays count from the edge that its
+registers see. The reset (`rst_ni`)
 reaches every register and has no buffer tree until placement repairs it, so
 the SDC makes it a false path, and the layout config drops that exception
 before clock tree synthesis (`syn/reset_timing.tcl`). From then on its
@@ -195,84 +202,82 @@ package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
 elab, the Murphi models, the mutants with the equivalence proofs of `make
 mutant-proofs`, coverage and the formal proofs. The formal and mutant proofs
 run beside the simulations on half the cores. Its last run on a clean clone
-(358 checks passed) took 53 minutes on an 8-core machine that was running a
-second CI run for most of that time, so it was not timed alone.
+(376 checks passed) took 41 minutes on an 8-core machine that a layout and
+two syntheses shared.
 
 ## Known issues
 
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
-`make test` but do not fail it. It holds the layout and one test.
+`make test` but do not fail it. It holds the layout only.
 
-- `make pnr` fails at the sizes of `PNR_PARAMS`. In the last run (macro
-  spines with pin channels, ports on the virtual clock, units kept as
-  modules) detailed routing stopped with nets unrouted and 1,357 violations,
-  1,289 of them at the west pin edge of the prefetcher's register-file spine,
-  so nothing was extracted and no corner slack was reported. The worst setup
-  slack was -3.7 ps after global routing. Clock tree synthesis inserted 69,979
-  hold buffers, more than the 54,119 of the earlier flat layout, because one
-  latency of the virtual clock (252 ps from BC, 463 ps from WC) spans both
-  corners. The router moved logic across the units' ports, so the
-  equivalence checker refused every unit of the netlist after clock tree
-  synthesis. On the synthesized netlist ten units were proved equal and
-  `mdl_mshr` and `mdl_pipe` gave no answer in 900 s. The best earlier figure
-  was 1,205 router violations with every net routed. That run had a 10 um
-  macro halo and the flat flow. A full-size layout under the stock config was
-  stopped after 91 minutes in clock tree synthesis, so the reduced sizes stand.
-  The layout figures come from a run that was resumed from detailed
-  placement, and the hook that keeps the units' ports has not yet been
-  through a layout run.
+- `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only,
+  after two attempts, and the miss stands with its best figures. The second
+  attempt routed every net with no router or antenna violation, and after
+  extraction both corners meet setup and hold (WC +147.5 ps and +28.8 ps, BC
+  +621.7 ps and +1.6 ps). It placed the prefetcher's register-file spine mid-core between the data-bank
+  spines with 16 um channels at every pin edge, and timed the ports from a
+  lane register's clock pin, so that each corner uses its own tree latency.
+  The worst hold slack before repair went from -205 ps to -45 ps and off the
+  ports, and clock tree synthesis inserted 51,049 hold buffers against 69,979.
+  The rest answer short paths between registers against the SDC's 50 ps
+  clock uncertainty, which also applies to hold. Setup and hold were +79 ps
+  and +0.99 ps after clock tree synthesis and +115 ps and +6.2 ps after global
+  routing. The run was stopped in detailed routing and resumed from its
+  global-routing database, and its RTL predates the last changes to the miss
+  decision, the store lanes and the repair, whose netlist passes `make gate`
+  at the same sizes. After clock tree synthesis the equivalence checker
+  refused every unit but `mdl_csr` and `mdl_arr`, because the floorplan's
+  dead-logic removal had taken the drivers of unit outputs that the top
+  never reads. On the routed netlist `mdl_csr` and `mdl_arr` were proved equal. The hook that
+  keeps the units' ports now also skips that removal, and on a floorplan
+  rerun with it six units (`mdl_amo`, `mdl_pf`, `mdl_rq`, `mdl_snp`,
+  `mdl_csr`, `mdl_ufill`) were proved equal, `mdl_ras` gave no answer in 900
+  s and the rest were stopped unfinished. No layout run has had that hook from the
+  start. A full-size run under the stock config was stopped in global
+  placement after 26 minutes because the shared machine ran short of memory,
+  and an earlier one after 91 minutes in clock tree synthesis, so the reduced
+  sizes stand. The verification plan (section Layout) gives every figure.
+- Timing: `make synth` misses 400 MHz at the slow corner before repair.
+  The run of the final RTL gives -191 ps, all of it in the MSHR file: every other
+  unit meets the clock (the link by 67 ps, the prefetcher by 38 ps and the AMO
+  sequencer by 76 ps), and the layout estimate of the same run meets it by 40
+  ps. The miss decision now gives each port's take and merge entries as
+  one-hot masks formed without the take's checks, so the entry fields no
+  longer wait for the take, and its lists and victims are counted by prefix
+  trees. The worst path now starts at the previous cycle's merges
+  (`merge_op_q` of the MSHR file's write stage) and ends in the entry
+  fields, and the latest path of the layout estimate runs from the link's
+  CompAck queue into the issue's age order. The same machine gave -303 ps for the design before these
+  changes. Paths of unchanged RTL move by up to about 150 ps when the RTL
+  elsewhere changes, because synthesis relaxes the whole clock while one path
+  misses by far. The block therefore has no layout at full size.
+- Mutants: three rows of `dv/mutants.tsv` are waived, against the two that the
+  requirements allow. The store lane's check for a line whose fill is in
+  progress, inverted, misses a lone busy fill slot of odd index, and no test
+  has shown a change at the ports. A read past the depth of the RAM wrapper's
+  flop build and the default way of an empty mask are never reached by the
+  design. Each row gives its reason in full.
+- `top_answers`, the formal check that the first load is answered in time,
+  holds the SECDED decoder's outputs at zero, which assumes that no word read
+  before it was written reaches a load's answer. Read as written, the decoder
+  keeps the banks and buffers in the model, and the task got no verdict in two
+  attempts: the AIG engine reached its last frame at the 3,600 s bound, and
+  the word-level engine was stopped for lack of memory at step 22 or 23 of
+  27. The other two top proofs keep the box with free outputs, which covers
+  every outcome of the decoder.
 - The prefetched stream has little margin over its 90% target (92.7% at a
   three-line stride, 93.6% at one line). Its loads all use one data bank,
   which its fills also write, so that bank is nearly full at one line per
   two cycles, and each page crossing restarts the prefetcher's run. The
   figure holds only with forced prefetch slots every other cycle, which can
   lower each load port's ready in one cycle of six.
-- Timing: `make synth` misses 400 MHz by 291 ps at the slow corner before
-  repair, and the layout estimate of the same run meets it by 72 ps. The
-  three-port miss decision is now parallel: each port is classified alone
-  from registered S2 results, ports that meet on a line are settled by a
-  registered same-line matrix, and each port takes the candidate or slot at
-  its rank in lists formed from registered state. That removed the serial
-  port-to-port counts, but the late qualifiers (a lane's cancel, the store
-  lanes' hold, a victim lost to a first beat or the issue's choice) still gate
-  the take, and the take still selects the fields written into the entries.
-  The worst path runs from a store lane's S3 register through the take into
-  the entry fields written on a take (about 60 levels). The first parallel
-  version measured -261 ps. The fixes for the verifier's cases (a first beat
-  keeping its entry from the cycle the link takes it) moved the late signals
-  deeper, and the same RTL measured -392 ps before the ports were timed on a
-  virtual clock and -291 ps after. The main branch before the
-  change measured -239 ps with the serial decision, which exceeded the
-  untracked-ID limit and reclaimed an entry whose first beat arrived in the
-  decision cycle. In the same run the link's ID update (-30 ps), the
-  prefetcher's training write (-28 ps) and the AMO sequencer (-24 ps) also
-  miss. Paths of unchanged RTL move by up to about
-  150 ps when the RTL elsewhere changes, because synthesis relaxes the whole
-  clock while one path misses by far. The block therefore has no layout at
-  full size.
-- `window_reclaim_victim_lost` fails in one setup: when a demand's S3 is one
-  cycle before the first prefetch's header leaves, the demand sends an
-  untracked read instead of reclaiming the other, unsent prefetch entry,
-  which the specification's example reclaims while the header waits for its
-  credit. The specification does not say whether that cycle still counts as
-  waiting.
-- Mutants: four rows of `dv/mutants.tsv` are waived, against the two that the
-  requirements allow. The store lane's check for a line whose fill is in
-  progress, inverted, misses a lone busy fill slot of odd index, and no test
-  has shown a change at the ports. A read past the depth of the RAM wrapper's
-  flop build and the default way of an empty mask are never reached by the
-  design. The miss decision's default wait ID is caught by the decision proof
-  (`mshr_decide_4`), which the mutant runner does not run, and no simulation
-  shows it. One row survives and stays out of CI: the MSHR search's reclaim
-  record of miss port 0 forced on, which would need a lane whose entry is
-  freed between its S2 search and S3 decision. Each row gives its reason in
-  full.
-- CI misses the half hour aimed at. A clean-clone run took 53 minutes on a
-  loaded 8-core machine, and it has not been timed alone. Earlier, alone, coverage took about 17 minutes and the
-  whole run 44, before the model runs and 77 more mutant rows joined. The
-  top-level bench builds in Verilator as one function per test, and each
-  build holds only the tests of its rows.
+- CI misses the half hour aimed at. A clean-clone run of the final RTL took
+  41 minutes (2,481 s) on the 8-core machine while a layout, a full-size
+  synthesis and the gate-level runs shared it. The CI run of the previous
+  release, alone on the machine, took 2,086 s. The top-level bench builds in
+  Verilator as one function per test, and each build holds only the tests of
+  its rows.
 
 Weaknesses that no failing test shows, found by reading the design or the
 benches:
@@ -286,16 +291,28 @@ benches:
 - A lane cancelled in S3 by a tag write still holds its miss port for that
   cycle, and an RFO that loses its port to it is dropped and counted in
   CNT_PF_DROP. The interface specification does not cover that case.
-- The MSHR unit bench and the MSHR proof tie the inputs that carry a first
-  response beat to zero, so only the top-level tests exercise the beat's
-  exclusion from reclaim.
 - Two retried demands and a core demand meeting one reserved entry, and a
   port cancelled by a tag write, cannot be set up from the ports. Only the
-  decision proof covers them.
-- The atomics model accepts either a clean or a dirty line after an LR that
-  may have used an RFO's read.
-- A partial store merged in the fill buffer corrects the old word without an
-  error record. The installed word is logged when it is next read.
+  decision proof covers them. The field writes of the MSHR file rely on the
+  take masks of live ports never meeting, which the decision proof shows for
+  lists formed as the file forms them and an assertion checks in simulation.
+- A STORE back from the retry queue whose pass fails waits eight cycles in
+  its lane's repass register and runs again. Its progress rests on that wait
+  and on the maintenance lane winning ties in S1, which is argued, not
+  proved, and only `store_waits_in_retry_queue` checks for a late RETRY.
+- While a fill's pass is under way on a line whose way has a bad state, the
+  repair waits on it. A livelock with the fill's release pass would need the
+  bad way to hold that fill's line, which we argue cannot happen, without a
+  proof.
+- The atomics model accepts either a clean or a dirty line after an LR served
+  by an older fill, such as a load's READ_SHARED granted E, where the
+  specification suggests M whenever the LR was taken before the first beat.
+- An uncorrectable or poisoned word that a partial store merges into in the
+  fill buffer stays poisoned without a record at the merge, and is logged
+  where it is next read.
+- The four random atomics rows that differ only in their miss mode ran the
+  same simulation at most seeds, because they rarely held more read IDs than
+  MSHR entries, so they cover the miss modes thinly.
 - The protocol model runs in two scopes to stay within five minutes each, and
   neither holds a CBO waiting on an untracked read or READ_L2, an AMO whose
   line request waits in the retry queue, error answers to untracked reads,
@@ -305,26 +322,18 @@ benches:
   before the flip. The core's TSO rule cannot match such a release to that
   line.
 - The top-level proofs are bounded, carry no error injection and drive only
-  STORE and RFO on the store ports. The SECDED decoder is a black box with
-  free outputs in `top_copies` and `top_loads`, and with outputs held at zero
-  in `top_answers`. With the decoder read as written, the answer check ran
-  past its bound on a loaded machine. The soundness of the MSHR lemma tasks,
-  which each assume every lemma of the previous cycle, is argued in `formal/mshr.sby`, not checked by a tool.
+  STORE and RFO on the store ports. The assertions inside the RTL take no
+  part in the proofs. The soundness of the MSHR lemma tasks, which each
+  assume every lemma of the previous cycle, is argued in `formal/mshr.sby`,
+  not checked by a tool. The MSHR search's reclaim-record mutant is proved
+  equivalent under a lane rule that the search asserts in simulation only.
+- The layout's SDC names the reference register of the port delays as the
+  synthesized netlist at `PNR_PARAMS` spells it, and layout stops if it is
+  lost. The 16 um macro channel applies to the data banks as well.
 - The gate-level runs use one seed of two tests, without timing, snoop data,
   errors, atomics or prefetches.
 - The waiver of the store lane's busy-fill mutant is argued from tests, not
   proved.
-- Synthesis results moved by up to about 150 ps between runs on the same RTL
-  while the machine was loaded, so the timing figures carry that spread.
-- After the AMO sequencer and the store lane were split into modules,
-  full-size synthesis gives `u_amo` a worst slack of -132 ps and `u_pipe` one
-  of +72 ps, against -37 ps and +95 ps for the same run of the design before
-  the split, and 557,782 cells against 552,776. The split modules are proved
-  equal to the old ones (`make equiv`), each synthesizes alone to the same
-  cells, area and slack as before, and a rerun of the old design gave the
-  same figures again, which points to the order in which synthesis meets the
-  gates of the changed text rather than to the logic. The link gains 6
-  registers in the same run without any change to its RTL.
 - A `-Wall` lint of the testbench in Verilator did not finish in 10 minutes,
   and Verilator does not reset a class handle declared in a function that a
   timed task inlines, so the bench clears such handles by hand.
@@ -333,13 +342,16 @@ benches:
 
 `dv/mutants.tsv` holds deliberate one-line test bugs, applied to copies of
 `rtl/` under `build/mutants` and never to the design, each run against the
-test named in its row. A joined row that the test does not catch fails `make
+test named in its row. A row may instead name a proof of `make formal`, which
+is then run on the mutated copy and kills the row only by a counterexample. A joined row that the test does not catch fails `make
 mutants`. The rows were drawn by `scripts/draw_mutants.py`, and later draws
 only add rows. A row that is marked equivalent is not run but proved by `make
 mutant-proofs` (Yosys, `scripts/prove_mutants.py`), which shows that the
 mutated module's ports and registers equal those of the unchanged one. Where
 the mutated line is a register's next state, only the bits of that register
 that differ are left out, and their readers are compared a cycle earlier.
+A module with a miter in `formal/mutants` is proved under that miter's input
+rules, which the module itself asserts.
 The second draw put at least two rows into every RTL file with logic
 (`--min-per-file`), and rows whose text has moved are moved to the nearest
 line with that text (`--follow`).
