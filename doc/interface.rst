@@ -23,6 +23,7 @@ Physical address              48 bits                    36-bit tag, 6-bit set i
 ``MSHR_ENTRIES``              16                         8 to 24
 ``RQ_ENTRIES``                32                         16 to 32 (retry queue)
 ``PFQ_ENTRIES``               16                         8 to 16 (prefetch queue)
+``PF_DELTA_ENTRIES``          128                        64, 128 or 256 (delta table)
 Transaction IDs               64                         56 to 63 are write-back IDs
 Write-back buffer             8 lines
 Fill buffer                   8 lines
@@ -815,10 +816,14 @@ follow the same table and limits (see Prefetcher).
 Prefetcher
 ==========
 
-The prefetcher is an IP-stride prefetcher. It learns the stride of each load
-PC from the loads that the core sends and, once a stride repeats, fetches lines
-up to ``DISTANCE`` strides ahead of the load that triggered it, never outside
-that load's 4 KB page. Its lines enter the load lanes as prefetch operations,
+The prefetcher has two engines, which learn from the loads that the core
+sends. The stride engine learns the stride of each load PC and, once a stride
+repeats, fetches lines up to ``DISTANCE`` strides ahead of the load that
+triggered it. The delta engine learns a repeating pattern of line deltas of
+each load PC, such as +1 +2, and fetches lines up to ``DISTANCE`` steps of the
+pattern ahead. Neither fetches outside the triggering load's 4 KB page.
+PF_CTRL.ENGINE selects the stride engine (the reset value), the delta engine
+or both. Its lines enter the load lanes as prefetch operations,
 which look up the tags like loads and, on a miss, become prefetch-class
 READ_SHARED misses decided by the mode table. A prefetch is never answered at a
 port. The prefetcher runs while PF_CTRL.ENABLE is set. ``DISTANCE`` is
@@ -847,6 +852,11 @@ CNT_PF_TRAIN_DROP. In every cycle that begins with the queue non-empty, its
 oldest entry leaves, and its table entry is updated in the next cycle. With
 empty queues, a load accepted in cycle *t* leaves the queue in cycle t+3 and
 updates its entry in t+4. Each update sees every earlier one.
+
+Both engines take the same loads from the one training queue, in the same
+cycle, and each updates its own table. The rules of this section and the next
+are those of the stride engine, and the delta engine has its own (Delta
+engine).
 
 The stride table has 1,024 entries and is direct-mapped on the 16-bit load PC
 (``ld_req_i[p].pc``). Bit 0 of the PC is not used.
@@ -933,6 +943,140 @@ Near the end of the page fewer lines fit, and the load at offset 0x000 of the
 next page crosses, so it starts again from ``b = 0`` with candidates 0x040,
 0x080 and 0x0C0 of its own page.
 
+Delta engine
+------------
+
+The delta table has ``PF_DELTA_ENTRIES`` entries (128, or 64 or 256) and is
+direct-mapped on the load PC. With ``W`` index bits (7 at 128 entries), the
+index is ``pc[W:1] ^ W'(pc[15:W+1])``, the high PC bits zero-extended or cut to
+``W`` bits, and the tag is ``pc[15:W+1]``. Bit 0 of the PC is not used. Deltas
+and steps are counted in lines. A training load at physical address ``a`` has
+the line ``L = a[15:6]`` and the page line ``l = a[11:6]``.
+
+===============  ======  =================================================================
+Field            Bits    Meaning
+===============  ======  =================================================================
+tag              15-W    ``pc[15:W+1]``
+last             10      ``a[15:6]`` of the last training load that moved the entry
+history          6 x 8   the last six line deltas ``h0`` (newest) to ``h5``, each signed
+                         7 bits (-64 to 63) with a valid bit
+period           3       ``p``, 1 to 4, of the pattern last matched, or none
+ahead            6       steps already prefetched ahead of the last trigger
+front            6       page line of the last line prefetched
+phase            2       ``ahead`` modulo ``p``, the front's place in the pattern
+===============  ======  =================================================================
+
+All entries are invalid after reset and while the engine is not selected (see
+Engine selection). The valid bits of the history always form a prefix
+``h0`` to ``h(V-1)``, and *shifting in* a delta moves every delta one place
+older, drops ``h5`` and makes the new delta a valid ``h0``. The history has
+*period p* when ``h(p+1) == h1`` and ``h(p) == h0``, the four places valid.
+An entry with a period is *locked*, and its pattern is taken to repeat, so the
+steps after ``last`` are ``s1 = h(p-1)``, ``s2 = h(p-2)`` and so on down to
+``h0``, then ``h(p-1)`` again: in general ``sk = h((p-k) mod p)``. The lines
+that the pattern passed before ``last`` are ``P1 = last - h0``, ``P2 = P1 -
+h1`` and so on, one for each valid delta.
+
+The update of the entry at the load's index uses ``d = L - last``, modulo
+1024 and read as a signed 10-bit number. Sums are taken as integers, without
+wrapping, unless they are compared with ``d``, which is done modulo 1024. The
+first rule that applies is taken.
+
+1. Invalid entry or another tag: the entry becomes tag, ``last = L``, an empty
+   history, no period, ``ahead = 0``, ``front = l`` and ``phase = 0``. Nothing
+   is prefetched.
+2. ``d == 0``: the entry is unchanged. Nothing is prefetched.
+3. On the pattern: the entry is locked and ``d == s1``. ``s1`` is shifted in,
+   ``last = L``, the period is kept, and the load is a *trigger* that moved
+   ``r = 1`` step.
+4. Steps skipped: the entry is locked with ``p`` of 2 or more, and ``d == s1 +
+   s2`` (``r = 2``) or, failing that, ``d == s1 + s2 + s3`` (``r = 3``). ``s1``
+   to ``sr`` are shifted in, in that order, as if the skipped loads had been
+   seen, ``last = L``, the period is kept, and the load is a trigger that moved
+   ``r`` steps.
+5. Passed: the entry is locked and ``L`` is one of ``P1`` to ``PV``. The entry
+   is unchanged, and so is its run. Nothing is prefetched.
+6. Otherwise ``last = L``. If ``d`` lies outside -64 to 63 the history is
+   emptied and the entry has no period. If not, ``d`` is shifted in and the
+   period becomes the smallest ``p`` of 1 to 4 that the history now has, or
+   none. With a period the load is a trigger whose run starts again (below).
+   Without one, ``ahead = 0``, ``front = l`` and ``phase = 0``, and nothing is
+   prefetched.
+
+Rule 3 keeps a period for as long as the pattern goes on, so a pattern such
+as +1 +1 +1 +2 stays at period 4 once it has been found, instead of flipping to
+1 and 3 on its runs of equal steps. A new period is only taken when the
+pattern breaks, and the smallest that the six deltas show is then taken.
+Rules 4 and 5 keep a locked pattern through training loads of one PC swapped
+by up to two places. A load that comes early moves the pattern on by the steps
+that it skipped, and the loads that it overtook then land on passed lines and
+change nothing. Rule 4 is not used at period 1, which the stride engine covers,
+so that a longer pattern with runs of one step can still be found.
+
+A trigger extends the entry's run of prefetched steps by up to three (the
+degree), as in the stride engine. With ``last`` and ``ahead`` the values
+before the update, and ``tk = h((p-k) mod p)`` for k of 1 or more in the
+history after it, so that ``t1`` is the step after the load's own line:
+
+- The load *crossed* a page if ``a[15:12] != last[9:6]``.
+- The base count ``b`` is 0 if the load crossed, if it is a trigger of rule 6,
+  or if ``ahead <= r``, and ``ahead - r`` otherwise.
+- The start ``f0`` is ``front`` if ``b > 0``, and ``l`` if ``b == 0``. The
+  step after ``f0`` is ``t(b+1)``.
+- Candidate *k* (k = 1, 2, 3) is the page line ``fk = f0 + t(b+1) + ... +
+  t(b+k)``. It is *reached* if ``0 <= fk <= 63``, ``b + k <= DISTANCE`` and
+  candidates 1 to k-1 were reached.
+- A reached candidate is offered to the prefetch queue unless ``fk`` equals
+  ``l`` or the page line of an earlier reached candidate. Its line is
+  ``{a[47:12], fk}``.
+- With *n* candidates reached, the entry keeps ``ahead = b + n``, ``front =
+  fn`` (``f0`` when n is 0) and ``phase = (b + n) mod p``.
+
+A DISTANCE of 0 sends nothing. The lines of a trigger are offered together,
+nearest first, in the same cycle as those of a stride trigger, three cycles
+after the load left the training queue, and DISTANCE is taken as for the
+stride engine.
+
+Example, with DISTANCE 32. Loads from one PC visit lines 0, 1, 3, 4, 6 and 7
+of a page, a pattern of +1 +2. The first load allocates the entry, and the
+next three shift in +1, +2 and +1 without a period. The load on line 6 shifts
+in +2, and the history +2 +1 +2 +1 (``h0`` first) has period 2. It is a
+trigger of rule 6 with ``b = 0`` and steps ``t1 = h1 = +1``, ``t2 = h0 =
++2``, ``t3 = +1``, so it sends lines 7, 9 and 10 and keeps ``ahead = 3``,
+``front = 10`` and ``phase = 1``. The load on line 7 is on the pattern (``s1
+= h1 = +1``, rule 3) and moved one step, so ``b = 2``. In the history after
+it, +1 +2 +1 +2 +1, the steps ``t3``, ``t4`` and ``t5`` are +2, +1 and +2,
+and it sends lines 12, 13 and 15 from the front (``ahead = 5``). If the load
+on line 9 then reaches training before the one on line 7, rule 4 takes it as
+two steps (+1 +2) from line 6, and the load on line 7 that follows lands on
+``P1`` and changes nothing.
+
+Engine selection
+----------------
+
+PF_CTRL.ENGINE selects the engines: 0 stride (reset), 1 delta, 2 both. A
+write of 3 is stored as 2. An engine that is not selected neither trains nor
+sends. At the end of the first cycle in which ENABLE is set and an engine is
+not selected, its table is invalid and its triggers then in flight are
+discarded, so a trigger's lines are offered only if its engine was selected in
+the cycle of its update and in the two cycles after it. The training queue
+serves every setting, and a change of ENGINE alone leaves it as it is.
+
+With both engines selected, each load updates both tables, and at most one
+engine sends lines for it. If the stride update is a trigger (rule 3 of the
+stride table, whatever its candidates), the stride engine's lines are sent,
+and the delta entry, as its own rules left it, gets ``ahead = 0``, ``front =
+l`` and ``phase = 0``. Otherwise, if the delta update is a trigger, the delta
+engine's lines are sent and the stride entry gets ``ahead = 0``. So at most
+three lines reach the prefetch queue in a cycle, as with one engine, and the
+next load of either engine's run starts again from its own line. The prefetch
+queue, the forced slots, the history table, usefulness, lateness and every
+mode rule treat the lines of both engines alike.
+
+The counters CNT_PF_STRIDE_LINES and CNT_PF_DELTA_LINES count the lines that
+each engine offers to the prefetch queue, in the cycle in which they are
+offered, whether or not the queue takes them.
+
 Prefetch queue and issue
 ------------------------
 
@@ -997,10 +1141,10 @@ drop it. A prefetch sent as an untracked read or READ_L2 is not counted.
 
 A write to PF_CTRL takes effect in the cycle after its APB access phase. While
 ENABLE is clear, nothing trains and nothing is offered to the lanes. At the end
-of the first cycle with ENABLE clear, both queues are empty, the stride table
-is invalid, and every training load and trigger then in flight is discarded, so
+of the first cycle with ENABLE clear, both queues are empty, both tables
+are invalid, and every training load and trigger then in flight is discarded, so
 a load offered for training in that cycle or later does not train. Setting
-ENABLE again starts from an invalid table. DISTANCE may be changed at any time,
+ENABLE again starts from invalid tables. DISTANCE and ENGINE may be changed at any time,
 and each trigger uses the value in effect in the cycle in which its entry is
 updated (t+4 for a load accepted in cycle *t* with empty queues).
 
@@ -1475,8 +1619,8 @@ offset is answered with ``pslverr_o`` and reads 0. Writes to read-only
 registers are ignored without an error. A write changes only the bytes
 whose ``pstrb_i`` bit is set, and ``pprot_i`` is ignored. Fields not listed
 read 0 and ignore writes. Most fields sit in byte 0, so a write with
-``pstrb_i[0]`` clear leaves them unchanged, and PF_CTRL.DISTANCE follows
-``pstrb_i[1]``. In particular CNT_CLEAR, INJ_CTRL,
+``pstrb_i[0]`` clear leaves them unchanged, PF_CTRL.DISTANCE follows
+``pstrb_i[1]`` and PF_CTRL.ENGINE ``pstrb_i[2]``. In particular CNT_CLEAR, INJ_CTRL,
 WD_RELEASE and LOST_RELEASE do nothing without ``pstrb_i[0]``, and
 LOST_RELEASE takes way 0 when ``pstrb_i[1]`` is clear. A release of way 12
 to 15, or of a way that is not lost, changes nothing. LR_HOLDOFF and
@@ -1493,7 +1637,9 @@ Offset   Name              Access  Reset                         Fields
                                                                  is stored as MSHR_ENTRIES.
 0x00C    PF_CTRL           RW      0x2001                        [0] ENABLE, prefetcher enable (reset 1).
                                                                  [13:8] DISTANCE, strides prefetched ahead
-                                                                 of a trigger (reset 32). See Prefetcher.
+                                                                 of a trigger (reset 32).
+                                                                 [17:16] ENGINE, 0 stride (reset), 1 delta,
+                                                                 2 both, 3 stored as 2. See Prefetcher.
 0x010    LR_HOLDOFF        RW      64                            [15:0] cycles snoops to a reserved line are held
                                                                  after LR
 0x014    WD_LIMIT          RW      1024                          [15:0] cycles before a missing response is retired
@@ -1683,4 +1829,6 @@ Index  Name (``counter_e``)   Counts
 14     CNT_PF_STALE           prefetch lines dropped after waiting 64 cycles at the queue head
 15     CNT_PF_ISSUE           prefetch lines taken into a load lane
 16     CNT_PF_FORCED          forced prefetch cycles, used or not
+17     CNT_PF_STRIDE_LINES    lines offered to the prefetch queue by the stride engine
+18     CNT_PF_DELTA_LINES     lines offered to the prefetch queue by the delta engine
 =====  =====================  ===================================================================
