@@ -39,6 +39,14 @@
 #define MDL_L1D_PF_CTRL_DISTANCE(strides) \
   (((strides) & 0x3Fu) << MDL_L1D_PF_CTRL_DISTANCE_SHIFT)
 #define MDL_L1D_PF_CTRL_DISTANCE_RESET 32u
+/* PF_CTRL: ENGINE picks the stride engine, the delta engine or both, and 3 reads back as both */
+#define MDL_L1D_PF_CTRL_ENGINE_SHIFT  16u
+#define MDL_L1D_PF_CTRL_ENGINE_MASK   (0x3u << MDL_L1D_PF_CTRL_ENGINE_SHIFT)
+#define MDL_L1D_PF_CTRL_ENGINE(engine) \
+  (((engine) & 0x3u) << MDL_L1D_PF_CTRL_ENGINE_SHIFT)
+#define MDL_L1D_PF_ENGINE_STRIDE      0u
+#define MDL_L1D_PF_ENGINE_DELTA       1u
+#define MDL_L1D_PF_ENGINE_BOTH        2u
 #define MDL_L1D_PF_CTRL_RESET         0x2001u
 
 /* Prefetcher: training-queue entries, and the forced-slot wait, period and
@@ -109,7 +117,9 @@
 #define MDL_L1D_CNT_PF_STALE          14u
 #define MDL_L1D_CNT_PF_ISSUE          15u
 #define MDL_L1D_CNT_PF_FORCED         16u
-#define MDL_L1D_NUM_COUNTERS          17u
+#define MDL_L1D_CNT_PF_STRIDE_LINES   17u
+#define MDL_L1D_CNT_PF_DELTA_LINES    18u
+#define MDL_L1D_NUM_COUNTERS          19u
 
 /* Error unit */
 #define MDL_L1D_ERR_INFO_OFFSET         0x200u

@@ -56,6 +56,8 @@ module mdl_csr
 
   // PF_CTRL fields
   localparam int unsigned PF_DISTANCE_LSB = 8;
+  localparam int unsigned PF_ENGINE_LSB = 16;
+  localparam int unsigned ENGINE_W = $bits(pf_engine_e);
 
   // INJ_CTRL fields
   localparam int unsigned INJ_ARM_BIT = 0;
@@ -143,6 +145,8 @@ module mdl_csr
   logic       [ WATERMARK_W-1:0]                watermark_d;
   logic                                         pf_enable_q;
   logic       [  DISTANCE_W-1:0]                pf_distance_q;
+  pf_engine_e                                   pf_engine_q;
+  pf_engine_e                                   pf_engine_d;
   logic       [   HOLDOFF_W-1:0]                holdoff_q;
   logic       [  WD_LIMIT_W-1:0]                wd_limit_q;
   logic       [       IRQ_W-1:0]                irq_status_q;
@@ -183,7 +187,7 @@ module mdl_csr
       (paddr_i == REG_ID): read_data = BLOCK_ID;
       sel_mode:            read_data = data_t'(mode_q);
       sel_watermark:       read_data = data_t'(watermark_q);
-      sel_pf_ctrl:         read_data = data_t'({pf_distance_q, 7'b0, pf_enable_q});
+      sel_pf_ctrl:         read_data = data_t'({pf_engine_q, 2'b0, pf_distance_q, 7'b0, pf_enable_q});
       sel_holdoff:         read_data = data_t'(holdoff_q);
       sel_wd_limit:        read_data = data_t'(wd_limit_q);
       sel_irq_status:      read_data = data_t'(irq_status_q);
@@ -206,12 +210,22 @@ module mdl_csr
     end
   end
 
+  // A written engine of 3 is stored as both
+  always_comb begin
+    if (written[PF_ENGINE_LSB+:ENGINE_W] == '1) begin
+      pf_engine_d = PF_ENGINE_BOTH;
+    end else begin
+      pf_engine_d = pf_engine_e'(written[PF_ENGINE_LSB+:ENGINE_W]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q        <= MODE_RECLAIM;
       watermark_q   <= WATERMARK_RESET;
       pf_enable_q   <= 1'b1;
       pf_distance_q <= DISTANCE_RESET;
+      pf_engine_q   <= PF_ENGINE_STRIDE;
       holdoff_q     <= HOLDOFF_RESET;
       wd_limit_q    <= WD_LIMIT_RESET;
       irq_enable_q  <= '0;
@@ -225,6 +239,7 @@ module mdl_csr
       if (sel_pf_ctrl) begin
         pf_enable_q   <= written[0];
         pf_distance_q <= written[PF_DISTANCE_LSB+:DISTANCE_W];
+        pf_engine_q   <= pf_engine_d;
       end
       if (sel_holdoff) begin
         holdoff_q <= written[HOLDOFF_W-1:0];
@@ -242,6 +257,7 @@ module mdl_csr
   assign cfg_o.watermark   = watermark_q;
   assign cfg_o.pf_enable   = pf_enable_q;
   assign cfg_o.pf_distance = pf_distance_q;
+  assign cfg_o.pf_engine   = pf_engine_q;
   assign cfg_o.lr_holdoff  = holdoff_q;
   assign cfg_o.wd_limit    = wd_limit_q;
 
@@ -320,6 +336,8 @@ module mdl_csr
   assign cnt_inc[CNT_PF_STALE]      = CNT_INC_W'(perf_i.pf_stale);
   assign cnt_inc[CNT_PF_ISSUE]      = CNT_INC_W'(perf_i.pf_issue);
   assign cnt_inc[CNT_PF_FORCED]     = CNT_INC_W'(perf_i.pf_forced);
+  assign cnt_inc[CNT_PF_STRIDE_LINES] = CNT_INC_W'(perf_i.pf_stride_lines);
+  assign cnt_inc[CNT_PF_DELTA_LINES]  = CNT_INC_W'(perf_i.pf_delta_lines);
 
   assign cnt_clear                  = access_write && sel_cnt_clear && pstrb_i[0] && pwdata_i[0];
 

@@ -632,11 +632,19 @@ package mdl_pkg;
     MODE_RECLAIM      = 2'd3
   } miss_mode_e;
 
+  // Prefetch engines of PF_CTRL.ENGINE. A write of 3 is stored as both.
+  typedef enum logic [1:0] {
+    PF_ENGINE_STRIDE = 2'd0,
+    PF_ENGINE_DELTA  = 2'd1,
+    PF_ENGINE_BOTH   = 2'd2
+  } pf_engine_e;
+
   typedef struct packed {
     miss_mode_e  mode;
     logic [4:0]  watermark;
     logic        pf_enable;
     logic [5:0]  pf_distance;
+    pf_engine_e  pf_engine;
     logic [15:0] lr_holdoff;
     logic [15:0] wd_limit;
   } cfg_t;
@@ -662,6 +670,8 @@ package mdl_pkg;
     logic       pf_stale;
     logic       pf_issue;
     logic       pf_forced;
+    logic [1:0] pf_stride_lines;
+    logic [1:0] pf_delta_lines;
   } perf_evt_t;
 
   typedef enum logic [1:0] {
@@ -701,27 +711,29 @@ package mdl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CLEAR  = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_BASE   = 12'h100;
 
-  localparam int unsigned NUM_COUNTERS = 17;
+  localparam int unsigned NUM_COUNTERS = 19;
   localparam logic [31:0] BLOCK_ID = 32'h4d4c_3144;
 
   typedef enum logic [4:0] {
-    CNT_MSHR_FULL     = 5'd0,
-    CNT_UNTRACKED     = 5'd1,
-    CNT_L2_ONLY       = 5'd2,
-    CNT_RECLAIM       = 5'd3,
-    CNT_D2P           = 5'd4,
-    CNT_PF_USEFUL     = 5'd5,
-    CNT_PF_LATE       = 5'd6,
-    CNT_RQ_RETRY      = 5'd7,
-    CNT_PF_DROP       = 5'd8,
-    CNT_LD_HIT        = 5'd9,
-    CNT_LD_MISS       = 5'd10,
-    CNT_ST_HIT        = 5'd11,
-    CNT_ST_MISS       = 5'd12,
-    CNT_PF_TRAIN_DROP = 5'd13,
-    CNT_PF_STALE      = 5'd14,
-    CNT_PF_ISSUE      = 5'd15,
-    CNT_PF_FORCED     = 5'd16
+    CNT_MSHR_FULL       = 5'd0,
+    CNT_UNTRACKED       = 5'd1,
+    CNT_L2_ONLY         = 5'd2,
+    CNT_RECLAIM         = 5'd3,
+    CNT_D2P             = 5'd4,
+    CNT_PF_USEFUL       = 5'd5,
+    CNT_PF_LATE         = 5'd6,
+    CNT_RQ_RETRY        = 5'd7,
+    CNT_PF_DROP         = 5'd8,
+    CNT_LD_HIT          = 5'd9,
+    CNT_LD_MISS         = 5'd10,
+    CNT_ST_HIT          = 5'd11,
+    CNT_ST_MISS         = 5'd12,
+    CNT_PF_TRAIN_DROP   = 5'd13,
+    CNT_PF_STALE        = 5'd14,
+    CNT_PF_ISSUE        = 5'd15,
+    CNT_PF_FORCED       = 5'd16,
+    CNT_PF_STRIDE_LINES = 5'd17,
+    CNT_PF_DELTA_LINES  = 5'd18
   } counter_e;
 
   // ---------------------------------------------------------------------------

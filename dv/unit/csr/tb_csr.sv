@@ -20,7 +20,7 @@ module tb_csr #(
   localparam logic [11:0] ADDR_INJ_CTRL = 12'h020;
   localparam logic [11:0] ADDR_CNT_CLEAR = 12'h024;
   localparam logic [11:0] ADDR_CNT_BASE = 12'h100;
-  localparam int unsigned COUNTERS = 17;
+  localparam int unsigned COUNTERS = 19;
   localparam logic [31:0] ID_VALUE = 32'h4D4C_3144;
 
   logic                         clk;
@@ -81,6 +81,7 @@ module tb_csr #(
     logic [4:0]  watermark;
     logic        pf_enable;
     logic [5:0]  pf_distance;
+    logic [1:0]  pf_engine;
     logic [15:0] holdoff;
     logic [15:0] wd_limit;
     logic [6:0]  irq_status;
@@ -114,6 +115,7 @@ module tb_csr #(
     model.watermark   = watermark_reset();
     model.pf_enable   = 1'b1;
     model.pf_distance = 6'd32;
+    model.pf_engine   = 2'd0;
     model.holdoff     = 16'd64;
     model.wd_limit    = 16'd1024;
     model.irq_status  = '0;
@@ -144,7 +146,7 @@ module tb_csr #(
       ADDR_ID: return ID_VALUE;
       ADDR_MODE: return 32'(model.mode);
       ADDR_WATERMARK: return 32'(model.watermark);
-      ADDR_PF_CTRL: return {18'b0, model.pf_distance, 7'b0, model.pf_enable};
+      ADDR_PF_CTRL: return {14'b0, model.pf_engine, 2'b0, model.pf_distance, 7'b0, model.pf_enable};
       ADDR_LR_HOLDOFF: return 32'(model.holdoff);
       ADDR_WD_LIMIT: return 32'(model.wd_limit);
       ADDR_IRQ_STATUS: return 32'(model.irq_status);
@@ -179,6 +181,7 @@ module tb_csr #(
       ADDR_PF_CTRL: begin
         model.pf_enable   = merged[0];
         model.pf_distance = merged[13:8];
+        model.pf_engine   = (merged[17:16] == 2'd3) ? 2'd2 : merged[17:16];
       end
       ADDR_LR_HOLDOFF: model.holdoff = merged[15:0];
       ADDR_WD_LIMIT:   model.wd_limit = merged[15:0];
@@ -223,7 +226,9 @@ module tb_csr #(
       13:      return 4'(value.pf_train_drop);
       14:      return 4'(value.pf_stale);
       15:      return 4'(value.pf_issue);
-      default: return 4'(value.pf_forced);
+      16:      return 4'(value.pf_forced);
+      17:      return 4'(value.pf_stride_lines);
+      default: return 4'(value.pf_delta_lines);
     endcase
   endfunction
 
@@ -267,6 +272,7 @@ module tb_csr #(
       checks++;
       if (cfg.mode !== miss_mode_e'(model.mode) || cfg.watermark !== model.watermark ||
           cfg.pf_enable !== model.pf_enable || cfg.pf_distance !== model.pf_distance ||
+          cfg.pf_engine !== pf_engine_e'(model.pf_engine) ||
           cfg.lr_holdoff !== model.holdoff ||
           cfg.wd_limit !== model.wd_limit) begin
         fail($sformatf("cfg %p differs from the model", cfg));
