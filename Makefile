@@ -18,12 +18,14 @@ export TOP TB_LIST TB_TOP
 include tools/flow.mk
 
 # Shipped build configurations and their top parameters
-CONFIGS        := default mshr8 mshr24 rq16 sets2
+CONFIGS        := default mshr8 mshr24 rq16 sets2 pfd64 pfd256
 PARAMS_default :=
 PARAMS_mshr8   := MSHR_ENTRIES=8
 PARAMS_mshr24  := MSHR_ENTRIES=24
 PARAMS_rq16    := RQ_ENTRIES=16
 PARAMS_sets2   := NUM_SETS=2
+PARAMS_pfd64   := PF_DELTA_ENTRIES=64
+PARAMS_pfd256  := PF_DELTA_ENTRIES=256
 
 # A check prints one line with its verdict and, on a failure, its log
 check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \

@@ -11,10 +11,11 @@ module mdl_l1d
   import mdl_ras_pkg::*;
   import mdl_amo_pkg::*;
 #(
-    parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
-    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF,
-    parameter int unsigned PFQ_ENTRIES  = PFQ_ENTRIES_DEF
+    parameter int unsigned NUM_SETS         = NUM_SETS_DEF,
+    parameter int unsigned MSHR_ENTRIES     = MSHR_ENTRIES_DEF,
+    parameter int unsigned RQ_ENTRIES       = RQ_ENTRIES_DEF,
+    parameter int unsigned PFQ_ENTRIES      = PFQ_ENTRIES_DEF,
+    parameter int unsigned PF_DELTA_ENTRIES = PF_DELTA_ENTRIES_DEF
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -641,7 +642,8 @@ module mdl_l1d
   end
 
   mdl_pf #(
-      .PFQ_ENTRIES(PFQ_ENTRIES)
+      .PFQ_ENTRIES     (PFQ_ENTRIES),
+      .PF_DELTA_ENTRIES(PF_DELTA_ENTRIES)
   ) u_pf (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

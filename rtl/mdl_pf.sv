@@ -1,7 +1,8 @@
-// IP-stride prefetcher. Every accepted load trains a 1,024-entry stride table
-// through a small training queue, and a confident stride sends up to three new
+// Prefetcher. Every accepted load trains a 1,024-entry stride table and a
+// delta-pattern table through a small training queue, as PF_CTRL.ENGINE
+// selects, and a confident stride or a locked pattern sends up to three new
 // lines of the load's own page, up to the programmed distance ahead, to the
-// prefetch queue. The queue offers one prefetch a cycle to the load lanes, and
+// prefetch queue. With both engines on, a stride trigger goes first. The queue offers one prefetch a cycle to the load lanes, and
 // a registered credit forces a lane slot for a head that has waited, one every
 // few cycles and on the ports in turn. Issued lines are kept in the prefetch
 // history table, which counts late prefetches. Useful prefetches are counted
@@ -10,7 +11,8 @@ module mdl_pf
   import mdl_pkg::*;
   import mdl_pf_pkg::*;
 #(
-    parameter int unsigned PFQ_ENTRIES = PFQ_ENTRIES_DEF
+    parameter int unsigned PFQ_ENTRIES      = PFQ_ENTRIES_DEF,
+    parameter int unsigned PF_DELTA_ENTRIES = PF_DELTA_ENTRIES_DEF
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,6 +48,14 @@ module mdl_pf
   localparam int unsigned PORT_IDX_W = $clog2(NUM_LD_PORTS);
 
   pf_push_t          push;
+  pf_push_t          stride_push;
+  pf_push_t          delta_push;
+  pf_train_t         next_load;
+  pf_train_t         head_load;
+  logic              stride_enable;
+  logic              delta_enable;
+  logic              stride_trigger;
+  logic              delta_trigger;
   line_t             pf_line;
   logic        [1:0] train_drop;
   logic        [1:0] queue_drop;
@@ -56,15 +66,44 @@ module mdl_pf
   perf_evt_t         perf_d;
   perf_evt_t         perf_q;
 
+  // Engines
+  assign stride_enable = cfg_i.pf_enable &&
+      ((cfg_i.pf_engine == PF_ENGINE_STRIDE) || (cfg_i.pf_engine == PF_ENGINE_BOTH));
+  assign delta_enable = cfg_i.pf_enable &&
+      ((cfg_i.pf_engine == PF_ENGINE_DELTA) || (cfg_i.pf_engine == PF_ENGINE_BOTH));
+
   mdl_pf_train u_train (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .enable_i  (cfg_i.pf_enable),
-      .distance_i(cfg_i.pf_distance),
-      .train_i   (train_i),
-      .push_o    (push),
-      .drop_o    (train_drop)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (cfg_i.pf_enable),
+      .stride_enable_i (stride_enable),
+      .distance_i      (cfg_i.pf_distance),
+      .train_i         (train_i),
+      .next_o          (next_load),
+      .head_o          (head_load),
+      .stride_trigger_o(stride_trigger),
+      .delta_trigger_i (delta_trigger),
+      .push_o          (stride_push),
+      .drop_o          (train_drop)
   );
+
+  mdl_pf_delta #(
+      .ENTRIES(PF_DELTA_ENTRIES)
+  ) u_delta (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (delta_enable),
+      .distance_i      (cfg_i.pf_distance),
+      .next_i          (next_load),
+      .head_i          (head_load),
+      .stride_trigger_i(stride_trigger),
+      .trigger_o       (delta_trigger),
+      .push_o          (delta_push)
+  );
+
+  // A stride trigger silences the delta engine for its load, so at most one
+  // engine offers lines in a cycle
+  assign push = (stride_push.valid != '0) ? stride_push : delta_push;
 
   mdl_pf_queue #(
       .ENTRIES(PFQ_ENTRIES)
@@ -141,14 +180,25 @@ module mdl_pf
   );
 
   // Events
+  function automatic logic [1:0] line_count(logic [PF_DEGREE-1:0] valid);
+    logic [1:0] count;
+    count = '0;
+    for (int k = 0; k < PF_DEGREE; k++) begin
+      count = count + 2'(valid[k]);
+    end
+    return count;
+  endfunction
+
   always_comb begin
-    perf_d               = '0;
-    perf_d.pf_queue_drop = queue_drop;
-    perf_d.pf_train_drop = train_drop;
-    perf_d.pf_stale      = stale;
-    perf_d.pf_issue      = issue.valid;
-    perf_d.pf_forced     = forced_q;
-    perf_d.pf_late       = late;
+    perf_d                 = '0;
+    perf_d.pf_queue_drop   = queue_drop;
+    perf_d.pf_train_drop   = train_drop;
+    perf_d.pf_stale        = stale;
+    perf_d.pf_issue        = issue.valid;
+    perf_d.pf_forced       = forced_q;
+    perf_d.pf_late         = late;
+    perf_d.pf_stride_lines = line_count(stride_push.valid);
+    perf_d.pf_delta_lines  = line_count(delta_push.valid);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,6 +217,7 @@ module mdl_pf
               (pf_valid_o && !pf_ready_i && !stale) |=> (!cfg_i.pf_enable || (pf_valid_o && $stable
               (pf_op_o))))
   `MDL_ASSERT(pf_off_quiet, !cfg_i.pf_enable |-> !pf_valid_o)
+  `MDL_ASSERT(one_engine_sends, (stride_push.valid == '0) || (delta_push.valid == '0))
   `MDL_ASSERT(force_one_port, $onehot0(force_q))
   `MDL_ASSERT(force_apart, forced_q |=> !forced_q [* (PF_FORCE_PERIOD - 1)])
   `MDL_ASSERT(force_rotates, forced_q |-> (force_q[port_q]))

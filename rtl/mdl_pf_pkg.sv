@@ -1,4 +1,4 @@
-// Types and table geometry of the IP-stride prefetcher
+// Types and table geometry of the stride and delta prefetchers
 package mdl_pf_pkg;
 
   import mdl_pkg::*;
@@ -34,6 +34,21 @@ package mdl_pf_pkg;
   localparam int unsigned PF_STRIDE_W = PAGE_OFF_W;
   localparam int unsigned PF_LAST_W = PAGE_OFF_W + 4;
 
+  // Delta table. Its tag is kept at the width of the smallest table, so the
+  // entry type does not depend on the table size.
+  localparam int unsigned PF_DELTA_ENTRIES_DEF = 128;
+  localparam int unsigned PF_DELTA_ENTRIES_MIN = 64;
+  localparam int unsigned PF_DELTA_ENTRIES_MAX = 256;
+  localparam int unsigned PF_DELTA_TAG_W = PC_W - 1 - $clog2(PF_DELTA_ENTRIES_MIN);
+  localparam int unsigned PF_LINE_W = PF_LAST_W - LINE_OFF_W;
+  localparam int unsigned PF_PAGE_LINE_W = PAGE_OFF_W - LINE_OFF_W;
+  localparam int unsigned PF_STEP_W = 7;
+  localparam int unsigned PF_HISTORY = 6;
+  localparam int unsigned PF_PERIOD_MAX = 4;
+  localparam int unsigned PF_PERIOD_W = 3;
+  localparam int unsigned PF_PHASE_W = 2;
+  localparam logic [PF_PERIOD_W-1:0] PF_PERIOD_NONE = '0;
+
   // Prefetch history table
   localparam int unsigned PF_PHT_ENTRIES = 16;
   localparam int unsigned PF_PHT_IDX_W = 4;
@@ -46,6 +61,13 @@ package mdl_pf_pkg;
   typedef logic signed [PF_LAST_W-1:0] pf_delta_t;
   typedef logic [PF_CONF_W-1:0] pf_conf_t;
   typedef logic [PF_AHEAD_W-1:0] pf_ahead_t;
+
+  typedef logic [PF_DELTA_TAG_W-1:0] pf_delta_tag_t;
+  typedef logic [PF_LINE_W-1:0] pf_line_t;
+  typedef logic [PF_PAGE_LINE_W-1:0] pf_page_line_t;
+  typedef logic signed [PF_STEP_W-1:0] pf_step_t;
+  typedef logic [PF_PERIOD_W-1:0] pf_period_t;
+  typedef logic [PF_PHASE_W-1:0] pf_phase_t;
 
   // One load lane in S2, offered for training
   typedef struct packed {
@@ -73,6 +95,26 @@ package mdl_pf_pkg;
   } pf_entry_t;
 
   localparam int unsigned PF_ENTRY_W = $bits(pf_entry_t);
+
+  // One place of the delta history
+  typedef struct packed {
+    logic     valid;
+    pf_step_t step;
+  } pf_history_t;
+
+  // Delta table entry, held in the register-file macros. history[0] is the
+  // newest delta.
+  typedef struct packed {
+    pf_delta_tag_t                tag;
+    pf_line_t                     last;
+    pf_history_t [PF_HISTORY-1:0] history;
+    pf_period_t                   period;
+    pf_ahead_t                    ahead;
+    pf_page_line_t                front;
+    pf_phase_t                    phase;
+  } pf_delta_entry_t;
+
+  localparam int unsigned PF_DELTA_ENTRY_W = $bits(pf_delta_entry_t);
 
   // Up to PF_DEGREE line addresses from one trigger, nearest first
   typedef struct packed {

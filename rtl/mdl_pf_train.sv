@@ -1,6 +1,7 @@
 // IP-stride training. The loads of the three lanes enter an eight-entry
 // training queue in port order, and the stride table is read for the load that
-// will be at the head in the next cycle. In the cycle after it leaves the head
+// will be at the head in the next cycle. The delta engine takes the same loads
+// from the queue. In the cycle after it leaves the head
 // we update its entry and work out the lines of a trigger, up to the
 // programmed distance ahead, and in the cycle after that we write the entry
 // back and register the lines for the prefetch queue. A read misses the three
@@ -12,9 +13,18 @@ module mdl_pf_train
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic                  enable_i,
+    input logic                  stride_enable_i,
     input logic [PF_AHEAD_W-1:0] distance_i,
 
     input pf_train_t [NUM_LD_PORTS-1:0] train_i,
+
+    // The queue's next and leaving loads, for the delta engine
+    output pf_train_t next_o,
+    output pf_train_t head_o,
+
+    // Triggers of both engines, for the selection with both on
+    output logic stride_trigger_o,
+    input  logic delta_trigger_i,
 
     output pf_push_t push_o,
     output logic [1:0] drop_o
@@ -124,6 +134,11 @@ module mdl_pf_train
 
   assign drop_o = tq_num_drop;
 
+  // The index and tag hold every PC bit above bit 0, which no engine uses
+  function automatic logic [PC_W-1:0] pc_of(pf_index_t index, pf_tag_t tag);
+    return {tag, index ^ PF_INDEX_W'(tag), 1'b0};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stride table
   // ---------------------------------------------------------------------------
@@ -148,23 +163,37 @@ module mdl_pf_train
 
   logic                       next_read;
   pf_index_t                  next_index;
+  pf_train_t                  next_load;
   pf_index_t                  read_index_q;
   logic      [GROUP_BITS-1:0] valid_group_d;
   logic      [GROUP_BITS-1:0] valid_group_q;
 
   always_comb begin
-    next_read  = 1'b0;
-    next_index = tq_entry_q[tq_head_q+TQ_PTR_W'(1)].index;
+    next_read       = 1'b0;
+    next_index      = tq_entry_q[tq_head_q+TQ_PTR_W'(1)].index;
+    next_load.pc    = pc_of(next_index, tq_entry_q[tq_head_q+TQ_PTR_W'(1)].tag);
+    next_load.paddr = tq_entry_q[tq_head_q+TQ_PTR_W'(1)].paddr;
     if (tq_count_q > TQ_COUNT_W'(1)) begin
       next_read = enable_i;
     end else begin
       for (int lane = NUM_LD_PORTS - 1; lane >= 0; lane--) begin
         if (tq_take[lane]) begin
-          next_read  = 1'b1;
-          next_index = pf_index_of(train_i[lane].pc);
+          next_read       = 1'b1;
+          next_index      = pf_index_of(train_i[lane].pc);
+          next_load.pc    = {train_i[lane].pc[PC_W-1:1], 1'b0};
+          next_load.paddr = train_i[lane].paddr;
         end
       end
     end
+    next_load.valid = next_read;
+  end
+
+  assign next_o = next_load;
+
+  always_comb begin
+    head_o.valid = head.valid;
+    head_o.pc    = pc_of(head.index, head.tag);
+    head_o.paddr = head.paddr;
   end
 
   mdl_ram_2p #(
@@ -187,13 +216,13 @@ module mdl_pf_train
   end
 
   // The macros are not cleared at reset, so a flop per entry says whether it
-  // has been written since reset or since the prefetcher was last turned on
+  // has been written since reset or since the stride engine was last turned on
   always_comb begin
     table_valid_d = table_valid_q;
     if (write_q.valid) begin
       table_valid_d[write_q.index] = 1'b1;
     end
-    if (!enable_i) begin
+    if (!stride_enable_i) begin
       table_valid_d = '0;
     end
   end
@@ -201,7 +230,9 @@ module mdl_pf_train
   // Entry bypass. A read made two cycles before the lookup misses the three
   // writes made since, which are taken from the write pipeline instead. The
   // valid flops are read in two steps, a group of 32 with the macro and the
-  // bit in the next cycle, to keep the 1,024-way pick out of one cycle.
+  // bit in the next cycle, to keep the 1,024-way pick out of one cycle. The
+  // training queue may run on while the stride engine is off, so every step
+  // of the read is cleared with its enable.
   logic      bypass_write_d;
   logic      bypass_write_q;
   logic      bypass_last_write_d;
@@ -212,11 +243,13 @@ module mdl_pf_train
   logic      entry_valid;
   pf_entry_t entry;
 
-  assign valid_group_d = table_valid_q[next_index[PF_INDEX_W-1:GROUP_W]*GROUP_BITS+:GROUP_BITS];
+  assign valid_group_d = stride_enable_i ?
+      table_valid_q[next_index[PF_INDEX_W-1:GROUP_W]*GROUP_BITS+:GROUP_BITS] : '0;
 
-  assign bypass_write_d = lookup_q.valid && (lookup_q.index == head.index);
-  assign bypass_last_write_d = write_q.valid && (write_q.index == head.index);
-  assign bypass_older_write_d = last_write_q.valid && (last_write_q.index == head.index);
+  assign bypass_write_d = stride_enable_i && lookup_q.valid && (lookup_q.index == head.index);
+  assign bypass_last_write_d = stride_enable_i && write_q.valid && (write_q.index == head.index);
+  assign bypass_older_write_d = stride_enable_i && last_write_q.valid &&
+      (last_write_q.index == head.index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,7 +265,7 @@ module mdl_pf_train
       bypass_write_q <= bypass_write_d;
       bypass_last_write_q <= bypass_last_write_d;
       bypass_older_write_q <= bypass_older_write_d;
-      stored_valid_q <= valid_group_q[read_index_q[GROUP_W-1:0]];
+      stored_valid_q <= stride_enable_i && valid_group_q[read_index_q[GROUP_W-1:0]];
     end
   end
 
@@ -451,7 +484,7 @@ module mdl_pf_train
 
   always_comb begin
     write_d       = '0;
-    write_d.valid = enable_i && lookup_q.valid;
+    write_d.valid = stride_enable_i && lookup_q.valid;
     write_d.index = lookup_q.index;
     write_d.entry = entry;
 
@@ -484,8 +517,13 @@ module mdl_pf_train
       end
     end
 
+    // A delta trigger sends for this load, and our run starts again
+    if (delta_trigger_i && !trigger) begin
+      write_d.entry.ahead = '0;
+    end
+
     for (int k = 0; k < PF_DEGREE; k++) begin
-      write_d.push.valid[k] = enable_i && lookup_q.valid && send[k];
+      write_d.push.valid[k] = stride_enable_i && lookup_q.valid && send[k];
       write_d.push.line[k] = {
         lookup_q.paddr[PA_W-1:PAGE_OFF_W], target[k][PAGE_OFF_W-1:LINE_OFF_W]
       };
@@ -496,9 +534,11 @@ module mdl_pf_train
   // Pipeline registers
   // ---------------------------------------------------------------------------
 
+  assign stride_trigger_o = write_d.valid && trigger;
+
   always_comb begin
     push_d       = write_q.push;
-    push_d.valid = enable_i ? write_q.push.valid : '0;
+    push_d.valid = stride_enable_i ? write_q.push.valid : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -513,12 +553,12 @@ module mdl_pf_train
       lookup_q <= head;
       write_q <= write_d;
       last_write_q <= written_t'{
-          valid: enable_i && write_q.valid,
+          valid: stride_enable_i && write_q.valid,
           index: write_q.index,
           entry: write_q.entry
       };
       older_write_q <= written_t'{
-          valid: enable_i && last_write_q.valid,
+          valid: stride_enable_i && last_write_q.valid,
           index: last_write_q.index,
           entry: last_write_q.entry
       };
@@ -527,7 +567,11 @@ module mdl_pf_train
     end
   end
 
-  assign push_o = push_q;
+  // The engine may be deselected in the cycle the lines go out
+  always_comb begin
+    push_o       = push_q;
+    push_o.valid = stride_enable_i ? push_q.valid : '0;
+  end
 
   // Queue, bypass and push invariants
   `MDL_ASSERT(train_count_in_range, tq_count_q <= TQ_FULL)
@@ -562,6 +606,8 @@ module mdl_pf_train
   `MDL_ASSERT(
       ahead_within_distance,
       (write_d.valid && trigger) |-> (write_d.entry.ahead <= distance_i) || (write_d.entry.ahead == base_ahead))
+  `MDL_ASSERT(next_becomes_head, head.valid |-> $past(next_read))
+  `MDL_ASSERT(stride_off_quiet, !stride_enable_i |-> !stride_trigger_o && (push_o.valid == '0))
   `MDL_ASSERT_KNOWN(push_valid_known, push_q.valid)
   `MDL_ASSERT_KNOWN(train_count_known, tq_count_q)
 

@@ -108,10 +108,15 @@ module mdl_ram_2p
       assign read_row         = read_line[LINE_W-1:MACRO_ADDR_W];
       assign write_row        = write_line[LINE_W-1:MACRO_ADDR_W];
     end else begin : g_one_row
-      assign read_macro_addr  = MACRO_ADDR_W'(read_line);
-      assign write_macro_addr = MACRO_ADDR_W'(write_line);
-      assign read_row         = '0;
-      assign write_row        = '0;
+      // Zero-extended by part select, since the line may already be as wide
+      always_comb begin
+        read_macro_addr              = '0;
+        write_macro_addr             = '0;
+        read_macro_addr[LINE_W-1:0]  = read_line;
+        write_macro_addr[LINE_W-1:0] = write_line;
+      end
+      assign read_row  = '0;
+      assign write_row = '0;
     end
 
     // Write data in every fold slot, mask on the addressed one

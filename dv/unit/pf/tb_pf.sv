@@ -289,10 +289,12 @@ module tb_pf
     line_t       start   [$];
     int unsigned free;
     int unsigned drops;
+    int unsigned lines;
     bit          offered;
     bit          stale;
 
     start   = queue;
+    lines   = 0;
     free    = PFQ_ENTRIES - queue.size();
     drops   = 0;
     offered = enable && (queue.size() > 0);
@@ -310,6 +312,7 @@ module tb_pf
       model_push_t push;
       push = pending.pop_front();
       if (enable) begin
+        lines += push.lines.size();
         foreach (push.lines[k]) begin
           bit duplicate;
           duplicate = 1'b0;
@@ -334,9 +337,10 @@ module tb_pf
       queue.delete();
     end
     num_drops += drops;
-    perf_next.pf_queue_drop = 2'(drops);
-    perf_next.pf_stale      = stale;
-    perf_next.pf_issue      = issued;
+    perf_next.pf_queue_drop   = 2'(drops);
+    perf_next.pf_stride_lines = 2'(lines);
+    perf_next.pf_stale        = stale;
+    perf_next.pf_issue        = issued;
   endtask
 
   // History table: fill, then demands, then the issued line
