@@ -994,7 +994,8 @@ first rule that applies is taken.
    to ``sr`` are shifted in, in that order, as if the skipped loads had been
    seen, ``last = L``, the period is kept, and the load is a trigger that moved
    ``r`` steps.
-5. Passed: the entry is locked and ``L`` is one of ``P1`` to ``PV``. The entry
+5. Passed: the entry is locked and ``L`` is one of ``P1`` to ``PV``, compared
+   modulo 1024 as ``d`` is (``d == -(h0 + ... + h(i-1))`` for ``Pi``). The entry
    is unchanged, and so is its run. Nothing is prefetched.
 6. Otherwise ``last = L``. If ``d`` lies outside -64 to 63 the history is
    emptied and the entry has no period. If not, ``d`` is shifted in and the
