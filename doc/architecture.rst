@@ -86,7 +86,7 @@ Unit            Role
 ``mdl_wb``      victim selection, write-back buffer
 ``mdl_snp``     snoop queue, snoop channel and credits, snoop responses
 ``mdl_link``    request and response channels, header credits, ID pool and ID table
-``mdl_pf``      IP-stride prefetcher, prefetch queue, prefetch history table
+``mdl_pf``      IP-stride and delta prefetchers, prefetch queue, prefetch history table
 ``mdl_ras``     error records, scrub and repair passes, lost ways, watchdog, error
                 counters and interrupt causes
 ``mdl_amo``     AMO, LR/SC and CBO sequencer, reservation, line lock and LR
@@ -114,7 +114,8 @@ mover (``mdl_line_mover``). ``mdl_ufill`` keeps its lines in
 ``mdl_fill_buffer``, ``mdl_wb`` picks victims in ``mdl_victim``, and
 ``mdl_link`` keeps its ID pool and ID table in ``mdl_link_ids``. ``mdl_pf`` is
 built from ``mdl_pf_train`` (training queue and stride table),
-``mdl_pf_queue`` and ``mdl_pf_pht`` (prefetch history table), and ``mdl_ras``
+``mdl_pf_delta`` (delta table), ``mdl_pf_queue`` and ``mdl_pf_pht`` (prefetch
+history table), and ``mdl_ras``
 from ``mdl_ras_scrub``, ``mdl_ras_repair`` (repairs and lost ways),
 ``mdl_ras_watchdog`` and ``mdl_ras_records`` (record queue, counters and
 interrupt causes).
@@ -655,10 +656,12 @@ Events and registers
 
 ``mdl_pipe`` reports hits, misses, useful prefetches and RFOs left without a
 miss port, ``mdl_pf`` the prefetcher's own events (issues, forced slots, queue
-and training drops, stale lines and late prefetches), and ``mdl_mshr`` the
+and training drops, stale lines, late prefetches and the lines offered by each
+engine), and ``mdl_mshr`` the
 other events. Each drives one ``perf_evt_t`` with the other fields at zero,
 so the top ORs the three. ``mdl_csr`` drives the configuration (mode,
-watermark, prefetcher enable, LR hold-off, watchdog limit).
+watermark, prefetcher enable, distance and engine, LR hold-off, watchdog
+limit).
 
 Miss handling and the four policies
 ===================================
@@ -897,10 +900,12 @@ a merged load, at a load of the installed line, or on the link.
 Prefetcher
 ==========
 
-The prefetcher (``mdl_pf``) learns the stride of each load PC and runs a
-programmable distance ahead of the stream. Its rules, numbers and timing are
-given in the interface specification (section Prefetcher), and this section
-explains how the units carry them out.
+The prefetcher (``mdl_pf``) learns the stride of each load PC, or a repeating
+pattern of line deltas, and runs a programmable distance ahead of the stream.
+Its rules, numbers and timing are given in the interface specification
+(section Prefetcher), and this section explains how the units carry them out.
+The stride engine is described first, and the delta engine, which shares its
+training queue and everything after its table, follows under Delta engine.
 
 Every load lane hands its first pass to the prefetcher from a register in S2,
 so each accepted load with a good translation is offered once. The three
@@ -959,6 +964,86 @@ records issued prefetch lines, is searched by every demand miss, and counts a
 late prefetch when the fill of a line that a demand asked for returns. The
 prefetch bit and the history table are those of Section III-E of *A
 Thread-Aware Adaptive Data Prefetcher*. Nothing else of that paper is used.
+
+Delta engine
+------------
+
+``mdl_pf_delta`` learns patterns such as +1 +2 or +3 -1 +2, which a stride
+table never locks on. Each load PC has an entry with its last line, its six
+newest line deltas, the period it is locked on and its run (``ahead``,
+``front`` and ``phase``). The engine takes the same loads as the stride table,
+in the same cycle, and its lines reach the prefetch queue in the same cycle as
+a stride trigger's would.
+
+The table has ``PF_DELTA_ENTRIES`` entries (128 by default) of 84 bits in the
+1R1W register-file macros, two 128x64 tiles side by side at 128 entries and
+four at 256. At 64 entries the array (5,376 bits) is still above the
+wrapper's 4,096-bit limit for flops, so it takes the same two tiles, half
+used. The tag is stored at the 9 bits of the 64-entry table at every size, so
+the entry type in ``mdl_pf_pkg`` does not depend on the parameter. The valid
+bits are flops, and they are all cleared in the cycle after the engine is
+deselected.
+
+The pipeline follows the stride table's:
+
+======  ========================================================================
+Cycle   Work
+======  ========================================================================
+c-1     the macro is read for ``next_o`` of ``mdl_pf_train``, the load that
+        will be at the queue head in c
+c       the entry arrives and is registered, with its valid bit and the three
+        bypass flags
+c+1     update: the rules, the new history and period, and the run
+c+2     the entry is written, and the repeated lines of the trigger are removed
+c+3     the lines are offered to the prefetch queue
+======  ========================================================================
+
+The read in c-1 misses the writes of the updates in c-2, c-1 and c, so those
+come from the write pipeline. Back-to-back loads of one PC therefore see each
+other's updates. The valid bit and every bypass flag are cleared with the
+enable when they are registered. This matters because the training queue
+keeps running while the engine is off, and a load whose entry was read just
+before the engine was turned off must find the table invalid.
+
+The path that must close in one cycle runs from the entry (the write register
+or the macro's registered data) through the delta, the pattern compares and
+the choice of rule into the new entry. We keep the candidate sums off it. A
+trigger can only go one of seven ways: rule 3 or 4 with one, two or three
+steps moved, or a new lock on period 1 to 4. The lines of each way are formed
+from the old entry while the compares settle, and the rule only picks one.
+This works for a run that goes on from its front as well, because the steps
+after the front do not depend on how far the load moved. With ``ahead`` steps
+already sent, the next step is the pattern's step ``ahead + 1`` after the old
+``last``, whatever ``r`` is. For example, at period 2 with ``ahead = 3`` and
+``phase = 1``, the steps from the front are the pattern's places 0, 1 and 0,
+whether the load was on the pattern or skipped a step.
+
+The phase keeps the run's place in the pattern, so no step count is ever
+taken modulo the period. The place of the base count is the stored phase
+stepped back ``r`` places, and the new phase is that place stepped forward
+once for each line reached. Each step is a compare with the period and a wrap
+to zero. Lines that repeat the load's own line or an earlier line of the same
+trigger are removed in the write cycle, since that changes nothing in the
+entry.
+
+``mdl_pf`` decodes PF_CTRL.ENGINE into an enable for each table, while the
+training queue stays on ENABLE. With ENGINE at its reset value the stride
+table's enable equals ENABLE, so the stride engine works exactly as before.
+With both engines on, the stride update gives ``stride_trigger_o`` and the
+delta update gives ``trigger_o`` in the same cycle, and each goes into the
+other engine's entry write. A stride trigger clears the delta run and
+silences the delta lines, and a delta trigger without a stride trigger clears
+the stride entry's ``ahead``. Neither trigger depends on the other, so no
+combinational loop is formed. Since a load's lines come from one engine at
+most, ``mdl_pf`` takes whichever push has valid lines and counts the lines of
+each push for CNT_PF_STRIDE_LINES and CNT_PF_DELTA_LINES. Each push is gated
+with its engine's enable in the offer cycle too, so a line is offered only if
+its engine was on from the update to the offer.
+
+The delta table's tiles are placed by ``syn/macro_placement.tcl`` with the
+other macros that are not data banks, in the prefetcher's spine beside the
+stride table's eight. The script needed no change for this. It has not been
+run with the new tiles, because no layout was made.
 
 Reset
 =====
@@ -1278,3 +1363,8 @@ from it as follows.
    * - An entry whose header is in the issue register is not reclaimed.
      - Its ID is known only at the handshake, so a reclaim in that cycle
        could lose the request that is being sent.
+   * - The delta table is read in the cycle before its load leaves the
+       training queue, from the queue's next load, not in the cycle after.
+     - The update then starts from flops, as the stride table's does, and
+       the lines still reach the prefetch queue in the same cycle as a
+       stride trigger's.

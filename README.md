@@ -71,6 +71,10 @@ register header is `include/mdl_l1d_regs.h`.
   training queue, with a 16-entry prefetch queue (8 to 16), forced issue slots
   that rotate across the load ports, and a 16-entry prefetch history table for
   useful and late counts.
+- Delta prefetcher (128 entries, 64 to 256) that locks on repeating line-delta
+  patterns of period 1 to 4 of each load PC, such as +1 +2, and keeps them
+  through training loads swapped by up to two places. PF_CTRL.ENGINE runs it
+  instead of the stride engine or beside it.
 - SECDED per 64-bit word with correction at one extra cycle and scrub, clean
   lines refetched on an uncorrectable error, poison carried on write-back and
   snoop data and on fills, tag and state parity with repair and lost ways,
