@@ -991,40 +991,57 @@ Cycle   Work
 ======  ========================================================================
 c-1     the macro is read for ``next_o`` of ``mdl_pf_train``, the load that
         will be at the queue head in c
-c       the entry arrives and is registered, with its valid bit and the three
-        bypass flags
+c       the entry's source is picked and the entry is registered, with its
+        valid bit and its step sums
 c+1     update: the rules, the new history and period, and the run
 c+2     the entry is written, and the repeated lines of the trigger are removed
 c+3     the lines are offered to the prefetch queue
 ======  ========================================================================
 
-The read in c-1 misses the writes of the updates in c-2, c-1 and c, so those
-come from the write pipeline. Back-to-back loads of one PC therefore see each
-other's updates. The valid bit and every bypass flag are cleared with the
-enable when they are registered. This matters because the training queue
-keeps running while the engine is off, and a load whose entry was read just
-before the engine was turned off must find the table invalid.
+The read in c-1 misses the updates of c-2, c-1 and c, so the entry of such a
+load comes from the write pipeline. Unlike the stride table, which registers
+the macro data and picks among the sources in the update cycle, we pick in
+cycle c and register the entry that was picked. For back-to-back loads of one
+PC the pick takes the entry that the update of cycle c is forming, which costs
+one multiplexer at the end of that update instead of a pick of some 200 bits,
+on a high-fanout select, at the start of the next. The valid bit and the
+choice of source are cleared with the enable. This matters because the
+training queue keeps running while the engine is off, and a load whose entry
+was read just before the engine was turned off must find the table invalid.
 
-The path that must close in one cycle runs from the entry (the write register
-or the macro's registered data) through the delta, the pattern compares and
-the choice of rule into the new entry. We keep the candidate sums off it. A
-trigger can only go one of seven ways: rule 3 or 4 with one, two or three
-steps moved, or a new lock on period 1 to 4. The lines of each way are formed
-from the old entry while the compares settle, and the rule only picks one.
-This works for a run that goes on from its front as well, because the steps
-after the front do not depend on how far the load moved. With ``ahead`` steps
-already sent, the next step is the pattern's step ``ahead + 1`` after the old
-``last``, whatever ``r`` is. For example, at period 2 with ``ahead = 3`` and
-``phase = 1``, the steps from the front are the pattern's places 0, 1 and 0,
-whether the load was on the pattern or skipped a step.
+The path that must close in one cycle runs from the registered entry through
+the pattern compares, the choice of rule and the run into the new entry, and
+back through the pick. We keep the sums off it in three ways.
+
+- A trigger can only go one of seven ways: rule 3 or 4 with one, two or three
+  steps moved, or a new lock on period 1 to 4. The lines of each way are formed
+  while the compares settle, and the rule only picks one (a one-hot AND-OR,
+  not a row of choices).
+- Each entry travels with the sums of the first one, two and three steps of
+  its pattern after each of its places, 12 sums of 9 bits that are not stored
+  in the macro. They are formed from the macro data in cycle c, or come with
+  a bypassed entry, so a candidate is the run's start plus one sum. An update
+  forms the sums of the entry it writes without adding: a move of ``r`` steps
+  along the pattern turns the places by ``r``, and a new lock on period p
+  takes sums formed from the old history, since its delta equals ``h(p-1)``.
+  An assertion checks them against sums formed from the written history.
+- The pattern compares (rules 3 to 5 and the period search) test ``a + b ==
+  k`` against the load's line bit by bit, without a carry chain, and the
+  delta and the candidates use a parallel-prefix adder.
+
+A kept run goes on from its front, and the steps after the front do not
+depend on how far the load moved. With ``ahead`` steps already sent, the next
+step is the pattern's step ``ahead + 1`` after the old ``last``, whatever
+``r`` is. For example, at period 2 with ``ahead = 3`` and ``phase = 1``, the
+steps from the front are the pattern's places 0, 1 and 0, whether the load was
+on the pattern or skipped a step. One set of front sums therefore serves the
+three moves.
 
 The phase keeps the run's place in the pattern, so no step count is ever
-taken modulo the period. The place of the base count is the stored phase
-stepped back ``r`` places, and the new phase is that place stepped forward
-once for each line reached. Each step is a compare with the period and a wrap
-to zero. Lines that repeat the load's own line or an earlier line of the same
-trigger are removed in the write cycle, since that changes nothing in the
-entry.
+taken modulo the period. The phase after ``n`` lines reached is a table of the
+stored phase, the period, ``r`` and ``n``, all of them small. Lines that
+repeat the load's own line or an earlier line of the same trigger are removed
+in the write cycle, since that changes nothing in the entry.
 
 ``mdl_pf`` decodes PF_CTRL.ENGINE into an enable for each table, while the
 training queue stays on ENABLE. With ENGINE at its reset value the stride

@@ -45,10 +45,16 @@ module mdl_pf_delta
     paddr_t        paddr;
   } lookup_t;
 
+  // Sums of the first one to three steps of the pattern after each place,
+  // by place and step count
+  typedef target_t [PF_DEGREE:1] step_sums_t;
+  typedef step_sums_t [PF_PERIOD_MAX-1:0] place_sums_t;
+
   typedef struct packed {
     logic            valid;
     index_t          index;
     pf_delta_entry_t entry;
+    place_sums_t     sums;
   } written_t;
 
   typedef struct packed {
@@ -77,22 +83,30 @@ module mdl_pf_delta
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Places in the pattern, counted modulo the period
-  function automatic pf_phase_t phase_up(pf_phase_t phase, pf_period_t length);
-    return (PF_PERIOD_W'(phase) + 1'b1 >= length) ? '0 : phase + 1'b1;
+  // Place in the history of the step j places after last, at period p, and a
+  // value taken modulo p. Both are only called with constants.
+  function automatic int place_after(int p, int j);
+    int place;
+    place = -j;
+    for (int turn = 0; turn < 16; turn++) begin
+      if (place < 0) begin
+        place = place + p;
+      end
+    end
+    return place;
   endfunction
 
-  function automatic pf_phase_t phase_down(pf_phase_t phase, pf_period_t length);
-    return (phase == '0) ? PF_PHASE_W'(length - 1'b1) : phase - 1'b1;
-  endfunction
-
-  // The step at a place of the pattern. Place 1 is the step after the entry's
-  // last line, and place 0 is the newest delta.
-  function automatic pf_step_t step_at(pf_history_t [PF_HISTORY-1:0] history, pf_period_t length,
-                                       pf_phase_t place);
-    logic [1:0] position;
-    position = (place == '0) ? 2'd0 : 2'(length - PF_PERIOD_W'(place));
-    return history[position].step;
+  function automatic int wrap(int value, int p);
+    int result;
+    result = value;
+    for (int turn = 0; turn < 16; turn++) begin
+      if (result < 0) begin
+        result = result + p;
+      end else if (result >= p) begin
+        result = result - p;
+      end
+    end
+    return result;
   endfunction
 
   function automatic line_delta_t widen(pf_step_t step);
@@ -101,6 +115,128 @@ module mdl_pf_delta
 
   function automatic target_t to_target(pf_step_t step);
     return target_t'(step);
+  endfunction
+
+  // Adds on the update loop. Synthesis maps a plain + to a ripple of full
+  // adders, which is too slow here, so these adders use a parallel-prefix
+  // carry. Narrower operands are sign-extended and the sum cut back.
+  function automatic pf_line_t fast_add(pf_line_t a, pf_line_t b, logic carry_in);
+    pf_line_t generate_bits;
+    pf_line_t propagate_bits;
+    pf_line_t carry;
+    generate_bits    = a & b;
+    propagate_bits   = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < PF_LINE_W; span = span * 2) begin
+      for (int bit_index = PF_LINE_W - 1; bit_index >= span; bit_index--) begin
+        generate_bits[bit_index] = generate_bits[bit_index] |
+            (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+        propagate_bits[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+      end
+    end
+    carry = {generate_bits[PF_LINE_W-2:0], carry_in};
+    return (a ^ b) ^ carry;
+  endfunction
+
+  // Carry-free tests of a + b == k and a + b + c == k. The carry into each bit
+  // is what it must be if the sum is k, so every bit is checked on its own.
+  function automatic pf_line_t majority(pf_line_t a, pf_line_t b, pf_line_t c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  function automatic logic sum_equals(pf_line_t a, pf_line_t b, pf_line_t k);
+    pf_line_t carry;
+    carry = ((a & b) | ((a | b) & ~k)) << 1;
+    return (a ^ b ^ k) == carry;
+  endfunction
+
+  function automatic logic three_sum_equals(pf_line_t a, pf_line_t b, pf_line_t c, pf_line_t k);
+    return sum_equals(a ^ b ^ c, majority(a, b, c) << 1, k);
+  endfunction
+
+  // A start plus three steps. The tool builds a chain of ripple adders for a
+  // plain sum, so we reduce to two terms in carry-save form and add once.
+  function automatic target_t step_sum(target_t start, pf_step_t first, pf_step_t second,
+                                       pf_step_t third);
+    target_t a;
+    target_t b;
+    target_t c;
+    target_t partial;
+    target_t carry;
+    target_t final_partial;
+    target_t final_carry;
+    a             = to_target(first);
+    b             = to_target(second);
+    c             = to_target(third);
+    partial       = start ^ a ^ b;
+    carry         = ((start & a) | (start & b) | (a & b)) <<< 1;
+    final_partial = partial ^ carry ^ c;
+    final_carry   = ((partial & carry) | (partial & c) | (carry & c)) <<< 1;
+    return target_t'(fast_add(pf_line_t'(final_partial), pf_line_t'(final_carry), 1'b0));
+  endfunction
+
+  // Step sums of a history locked on its own period
+  function automatic place_sums_t sums_of(pf_history_t [PF_HISTORY-1:0] history,
+                                          pf_period_t length);
+    place_sums_t sums;
+    sums = '0;
+    for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
+      if (length == PF_PERIOD_W'(p)) begin
+        for (int place = 0; place < p; place++) begin
+          sums[place][1] = step_sum('0, history[place_after(p, place+1)].step, '0, '0);
+          sums[place][2] = step_sum('0, history[place_after(p, place+1)].step,
+                                    history[place_after(p, place+2)].step, '0);
+          sums[place][3] = step_sum(
+              '0,
+              history[place_after(
+                  p, place+1
+              )].step,
+              history[place_after(
+                  p, place+2
+              )].step,
+              history[place_after(
+                  p, place+3)].step
+          );
+        end
+      end
+    end
+    return sums;
+  endfunction
+
+  // Step sums of the history with a delta of h(p-1) shifted in, which is what
+  // a new lock on period p takes
+  function automatic pf_step_t locked_step(pf_history_t [PF_HISTORY-1:0] history, int p, int place);
+    return (place == 0) ? history[p-1].step : history[place-1].step;
+  endfunction
+
+  function automatic place_sums_t lock_sums(pf_history_t [PF_HISTORY-1:0] history, int p);
+    place_sums_t sums;
+    sums = '0;
+    for (int place = 0; place < p; place++) begin
+      sums[place][1] = step_sum('0, locked_step(history, p, place_after(p, place + 1)), '0, '0);
+      sums[place][2] = step_sum(
+          '0,
+          locked_step(
+              history, p, place_after(p, place + 1)
+          ),
+          locked_step(
+              history, p, place_after(p, place + 2)
+          ),
+          '0
+      );
+      sums[place][3] = step_sum(
+          '0,
+          locked_step(
+              history, p, place_after(p, place + 1)
+          ),
+          locked_step(
+              history, p, place_after(p, place + 2)
+          ),
+          locked_step(
+              history, p, place_after(p, place + 3))
+      );
+    end
+    return sums;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -112,13 +248,11 @@ module mdl_pf_delta
   written_t                      write_d;
   written_t                      write_q;
   written_t                      last_write_q;
-  written_t                      older_write_q;
   run_t                          run_d;
   run_t                          run_q;
   pf_push_t                      push_d;
   pf_push_t                      push_q;
   pf_delta_entry_t               table_rdata;
-  pf_delta_entry_t               table_rdata_q;
   logic            [ENTRIES-1:0] table_valid_q;
   logic            [ENTRIES-1:0] table_valid_d;
   index_t                        next_index;
@@ -148,12 +282,6 @@ module mdl_pf_delta
     head.paddr = head_i.paddr;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (head_i.valid) begin
-      table_rdata_q <= table_rdata;
-    end
-  end
-
   // Valid bits
   always_comb begin
     table_valid_d = table_valid_q;
@@ -166,61 +294,78 @@ module mdl_pf_delta
   end
 
   // Entry bypass. The read made before the head cycle misses the writes of the
-  // three updates since, which come from the write pipeline instead. Every
-  // flag is cleared with the enable, because the table is invalid from then on.
+  // three updates since, which come from the write pipeline instead: the
+  // update of this cycle, the write and the write before it. We pick the
+  // source in the head cycle and register the entry, so the next update
+  // starts from flops and the wide pick stays off its loop. Every flag is
+  // cleared with the enable, because the table is invalid from then on.
   logic            bypass_write_d;
-  logic            bypass_write_q;
   logic            bypass_last_write_d;
-  logic            bypass_last_write_q;
   logic            bypass_older_write_d;
-  logic            bypass_older_write_q;
   logic            stored_valid_d;
-  logic            stored_valid_q;
+  logic            entry_valid_d;
+  logic            entry_valid_q;
+  pf_delta_entry_t entry_d;
+  pf_delta_entry_t entry_q;
+  place_sums_t     entry_sums_d;
+  place_sums_t     entry_sums_q;
   logic            entry_valid;
   pf_delta_entry_t entry;
+  place_sums_t     entry_sums;
 
   assign bypass_write_d = enable_i && lookup_q.valid && (lookup_q.index == head.index);
   assign bypass_last_write_d = enable_i && write_q.valid && (write_q.index == head.index);
   assign bypass_older_write_d = enable_i && last_write_q.valid && (last_write_q.index == head.index);
   assign stored_valid_d = enable_i && table_valid_q[head.index];
+  assign entry_valid_d = bypass_write_d || bypass_last_write_d || bypass_older_write_d ||
+      stored_valid_d;
+
+  // The step sums of a stored entry are formed in the head cycle as well
+  always_comb begin
+    if (bypass_write_d) begin
+      entry_d      = write_d.entry;
+      entry_sums_d = write_d.sums;
+    end else if (bypass_last_write_d) begin
+      entry_d      = write_q.entry;
+      entry_sums_d = write_q.sums;
+    end else if (bypass_older_write_d) begin
+      entry_d      = last_write_q.entry;
+      entry_sums_d = last_write_q.sums;
+    end else begin
+      entry_d      = table_rdata;
+      entry_sums_d = sums_of(table_rdata.history, table_rdata.period);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_i.valid) begin
+      entry_q      <= entry_d;
+      entry_sums_q <= entry_sums_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_index_q         <= '0;
-      bypass_write_q       <= 1'b0;
-      bypass_last_write_q  <= 1'b0;
-      bypass_older_write_q <= 1'b0;
-      stored_valid_q       <= 1'b0;
+      read_index_q  <= '0;
+      entry_valid_q <= 1'b0;
     end else begin
       if (next_i.valid) begin
         read_index_q <= next_index;
       end
-      bypass_write_q       <= bypass_write_d;
-      bypass_last_write_q  <= bypass_last_write_d;
-      bypass_older_write_q <= bypass_older_write_d;
-      stored_valid_q       <= stored_valid_d;
+      entry_valid_q <= entry_valid_d;
     end
   end
 
-  assign entry_valid = bypass_write_q || bypass_last_write_q || bypass_older_write_q ||
-      stored_valid_q;
-
-  always_comb begin
-    if (bypass_write_q) begin
-      entry = write_q.entry;
-    end else if (bypass_last_write_q) begin
-      entry = last_write_q.entry;
-    end else if (bypass_older_write_q) begin
-      entry = older_write_q.entry;
-    end else begin
-      entry = table_rdata_q;
-    end
-  end
+  assign entry       = entry_q;
+  assign entry_sums  = entry_sums_q;
+  assign entry_valid = entry_valid_q;
 
   // ---------------------------------------------------------------------------
   // Pattern compares
   // ---------------------------------------------------------------------------
 
+  // Every compare with the load is made against its line, from sums of the
+  // entry alone, so that no adder waits for the delta.
   pf_line_t                        line;
   pf_page_line_t                   own_line;
   line_delta_t                     delta;
@@ -231,15 +376,16 @@ module mdl_pf_delta
   logic                            entry_hit;
   logic                            crossed;
   pf_step_t      [   PF_HISTORY:1] pattern;
-  line_delta_t   [        SKIPS:1] skip_sum;
-  line_delta_t   [   PF_HISTORY:1] passed_sum;
+  logic          [        SKIPS:1] skip_by;
+  pf_line_t      [   PF_HISTORY:1] passed_partial;
+  pf_line_t      [   PF_HISTORY:1] passed_carry;
   logic          [   PF_HISTORY:1] passed_by;
   logic          [PF_PERIOD_MAX:1] period_found;
   pf_period_t                      new_period;
 
   assign line = lookup_q.paddr[PF_LAST_W-1:LINE_OFF_W];
   assign own_line = lookup_q.paddr[PAGE_OFF_W-1:LINE_OFF_W];
-  assign delta = line_delta_t'(line - entry.last);
+  assign delta = line_delta_t'(fast_add(line, ~entry.last, 1'b1));
   assign delta_step = delta[PF_STEP_W-1:0];
   assign delta_fits = (delta[PF_LINE_W-1:PF_STEP_W-1] == '0) || (delta[PF_LINE_W-1:PF_STEP_W-1] == '1);
   assign period = entry.period;
@@ -247,29 +393,56 @@ module mdl_pf_delta
   assign entry_hit = entry_valid && (entry.tag == lookup_q.tag);
   assign crossed    = (lookup_q.paddr[PF_LAST_W-1:PAGE_OFF_W] != entry.last[PF_LINE_W-1:PF_PAGE_LINE_W]);
 
-  // The steps after last, s1 to s6, repeat with the period
+  // The steps after last, s1 to s6
   always_comb begin
-    pf_phase_t place;
-    place = '0;
     for (int k = 1; k <= PF_HISTORY; k++) begin
-      place      = phase_up(place, period);
-      pattern[k] = step_at(entry.history, period, place);
+      pattern[k] = entry.history[0].step;
+      for (int p = 2; p <= PF_PERIOD_MAX; p++) begin
+        if (period == PF_PERIOD_W'(p)) begin
+          pattern[k] = entry.history[place_after(p, k)].step;
+        end
+      end
     end
   end
 
-  assign skip_sum[1] = widen(pattern[1]);
-  assign skip_sum[2] = skip_sum[1] + widen(pattern[2]);
-  assign skip_sum[3] = skip_sum[2] + widen(pattern[3]);
+  // Loads one to three steps on, each a sum tested against the load's line
+  assign skip_by[1] = sum_equals(entry.last, pf_line_t'(widen(pattern[1])), line);
+  assign skip_by[2] = three_sum_equals(
+      entry.last, pf_line_t'(widen(pattern[1])), pf_line_t'(widen(pattern[2])), line
+  );
+  assign skip_by[3] = three_sum_equals(
+      entry.last ^ pf_line_t'(widen(
+          pattern[1]
+      )) ^ pf_line_t'(widen(
+          pattern[2]
+      )),
+      majority(
+          entry.last, pf_line_t'(widen(pattern[1])), pf_line_t'(widen(pattern[2]))
+      ) << 1,
+      pf_line_t'(widen(
+          pattern[3]
+      )),
+      line
+  );
 
-  // Lines the pattern passed, as distances back from last
-  always_comb begin
-    line_delta_t sum;
-    sum = '0;
-    for (int place = 1; place <= PF_HISTORY; place++) begin
-      sum               = sum + widen(entry.history[place-1].step);
-      passed_sum[place] = sum;
-      passed_by[place]  = entry.history[place-1].valid && (delta + passed_sum[place] == '0);
-    end
+  // Lines the pattern passed. Pi is last when the load's line plus h0 to
+  // h(i-1) is, and the sums are kept in carry-save form.
+  assign passed_partial[1] = line;
+  assign passed_carry[1] = pf_line_t'(widen(entry.history[0].step));
+
+  for (genvar place = 2; place <= PF_HISTORY; place++) begin : g_passed_sum
+    pf_line_t step;
+    assign step = pf_line_t'(widen(entry.history[place-1].step));
+    assign passed_partial[place] = passed_partial[place-1] ^ passed_carry[place-1] ^ step;
+    assign passed_carry[place] = majority(
+        passed_partial[place-1], passed_carry[place-1], step
+    ) << 1;
+  end
+
+  for (genvar place = 1; place <= PF_HISTORY; place++) begin : g_passed
+    assign passed_by[place] = entry.history[place-1].valid && sum_equals(
+        passed_partial[place], passed_carry[place], entry.last
+    );
   end
 
   // Periods of the history with the delta shifted in
@@ -277,7 +450,7 @@ module mdl_pf_delta
     new_period = PF_PERIOD_NONE;
     for (int p = PF_PERIOD_MAX; p >= 1; p--) begin
       period_found[p] = entry.history[p].valid && (entry.history[p].step == entry.history[0].step) &&
-          (entry.history[p-1].step == delta_step);
+          sum_equals(entry.last, pf_line_t'(widen(entry.history[p-1].step)), line);
       if (period_found[p]) begin
         new_period = PF_PERIOD_W'(p);
       end
@@ -299,15 +472,15 @@ module mdl_pf_delta
   logic new_locked;
   logic trigger;
 
-  assign moved = entry_hit && (delta != '0);
-  assign on_pattern = locked && (delta == skip_sum[1]);
-  assign skip_two = locked && (period >= PF_PERIOD_W'(2)) && (delta == skip_sum[2]);
-  assign skip_three = locked && (period >= PF_PERIOD_W'(2)) && (delta == skip_sum[3]);
+  assign moved = entry_hit && (line != entry.last);
+  assign on_pattern = locked && skip_by[1];
+  assign skip_two = locked && (period >= PF_PERIOD_W'(2)) && skip_by[2];
+  assign skip_three = locked && (period >= PF_PERIOD_W'(2)) && skip_by[3];
   assign rule_on = moved && on_pattern;
   assign rule_skip = moved && !on_pattern && (skip_two || skip_three);
   assign rule_passed = moved && !on_pattern && !skip_two && !skip_three && locked && (passed_by != '0);
   assign rule_new = moved && !on_pattern && !skip_two && !skip_three && !rule_passed;
-  assign new_locked = delta_fits && (new_period != PF_PERIOD_NONE);
+  assign new_locked = (new_period != PF_PERIOD_NONE);
   assign trigger = rule_on || rule_skip || (rule_new && new_locked);
 
   // ---------------------------------------------------------------------------
@@ -316,113 +489,147 @@ module mdl_pf_delta
 
   // Every way a trigger can go is worked out from the entry while the compares
   // settle, and the rule only picks one. Moves 1 to 3 are rules 3 and 4 with
-  // r steps, moves 4 to 7 a new lock on period 1 to 4.
+  // r steps, moves 4 to 7 a new lock on period 1 to 4. A kept run goes on from
+  // the front with the pattern's steps after ahead, whatever r is, so one set
+  // of sums from the front serves the three.
   localparam int unsigned MOVES = SKIPS + PF_PERIOD_MAX;
 
-  target_t [PF_DEGREE:1] from_front;
-  logic    [PF_DEGREE:1] front_in_page;
+  target_t                                    front_start;
+  target_t                                    own_start;
+  place_sums_t [PF_PERIOD_MAX:1]              lock_table;
+  step_sums_t                                 front_sums;
+  step_sums_t  [        MOVES:1]              own_sums;
+  target_t     [        MOVES:1][PF_DEGREE:1] from_own;
+  target_t     [    PF_DEGREE:1]              from_front;
 
-  always_comb begin
-    target_t   sum;
-    pf_phase_t place;
-    sum   = target_t'({1'b0, entry.front});
-    place = entry.phase;
-    for (int k = 1; k <= PF_DEGREE; k++) begin
-      place            = phase_up(place, period);
-      sum              = sum + to_target(step_at(entry.history, period, place));
-      from_front[k]    = sum;
-      front_in_page[k] = (sum[TARGET_W-1:PF_PAGE_LINE_W] == '0);
-    end
+  assign front_start = target_t'({1'b0, entry.front});
+  assign own_start   = target_t'({1'b0, own_line});
+
+  for (genvar p = 1; p <= PF_PERIOD_MAX; p++) begin : g_lock_table
+    assign lock_table[p] = lock_sums(entry.history, p);
   end
 
-  // Candidates from the load's own line, for r steps moved and for a new
-  // lock on period p. The history with the delta shifted in has the delta at
-  // place 0 and h(j-1) at place j.
-  function automatic pf_step_t new_step(pf_history_t [PF_HISTORY-1:0] history, pf_step_t step,
-                                        int p, int k);
-    int place;
-    place = p - k;
-    for (int turn = 0; turn < PF_DEGREE; turn++) begin
-      if (place < 0) begin
-        place = place + p;
-      end
-    end
-    return (place == 0) ? step : history[place-1].step;
-  endfunction
-
-  target_t [MOVES:1][PF_DEGREE:1] from_own;
-
+  // A kept run goes on from the front at its phase. Without one, the steps
+  // after r steps moved start at place r of the pattern.
   always_comb begin
-    target_t sum;
+    front_sums = entry_sums[entry.phase];
     for (int r = 1; r <= SKIPS; r++) begin
-      sum = target_t'({1'b0, own_line});
-      for (int k = 1; k <= PF_DEGREE; k++) begin
-        sum            = sum + to_target(pattern[r+k]);
-        from_own[r][k] = sum;
+      own_sums[r] = entry_sums[0];
+      for (int p = 2; p <= PF_PERIOD_MAX; p++) begin
+        if (period == PF_PERIOD_W'(p)) begin
+          own_sums[r] = entry_sums[wrap(r, p)];
+        end
       end
     end
     for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
-      sum = target_t'({1'b0, own_line});
-      for (int k = 1; k <= PF_DEGREE; k++) begin
-        sum                  = sum + to_target(new_step(entry.history, delta_step, p, k));
-        from_own[SKIPS+p][k] = sum;
+      own_sums[SKIPS+p] = lock_table[p][0];
+    end
+  end
+
+  always_comb begin
+    for (int k = 1; k <= PF_DEGREE; k++) begin
+      from_front[k] = target_t'(fast_add(pf_line_t'(front_start), pf_line_t'(front_sums[k]), 1'b0));
+      for (int move = 1; move <= MOVES; move++) begin
+        from_own[move][k] =
+            target_t'(fast_add(pf_line_t'(own_start), pf_line_t'(own_sums[move][k]), 1'b0));
       end
     end
   end
 
   logic          [MOVES:1]              keep_run;
-  pf_period_t    [MOVES:1]              move_period;
   pf_ahead_t     [MOVES:1]              move_base;
   target_t       [MOVES:1][PF_DEGREE:1] move_target;
   logic          [MOVES:1][PF_DEGREE:1] move_reached;
   pf_ahead_t     [MOVES:1]              move_ahead;
   pf_page_line_t [MOVES:1]              move_front;
   pf_phase_t     [MOVES:1]              move_phase;
+  pf_phase_t     [MOVES:1][PF_DEGREE:0] phase_after_n;
+
+  // Phase after n lines, for each move. The place of the base count is the
+  // stored phase moved back r places.
+  always_comb begin
+    for (int move = 1; move <= MOVES; move++) begin
+      for (int n = 0; n <= PF_DEGREE; n++) begin
+        phase_after_n[move][n] = '0;
+        if (move > SKIPS) begin
+          phase_after_n[move][n] = PF_PHASE_W'(wrap(n, move - SKIPS));
+        end else begin
+          for (int p = 2; p <= PF_PERIOD_MAX; p++) begin
+            if (period == PF_PERIOD_W'(p)) begin
+              phase_after_n[move][n] = PF_PHASE_W'(wrap(n, p));
+              if (keep_run[move]) begin
+                for (int phase = 0; phase < p; phase++) begin
+                  if (entry.phase == PF_PHASE_W'(phase)) begin
+                    phase_after_n[move][n] = PF_PHASE_W'(wrap(phase - move + n, p));
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // A kept run of base ahead - r may send step k while ahead <= DISTANCE + r - k.
+  // The right-hand sides come from the register alone.
+  logic [2*SKIPS-2:0] ahead_near;
+
+  for (genvar offset = 0; offset <= 2 * SKIPS - 2; offset++) begin : g_ahead_near
+    line_delta_t bound;
+    line_delta_t margin;
+    assign bound = line_delta_t'({1'b0, distance_i}) + line_delta_t'(offset - (SKIPS - 1));
+    assign margin = line_delta_t'(fast_add(pf_line_t'(bound), ~pf_line_t'(entry.ahead), 1'b1));
+    assign ahead_near[offset] = !margin[PF_LINE_W-1];
+  end
 
   for (genvar move = 1; move <= MOVES; move++) begin : g_move
     // A run is kept when the load moved fewer steps than the run was ahead
     if (move <= SKIPS) begin : g_skip
-      assign move_period[move] = period;
-      assign keep_run[move]    = !crossed && (entry.ahead > PF_AHEAD_W'(move));
-      assign move_base[move]   = keep_run[move] ? entry.ahead - PF_AHEAD_W'(move) : '0;
+      assign keep_run[move]  = !crossed && (entry.ahead > PF_AHEAD_W'(move));
+      assign move_base[move] = keep_run[move] ? entry.ahead - PF_AHEAD_W'(move) : '0;
     end else begin : g_lock
-      assign move_period[move] = PF_PERIOD_W'(move - SKIPS);
-      assign keep_run[move]    = 1'b0;
-      assign move_base[move]   = '0;
+      assign keep_run[move]  = 1'b0;
+      assign move_base[move] = '0;
     end
 
+    // Reach, nearest first
     always_comb begin
-      pf_phase_t             phase;
-      logic                  earlier;
-      logic                  in_page;
-      logic      [RUN_W-1:0] run;
+      logic                 earlier;
+      logic                 in_page;
+      logic                 near;
+      logic [PF_DEGREE+1:1] extended;
 
-      phase = '0;
-      if (keep_run[move]) begin
-        phase = entry.phase;
-        for (int r = 0; r < move; r++) begin
-          phase = phase_down(phase, move_period[move]);
-        end
-      end
-
-      // Reach, nearest first
-      earlier          = 1'b1;
-      move_ahead[move] = move_base[move];
-      move_front[move] = keep_run[move] ? entry.front : own_line;
+      earlier = 1'b1;
       for (int k = 1; k <= PF_DEGREE; k++) begin
         move_target[move][k] = keep_run[move] ? from_front[k] : from_own[move][k];
-        run = {1'b0, move_base[move]} + RUN_W'(k);
-        in_page = keep_run[move] ? front_in_page[k] :
-            (from_own[move][k][TARGET_W-1:PF_PAGE_LINE_W] == '0);
-        move_reached[move][k] = earlier && in_page && (run <= {1'b0, distance_i});
-        if (move_reached[move][k]) begin
-          move_ahead[move] = run[PF_AHEAD_W-1:0];
-          move_front[move] = move_target[move][k][PF_PAGE_LINE_W-1:0];
-          phase            = phase_up(phase, move_period[move]);
+        in_page = (move_target[move][k][TARGET_W-1:PF_PAGE_LINE_W] == '0);
+        if (move <= SKIPS) begin
+          near = keep_run[move] ? ahead_near[move-k+SKIPS-1] : (RUN_W'(k) <= {1'b0, distance_i});
+        end else begin
+          near = (RUN_W'(k) <= {1'b0, distance_i});
         end
+        move_reached[move][k] = earlier && in_page && near;
         earlier = move_reached[move][k];
       end
-      move_phase[move] = phase;
+
+      // Run after the last line reached, picked one-hot
+      extended = {1'b0, move_reached[move]};
+      move_ahead[move] = '0;
+      move_front[move] = '0;
+      move_phase[move] = '0;
+      if (!extended[1]) begin
+        move_ahead[move] = move_base[move];
+        move_front[move] = keep_run[move] ? entry.front : own_line;
+        move_phase[move] = phase_after_n[move][0];
+      end
+      for (int k = 1; k <= PF_DEGREE; k++) begin
+        if (extended[k] && !extended[k+1]) begin
+          move_ahead[move] = move_ahead[move] | (move_base[move] + PF_AHEAD_W'(k));
+          move_front[move] = move_front[move] | move_target[move][k][PF_PAGE_LINE_W-1:0];
+          move_phase[move] = move_phase[move] | phase_after_n[move][k];
+        end
+      end
     end
   end
 
@@ -458,20 +665,21 @@ module mdl_pf_delta
   pf_page_line_t               front_after;
   pf_phase_t                   phase_after;
 
+  // The pick is one-hot, so it is an AND-OR rather than a row of choices
   always_comb begin
     reached     = '0;
     target      = '0;
     ahead_after = '0;
-    front_after = own_line;
+    front_after = '0;
     phase_after = '0;
     for (int move = 1; move <= MOVES; move++) begin
       if (move_pick[move]) begin
-        reached     = move_reached[move];
-        ahead_after = move_ahead[move];
-        front_after = move_front[move];
-        phase_after = move_phase[move];
+        reached     = reached | move_reached[move];
+        ahead_after = ahead_after | move_ahead[move];
+        front_after = front_after | move_front[move];
+        phase_after = phase_after | move_phase[move];
         for (int k = 1; k <= PF_DEGREE; k++) begin
-          target[k] = move_target[move][k][PF_PAGE_LINE_W-1:0];
+          target[k] = target[k] | move_target[move][k][PF_PAGE_LINE_W-1:0];
         end
       end
     end
@@ -497,11 +705,35 @@ module mdl_pf_delta
     end
   end
 
+  // Step sums of the new entry. Moving r steps along the pattern turns its
+  // places by r, and a new lock takes the sums formed for it.
+  place_sums_t written_sums;
+
+  always_comb begin
+    written_sums = '0;
+    if (entry_hit && !rule_on && !rule_skip && !rule_new) begin
+      written_sums = entry_sums;
+    end
+    for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
+      for (int r = 1; r <= SKIPS; r++) begin
+        if ((rule_on || rule_skip) && skip_pick[r] && (period == PF_PERIOD_W'(p))) begin
+          for (int place = 0; place < p; place++) begin
+            written_sums[place] = written_sums[place] | entry_sums[wrap(place+r, p)];
+          end
+        end
+      end
+      if (rule_new && (new_period == PF_PERIOD_W'(p))) begin
+        written_sums = written_sums | lock_table[p];
+      end
+    end
+  end
+
   always_comb begin
     write_d       = '0;
     write_d.valid = enable_i && lookup_q.valid;
     write_d.index = lookup_q.index;
     write_d.entry = entry;
+    write_d.sums  = written_sums;
 
     if (!entry_hit) begin
       write_d.entry       = '0;
@@ -575,7 +807,6 @@ module mdl_pf_delta
       lookup_q      <= '0;
       write_q       <= '0;
       last_write_q  <= '0;
-      older_write_q <= '0;
       run_q         <= '0;
       push_q        <= '0;
       table_valid_q <= '0;
@@ -585,12 +816,8 @@ module mdl_pf_delta
       last_write_q <= written_t'{
           valid: enable_i && write_q.valid,
           index: write_q.index,
-          entry: write_q.entry
-      };
-      older_write_q <= written_t'{
-          valid: enable_i && last_write_q.valid,
-          index: last_write_q.index,
-          entry: last_write_q.entry
+          entry: write_q.entry,
+          sums: write_q.sums
       };
       run_q <= run_d;
       push_q <= push_d;
@@ -622,19 +849,20 @@ module mdl_pf_delta
                                  (next_i.pc)) && (head_i.paddr == $past(next_i.paddr)))
   `MDL_ASSERT(read_ahead_matches_head, head_i.valid |-> (read_index_q == head.index))
   `MDL_ASSERT(
-      bypass_write_matches,
-      lookup_q.valid |-> (bypass_write_q == (write_q.valid && (write_q.index == lookup_q.index))))
+      bypass_newest_first,
+      (head_i.valid && bypass_write_d) |-> (entry_d == write_d.entry) && (entry_sums_d == write_d.sums))
   `MDL_ASSERT(
-      bypass_last_write_matches,
-      lookup_q.valid |-> (bypass_last_write_q == (last_write_q.valid && (last_write_q.index == lookup_q.index))))
-  `MDL_ASSERT(
-      bypass_older_write_matches,
-      lookup_q.valid |-> (bypass_older_write_q == (older_write_q.valid && (older_write_q.index == lookup_q.index))))
+      bypass_older_write,
+      (head_i.valid && !bypass_write_d && !bypass_last_write_d && bypass_older_write_d) |-> (entry_d == last_write_q.entry))
   `MDL_ASSERT(
       macro_read_known,
-      (lookup_q.valid && entry_valid && !bypass_write_q && !bypass_last_write_q && !bypass_older_write_q) |-> !$isunknown
-      (table_rdata_q))
+      (head_i.valid && stored_valid_d && !bypass_write_d && !bypass_last_write_d && !bypass_older_write_d) |-> !$isunknown
+      (table_rdata))
   `MDL_ASSERT(history_prefix, write_d.valid |-> ((written_valid & (written_valid + 1'b1)) == '0))
+  `MDL_ASSERT(
+      written_sums_match,
+      (write_d.valid && (write_d.entry.period != PF_PERIOD_NONE)) |-> (write_d.sums == sums_of(
+      write_d.entry.history, write_d.entry.period)))
   `MDL_ASSERT(period_in_range,
               write_d.valid |-> (write_d.entry.period <= PF_PERIOD_W'(PF_PERIOD_MAX)))
   `MDL_ASSERT(locked_history_long_enough,
@@ -643,6 +871,7 @@ module mdl_pf_delta
               (lookup_q.valid && entry_hit && locked) |-> (PF_PERIOD_W'(entry.phase) < period))
   `MDL_ASSERT(trigger_needs_enable, trigger_o |-> enable_i)
   `MDL_ASSERT(stride_trigger_sends_alone, stride_trigger_i |-> !run_d.valid)
+  `MDL_ASSERT(move_pick_one_hot, $onehot0(move_pick))
   `MDL_ASSERT(reached_nearest_first, (!reached[3] || reached[2]) && (!reached[2] || reached[1]))
   `MDL_ASSERT(
       ahead_within_distance,
