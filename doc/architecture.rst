@@ -1011,23 +1011,29 @@ was read just before the engine was turned off must find the table invalid.
 
 The path that must close in one cycle runs from the registered entry through
 the pattern compares, the choice of rule and the run into the new entry, and
-back through the pick. We keep the sums off it in three ways.
+back through the pick. We keep the sums off it in four ways.
 
 - A trigger can only go one of seven ways: rule 3 or 4 with one, two or three
   steps moved, or a new lock on period 1 to 4. The lines of each way are formed
   while the compares settle, and the rule only picks one (a one-hot AND-OR,
   not a row of choices).
-- Each entry travels with the sums of the first one, two and three steps of
-  its pattern after each of its places, 12 sums of 9 bits that are not stored
-  in the macro. They are formed from the macro data in cycle c, or come with
-  a bypassed entry, so a candidate is the run's start plus one sum. An update
-  forms the sums of the entry it writes without adding: a move of ``r`` steps
-  along the pattern turns the places by ``r``, and a new lock on period p
-  takes sums formed from the old history, since its delta equals ``h(p-1)``.
-  An assertion checks them against sums formed from the written history.
-- The pattern compares (rules 3 to 5 and the period search) test ``a + b ==
-  k`` against the load's line bit by bit, without a carry chain, and the
-  delta and the candidates use a parallel-prefix adder.
+- Each entry travels with values that follow from it and are not stored in
+  the macro: the sums of the first one, two and three steps of its pattern
+  after each of its places (12 sums of 9 bits), the lines one, two and three
+  steps ahead of ``last``, and the passed lines ``P1`` to ``P6``. They are
+  formed from the macro data in cycle c, or come with a bypassed entry. The
+  pattern compares of rules 3 to 5 are then plain compares of the load's line
+  with these lines, and a candidate is the run's start plus one sum.
+- An update forms the values of the entry it writes with hardly any adding.
+  A move of ``r`` steps along the pattern turns the places of the sums by
+  ``r``. The passed lines move down by the steps shifted in, and the old lines
+  ahead, which lie between the old ``last`` and the load's line, come in on
+  top. A new lock on period p takes sums formed from the old history, since
+  its delta equals ``h(p-1)``. Only the new lines ahead need an adder each,
+  on data that the rule merely picks. An assertion checks every value against
+  what a read of the written entry would give.
+- The period search tests ``d == h(p-1)`` as ``last + h(p-1) == line`` bit by
+  bit, without a carry chain.
 
 A kept run goes on from its front, and the steps after the front do not
 depend on how far the load moved. With ``ahead`` steps already sent, the next

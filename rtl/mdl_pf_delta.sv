@@ -50,11 +50,21 @@ module mdl_pf_delta
   typedef target_t [PF_DEGREE:1] step_sums_t;
   typedef step_sums_t [PF_PERIOD_MAX-1:0] place_sums_t;
 
+  // Values that follow from an entry and travel beside it, so that no update
+  // has to add them up: the step sums, the lines one to three steps ahead of
+  // last, and the lines P1 to P6 that the pattern passed
+  typedef struct packed {
+    logic [PF_PERIOD_MAX:1]  period_is;
+    place_sums_t             sums;
+    pf_line_t [SKIPS:1]      ahead;
+    pf_line_t [PF_HISTORY:1] passed;
+  } derived_t;
+
   typedef struct packed {
     logic            valid;
     index_t          index;
     pf_delta_entry_t entry;
-    place_sums_t     sums;
+    derived_t        derived;
   } written_t;
 
   typedef struct packed {
@@ -138,20 +148,12 @@ module mdl_pf_delta
     return (a ^ b) ^ carry;
   endfunction
 
-  // Carry-free tests of a + b == k and a + b + c == k. The carry into each bit
-  // is what it must be if the sum is k, so every bit is checked on its own.
-  function automatic pf_line_t majority(pf_line_t a, pf_line_t b, pf_line_t c);
-    return (a & b) | (a & c) | (b & c);
-  endfunction
-
+  // Carry-free test of a + b == k. The carry into each bit is what it must be
+  // if the sum is k, so every bit is checked on its own.
   function automatic logic sum_equals(pf_line_t a, pf_line_t b, pf_line_t k);
     pf_line_t carry;
     carry = ((a & b) | ((a | b) & ~k)) << 1;
     return (a ^ b ^ k) == carry;
-  endfunction
-
-  function automatic logic three_sum_equals(pf_line_t a, pf_line_t b, pf_line_t c, pf_line_t k);
-    return sum_equals(a ^ b ^ c, majority(a, b, c) << 1, k);
   endfunction
 
   // A start plus three steps. The tool builds a chain of ripple adders for a
@@ -239,6 +241,28 @@ module mdl_pf_delta
     return sums;
   endfunction
 
+  // Everything that travels beside a stored entry, formed from its last line,
+  // history and period
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic derived_t derived_of(pf_delta_entry_t stored);
+    derived_t    derived;
+    line_delta_t back;
+    for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
+      derived.period_is[p] = (stored.period == PF_PERIOD_W'(p));
+    end
+    derived.sums = sums_of(stored.history, stored.period);
+    for (int k = 1; k <= SKIPS; k++) begin
+      derived.ahead[k] = stored.last + pf_line_t'(line_delta_t'(derived.sums[0][k]));
+    end
+    back = '0;
+    for (int place = 1; place <= PF_HISTORY; place++) begin
+      back                  = back + widen(stored.history[place-1].step);
+      derived.passed[place] = stored.last - pf_line_t'(back);
+    end
+    return derived;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------
   // Table and read ahead
   // ---------------------------------------------------------------------------
@@ -307,10 +331,11 @@ module mdl_pf_delta
   logic            entry_valid_q;
   pf_delta_entry_t entry_d;
   pf_delta_entry_t entry_q;
-  place_sums_t     entry_sums_d;
-  place_sums_t     entry_sums_q;
+  derived_t        entry_derived_d;
+  derived_t        entry_derived_q;
   logic            entry_valid;
   pf_delta_entry_t entry;
+  derived_t        entry_derived;
   place_sums_t     entry_sums;
 
   assign bypass_write_d = enable_i && lookup_q.valid && (lookup_q.index == head.index);
@@ -320,27 +345,27 @@ module mdl_pf_delta
   assign entry_valid_d = bypass_write_d || bypass_last_write_d || bypass_older_write_d ||
       stored_valid_d;
 
-  // The step sums of a stored entry are formed in the head cycle as well
+  // What travels beside a stored entry is formed in the head cycle as well
   always_comb begin
     if (bypass_write_d) begin
-      entry_d      = write_d.entry;
-      entry_sums_d = write_d.sums;
+      entry_d         = write_d.entry;
+      entry_derived_d = write_d.derived;
     end else if (bypass_last_write_d) begin
-      entry_d      = write_q.entry;
-      entry_sums_d = write_q.sums;
+      entry_d         = write_q.entry;
+      entry_derived_d = write_q.derived;
     end else if (bypass_older_write_d) begin
-      entry_d      = last_write_q.entry;
-      entry_sums_d = last_write_q.sums;
+      entry_d         = last_write_q.entry;
+      entry_derived_d = last_write_q.derived;
     end else begin
-      entry_d      = table_rdata;
-      entry_sums_d = sums_of(table_rdata.history, table_rdata.period);
+      entry_d         = table_rdata;
+      entry_derived_d = derived_of(table_rdata);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (head_i.valid) begin
-      entry_q      <= entry_d;
-      entry_sums_q <= entry_sums_d;
+      entry_q         <= entry_d;
+      entry_derived_q <= entry_derived_d;
     end
   end
 
@@ -356,9 +381,10 @@ module mdl_pf_delta
     end
   end
 
-  assign entry       = entry_q;
-  assign entry_sums  = entry_sums_q;
-  assign entry_valid = entry_valid_q;
+  assign entry         = entry_q;
+  assign entry_derived = entry_derived_q;
+  assign entry_sums    = entry_derived.sums;
+  assign entry_valid   = entry_valid_q;
 
   // ---------------------------------------------------------------------------
   // Pattern compares
@@ -372,13 +398,11 @@ module mdl_pf_delta
   pf_step_t                        delta_step;
   logic                            delta_fits;
   pf_period_t                      period;
+  logic          [PF_PERIOD_MAX:1] period_is;
   logic                            locked;
   logic                            entry_hit;
   logic                            crossed;
   pf_step_t      [   PF_HISTORY:1] pattern;
-  logic          [        SKIPS:1] skip_by;
-  pf_line_t      [   PF_HISTORY:1] passed_partial;
-  pf_line_t      [   PF_HISTORY:1] passed_carry;
   logic          [   PF_HISTORY:1] passed_by;
   logic          [PF_PERIOD_MAX:1] period_found;
   pf_period_t                      new_period;
@@ -389,7 +413,8 @@ module mdl_pf_delta
   assign delta_step = delta[PF_STEP_W-1:0];
   assign delta_fits = (delta[PF_LINE_W-1:PF_STEP_W-1] == '0) || (delta[PF_LINE_W-1:PF_STEP_W-1] == '1);
   assign period = entry.period;
-  assign locked = (period != PF_PERIOD_NONE);
+  assign period_is = entry_derived.period_is;
+  assign locked = (period_is != '0);
   assign entry_hit = entry_valid && (entry.tag == lookup_q.tag);
   assign crossed    = (lookup_q.paddr[PF_LAST_W-1:PAGE_OFF_W] != entry.last[PF_LINE_W-1:PF_PAGE_LINE_W]);
 
@@ -398,51 +423,16 @@ module mdl_pf_delta
     for (int k = 1; k <= PF_HISTORY; k++) begin
       pattern[k] = entry.history[0].step;
       for (int p = 2; p <= PF_PERIOD_MAX; p++) begin
-        if (period == PF_PERIOD_W'(p)) begin
+        if (period_is[p]) begin
           pattern[k] = entry.history[place_after(p, k)].step;
         end
       end
     end
   end
 
-  // Loads one to three steps on, each a sum tested against the load's line
-  assign skip_by[1] = sum_equals(entry.last, pf_line_t'(widen(pattern[1])), line);
-  assign skip_by[2] = three_sum_equals(
-      entry.last, pf_line_t'(widen(pattern[1])), pf_line_t'(widen(pattern[2])), line
-  );
-  assign skip_by[3] = three_sum_equals(
-      entry.last ^ pf_line_t'(widen(
-          pattern[1]
-      )) ^ pf_line_t'(widen(
-          pattern[2]
-      )),
-      majority(
-          entry.last, pf_line_t'(widen(pattern[1])), pf_line_t'(widen(pattern[2]))
-      ) << 1,
-      pf_line_t'(widen(
-          pattern[3]
-      )),
-      line
-  );
-
-  // Lines the pattern passed. Pi is last when the load's line plus h0 to
-  // h(i-1) is, and the sums are kept in carry-save form.
-  assign passed_partial[1] = line;
-  assign passed_carry[1] = pf_line_t'(widen(entry.history[0].step));
-
-  for (genvar place = 2; place <= PF_HISTORY; place++) begin : g_passed_sum
-    pf_line_t step;
-    assign step = pf_line_t'(widen(entry.history[place-1].step));
-    assign passed_partial[place] = passed_partial[place-1] ^ passed_carry[place-1] ^ step;
-    assign passed_carry[place] = majority(
-        passed_partial[place-1], passed_carry[place-1], step
-    ) << 1;
-  end
-
+  // Lines the pattern passed
   for (genvar place = 1; place <= PF_HISTORY; place++) begin : g_passed
-    assign passed_by[place] = entry.history[place-1].valid && sum_equals(
-        passed_partial[place], passed_carry[place], entry.last
-    );
+    assign passed_by[place] = entry.history[place-1].valid && (line == entry_derived.passed[place]);
   end
 
   // Periods of the history with the delta shifted in
@@ -473,9 +463,9 @@ module mdl_pf_delta
   logic trigger;
 
   assign moved = entry_hit && (line != entry.last);
-  assign on_pattern = locked && skip_by[1];
-  assign skip_two = locked && (period >= PF_PERIOD_W'(2)) && skip_by[2];
-  assign skip_three = locked && (period >= PF_PERIOD_W'(2)) && skip_by[3];
+  assign on_pattern = locked && (line == entry_derived.ahead[1]);
+  assign skip_two = (period_is[PF_PERIOD_MAX:2] != '0) && (line == entry_derived.ahead[2]);
+  assign skip_three = (period_is[PF_PERIOD_MAX:2] != '0) && (line == entry_derived.ahead[3]);
   assign rule_on = moved && on_pattern;
   assign rule_skip = moved && !on_pattern && (skip_two || skip_three);
   assign rule_passed = moved && !on_pattern && !skip_two && !skip_three && locked && (passed_by != '0);
@@ -516,7 +506,7 @@ module mdl_pf_delta
     for (int r = 1; r <= SKIPS; r++) begin
       own_sums[r] = entry_sums[0];
       for (int p = 2; p <= PF_PERIOD_MAX; p++) begin
-        if (period == PF_PERIOD_W'(p)) begin
+        if (period_is[p]) begin
           own_sums[r] = entry_sums[wrap(r, p)];
         end
       end
@@ -555,7 +545,7 @@ module mdl_pf_delta
           phase_after_n[move][n] = PF_PHASE_W'(wrap(n, move - SKIPS));
         end else begin
           for (int p = 2; p <= PF_PERIOD_MAX; p++) begin
-            if (period == PF_PERIOD_W'(p)) begin
+            if (period_is[p]) begin
               phase_after_n[move][n] = PF_PHASE_W'(wrap(n, p));
               if (keep_run[move]) begin
                 for (int phase = 0; phase < p; phase++) begin
@@ -716,7 +706,7 @@ module mdl_pf_delta
     end
     for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
       for (int r = 1; r <= SKIPS; r++) begin
-        if ((rule_on || rule_skip) && skip_pick[r] && (period == PF_PERIOD_W'(p))) begin
+        if ((rule_on || rule_skip) && skip_pick[r] && period_is[p]) begin
           for (int place = 0; place < p; place++) begin
             written_sums[place] = written_sums[place] | entry_sums[wrap(place+r, p)];
           end
@@ -728,12 +718,56 @@ module mdl_pf_delta
     end
   end
 
+  // Lines ahead of the new last are the load's line plus the sums of the way
+  // it went. The passed lines move down by the steps shifted in, and the lines
+  // between the old last and the load's own, which are the old lines ahead,
+  // come in on top.
+  pf_line_t [     SKIPS:1] written_ahead;
+  pf_line_t [PF_HISTORY:1] written_passed;
+
   always_comb begin
-    write_d       = '0;
-    write_d.valid = enable_i && lookup_q.valid;
-    write_d.index = lookup_q.index;
-    write_d.entry = entry;
-    write_d.sums  = written_sums;
+    written_ahead  = '0;
+    written_passed = '0;
+    if (entry_hit && !rule_on && !rule_skip && !rule_new) begin
+      written_ahead  = entry_derived.ahead;
+      written_passed = entry_derived.passed;
+    end
+    for (int move = 1; move <= MOVES; move++) begin
+      if (move_pick[move] && (rule_on || rule_skip || (rule_new && new_locked))) begin
+        for (int k = 1; k <= SKIPS; k++) begin
+          written_ahead[k] = written_ahead[k] | (line + pf_line_t'(line_delta_t'(own_sums[move][k])));
+        end
+      end
+    end
+    for (int r = 1; r <= SKIPS; r++) begin
+      if ((rule_on || rule_skip) && skip_pick[r]) begin
+        for (int place = 1; place <= PF_HISTORY; place++) begin
+          if (place < r) begin
+            written_passed[place] = written_passed[place] | entry_derived.ahead[r-place];
+          end else if (place == r) begin
+            written_passed[place] = written_passed[place] | entry.last;
+          end else begin
+            written_passed[place] = written_passed[place] | entry_derived.passed[place-r];
+          end
+        end
+      end
+    end
+    if (rule_new && delta_fits) begin
+      written_passed[1] = written_passed[1] | entry.last;
+      for (int place = 2; place <= PF_HISTORY; place++) begin
+        written_passed[place] = written_passed[place] | entry_derived.passed[place-1];
+      end
+    end
+  end
+
+  always_comb begin
+    write_d                = '0;
+    write_d.valid          = enable_i && lookup_q.valid;
+    write_d.index          = lookup_q.index;
+    write_d.entry          = entry;
+    write_d.derived.sums   = written_sums;
+    write_d.derived.ahead  = written_ahead;
+    write_d.derived.passed = written_passed;
 
     if (!entry_hit) begin
       write_d.entry       = '0;
@@ -770,6 +804,10 @@ module mdl_pf_delta
       write_d.entry.ahead = '0;
       write_d.entry.front = own_line;
       write_d.entry.phase = '0;
+    end
+
+    for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
+      write_d.derived.period_is[p] = (write_d.entry.period == PF_PERIOD_W'(p));
     end
   end
 
@@ -817,7 +855,7 @@ module mdl_pf_delta
           valid: enable_i && write_q.valid,
           index: write_q.index,
           entry: write_q.entry,
-          sums: write_q.sums
+          derived: write_q.derived
       };
       run_q <= run_d;
       push_q <= push_d;
@@ -835,8 +873,25 @@ module mdl_pf_delta
   // Assertions and cover points
   // ---------------------------------------------------------------------------
 
-  logic [PF_HISTORY-1:0] written_valid;
-  logic [PF_HISTORY-1:0] entry_history_valid;
+  logic     [PF_HISTORY-1:0] written_valid;
+  logic     [PF_HISTORY-1:0] entry_history_valid;
+  derived_t                  derived_check;
+  logic                      derived_match;
+
+  // What the update passes on must be what a read of the written entry gives
+  always_comb begin
+    derived_check = derived_of(write_d.entry);
+    derived_match = (write_d.derived.period_is == derived_check.period_is) &&
+        ((write_d.entry.period == PF_PERIOD_NONE) ||
+         ((write_d.derived.sums == derived_check.sums) &&
+          (write_d.derived.ahead == derived_check.ahead)));
+    for (int place = 1; place <= PF_HISTORY; place++) begin
+      if (write_d.entry.history[place-1].valid &&
+          (write_d.derived.passed[place] != derived_check.passed[place])) begin
+        derived_match = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     for (int place = 0; place < PF_HISTORY; place++) begin
@@ -850,7 +905,7 @@ module mdl_pf_delta
   `MDL_ASSERT(read_ahead_matches_head, head_i.valid |-> (read_index_q == head.index))
   `MDL_ASSERT(
       bypass_newest_first,
-      (head_i.valid && bypass_write_d) |-> (entry_d == write_d.entry) && (entry_sums_d == write_d.sums))
+      (head_i.valid && bypass_write_d) |-> (entry_d == write_d.entry) && (entry_derived_d == write_d.derived))
   `MDL_ASSERT(
       bypass_older_write,
       (head_i.valid && !bypass_write_d && !bypass_last_write_d && bypass_older_write_d) |-> (entry_d == last_write_q.entry))
@@ -859,10 +914,7 @@ module mdl_pf_delta
       (head_i.valid && stored_valid_d && !bypass_write_d && !bypass_last_write_d && !bypass_older_write_d) |-> !$isunknown
       (table_rdata))
   `MDL_ASSERT(history_prefix, write_d.valid |-> ((written_valid & (written_valid + 1'b1)) == '0))
-  `MDL_ASSERT(
-      written_sums_match,
-      (write_d.valid && (write_d.entry.period != PF_PERIOD_NONE)) |-> (write_d.sums == sums_of(
-      write_d.entry.history, write_d.entry.period)))
+  `MDL_ASSERT(written_derived_match, write_d.valid |-> derived_match)
   `MDL_ASSERT(period_in_range,
               write_d.valid |-> (write_d.entry.period <= PF_PERIOD_W'(PF_PERIOD_MAX)))
   `MDL_ASSERT(locked_history_long_enough,
