@@ -114,8 +114,8 @@ mover (``mdl_line_mover``). ``mdl_ufill`` keeps its lines in
 ``mdl_fill_buffer``, ``mdl_wb`` picks victims in ``mdl_victim``, and
 ``mdl_link`` keeps its ID pool and ID table in ``mdl_link_ids``. ``mdl_pf`` is
 built from ``mdl_pf_train`` (training queue and stride table),
-``mdl_pf_delta`` (delta table), ``mdl_pf_queue`` and ``mdl_pf_pht`` (prefetch
-history table), and ``mdl_ras``
+``mdl_pf_delta`` (delta table, with its helpers in ``mdl_pf_delta_pkg``),
+``mdl_pf_queue`` and ``mdl_pf_pht`` (prefetch history table), and ``mdl_ras``
 from ``mdl_ras_scrub``, ``mdl_ras_repair`` (repairs and lost ways),
 ``mdl_ras_watchdog`` and ``mdl_ras_records`` (record queue, counters and
 interrupt causes).
@@ -1034,6 +1034,10 @@ back through the pick. We keep the sums off it in four ways.
   what a read of the written entry would give.
 - The period search tests ``d == h(p-1)`` as ``last + h(p-1) == line`` bit by
   bit, without a carry chain.
+- The adds that remain on the loop (the delta, the candidates and the new
+  lines ahead) use a parallel-prefix carry written out in
+  ``mdl_pf_delta_pkg``, because plain sums missed the clock there in
+  full-size synthesis.
 
 A kept run goes on from its front, and the steps after the front do not
 depend on how far the load moved. With ``ahead`` steps already sent, the next

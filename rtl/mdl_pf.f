@@ -1,5 +1,6 @@
 +incdir+.
 mdl_pf_pkg.sv
+mdl_pf_delta_pkg.sv
 mdl_ram_2p.sv
 macros/fakeregfile_128x64.sv
 mdl_pf_train.sv

@@ -8,6 +8,7 @@
 module mdl_pf_delta
   import mdl_pkg::*;
   import mdl_pf_pkg::*;
+  import mdl_pf_delta_pkg::*;
 #(
     parameter int unsigned ENTRIES = PF_DELTA_ENTRIES_DEF
 ) (
@@ -29,14 +30,10 @@ module mdl_pf_delta
   `include "mdl_assert.svh"
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
-  localparam int unsigned TARGET_W = PF_PAGE_LINE_W + 3;
-  localparam int unsigned SKIPS = 3;
   localparam int unsigned PAGE_W = PA_W - PAGE_OFF_W;
   localparam int unsigned RUN_W = PF_AHEAD_W + 1;
 
   typedef logic [INDEX_W-1:0] index_t;
-  typedef logic signed [TARGET_W-1:0] target_t;
-  typedef logic signed [PF_LINE_W-1:0] line_delta_t;
 
   typedef struct packed {
     logic          valid;
@@ -44,21 +41,6 @@ module mdl_pf_delta
     pf_delta_tag_t tag;
     paddr_t        paddr;
   } lookup_t;
-
-  // Sums of the first one to three steps of the pattern after each place,
-  // by place and step count
-  typedef target_t [PF_DEGREE:1] step_sums_t;
-  typedef step_sums_t [PF_PERIOD_MAX-1:0] place_sums_t;
-
-  // Values that follow from an entry and travel beside it, so that no update
-  // has to add them up: the step sums, the lines one to three steps ahead of
-  // last, and the lines P1 to P6 that the pattern passed
-  typedef struct packed {
-    logic [PF_PERIOD_MAX:1]  period_is;
-    place_sums_t             sums;
-    pf_line_t [SKIPS:1]      ahead;
-    pf_line_t [PF_HISTORY:1] passed;
-  } derived_t;
 
   typedef struct packed {
     logic            valid;
@@ -90,176 +72,6 @@ module mdl_pf_delta
 
   function automatic pf_delta_tag_t tag_of(logic [PC_W-1:0] pc);
     return pf_delta_tag_t'(pc[PC_W-1:INDEX_W+1]);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Place in the history of the step j places after last, at period p, and a
-  // value taken modulo p. Both are only called with constants.
-  function automatic int place_after(int p, int j);
-    int place;
-    place = -j;
-    for (int turn = 0; turn < 16; turn++) begin
-      if (place < 0) begin
-        place = place + p;
-      end
-    end
-    return place;
-  endfunction
-
-  function automatic int wrap(int value, int p);
-    int result;
-    result = value;
-    for (int turn = 0; turn < 16; turn++) begin
-      if (result < 0) begin
-        result = result + p;
-      end else if (result >= p) begin
-        result = result - p;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic line_delta_t widen(pf_step_t step);
-    return line_delta_t'(step);
-  endfunction
-
-  function automatic target_t to_target(pf_step_t step);
-    return target_t'(step);
-  endfunction
-
-  // Adds on the update loop. Synthesis maps a plain + to a ripple of full
-  // adders, which is too slow here, so these adders use a parallel-prefix
-  // carry. Narrower operands are sign-extended and the sum cut back.
-  function automatic pf_line_t fast_add(pf_line_t a, pf_line_t b, logic carry_in);
-    pf_line_t generate_bits;
-    pf_line_t propagate_bits;
-    pf_line_t carry;
-    generate_bits    = a & b;
-    propagate_bits   = a ^ b;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int span = 1; span < PF_LINE_W; span = span * 2) begin
-      for (int bit_index = PF_LINE_W - 1; bit_index >= span; bit_index--) begin
-        generate_bits[bit_index] = generate_bits[bit_index] |
-            (propagate_bits[bit_index] & generate_bits[bit_index-span]);
-        propagate_bits[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
-      end
-    end
-    carry = {generate_bits[PF_LINE_W-2:0], carry_in};
-    return (a ^ b) ^ carry;
-  endfunction
-
-  // Carry-free test of a + b == k. The carry into each bit is what it must be
-  // if the sum is k, so every bit is checked on its own.
-  function automatic logic sum_equals(pf_line_t a, pf_line_t b, pf_line_t k);
-    pf_line_t carry;
-    carry = ((a & b) | ((a | b) & ~k)) << 1;
-    return (a ^ b ^ k) == carry;
-  endfunction
-
-  // A start plus three steps. The tool builds a chain of ripple adders for a
-  // plain sum, so we reduce to two terms in carry-save form and add once.
-  function automatic target_t step_sum(target_t start, pf_step_t first, pf_step_t second,
-                                       pf_step_t third);
-    target_t a;
-    target_t b;
-    target_t c;
-    target_t partial;
-    target_t carry;
-    target_t final_partial;
-    target_t final_carry;
-    a             = to_target(first);
-    b             = to_target(second);
-    c             = to_target(third);
-    partial       = start ^ a ^ b;
-    carry         = ((start & a) | (start & b) | (a & b)) <<< 1;
-    final_partial = partial ^ carry ^ c;
-    final_carry   = ((partial & carry) | (partial & c) | (carry & c)) <<< 1;
-    return target_t'(fast_add(pf_line_t'(final_partial), pf_line_t'(final_carry), 1'b0));
-  endfunction
-
-  // Step sums of a history locked on its own period
-  function automatic place_sums_t sums_of(pf_history_t [PF_HISTORY-1:0] history,
-                                          pf_period_t length);
-    place_sums_t sums;
-    sums = '0;
-    for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
-      if (length == PF_PERIOD_W'(p)) begin
-        for (int place = 0; place < p; place++) begin
-          sums[place][1] = step_sum('0, history[place_after(p, place+1)].step, '0, '0);
-          sums[place][2] = step_sum('0, history[place_after(p, place+1)].step,
-                                    history[place_after(p, place+2)].step, '0);
-          sums[place][3] = step_sum(
-              '0,
-              history[place_after(
-                  p, place+1
-              )].step,
-              history[place_after(
-                  p, place+2
-              )].step,
-              history[place_after(
-                  p, place+3)].step
-          );
-        end
-      end
-    end
-    return sums;
-  endfunction
-
-  // Step sums of the history with a delta of h(p-1) shifted in, which is what
-  // a new lock on period p takes
-  function automatic pf_step_t locked_step(pf_history_t [PF_HISTORY-1:0] history, int p, int place);
-    return (place == 0) ? history[p-1].step : history[place-1].step;
-  endfunction
-
-  function automatic place_sums_t lock_sums(pf_history_t [PF_HISTORY-1:0] history, int p);
-    place_sums_t sums;
-    sums = '0;
-    for (int place = 0; place < p; place++) begin
-      sums[place][1] = step_sum('0, locked_step(history, p, place_after(p, place + 1)), '0, '0);
-      sums[place][2] = step_sum(
-          '0,
-          locked_step(
-              history, p, place_after(p, place + 1)
-          ),
-          locked_step(
-              history, p, place_after(p, place + 2)
-          ),
-          '0
-      );
-      sums[place][3] = step_sum(
-          '0,
-          locked_step(
-              history, p, place_after(p, place + 1)
-          ),
-          locked_step(
-              history, p, place_after(p, place + 2)
-          ),
-          locked_step(
-              history, p, place_after(p, place + 3))
-      );
-    end
-    return sums;
-  endfunction
-
-  // Everything that travels beside a stored entry, formed from its last line,
-  // history and period
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic derived_t derived_of(pf_delta_entry_t stored);
-    derived_t    derived;
-    line_delta_t back;
-    for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
-      derived.period_is[p] = (stored.period == PF_PERIOD_W'(p));
-    end
-    derived.sums = sums_of(stored.history, stored.period);
-    for (int k = 1; k <= SKIPS; k++) begin
-      derived.ahead[k] = stored.last + pf_line_t'(line_delta_t'(derived.sums[0][k]));
-    end
-    back = '0;
-    for (int place = 1; place <= PF_HISTORY; place++) begin
-      back                  = back + widen(stored.history[place-1].step);
-      derived.passed[place] = stored.last - pf_line_t'(back);
-    end
-    return derived;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -722,7 +534,31 @@ module mdl_pf_delta
   // it went. The passed lines move down by the steps shifted in, and the lines
   // between the old last and the load's own, which are the old lines ahead,
   // come in on top.
-  pf_line_t [     SKIPS:1] written_ahead;
+  pf_line_t [SKIPS:1]          written_ahead;
+  pf_line_t [MOVES:1][SKIPS:1] move_ahead_line;
+
+  // A new lock adds its three steps to the line at once, rather than to the
+  // sums of the lock table, to keep one adder on the path
+  always_comb begin
+    for (int k = 1; k <= SKIPS; k++) begin
+      for (int r = 1; r <= SKIPS; r++) begin
+        move_ahead_line[r][k] = fast_add(line, pf_line_t'(line_delta_t'(own_sums[r][k])), 1'b0);
+      end
+      for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
+        move_ahead_line[SKIPS+p][k] = line_plus_steps(
+          line,
+          locked_step(
+            entry.history, p, place_after(p, 1)
+          ),
+          (k >= 2) ? locked_step(
+            entry.history, p, place_after(p, 2)
+          ) : '0,
+          (k >= 3) ? locked_step(
+            entry.history, p, place_after(p, 3)) : '0
+        );
+      end
+    end
+  end
   pf_line_t [PF_HISTORY:1] written_passed;
 
   always_comb begin
@@ -735,7 +571,7 @@ module mdl_pf_delta
     for (int move = 1; move <= MOVES; move++) begin
       if (move_pick[move] && (rule_on || rule_skip || (rule_new && new_locked))) begin
         for (int k = 1; k <= SKIPS; k++) begin
-          written_ahead[k] = written_ahead[k] | (line + pf_line_t'(line_delta_t'(own_sums[move][k])));
+          written_ahead[k] = written_ahead[k] | move_ahead_line[move][k];
         end
       end
     end
