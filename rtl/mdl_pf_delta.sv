@@ -507,6 +507,28 @@ module mdl_pf_delta
     end
   end
 
+  // The turns and the lock sums are picked by the period ahead of the rule,
+  // which then chooses among five words only
+  place_sums_t [SKIPS:1] turned_sums;
+  place_sums_t           new_lock_sums;
+
+  always_comb begin
+    turned_sums   = '0;
+    new_lock_sums = '0;
+    for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
+      for (int r = 1; r <= SKIPS; r++) begin
+        if (period_is[p]) begin
+          for (int place = 0; place < p; place++) begin
+            turned_sums[r][place] = turned_sums[r][place] | entry_sums[wrap(place+r, p)];
+          end
+        end
+      end
+      if (new_period == PF_PERIOD_W'(p)) begin
+        new_lock_sums = new_lock_sums | lock_table[p];
+      end
+    end
+  end
+
   // Step sums of the new entry. Moving r steps along the pattern turns its
   // places by r, and a new lock takes the sums formed for it.
   place_sums_t written_sums;
@@ -516,17 +538,13 @@ module mdl_pf_delta
     if (entry_hit && !rule_on && !rule_skip && !rule_new) begin
       written_sums = entry_sums;
     end
-    for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
-      for (int r = 1; r <= SKIPS; r++) begin
-        if ((rule_on || rule_skip) && skip_pick[r] && period_is[p]) begin
-          for (int place = 0; place < p; place++) begin
-            written_sums[place] = written_sums[place] | entry_sums[wrap(place+r, p)];
-          end
-        end
+    for (int r = 1; r <= SKIPS; r++) begin
+      if ((rule_on || rule_skip) && skip_pick[r]) begin
+        written_sums = written_sums | turned_sums[r];
       end
-      if (rule_new && (new_period == PF_PERIOD_W'(p))) begin
-        written_sums = written_sums | lock_table[p];
-      end
+    end
+    if (rule_new) begin
+      written_sums = written_sums | new_lock_sums;
     end
   end
 
@@ -536,6 +554,17 @@ module mdl_pf_delta
   // come in on top.
   pf_line_t [SKIPS:1]          written_ahead;
   pf_line_t [MOVES:1][SKIPS:1] move_ahead_line;
+
+  pf_line_t [SKIPS:1]          lock_ahead_line;
+
+  always_comb begin
+    lock_ahead_line = '0;
+    for (int p = 1; p <= PF_PERIOD_MAX; p++) begin
+      if (new_period == PF_PERIOD_W'(p)) begin
+        lock_ahead_line = lock_ahead_line | move_ahead_line[SKIPS+p];
+      end
+    end
+  end
 
   // A new lock adds its three steps to the line at once, rather than to the
   // sums of the lock table, to keep one adder on the path
@@ -568,12 +597,13 @@ module mdl_pf_delta
       written_ahead  = entry_derived.ahead;
       written_passed = entry_derived.passed;
     end
-    for (int move = 1; move <= MOVES; move++) begin
-      if (move_pick[move] && (rule_on || rule_skip || (rule_new && new_locked))) begin
-        for (int k = 1; k <= SKIPS; k++) begin
-          written_ahead[k] = written_ahead[k] | move_ahead_line[move][k];
-        end
+    for (int r = 1; r <= SKIPS; r++) begin
+      if ((rule_on || rule_skip) && skip_pick[r]) begin
+        written_ahead = written_ahead | move_ahead_line[r];
       end
+    end
+    if (rule_new) begin
+      written_ahead = written_ahead | lock_ahead_line;
     end
     for (int r = 1; r <= SKIPS; r++) begin
       if ((rule_on || rule_skip) && skip_pick[r]) begin
