@@ -1676,3 +1676,5 @@ endtask
 `MDL_TEST("window_reclaim_at_untracked_limit", test_window_reclaim_at_untracked_limit())
 `MDL_TEST("window_oneshot_waiting_demand", test_window_oneshot_waiting_demand())
 `MDL_TEST("window_rq_room_reclaim", test_window_rq_room_reclaim())
+
+`include "plan_tests.svh"
