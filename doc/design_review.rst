@@ -376,3 +376,64 @@ six faults put back.
        is lost. The cancels are formed from registered state a few gates
        deep, so they can enter the ranks.
      - ``mshr_decide_4``, ``mshr_decide_16``, ``window_rq_room_reclaim``, ``window_rq_room``
+
+Review of the full-size miss decision
+=====================================
+
+To meet the clock at full size the miss decision was planned over two stages,
+S3 forming each port's plan and S4 applying the late cancels and exclusions
+(see *Meadowlands-L1D architecture*, section Changes after release 1.0). The
+plan was reviewed before the design work, and the three faults it found in the
+miss decision are numbered on from the review of the parallel miss decision.
+The tests were written against the ports and the interface specification as
+they stand, so they hold for a decision in one cycle or in two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 14 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - Reclaim mode, no free entry, and entry 3 holds an unsent prefetch of
+       line X. Demand A (line Y) plans to reclaim entry 3 in cycle c and is
+       cancelled in S4 in c+1 by a tag write to its set. Load B (line X) is in
+       S3 in c+1 and takes A's plan as a correction, so it becomes a new demand
+       and takes entry 4 in c+2, while entry 3 still sends its read of X. The
+       line is read twice, or one ID has two owners if the victim was sent.
+     - Duplicate request, or data corruption
+     - Whether each S4 plan took effect is registered, and a port whose S3
+       result was corrected by a plan that then failed is cancelled in its own
+       S4 and replays.
+     - ``window_cancelled_plan_follower``,
+       ``mshr8_window_cancelled_plan_follower``,
+       ``mshr24_window_cancelled_plan_follower``
+   * - 24
+     - Every entry holds a prefetch, answered in entry order at one line per
+       two cycles, so the lowest reclaimable entry is often the next one to
+       take its first beat. A plans it, the beat arrives in A's S4, and A goes
+       on as "none reclaimable" with eleven reclaimable entries left. The
+       demand misses the 2-cycle allocation target.
+     - Target missed
+     - Each reclaiming plan carries its victim and two spares, and all three
+       are left out of the lists of S3.
+     - ``reclaim_alloc_beat_sweep``, ``mshr8_reclaim_alloc_beat_sweep``,
+       ``mshr24_reclaim_alloc_beat_sweep``
+   * - 25
+     - A plans to reclaim entry 0 and is cancelled in S4. B is in S3 one cycle
+       later, leaves entry 0 out and plans entry 1, although entry 0 is the
+       lowest reclaimable entry in B's S4, which is where the specification
+       places the decision. The rooms fail in the same way: a cancelled plan
+       counted in S3 makes a demand RETRY with a retry-queue place free, and
+       plans that are not counted let two prefetches cross the watermark
+       together.
+     - Requirement missed (port answers and counters)
+     - S3 counts every plan in S4 as used, whatever its outcome, and the
+       interface specification states the rules of the ports in these terms,
+       so that the reference model follows them.
+     - ``window_cancelled_plan_reclaim``,
+       ``mshr8_window_cancelled_plan_reclaim``,
+       ``window_cancelled_plan_rq_slot``, ``window_cancelled_plan_watermark``

@@ -131,7 +131,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - ``reclaim_alloc_latency``, ``mshr8_reclaim_alloc_latency``,
        ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``,
        ``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat``,
-       ``mshr8_window_reclaim_victim_beat``
+       ``mshr8_window_reclaim_victim_beat``, ``reclaim_alloc_beat_sweep``,
+       ``mshr8_reclaim_alloc_beat_sweep``, ``mshr24_reclaim_alloc_beat_sweep``
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
@@ -349,6 +350,19 @@ three load ports. ``<port>`` is a load port, 0 to 2.
      - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
      - the earliest and latest demand S3 of that sweep, from the first beat.
        The sweep must put the S3 on the beat with and without merges.
+   * - ``demand_alloc_latency_beat_sweep``
+     - ``reclaim_alloc_beat_sweep``, ``mshr8_reclaim_alloc_beat_sweep``,
+       ``mshr24_reclaim_alloc_beat_sweep``
+     - worst allocation of three reclaiming demands of one cycle after their
+       tag result, with the lowest reclaimable entry's first beat swept across
+       the decision
+   * - ``beat_sweep_timed_rounds``
+     - ``reclaim_alloc_beat_sweep`` and its 8- and 24-entry rows
+     - rounds of that sweep in which the latency is checked
+   * - ``plan_follower_sweep_first``, ``_last``
+     - ``window_cancelled_plan_follower`` and its 8- and 24-entry rows
+     - the earliest and latest S3 of the cancelled demand, from the tag write
+       or the victim's first beat
    * - ``window_rfo_misses_dropped``
      - ``window_rfo_misses``
      - RFOs that sent nothing, each allowed and counted
@@ -1125,6 +1139,30 @@ model checks that no line and no ID has two requests outstanding.
    * - The retry queue's last place taken by a demand on a higher port than a
        reclaim of the same cycle or the cycle before
      - ``window_rq_room_reclaim``
+   * - A demand whose reclaim is lost to a tag write of its set or to the
+       victim's first beat, swept from A's S1 to past its S5, with loads of
+       the victims' lines 0 to 3 cycles behind, for a sent victim and for an
+       unsent one, at 8, 16 and 24 entries
+     - ``window_cancelled_plan_follower``,
+       ``mshr8_window_cancelled_plan_follower``,
+       ``mshr24_window_cancelled_plan_follower``
+   * - Three reclaiming demands in one cycle, every entry a prefetch, with
+       the first prefetch answered alone or all of them answered in entry
+       order, swept so that the lowest reclaimable entry takes its first beat
+       in the demands' S3, in their S4 or in neither, at 8, 16 and 24 entries
+     - ``reclaim_alloc_beat_sweep``, ``mshr8_reclaim_alloc_beat_sweep``,
+       ``mshr24_reclaim_alloc_beat_sweep``
+   * - A demand cancelled by a tag write of its set, swept across its
+       decision, and a demand on port 1 zero to three cycles later, meeting
+       the only victim with the retry queue full, or the last place of the
+       retry queue
+     - ``window_cancelled_plan_reclaim``,
+       ``mshr8_window_cancelled_plan_reclaim``,
+       ``window_cancelled_plan_rq_slot``
+   * - An RFO at the watermark cancelled by a tag write of its set, swept
+       across its decision, and a second RFO zero to three cycles later, in
+       the standard and Homeless modes
+     - ``window_cancelled_plan_watermark``
 
 The specification does not number the entries that misses take, so
 ``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat`` and
@@ -1147,11 +1185,39 @@ from then on (Miss modes at the link). So in the header setup of
 ``window_reclaim_victim_lost`` the other prefetch entry is reclaimed and never
 sent in every round up to the cycle before the first header, and from the
 header's own cycle on the first entry is reclaimed and the other one's read
-is sent once. The retry-queue room and the one-shot room of a
-port whose miss is cancelled late by a tag write of its set, and a cycle with
-two retried demands and a core demand on one reserved and two free entries,
-cannot be placed in one cycle from the ports, so no top-level test covers
-them.
+is sent once. The one-shot room of a port whose miss is cancelled late by a
+tag write of its set, and a cycle with two retried demands and a core demand on
+one reserved and two free entries, cannot be placed in one cycle from the
+ports, so no top-level test covers them. The retry-queue room of such a port
+is placed by ``window_cancelled_plan_rq_slot`` with B in the same cycle.
+
+The cancelled-plan tests cancel a miss with a SnpUnique of another line of
+its set, which the cache holds in E. The invalidation is a tag write to the
+set, one of the replay conditions of Load timing and status in the interface
+specification, and each sweep shows that it cancels the miss in some rounds.
+Lines of the other ports are kept out of that set. The release of the snooped line marks the
+cycle of the tag write, and the sweep runs the demand's S3 from 9 cycles
+before that release to 14 after it. Whether the demand was cancelled is read
+at the ports. A cancelled load is decided again later, so its read header
+leaves more than a cycle after that of an undisturbed decision, or its RETRY
+comes after t+5. A cancelled RFO sends nothing and is not counted. The tests
+then check the rule of the decision cycle as the specification states it: the
+miss decided first takes the last victim, retry-queue place or place under the
+watermark, and a cancelled pass takes nothing. A cycle of slack is allowed on
+the decision cycle inferred from a read header. Each sweep must show both
+outcomes for every gap of 1 to 3 cycles.
+
+In ``reclaim_alloc_beat_sweep`` the allocation latency is measured as in
+``reclaim_alloc_latency``, header by header against three free-entry misses of
+one cycle. The fill passes of the stream write the banks, and a demand that
+loses its bank replays before its tag result, which the ports do not show. So
+each round is first run with three loads that hit in the demands' sets, in the
+same cycles and from the same state, and the latency is checked only where all
+three hits were answered in t+5. At 8, 16 and 24 entries this leaves 37 of the
+42 rounds, and the five others have the demands' S3 on a first beat once the
+fill passes have begun. Every round checks that no demand sends an untracked
+read while three or more entries are unanswered in the decision cycle, and
+that each line is read once.
 
 For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
 ahead of the cache's own held read of the line, which obligation 1 allows
@@ -2919,6 +2985,16 @@ the seven ``unit_mshr_*`` rows, ``props_unit_mshr_random`` and
 ``props_random_llc`` pass on it, and so do ``mshr_decide_4`` and
 ``mshr_decide_16``, whose reference needed no change because the victims are
 inputs of the proof.
+
+The rows of the cancelled-plan and beat-sweep tests (``window_cancelled_plan_*``,
+``reclaim_alloc_beat_sweep`` and their rows at 8 and 24 entries, ten in all)
+were written from the ports and the specification alone and run on the
+decision in one cycle of the current design, where all ten pass. In every gap
+of 0 to 3 cycles the tag write cancelled the first miss in 3 of the 17 rounds
+of each sweep, and the victim's first beat fell in A's S3 and in its S4 in one
+round each. Each allocation checked in ``reclaim_alloc_beat_sweep`` took 1
+cycle after its tag result. These rows were not run against planted faults of
+the decision, because they were written without reading the RTL.
 
 Each decision test was also run on a copy of ``rtl/`` under ``build/`` with one
 line of the decision, the victim choice or their counts changed, and failed
