@@ -1141,8 +1141,9 @@ model checks that no line and no ID has two requests outstanding.
      - ``window_rq_room_reclaim``
    * - A demand whose reclaim is lost to a tag write of its set or to the
        victim's first beat, swept from A's S1 to past its S5, with loads of
-       the victims' lines 0 to 3 cycles behind, for a sent victim and for an
-       unsent one, at 8, 16 and 24 entries
+       the victims' lines 0 to 3 cycles behind, for a sent victim among
+       demands, an unsent one, and entry 0 of a file of sent prefetches, at 8,
+       16 and 24 entries
      - ``window_cancelled_plan_follower``,
        ``mshr8_window_cancelled_plan_follower``,
        ``mshr24_window_cancelled_plan_follower``

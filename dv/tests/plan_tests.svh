@@ -1,6 +1,4 @@
-// Miss decisions whose take is lost after it was formed: a tag write or a first
-// beat against the decision of one demand, with a second port one to three
-// cycles behind
+// Miss decisions whose take is lost to a tag write or a first beat
 
 // The cancelled demand's set, and the first set of the held lines. Held lines
 // stay clear of the set, so that the tag write cancels only the demand.
@@ -71,16 +69,19 @@ endfunction
 // ---------------------------------------------------------------------------
 
 // Reclaim mode, no free entry. Demand A (a load of a new line in PLAN_SET, port
-// 0) has one victim to reclaim: a sent RFO (entry 0), or the one of two unsent
-// RFOs that does not wait as the next header. Loads of the victims' lines
-// follow A by 0 to 3 cycles on ports 1 and 2. A's take is lost to a SnpUnique of
-// another line of its set, whose tag write is swept across A's S2 to S5, or to
-// the victim's first beat, swept the same way. Whatever A does, the followers
-// merge into the victim or wait for its read, so every line is read exactly
-// once, and A reclaims or sends one untracked read.
+// 0) has one victim to reclaim: a sent RFO (entry 0) among demands, the one of
+// two unsent RFOs that does not wait as the next header, or entry 0 of a file
+// of sent RFOs. Loads of the victims' lines follow A by 0 to 3 cycles on ports
+// 1 and 2. A's take is lost to a SnpUnique of another line of its set, whose
+// tag write is swept across A's S2 to S5, or to the victim's first beat, swept
+// the same way. Whatever A does, the followers merge into the victim or wait
+// for its read, or adopt it once A has reclaimed, so every line is read exactly
+// once. A reclaims or sends one untracked read, and in the file of RFOs a
+// follower that adopts may reclaim an entry of its own.
 typedef enum int {
   FOLLOW_TAG_SENT,
   FOLLOW_TAG_UNSENT,
+  FOLLOW_TAG_PREFETCHES,
   FOLLOW_BEAT_SENT
 } follow_setup_e;
 
@@ -104,6 +105,11 @@ task automatic follow_file(follow_setup_e setup, output paddr_t blocker, output 
     foreach (victims[k])
       tb_check(reads_since(0, line_key(victims[k]), since) == 0, $sformatf(
                "unsent setup: RFO %0d sent its header without a credit", k));
+  end else if (setup == FOLLOW_TAG_PREFETCHES) begin
+    fillers.delete();
+    hold_set_rfos(MSHR_ENTRIES, HELD_SET, victims);
+    foreach (victims[k]) wait_reads(0, line_key(victims[k]), since, 1);
+    tick(10);
   end else begin
     hold_set_rfos(1, HELD_SET + MSHR_ENTRIES, victims);
     wait_reads(0, line_key(victims[0]), since, 1);
@@ -146,7 +152,7 @@ task automatic test_window_cancelled_plan_follower();
 
   nearest = 1 << 20;
   farthest = -(1 << 20);
-  for (int setup = 0; setup < 3; setup++) begin
+  for (int setup = 0; setup < 4; setup++) begin
     follow_setup_e kind;
     kind = follow_setup_e'(setup);
     foreach (replayed[g]) begin
@@ -178,7 +184,7 @@ task automatic test_window_cancelled_plan_follower();
         home_hold_line[line_key(target)] = 1'b1;
         mark = cycle + 14;
         id = ld(0, 0, target, SIZE_D, 1'b0, mark);
-        foreach (victims[k])
+        for (int k = 0; k < (kind == FOLLOW_TAG_UNSENT ? 2 : 1); k++)
           follower_ids.push_back(ld(0, 1 + k, victims[k] | paddr_t'(8 * (1 + k)), SIZE_D, 1'b0,
                                     mark + gap));
         if (kind == FOLLOW_BEAT_SENT) begin
@@ -235,6 +241,9 @@ task automatic test_window_cancelled_plan_follower();
           FOLLOW_TAG_UNSENT:
             tb_check(delta.d2p == 1 && delta.untracked == 1 && delta.reclaim <= 1 &&
                      delta.pf_drop == delta.reclaim, $sformatf("%s: %s", what, show_counts(delta)));
+          FOLLOW_TAG_PREFETCHES:
+            tb_check(delta.reclaim >= 1 && delta.reclaim <= 2 && delta.d2p == 0 && delta.untracked == 0,
+                     $sformatf("%s: %s", what, show_counts(delta)));
           default:
             tb_check(delta.reclaim + delta.d2p <= 1 && delta.untracked == delta.d2p, $sformatf(
                      "%s: %s", what, show_counts(delta)));
@@ -246,18 +255,22 @@ task automatic test_window_cancelled_plan_follower();
           if (latency > (delta.reclaim == 1 ? reclaim_latency : untracked_latency) + 1) replayed[gap]++;
           else kept[gap]++;
         end
+        if (kind == FOLLOW_TAG_PREFETCHES) begin
+          if (latency > reclaim_latency + 1) replayed[gap]++;
+          else kept[gap]++;
+        end
         if (kind == FOLLOW_BEAT_SENT && offset == 0) beat_in_s3[gap]++;
         if (kind == FOLLOW_BEAT_SENT && offset == -1) beat_in_s4[gap]++;
       end
     end
     for (int gap = 0; gap < 4; gap++) begin
-      if (kind == FOLLOW_TAG_SENT)
+      if (kind inside {FOLLOW_TAG_SENT, FOLLOW_TAG_PREFETCHES})
         $display("%s, followers %0d cycles behind: A replayed in %0d rounds, kept its pass in %0d",
                  kind.name(), gap, replayed[gap], kept[gap]);
       if (kind == FOLLOW_BEAT_SENT)
         $display("%s, followers %0d cycles behind: beat in A's S3 in %0d rounds, in its S4 in %0d",
                  kind.name(), gap, beat_in_s3[gap], beat_in_s4[gap]);
-      if (kind == FOLLOW_TAG_SENT)
+      if (kind inside {FOLLOW_TAG_SENT, FOLLOW_TAG_PREFETCHES})
         tb_check(replayed[gap] > 0 && kept[gap] > 0, $sformatf(
                  "%s, followers %0d cycles behind: A replayed in %0d rounds and kept its pass in %0d",
                  kind.name(), gap, replayed[gap], kept[gap]));
