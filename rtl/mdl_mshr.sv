@@ -403,16 +403,14 @@ module mdl_mshr
   // Reclaim victims. The entry on a fill's line is found by its own compare, which is the
   // entry that the fill views, because the view index comes back too late from the fill unit.
   logic [MSHR_ENTRIES-1:0] fill_hit;
-  logic [MSHR_ENTRIES-1:0] beat_held;
-  logic [MSHR_ENTRIES-1:0] beat_taken;
+  logic [MSHR_ENTRIES-1:0] beat_seen;
 
   always_comb begin
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      fill_hit[idx]   = fill_in_s3 && valid[idx] && (line[idx] == m_s3_i.line);
-      beat_held[idx]  = valid[idx] && entry_sent[idx]
-                     && beat_held_i.valid && (beat_held_i.id == entry_id[idx]);
-      beat_taken[idx] = valid[idx] && entry_sent[idx]
-                     && beat_taken_i.valid && (beat_taken_i.id == entry_id[idx]);
+      fill_hit[idx]  = fill_in_s3 && valid[idx] && (line[idx] == m_s3_i.line);
+      beat_seen[idx] = valid[idx] && entry_sent[idx]
+                    && ((beat_taken_i.valid && (beat_taken_i.id == entry_id[idx]))
+                        || (beat_held_i.valid && (beat_held_i.id == entry_id[idx])));
     end
   end
 
@@ -436,8 +434,7 @@ module mdl_mshr
       .issue_held_i    (issue_held),
       .errored_i       (errored_q),
       .arriving_i      (arrive_now),
-      .beat_held_i     (beat_held),
-      .beat_taken_i    (beat_taken),
+      .beat_seen_i     (beat_seen),
       .fill_hit_i      (fill_hit),
       .miss_req_i      (miss_req_i),
       .port_entry_hit_i(port_entry_hit),
@@ -529,8 +526,6 @@ module mdl_mshr
   end
 
   // Entry writes, the fill unit's view and the pending store
-  logic [MSHR_ENTRIES-1:0] rewrite;
-
   mdl_mshr_write #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_write (
@@ -548,7 +543,6 @@ module mdl_mshr
       .miss_req_i     (miss_req_i),
       .entry_i        (decide_entry),
       .take_i         (take),
-      .reclaim_i      (reclaim),
       .id_search_i    (port_id_search),
       .add_load_i     (add_load),
       .load_slot_i    (load_slot),
@@ -556,7 +550,6 @@ module mdl_mshr
       .take_mask_i    (take_mask),
       .merge_mask_i   (merge_mask),
       .adopt_plan_i   (adopt_plan),
-      .rewrite_o      (rewrite),
       .merge_pending_o(merge_pending),
       .loads_o        (entry_loads),
       .view_idx_i     (view_idx_i),
@@ -567,7 +560,7 @@ module mdl_mshr
   // The check bit of an entry is computed from the entry in the cycle after it was written,
   // which keeps the parity tree off the decision path. The entry goes unchecked in that cycle.
   always_comb begin
-    written_d = rewrite | claim_now | reissue_now | retire_now | arrive_now | merge_pending |
+    written_d = taken | claim_now | reissue_now | retire_now | arrive_now | merge_pending |
         onehot_of(sent.valid, sent.entry);
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       if (add_load[port] || add_store[port]) begin

@@ -156,6 +156,7 @@ module mdl_mshr_search
   logic      [ NUM_MISS_PORTS-1:0] rec_adopt_q;
   logic      [ NUM_MISS_PORTS-1:0] rec_reclaim_q;
   mshr_idx_t [ NUM_MISS_PORTS-1:0] rec_entry_q;
+  line_t     [ NUM_MISS_PORTS-1:0] rec_line_q;
   logic      [ NUM_MISS_PORTS-1:0] rec_victim_sent_q;
   id_t       [ NUM_MISS_PORTS-1:0] rec_victim_id_q;
   logic      [ NUM_MISS_PORTS-1:0] rec_victim_write_q;
@@ -167,11 +168,6 @@ module mdl_mshr_search
   logic      [ NUM_MISS_PORTS-1:0] rec_victim_write_d;
   logic      [ONESHOT_ENTRIES-1:0] rec_pushed_q;
 
-  // Each lane's S2 line against this cycle's miss lines, so the records need no line compare
-  // in S3, where the hit feeds every class
-  logic      [ NUM_CORE_LANES-1:0][NUM_MISS_PORTS-1:0] rec_same_q;
-  logic      [ NUM_CORE_LANES-1:0][NUM_MISS_PORTS-1:0] rec_same_d;
-
   always_comb begin
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       rec_take_d[port]         = take_i[port];
@@ -181,11 +177,6 @@ module mdl_mshr_search
       rec_victim_id_d[port]    = id_update_i[port].id;
       rec_victim_write_d[port] = write_i[int'(entry_i[port])];
     end
-    for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        rec_same_d[lane][port] = miss_line[port] == lane_line_i[lane].line;
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,21 +185,21 @@ module mdl_mshr_search
       rec_adopt_q        <= '0;
       rec_reclaim_q      <= '0;
       rec_entry_q        <= '0;
+      rec_line_q         <= '0;
       rec_victim_sent_q  <= '0;
       rec_victim_id_q    <= '0;
       rec_victim_write_q <= '0;
       rec_pushed_q       <= '0;
-      rec_same_q         <= '0;
     end else begin
       rec_take_q         <= rec_take_d;
       rec_adopt_q        <= rec_adopt_d;
       rec_reclaim_q      <= rec_reclaim_d;
       rec_entry_q        <= entry_i;
+      rec_line_q         <= miss_line;
       rec_victim_sent_q  <= rec_victim_sent_d;
       rec_victim_id_q    <= rec_victim_id_d;
       rec_victim_write_q <= rec_victim_write_d;
       rec_pushed_q       <= oneshot_pushed_i;
-      rec_same_q         <= rec_same_d;
     end
   end
 
@@ -232,7 +223,7 @@ module mdl_mshr_search
       lane_entry_hit[lane] = lane_entry_q[lane] & valid_i & ~rewritten;
       lane_id_hit[lane]    = lane_id_q[lane];
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if (rec_take_q[port] && rec_same_q[lane][port]) begin
+        if (rec_take_q[port] && (rec_line_q[port] == lane_line_q_i[lane].line)) begin
           lane_entry_hit[lane] = lane_entry_hit[lane] | onehot_of(1'b1, rec_entry_q[port]);
         end
         if (rec_reclaim_q[port] && lane_entry_q[lane][int'(rec_entry_q[port])]) begin
@@ -375,26 +366,6 @@ module mdl_mshr_search
       `MDL_ASSERT(same_line_registered,
                   miss_req_i[port].valid && miss_req_i[other].valid
                   |-> port_same_line_o[port][other] == (miss_line[port] == miss_line[other]))
-    end
-
-    // The registered compares equal the line compares in S3 that they replace
-    line_t                     record_line_q;
-    logic [NUM_CORE_LANES-1:0] record_same;
-
-    always_ff @(posedge clk_i) begin
-      record_line_q <= miss_line[port];
-    end
-
-    always_comb begin
-      for (int lane = 0; lane < NUM_CORE_LANES; lane++) begin
-        record_same[lane] = rec_same_q[lane][port];
-      end
-    end
-
-    for (genvar lane = 0; lane < NUM_CORE_LANES; lane++) begin : g_record_compare
-      `MDL_ASSERT(record_line_compare,
-                  rec_take_q[port] && lane_line_q_i[lane].valid
-                  |-> record_same[lane] == (record_line_q == lane_line_q_i[lane].line))
     end
 
     // The records read an entry by its index only after a take

@@ -25,8 +25,7 @@ module mdl_mshr_victim
     input logic [MSHR_ENTRIES-1:0] issue_held_i,
     input logic [MSHR_ENTRIES-1:0] errored_i,
     input logic [MSHR_ENTRIES-1:0] arriving_i,
-    input logic [MSHR_ENTRIES-1:0] beat_held_i,
-    input logic [MSHR_ENTRIES-1:0] beat_taken_i,
+    input logic [MSHR_ENTRIES-1:0] beat_seen_i,
     input logic [MSHR_ENTRIES-1:0] fill_hit_i,
 
     // Misses of this cycle and the entries that their lines hold
@@ -174,7 +173,7 @@ module mdl_mshr_victim
         port_dropped = port_dropped | port_entry_hit_i[port];
       end
     end
-    dropped = port_dropped | arriving_i | beat_held_i | beat_taken_i | fill_hit_i;
+    dropped = port_dropped | arriving_i | beat_seen_i | fill_hit_i;
   end
 
   // A demand plans its reclaim on the candidates left after the early drops
@@ -192,26 +191,14 @@ module mdl_mshr_victim
   end
 
   // Every candidate that is kept moves up past the dropped ones before it. The drops come
-  // late, so the kept candidates before each one are counted in a prefix tree of codes. The
-  // first beat that the link takes now comes last of all, from the response channel, and it
-  // drops at most one entry, so we rank one pick more without it and then shift the picks at
-  // and above its victim by one.
-  localparam int unsigned PICKS = NUM_MISS_PORTS + 1;
-
-  logic      [PICKS-1:0]                   near_found;
-  mshr_idx_t [PICKS-1:0]                   near_idx;
-  logic      [PICKS-1:0][MSHR_ENTRIES-1:0] near_mask;
-  logic      [PICKS-1:0]                   near_sent;
-  id_t       [PICKS-1:0]                   near_id;
-
+  // late, so the kept candidates before each one are counted in a prefix tree of codes.
   always_comb begin
     logic        [CANDIDATES-1:0] kept;
     cand_codes_t                  kept_upto;
     cand_codes_t                  rank;
 
     for (int n = 0; n < CANDIDATES; n++) begin
-      kept[n] = cand_found[n]
-             && ((cand_mask[n] & (port_dropped | arriving_i | beat_held_i | fill_hit_i)) == '0);
+      kept[n] = cand_found[n] && ((cand_mask[n] & dropped) == '0);
     end
     kept_upto = cand_prefix(kept);
     rank[0]   = '0;
@@ -219,47 +206,20 @@ module mdl_mshr_victim
       rank[n] = kept_upto[n-1];
     end
 
-    near_found = '0;
-    near_idx   = '0;
-    near_mask  = '0;
-    near_sent  = '0;
-    near_id    = '0;
-    for (int pick = 0; pick < PICKS; pick++) begin
+    found_o = '0;
+    idx_o   = '0;
+    mask_o  = '0;
+    sent_o  = '0;
+    id_o    = '0;
+    for (int pick = 0; pick < NUM_MISS_PORTS; pick++) begin
       for (int n = pick; n < CANDIDATES; n++) begin
         if (kept[n] && ((pick == 0) || rank[n][pick-1]) && !rank[n][pick]) begin
-          near_found[pick] = 1'b1;
-          near_idx[pick]   = cand_idx[n];
-          near_mask[pick]  = cand_mask[n];
-          near_sent[pick]  = cand_sent[n];
-          near_id[pick]    = cand_id[n];
+          found_o[pick] = 1'b1;
+          idx_o[pick]   = cand_idx[n];
+          mask_o[pick]  = cand_mask[n];
+          sent_o[pick]  = cand_sent[n];
+          id_o[pick]    = cand_id[n];
         end
-      end
-    end
-  end
-
-  always_comb begin
-    logic [PICKS-1:0] passed;
-
-    for (int pick = 0; pick < PICKS; pick++) begin
-      passed[pick] = (near_mask[pick] & beat_taken_i) != '0;
-      if (pick > 0) begin
-        passed[pick] = passed[pick] || passed[pick-1];
-      end
-    end
-
-    for (int pick = 0; pick < NUM_MISS_PORTS; pick++) begin
-      if (passed[pick]) begin
-        found_o[pick] = near_found[pick+1];
-        idx_o[pick]   = near_idx[pick+1];
-        mask_o[pick]  = near_mask[pick+1];
-        sent_o[pick]  = near_sent[pick+1];
-        id_o[pick]    = near_id[pick+1];
-      end else begin
-        found_o[pick] = near_found[pick];
-        idx_o[pick]   = near_idx[pick];
-        mask_o[pick]  = near_mask[pick];
-        sent_o[pick]  = near_sent[pick];
-        id_o[pick]    = near_id[pick];
       end
     end
   end
@@ -274,7 +234,6 @@ module mdl_mshr_victim
                 mask_o[pick] == (found_o[pick] ? (MSHR_ENTRIES'(1) << idx_o[pick]) : '0))
   end
   `MDL_ASSERT(one_arriving_entry, $onehot0(arriving_i))
-  `MDL_ASSERT(one_beat_taken, $onehot0(beat_taken_i))
   `MDL_ASSERT(one_fill_line, $onehot0(fill_hit_i))
 
   // The candidates cover every victim rank that a reclaim can use. This fails if the late

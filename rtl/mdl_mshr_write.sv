@@ -1,8 +1,8 @@
 // Next state of the MSHR entries and the fill unit's view of one of them.
 // A decision writes an entry's valid bit, line, class and phase at the S3/S4 edge, and its
-// merged loads and the pending store from registers one edge later. The load count that the
-// next decision reads is kept apart and written at the decision's own edge, and the view and
-// the pending store show the merges that land at this edge.
+// merged loads and the pending store from registers one edge later. Until then we add the
+// pending loads to the load count that the decision reads, and the view and the pending store
+// show the merges that land at this edge.
 module mdl_mshr_write
   import mdl_pkg::*;
 #(
@@ -29,7 +29,6 @@ module mdl_mshr_write
     input miss_req_t  [NUM_MISS_PORTS-1:0]      miss_req_i,
     input mshr_idx_t  [NUM_MISS_PORTS-1:0]      entry_i,
     input logic       [NUM_MISS_PORTS-1:0]      take_i,
-    input logic       [NUM_MISS_PORTS-1:0]      reclaim_i,
     input id_search_t [NUM_MISS_PORTS-1:0]      id_search_i,
     input logic       [NUM_MISS_PORTS-1:0]      add_load_i,
     input logic       [NUM_MISS_PORTS-1:0][2:0] load_slot_i,
@@ -39,9 +38,6 @@ module mdl_mshr_write
     input logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] take_mask_i,
     input logic [NUM_MISS_PORTS-1:0][MSHR_ENTRIES-1:0] merge_mask_i,
     input logic [NUM_MISS_PORTS-1:0]                   adopt_plan_i,
-
-    // Entries whose fields a take mask rewrites, taken or not
-    output logic [MSHR_ENTRIES-1:0]                   rewrite_o,
 
     // Entries with a merge landing at this edge, and the load counts that include it
     output logic [MSHR_ENTRIES-1:0]                   merge_pending_o,
@@ -81,38 +77,17 @@ module mdl_mshr_write
   always_comb begin
     merge_pending_o = '0;
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
+      loads_o[idx] = entry_q_i[idx].num_loads;
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         if ((merge_load_q[port] || merge_store_q[port]) && (32'(merge_entry_q[port]) == idx)) begin
           merge_pending_o[idx] = 1'b1;
         end
+        if (merge_load_q[port] && (32'(merge_entry_q[port]) == idx)) begin
+          loads_o[idx] = loads_o[idx] + 1'b1;
+        end
       end
     end
   end
-
-  // Load counts that the next decision reads. They are registered at the decision's own edge
-  // from its merges, so the count never waits for the merge registers of the previous cycle.
-  logic [MSHR_ENTRIES-1:0][MERGED_CNT_W-1:0] loads_q;
-  logic [MSHR_ENTRIES-1:0][MERGED_CNT_W-1:0] loads_d;
-
-  always_comb begin
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      logic [MERGED_CNT_W-1:0] added;
-      logic                    cleared;
-      added   = '0;
-      cleared = reissue_i[idx] || retire_i[idx];
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if (add_load_i[port] && merge_mask_i[port][idx]) begin
-          added = added + 1'b1;
-        end
-        if (take_i[port] && take_mask_i[port][idx]) begin
-          cleared = 1'b1;
-        end
-      end
-      loads_d[idx] = cleared ? added : loads_q[idx] + added;
-    end
-  end
-
-  assign loads_o = loads_q;
 
   // Link and fill events, the merges of the previous cycle, then the takes and class changes
   // of this cycle's misses
@@ -121,8 +96,6 @@ module mdl_mshr_write
       logic       [MERGED_CNT_W-1:0] added;
       mshr_view_t                    fresh;
       logic                          taken;
-      logic                          named;
-      logic                          reclaimed;
       entry_d_o[idx] = entry_q_i[idx];
       added          = '0;
 
@@ -158,17 +131,14 @@ module mdl_mshr_write
 
       // A take leaves the merged loads to the merges, which never meet a take, because no
       // reader looks past num_loads. The taken value comes from the port whose take mask names
-      // this entry, and this cycle's merges go into it and into the entry as it stands.
-      fresh       = '0;
-      fresh.loads = entry_d_o[idx].loads;
-      fresh.valid = 1'b1;
-      fresh.phase = PHASE_UNSENT;
-      taken       = 1'b0;
-      named       = 1'b0;
-      reclaimed   = 1'b0;
+      // this entry, and this cycle's merges go into it and into the entry as it stands, so the
+      // late take only picks one of the two.
+      fresh                    = '0;
+      fresh.loads              = entry_d_o[idx].loads;
+      fresh.valid              = 1'b1;
+      fresh.phase              = PHASE_UNSENT;
+      taken                    = 1'b0;
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        named     = named || take_mask_i[port][idx];
-        reclaimed = reclaimed || (reclaim_i[port] && take_mask_i[port][idx]);
         if (take_mask_i[port][idx]) begin
           fresh.line        = line_of(miss_req_i[port].op.paddr);
           fresh.demand      = miss_req_i[port].op.kind inside {OP_LOAD, OP_STORE};
@@ -203,13 +173,8 @@ module mdl_mshr_write
         end
       end
 
-      // The late take would select some thousand field bits, so it writes the valid bit
-      // alone. A free entry takes the new fields whenever a take mask names it, because nothing
-      // reads the fields of a free entry, and a victim takes them only with its reclaim.
-      rewrite_o[idx] = entry_q_i[idx].valid ? reclaimed : named;
-      if (rewrite_o[idx]) begin
-        entry_d_o[idx]       = fresh;
-        entry_d_o[idx].valid = entry_q_i[idx].valid || taken;
+      if (taken) begin
+        entry_d_o[idx] = fresh;
       end
     end
   end
@@ -241,7 +206,6 @@ module mdl_mshr_write
       merge_slot_q  <= '0;
       merge_op_q    <= '0;
       pend_q        <= '0;
-      loads_q       <= '0;
     end else begin
       merge_load_q  <= add_load_i;
       merge_store_q <= add_store_i;
@@ -250,20 +214,21 @@ module mdl_mshr_write
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         merge_op_q[port] <= miss_req_i[port].op;
       end
-      pend_q  <= pend_d;
-      loads_q <= loads_d;
+      pend_q <= pend_d;
     end
   end
 
   // The fill unit may view and claim an entry while last cycle's merge into it is still on its
   // way
   always_comb begin
-    view_o           = entry_q_i[int'(view_idx_i)];
-    view_o.num_loads = loads_q[int'(view_idx_i)];
-    pend_st_o        = pend_q;
+    logic [MERGED_CNT_W-1:0] added;
+    view_o    = entry_q_i[int'(view_idx_i)];
+    pend_st_o = pend_q;
+    added     = '0;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
       if (merge_load_q[port] && (merge_entry_q[port] == view_idx_i)) begin
         view_o.loads[merge_slot_q[port]] = merged_load(merge_op_q[port]);
+        added = added + 1'b1;
       end
       if (merge_store_q[port] && (merge_entry_q[port] == view_idx_i)) begin
         view_o.has_store = 1'b1;
@@ -272,6 +237,7 @@ module mdl_mshr_write
         pend_st_o = pend_d;
       end
     end
+    view_o.num_loads = view_o.num_loads + added;
   end
 
   // Assertions
@@ -279,37 +245,6 @@ module mdl_mshr_write
   `MDL_ASSERT(single_store_miss, (add_store_i != '0) |-> !pend_q.valid && (merge_store_q == '0))
   `MDL_ASSERT(one_store_a_cycle, $onehot0(add_store_i))
   `MDL_ASSERT(view_in_range, 32'(view_idx_i) < MSHR_ENTRIES)
-
-  // A taken entry is rewritten, and a rewritten victim is taken
-  for (genvar idx = 0; idx < MSHR_ENTRIES; idx++) begin : g_rewrite_checks
-    logic taken;
-
-    always_comb begin
-      taken = 1'b0;
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        taken = taken || (take_i[port] && take_mask_i[port][idx]);
-      end
-    end
-
-    `MDL_ASSERT(taken_entry_rewritten, taken |-> rewrite_o[idx])
-    `MDL_ASSERT(rewritten_victim_taken, rewrite_o[idx] && entry_q_i[idx].valid |-> taken)
-  end
-
-  // The registered counts equal each entry's count with the merges still on their way
-  logic [MSHR_ENTRIES-1:0][MERGED_CNT_W-1:0] loads_landing;
-
-  always_comb begin
-    for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
-      loads_landing[idx] = entry_q_i[idx].num_loads;
-      for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-        if (merge_load_q[port] && (32'(merge_entry_q[port]) == idx)) begin
-          loads_landing[idx] = loads_landing[idx] + 1'b1;
-        end
-      end
-    end
-  end
-
-  `MDL_ASSERT(load_counts_registered, loads_q == loads_landing)
 `endif
 
 endmodule
