@@ -238,20 +238,39 @@ the suite, one a line with its reason. Listed tests are run and reported by
   placement after 26 minutes because the shared machine ran short of memory,
   and an earlier one after 91 minutes in clock tree synthesis, so the reduced
   sizes stand. The verification plan (section Layout) gives every figure.
-- Timing: `make synth` misses 400 MHz at the slow corner before repair.
-  The run of the final RTL gives -191 ps, all of it in the MSHR file: every other
-  unit meets the clock (the link by 67 ps, the prefetcher by 38 ps and the AMO
-  sequencer by 76 ps), and the layout estimate of the same run meets it by 40
-  ps. The miss decision now gives each port's take and merge entries as
-  one-hot masks formed without the take's checks, so the entry fields no
-  longer wait for the take, and its lists and victims are counted by prefix
-  trees. The worst path now starts at the previous cycle's merges
-  (`merge_op_q` of the MSHR file's write stage) and ends in the entry
-  fields, and the latest path of the layout estimate runs from the link's
-  CompAck queue into the issue's age order. The same machine gave -303 ps for the design before these
-  changes. Paths of unchanged RTL move by up to about 150 ps when the RTL
-  elsewhere changes, because synthesis relaxes the whole clock while one path
-  misses by far. The block therefore has no layout at full size.
+- Timing: `make synth` misses 400 MHz at the slow corner before repair, after
+  two attempts at the one-cycle miss decision, and the miss stands with its
+  best figure. The final RTL gives -191.4 ps, all of it in the MSHR file:
+  every other unit meets the clock (the link by 67 ps, the prefetcher by 38 ps
+  and the AMO sequencer by 76 ps), and the layout estimate of the same run
+  meets it by 40 ps. Its worst path is reported from `merge_op_q` of the write
+  stage, but synthesis merged that register with the search's record of the
+  previous decision's lines, which has the same input. The path therefore
+  runs through the record's line compare in S3, the port's hit and load
+  count, the class and the decision into an entry's fields. The second kind
+  (-190.9 ps) runs from the entry flops through the reclaim candidates and the
+  decision into the one-shot queue.
+- The two attempts kept the behaviour at the ports and passed the MSHR unit
+  benches, the window rows, the allocation-latency rows and the random and
+  mode rows, but both came out worse, so they were backed out. The first
+  compared the lanes' S2 lines with the miss lines in the decision cycle and
+  registered the result, and registered the load counts at the decision's
+  own edge (-386.3 ps, from a store lane's S3 register through the miss
+  port's lane select into the entry fields). The second also wrote a free
+  entry's fields from its take mask, with only the valid bit waiting for the
+  take, and dropped the victim of a first beat taken from the response
+  channel after the other late drops (-255.2 ps, from a store lane's S3
+  register through the decision into the reservation of freed entries and
+  the one-shot queue, with the link and the prefetcher also short). The same
+  form without the S2 compares gave -312.6 ps. The layout estimates of the
+  three runs met the clock by 35, 42 and 43 ps. What is left is the depth of
+  the decision itself, from the lanes' port choice to the late take. Closing
+  it needs the second cycle that the requirements allow, with the plans
+  formed in S3 and the late cancels applied in S4, which changes the port
+  rules of the interface specification and the reference model. Paths
+  of unchanged RTL move by up to about 150 ps when the RTL elsewhere changes,
+  because synthesis relaxes the whole clock while one path misses by far.
+  The block therefore has no layout at full size.
 - Mutants: three rows of `dv/mutants.tsv` are waived, against the two that the
   requirements allow. The store lane's check for a line whose fill is in
   progress, inverted, misses a lone busy fill slot of odd index, and no test
