@@ -388,6 +388,14 @@ miss decision are numbered on from the review of the parallel miss decision.
 The tests were written against the ports and the interface specification as
 they stand, so they hold for a decision in one cycle or in two.
 
+The decision was kept in one cycle, because the two-cycle form was not built
+(the timing attempts are in the README's known issues). In the one-cycle form
+no plan waits in S4. A decision is complete at the S3/S4 edge, and what a later
+port sees of it is the decision as made, including its late cancels. So the
+three faults below cannot occur in the design as built, and their tests check
+that the one-cycle form handles the same cases. The fix column gives the fix
+that the two-cycle form would need.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 14 30 18
@@ -395,7 +403,7 @@ they stand, so they hold for a decision in one cycle or in two.
    * - #
      - Failing case
      - Severity
-     - Fix
+     - Fix in the two-cycle form
      - Covered by
    * - 23
      - Reclaim mode, no free entry, and entry 3 holds an unsent prefetch of
