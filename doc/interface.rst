@@ -1064,14 +1064,18 @@ serves every setting, and a change of ENGINE alone leaves it as it is.
 
 With both engines selected, each load updates both tables, and at most one
 engine sends lines for it. If the stride update is a trigger (rule 3 of the
-stride table, whatever its candidates), the stride engine's lines are sent,
-and the delta entry, as its own rules left it, gets ``ahead = 0``, ``front =
-l`` and ``phase = 0``. Otherwise, if the delta update is a trigger, the delta
-engine's lines are sent and the stride entry gets ``ahead = 0``. So at most
-three lines reach the prefetch queue in a cycle, as with one engine, and the
-next load of either engine's run starts again from its own line. The prefetch
-queue, the forced slots, the history table, usefulness, lateness and every
-mode rule treat the lines of both engines alike.
+stride table, whatever its candidates), the stride engine's lines are sent.
+If the delta update is a trigger too, its lines are not sent, and the delta
+entry, as its own rules left it, gets ``ahead = 0``, ``front = l`` and
+``phase = 0``, because it counted lines that were never offered. Otherwise,
+if the delta update is a trigger, the delta engine's lines are sent, and the
+stride entry is as its own rules left it. So at most three lines reach the
+prefetch queue in a cycle, as with one engine. An engine whose entry is left
+alone (stride rules 2 and 4, delta rules 2 and 5) keeps its run, so a stream
+that both engines follow keeps the stride engine's run when its loads reach
+training out of order. The prefetch queue, the forced slots, the history
+table, usefulness, lateness and every mode rule treat the lines of both
+engines alike.
 
 The counters CNT_PF_STRIDE_LINES and CNT_PF_DELTA_LINES count the lines that
 each engine offers to the prefetch queue, in the cycle in which they are
