@@ -5,7 +5,8 @@ module mdl_gate_dut
     parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
     parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
     parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF,
-    parameter int unsigned PFQ_ENTRIES  = PFQ_ENTRIES_DEF
+    parameter int unsigned PFQ_ENTRIES  = PFQ_ENTRIES_DEF,
+    parameter int unsigned PF_DELTA_ENTRIES = 128
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -71,8 +72,9 @@ module mdl_gate_dut
 );
 
   initial begin
-    $display("netlist bench shell: sets %0d, MSHR entries %0d, retry queue %0d, prefetch queue %0d",
-             NUM_SETS, MSHR_ENTRIES, RQ_ENTRIES, PFQ_ENTRIES);
+    $display(
+        "netlist bench shell: sets %0d, MSHR entries %0d, retry queue %0d, prefetch queue %0d, delta table %0d",
+        NUM_SETS, MSHR_ENTRIES, RQ_ENTRIES, PFQ_ENTRIES, PF_DELTA_ENTRIES);
   end
 
   mdl_l1d u_netlist (

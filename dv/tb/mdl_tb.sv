@@ -9,6 +9,7 @@ module mdl_tb
     parameter int MSHR_ENTRIES = MSHR_ENTRIES_DEF,
     parameter int RQ_ENTRIES   = RQ_ENTRIES_DEF,
     parameter int PFQ_ENTRIES  = PFQ_ENTRIES_DEF,
+    parameter int PF_DELTA_ENTRIES = 128,
     // Names of the tests to build, separated by spaces, or every test when empty
     parameter string TESTS     = ""
 );
@@ -70,7 +71,8 @@ module mdl_tb
         .NUM_SETS    (NUM_SETS),
         .MSHR_ENTRIES(MSHR_ENTRIES),
         .RQ_ENTRIES  (RQ_ENTRIES),
-        .PFQ_ENTRIES (PFQ_ENTRIES)
+        .PFQ_ENTRIES (PFQ_ENTRIES),
+        .PF_DELTA_ENTRIES(PF_DELTA_ENTRIES)
     ) u_dut (
         .clk_i          (clk),
         .rst_ni         (rst_n),

@@ -1,4 +1,4 @@
-// Reference model of the prefetcher: training queue, stride table, prefetch queue and forced slots
+// Reference model of the prefetcher: training queue, stride and delta tables, prefetch queue and forced slots
 package mdl_tb_pf_pkg;
   import mdl_pkg::*;
   import mdl_tb_pkg::*;
@@ -15,6 +15,20 @@ package mdl_tb_pf_pkg;
   localparam int PF_MATCH_STRIDES = 4;
   localparam int PF_BEHIND_STRIDES = 32;
 
+  // Delta table
+  localparam int PF_DELTA_ENTRIES = 128;
+  localparam int PF_DELTA_HISTORY = 6;
+  localparam int PF_DELTA_PERIODS = 4;
+  localparam int PF_DELTA_MIN = -64;
+  localparam int PF_DELTA_MAX = 63;
+  localparam int PAGE_LINES = 64;
+  localparam int LOW_LINES = 1024;  // a[15:6]
+
+  // PF_CTRL.ENGINE
+  localparam int PF_ENGINE_STRIDE = 0;
+  localparam int PF_ENGINE_DELTA = 1;
+  localparam int PF_ENGINE_BOTH = 2;
+
   // A port's ready falls for a forced slot at most once in this many cycles
   localparam int PF_PORT_SPACING = PF_FORCE_PERIOD * NUM_LD_PORTS;
 
@@ -23,6 +37,25 @@ package mdl_tb_pf_pkg;
   localparam int CNT_INDEX_PF_STALE = 14;
   localparam int CNT_INDEX_PF_ISSUE = 15;
   localparam int CNT_INDEX_PF_FORCED = 16;
+  localparam int CNT_INDEX_PF_STRIDE_LINES = 17;
+  localparam int CNT_INDEX_PF_DELTA_LINES = 18;
+
+  // The engine that sent a trigger's lines
+  typedef enum int {
+    PF_BY_STRIDE,
+    PF_BY_DELTA
+  } pf_source_e;
+
+  // Rules of the delta table, numbered as in the specification
+  typedef enum int {
+    DELTA_NONE,
+    DELTA_ALLOCATE,
+    DELTA_SAME,
+    DELTA_ON_PATTERN,
+    DELTA_SKIPPED,
+    DELTA_PASSED,
+    DELTA_OTHER
+  } pf_delta_rule_e;
 
   typedef struct {
     bit valid;
@@ -33,6 +66,18 @@ package mdl_tb_pf_pkg;
     int ahead;
     int front;
   } pf_entry_t;
+
+  typedef struct {
+    bit valid;
+    int tag;
+    int last;
+    int history[PF_DELTA_HISTORY];  // h0 first
+    int count;  // valid deltas
+    int period;  // 0 for none
+    int ahead;
+    int front;
+    int phase;
+  } pf_delta_entry_t;
 
   typedef struct {
     logic [PC_W-1:0] pc;
@@ -58,18 +103,39 @@ package mdl_tb_pf_pkg;
     longint at;
     bit     enable;
     int     distance;
+    int     engine;
   } pf_ctrl_t;
+
+  // One update of the delta table, in its update cycle
+  typedef struct {
+    longint          at;
+    logic [PC_W-1:0] pc;
+    int              line;
+    pf_delta_rule_e  rule;
+    int              moved;  // r of rules 3 and 4
+    int              period;  // after the update
+    bit              trigger;
+    bit              own_period;  // rule 3 where the new history shows a smaller period
+    bit              stride_trigger;  // both engines on and the stride update a trigger
+  } pf_delta_update_t;
 
   class mdl_tb_pf;
     int pfq_entries;
+    int delta_entries;
+    int delta_index_w;
     bit enable;
     int distance;
+    int engine;
     pf_ctrl_t ctrl_q[$];
 
     pf_entry_t stride_table[PF_TABLE_ENTRIES];
+    pf_delta_entry_t delta_table[];
     pf_train_t offer[longint][$];  // training loads by the cycle they are offered
     pf_train_t train_q[$];
+    pf_train_t updating;  // left the training queue in the cycle before
+    bit updating_valid;
     longint trigger_lines[longint][$];  // lines by the cycle they are offered to the queue
+    pf_source_e trigger_source[longint];
     pf_line_t pfq[$];
     int head_wait;
 
@@ -89,9 +155,24 @@ package mdl_tb_pf_pkg;
     int forced_port_at[longint];
     longint offered_lines[$];
     longint offered_at[$];
+    pf_source_e offered_by[$];
+    int stride_lines;
+    int delta_lines;
+    pf_delta_update_t delta_updates[$];
 
-    function new(int pfq_entries);
+    // Events of the cycle that has just ended, for the bench's cover points
+    bit seen_period[PF_DELTA_PERIODS+1];
+    bit seen_own_period;
+    bit seen_skipped[4];
+    bit seen_passed;
+    bit seen_stride_wins;
+    bit seen_delta_wins;
+
+    function new(int pfq_entries, int delta_entries = PF_DELTA_ENTRIES);
       this.pfq_entries = pfq_entries;
+      this.delta_entries = delta_entries;
+      delta_index_w = $clog2(delta_entries);
+      delta_table = new[delta_entries];
       reset();
     endfunction
 
@@ -99,6 +180,7 @@ package mdl_tb_pf_pkg;
     function void reset();
       enable = 1'b1;
       distance = PF_DISTANCE_RESET;
+      engine = PF_ENGINE_STRIDE;
       ctrl_q.delete();
       last_forced = -1000;
       next_port = 0;
@@ -110,6 +192,8 @@ package mdl_tb_pf_pkg;
       forced_port_at.delete();
       offered_lines.delete();
       offered_at.delete();
+      offered_by.delete();
+      delta_updates.delete();
     endfunction
 
     function void clear_counts();
@@ -118,15 +202,46 @@ package mdl_tb_pf_pkg;
       stale_drops = 0;
       issued = 0;
       forced = 0;
+      stride_lines = 0;
+      delta_lines = 0;
     endfunction
 
     function void clear_state();
-      foreach (stride_table[i]) stride_table[i].valid = 1'b0;
+      clear_stride();
+      clear_delta();
       offer.delete();
       train_q.delete();
+      updating_valid = 1'b0;
       trigger_lines.delete();
+      trigger_source.delete();
       pfq.delete();
       head_wait = 0;
+    endfunction
+
+    // An engine that is not selected: its table and its triggers in flight
+    function void clear_engine_lines(pf_source_e source);
+      longint cycles[$];
+      foreach (trigger_source[c]) if (trigger_source[c] == source) cycles.push_back(c);
+      foreach (cycles[i]) begin
+        trigger_lines.delete(cycles[i]);
+        trigger_source.delete(cycles[i]);
+      end
+    endfunction
+
+    function void clear_stride();
+      foreach (stride_table[i]) stride_table[i].valid = 1'b0;
+    endfunction
+
+    function void clear_delta();
+      foreach (delta_table[i]) delta_table[i].valid = 1'b0;
+    endfunction
+
+    function bit stride_on(int setting);
+      return setting != PF_ENGINE_DELTA;
+    endfunction
+
+    function bit delta_on(int setting);
+      return setting != PF_ENGINE_STRIDE;
     endfunction
 
     // A PF_CTRL write takes effect in the cycle after its access phase
@@ -135,6 +250,7 @@ package mdl_tb_pf_pkg;
       ctrl.at = effective;
       ctrl.enable = value[0];
       ctrl.distance = int'(value[13:8]);
+      ctrl.engine = (value[17:16] == 2'd3) ? PF_ENGINE_BOTH : int'(value[17:16]);
       ctrl_q.push_back(ctrl);
     endfunction
 
@@ -160,7 +276,8 @@ package mdl_tb_pf_pkg;
     endfunction
 
     // One training load applied to the stride table; lines of a trigger in order
-    function void train(pf_train_t load, int use_distance, output longint lines[$]);
+    function void train(pf_train_t load, int use_distance, output longint lines[$],
+                        output bit triggered);
       int index;
       int tag;
       int offset;
@@ -171,6 +288,7 @@ package mdl_tb_pf_pkg;
       bit behind;
       pf_entry_t entry;
       lines.delete();
+      triggered = 1'b0;
       index = table_index(load.pc);
       tag = int'(load.pc[15:11]);
       offset = int'(load.paddr[PAGE_OFF_W-1:0]);
@@ -212,8 +330,12 @@ package mdl_tb_pf_pkg;
         old_last = entry.last;
         if (entry.conf < 3) entry.conf++;
         entry.last = low;
-        if (entry.conf >= 2) trigger(entry, old_last, low, match, load.paddr, use_distance, lines);
-        else entry.ahead = 0;
+        if (entry.conf >= 2) begin
+          triggered = 1'b1;
+          trigger(entry, old_last, low, match, load.paddr, use_distance, lines);
+        end else begin
+          entry.ahead = 0;
+        end
       end else if (behind) begin
         return;
       end else if (entry.conf > 0) begin
@@ -257,20 +379,242 @@ package mdl_tb_pf_pkg;
       entry.front = start + sent * step;
     endfunction
 
+    // Delta table: index and tag from the PC, W index bits
+    function int delta_index(logic [PC_W-1:0] pc);
+      int low;
+      int high;
+      low  = (int'(pc) >> 1) & ((1 << delta_index_w) - 1);
+      high = (int'(pc) >> (delta_index_w + 1)) & ((1 << delta_index_w) - 1);
+      return low ^ high;
+    endfunction
+
+    function int delta_tag(logic [PC_W-1:0] pc);
+      return int'(pc) >> (delta_index_w + 1);
+    endfunction
+
+    function int signed10(int value);
+      value = value & (LOW_LINES - 1);
+      return (value >= LOW_LINES / 2) ? value - LOW_LINES : value;
+    endfunction
+
+    function int modulo(int value, int base);
+      return ((value % base) + base) % base;
+    endfunction
+
+    // h((p-k) mod p): the k-th step after last of a locked entry
+    function int pattern_step(pf_delta_entry_t entry, int k);
+      return entry.history[modulo(entry.period - k, entry.period)];
+    endfunction
+
+    function void shift_in(inout pf_delta_entry_t entry, input int delta);
+      for (int i = PF_DELTA_HISTORY - 1; i > 0; i--) entry.history[i] = entry.history[i-1];
+      entry.history[0] = delta;
+      if (entry.count < PF_DELTA_HISTORY) entry.count++;
+    endfunction
+
+    function int smallest_period(pf_delta_entry_t entry);
+      for (int p = 1; p <= PF_DELTA_PERIODS; p++) begin
+        if (entry.count < p + 2) continue;
+        if (entry.history[p+1] == entry.history[1] && entry.history[p] == entry.history[0])
+          return p;
+      end
+      return 0;
+    endfunction
+
+    // Rule 5: one of the lines the pattern passed before last, compared on a[15:6]
+    function bit passed_line(pf_delta_entry_t entry, int line);
+      int passed;
+      passed = entry.last;
+      for (int i = 0; i < entry.count; i++) begin
+        passed -= entry.history[i];
+        if (modulo(passed, LOW_LINES) == line) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // The run of a delta trigger, with last and ahead as they were before the update
+    function void delta_run(inout pf_delta_entry_t entry, input int old_last, int old_ahead,
+                            int moved, bit restart, paddr_t paddr, int use_distance,
+                            output longint lines[$]);
+      int page_line;
+      bit crossed;
+      int base;
+      int start;
+      int target;
+      int reached;
+      int seen[$];
+      lines.delete();
+      page_line = int'(paddr[PAGE_OFF_W-1:LINE_OFF_W]);
+      crossed = int'(paddr[15:PAGE_OFF_W]) != ((old_last >> 6) & 15);
+      base = (crossed || restart || old_ahead <= moved) ? 0 : old_ahead - moved;
+      start = (base > 0) ? entry.front : page_line;
+      target = start;
+      reached = 0;
+      entry.front = start;
+      for (int k = 1; k <= PF_DEGREE; k++) begin
+        bit repeated;
+        target += pattern_step(entry, base + k);
+        if (target < 0 || target >= PAGE_LINES || base + k > use_distance) break;
+        reached++;
+        entry.front = target;
+        repeated = (target == page_line);
+        foreach (seen[i]) if (seen[i] == target) repeated = 1'b1;
+        seen.push_back(target);
+        if (!repeated)
+          lines.push_back(longint'(paddr[PA_W-1:PAGE_OFF_W]) * PAGE_LINES + longint'(target));
+      end
+      entry.ahead = base + reached;
+      entry.phase = (base + reached) % entry.period;
+    endfunction
+
+    // One training load applied to the delta table
+    function void delta_train(pf_train_t load, int use_distance, output longint lines[$],
+                              output pf_delta_update_t update);
+      int index;
+      int tag;
+      int line;
+      int page_line;
+      int delta;
+      int steps[PF_DEGREE+1];
+      int moved;
+      int old_last;
+      int old_ahead;
+      pf_delta_entry_t entry;
+      lines.delete();
+      index = delta_index(load.pc);
+      tag = delta_tag(load.pc);
+      line = int'(load.paddr[15:LINE_OFF_W]);
+      page_line = int'(load.paddr[PAGE_OFF_W-1:LINE_OFF_W]);
+      entry = delta_table[index];
+      update.pc = load.pc;
+      update.line = line;
+      update.moved = 0;
+      update.trigger = 1'b0;
+      update.own_period = 1'b0;
+      update.stride_trigger = 1'b0;
+
+      if (!entry.valid || entry.tag != tag) begin
+        entry.valid = 1'b1;
+        entry.tag = tag;
+        entry.last = line;
+        entry.count = 0;
+        foreach (entry.history[i]) entry.history[i] = 0;
+        entry.period = 0;
+        entry.ahead = 0;
+        entry.front = page_line;
+        entry.phase = 0;
+        delta_table[index] = entry;
+        update.rule = DELTA_ALLOCATE;
+        update.period = 0;
+        return;
+      end
+      update.period = entry.period;
+      delta = signed10(line - entry.last);
+      if (delta == 0) begin
+        update.rule = DELTA_SAME;
+        return;
+      end
+
+      // On the pattern, steps skipped, passed
+      moved = 0;
+      if (entry.period > 0) begin
+        for (int k = 1; k <= PF_DEGREE; k++) steps[k] = pattern_step(entry, k);
+        if (delta == steps[1]) moved = 1;
+        else if (entry.period >= 2 && delta == signed10(steps[1] + steps[2])) moved = 2;
+        else if (entry.period >= 2 && delta == signed10(steps[1] + steps[2] + steps[3])) moved = 3;
+        if (moved == 0 && passed_line(entry, line)) begin
+          update.rule = DELTA_PASSED;
+          return;
+        end
+      end
+
+      old_last  = entry.last;
+      old_ahead = entry.ahead;
+      entry.last = line;
+      if (moved > 0) begin
+        for (int k = 1; k <= moved; k++) shift_in(entry, steps[k]);
+        update.rule = (moved == 1) ? DELTA_ON_PATTERN : DELTA_SKIPPED;
+        update.moved = moved;
+        update.own_period = moved == 1 && smallest_period(entry) != 0 &&
+            smallest_period(entry) < entry.period;
+        update.trigger = 1'b1;
+        delta_run(entry, old_last, old_ahead, moved, 1'b0, load.paddr, use_distance, lines);
+      end else begin
+        update.rule = DELTA_OTHER;
+        if (delta < PF_DELTA_MIN || delta > PF_DELTA_MAX) begin
+          entry.count = 0;
+          entry.period = 0;
+        end else begin
+          shift_in(entry, delta);
+          entry.period = smallest_period(entry);
+        end
+        if (entry.period > 0) begin
+          update.trigger = 1'b1;
+          delta_run(entry, old_last, old_ahead, 0, 1'b1, load.paddr, use_distance, lines);
+        end else begin
+          entry.ahead = 0;
+          entry.front = page_line;
+          entry.phase = 0;
+        end
+      end
+      update.period = entry.period;
+      delta_table[index] = entry;
+    endfunction
+
+    // One load from the training queue, updated in cycle at in each selected engine
+    function void update_entries(pf_train_t load, pf_ctrl_t ctrl, longint at);
+      longint stride_found[$];
+      longint delta_found[$];
+      bit stride_trigger;
+      pf_delta_update_t update;
+      stride_trigger = 1'b0;
+      update.trigger = 1'b0;
+      if (stride_on(ctrl.engine)) train(load, ctrl.distance, stride_found, stride_trigger);
+      if (delta_on(ctrl.engine)) begin
+        delta_train(load, ctrl.distance, delta_found, update);
+        update.at = at;
+        update.stride_trigger = stride_trigger;
+        delta_updates.push_back(update);
+        if (update.trigger && update.period > 0) seen_period[update.period] = 1'b1;
+        if (update.own_period) seen_own_period = 1'b1;
+        if (update.rule == DELTA_SKIPPED) seen_skipped[update.moved] = 1'b1;
+        if (update.rule == DELTA_PASSED) seen_passed = 1'b1;
+      end
+
+      // With both engines on, a stride trigger goes first and restarts the delta run
+      if (stride_trigger) begin
+        if (delta_on(ctrl.engine)) begin
+          int index;
+          index = delta_index(load.pc);
+          delta_table[index].ahead = 0;
+          delta_table[index].front = int'(load.paddr[PAGE_OFF_W-1:LINE_OFF_W]);
+          delta_table[index].phase = 0;
+          if (update.trigger) seen_stride_wins = 1'b1;
+        end
+        if (stride_found.size() > 0) begin
+          trigger_lines[at+2] = stride_found;
+          trigger_source[at+2] = PF_BY_STRIDE;
+        end
+      end else if (update.trigger) begin
+        if (stride_on(ctrl.engine)) begin
+          stride_table[table_index(load.pc)].ahead = 0;
+          seen_delta_wins = 1'b1;
+        end
+        if (delta_found.size() > 0) begin
+          trigger_lines[at+2] = delta_found;
+          trigger_source[at+2] = PF_BY_DELTA;
+        end
+      end
+    endfunction
+
     function void apply_ctrl(longint at);
       while (ctrl_q.size() > 0 && ctrl_q[0].at <= at) begin
         pf_ctrl_t ctrl;
         ctrl = ctrl_q.pop_front();
         enable = ctrl.enable;
         distance = ctrl.distance;
+        engine = ctrl.engine;
       end
-    endfunction
-
-    function int distance_at(longint at);
-      int value;
-      value = distance;
-      foreach (ctrl_q[i]) if (ctrl_q[i].at <= at) value = ctrl_q[i].distance;
-      return value;
     endfunction
 
     function bit held_line(longint line);
@@ -284,10 +628,16 @@ package mdl_tb_pf_pkg;
       int train_start;
       int queue_start;
       pf_line_t held[$];
-        bit head_offered;
+      bit head_offered;
       bit forced_now;
       int wait_now;
       apply_ctrl(at);
+      foreach (seen_period[p]) seen_period[p] = 1'b0;
+      foreach (seen_skipped[r]) seen_skipped[r] = 1'b0;
+      seen_own_period = 1'b0;
+      seen_passed = 1'b0;
+      seen_stride_wins = 1'b0;
+      seen_delta_wins = 1'b0;
 
       // Forced slot decided at the end of the cycle before
       forced_now = force_next;
@@ -306,6 +656,16 @@ package mdl_tb_pf_pkg;
         clear_state();
         offer = later;
         return;
+      end
+
+      // An engine left out by ENGINE
+      if (!stride_on(engine)) begin
+        clear_stride();
+        clear_engine_lines(PF_BY_STRIDE);
+      end
+      if (!delta_on(engine)) begin
+        clear_delta();
+        clear_engine_lines(PF_BY_DELTA);
       end
 
       // Lane slots
@@ -347,14 +707,21 @@ package mdl_tb_pf_pkg;
         force_port = next_port;
       end
 
-      // Stride table
+      // Both tables take the load that left the training queue in the cycle
+      // before, under this cycle's PF_CTRL
+      if (updating_valid) begin
+        pf_ctrl_t ctrl;
+        ctrl.at = at;
+        ctrl.enable = enable;
+        ctrl.distance = distance;
+        ctrl.engine = engine;
+        update_entries(updating, ctrl, at);
+        updating_valid = 1'b0;
+      end
       train_start = train_q.size();
       if (train_q.size() > 0) begin
-        pf_train_t load;
-        longint lines[$];
-        load = train_q.pop_front();
-        train(load, distance_at(at + 1), lines);
-        if (lines.size() > 0) trigger_lines[at+3] = lines;
+        updating = train_q.pop_front();
+        updating_valid = 1'b1;
       end
 
       // Training queue intake, in port order
@@ -386,6 +753,9 @@ package mdl_tb_pf_pkg;
           line = lines[i];
           offered_lines.push_back(line);
           offered_at.push_back(at);
+          offered_by.push_back(trigger_source[at]);
+          if (trigger_source[at] == PF_BY_STRIDE) stride_lines++;
+          else delta_lines++;
           dup  = 1'b0;
           foreach (held[j]) if (held[j].line == line) dup = 1'b1;
           if (dup) continue;
@@ -400,6 +770,7 @@ package mdl_tb_pf_pkg;
           end
         end
         trigger_lines.delete(at);
+        trigger_source.delete(at);
       end
     endfunction
 
