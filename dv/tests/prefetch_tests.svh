@@ -9,6 +9,18 @@ mdl_tb_pf_pkg::mdl_tb_pf pf_model;
 // Set while every load of a test hits, so that no demand is decided as a miss
 bit pf_loads_hit;
 
+// The model's delta events of the cycle before, for the cover points
+typedef struct packed {
+  logic [mdl_tb_pf_pkg::PF_DELTA_PERIODS:0] period;
+  logic                                     own_period;
+  logic [3:0]                               skipped;
+  logic                                     passed;
+  logic                                     stride_wins;
+  logic                                     delta_wins;
+} pf_seen_t;
+
+pf_seen_t pf_seen;
+
 bit port_watch;
 longint port_cycles;
 longint port_accepts[NUM_LD_PORTS];
@@ -16,11 +28,45 @@ int port_wait[NUM_LD_PORTS];
 int port_wait_max[NUM_LD_PORTS];
 longint port_refused[NUM_LD_PORTS][$];
 
-initial pf_model = new(PFQ_ENTRIES);
+initial pf_model = new(PFQ_ENTRIES, PF_DELTA_ENTRIES);
+
+// +PF_ENGINE=N selects the engines of PF_CTRL for the whole run. The bench
+// writes it after every reset, and pf_ctrl waits for that write, so that a
+// test's own PF_CTRL write always comes after it.
+int pf_engine;
+bit pf_engine_pending;
+int pf_resets;
+
+initial if (!$value$plusargs("PF_ENGINE=%d", pf_engine)) pf_engine = mdl_tb_pf_pkg::PF_ENGINE_STRIDE;
+
+always @(negedge rst_n) begin
+  pf_resets++;
+  pf_engine_pending = pf_engine != mdl_tb_pf_pkg::PF_ENGINE_STRIDE;
+end
+
+initial begin
+  forever begin
+    logic [31:0] value;
+    int resets;
+    wait (pf_engine_pending && rst_n === 1'b1);
+    resets = pf_resets;
+    // Tests restart the cache right after the first release of reset, and an
+    // access cut by a reset would resume without its setup phase
+    repeat (2) @(posedge clk);
+    if (resets != pf_resets) continue;
+    value = pf_ctrl_value(1'b1, mdl_tb_pf_pkg::PF_DISTANCE_RESET, pf_engine);
+    apb_write(0, REG_PF_CTRL, value);
+    if (resets == pf_resets) begin
+      pf_model.write_ctrl(value, cycle);
+      pf_engine_pending = 1'b0;
+    end
+  end
+end
 
 always @(posedge clk) begin
   if (!rst_n) begin
     pf_model.reset();
+    pf_seen <= '0;
   end else begin
     for (int p = 0; p < NUM_LD_PORTS; p++) begin
       if (ld_req_valid[0][p] && ld_req_ready[0][p] === 1'b1) begin
@@ -34,6 +80,13 @@ always @(posedge clk) begin
     // The model takes the limits as open: where its forced slots are checked, the
     // MSHR file is idle or below the watermark
     pf_model.step(cycle, ld_req_valid[0], 1'b1);
+    for (int p = 0; p <= mdl_tb_pf_pkg::PF_DELTA_PERIODS; p++)
+      pf_seen.period[p] <= pf_model.seen_period[p];
+    for (int r = 0; r < 4; r++) pf_seen.skipped[r] <= pf_model.seen_skipped[r];
+    pf_seen.own_period <= pf_model.seen_own_period;
+    pf_seen.passed <= pf_model.seen_passed;
+    pf_seen.stride_wins <= pf_model.seen_stride_wins;
+    pf_seen.delta_wins <= pf_model.seen_delta_wins;
 
     if (port_watch) begin
       port_cycles++;
@@ -63,10 +116,17 @@ function automatic void port_watch_start();
   end
 endfunction
 
-// PF_CTRL, and the cycle from which the model applies it
-task automatic pf_ctrl(bit enable, int distance = mdl_tb_pf_pkg::PF_DISTANCE_RESET);
+function automatic logic [31:0] pf_ctrl_value(bit enable, int distance, int engine);
+  return {14'b0, 2'(engine), 2'b0, 6'(distance), 7'b0, enable};
+endfunction
+
+// PF_CTRL, and the cycle from which the model applies it. ENGINE is the run's
+// own unless a test names one.
+task automatic pf_ctrl(bit enable, int distance = mdl_tb_pf_pkg::PF_DISTANCE_RESET,
+                       int engine = -1);
   logic [31:0] value;
-  value = {18'b0, 6'(distance), 7'b0, enable};
+  while (pf_engine_pending) @(posedge clk);
+  value = pf_ctrl_value(enable, distance, (engine < 0) ? pf_engine : engine);
   apb_write(0, REG_PF_CTRL, value);
   pf_model.write_ctrl(value, cycle);
 endtask
@@ -152,6 +212,12 @@ task automatic check_pf_counters(string what, bit slots_exact, int limit_drops =
   read_counter_index(mdl_tb_pf_pkg::CNT_INDEX_PF_TRAIN_DROP, value);
   tb_check(value == pf_model.train_drops, $sformatf(
            "%s: CNT_PF_TRAIN_DROP counts %0d, the model %0d", what, value, pf_model.train_drops));
+  read_counter_index(mdl_tb_pf_pkg::CNT_INDEX_PF_STRIDE_LINES, value);
+  tb_check(value == pf_model.stride_lines, $sformatf(
+           "%s: CNT_PF_STRIDE_LINES counts %0d, the model %0d", what, value, pf_model.stride_lines));
+  read_counter_index(mdl_tb_pf_pkg::CNT_INDEX_PF_DELTA_LINES, value);
+  tb_check(value == pf_model.delta_lines, $sformatf(
+           "%s: CNT_PF_DELTA_LINES counts %0d, the model %0d", what, value, pf_model.delta_lines));
   if (!slots_exact) return;
   read_counter_index(mdl_tb_pf_pkg::CNT_INDEX_PF_ISSUE, value);
   tb_check(value == pf_model.issued, $sformatf(
@@ -607,6 +673,8 @@ task automatic test_random_prefetch();
   check_pf_counters("random streams", 1'b0);
   figure("random_prefetch_lines_offered", real'(pf_model.offered_lines.size()), "lines");
 endtask
+
+`include "delta_tests.svh"
 
 // Dispatch
 `MDL_TEST("prefetch_port_wait", test_prefetch_port_wait())
