@@ -23,6 +23,16 @@ forced slot and its port, and the queue's full and stale drops. The miss-mode
 trace feeds the lines it takes into its model of the mode table in the order of
 their tag results.
 
+The model has both engines and follows PF_CTRL.ENGINE, so it predicts the
+lines of each engine, which engine sends them, and CNT_PF_STRIDE_LINES and
+CNT_PF_DELTA_LINES. A training load's entries are updated in the cycle after it
+leaves the training queue, under the PF_CTRL of that cycle. The top parameter
+PF_DELTA_ENTRIES is a parameter of the bench (default 128). With
+``+PF_ENGINE=N`` the bench writes ENGINE N to PF_CTRL after every reset, and
+every PF_CTRL write of a test keeps that engine unless the test names another,
+so any prefetcher test can run under either engine or both. Every check of the
+prefetcher's counters also compares the two line counters with the model's.
+
 Every test runs with the design's assertions on, and with these checkers on the
 ports in every test:
 
@@ -136,7 +146,19 @@ known-issues list (``dv/known_issues.list``) with its reason.
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
      - ``fill_channel_busy`` >= 90 %
-     - ``prefetch_stream``, ``pfq8_prefetch_stream``
+     - ``prefetch_stream``, ``pfq8_prefetch_stream``,
+       ``prefetch_stream_engine_stride``, ``prefetch_stream_engine_both``
+     - test
+   * - Delta streams from one PC, one load every four cycles against a
+       15-cycle L2: at least 90% of the loads after the first 64 find their
+       line present or in flight for a prefetch, page crossings included
+     - ``delta_stream_<pattern>_covered`` >= 90 %
+     - ``delta_streams``
+     - test
+   * - The same streams with a load offered every cycle keep the fill
+       channel at least 90% busy
+     - ``delta_stream_busy_<pattern>`` >= 90 %
+     - ``delta_stream_busy``
      - test
    * - One request header a cycle
      - ``headers_per_cycle_three_loads`` = 1
@@ -150,7 +172,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
    * - Random traffic against a 60-cycle LLC: never two
        requests for one line, every load the model's value
      - checkers above, no error
-     - ``random_llc``, ``random_start_llc``
+     - ``random_llc``, ``random_start_llc``, ``random_llc_delta``,
+       ``random_llc_both``
      - test
    * - Two caches on one home node pass random shared-line
        traffic
@@ -165,6 +188,7 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - ``mode_trace_counters``,
        ``mshr8_mode_trace_counters``,
        ``mshr24_mode_trace_counters``,
+       ``mode_trace_counters_delta``, ``mode_trace_counters_both``,
        ``random_modes``, ``two_cache_modes``
      - test
    * - Atomics and maintenance: directed and random tests,
@@ -224,10 +248,18 @@ known-issues list (``dv/known_issues.list``) with its reason.
        ``pfq8_prefetch_port_wait``
      - test
 
+A load of a delta stream counts as covered when it hit in t+5, or when a read
+of its line was sent before the load could have sent its own. The earliest
+cycle of a demand's own read is taken from the stream's first load, which
+misses on a fresh line. A prefetch whose entry was allocated before the load
+but whose header left later is therefore not counted, so the figure errs low.
+
 The other figures are printed for diagnosis and carry no target. A figure
 name with ``<stride>`` is printed once per stride of the stream (64, 128 and
 192 bytes) and once more, as ``three_ports``, for the stream unrolled over the
-three load ports. ``<port>`` is a load port, 0 to 2.
+three load ports. ``<port>`` is a load port, 0 to 2. ``<pattern>`` names a
+delta pattern by its steps in lines: ``1_2``, ``1_1_2``, ``1_1_1_2`` and
+``3_m1_2`` (for +3 -1 +2).
 
 .. list-table::
    :header-rows: 1
@@ -268,6 +300,24 @@ three load ports. ``<port>`` is a load port, 0 to 2.
    * - ``random_prefetch_lines_offered``
      - ``random_prefetch``
      - lines the model offered to the prefetch queue
+   * - ``delta_stream_<pattern>_covered_stride``
+     - ``delta_streams``
+     - ``delta_stream_<pattern>_covered`` for the same stream under the
+       stride engine
+   * - ``delta_stream_busy_<pattern>_stride``,
+       ``delta_stream_busy_<pattern>_off``
+     - ``delta_stream_busy``
+     - ``delta_stream_busy_<pattern>`` under the stride engine, and with
+       ENABLE clear
+   * - ``delta_swapped_<pattern>_covered``,
+       ``delta_swapped_<pattern>_moved``
+     - ``delta_swapped``
+     - the covered share of the stream with swapped training loads, and the
+       loads that were moved
+   * - ``delta_reset_<round>_first_accept``
+     - ``delta_reset``, ``both_delta_reset``
+     - cycles from the end of reset to the acceptance of the load waiting
+       for it
    * - ``mode_trace_<mode>_useful``,
        ``mode_trace_<mode>_late``
      - ``mode_trace_counters``
@@ -971,6 +1021,33 @@ Errors
    * - PF_CTRL cleared and set in the middle of a stream, DISTANCE changed
        under traffic
      - ``prefetch_toggle``, ``random_prefetch``
+   * - Delta engine against the model: the table, periods 1 to 4, the own
+       period kept, a new period after a break, the run inside the trigger's
+       page in both directions, DISTANCE, and the reads in the model's order
+     - ``delta_streams``, ``delta_page_edges``, ``delta_negative``,
+       ``delta_period_change``, ``delta_prefetch_page_cross``
+   * - A locked pattern stays locked with training loads of one PC swapped
+       by one or two places (rules 4 and 5). After the first 64 loads the
+       model breaks the pattern nowhere, no line off the pattern is read, and
+       the reads are the model's in order.
+     - ``delta_swapped``
+   * - ENGINE and DISTANCE changed every few dozen cycles under two patterns
+       and a stride, at 64, 128 and 256 table entries: the table of a
+       deselected engine and its triggers in flight are dropped, and both
+       line counters are the model's
+     - ``delta_mid_stream``, ``delta64_mid_stream``, ``delta256_mid_stream``
+   * - Both engines on: the stride engine first, the other run restarted
+     - ``delta_mid_stream``, ``delta_toggle``, ``both_prefetch_page_cross``,
+       ``both_prefetch_toggle``, ``both_delta_reset``, ``random_prefetch_both``
+   * - ENABLE cleared under a pattern, and reset in the middle of training
+       with a load presented in the first cycle after it, so that the load
+       trains under the reset value of ENGINE
+     - ``delta_toggle``, ``both_prefetch_toggle``, ``delta_reset``,
+       ``both_delta_reset``
+   * - Random traffic with the delta engine on, alone and with the stride
+       engine
+     - ``random_prefetch_delta``, ``random_prefetch_both``,
+       ``delta64_random_prefetch``, ``random_llc_delta``, ``random_llc_both``
 
 Reset and registers
 -------------------
@@ -1254,6 +1331,22 @@ list. They are written as cover properties and covergroups in the testbench.
    * - ``cp_reset_busy`` and ``cp_first_cycle``
      - reset with every MSHR entry busy, and a transfer in the first cycle
        after reset
+   * - ``cp_pf_delta_period_1`` to ``_4``
+     - a delta trigger with each period
+   * - ``cp_pf_delta_own_period``
+     - a load on the pattern (rule 3) whose new history shows a smaller
+       period than the entry's own, which the entry keeps
+   * - ``cp_pf_delta_skipped_2``, ``cp_pf_delta_skipped_3``,
+       ``cp_pf_delta_passed``
+     - a load that skipped two and three steps (rule 4), and one on a passed
+       line (rule 5)
+   * - ``cp_pf_both_stride_wins``, ``cp_pf_both_delta_wins``
+     - with both engines on, a stride trigger on a load that is also a delta
+       trigger, and a delta trigger that restarts the stride run
+
+The prefetcher's points are taken from the bench's model of it, in rows whose
+reads and line counters are checked against that model. They are hit by
+``delta_streams``, ``delta_swapped`` and ``delta_mid_stream``.
 
 A fill outcome counts only in a pass that is not replayed. The merge outcome is
 the upgrade in place of a line held in S, and a drop is an untracked fill with
@@ -3630,3 +3723,49 @@ design before the CBO repair change, with 558,529 cells. The MSHR file's
 decision did not change, so most of that difference is the spread of up to
 about 150 ps seen between synthesis runs of the same RTL.
 
+The delta engine's model and rows were run on the design after the merge of
+the delta engine, at the seeds of the list. Of the 24 new rows, 22 pass and
+``delta_stream_busy`` and ``prefetch_stream_engine_both`` fail, as listed in
+``dv/known_issues.list``. The earlier prefetcher rows (``prefetch_stream``,
+the three ``mode_trace_counters`` rows, ``prefetch_port_wait``,
+``prefetch_page_cross``, ``prefetch_toggle``, ``prefetch_reset``,
+``random_prefetch``, ``random_prefetch_homeless``, the three ``pfq8_*`` rows),
+``apb_registers``, ``random_llc`` and ``sets8_random_llc`` pass with the
+extended model. Coverage and the mutants of the new files were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Pattern
+     - ``delta_stream_<pattern>_covered``
+     - the same under the stride engine
+     - ``delta_stream_busy_<pattern>`` (stride, off)
+   * - +1 +2
+     - 94.1 %
+     - 92.3 %
+     - 78.2 % (93.4 %, 75.4 %)
+   * - +1 +1 +2
+     - 94.6 %
+     - 94.6 %
+     - 79.3 % (81.2 %, 75.4 %)
+   * - +1 +1 +1 +2
+     - 95.5 %
+     - 95.2 %
+     - 78.4 % (90.9 %, 75.4 %)
+   * - +3 -1 +2
+     - 94.6 %
+     - 91.7 %
+     - 79.3 % (89.8 %, 75.4 %)
+
+With training loads swapped by one or two places (150 to 170 of the 400
+loads moved) the covered shares are 94.1, 94.1, 95.8 and 94.6 %. The
+prefetch stream keeps the fill channel 93.6 % busy with ENGINE at stride and
+89.9 % with both.
+
+Before the delta engine, the model updated an entry at the end of the cycle in
+which its load left the training queue, under the PF_CTRL value it then knew.
+A write that took effect in the update cycle itself was missed, so the model
+used the old DISTANCE for that one update. ``delta_mid_stream`` found it with
+the stride engine alone. The model now updates the entry in the next cycle,
+under that cycle's PF_CTRL.

@@ -123,9 +123,9 @@ task automatic pattern_stream(paddr_t first, int steps[$], int count, logic [PC_
   ids.delete();
   for (int i = 0; i < count; i++) begin
     paddr_t vaddr;
-    int at;
-    at = (order.size() == count) ? order[i] : i;
-    vaddr = first + paddr_t'(64 * offsets[at]);
+    int position;
+    position = (order.size() == count) ? order[i] : i;
+    vaddr = first + paddr_t'(64 * offsets[position]);
     demanded[physical_line(vaddr)] = 1'b1;
     if (hold) stream_held.push_back('{vaddr, pc, start + longint'(gap * i)});
     else ids.push_back(ld_with_pc(0, i % NUM_LD_PORTS, vaddr, pc, start + longint'(gap * i)));
@@ -249,47 +249,62 @@ task automatic test_delta_streams();
   end
 endtask
 
-// The same patterns with a load offered every cycle. Two Data beats a line
-// fill the response channel at one line per two cycles, and the stream asks
-// for more than that, so the channel must stay busy once the engine has locked.
-task automatic test_delta_stream_busy();
+// One pattern with a load offered every cycle. Two Data beats a line fill
+// the response channel at one line per two cycles, and the stream asks for
+// more than that, so the channel must stay busy once the engine has locked.
+// Returns the share of the cycles from the acceptance of load 64 to the
+// presentation of the last load in which a Data beat was taken.
+task automatic delta_stream_busy(delta_pattern_t pattern, int engine, bit enable,
+                                 output real busy);
   localparam int Count = 640;
   localparam int Warmup = 64;
+  bit demanded[longint];
+  int ids[$];
+  paddr_t first;
+  longint since;
+  longint window_start;
+  longint window_end;
+  longint beats_start;
+  longint beats_end;
+  string what;
+  what = $sformatf("busy pattern %s, engine %0d, enable %0d", pattern.name, engine, enable);
+  restart();
+  pf_ctrl(enable, mdl_tb_pf_pkg::PF_DISTANCE_RESET, engine);
+  pf_clear_counts();
+  first = make_addr(fresh_tag(), 0, urand(WORDS_PER_LINE));
+  since = cycle;
+  pattern_stream(first, pattern.steps, Count, 16'h6b50, 1, demanded, ids, in_order);
+  while (!ld_log.exists(ids[Warmup]) && !test_over) tick();
+  window_start = ld_log[ids[Warmup]].accept;
+  beats_start = rsp_data_beats;
+  while (ld_q[0][0].size() > 0 || ld_q[0][1].size() > 0 || ld_q[0][2].size() > 0) tick();
+  window_end = cycle;
+  beats_end = rsp_data_beats;
+  wait_quiet();
+  busy = 100.0 * real'(beats_end - beats_start) / real'(window_end - window_start);
+  check_prefetch_reads(since, demanded, what, 1'b0);
+  check_pf_counters(what, 1'b0);
+endtask
+
+// Each pattern under the delta engine, against the target, and beside it
+// under the stride engine and with the prefetcher off
+task automatic test_delta_stream_busy();
   delta_pattern_t patterns[$];
   home_lat_mode = 0;
   delta_patterns(patterns);
   foreach (patterns[i]) begin
-    bit demanded[longint];
-    int ids[$];
-    paddr_t first;
-    longint since;
-    longint window_start;
-    longint window_end;
-    longint beats_start;
-    longint beats_end;
-    real busy;
-    string what;
-    what = $sformatf("busy pattern %s", patterns[i].name);
-    restart();
-    pf_ctrl(1'b1, mdl_tb_pf_pkg::PF_DISTANCE_RESET, mdl_tb_pf_pkg::PF_ENGINE_DELTA);
-    pf_clear_counts();
-    first = make_addr(fresh_tag(), 0, urand(WORDS_PER_LINE));
-    since = cycle;
-    pattern_stream(first, patterns[i].steps, Count, 16'h6b50, 1, demanded, ids, in_order);
-    while (!ld_log.exists(ids[Warmup]) && !test_over) tick();
-    window_start = ld_log[ids[Warmup]].accept;
-    beats_start = rsp_data_beats;
-    while (ld_q[0][0].size() > 0 || ld_q[0][1].size() > 0 || ld_q[0][2].size() > 0) tick();
-    window_end = cycle;
-    beats_end = rsp_data_beats;
-    wait_quiet();
-    busy = 100.0 * real'(beats_end - beats_start) / real'(window_end - window_start);
-    figure($sformatf("delta_stream_busy_%s", patterns[i].name), busy, "percent");
-    tb_check(busy >= 90.0, $sformatf(
+    real delta_busy;
+    real stride_busy;
+    real off_busy;
+    delta_stream_busy(patterns[i], mdl_tb_pf_pkg::PF_ENGINE_DELTA, 1'b1, delta_busy);
+    delta_stream_busy(patterns[i], mdl_tb_pf_pkg::PF_ENGINE_STRIDE, 1'b1, stride_busy);
+    delta_stream_busy(patterns[i], mdl_tb_pf_pkg::PF_ENGINE_DELTA, 1'b0, off_busy);
+    figure($sformatf("delta_stream_busy_%s", patterns[i].name), delta_busy, "percent");
+    figure($sformatf("delta_stream_busy_%s_stride", patterns[i].name), stride_busy, "percent");
+    figure($sformatf("delta_stream_busy_%s_off", patterns[i].name), off_busy, "percent");
+    tb_check(delta_busy >= 90.0, $sformatf(
              "pattern %s: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%",
-             patterns[i].name, busy));
-    check_prefetch_reads(since, demanded, what, 1'b0);
-    check_pf_counters(what, 1'b0);
+             patterns[i].name, delta_busy));
   end
 endtask
 
