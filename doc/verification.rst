@@ -3769,3 +3769,19 @@ A write that took effect in the update cycle itself was missed, so the model
 used the old DISTANCE for that one update. ``delta_mid_stream`` found it with
 the stride engine alone. The model now updates the entry in the next cycle,
 under that cycle's PF_CTRL.
+
+To see that the delta rows can fail, nine faults were planted one at a time in
+a copy of the bench's model (outside the repository) and six rows were run
+against the design: ``delta_streams``, ``delta_swapped``,
+``delta_page_edges``, ``delta_period_change``, ``delta_mid_stream`` and
+``both_delta_reset``. A wrong step index, the largest period in place of the
+smallest, no rule 4, no rule 5, no restart of the delta run after a stride
+win, no restart of the stride run after a delta win, a table kept when the
+delta engine is deselected, and offering a candidate that repeats the load's
+line were each caught by at least one row (the last by ``both_delta_reset``
+and by the last round of ``delta_negative``). The ninth fault ignored the
+page crossing in the base count, and no row caught it. We believe it cannot
+be seen. The front never passes the first candidate outside the page, so a
+load that crossed has moved at least one step past the front and gets
+``b = 0`` from ``ahead <= r`` alone. A mutant of the crossing test in the RTL
+may therefore be equivalent.

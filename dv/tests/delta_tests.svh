@@ -434,10 +434,12 @@ task automatic test_delta_page_edges();
   end
 endtask
 
-// Negative patterns from near the top of a page down across it
+// Negative patterns from near the top of a page down across it. The last
+// visits every line twice, so that some of its candidates repeat the load's
+// own line and are not offered.
 task automatic test_delta_negative();
   home_lat_mode = 0;
-  for (int round = 0; round < 5; round++) begin
+  for (int round = 0; round < 6; round++) begin
     bit demanded[longint];
     int steps[$];
     int ids[$];
@@ -450,7 +452,8 @@ task automatic test_delta_negative();
       1: steps = {-3, 1, -2};
       2: steps = {-1, -1, -1, -2};
       3: steps = {2, -3};
-      default: steps = {-2};
+      4: steps = {-2};
+      default: steps = {-2, 1};
     endcase
     restart();
     pf_ctrl(1'b1, 8 + 6 * round, mdl_tb_pf_pkg::PF_ENGINE_DELTA);
@@ -518,7 +521,8 @@ endtask
 
 // DISTANCE and ENGINE change every few dozen cycles while two PCs run patterns
 // and a third a stride. Every change applies from the cycle after its access
-// phase, and a deselected engine's table and triggers in flight are dropped.
+// phase, a write of ENGINE 3 reads back as 2, and a deselected engine's table
+// and triggers in flight are dropped.
 // Both line counters are the model's, and every read is for a line the model
 // offered. The streams' lines meet fills of the other streams' lines in their
 // sets, where a prefetch ends without a count, so the reads are not compared
@@ -549,8 +553,19 @@ task automatic test_delta_mid_stream();
                    in_order, start + 8, 1'b1);
     stream_release();
     for (int change = 0; change < 30; change++) begin
+      logic [APB_DATA_W-1:0] value;
+      int distance;
+      int engine;
       tick(30 + urand(40));
-      pf_ctrl(1'b1, chance(20) ? urand(3) : 2 + urand(40), urand(4));
+      distance = chance(20) ? urand(3) : 2 + urand(40);
+      engine = urand(4);
+      pf_ctrl(1'b1, distance, engine);
+
+      // A write of ENGINE 3 is stored as 2
+      apb_read(0, REG_PF_CTRL, value);
+      tb_check(value == pf_ctrl_value(1'b1, distance, (engine == 3) ? 2 : engine), $sformatf(
+               "%s: PF_CTRL reads %h after a write of DISTANCE %0d and ENGINE %0d", what, value,
+               distance, engine));
     end
     wait_quiet();
     check_prefetch_reads(since, demanded, what, 1'b0);
