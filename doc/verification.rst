@@ -3771,7 +3771,7 @@ the stride engine alone. The model now updates the entry in the next cycle,
 under that cycle's PF_CTRL.
 
 To see that the delta rows can fail, nine faults were planted one at a time in
-a copy of the bench's model (outside the repository) and six rows were run
+a copy of the bench's model in the build folder, and six rows were run
 against the design: ``delta_streams``, ``delta_swapped``,
 ``delta_page_edges``, ``delta_period_change``, ``delta_mid_stream`` and
 ``both_delta_reset``. A wrong step index, the largest period in place of the

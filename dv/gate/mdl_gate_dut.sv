@@ -2,10 +2,10 @@
 module mdl_gate_dut
   import mdl_pkg::*;
 #(
-    parameter int unsigned NUM_SETS     = NUM_SETS_DEF,
-    parameter int unsigned MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    parameter int unsigned RQ_ENTRIES   = RQ_ENTRIES_DEF,
-    parameter int unsigned PFQ_ENTRIES  = PFQ_ENTRIES_DEF,
+    parameter int unsigned NUM_SETS         = NUM_SETS_DEF,
+    parameter int unsigned MSHR_ENTRIES     = MSHR_ENTRIES_DEF,
+    parameter int unsigned RQ_ENTRIES       = RQ_ENTRIES_DEF,
+    parameter int unsigned PFQ_ENTRIES      = PFQ_ENTRIES_DEF,
     parameter int unsigned PF_DELTA_ENTRIES = 128
 ) (
     input logic clk_i,

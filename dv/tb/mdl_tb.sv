@@ -4,14 +4,14 @@ module mdl_tb
   import mdl_tb_pkg::*;
   import mdl_tb_amo_pkg::*;
 #(
-    parameter int NUM_CACHES   = 1,
-    parameter int NUM_SETS     = NUM_SETS_DEF,
-    parameter int MSHR_ENTRIES = MSHR_ENTRIES_DEF,
-    parameter int RQ_ENTRIES   = RQ_ENTRIES_DEF,
-    parameter int PFQ_ENTRIES  = PFQ_ENTRIES_DEF,
-    parameter int PF_DELTA_ENTRIES = 128,
+    parameter int    NUM_CACHES       = 1,
+    parameter int    NUM_SETS         = NUM_SETS_DEF,
+    parameter int    MSHR_ENTRIES     = MSHR_ENTRIES_DEF,
+    parameter int    RQ_ENTRIES       = RQ_ENTRIES_DEF,
+    parameter int    PFQ_ENTRIES      = PFQ_ENTRIES_DEF,
+    parameter int    PF_DELTA_ENTRIES = 128,
     // Names of the tests to build, separated by spaces, or every test when empty
-    parameter string TESTS     = ""
+    parameter string TESTS            = ""
 );
 
   logic                          clk;
@@ -68,10 +68,10 @@ module mdl_tb
 
   for (genvar c = 0; c < NUM_CACHES; c++) begin : g_cache
     `MDL_DUT #(
-        .NUM_SETS    (NUM_SETS),
-        .MSHR_ENTRIES(MSHR_ENTRIES),
-        .RQ_ENTRIES  (RQ_ENTRIES),
-        .PFQ_ENTRIES (PFQ_ENTRIES),
+        .NUM_SETS        (NUM_SETS),
+        .MSHR_ENTRIES    (MSHR_ENTRIES),
+        .RQ_ENTRIES      (RQ_ENTRIES),
+        .PFQ_ENTRIES     (PFQ_ENTRIES),
         .PF_DELTA_ENTRIES(PF_DELTA_ENTRIES)
     ) u_dut (
         .clk_i          (clk),
