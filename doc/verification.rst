@@ -245,7 +245,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
        Prefetcher)
      - ``prefetch_port_<port>_longest_wait`` <= 1 cycle
      - ``prefetch_port_wait``,
-       ``pfq8_prefetch_port_wait``
+       ``pfq8_prefetch_port_wait``, ``delta_prefetch_port_wait``,
+       ``both_prefetch_port_wait``
      - test
 
 A load of a delta stream counts as covered when it hit in t+5, or when a read
@@ -3724,7 +3725,7 @@ decision did not change, so most of that difference is the spread of up to
 about 150 ps seen between synthesis runs of the same RTL.
 
 The delta engine's model and rows were run on the design after the merge of
-the delta engine, at the seeds of the list. Of the 24 new rows, 22 pass and
+the delta engine, at the seeds of the list. Of the 26 new rows, 24 pass and
 ``delta_stream_busy`` and ``prefetch_stream_engine_both`` fail, as listed in
 ``dv/known_issues.list``. The earlier prefetcher rows (``prefetch_stream``,
 the three ``mode_trace_counters`` rows, ``prefetch_port_wait``,
