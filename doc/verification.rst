@@ -1046,7 +1046,9 @@ Errors
      - ``delta_toggle``, ``both_prefetch_toggle``, ``delta_reset``,
        ``both_delta_reset``
    * - Random traffic with the delta engine on, alone and with the stride
-       engine
+       engine. In ``random_llc`` every load has its own address as its PC,
+       so there the engine seldom locks, and the strided streams of
+       ``random_prefetch`` are what train it, mostly at period 1.
      - ``random_prefetch_delta``, ``random_prefetch_both``,
        ``delta64_random_prefetch``, ``random_llc_delta``, ``random_llc_both``
 
