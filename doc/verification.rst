@@ -3766,6 +3766,67 @@ loads moved) the covered shares are 94.1, 94.1, 95.8 and 94.6 %. The
 prefetch stream keeps the fill channel 93.6 % busy with ENGINE at stride and
 89.9 % with both.
 
+We traced ``delta_stream_busy`` at its seed with monitors added to a copy of
+the bench in the build folder. The fill channel goes idle because of one data
+bank, not the link or the home node. Every load of a stream keeps the word
+offset of its first load, so all the loads and the fills' writes of that word
+meet in one bank, and that bank was busy in 99.9 to 100 % of the window's
+cycles in all twelve runs. Each line that the loads use costs the bank one
+load read and one fill write, which already fills it at one line per two
+cycles. The loads that pass again from the retry queue, or replay after S3,
+read it once more, 0.47 times a line with the delta engine and with ENABLE
+clear. That holds the read headers to 0.40 a cycle, or at most 2 / 2.47 = 81 %
+of the channel. The stride engine does better because its lines that no load
+uses cost the bank only their fill write.
+
+The header path never held a read. No header waited for a credit, an ID or a
+CompAck, the home node held 15.2 of its 16 credits on average and queued no
+response it did not deliver at once, and a read's first beat came 19.3 to 21.0
+cycles after its header. With the delta engine and with ENABLE clear, the MSHR
+file was full in 1.4 to 3.7 % of the cycles but held only 8 valid entries on
+average, because a freed entry is reserved for the oldest retry-queue waiter,
+and the waiter gets back into its lane only in a cycle that no replayed load,
+fill return or core load takes. An entry stayed free for 28 to 32 cycles
+before its next allocation, and 7.7 to 8.4 reads were outstanding against the
+9.7 that a 19.3-cycle round trip needs.
+
+The table gives the figures of the +1 +2 stream and, in parentheses, the
+range over the four patterns. The second column counts the beats over the
+window that the test's comment states. The test takes its first beat count
+when load 64 is first answered rather than when it is accepted, so its figure
+reads up to 4.6 points low. The test was left as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Engine
+     - ``delta_stream_busy`` figure
+     - beats from the acceptance of load 64
+     - bank busy
+     - extra bank reads a line
+   * - delta
+     - 78.2 % (78.2 to 79.3)
+     - 81.1 % (79.7 to 81.1)
+     - 100 % (99.9 to 100)
+     - 0.48 (0.47 to 0.48)
+   * - stride
+     - 93.4 % (81.2 to 93.4)
+     - 97.1 % (84.7 to 97.1)
+     - 100 %
+     - 0.27 (0.25 to 0.41)
+   * - ENABLE clear
+     - 75.4 %
+     - 80.0 %
+     - 100 %
+     - 0.48
+
+Two checks in copies in the build folder support this, and neither was
+committed. With each load's word offset turned through the eight banks, the
+delta figures rose to 90.7 to 98.1 %. Holding the load ports' ready low while
+a demand waits in the retry queue or no MSHR entry is open raised them only
+to 84.3 to 86.6 %, because the bank stayed 97.0 to 98.6 % busy.
+
 Before the delta engine, the model updated an entry at the end of the cycle in
 which its load left the training queue, under the PF_CTRL value it then knew.
 A write that took effect in the update cycle itself was missed, so the model
