@@ -3791,18 +3791,19 @@ before its next allocation, and 7.7 to 8.4 reads were outstanding against the
 9.7 that a 19.3-cycle round trip needs.
 
 The table gives the figures of the +1 +2 stream and, in parentheses, the
-range over the four patterns. The second column counts the beats over the
-window that the test's comment states. The test takes its first beat count
-when load 64 is first answered rather than when it is accepted, so its figure
-reads up to 4.6 points low. The test was left as it is.
+range over the four patterns. The test took its first beat count when load 64
+was first answered rather than when it was accepted, so its figure read up to
+4.6 points low, as the first column shows. The test now counts the beats from
+the acceptance of load 64, as its comment states, and prints the figures of
+the second column.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 21 21 21 21
 
    * - Engine
+     - figure before the count was mended
      - ``delta_stream_busy`` figure
-     - beats from the acceptance of load 64
      - bank busy
      - extra bank reads a line
    * - delta

@@ -266,6 +266,7 @@ task automatic delta_stream_busy(delta_pattern_t pattern, int engine, bit enable
   longint window_end;
   longint beats_start;
   longint beats_end;
+  longint beats_at[longint];
   string what;
   what = $sformatf("busy pattern %s, engine %0d, enable %0d", pattern.name, engine, enable);
   restart();
@@ -274,9 +275,12 @@ task automatic delta_stream_busy(delta_pattern_t pattern, int engine, bit enable
   first = make_addr(fresh_tag(), 0, urand(WORDS_PER_LINE));
   since = cycle;
   pattern_stream(first, pattern.steps, Count, 16'h6b50, 1, demanded, ids, in_order);
-  while (!ld_log.exists(ids[Warmup]) && !test_over) tick();
+  while (!ld_log.exists(ids[Warmup]) && !test_over) begin
+    beats_at[cycle] = rsp_data_beats;
+    tick();
+  end
   window_start = ld_log[ids[Warmup]].accept;
-  beats_start = rsp_data_beats;
+  beats_start = beats_at[window_start];
   while (ld_q[0][0].size() > 0 || ld_q[0][1].size() > 0 || ld_q[0][2].size() > 0) tick();
   window_end = cycle;
   beats_end = rsp_data_beats;
