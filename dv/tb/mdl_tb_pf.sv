@@ -581,25 +581,23 @@ package mdl_tb_pf_pkg;
         if (update.rule == DELTA_PASSED) seen_passed = 1'b1;
       end
 
-      // With both engines on, a stride trigger goes first and restarts the delta run
+      // With both engines on, a stride trigger goes first, and a delta trigger
+      // that loses to it restarts its run
       if (stride_trigger) begin
-        if (delta_on(ctrl.engine)) begin
+        if (delta_on(ctrl.engine) && update.trigger) begin
           int index;
           index = delta_index(load.pc);
           delta_table[index].ahead = 0;
           delta_table[index].front = int'(load.paddr[PAGE_OFF_W-1:LINE_OFF_W]);
           delta_table[index].phase = 0;
-          if (update.trigger) seen_stride_wins = 1'b1;
+          seen_stride_wins = 1'b1;
         end
         if (stride_found.size() > 0) begin
           trigger_lines[at+2] = stride_found;
           trigger_source[at+2] = PF_BY_STRIDE;
         end
       end else if (update.trigger) begin
-        if (stride_on(ctrl.engine)) begin
-          stride_table[table_index(load.pc)].ahead = 0;
-          seen_delta_wins = 1'b1;
-        end
+        if (stride_on(ctrl.engine)) seen_delta_wins = 1'b1;
         if (delta_found.size() > 0) begin
           trigger_lines[at+2] = delta_found;
           trigger_source[at+2] = PF_BY_DELTA;
