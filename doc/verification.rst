@@ -971,6 +971,61 @@ Errors
    * - PF_CTRL cleared and set in the middle of a stream, DISTANCE changed
        under traffic
      - ``prefetch_toggle``, ``random_prefetch``
+   * - Delta engine against a model of its table and runs: each period 1 to
+       4, the own period kept over a smaller one (rule 3), steps skipped at
+       r = 2 and 3 (rule 4), passed lines (rule 5), deltas out of range,
+       page edges with negative steps, DISTANCE from 0 to 63 and changed in
+       mid-stream, repeated lines not offered, tag conflicts and PCs that
+       share an entry, updates of one entry one to three cycles apart
+     - delta unit testbench (``unit_pf_delta``, ``unit_pf_delta_seed2``,
+       ``unit_pf_delta_seed3``), at 64 and 256 entries
+       (``unit_pf_delta_entries64``, ``unit_pf_delta_entries256``)
+   * - Delta engine: enable dropped for one cycle and longer, by ENGINE and
+       by ENABLE, also in the cycle in which a trained load leaves the
+       training queue, the restart by a stride trigger, reset in mid-training
+       with a load in the first cycle after it
+     - ``unit_pf_delta`` and its other rows
+
+The delta unit testbench (``dv/unit/pf_delta``) drives ``mdl_pf_delta`` alone
+and checks it against a model written from the interface specification
+(sections Delta engine and Engine selection). It drives ``next_i`` and
+``head_i`` as the training queue does, so a load offered as next in one cycle
+is the head in the next cycle unless ENABLE is clear then. The model updates
+the entry in the cycle after the head and expects ``trigger_o`` in that cycle
+and the offered lines on ``push_o`` two cycles later. ``trigger_o`` and the
+valid bits of ``push_o`` are checked in every cycle, and the line of every
+valid bit. A cycle with ``enable_i`` low makes no update, discards the lines
+still to come and leaves the table invalid from the next cycle. An update in
+the cycle after such a drop is made on the invalid table, which is the
+specification's rule that an engine trains in every cycle in which it is
+selected.
+
+The run starts with directed streams. The example of the specification is
+run as written and with the load on line 9 ahead of the one on line 7, and the
+model's lines are compared with the six lines that the specification gives,
+so the model itself is checked against a figure that it did not produce. Then
+come the patterns +1, +1 +2, +1 +1 +2, +1 +1 +1 +2, +3 -1 +2 and their
+negative forms with one load every four cycles and back to back, the same
+patterns with loads swapped by one and two places, a pattern that changes its
+period, steps of 63, -64, 64 and -65 lines, DISTANCE 0, 1, 2, 3, 5 and 63,
+patterns such as +1 -1 that repeat lines, PCs that differ only in bit 0 and a
+tag conflict, enable drops, stride triggers on 20% of the updates and resets
+in mid-training. Then 400 random phases each merge one to five streams of
+random patterns with random swaps, random gaps and a few stray loads. A third
+of the streams meet at one index, an eighth run over the end of the 64 KB
+window of ``last``, and the phases change DISTANCE, drop the enable and raise
+``stride_trigger_i`` at random. The seed comes from ``+SEED``.
+
+The unit's cover points are counters of the model, and the row fails if one
+of them stays at zero: a trigger at each period 1 to 4, rule 3, rule 3 where
+the history after the update shows a smaller period than the entry's own,
+rule 4 at r = 2 and at r = 3, rule 5, and a stride trigger on a delta
+trigger. The run also fails if it never reaches a tag conflict, a delta out of
+range, a crossed page, a candidate cut by the page or by DISTANCE, a repeated
+line, a discarded trigger, an entry learnt again after a drop, an update in
+the cycle after a drop, or updates of one entry one, two and three cycles
+apart, or if it checks nothing. It prints a pass line and the number of
+checks.
 
 Reset and registers
 -------------------
