@@ -1000,11 +1000,14 @@ the cycle after such a drop is made on the invalid table, which is the
 specification's rule that an engine trains in every cycle in which it is
 selected.
 
-The run starts with directed streams. The example of the specification is
-run as written and with the load on line 9 ahead of the one on line 7, and the
-model's lines are compared with the six lines that the specification gives,
-so the model itself is checked against a figure that it did not produce. Then
-come the patterns +1, +1 +2, +1 +1 +2, +1 +1 +1 +2, +3 -1 +2 and their
+The run starts with short streams whose lines were worked out by hand from
+the rules, and the model's lines must equal them, so the model itself is
+checked against figures that it did not produce. They are the example of the
+specification as written and with the load on line 9 ahead of the one on line
+7, a +1 -1 pattern whose repeated lines are not offered, three steps skipped at
+period 3 with the two overtaken loads on passed lines, a -1 -2 pattern that
+runs into the page below, a stride trigger that restarts the run, and DISTANCE
+2 and 0. Then come the patterns +1, +1 +2, +1 +1 +2, +1 +1 +1 +2, +3 -1 +2 and their
 negative forms with one load every four cycles and back to back, the same
 patterns with loads swapped by one and two places, a pattern that changes its
 period, steps of 63, -64, 64 and -65 lines, DISTANCE 0, 1, 2, 3, 5 and 63,

@@ -382,6 +382,7 @@ module tb_pf_delta
   typedef struct {
     pf_train_t   load;
     int unsigned gap;
+    bit          stride;
   } item_t;
 
   item_t       stimulus                [$];
@@ -399,6 +400,10 @@ module tb_pf_delta
   int unsigned queue_off_cycles;
   pf_train_t   next_last;
   pf_train_t   head_last;
+  bit          next_stride;
+  bit          head_stride;
+  bit          next_stride_last;
+  bit          head_stride_last;
   bit          enable_last;
 
   function automatic pf_train_t load_at(logic [PC_W-1:0] pc, longint line_number);
@@ -427,7 +432,7 @@ module tb_pf_delta
     line_number = start;
     loads.delete();
     for (int unsigned position = 0; position < count; position++) begin
-      loads.push_back('{load: load_at(pc, line_number), gap: 0});
+      loads.push_back('{load: load_at(pc, line_number), gap: 0, stride: 0});
       line_number += pattern[position%pattern.size()];
     end
     for (int position = 0; position + 1 < loads.size(); position++) begin
@@ -479,9 +484,11 @@ module tb_pf_delta
     queue_streams(streams, gap_min, gap_max);
   endtask
 
-  task automatic queue_lines(logic [PC_W-1:0] pc, longint page, int lines[$], int unsigned gap);
+  task automatic queue_lines(logic [PC_W-1:0] pc, longint page, int lines[$], int unsigned gap,
+                             int stride_at);
     foreach (lines[position]) begin
-      stimulus.push_back('{load: load_at(pc, page * PAGE_LINES + lines[position]), gap: gap});
+      stimulus.push_back('{load: load_at(pc, page * PAGE_LINES + lines[position]), gap: gap,
+                         stride: (position == stride_at)});
     end
   endtask
 
@@ -515,24 +522,28 @@ module tb_pf_delta
           $urandom_range(0, MAX_DISTANCE);
     end
 
-    enable     = queue_enable && selected;
-    distance   = PF_AHEAD_W'(distance_now);
-    head       = next_last;
-    head.valid = next_last.valid && queue_enable;
+    enable      = queue_enable && selected;
+    distance    = PF_AHEAD_W'(distance_now);
+    head        = next_last;
+    head.valid  = next_last.valid && queue_enable;
+    head_stride = next_stride_last;
 
-    next       = '0;
-    next.pc    = PC_W'($urandom());
-    next.paddr = {$urandom(), $urandom()};
+    next        = '0;
+    next_stride = 1'b0;
+    next.pc     = PC_W'($urandom());
+    next.paddr  = {$urandom(), $urandom()};
     if (stimulus.size() > 0) begin
       if (stimulus[0].gap > 0) begin
         stimulus[0].gap--;
       end else begin
-        next       = stimulus.pop_front().load;
-        next.valid = queue_enable;
+        next_stride = stimulus[0].stride;
+        next        = stimulus.pop_front().load;
+        next.valid  = queue_enable;
       end
     end
 
-    stride_trigger = head_last.valid && ($urandom_range(0, 99) < stride_percent);
+    stride_trigger = head_last.valid &&
+        (head_stride_last || $urandom_range(0, 99) < stride_percent);
   endtask
 
   // Model of the cycle: the update of last cycle's head, then the lines due
@@ -614,9 +625,11 @@ module tb_pf_delta
     #1;
     check_outputs(trigger_expected, push_expected);
     @(posedge clk);
-    next_last   = next;
-    head_last   = head;
-    enable_last = enable;
+    next_last        = next;
+    head_last        = head;
+    next_stride_last = next_stride;
+    head_stride_last = head_stride;
+    enable_last      = enable;
     cycle++;
   endtask
 
@@ -654,10 +667,12 @@ module tb_pf_delta
       cycle++;
     end
     model_reset();
-    next_last   = '0;
-    head_last   = '0;
-    enable_last = 1'b1;
-    rst_n       = 1'b1;
+    next_last        = '0;
+    head_last        = '0;
+    next_stride_last = 1'b0;
+    head_stride_last = 1'b0;
+    enable_last      = 1'b1;
+    rst_n            = 1'b1;
     num_resets++;
     if (stimulus.size() > 0) begin
       stimulus[0].gap = 0;
@@ -672,9 +687,11 @@ module tb_pf_delta
       check_outputs(trigger_expected, push_expected);
     end
     @(posedge clk);
-    next_last   = next;
-    head_last   = head;
-    enable_last = enable;
+    next_last        = next;
+    head_last        = head;
+    next_stride_last = next_stride;
+    head_stride_last = head_stride;
+    enable_last      = enable;
     cycle++;
   endtask
 
@@ -682,34 +699,65 @@ module tb_pf_delta
   // Directed streams
   // ---------------------------------------------------------------------------
 
-  // The example of the specification, in order and with line 9 ahead of 7
-  task automatic directed_example();
-    int    lines [$];
-    line_t wanted[$];
-    longint page;
-    logic [PC_W-1:0] pc;
-    for (int swapped = 0; swapped < 2; swapped++) begin
-      page = some_page();
-      pc = pc_at($urandom_range(0, ENTRIES - 1));
-      distance_now = 32;
-      if (swapped == 0) lines = '{0, 1, 3, 4, 6, 7};
-      else lines = '{0, 1, 3, 4, 6, 9, 7};
+  // Short streams whose lines were worked out by hand from the rules, so the
+  // model is checked against figures that it did not produce. The first two
+  // are the example of the specification, as written and with line 9 ahead
+  // of line 7. Lines are counted from the start of a page and may run into
+  // the page below it.
+  typedef struct {
+    string name;
+    int    distance;
+    int    stride_at;
+    int    lines[$];
+    int    wanted[$];
+  } hand_case_t;
+
+  task automatic directed_by_hand();
+    hand_case_t cases[$];
+    cases = '{
+        '{"example", 32, -1, '{0, 1, 3, 4, 6, 7}, '{7, 9, 10, 12, 13, 15}},
+        '{"example swapped", 32, -1, '{0, 1, 3, 4, 6, 9, 7}, '{7, 9, 10, 12, 13, 15}},
+        '{"repeated lines", 32, -1, '{30, 31, 30, 31, 30, 31}, '{31, 30}},
+        '{
+            "three steps skipped",
+            32,
+            -1,
+            '{0, 1, 2, 4, 5, 6, 10, 8, 9, 12},
+            '{8, 9, 10, 12, 13, 14, 16, 17, 18}
+        },
+        '{"page below", 32, -1, '{9, 8, 6, 5, 3, 2, 0, -1}, '{2, 0, -3, -4, -6}},
+        '{"stride restart", 32, 5, '{0, 1, 3, 4, 6, 7, 9}, '{7, 9, 10, 10, 12, 13}},
+        '{"distance 2", 2, -1, '{0, 1, 3, 4, 6, 7}, '{7, 9, 10}}
+    };
+    foreach (cases[choice]) begin
+      longint page;
+      line_t  wanted[$];
+      page         = some_page();
+      distance_now = cases[choice].distance;
       offered_log.delete();
-      queue_lines(pc, page, lines, 3);
+      queue_lines(pc_at($urandom_range(0, ENTRIES - 1)), page, cases[choice].lines, 3,
+                  cases[choice].stride_at);
       drain();
-      wanted = '{
-          line_t'(page * PAGE_LINES + 7),
-          line_t'(page * PAGE_LINES + 9),
-          line_t'(page * PAGE_LINES + 10),
-          line_t'(page * PAGE_LINES + 12),
-          line_t'(page * PAGE_LINES + 13),
-          line_t'(page * PAGE_LINES + 15)
-      };
+      foreach (cases[choice].wanted[position]) begin
+        wanted.push_back(line_t'(page * PAGE_LINES + cases[choice].wanted[position]));
+      end
       checks++;
       if (offered_log != wanted) begin
-        fail($sformatf(
-             "example %0d: model offered %p, the specification %p", swapped, offered_log, wanted));
+        errors++;
+        $error("%s: model offered %p, worked out by hand %p", cases[choice].name, offered_log,
+               wanted);
       end
+    end
+
+    // Nothing at all at DISTANCE 0
+    distance_now = 0;
+    offered_log.delete();
+    queue_lines(pc_at($urandom_range(0, ENTRIES - 1)), some_page(), '{0, 1, 3, 4, 6, 7, 9}, 3, -1);
+    drain();
+    checks++;
+    if (offered_log.size() != 0) begin
+      errors++;
+      $error("distance 0: model offered %p", offered_log);
     end
   endtask
 
@@ -955,9 +1003,12 @@ module tb_pf_delta
         repeat ($urandom_range(
             1, 4
         )) begin
-          loads.insert(
-              $urandom_range(0, loads.size()),
-              '{load: load_at(pc, some_page() * PAGE_LINES + $urandom_range(0, 63)), gap: 0});
+          loads.insert($urandom_range(0, loads.size()),
+                       '{
+                           load: load_at(pc, some_page() * PAGE_LINES + $urandom_range(0, 63)),
+                           gap: 0,
+                           stride: 0
+                       });
         end
       end
       streams.push_back(loads);
@@ -993,7 +1044,7 @@ module tb_pf_delta
     stride_trigger = 1'b0;
     hold_reset(3);
 
-    directed_example();
+    directed_by_hand();
     directed_periods();
     directed_swaps();
     directed_changes();
