@@ -83,6 +83,7 @@ module tb_pf_delta
   bit           dropped_index          [int unsigned];
   int unsigned  last_update            [int unsigned];
   int unsigned  cycle;
+  bit           trace;
 
   // Cover points of the unit
   int unsigned  num_period_triggers    [1:4];
@@ -166,26 +167,26 @@ module tb_pf_delta
     return 0;
   endfunction
 
-  // Lines that the pattern passed before last, compared as plain integers.
-  // The count of cases where a comparison modulo 1024 would differ is kept
-  // for the report.
+  // Lines that the pattern passed before last, matched modulo 1024. The
+  // cases where a match of plain integers would differ are counted, so the
+  // end of the 64 KB window of last is known to be reached.
   function automatic bit is_passed(model_entry_t entry, int line);
     int passed;
     bit found;
-    bit found_wrapped;
-    passed        = entry.last;
-    found         = 1'b0;
-    found_wrapped = 1'b0;
+    bit found_unwrapped;
+    passed          = entry.last;
+    found           = 1'b0;
+    found_unwrapped = 1'b0;
     for (int place = 0; place < entry.count; place++) begin
       passed = passed - entry.history[place];
-      if (passed == line) begin
+      if ((passed & (LAST_LINES - 1)) == line) begin
         found = 1'b1;
       end
-      if ((passed & (LAST_LINES - 1)) == line) begin
-        found_wrapped = 1'b1;
+      if (passed == line) begin
+        found_unwrapped = 1'b1;
       end
     end
-    if (found != found_wrapped) begin
+    if (found != found_unwrapped) begin
       num_wrap_compare++;
     end
     return found;
@@ -215,6 +216,7 @@ module tb_pf_delta
     int           old_period;
     int           moved;
     bit           restart;
+    int           rule;
 
     index      = model_index(load.pc);
     tag        = model_tag(load.pc);
@@ -240,6 +242,7 @@ module tb_pf_delta
         dropped_index.delete(index);
       end
       num_new_entries++;
+      rule = 1;
       entry.tag    = tag;
       entry.last   = line;
       entry.count  = 0;
@@ -256,12 +259,14 @@ module tb_pf_delta
 
       if (delta == 0) begin
         num_same_line++;
+        rule = 2;
       end else if (entry.period != 0 && delta == step_of(entry, 1)) begin
         shift_in(entry, step_of(entry, 1));
         entry.last = line;
         is_trigger = 1'b1;
         moved      = 1;
         num_on_pattern++;
+        rule = 3;
         if (smallest_period(entry) != entry.period) begin
           num_own_period++;
         end
@@ -287,9 +292,12 @@ module tb_pf_delta
         entry.last = line;
         is_trigger = 1'b1;
         num_skipped[moved]++;
+        rule = 4;
       end else if (entry.period != 0 && is_passed(entry, line)) begin
         num_passed++;
+        rule = 5;
       end else begin
+        rule       = 6;
         entry.last = line;
         if (delta < -64 || delta > 63) begin
           entry.count  = 0;
@@ -373,6 +381,12 @@ module tb_pf_delta
     end
 
     delta_table[index] = entry;
+    if (trace) begin
+      $display("%0d: pc %h index %0d line %0d rule %0d trigger %b stride %b history %p/%0d", cycle,
+               load.pc, index, line, rule, is_trigger, stride_now, entry.history, entry.count);
+      $display("%0d:   period %0d ahead %0d front %0d distance %0d offer %b %p", cycle,
+               entry.period, entry.ahead, entry.front, distance_now, offer.valid, offer.line);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1034,6 +1048,7 @@ module tb_pf_delta
     end else begin
       seed = 0;
     end
+    trace = $test$plusargs("TRACE");
     quiet_controls();
     distance_now   = 32;
     rst_n          = 1'b0;
@@ -1080,7 +1095,8 @@ module tb_pf_delta
     if (num_conflicts == 0 || num_same_line == 0 || num_out_of_range == 0 || num_no_period == 0
         || num_period_change == 0 || num_crossed == 0 || num_page_cut == 0
         || num_distance_cut == 0 || num_duplicates == 0 || num_discarded == 0
-        || num_relearned == 0 || num_drop_before_update == 0 || num_lines == 0) begin
+        || num_relearned == 0 || num_drop_before_update == 0 || num_wrap_compare == 0
+        || num_lines == 0) begin
       missed = 1'b1;
     end
     if (missed) begin
@@ -1106,7 +1122,7 @@ module tb_pf_delta
     $display("tb_pf_delta: %0d updates in the cycle after a drop", num_drop_before_update);
     $display("tb_pf_delta: same index 1/2/3 cycles apart: %0d %0d %0d", num_bypass[1],
              num_bypass[2], num_bypass[3]);
-    $display("tb_pf_delta: %0d passed-line compares that differ modulo 1024", num_wrap_compare);
+    $display("tb_pf_delta: %0d passed lines found only modulo 1024", num_wrap_compare);
     if (checks == 0) begin
       fail("nothing was checked");
     end
