@@ -113,6 +113,7 @@ module tb_pf_delta
   int unsigned  num_bypass             [1:3];
   int unsigned  num_wrap_compare;
   int unsigned  num_resets;
+  int unsigned  num_full_runs;
 
   function automatic int unsigned model_index(logic [PC_W-1:0] pc);
     int unsigned low;
@@ -365,6 +366,9 @@ module tb_pf_delta
           end
         end
         entry.ahead = base + count;
+        if (entry.ahead == MAX_DISTANCE) begin
+          num_full_runs++;
+        end
         entry.front = front;
       end
     end
@@ -881,6 +885,14 @@ module tb_pf_delta
     queue_one(pc_at($urandom_range(0, ENTRIES - 1)), some_page() * PAGE_LINES + 30, '{3, -3}, 40, 0,
               2, 0);
     drain();
+
+    // Patterns that stay in place run up to the largest DISTANCE
+    distance_now = MAX_DISTANCE;
+    queue_one(pc_at($urandom_range(0, ENTRIES - 1)), some_page() * PAGE_LINES + 30, '{1, -1}, 60, 1,
+              1, 0);
+    queue_one(pc_at($urandom_range(0, ENTRIES - 1)), some_page() * PAGE_LINES + 30, '{5, -2, -3},
+              60, 0, 2, 0);
+    drain();
   endtask
 
   // PCs that share an entry: one PC and its odd neighbour, and a tag conflict
@@ -1096,6 +1108,7 @@ module tb_pf_delta
         || num_period_change == 0 || num_crossed == 0 || num_page_cut == 0
         || num_distance_cut == 0 || num_duplicates == 0 || num_discarded == 0
         || num_relearned == 0 || num_drop_before_update == 0 || num_wrap_compare == 0
+        || num_full_runs == 0
         || num_lines == 0) begin
       missed = 1'b1;
     end
@@ -1122,7 +1135,8 @@ module tb_pf_delta
     $display("tb_pf_delta: %0d updates in the cycle after a drop", num_drop_before_update);
     $display("tb_pf_delta: same index 1/2/3 cycles apart: %0d %0d %0d", num_bypass[1],
              num_bypass[2], num_bypass[3]);
-    $display("tb_pf_delta: %0d passed lines found only modulo 1024", num_wrap_compare);
+    $display("tb_pf_delta: %0d passed lines found only modulo 1024, %0d runs at ahead %0d",
+             num_wrap_compare, num_full_runs, MAX_DISTANCE);
     if (checks == 0) begin
       fail("nothing was checked");
     end
