@@ -1027,8 +1027,16 @@ trigger. The run also fails if it never reaches a tag conflict, a delta out of
 range, a crossed page, a candidate cut by the page or by DISTANCE, a repeated
 line, a discarded trigger, an entry learnt again after a drop, an update in
 the cycle after a drop, or updates of one entry one, two and three cycles
-apart, or if it checks nothing. It prints a pass line and the number of
-checks.
+apart, a passed line that matches only modulo 1024, or a run at ``ahead``
+63, or if it checks nothing. It prints a pass line and the number of checks.
+
+The five rows pass on the delta engine's first RTL. Each runs about 300,000
+cycles with about 680,000 checks and 70,000 offered lines, in about two
+seconds in the simulator. Seeds 10 to 34 at each of the three sizes passed as
+well, outside the list. In a Verilator build with line coverage the five rows
+run every line and branch of ``mdl_pf_delta.sv`` (260 lines and 307
+branches, counted before the exclusions of ``dv/coverage.lcovrc``). No mutant
+of the delta engine has been run against the testbench yet.
 
 Reset and registers
 -------------------
