@@ -979,7 +979,9 @@ Errors
        share an entry, updates of one entry one to three cycles apart
      - delta unit testbench (``unit_pf_delta``, ``unit_pf_delta_seed2``,
        ``unit_pf_delta_seed3``), at 64 and 256 entries
-       (``unit_pf_delta_entries64``, ``unit_pf_delta_entries256``)
+       (``unit_pf_delta_entries64``, ``unit_pf_delta_entries256``), and
+       from a random state of every flop and RAM word before reset
+       (``unit_pf_delta_random_start``)
    * - Delta engine: enable dropped for one cycle and longer, by ENGINE and
        by ENABLE, also in the cycle in which a trained load leaves the
        training queue, the restart by a stride trigger, reset in mid-training
@@ -1030,13 +1032,14 @@ the cycle after a drop, or updates of one entry one, two and three cycles
 apart, a passed line that matches only modulo 1024, or a run at ``ahead``
 63, or if it checks nothing. It prints a pass line and the number of checks.
 
-The five rows pass on the delta engine's first RTL. Each runs about 300,000
+The six rows pass on the delta engine's first RTL. Each runs about 300,000
 cycles with about 680,000 checks and 70,000 offered lines, in about two
 seconds in the simulator. Seeds 10 to 34 at each of the three sizes passed as
 well, outside the list. In a Verilator build with line coverage the five rows
-run every line and branch of ``mdl_pf_delta.sv`` (260 lines and 307
-branches, counted before the exclusions of ``dv/coverage.lcovrc``). No mutant
-of the delta engine has been run against the testbench yet.
+without a random start run every line and branch of ``mdl_pf_delta.sv`` (260
+lines and 307 branches, counted before the exclusions of
+``dv/coverage.lcovrc``). No mutant of the delta engine has been run against
+the testbench yet.
 
 Reset and registers
 -------------------

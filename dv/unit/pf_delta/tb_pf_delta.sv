@@ -193,6 +193,37 @@ module tb_pf_delta
     return found;
   endfunction
 
+  // Counters start at zero also where the simulator starts every variable at
+  // random
+  task automatic clear_counts();
+    num_period_triggers    = '{default: 0};
+    num_skipped            = '{default: 0};
+    num_bypass             = '{default: 0};
+    num_on_pattern         = 0;
+    num_own_period         = 0;
+    num_passed             = 0;
+    num_stride_restart     = 0;
+    num_updates            = 0;
+    num_new_entries        = 0;
+    num_conflicts          = 0;
+    num_same_line          = 0;
+    num_out_of_range       = 0;
+    num_no_period          = 0;
+    num_period_change      = 0;
+    num_crossed            = 0;
+    num_page_cut           = 0;
+    num_distance_cut       = 0;
+    num_duplicates         = 0;
+    num_lines              = 0;
+    num_discarded          = 0;
+    num_relearned          = 0;
+    num_drop_before_update = 0;
+    num_stride_triggers    = 0;
+    num_wrap_compare       = 0;
+    num_resets             = 0;
+    num_full_runs          = 0;
+  endtask
+
   task automatic model_reset();
     foreach (delta_table[index]) begin
       dropped_index[index] = 1'b1;
@@ -1055,6 +1086,7 @@ module tb_pf_delta
     errors = 0;
     checks = 0;
     cycle  = 0;
+    clear_counts();
     if ($value$plusargs("SEED=%d", seed)) begin
       void'($urandom(seed));
     end else begin
