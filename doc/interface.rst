@@ -979,10 +979,8 @@ h1`` and so on, one for each valid delta.
 
 The update of the entry at the load's index uses ``d = L - last``, modulo
 1024 and read as a signed 10-bit number. Sums are taken as integers, without
-wrapping, unless they are compared with ``d`` or with ``L``, which is done
-modulo 1024. So a passed line ``P1`` to ``PV`` of rule 5 matches ``L`` modulo
-1024, also when the pattern has run over the end of the 64 KB window of
-``last``. The first rule that applies is taken.
+wrapping, unless they are compared with ``d``, which is done modulo 1024. The
+first rule that applies is taken.
 
 1. Invalid entry or another tag: the entry becomes tag, ``last = L``, an empty
    history, no period, ``ahead = 0``, ``front = l`` and ``phase = 0``. Nothing
