@@ -995,42 +995,54 @@ and checks it against a model written from the interface specification
 is the head in the next cycle unless ENABLE is clear then. The model updates
 the entry in the cycle after the head and expects ``trigger_o`` in that cycle
 and the offered lines on ``push_o`` two cycles later. ``trigger_o`` and the
-valid bits of ``push_o`` are checked in every cycle, and the line of every
-valid bit. A cycle with ``enable_i`` low makes no update, discards the lines
-still to come and leaves the table invalid from the next cycle. An update in
-the cycle after such a drop is made on the invalid table, which is the
-specification's rule that an engine trains in every cycle in which it is
-selected.
+valid bits of ``push_o`` are checked in every cycle, and so is the line of
+every valid bit. A cycle with ``enable_i`` low makes no update, discards the
+lines still to come and leaves the table invalid from the next cycle. A load
+that was the head in such a cycle still updates in the next one if the engine
+is selected again, and finds its entry invalid.
 
 The run starts with short streams whose lines were worked out by hand from
 the rules, and the model's lines must equal them, so the model itself is
 checked against figures that it did not produce. They are the example of the
 specification as written and with the load on line 9 ahead of the one on line
-7, a +1 -1 pattern whose repeated lines are not offered, three steps skipped at
-period 3 with the two overtaken loads on passed lines, a -1 -2 pattern that
+7, a +1 -1 pattern whose repeated lines are not offered, three steps skipped
+at period 3 with the two overtaken loads on passed lines, a -1 -2 pattern that
 runs into the page below, a stride trigger that restarts the run, and DISTANCE
-2 and 0. Then come the patterns +1, +1 +2, +1 +1 +2, +1 +1 +1 +2, +3 -1 +2 and their
-negative forms with one load every four cycles and back to back, the same
-patterns with loads swapped by one and two places, a pattern that changes its
-period, steps of 63, -64, 64 and -65 lines, DISTANCE 0, 1, 2, 3, 5 and 63,
-patterns such as +1 -1 that repeat lines, PCs that differ only in bit 0 and a
-tag conflict, enable drops, stride triggers on 20% of the updates and resets
-in mid-training. Then 400 random phases each merge one to five streams of
-random patterns with random swaps, random gaps and a few stray loads. A third
-of the streams meet at one index, an eighth run over the end of the 64 KB
-window of ``last``, and the phases change DISTANCE, drop the enable and raise
-``stride_trigger_i`` at random. The seed comes from ``+SEED``.
+2 and 0. Directed streams follow:
+
+- the patterns +1, +1 +2, +1 +1 +2, +1 +1 +1 +2, +3 -1 +2 and their negative
+  forms, with one load every four cycles and back to back, across pages;
+- the same patterns with loads swapped by one and two places;
+- a pattern that changes its period, and steps of 63, -64, 64 and -65 lines;
+- DISTANCE 0, 1, 2, 3, 5 and 63, and DISTANCE changed under a stream;
+- patterns that repeat lines (+1 -1, +2 -1 -1), which also run up to
+  ``ahead`` 63;
+- PCs that differ only in bit 0, and a tag conflict;
+- enable drops by ENGINE and by ENABLE, stride triggers on 20% of the updates,
+  and resets in mid-training.
+
+Then 400 random phases each merge one to five streams of random patterns with
+random swaps, random gaps and a few stray loads. A third of the streams meet
+at one index and an eighth run over the end of the 64 KB window of ``last``.
+The phases change DISTANCE, drop the enable and raise ``stride_trigger_i`` at
+random. The seed comes from ``+SEED``.
 
 The unit's cover points are counters of the model, and the row fails if one
 of them stays at zero: a trigger at each period 1 to 4, rule 3, rule 3 where
 the history after the update shows a smaller period than the entry's own,
-rule 4 at r = 2 and at r = 3, rule 5, and a stride trigger on a delta
-trigger. The run also fails if it never reaches a tag conflict, a delta out of
-range, a crossed page, a candidate cut by the page or by DISTANCE, a repeated
-line, a discarded trigger, an entry learnt again after a drop, an update in
-the cycle after a drop, or updates of one entry one, two and three cycles
-apart, a passed line that matches only modulo 1024, or a run at ``ahead``
-63, or if it checks nothing. It prints a pass line and the number of checks.
+rule 4 at r = 2 and at r = 3, rule 5, and a stride trigger on a delta trigger.
+The row also fails if it checks nothing or if the stimulus never reaches one
+of these cases:
+
+- a tag conflict, a delta out of range, a crossed page;
+- a candidate cut by the page and one cut by DISTANCE, a repeated line;
+- a discarded trigger, an entry learnt again after a drop, an update in the
+  cycle after a drop;
+- updates of one entry one, two and three cycles apart;
+- a passed line that matches only modulo 1024, and a run at ``ahead`` 63.
+
+It prints a pass line and the number of checks, and ``+TRACE`` prints every
+update of the model.
 
 The six rows pass on the delta engine's first RTL. Each runs about 300,000
 cycles with about 680,000 checks and 70,000 offered lines, in about two
