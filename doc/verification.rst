@@ -1050,8 +1050,13 @@ seconds in the simulator. Seeds 10 to 34 at each of the three sizes passed as
 well, outside the list. In a Verilator build with line coverage the five rows
 without a random start run every line and branch of ``mdl_pf_delta.sv`` (260
 lines and 307 branches, counted before the exclusions of
-``dv/coverage.lcovrc``). No mutant of the delta engine has been run against
-the testbench yet.
+``dv/coverage.lcovrc``). Faults planted at the unit's ports on copies of the
+testbench under ``build/`` each failed seed 1: the stride trigger ignored,
+DISTANCE one too high, DISTANCE capped at 31, PC bit 1 or address bit 15
+flipped on some loads, two valid bits of ``push_o`` moved, and the enable
+held high in some cycles after a drop. A copy that flips PC bit 0, which the
+index and tag do not use, passed. No mutant of the RTL of the delta engine has
+been run against the testbench yet.
 
 Reset and registers
 -------------------
