@@ -1045,7 +1045,7 @@ It prints a pass line and the number of checks, and ``+TRACE`` prints every
 update of the model.
 
 The six rows pass on the delta engine's first RTL. Each runs about 300,000
-cycles with about 680,000 checks and 70,000 offered lines, in about two
+cycles with 630,000 to 700,000 checks and about 70,000 offered lines, in about two
 seconds in the simulator. Seeds 10 to 34 at each of the three sizes passed as
 well, outside the list. In a Verilator build with line coverage the five rows
 without a random start run every line and branch of ``mdl_pf_delta.sv`` (260
