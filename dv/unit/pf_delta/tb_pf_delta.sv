@@ -404,15 +404,16 @@ module tb_pf_delta
       end
     end
 
-    // The stride engine's trigger takes the load
+    // The stride engine's trigger takes the load, and a delta trigger that
+    // loses to it restarts its run
     if (stride_now) begin
       num_stride_triggers++;
       if (is_trigger) begin
         num_stride_restart++;
+        entry.ahead = 0;
+        entry.front = page_line;
       end
-      entry.ahead = 0;
-      entry.front = page_line;
-      offer       = '0;
+      offer = '0;
     end
 
     delta_table[index] = entry;
