@@ -1051,7 +1051,8 @@ Errors
        deselected engine and its triggers in flight are dropped, and both
        line counters are the model's
      - ``delta_mid_stream``, ``delta64_mid_stream``, ``delta256_mid_stream``
-   * - Both engines on: the stride engine first, the other run restarted
+   * - Both engines on: the stride engine first, and a delta trigger that
+       loses to it restarts its run
      - ``delta_mid_stream``, ``delta_toggle``, ``both_prefetch_page_cross``,
        ``both_prefetch_toggle``, ``both_delta_reset``, ``random_prefetch_both``
    * - ENABLE cleared under a pattern, and reset in the middle of training
@@ -1065,6 +1066,92 @@ Errors
        ``random_prefetch`` are what train it, mostly at period 1.
      - ``random_prefetch_delta``, ``random_prefetch_both``,
        ``delta64_random_prefetch``, ``random_llc_delta``, ``random_llc_both``
+   * - Delta engine against a model of its table and runs: each period 1 to
+       4, the own period kept over a smaller one (rule 3), steps skipped at
+       r = 2 and 3 (rule 4), passed lines (rule 5), deltas out of range,
+       page edges with negative steps, DISTANCE from 0 to 63 and changed in
+       mid-stream, repeated lines not offered, tag conflicts and PCs that
+       share an entry, updates of one entry one to three cycles apart
+     - delta unit testbench (``unit_pf_delta``, ``unit_pf_delta_seed2``,
+       ``unit_pf_delta_seed3``), at 64 and 256 entries
+       (``unit_pf_delta_entries64``, ``unit_pf_delta_entries256``), and
+       from a random state of every flop and RAM word before reset
+       (``unit_pf_delta_random_start``)
+   * - Delta engine: enable dropped for one cycle and longer, by ENGINE and
+       by ENABLE, also in the cycle in which a trained load leaves the
+       training queue, the restart by a stride trigger, reset in mid-training
+       with a load in the first cycle after it
+     - ``unit_pf_delta`` and its other rows
+
+The delta unit testbench (``dv/unit/pf_delta``) drives ``mdl_pf_delta`` alone
+and checks it against a model written from the interface specification
+(sections Delta engine and Engine selection). It drives ``next_i`` and
+``head_i`` as the training queue does, so a load offered as next in one cycle
+is the head in the next cycle unless ENABLE is clear then. The model updates
+the entry in the cycle after the head and expects ``trigger_o`` in that cycle
+and the offered lines on ``push_o`` two cycles later. ``trigger_o`` and the
+valid bits of ``push_o`` are checked in every cycle, and so is the line of
+every valid bit. A cycle with ``enable_i`` low makes no update, discards the
+lines still to come and leaves the table invalid from the next cycle. A load
+that was the head in such a cycle still updates in the next one if the engine
+is selected again, and finds its entry invalid.
+
+The run starts with short streams whose lines were worked out by hand from
+the rules, and the model's lines must equal them, so the model itself is
+checked against figures that it did not produce. They are the example of the
+specification as written and with the load on line 9 ahead of the one on line
+7, a +1 -1 pattern whose repeated lines are not offered, three steps skipped
+at period 3 with the two overtaken loads on passed lines, a -1 -2 pattern that
+runs into the page below, a stride trigger that restarts the run, and DISTANCE
+2 and 0. Directed streams follow:
+
+- the patterns +1, +1 +2, +1 +1 +2, +1 +1 +1 +2, +3 -1 +2 and their negative
+  forms, with one load every four cycles and back to back, across pages;
+- the same patterns with loads swapped by one and two places;
+- a pattern that changes its period, and steps of 63, -64, 64 and -65 lines;
+- DISTANCE 0, 1, 2, 3, 5 and 63, and DISTANCE changed under a stream;
+- patterns that repeat lines (+1 -1, +2 -1 -1), which also run up to
+  ``ahead`` 63;
+- PCs that differ only in bit 0, and a tag conflict;
+- enable drops by ENGINE and by ENABLE, stride triggers on 20% of the updates,
+  and resets in mid-training.
+
+Then 400 random phases each merge one to five streams of random patterns with
+random swaps, random gaps and a few stray loads. A third of the streams meet
+at one index and an eighth run over the end of the 64 KB window of ``last``.
+The phases change DISTANCE, drop the enable and raise ``stride_trigger_i`` at
+random. The seed comes from ``+SEED``.
+
+The unit's cover points are counters of the model, and the row fails if one
+of them stays at zero: a trigger at each period 1 to 4, rule 3, rule 3 where
+the history after the update shows a smaller period than the entry's own,
+rule 4 at r = 2 and at r = 3, rule 5, and a stride trigger on a delta trigger.
+The row also fails if it checks nothing or if the stimulus never reaches one
+of these cases:
+
+- a tag conflict, a delta out of range, a crossed page;
+- a candidate cut by the page and one cut by DISTANCE, a repeated line;
+- a discarded trigger, an entry learnt again after a drop, an update in the
+  cycle after a drop;
+- updates of one entry one, two and three cycles apart;
+- a passed line that matches only modulo 1024, and a run at ``ahead`` 63.
+
+It prints a pass line and the number of checks, and ``+TRACE`` prints every
+update of the model.
+
+The six rows pass on the delta engine's first RTL. Each runs about 300,000
+cycles with 630,000 to 700,000 checks and about 70,000 offered lines, in about two
+seconds in the simulator. Seeds 10 to 34 at each of the three sizes passed as
+well, outside the list. In a Verilator build with line coverage the five rows
+without a random start run every line and branch of ``mdl_pf_delta.sv`` (260
+lines and 307 branches, counted before the exclusions of
+``dv/coverage.lcovrc``). Faults planted at the unit's ports on copies of the
+testbench under ``build/`` each failed seed 1: the stride trigger ignored,
+DISTANCE one too high, DISTANCE capped at 31, PC bit 1 or address bit 15
+flipped on some loads, two valid bits of ``push_o`` moved, and the enable
+held high in some cycles after a drop. A copy that flips PC bit 0, which the
+index and tag do not use, passed. No mutant of the RTL of the delta engine has
+been run against the testbench yet.
 
 Reset and registers
 -------------------
