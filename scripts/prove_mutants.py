@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Proves each mutant marked equivalent equal to the unchanged module, by Yosys's equiv passes
-or, where the module has a miter in formal/mutants, by SymbiYosys under that miter's rules."""
+or, where the module has a miter in formal/mutants, by SymbiYosys under that miter's rules.
+A module whose input rule is asserted by its user is proved by the equiv passes inside the
+harness formal/mutants/MODULE_rules.sv, which takes that rule as an assumption."""
 
 import argparse
 import re
@@ -17,10 +19,10 @@ from run_mutants import apply_mutant, read_table
 # register, which is split into bits so that only the bits that differ are left out; their
 # readers are then compared one cycle back, where both sides read matched signals.
 SCRIPT = """\
-read_slang -D SYNTHESIS -F {gold}/mdl_l1d.f --top {module}
-proc; flatten; async2sync; {split}opt_clean; rename {module} gold; design -stash gold
-read_slang -D SYNTHESIS -F {gate}/mdl_l1d.f --top {module}
-proc; flatten; async2sync; {split}opt_clean; rename {module} gate
+read_slang -D SYNTHESIS -F {gold}/mdl_l1d.f {harness}--top {module}
+proc; flatten; {memory}async2sync; {split}opt_clean; rename {module} gold; design -stash gold
+read_slang -D SYNTHESIS -F {gate}/mdl_l1d.f {harness}--top {module}
+proc; flatten; {memory}async2sync; {split}opt_clean; rename {module} gate
 design -copy-from gold -as gold gold
 equiv_make -blacklist {blacklist} gold gate equiv
 hierarchy -top equiv
@@ -28,7 +30,16 @@ hierarchy -top equiv
 """
 
 SEARCH = "equiv_simple\nequiv_status"
-PROOF = "equiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert"
+PROOF = "equiv_simple -seq 2{assumes}\nequiv_induct -seq 2{assumes}\nequiv_status -assert"
+
+# A harness holds the module as its user instantiates it, with the user's assertion on the
+# module's inputs written as an assume, which the passes then take as given. Its memories
+# are mapped to flops, so that every row is matched by name like a register.
+HARNESS_NAMES = """\
+read_slang -D SYNTHESIS -F {rtl}/mdl_l1d.f {harness} --top {module}
+proc; flatten
+tee -q -o {names} select -list {patterns}
+"""
 
 # A module whose inputs follow a rule that it asserts, and that the fault depends on, is proved
 # in formal/mutants/MODULE.sv instead: the unchanged module and the mutated one, renamed
@@ -56,11 +67,13 @@ miter.sv {miter}
 """
 
 
-def run_yosys(work, name, module, register, blacklist, passes):
+def run_yosys(work, name, module, register, blacklist, passes, harness=None):
     script = work / f"{name}.ys"
     (work / f"{name}.blacklist").write_text("".join(entry + "\n" for entry in blacklist))
     script.write_text(SCRIPT.format(gold=Path("rtl").resolve(), gate=(work / "rtl").resolve(),
                                     module=module,
+                                    harness=f"{harness.resolve()} " if harness else "",
+                                    memory="memory_map; " if harness else "",
                                     split=f"splitnets -ports w:{register}; " if register else "",
                                     blacklist=work / f"{name}.blacklist", passes=passes))
     log = work / f"{name}.log"
@@ -107,6 +120,17 @@ def prove(index, row, out):
     blacklist = [] if changed.endswith("_o") else [changed]
     register = changed[:-2] + "_q" if changed.endswith("_d") else ""
 
+    rules = Path("formal") / "mutants" / f"{module}_rules.sv"
+    if rules.exists():
+        if register:
+            return "a harness proof takes no register rows"
+        names = harness_names(work, f"{module}_rules", rules, changed)
+        if not names:
+            return f"no signal {changed} in the harness {rules}"
+        proved, log = run_yosys(work, "equiv", f"{module}_rules", "", names,
+                                PROOF.format(assumes=" -set-assumes"), rules)
+        return "proved" if proved else f"not proved, see {log}"
+
     # The register bits that a first pass cannot prove equal are the ones the fault changes
     if register:
         ran, log = run_yosys(work, "search", module, register, blacklist, SEARCH)
@@ -116,8 +140,22 @@ def prove(index, row, out):
                               log.read_text())
         blacklist += sorted(set(unproven))
 
-    proved, log = run_yosys(work, "equiv", module, register, blacklist, PROOF)
+    proved, log = run_yosys(work, "equiv", module, register, blacklist, PROOF.format(assumes=""))
     return "proved" if proved else f"not proved, see {log}"
+
+
+def harness_names(work, top, harness, changed):
+    """Flattened names of the changed signal inside the harness, which differ by design."""
+    names = work / "names.txt"
+    script = work / "names.ys"
+    script.write_text(HARNESS_NAMES.format(rtl=Path("rtl").resolve(), harness=harness.resolve(),
+                                        module=top, names=names,
+                                        patterns=f"w:{changed} w:*.{changed}"))
+    run = subprocess.run(["yosys", "-q", "-l", str(work / "names.log"), str(script)],
+                         capture_output=True, text=True, check=False)
+    if run.returncode != 0 or not names.exists():
+        return []
+    return [line.split("/", 1)[1] for line in names.read_text().splitlines() if "/" in line]
 
 
 def main():
