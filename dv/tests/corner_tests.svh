@@ -740,6 +740,65 @@ task automatic test_store_meets_uninstalled_fill();
 endtask
 
 // ---------------------------------------------------------------------------
+// A store that meets an untracked fill in the first six fill buffer slots
+// ---------------------------------------------------------------------------
+
+// RFOs to new lines in different sets go out untracked (watermark 0), with their
+// Data responses held at the home node, and are let go together. The fills take
+// the lowest free slots in arrival order, so the target, sent after k others,
+// fills slot k. The first fills have left before a seventh arrives, so we sweep
+// the first six slots. A store to the target is swept across its fill. Whether
+// it adopts the read, retries or hits, it is answered DONE, the line is read
+// once, and a load of the word returns the stored value without another read.
+task automatic test_store_meets_untracked_fill();
+  localparam int SLOTS = 6;
+  localparam int SWEEP = 24;
+  home_lat_mode = 0;
+  prefetcher_off();
+  apb_write(0, REG_WATERMARK, 32'h0);
+  for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int d = 0; d < SWEEP; d++) begin
+      paddr_t lines[$];
+      paddr_t target;
+      longint since;
+      longint line;
+      int store_id;
+      int load_id;
+      int reads_before;
+      int word;
+      req_rec_t reads[$];
+      string what;
+      what = $sformatf("store %0d cycles after the release, fill slot %0d", d, slot);
+      since = cycle;
+      for (int i = 0; i <= slot; i++) begin
+        lines.push_back(make_addr(fresh_tag(), (8 * i + d) % 64, 0));
+        home_hold_line[line_key(lines[i])] = 1'b1;
+        void'(rfo(0, lines[i], cycle + 2 * i));
+      end
+      target = lines[slot];
+      line = line_key(target);
+      wait_reads(0, line, since, 1);
+      tick(4);
+      word = urand(8);
+      home_hold_line.delete();
+      store_id = st(0, target | paddr_t'(8 * word), rand64(), (d % 2) ? 8'hff : 8'h3c, cycle + d);
+      wait_quiet();
+      tb_check(st_log.exists(store_id) && st_log[store_id].status == STATUS_DONE, $sformatf(
+               "%s: store answered %s", what,
+               st_log.exists(store_id) ? st_log[store_id].status.name() : "nothing"));
+      reads_of(0, line, since, reads);
+      tb_check(reads.size() == 1 && reads[0].op == REQ_READ_UNIQUE, $sformatf(
+               "%s: %0d reads of the line, expected the RFO's READ_UNIQUE only", what, reads.size()));
+      reads_before = reads_since(0, line, since);
+      load_id = ld(0, d % NUM_LD_PORTS, target | paddr_t'(8 * word));
+      wait_load(load_id);
+      tb_check(ld_log[load_id].status == STATUS_DONE && reads_since(0, line, since) == reads_before,
+               $sformatf("%s: the line was fetched again after its fill", what));
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------------------
 // A partial store whose read loses its bank
 // ---------------------------------------------------------------------------
 
@@ -1141,6 +1200,7 @@ endtask
 `MDL_TEST("store_meets_install", test_store_meets_install())
 `MDL_TEST("partial_store_bank_loss", test_partial_store_bank_loss())
 `MDL_TEST("store_meets_uninstalled_fill", test_store_meets_uninstalled_fill())
+`MDL_TEST("store_meets_untracked_fill", test_store_meets_untracked_fill())
 `MDL_TEST("rq_parity_error", test_rq_parity_error())
 `MDL_TEST("repair_under_fill_stream", test_repair_under_fill_stream())
 `MDL_TEST("mshr_parity_reuse", test_mshr_parity_reuse())
