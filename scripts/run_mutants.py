@@ -161,6 +161,10 @@ def main():
         report.append(f"m{index:02d}\t{row['file']}\t{row['line']}\t{row['test']}\t{result}")
     (out / "results.tsv").write_text("\n".join(report) + "\n")
 
+    kinds = [reason.split(":", 1)[0] for reason in reasons.values()]
+    print(f"{len(rows)} rows: {passed} killed, {kinds.count('equivalent')} equivalent "
+          f"(make mutant-proofs), {kinds.count('waived')} waived, {failed} not killed, "
+          f"{len(rows) - len(reasons) - len(results)} not run")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
