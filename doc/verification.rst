@@ -65,11 +65,12 @@ Make targets
        90% target
      - yes
    * - ``make mutants``
-     - the 113 one-line RTL faults of ``dv/mutants.tsv``
+     - the 117 one-line RTL faults of ``dv/mutants.tsv``
      - yes, the rows marked joined
    * - ``make mutant-proofs``
-     - equivalence proofs of the mutant rows marked equivalent, in Yosys or,
-       for a module with a miter in ``formal/mutants``, in SymbiYosys
+     - equivalence proofs of the mutant rows marked equivalent, in Yosys (in
+       a harness of ``formal/mutants`` where the module's user asserts its
+       input rule) or, for a module with a miter there, in SymbiYosys
      - yes
    * - ``make model``
      - the two Murphi models in ``dv/model``, the protocol model in two
@@ -495,6 +496,9 @@ Store path
    * - Store meeting a load fill that answers its loads without installing,
        from six fill buffer positions
      - ``store_meets_uninstalled_fill``
+   * - Store meeting an untracked RFO fill in each of the first six fill
+       buffer slots
+     - ``store_meets_untracked_fill``
 
 Miss handling and modes
 -----------------------
@@ -1567,6 +1571,15 @@ the MSHR request register (``mdl_mshr_issue.sv``, which also leaves out one
 bit of its register) and the store lane's busy-fill check, the proof fails,
 so it can fail.
 
+A module whose fault hides behind a rule on its inputs that only its user
+asserts is proved in a harness, ``formal/mutants/MODULE_rules.sv``. The
+harness builds the module as the user does and states the user's assertion as
+an immediate ``assume``, which the equivalence passes then take as given
+(``-set-assumes``). Memories are mapped to flops first, so every row is
+matched by name like a register, and the mutated signal is left out under its
+path in the harness. The RAM wrapper's read past its depth is proved this way
+(see Waived rows below).
+
 Two of the rows that survived their first tests are now caught by checks
 added for them:
 
@@ -1592,18 +1605,8 @@ never hits, and which the lane never reads, and the forced grant of a partial
 store's read, which is read only for a store that asked for the read in S1 and
 would have been retried there had it lost the bank.
 
-One of the first 30 rows is waived. The store lane's check for a line with a
-fill in progress, inverted, still answers right with no busy fill slot or a
-busy slot of even index, and misses a lone busy slot of odd index.
-``store_meets_install``, written for it first, meets a tracked fill with a
-store, and ``store_meets_uninstalled_fill`` sweeps a store across load fills
-in six fill buffer positions that answer their loads without installing, so
-that their CompAck waits for a release pass. Neither sees a change of answer,
-read or value, because the maintenance lane's set conflict in S1 and the
-tag-write check hold the store off while the fill passes, and the MSHR file's
-assertion on merges after a fill's search never fired. This is argued from the
-tests, not proved. The fault changes the lane's miss offer, so a proof of the
-lane alone cannot show it equivalent.
+One of the first 30 rows is waived, the store lane's check for a line with a
+fill in progress, inverted (see Waived rows below).
 
 Second draw
 -----------
@@ -1703,13 +1706,9 @@ with every other field. The proof of the retry queue compares every bit of its
 32 entries and took 6 minutes of processor time (17 minutes on the shared
 machine), against 20 s for the error counters.
 
-Two rows are waived, for the reasons in their status. A read past the depth
-of the RAM wrapper's flop build returns 1 in place of 0, but the banks never
-read past their rows and the wrapper's own ports allow such a read. The
-error package's first-way function returns way 1 for an empty mask, which no
-reader takes, but the repair pass drives its lost-way output from it beside a
-valid that stays low. With the store lane's busy-fill check, three rows of
-the table are waived.
+Two rows of this draw were waived at first, the RAM wrapper's read past its
+depth and the error package's first way of an empty mask. The first is now
+proved equivalent and the second stays waived (see Waived rows below).
 
 Rows of the miss decision and search
 ------------------------------------
@@ -1773,8 +1772,8 @@ carry it either: ``read_slang`` drops the concurrent assertions of the RTL
 (a read of ``mdl_fifo`` gives no assertion cell), and the proofs check only
 the properties in ``formal/``.
 
-With these two rows the table holds 113 rows: 104 joined, 6 proved
-equivalent and 3 waived, and none survives. ``make mutant-proofs`` then took
+With these two rows the table then held 113 rows: 104 joined, 6 proved
+equivalent and 3 waived, and none survived. ``make mutant-proofs`` then took
 24 min 35 s for the six equivalent rows on the shared machine at a load
 average of about 30, against 8 min 27 s for five rows in the earlier run
 below. The whole mutant stage and CI
@@ -1802,6 +1801,133 @@ cycle 6, but the testbench does not stop on an assertion failure, and
 ``random_llc`` ran on to the 300 s limit of ``make mutants`` under the load.
 Both FIFO rows now name ``unit_common``, whose FIFO checks catch them in a
 few seconds (both killed with ``make mutants`` on a table of the two rows).
+
+Waived rows
+-----------
+
+The requirements allow two waived rows. The table holds 117 rows: 108
+joined, 7 proved equivalent and 2 waived.
+
+The RAM wrapper's read past its depth (``rtl/mdl_ram_1p.sv`` line 30) returns
+1 in place of 0 for an address at or past ``DEPTH``. The data banks at two
+sets are the only users of the flop build, with 24 rows behind a 5-bit
+address, and the array asserts that every bank access names one of its rows
+(``bank_row_in_range``). Under that rule a read past the depth never loads the
+read register. ``formal/mutants/mdl_ram_1p_rules.sv`` builds one bank as the
+array does (24 rows of 72 bits) and assumes the rule, and ``make
+mutant-proofs`` proves the mutated bank equal to the unchanged one in about
+45 s. Without the assumption the proof leaves bit 0 of ``rdata_o`` unproven,
+and a fault that sets bit 0 of every word read (line 33) fails it, so the
+proof can fail. The rule is checked by simulation only, like the lane rule of
+the search's reclaim row. The array's assertion is off during reset, while
+the harness assumes the rule in every cycle, so a bank read past the depth
+during reset is not covered. The same proof around the whole array at two
+sets ran for 14 minutes, which is why the harness holds one bank.
+
+The store lane's busy-fill check (``rtl/mdl_pipe_store_lane.sv`` line 140),
+inverted in every step of its loop, still answers right with no busy slot and
+with a busy slot of even index, and misses a lone busy slot of odd index.
+Only a store on the miss path reads the check. We traced the store passes in
+which the mutated check differs from the true one, with a display added to a
+copy of the mutated lane:
+
+- ``store_meets_untracked_fill``, written for this row, sends RFOs to k other
+  lines and then to the target, all untracked at watermark 0, holds their Data
+  at the home node and lets it go at once, so the target's fill takes slot k
+  (the lowest free one). It sweeps a store to the target over the 24 cycles
+  after the release, for each of the first six slots. A seventh fill finds the
+  first slots free again, which a display of the fill buffer's slots showed.
+  The fault changed 9 store passes, three in each odd slot. Six saw the
+  install's tag write before S3, and three were not on the miss path. On the
+  mutant the run gives the counts of the unchanged design (8,266 checks, 30
+  store retries, 512 requests, 7,780 cycles).
+- In ``store_meets_uninstalled_fill``, whose fills answer their loads without
+  installing, 21 store misses on a busy fill's line reached the MSHR file.
+  Each was answered MISS_REPLAY, so the store was answered RETRY as it is with
+  the check. Later stores then run at other times: 2,195 store retries and
+  2,869 requests against 2,192 and 2,868 on the unchanged design, with every
+  check passing.
+
+The fault therefore changes the ports only in what the interface leaves open
+(how often a store is answered RETRY, and when later requests go), so no test
+against the specification can catch it. Because the ports differ, no proof
+can show it equivalent either. It stays waived, argued from these runs. With
+``make mutants`` on a table of this row it survives ``store_forward``,
+``store_meets_install``, ``store_meets_uninstalled_fill`` and
+``store_meets_untracked_fill``.
+
+The first way of an empty mask (``rtl/mdl_ras_pkg.sv`` line 187) is way 1 in
+place of way 0. The victim choice calls ``first_way`` only with a mask that is
+not empty, the error unit reads the way of a parity candidate only while a way
+is bad, and the repair pass acts on its bad way only inside its check for one.
+The repair pass still drives its lost-way output from the function in every
+cycle, and registers the tag of the first bad way of S2 for its write-back
+search line. That line leaves the error unit, and the MSHR file, the link and
+the write-back buffer compare it with their lines. Their hits come back to the
+repair pass, which reads them only with a bad way in S3, and then the tag
+comes from the same bad way a cycle earlier (``bad_line_from_s2``). So the
+cache's ports never show the fault, but a proof would have to hold the error
+unit together with those three searches. We tried such a harness, which holds
+the error unit and the victim choice at two sets, takes S3's ways from a
+register of S2's ways as the maintenance lane does, and gives each search two
+free lines. The first equivalence pass left 16 cells unproven, all of them
+internal signals that carry the changed way (the bad way, the lost-way output
+and event, and the way fields of the record candidates). With those left out
+of the matching, the second pass found the next six (among them ``lost_q`` and
+the S2 tag), and the third pass, with those left out as well, did not finish
+in 25 minutes. The harness was not committed, and the row stays waived.
+
+Table history
+-------------
+
+We went through every change of the table (``git log -p --follow
+dv/mutants.tsv``, 49 commits, merges included) for rows that left and for rows
+whose fault text changed. No row left while it survived, so no row came back.
+Four rows left:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 30 14
+
+   * - Row
+     - When it left
+     - Why
+     - Status then
+   * - the link's fill owner forced (``fill_o.owner``, ``mdl_link.sv``)
+     - with the first results
+     - it does not build, because the owner is an enum and the simulator wants
+       a cast for the OR (checked again on that revision)
+     - never run
+   * - the link's response register never loaded (``else if (rsp_load)``
+       made ``1'b0``)
+     - when the watchdog's retirement was added
+     - its line became ``rsp_load || retire_take``, so the text was gone, while
+       the load itself is still there
+     - killed
+   * - the M lane's done event kind forced (``s4_done_evt.kind``)
+     - in the draw that replaced the first two
+     - it does not build, for the same enum cast (checked again)
+     - never run
+   * - the serial decision's reserved-entry check made true
+       (``mdl_mshr_decide.sv``)
+     - when the parallel decision was merged
+     - the serial decision and its line were replaced
+     - killed
+
+Three rows were drawn in place of rows that left. The first two rows above
+were replaced by the M lane's fill take, which joined, and the done event
+kind, which did not build and was replaced by the store lane's busy-fill
+check. Later draws only added rows. Three rows had their text rewritten to
+follow their line, each with the same fault: the AMO pass check moved into
+``mdl_amo_pass.sv`` (``pass_q`` became ``pass_i``), the AMO minimum now reads
+registered operands (``a`` and ``b`` became ``a_i`` and ``b_i``), and the
+widening of an ALU operand's half word moved from the ALU into ``operand`` of
+``mdl_amo_data.sv``. Every other row kept its fault and only moved its line
+number. Of the rows that survived their first runs, the TLB request and the
+link's ID table row are killed by checks added for them, the maintenance
+lane's cleared tag write, the store lane's tag compare and partial-store grant
+and the search's reclaim record are proved equivalent, and the decision's wait
+ID is killed by ``mshr_decide_4``.
 
 Formal proofs
 =============
@@ -3630,3 +3756,22 @@ design before the CBO repair change, with 558,529 cells. The MSHR file's
 decision did not change, so most of that difference is the spread of up to
 about 150 ps seen between synthesis runs of the same RTL.
 
+
+The mutant table's waived rows
+------------------------------
+
+``make mutant-proofs`` on the committed table proved all seven equivalent rows
+(``7 passed, 0 failed``) in 7 min 34 s on the shared machine, the RAM
+wrapper's row in its harness among them. Before the change it had proved the
+six rows it then held in 6 min 10 s. ``store_meets_untracked_fill`` passes on the unchanged design
+(``make test NAMES=store_meets_untracked_fill JOBS=2``), and so do
+``store_meets_install`` and ``store_meets_uninstalled_fill``. ``make
+mutants`` was run on tables under ``build/`` that hold the busy-fill row only,
+against each of those three tests and ``store_forward``, and the row survived
+each, as Waived rows above describes. The harness proof was also run on a
+table holding only a fault that is not equivalent (line 33 of
+``mdl_ram_1p.sv``), and it failed. In Verilator (``make coverage
+NAMES=store_meets_untracked_fill JOBS=1``) the new test passes with the
+simulator's counts, but the coverage summary was not made, because lcov was
+not installed on the machine. The whole ``make mutants`` stage, coverage and
+the rest of the test list were not run again.

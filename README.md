@@ -112,7 +112,7 @@ to the miss decision, the store lanes and the repair.
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over all 227 rows, all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
-| Mutants killed | 30, at most 2 waived | 117 rows: 108 killed (one by the proof `mshr_decide_4`), 6 proved equivalent, 3 waived (known issue) | `make mutants`, `make mutant-proofs` |
+| Mutants killed | 30, at most 2 waived | 117 rows: 108 killed (one by the proof `mshr_decide_4`), 7 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
 entries, two of them the miss decision against its serial form at 4 and 16
@@ -252,12 +252,6 @@ the suite, one a line with its reason. Listed tests are run and reported by
   changes. Paths of unchanged RTL move by up to about 150 ps when the RTL
   elsewhere changes, because synthesis relaxes the whole clock while one path
   misses by far. The block therefore has no layout at full size.
-- Mutants: three rows of `dv/mutants.tsv` are waived, against the two that the
-  requirements allow. The store lane's check for a line whose fill is in
-  progress, inverted, misses a lone busy fill slot of odd index, and no test
-  has shown a change at the ports. A read past the depth of the RAM wrapper's
-  flop build and the default way of an empty mask are never reached by the
-  design. Each row gives its reason in full.
 - `top_answers`, the formal check that the first load is answered in time,
   holds the SECDED decoder's outputs at zero, which assumes that no word read
   before it was written reaches a load's answer. Read as written, the decoder
@@ -326,14 +320,20 @@ benches:
   part in the proofs. The soundness of the MSHR lemma tasks, which each
   assume every lemma of the previous cycle, is argued in `formal/mshr.sby`,
   not checked by a tool. The MSHR search's reclaim-record mutant is proved
-  equivalent under a lane rule that the search asserts in simulation only.
+  equivalent under a lane rule that the search asserts in simulation only,
+  and the RAM wrapper's read past its depth under the array's row rule, which
+  the array asserts in simulation only.
 - The layout's SDC names the reference register of the port delays as the
   synthesized netlist at `PNR_PARAMS` spells it, and layout stops if it is
   lost. The 16 um macro channel applies to the data banks as well.
 - The gate-level runs use one seed of two tests, without timing, snoop data,
   errors, atomics or prefetches.
-- The waiver of the store lane's busy-fill mutant is argued from tests, not
-  proved.
+- The two waived mutants are argued, not proved. The store lane's busy-fill
+  check, inverted, changes only how often later stores are answered RETRY and
+  when requests go out, which the interface allows, so no test can catch it.
+  The error package's first way of an empty mask never reaches the cache's
+  ports, but a proof needs the error unit together with the three units that
+  search its repair line, and such a proof did not finish in 25 minutes.
 - A `-Wall` lint of the testbench in Verilator did not finish in 10 minutes,
   and Verilator does not reset a class handle declared in a function that a
   timed task inlines, so the bench clears such handles by hand.
@@ -351,7 +351,14 @@ mutated module's ports and registers equal those of the unchanged one. Where
 the mutated line is a register's next state, only the bits of that register
 that differ are left out, and their readers are compared a cycle earlier.
 A module with a miter in `formal/mutants` is proved under that miter's input
-rules, which the module itself asserts.
+rules, which the module itself asserts. A module whose rule only its user
+asserts is proved in a harness there (`MODULE_rules.sv`), which builds it as
+the user does and takes the rule as an assumption. `make mutants` prints the
+counts of the whole table before its verdict line, and the verification plan
+(section Mutants) gives the waived rows and the table's history. No row that survived
+ever left the table. Three rows were drawn in place of rows that left because
+they did not build or lost their line, and three rows had their text
+rewritten to follow their line with the same fault.
 The second draw put at least two rows into every RTL file with logic
 (`--min-per-file`), and rows whose text has moved are moved to the nearest
 line with that text (`--follow`).
