@@ -23,6 +23,16 @@ forced slot and its port, and the queue's full and stale drops. The miss-mode
 trace feeds the lines it takes into its model of the mode table in the order of
 their tag results.
 
+The model has both engines and follows PF_CTRL.ENGINE, so it predicts the
+lines of each engine, which engine sends them, and CNT_PF_STRIDE_LINES and
+CNT_PF_DELTA_LINES. A training load's entries are updated in the cycle after it
+leaves the training queue, under the PF_CTRL of that cycle. The top parameter
+PF_DELTA_ENTRIES is a parameter of the bench (default 128). With
+``+PF_ENGINE=N`` the bench writes ENGINE N to PF_CTRL after every reset, and
+every PF_CTRL write of a test keeps that engine unless the test names another,
+so any prefetcher test can run under either engine or both. Every check of the
+prefetcher's counters also compares the two line counters with the model's.
+
 Every test runs with the design's assertions on, and with these checkers on the
 ports in every test:
 
@@ -65,11 +75,12 @@ Make targets
        90% target
      - yes
    * - ``make mutants``
-     - the 113 one-line RTL faults of ``dv/mutants.tsv``
+     - the 117 one-line RTL faults of ``dv/mutants.tsv``
      - yes, the rows marked joined
    * - ``make mutant-proofs``
-     - equivalence proofs of the mutant rows marked equivalent, in Yosys or,
-       for a module with a miter in ``formal/mutants``, in SymbiYosys
+     - equivalence proofs of the mutant rows marked equivalent, in Yosys (in
+       a harness of ``formal/mutants`` where the module's user asserts its
+       input rule) or, for a module with a miter there, in SymbiYosys
      - yes
    * - ``make model``
      - the two Murphi models in ``dv/model``, the protocol model in two
@@ -131,12 +142,25 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - ``reclaim_alloc_latency``, ``mshr8_reclaim_alloc_latency``,
        ``reclaim_three``, ``mshr8_reclaim_three``, ``window_reclaim_lane_hit``,
        ``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat``,
-       ``mshr8_window_reclaim_victim_beat``
+       ``mshr8_window_reclaim_victim_beat``, ``reclaim_alloc_beat_sweep``,
+       ``mshr8_reclaim_alloc_beat_sweep``, ``mshr24_reclaim_alloc_beat_sweep``
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2
      - ``fill_channel_busy`` >= 90 %
-     - ``prefetch_stream``, ``pfq8_prefetch_stream``
+     - ``prefetch_stream``, ``pfq8_prefetch_stream``,
+       ``prefetch_stream_engine_stride``, ``prefetch_stream_engine_both``
+     - test
+   * - Delta streams from one PC, one load every four cycles against a
+       15-cycle L2: at least 90% of the loads after the first 64 find their
+       line present or in flight for a prefetch, page crossings included
+     - ``delta_stream_<pattern>_covered`` >= 90 %
+     - ``delta_streams``
+     - test
+   * - The same streams with a load offered every cycle keep the fill
+       channel at least 90% busy
+     - ``delta_stream_busy_<pattern>`` >= 90 %
+     - ``delta_stream_busy``
      - test
    * - One request header a cycle
      - ``headers_per_cycle_three_loads`` = 1
@@ -150,7 +174,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
    * - Random traffic against a 60-cycle LLC: never two
        requests for one line, every load the model's value
      - checkers above, no error
-     - ``random_llc``, ``random_start_llc``
+     - ``random_llc``, ``random_start_llc``, ``random_llc_delta``,
+       ``random_llc_both``
      - test
    * - Two caches on one home node pass random shared-line
        traffic
@@ -165,6 +190,7 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - ``mode_trace_counters``,
        ``mshr8_mode_trace_counters``,
        ``mshr24_mode_trace_counters``,
+       ``mode_trace_counters_delta``, ``mode_trace_counters_both``,
        ``random_modes``, ``two_cache_modes``
      - test
    * - Atomics and maintenance: directed and random tests,
@@ -221,13 +247,22 @@ known-issues list (``dv/known_issues.list``) with its reason.
        Prefetcher)
      - ``prefetch_port_<port>_longest_wait`` <= 1 cycle
      - ``prefetch_port_wait``,
-       ``pfq8_prefetch_port_wait``
+       ``pfq8_prefetch_port_wait``, ``delta_prefetch_port_wait``,
+       ``both_prefetch_port_wait``
      - test
+
+A load of a delta stream counts as covered when it hit in t+5, or when a read
+of its line was sent before the load could have sent its own. The earliest
+cycle of a demand's own read is taken from the stream's first load, which
+misses on a fresh line. A prefetch whose entry was allocated before the load
+but whose header left later is therefore not counted, so the figure errs low.
 
 The other figures are printed for diagnosis and carry no target. A figure
 name with ``<stride>`` is printed once per stride of the stream (64, 128 and
 192 bytes) and once more, as ``three_ports``, for the stream unrolled over the
-three load ports. ``<port>`` is a load port, 0 to 2.
+three load ports. ``<port>`` is a load port, 0 to 2. ``<pattern>`` names a
+delta pattern by its steps in lines: ``1_2``, ``1_1_2``, ``1_1_1_2`` and
+``3_m1_2`` (for +3 -1 +2).
 
 .. list-table::
    :header-rows: 1
@@ -268,6 +303,24 @@ three load ports. ``<port>`` is a load port, 0 to 2.
    * - ``random_prefetch_lines_offered``
      - ``random_prefetch``
      - lines the model offered to the prefetch queue
+   * - ``delta_stream_<pattern>_covered_stride``
+     - ``delta_streams``
+     - ``delta_stream_<pattern>_covered`` for the same stream under the
+       stride engine
+   * - ``delta_stream_busy_<pattern>_stride``,
+       ``delta_stream_busy_<pattern>_off``
+     - ``delta_stream_busy``
+     - ``delta_stream_busy_<pattern>`` under the stride engine, and with
+       ENABLE clear
+   * - ``delta_swapped_<pattern>_covered``,
+       ``delta_swapped_<pattern>_moved``
+     - ``delta_swapped``
+     - the covered share of the stream with swapped training loads, and the
+       loads that were moved
+   * - ``delta_reset_<round>_first_accept``
+     - ``delta_reset``, ``both_delta_reset``
+     - cycles from the end of reset to the acceptance of the load waiting
+       for it
    * - ``mode_trace_<mode>_useful``,
        ``mode_trace_<mode>_late``
      - ``mode_trace_counters``
@@ -349,6 +402,19 @@ three load ports. ``<port>`` is a load port, 0 to 2.
      - ``window_reclaim_victim_beat``, ``mshr8_window_reclaim_victim_beat``
      - the earliest and latest demand S3 of that sweep, from the first beat.
        The sweep must put the S3 on the beat with and without merges.
+   * - ``demand_alloc_latency_beat_sweep``
+     - ``reclaim_alloc_beat_sweep``, ``mshr8_reclaim_alloc_beat_sweep``,
+       ``mshr24_reclaim_alloc_beat_sweep``
+     - worst allocation of three reclaiming demands of one cycle after their
+       tag result, with the lowest reclaimable entry's first beat swept across
+       the decision
+   * - ``beat_sweep_timed_rounds``
+     - ``reclaim_alloc_beat_sweep`` and its 8- and 24-entry rows
+     - rounds of that sweep in which the latency is checked
+   * - ``plan_follower_sweep_first``, ``_last``
+     - ``window_cancelled_plan_follower`` and its 8- and 24-entry rows
+     - the earliest and latest S3 of the cancelled demand, from the tag write
+       or the victim's first beat
    * - ``window_rfo_misses_dropped``
      - ``window_rfo_misses``
      - RFOs that sent nothing, each allowed and counted
@@ -495,6 +561,9 @@ Store path
    * - Store meeting a load fill that answers its loads without installing,
        from six fill buffer positions
      - ``store_meets_uninstalled_fill``
+   * - Store meeting an untracked RFO fill in each of the first six fill
+       buffer slots
+     - ``store_meets_untracked_fill``
 
 Miss handling and modes
 -----------------------
@@ -971,6 +1040,122 @@ Errors
    * - PF_CTRL cleared and set in the middle of a stream, DISTANCE changed
        under traffic
      - ``prefetch_toggle``, ``random_prefetch``
+   * - Delta engine against the model: the table, periods 1 to 4, the own
+       period kept, a new period after a break, the run inside the trigger's
+       page in both directions, DISTANCE, and the reads in the model's order
+     - ``delta_streams``, ``delta_page_edges``, ``delta_negative``,
+       ``delta_period_change``, ``delta_prefetch_page_cross``
+   * - A locked pattern stays locked with training loads of one PC swapped
+       by one or two places (rules 4 and 5). After the first 64 loads the
+       model breaks the pattern nowhere, no line off the pattern is read, and
+       the reads are the model's in order.
+     - ``delta_swapped``
+   * - ENGINE and DISTANCE changed every few dozen cycles under two patterns
+       and a stride, at 64, 128 and 256 table entries: the table of a
+       deselected engine and its triggers in flight are dropped, and both
+       line counters are the model's
+     - ``delta_mid_stream``, ``delta64_mid_stream``, ``delta256_mid_stream``
+   * - Both engines on: the stride engine first, and a delta trigger that
+       loses to it restarts its run
+     - ``delta_mid_stream``, ``delta_toggle``, ``both_prefetch_page_cross``,
+       ``both_prefetch_toggle``, ``both_delta_reset``, ``random_prefetch_both``
+   * - ENABLE cleared under a pattern, and reset in the middle of training
+       with a load presented in the first cycle after it, so that the load
+       trains under the reset value of ENGINE
+     - ``delta_toggle``, ``both_prefetch_toggle``, ``delta_reset``,
+       ``both_delta_reset``
+   * - Random traffic with the delta engine on, alone and with the stride
+       engine. In ``random_llc`` every load has its own address as its PC,
+       so there the engine seldom locks, and the strided streams of
+       ``random_prefetch`` are what train it, mostly at period 1.
+     - ``random_prefetch_delta``, ``random_prefetch_both``,
+       ``delta64_random_prefetch``, ``random_llc_delta``, ``random_llc_both``
+   * - Delta engine against a model of its table and runs: each period 1 to
+       4, the own period kept over a smaller one (rule 3), steps skipped at
+       r = 2 and 3 (rule 4), passed lines (rule 5), deltas out of range,
+       page edges with negative steps, DISTANCE from 0 to 63 and changed in
+       mid-stream, repeated lines not offered, tag conflicts and PCs that
+       share an entry, updates of one entry one to three cycles apart
+     - delta unit testbench (``unit_pf_delta``, ``unit_pf_delta_seed2``,
+       ``unit_pf_delta_seed3``), at 64 and 256 entries
+       (``unit_pf_delta_entries64``, ``unit_pf_delta_entries256``), and
+       from a random state of every flop and RAM word before reset
+       (``unit_pf_delta_random_start``)
+   * - Delta engine: enable dropped for one cycle and longer, by ENGINE and
+       by ENABLE, also in the cycle in which a trained load leaves the
+       training queue, the restart by a stride trigger, reset in mid-training
+       with a load in the first cycle after it
+     - ``unit_pf_delta`` and its other rows
+
+The delta unit testbench (``dv/unit/pf_delta``) drives ``mdl_pf_delta`` alone
+and checks it against a model written from the interface specification
+(sections Delta engine and Engine selection). It drives ``next_i`` and
+``head_i`` as the training queue does, so a load offered as next in one cycle
+is the head in the next cycle unless ENABLE is clear then. The model updates
+the entry in the cycle after the head and expects ``trigger_o`` in that cycle
+and the offered lines on ``push_o`` two cycles later. ``trigger_o`` and the
+valid bits of ``push_o`` are checked in every cycle, and so is the line of
+every valid bit. A cycle with ``enable_i`` low makes no update, discards the
+lines still to come and leaves the table invalid from the next cycle. A load
+that was the head in such a cycle still updates in the next one if the engine
+is selected again, and finds its entry invalid.
+
+The run starts with short streams whose lines were worked out by hand from
+the rules, and the model's lines must equal them, so the model itself is
+checked against figures that it did not produce. They are the example of the
+specification as written and with the load on line 9 ahead of the one on line
+7, a +1 -1 pattern whose repeated lines are not offered, three steps skipped
+at period 3 with the two overtaken loads on passed lines, a -1 -2 pattern that
+runs into the page below, a stride trigger that restarts the run, and DISTANCE
+2 and 0. Directed streams follow:
+
+- the patterns +1, +1 +2, +1 +1 +2, +1 +1 +1 +2, +3 -1 +2 and their negative
+  forms, with one load every four cycles and back to back, across pages;
+- the same patterns with loads swapped by one and two places;
+- a pattern that changes its period, and steps of 63, -64, 64 and -65 lines;
+- DISTANCE 0, 1, 2, 3, 5 and 63, and DISTANCE changed under a stream;
+- patterns that repeat lines (+1 -1, +2 -1 -1), which also run up to
+  ``ahead`` 63;
+- PCs that differ only in bit 0, and a tag conflict;
+- enable drops by ENGINE and by ENABLE, stride triggers on 20% of the updates,
+  and resets in mid-training.
+
+Then 400 random phases each merge one to five streams of random patterns with
+random swaps, random gaps and a few stray loads. A third of the streams meet
+at one index and an eighth run over the end of the 64 KB window of ``last``.
+The phases change DISTANCE, drop the enable and raise ``stride_trigger_i`` at
+random. The seed comes from ``+SEED``.
+
+The unit's cover points are counters of the model, and the row fails if one
+of them stays at zero: a trigger at each period 1 to 4, rule 3, rule 3 where
+the history after the update shows a smaller period than the entry's own,
+rule 4 at r = 2 and at r = 3, rule 5, and a stride trigger on a delta trigger.
+The row also fails if it checks nothing or if the stimulus never reaches one
+of these cases:
+
+- a tag conflict, a delta out of range, a crossed page;
+- a candidate cut by the page and one cut by DISTANCE, a repeated line;
+- a discarded trigger, an entry learnt again after a drop, an update in the
+  cycle after a drop;
+- updates of one entry one, two and three cycles apart;
+- a passed line that matches only modulo 1024, and a run at ``ahead`` 63.
+
+It prints a pass line and the number of checks, and ``+TRACE`` prints every
+update of the model.
+
+The six rows pass on the delta engine's first RTL. Each runs about 300,000
+cycles with 630,000 to 700,000 checks and about 70,000 offered lines, in about two
+seconds in the simulator. Seeds 10 to 34 at each of the three sizes passed as
+well, outside the list. In a Verilator build with line coverage the five rows
+without a random start run every line and branch of ``mdl_pf_delta.sv`` (260
+lines and 307 branches, counted before the exclusions of
+``dv/coverage.lcovrc``). Faults planted at the unit's ports on copies of the
+testbench under ``build/`` each failed seed 1: the stride trigger ignored,
+DISTANCE one too high, DISTANCE capped at 31, PC bit 1 or address bit 15
+flipped on some loads, two valid bits of ``push_o`` moved, and the enable
+held high in some cycles after a drop. A copy that flips PC bit 0, which the
+index and tag do not use, passed. No mutant of the RTL of the delta engine has
+been run against the testbench yet.
 
 Reset and registers
 -------------------
@@ -1125,6 +1310,31 @@ model checks that no line and no ID has two requests outstanding.
    * - The retry queue's last place taken by a demand on a higher port than a
        reclaim of the same cycle or the cycle before
      - ``window_rq_room_reclaim``
+   * - A demand whose reclaim is lost to a tag write of its set or to the
+       victim's first beat, swept from A's S1 to past its S5, with loads of
+       the victims' lines 0 to 3 cycles behind, for a sent victim among
+       demands, an unsent one, and entry 0 of a file of sent prefetches, at 8,
+       16 and 24 entries
+     - ``window_cancelled_plan_follower``,
+       ``mshr8_window_cancelled_plan_follower``,
+       ``mshr24_window_cancelled_plan_follower``
+   * - Three reclaiming demands in one cycle, every entry a prefetch, with
+       the first prefetch answered alone or all of them answered in entry
+       order, swept so that the lowest reclaimable entry takes its first beat
+       in the demands' S3, in their S4 or in neither, at 8, 16 and 24 entries
+     - ``reclaim_alloc_beat_sweep``, ``mshr8_reclaim_alloc_beat_sweep``,
+       ``mshr24_reclaim_alloc_beat_sweep``
+   * - A demand cancelled by a tag write of its set, swept across its
+       decision, and a demand on port 1 zero to three cycles later, meeting
+       the only victim with the retry queue full, or the last place of the
+       retry queue
+     - ``window_cancelled_plan_reclaim``,
+       ``mshr8_window_cancelled_plan_reclaim``,
+       ``window_cancelled_plan_rq_slot``
+   * - An RFO at the watermark cancelled by a tag write of its set, swept
+       across its decision, and a second RFO zero to three cycles later, in
+       the standard and Homeless modes
+     - ``window_cancelled_plan_watermark``
 
 The specification does not number the entries that misses take, so
 ``mshr8_reclaim_lanes_on_prefetches``, ``window_reclaim_victim_beat`` and
@@ -1147,11 +1357,39 @@ from then on (Miss modes at the link). So in the header setup of
 ``window_reclaim_victim_lost`` the other prefetch entry is reclaimed and never
 sent in every round up to the cycle before the first header, and from the
 header's own cycle on the first entry is reclaimed and the other one's read
-is sent once. The retry-queue room and the one-shot room of a
-port whose miss is cancelled late by a tag write of its set, and a cycle with
-two retried demands and a core demand on one reserved and two free entries,
-cannot be placed in one cycle from the ports, so no top-level test covers
-them.
+is sent once. The one-shot room of a port whose miss is cancelled late by a
+tag write of its set, and a cycle with two retried demands and a core demand on
+one reserved and two free entries, cannot be placed in one cycle from the
+ports, so no top-level test covers them. The retry-queue room of such a port
+is placed by ``window_cancelled_plan_rq_slot`` with B in the same cycle.
+
+The cancelled-plan tests cancel a miss with a SnpUnique of another line of
+its set, which the cache holds in E. The invalidation is a tag write to the
+set, one of the replay conditions of Load timing and status in the interface
+specification, and each sweep shows that it cancels the miss in some rounds.
+Lines of the other ports are kept out of that set. The release of the snooped line marks the
+cycle of the tag write, and the sweep runs the demand's S3 from 9 cycles
+before that release to 14 after it. Whether the demand was cancelled is read
+at the ports. A cancelled load is decided again later, so its read header
+leaves more than a cycle after that of an undisturbed decision, or its RETRY
+comes after t+5. A cancelled RFO sends nothing and is not counted. The tests
+then check the rule of the decision cycle as the specification states it: the
+miss decided first takes the last victim, retry-queue place or place under the
+watermark, and a cancelled pass takes nothing. A cycle of slack is allowed on
+the decision cycle inferred from a read header. Each sweep must show both
+outcomes for every gap of 1 to 3 cycles.
+
+In ``reclaim_alloc_beat_sweep`` the allocation latency is measured as in
+``reclaim_alloc_latency``, header by header against three free-entry misses of
+one cycle. The fill passes of the stream write the banks, and a demand that
+loses its bank replays before its tag result, which the ports do not show. So
+each round is first run with three loads that hit in the demands' sets, in the
+same cycles and from the same state, and the latency is checked only where all
+three hits were answered in t+5. At 8, 16 and 24 entries this leaves 37 of the
+42 rounds, and the five others have the demands' S3 on a first beat once the
+fill passes have begun. Every round checks that no demand sends an untracked
+read while three or more entries are unanswered in the decision cycle, and
+that each line is read once.
 
 For ``snoop_after_reclaim`` the home model orders another agent's SnpUnique
 ahead of the cache's own held read of the line, which obligation 1 allows
@@ -1254,6 +1492,22 @@ list. They are written as cover properties and covergroups in the testbench.
    * - ``cp_reset_busy`` and ``cp_first_cycle``
      - reset with every MSHR entry busy, and a transfer in the first cycle
        after reset
+   * - ``cp_pf_delta_period_1`` to ``_4``
+     - a delta trigger with each period
+   * - ``cp_pf_delta_own_period``
+     - a load on the pattern (rule 3) whose new history shows a smaller
+       period than the entry's own, which the entry keeps
+   * - ``cp_pf_delta_skipped_2``, ``cp_pf_delta_skipped_3``,
+       ``cp_pf_delta_passed``
+     - a load that skipped two and three steps (rule 4), and one on a passed
+       line (rule 5)
+   * - ``cp_pf_both_stride_wins``, ``cp_pf_both_delta_wins``
+     - with both engines on, a stride trigger on a load that is also a delta
+       trigger, and a delta trigger that restarts the stride run
+
+The prefetcher's points are taken from the bench's model of it, in rows whose
+reads and line counters are checked against that model. They are hit by
+``delta_streams``, ``delta_swapped`` and ``delta_mid_stream``.
 
 A fill outcome counts only in a pass that is not replayed. The merge outcome is
 the upgrade in place of a line held in S, and a drop is an untracked fill with
@@ -1567,6 +1821,15 @@ the MSHR request register (``mdl_mshr_issue.sv``, which also leaves out one
 bit of its register) and the store lane's busy-fill check, the proof fails,
 so it can fail.
 
+A module whose fault hides behind a rule on its inputs that only its user
+asserts is proved in a harness, ``formal/mutants/MODULE_rules.sv``. The
+harness builds the module as the user does and states the user's assertion as
+an immediate ``assume``, which the equivalence passes then take as given
+(``-set-assumes``). Memories are mapped to flops first, so every row is
+matched by name like a register, and the mutated signal is left out under its
+path in the harness. The RAM wrapper's read past its depth is proved this way
+(see Waived rows below).
+
 Two of the rows that survived their first tests are now caught by checks
 added for them:
 
@@ -1592,18 +1855,8 @@ never hits, and which the lane never reads, and the forced grant of a partial
 store's read, which is read only for a store that asked for the read in S1 and
 would have been retried there had it lost the bank.
 
-One of the first 30 rows is waived. The store lane's check for a line with a
-fill in progress, inverted, still answers right with no busy fill slot or a
-busy slot of even index, and misses a lone busy slot of odd index.
-``store_meets_install``, written for it first, meets a tracked fill with a
-store, and ``store_meets_uninstalled_fill`` sweeps a store across load fills
-in six fill buffer positions that answer their loads without installing, so
-that their CompAck waits for a release pass. Neither sees a change of answer,
-read or value, because the maintenance lane's set conflict in S1 and the
-tag-write check hold the store off while the fill passes, and the MSHR file's
-assertion on merges after a fill's search never fired. This is argued from the
-tests, not proved. The fault changes the lane's miss offer, so a proof of the
-lane alone cannot show it equivalent.
+One of the first 30 rows is waived, the store lane's check for a line with a
+fill in progress, inverted (see Waived rows below).
 
 Second draw
 -----------
@@ -1703,13 +1956,9 @@ with every other field. The proof of the retry queue compares every bit of its
 32 entries and took 6 minutes of processor time (17 minutes on the shared
 machine), against 20 s for the error counters.
 
-Two rows are waived, for the reasons in their status. A read past the depth
-of the RAM wrapper's flop build returns 1 in place of 0, but the banks never
-read past their rows and the wrapper's own ports allow such a read. The
-error package's first-way function returns way 1 for an empty mask, which no
-reader takes, but the repair pass drives its lost-way output from it beside a
-valid that stays low. With the store lane's busy-fill check, three rows of
-the table are waived.
+Two rows of this draw were waived at first, the RAM wrapper's read past its
+depth and the error package's first way of an empty mask. The first is now
+proved equivalent and the second stays waived (see Waived rows below).
 
 Rows of the miss decision and search
 ------------------------------------
@@ -1773,8 +2022,8 @@ carry it either: ``read_slang`` drops the concurrent assertions of the RTL
 (a read of ``mdl_fifo`` gives no assertion cell), and the proofs check only
 the properties in ``formal/``.
 
-With these two rows the table holds 113 rows: 104 joined, 6 proved
-equivalent and 3 waived, and none survives. ``make mutant-proofs`` then took
+With these two rows the table then held 113 rows: 104 joined, 6 proved
+equivalent and 3 waived, and none survived. ``make mutant-proofs`` then took
 24 min 35 s for the six equivalent rows on the shared machine at a load
 average of about 30, against 8 min 27 s for five rows in the earlier run
 below. The whole mutant stage and CI
@@ -1802,6 +2051,133 @@ cycle 6, but the testbench does not stop on an assertion failure, and
 ``random_llc`` ran on to the 300 s limit of ``make mutants`` under the load.
 Both FIFO rows now name ``unit_common``, whose FIFO checks catch them in a
 few seconds (both killed with ``make mutants`` on a table of the two rows).
+
+Waived rows
+-----------
+
+The requirements allow two waived rows. The table holds 117 rows: 108
+joined, 7 proved equivalent and 2 waived.
+
+The RAM wrapper's read past its depth (``rtl/mdl_ram_1p.sv`` line 30) returns
+1 in place of 0 for an address at or past ``DEPTH``. The data banks at two
+sets are the only users of the flop build, with 24 rows behind a 5-bit
+address, and the array asserts that every bank access names one of its rows
+(``bank_row_in_range``). Under that rule a read past the depth never loads the
+read register. ``formal/mutants/mdl_ram_1p_rules.sv`` builds one bank as the
+array does (24 rows of 72 bits) and assumes the rule, and ``make
+mutant-proofs`` proves the mutated bank equal to the unchanged one in about
+45 s. Without the assumption the proof leaves bit 0 of ``rdata_o`` unproven,
+and a fault that sets bit 0 of every word read (line 33) fails it, so the
+proof can fail. The rule is checked by simulation only, like the lane rule of
+the search's reclaim row. The array's assertion is off during reset, while
+the harness assumes the rule in every cycle, so a bank read past the depth
+during reset is not covered. The same proof around the whole array at two
+sets ran for 14 minutes, which is why the harness holds one bank.
+
+The store lane's busy-fill check (``rtl/mdl_pipe_store_lane.sv`` line 140),
+inverted in every step of its loop, still answers right with no busy slot and
+with a busy slot of even index, and misses a lone busy slot of odd index.
+Only a store on the miss path reads the check. We traced the store passes in
+which the mutated check differs from the true one, with a display added to a
+copy of the mutated lane:
+
+- ``store_meets_untracked_fill``, written for this row, sends RFOs to k other
+  lines and then to the target, all untracked at watermark 0, holds their Data
+  at the home node and lets it go at once, so the target's fill takes slot k
+  (the lowest free one). It sweeps a store to the target over the 24 cycles
+  after the release, for each of the first six slots. A seventh fill finds the
+  first slots free again, which a display of the fill buffer's slots showed.
+  The fault changed 9 store passes, three in each odd slot. Six saw the
+  install's tag write before S3, and three were not on the miss path. On the
+  mutant the run gives the counts of the unchanged design (8,266 checks, 30
+  store retries, 512 requests, 7,780 cycles).
+- In ``store_meets_uninstalled_fill``, whose fills answer their loads without
+  installing, 21 store misses on a busy fill's line reached the MSHR file.
+  Each was answered MISS_REPLAY, so the store was answered RETRY as it is with
+  the check. Later stores then run at other times: 2,195 store retries and
+  2,869 requests against 2,192 and 2,868 on the unchanged design, with every
+  check passing.
+
+The fault therefore changes the ports only in what the interface leaves open
+(how often a store is answered RETRY, and when later requests go), so no test
+against the specification can catch it. Because the ports differ, no proof
+can show it equivalent either. It stays waived, argued from these runs. With
+``make mutants`` on a table of this row it survives ``store_forward``,
+``store_meets_install``, ``store_meets_uninstalled_fill`` and
+``store_meets_untracked_fill``.
+
+The first way of an empty mask (``rtl/mdl_ras_pkg.sv`` line 187) is way 1 in
+place of way 0. The victim choice calls ``first_way`` only with a mask that is
+not empty, the error unit reads the way of a parity candidate only while a way
+is bad, and the repair pass acts on its bad way only inside its check for one.
+The repair pass still drives its lost-way output from the function in every
+cycle, and registers the tag of the first bad way of S2 for its write-back
+search line. That line leaves the error unit, and the MSHR file, the link and
+the write-back buffer compare it with their lines. Their hits come back to the
+repair pass, which reads them only with a bad way in S3, and then the tag
+comes from the same bad way a cycle earlier (``bad_line_from_s2``). So the
+cache's ports never show the fault, but a proof would have to hold the error
+unit together with those three searches. We tried such a harness, which holds
+the error unit and the victim choice at two sets, takes S3's ways from a
+register of S2's ways as the maintenance lane does, and gives each search two
+free lines. The first equivalence pass left 16 cells unproven, all of them
+internal signals that carry the changed way (the bad way, the lost-way output
+and event, and the way fields of the record candidates). With those left out
+of the matching, the second pass found the next six (among them ``lost_q`` and
+the S2 tag), and the third pass, with those left out as well, did not finish
+in 25 minutes. The harness was not committed, and the row stays waived.
+
+Table history
+-------------
+
+We went through every change of the table (``git log -p --follow
+dv/mutants.tsv``, 49 commits, merges included) for rows that left and for rows
+whose fault text changed. No row left while it survived, so no row came back.
+Four rows left:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 30 14
+
+   * - Row
+     - When it left
+     - Why
+     - Status then
+   * - the link's fill owner forced (``fill_o.owner``, ``mdl_link.sv``)
+     - with the first results
+     - it does not build, because the owner is an enum and the simulator wants
+       a cast for the OR (checked again on that revision)
+     - never run
+   * - the link's response register never loaded (``else if (rsp_load)``
+       made ``1'b0``)
+     - when the watchdog's retirement was added
+     - its line became ``rsp_load || retire_take``, so the text was gone, while
+       the load itself is still there
+     - killed
+   * - the M lane's done event kind forced (``s4_done_evt.kind``)
+     - in the draw that replaced the first two
+     - it does not build, for the same enum cast (checked again)
+     - never run
+   * - the serial decision's reserved-entry check made true
+       (``mdl_mshr_decide.sv``)
+     - when the parallel decision was merged
+     - the serial decision and its line were replaced
+     - killed
+
+Three rows were drawn in place of rows that left. The first two rows above
+were replaced by the M lane's fill take, which joined, and the done event
+kind, which did not build and was replaced by the store lane's busy-fill
+check. Later draws only added rows. Three rows had their text rewritten to
+follow their line, each with the same fault: the AMO pass check moved into
+``mdl_amo_pass.sv`` (``pass_q`` became ``pass_i``), the AMO minimum now reads
+registered operands (``a`` and ``b`` became ``a_i`` and ``b_i``), and the
+widening of an ALU operand's half word moved from the ALU into ``operand`` of
+``mdl_amo_data.sv``. Every other row kept its fault and only moved its line
+number. Of the rows that survived their first runs, the TLB request and the
+link's ID table row are killed by checks added for them, the maintenance
+lane's cleared tag write, the store lane's tag compare and partial-store grant
+and the search's reclaim record are proved equivalent, and the decision's wait
+ID is killed by ``mshr_decide_4``.
 
 Formal proofs
 =============
@@ -2920,6 +3296,16 @@ the seven ``unit_mshr_*`` rows, ``props_unit_mshr_random`` and
 ``mshr_decide_16``, whose reference needed no change because the victims are
 inputs of the proof.
 
+The rows of the cancelled-plan and beat-sweep tests (``window_cancelled_plan_*``,
+``reclaim_alloc_beat_sweep`` and their rows at 8 and 24 entries, ten in all)
+were written from the ports and the specification alone and run on the
+decision in one cycle of the current design, where all ten pass. In every gap
+of 0 to 3 cycles the tag write cancelled the first miss in 3 of the 17 rounds
+of each sweep, and the victim's first beat fell in A's S3 and in its S4 in one
+round each. Each allocation checked in ``reclaim_alloc_beat_sweep`` took 1
+cycle after its tag result. These rows were not run against planted faults of
+the decision, because they were written without reading the RTL.
+
 Each decision test was also run on a copy of ``rtl/`` under ``build/`` with one
 line of the decision, the victim choice or their counts changed, and failed
 there. The changes below were made on the serial decision and again, where
@@ -3630,3 +4016,146 @@ design before the CBO repair change, with 558,529 cells. The MSHR file's
 decision did not change, so most of that difference is the spread of up to
 about 150 ps seen between synthesis runs of the same RTL.
 
+The delta engine's model and rows were run on the design after the merge of
+the delta engine, at the seeds of the list. Of the 26 new rows, 24 pass and
+``delta_stream_busy`` and ``prefetch_stream_engine_both`` fail, as listed in
+``dv/known_issues.list``. The earlier prefetcher rows (``prefetch_stream``,
+the three ``mode_trace_counters`` rows, ``prefetch_port_wait``,
+``prefetch_page_cross``, ``prefetch_toggle``, ``prefetch_reset``,
+``random_prefetch``, ``random_prefetch_homeless``, the three ``pfq8_*`` rows),
+``apb_registers``, ``random_llc`` and ``sets8_random_llc`` pass with the
+extended model. Coverage and the mutants of the new files were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Pattern
+     - ``delta_stream_<pattern>_covered``
+     - the same under the stride engine
+     - ``delta_stream_busy_<pattern>`` (stride, off)
+   * - +1 +2
+     - 94.1 %
+     - 92.3 %
+     - 78.2 % (93.4 %, 75.4 %)
+   * - +1 +1 +2
+     - 94.6 %
+     - 94.6 %
+     - 79.3 % (81.2 %, 75.4 %)
+   * - +1 +1 +1 +2
+     - 95.5 %
+     - 95.2 %
+     - 78.4 % (90.9 %, 75.4 %)
+   * - +3 -1 +2
+     - 94.6 %
+     - 91.7 %
+     - 79.3 % (89.8 %, 75.4 %)
+
+With training loads swapped by one or two places (150 to 170 of the 400
+loads moved) the covered shares are 94.1, 94.1, 95.8 and 94.6 %. The
+prefetch stream keeps the fill channel 93.6 % busy with ENGINE at stride and
+89.9 % with both.
+
+We traced ``delta_stream_busy`` at its seed with monitors added to a copy of
+the bench in the build folder. The fill channel goes idle because of one data
+bank, not the link or the home node. Every load of a stream keeps the word
+offset of its first load, so all the loads and the fills' writes of that word
+meet in one bank, and that bank was busy in 99.9 to 100 % of the window's
+cycles in all twelve runs. Each line that the loads use costs the bank one
+load read and one fill write, which already fills it at one line per two
+cycles. The loads that pass again from the retry queue, or replay after S3,
+read it once more, 0.47 times a line with the delta engine and with ENABLE
+clear. That holds the read headers to 0.40 a cycle, or at most 2 / 2.47 = 81 %
+of the channel. The stride engine does better because its lines that no load
+uses cost the bank only their fill write.
+
+The header path never held a read. No header waited for a credit, an ID or a
+CompAck, the home node held 15.2 of its 16 credits on average and queued no
+response it did not deliver at once, and a read's first beat came 19.3 to 21.0
+cycles after its header. With the delta engine and with ENABLE clear, the MSHR
+file was full in 1.4 to 3.7 % of the cycles but held only 8 valid entries on
+average, because a freed entry is reserved for the oldest retry-queue waiter,
+and the waiter gets back into its lane only in a cycle that no replayed load,
+fill return or core load takes. An entry stayed free for 28 to 32 cycles
+before its next allocation, and 7.7 to 8.4 reads were outstanding against the
+9.7 that a 19.3-cycle round trip needs.
+
+The table gives the figures of the +1 +2 stream and, in parentheses, the
+range over the four patterns. The test took its first beat count when load 64
+was first answered rather than when it was accepted, so its figure read up to
+4.6 points low, as the first column shows. The test now counts the beats from
+the acceptance of load 64, as its comment states, and prints the figures of
+the second column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Engine
+     - figure before the count was mended
+     - ``delta_stream_busy`` figure
+     - bank busy
+     - extra bank reads a line
+   * - delta
+     - 78.2 % (78.2 to 79.3)
+     - 81.1 % (79.7 to 81.1)
+     - 100 % (99.9 to 100)
+     - 0.48 (0.47 to 0.48)
+   * - stride
+     - 93.4 % (81.2 to 93.4)
+     - 97.1 % (84.7 to 97.1)
+     - 100 %
+     - 0.27 (0.25 to 0.41)
+   * - ENABLE clear
+     - 75.4 %
+     - 80.0 %
+     - 100 %
+     - 0.48
+
+Two checks in copies in the build folder support this, and neither was
+committed. With each load's word offset turned through the eight banks, the
+delta figures rose to 90.7 to 98.1 %. Holding the load ports' ready low while
+a demand waits in the retry queue or no MSHR entry is open raised them only
+to 84.3 to 86.6 %, because the bank stayed 97.0 to 98.6 % busy.
+
+Before the delta engine, the model updated an entry at the end of the cycle in
+which its load left the training queue, under the PF_CTRL value it then knew.
+A write that took effect in the update cycle itself was missed, so the model
+used the old DISTANCE for that one update. ``delta_mid_stream`` found it with
+the stride engine alone. The model now updates the entry in the next cycle,
+under that cycle's PF_CTRL.
+
+To see that the delta rows can fail, nine faults were planted one at a time in
+a copy of the bench's model in the build folder, and six rows were run
+against the design: ``delta_streams``, ``delta_swapped``,
+``delta_page_edges``, ``delta_period_change``, ``delta_mid_stream`` and
+``both_delta_reset``. A wrong step index, the largest period in place of the
+smallest, no rule 4, no rule 5, no restart of the delta run after a stride
+win, no restart of the stride run after a delta win, a table kept when the
+delta engine is deselected, and offering a candidate that repeats the load's
+line were each caught by at least one row (the last by ``both_delta_reset``
+and by the last round of ``delta_negative``). The ninth fault ignored the
+page crossing in the base count, and no row caught it. We believe it cannot
+be seen. The front never passes the first candidate outside the page, so a
+load that crossed has moved at least one step past the front and gets
+``b = 0`` from ``ahead <= r`` alone. A mutant of the crossing test in the RTL
+may therefore be equivalent.
+
+The mutant table's waived rows
+------------------------------
+
+``make mutant-proofs`` on the committed table proved all seven equivalent rows
+(``7 passed, 0 failed``) in 7 min 34 s on the shared machine, the RAM
+wrapper's row in its harness among them. Before the change it had proved the
+six rows it then held in 6 min 10 s. ``store_meets_untracked_fill`` passes on the unchanged design
+(``make test NAMES=store_meets_untracked_fill JOBS=2``), and so do
+``store_meets_install`` and ``store_meets_uninstalled_fill``. ``make
+mutants`` was run on tables under ``build/`` that hold the busy-fill row only,
+against each of those three tests and ``store_forward``, and the row survived
+each, as Waived rows above describes. The harness proof was also run on a
+table holding only a fault that is not equivalent (line 33 of
+``mdl_ram_1p.sv``), and it failed. In Verilator (``make coverage
+NAMES=store_meets_untracked_fill JOBS=1``) the new test passes with the
+simulator's counts, but the coverage summary was not made, because lcov was
+not installed on the machine. The whole ``make mutants`` stage, coverage and
+the rest of the test list were not run again.

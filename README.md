@@ -116,7 +116,7 @@ to the miss decision, the store lanes and the repair.
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over all 227 rows, all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
-| Mutants killed | 30, at most 2 waived | 117 rows: 108 killed (one by the proof `mshr_decide_4`), 6 proved equivalent, 3 waived (known issue) | `make mutants`, `make mutant-proofs` |
+| Mutants killed | 30, at most 2 waived | 117 rows: 108 killed (one by the proof `mshr_decide_4`), 7 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
 entries, two of them the miss decision against its serial form at 4 and 16
@@ -242,26 +242,39 @@ the suite, one a line with its reason. Listed tests are run and reported by
   placement after 26 minutes because the shared machine ran short of memory,
   and an earlier one after 91 minutes in clock tree synthesis, so the reduced
   sizes stand. The verification plan (section Layout) gives every figure.
-- Timing: `make synth` misses 400 MHz at the slow corner before repair.
-  The run of the final RTL gives -191 ps, all of it in the MSHR file: every other
-  unit meets the clock (the link by 67 ps, the prefetcher by 38 ps and the AMO
-  sequencer by 76 ps), and the layout estimate of the same run meets it by 40
-  ps. The miss decision now gives each port's take and merge entries as
-  one-hot masks formed without the take's checks, so the entry fields no
-  longer wait for the take, and its lists and victims are counted by prefix
-  trees. The worst path now starts at the previous cycle's merges
-  (`merge_op_q` of the MSHR file's write stage) and ends in the entry
-  fields, and the latest path of the layout estimate runs from the link's
-  CompAck queue into the issue's age order. The same machine gave -303 ps for the design before these
-  changes. Paths of unchanged RTL move by up to about 150 ps when the RTL
-  elsewhere changes, because synthesis relaxes the whole clock while one path
-  misses by far. The block therefore has no layout at full size.
-- Mutants: three rows of `dv/mutants.tsv` are waived, against the two that the
-  requirements allow. The store lane's check for a line whose fill is in
-  progress, inverted, misses a lone busy fill slot of odd index, and no test
-  has shown a change at the ports. A read past the depth of the RAM wrapper's
-  flop build and the default way of an empty mask are never reached by the
-  design. Each row gives its reason in full.
+- Timing: `make synth` misses 400 MHz at the slow corner before repair, after
+  two attempts at the one-cycle miss decision, and the miss stands with its
+  best figure. The final RTL gives -191.4 ps, all of it in the MSHR file:
+  every other unit meets the clock (the link by 67 ps, the prefetcher by 38 ps
+  and the AMO sequencer by 76 ps), and the layout estimate of the same run
+  meets it by 40 ps. Its worst path is reported from `merge_op_q` of the write
+  stage, but synthesis merged that register with the search's record of the
+  previous decision's lines, which has the same input. The path therefore
+  runs through the record's line compare in S3, the port's hit and load
+  count, the class and the decision into an entry's fields. The second kind
+  (-190.9 ps) runs from the entry flops through the reclaim candidates and the
+  decision into the one-shot queue.
+- The two attempts kept the behaviour at the ports and passed the MSHR unit
+  benches, the window rows, the allocation-latency rows and the random and
+  mode rows, but both came out worse, so they were backed out. The first
+  compared the lanes' S2 lines with the miss lines in the decision cycle and
+  registered the result, and registered the load counts at the decision's
+  own edge (-386.3 ps, from a store lane's S3 register through the miss
+  port's lane select into the entry fields). The second also wrote a free
+  entry's fields from its take mask, with only the valid bit waiting for the
+  take, and dropped the victim of a first beat taken from the response
+  channel after the other late drops (-255.2 ps, from a store lane's S3
+  register through the decision into the reservation of freed entries and
+  the one-shot queue, with the link and the prefetcher also short). The same
+  form without the S2 compares gave -312.6 ps. The layout estimates of the
+  three runs met the clock by 35, 42 and 43 ps. What is left is the depth of
+  the decision itself, from the lanes' port choice to the late take. Closing
+  it needs the second cycle that the requirements allow, with the plans
+  formed in S3 and the late cancels applied in S4, which changes the port
+  rules of the interface specification and the reference model. Paths
+  of unchanged RTL move by up to about 150 ps when the RTL elsewhere changes,
+  because synthesis relaxes the whole clock while one path misses by far.
+  The block therefore has no layout at full size.
 - `top_answers`, the formal check that the first load is answered in time,
   holds the SECDED decoder's outputs at zero, which assumes that no word read
   before it was written reaches a load's answer. Read as written, the decoder
@@ -330,14 +343,20 @@ benches:
   part in the proofs. The soundness of the MSHR lemma tasks, which each
   assume every lemma of the previous cycle, is argued in `formal/mshr.sby`,
   not checked by a tool. The MSHR search's reclaim-record mutant is proved
-  equivalent under a lane rule that the search asserts in simulation only.
+  equivalent under a lane rule that the search asserts in simulation only,
+  and the RAM wrapper's read past its depth under the array's row rule, which
+  the array asserts in simulation only.
 - The layout's SDC names the reference register of the port delays as the
   synthesized netlist at `PNR_PARAMS` spells it, and layout stops if it is
   lost. The 16 um macro channel applies to the data banks as well.
 - The gate-level runs use one seed of two tests, without timing, snoop data,
   errors, atomics or prefetches.
-- The waiver of the store lane's busy-fill mutant is argued from tests, not
-  proved.
+- The two waived mutants are argued, not proved. The store lane's busy-fill
+  check, inverted, changes only how often later stores are answered RETRY and
+  when requests go out, which the interface allows, so no test can catch it.
+  The error package's first way of an empty mask never reaches the cache's
+  ports, but a proof needs the error unit together with the three units that
+  search its repair line, and such a proof did not finish in 25 minutes.
 - A `-Wall` lint of the testbench in Verilator did not finish in 10 minutes,
   and Verilator does not reset a class handle declared in a function that a
   timed task inlines, so the bench clears such handles by hand.
@@ -355,7 +374,14 @@ mutated module's ports and registers equal those of the unchanged one. Where
 the mutated line is a register's next state, only the bits of that register
 that differ are left out, and their readers are compared a cycle earlier.
 A module with a miter in `formal/mutants` is proved under that miter's input
-rules, which the module itself asserts.
+rules, which the module itself asserts. A module whose rule only its user
+asserts is proved in a harness there (`MODULE_rules.sv`), which builds it as
+the user does and takes the rule as an assumption. `make mutants` prints the
+counts of the whole table before its verdict line, and the verification plan
+(section Mutants) gives the waived rows and the table's history. No row that survived
+ever left the table. Three rows were drawn in place of rows that left because
+they did not build or lost their line, and three rows had their text
+rewritten to follow their line with the same fault.
 The second draw put at least two rows into every RTL file with logic
 (`--min-per-file`), and rows whose text has moved are moved to the nearest
 line with that text (`--follow`).
