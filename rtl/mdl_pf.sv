@@ -82,7 +82,6 @@ module mdl_pf
       .next_o          (next_load),
       .head_o          (head_load),
       .stride_trigger_o(stride_trigger),
-      .delta_trigger_i (delta_trigger),
       .push_o          (stride_push),
       .drop_o          (train_drop)
   );
@@ -218,6 +217,8 @@ module mdl_pf
               (pf_op_o))))
   `MDL_ASSERT(pf_off_quiet, !cfg_i.pf_enable |-> !pf_valid_o)
   `MDL_ASSERT(one_engine_sends, (stride_push.valid == '0) || (delta_push.valid == '0))
+  `MDL_ASSERT(losing_delta_trigger_quiet,
+              (stride_trigger && delta_trigger) |-> ##2 (delta_push.valid == '0))
   `MDL_ASSERT(force_one_port, $onehot0(force_q))
   `MDL_ASSERT(force_apart, forced_q |=> !forced_q [* (PF_FORCE_PERIOD - 1)])
   `MDL_ASSERT(force_rotates, forced_q |-> (force_q[port_q]))

@@ -665,8 +665,9 @@ module mdl_pf_delta
       end
     end
 
-    // A stride trigger sends for this load, and our run starts again
-    if (stride_trigger_i) begin
+    // A stride trigger sends for this load. Our own trigger then counted lines
+    // that are never offered, so its run starts again.
+    if (stride_trigger_i && trigger) begin
       write_d.entry.ahead = '0;
       write_d.entry.front = own_line;
       write_d.entry.phase = '0;

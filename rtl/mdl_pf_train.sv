@@ -22,9 +22,8 @@ module mdl_pf_train
     output pf_train_t next_o,
     output pf_train_t head_o,
 
-    // Triggers of both engines, for the selection with both on
+    // Trigger of the stride update, for the selection with both engines on
     output logic stride_trigger_o,
-    input  logic delta_trigger_i,
 
     output pf_push_t push_o,
     output logic [1:0] drop_o
@@ -515,11 +514,6 @@ module mdl_pf_train
       end else begin
         write_d.entry.stride = '0;
       end
-    end
-
-    // A delta trigger sends for this load, and our run starts again
-    if (delta_trigger_i && !trigger) begin
-      write_d.entry.ahead = '0;
     end
 
     for (int k = 0; k < PF_DEGREE; k++) begin
