@@ -1056,12 +1056,14 @@ in the write cycle, since that changes nothing in the entry.
 ``mdl_pf`` decodes PF_CTRL.ENGINE into an enable for each table, while the
 training queue stays on ENABLE. With ENGINE at its reset value the stride
 table's enable equals ENABLE, so the stride engine works exactly as before.
-With both engines on, the stride update gives ``stride_trigger_o`` and the
-delta update gives ``trigger_o`` in the same cycle, and each goes into the
-other engine's entry write. A stride trigger clears the delta run and
-silences the delta lines, and a delta trigger without a stride trigger clears
-the stride entry's ``ahead``. Neither trigger depends on the other, so no
-combinational loop is formed. Since a load's lines come from one engine at
+With both engines on, the stride update gives ``stride_trigger_o`` in the
+update cycle, and the delta engine takes it into its entry write. A stride
+trigger silences the delta lines of its load, and if the delta update was a
+trigger too, it restarts the delta run, which counted lines that are never
+offered. The stride entry is always left as its own rules made it, so the
+delta engine's ``trigger_o`` goes no further than an assertion in ``mdl_pf``.
+The stride trigger does not depend on the delta engine, so no combinational
+loop is formed. Since a load's lines come from one engine at
 most, ``mdl_pf`` takes whichever push has valid lines and counts the lines of
 each push for CNT_PF_STRIDE_LINES and CNT_PF_DELTA_LINES. Each push is gated
 with its engine's enable in the offer cycle too, so a line is offered only if
