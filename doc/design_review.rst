@@ -10,7 +10,8 @@ follow in the second table. The prefetcher's distance, training queue and
 forced slots were reviewed in the same way, and the third table holds that
 result. Test names are those of ``dv/tests.list``, and the
 models are those of ``dv/model`` (run by ``make model``). Every test named
-below is in the test list, and none of them stands in the known-issues list.
+below is in the test list, and only ``delta_stream_busy`` stands in the
+known-issues list (row 27).
 
 First review
 ============
@@ -445,3 +446,48 @@ that the two-cycle form would need.
      - ``window_cancelled_plan_reclaim``,
        ``mshr8_window_cancelled_plan_reclaim``,
        ``window_cancelled_plan_rq_slot``, ``window_cancelled_plan_watermark``
+
+Review of the delta prefetcher
+==============================
+
+The same review covered the delta engine of the prefetcher, planned after
+release 1.0 (*Meadowlands-L1D architecture*, section Delta prefetcher), and
+showed two faults. The engine was built with the fixes below, and its exact
+rules are in the interface specification (section Delta engine).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 14 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 26
+     - A +1 +2 pattern with a load every cycle asks for 1.5 lines a cycle,
+       three times what the response channel carries at one line per two
+       cycles, so fewer than 55% of the loads could find their line present
+       or in flight, whatever the prefetcher does.
+     - Target could not be met
+     - The coverage target is taken at one load every four cycles, below
+       the channel's rate, and the streams with a load every cycle are held
+       to the fill channel's 90%, as the stride engine's are. The first
+       target is met (94.1% to 95.5% over the four patterns). The second is
+       missed at 79.7% to 81.1%, because the loads of these streams and the
+       fills' writes share one data bank, which is busy in nearly every
+       cycle. It stands in the known issues of the README.
+     - ``delta_streams`` (coverage per pattern, page crossings included),
+       ``delta_stream_busy`` (known issue)
+   * - 27
+     - With +1 +1 +1 +2 the smallest matching period runs 4, 4, 3, 1, so
+       three restarts in four loads keep the run under six steps ahead and
+       send lines off the pattern. With +1 +2 and two training loads swapped,
+       six loads pass without a trigger.
+     - Target missed, wasted fills
+     - An entry's own period is tried first and kept while the pattern goes
+       on (rule 3). A load on a line that the pattern passed leaves the entry
+       and its run alone (rule 5), and a load one or two steps early moves the
+       pattern on as if the skipped loads had been seen (rule 4).
+     - ``delta_streams``, ``delta_swapped``, ``delta_period_change``,
+       ``unit_pf_delta`` and its other rows
