@@ -11,7 +11,7 @@ forced slots were reviewed in the same way, and the third table holds that
 result. Test names are those of ``dv/tests.list``, and the
 models are those of ``dv/model`` (run by ``make model``). Every test named
 below is in the test list, and only ``delta_stream_busy`` stands in the
-known-issues list (row 27).
+known-issues list (row 26).
 
 First review
 ============
