@@ -6,12 +6,14 @@ ports, a 5-cycle load-to-use hit, SECDED data in eight 8-byte banks, and a
 16-entry MSHR file that runs one of four miss policies chosen at run time. It
 is written in SystemVerilog for ASAP7 at 400 MHz.
 
-This is release 1.0 with a parallel miss decision. It has every feature of
-the requirements, and no data corruption or hang is known in it. Two sign-off
-figures are still missed: full-size timing at 400 MHz, and the unit-by-unit
-equivalence proof of the layout, which is routed clean and meets both corners
-at reduced sizes. They stand with their best figures and reasons under Known
-issues.
+This is release 1.0 with a parallel miss decision and, from the later work of
+the requirements, a delta prefetch engine beside the stride engine. It has
+every feature of the requirements, and no data corruption or hang is known in
+it. Two sign-off figures are still missed: full-size timing at 400 MHz, and the
+unit-by-unit equivalence proof of the layout, which is routed clean and meets
+both corners at reduced sizes. The delta engine's fill-channel target with a
+load every cycle is missed as well. They stand with their best figures and
+reasons under Known issues.
 
 ```
    load ports (3) + TLB        store ports (2)                      APB4, irq
@@ -24,10 +26,10 @@ issues.
        |           |             |        |           |
   +----+----+ +----+-----+ +-----+--+ +---+----+ +----+-----+
   | mdl_arr | | mdl_mshr | | mdl_rq | | mdl_pf | | mdl_amo  |
-  | tags,   | | 16 entries| | retry  | | stride | | AMO, LR/ |
-  | PLRU,   | | 4 modes  | | queue  | | + PFQ  | | SC, CBO  |
-  | SECDED  | +----+-----+ +--------+ +--------+ +----------+
-  | banks   |      |
+  | tags,   | | 16 entries| | retry  | | stride,| | AMO, LR/ |
+  | PLRU,   | | 4 modes  | | queue  | | delta, | | SC, CBO  |
+  | SECDED  | +----+-----+ +--------+ | PFQ    | +----------+
+  | banks   |      |                  +--------+
   +---------+  +---+-------+  +--------+  +---------+
                | mdl_ufill |  | mdl_wb |  | mdl_snp |
                | fill buf. |  | WB buf.|  | snoops  |
@@ -94,8 +96,9 @@ register header is `include/mdl_l1d_regs.h`.
 Figures are printed by the tests as `FIGURE` lines or by the make target in
 their row. The `make test` figures were measured on the current design. The
 `make synth` and `make gate` figures come from the final RTL. The layout
-figures come from the last `make pnr` run, whose RTL predates the last changes
-to the miss decision, the store lanes and the repair.
+figures come from the last `make pnr` run, whose RTL predates the delta
+engine and the last changes to the miss decision, the store lanes and the
+repair.
 
 | Result | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -103,13 +106,16 @@ to the miss decision, the store lanes and the repair.
 | Loads per cycle to different banks | 3 | 3.00 (`hit_bandwidth`) | `make test` |
 | Load latency with a correctable error | at most 7 cycles | 6 cycles (`ecc_load_correctable`) | `make test` |
 | Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | 1 cycle, measured through the read header of one to three reclaiming demands (`reclaim_alloc_latency`), with every lane on a prefetch entry's line at 8 entries (`mshr8_reclaim_lanes_on_prefetches`), and checked in `unit_mshr_reclaim_burst` | `make test` |
-| Fill channel busy on a strided stream, 15-cycle L2 | 90% | 93.6% at a one-line stride, 93.7% and 92.7% at two and three lines (`prefetch_stream`) | `make test` |
+| Fill channel busy on a strided stream, 15-cycle L2 | 90% | 93.6% at a one-line stride, 93.7% and 92.7% at two and three lines (`prefetch_stream`), and 91.6%, 93.5% and 93.8% with both engines on (`prefetch_stream_engine_both`) | `make test` |
+| Loads of a line-delta pattern from one PC, one every four cycles, 15-cycle L2, that find their line present or in flight after the first 64 loads, delta engine | 90% | 94.1% (+1 +2), 94.6% (+1 +1 +2), 95.5% (+1 +1 +1 +2), 94.6% (+3 -1 +2) (`delta_streams`), against 92.3%, 94.6%, 95.2% and 91.7% with the stride engine | `make test` |
+| The same patterns with training loads swapped by up to two places | the pattern stays locked | no restart after the first 64 loads, 94.1%, 94.1%, 95.8% and 94.6% found (`delta_swapped`) | `make test` |
+| Fill channel busy on the same patterns with a load every cycle, delta engine | 90% | 81.1%, 79.7%, 80.4% and 79.7% (`delta_stream_busy`, known issue) | `make test` |
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.5 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -191 ps in the MSHR file, every other unit met (known issue) | `make synth` |
-| Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +40 ps | `make synth` |
-| Cells and area, full size | | 565,384 cells, 105,042 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -290.1 ps in the MSHR file and -120.8 ps in the link, every other unit met, the prefetcher by 31.6 ps (known issue) | `make synth` |
+| Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +79.1 ps | `make synth` |
+| Cells and area, full size | | 573,028 cells (94,248 registers), 106,734 um2 | `make synth` |
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (RTL before the last changes, see Known issues) | `make pnr` |
 | Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +147.5 ps setup, +28.8 ps hold; BC +621.7 ps setup, +1.6 ps hold | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | `mdl_csr` and `mdl_arr` proved on the routed netlist; the other ten refused because the floorplan removed logic behind unused unit outputs, and with that removal skipped six units of the floorplan's netlist were proved (known issue) | `make pnr`, `make pnr-proofs` |
@@ -244,10 +250,14 @@ the suite, one a line with its reason. Listed tests are run and reported by
   sizes stand. The verification plan (section Layout) gives every figure.
 - Timing: `make synth` misses 400 MHz at the slow corner before repair, after
   two attempts at the one-cycle miss decision, and the miss stands with its
-  best figure. The final RTL gives -191.4 ps, all of it in the MSHR file:
-  every other unit meets the clock (the link by 67 ps, the prefetcher by 38 ps
-  and the AMO sequencer by 76 ps), and the layout estimate of the same run
-  meets it by 40 ps. Its worst path is reported from `merge_op_q` of the write
+  best figure. The RTL before the delta engine gave -191.4 ps, all of it in
+  the MSHR file: every other unit met the clock (the link by 67 ps, the
+  prefetcher by 38 ps and the AMO sequencer by 76 ps), and the layout
+  estimate of the same run met it by 40 ps. The final RTL, with the delta
+  engine, gives -290.1 ps in the MSHR file and -120.8 ps in the link (from
+  `u_link.u_ids.update_q`), although the delta engine changed neither unit,
+  while the prefetcher meets the clock by 31.6 ps and the layout estimate by
+  79.1 ps. Its worst path is reported from `merge_op_q` of the write
   stage, but synthesis merged that register with the search's record of the
   previous decision's lines, which has the same input. The path therefore
   runs through the record's line compare in S3, the port's hit and load
@@ -283,6 +293,17 @@ the suite, one a line with its reason. Listed tests are run and reported by
   the word-level engine was stopped for lack of memory at step 22 or 23 of
   27. The other two top proofs keep the box with free outputs, which covers
   every outcome of the decoder.
+- `delta_stream_busy` misses its target after two attempts. Under a load
+  every cycle the delta engine keeps the fill channel 79.7% to 81.1% busy
+  over the four patterns, against 90%, and 80.0% with the prefetcher off.
+  Every load of these streams has one word offset, so the loads and the
+  fills' writes of that word share one data bank, which is busy in nearly
+  every cycle. Each line costs it a load read and a fill write, and the loads
+  that pass again from the retry queue or replay add about half a read a
+  line. Holding the load ports' ready low while a demand waits in the retry
+  queue gave 84.3% to 86.6% and was not kept. A retry-queue waiter with a
+  reserved MSHR entry getting back into its lane ahead of replayed loads is
+  the next step. The verification plan gives the trace.
 - The prefetched stream has little margin over its 90% target (92.7% at a
   three-line stride, 93.6% at one line). Its loads all use one data bank,
   which its fills also write, so that bank is nearly full at one line per
