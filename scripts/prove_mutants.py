@@ -17,11 +17,12 @@ from run_mutants import apply_mutant, read_table
 # The changed signal itself differs by design, so an internal one is left out of the matching
 # and every port and register is still compared. A changed _d signal also feeds its _q
 # register, which is split into bits so that only the bits that differ are left out; their
-# readers are then compared one cycle back, where both sides read matched signals.
+# readers are then compared one cycle back, where both sides read matched signals. The
+# RAM macros stay boxes, compared at their pins as in synthesis.
 SCRIPT = """\
-read_slang -D SYNTHESIS -F {gold}/mdl_l1d.f {harness}--top {module}
+read_slang -D SYNTHESIS -F {gold}/mdl_l1d.f {harness}{boxes}--top {module}
 proc; flatten; {memory}async2sync; {split}opt_clean; rename {module} gold; design -stash gold
-read_slang -D SYNTHESIS -F {gate}/mdl_l1d.f {harness}--top {module}
+read_slang -D SYNTHESIS -F {gate}/mdl_l1d.f {harness}{boxes}--top {module}
 proc; flatten; {memory}async2sync; {split}opt_clean; rename {module} gate
 design -copy-from gold -as gold gold
 equiv_make -blacklist {blacklist} gold gate equiv
@@ -73,6 +74,8 @@ def run_yosys(work, name, module, register, blacklist, passes, harness=None):
     script.write_text(SCRIPT.format(gold=Path("rtl").resolve(), gate=(work / "rtl").resolve(),
                                     module=module,
                                     harness=f"{harness.resolve()} " if harness else "",
+                                    boxes="".join(f"--blackboxed-module {macro.stem} "
+                                                  for macro in sorted(Path("rtl/macros").glob("*.sv"))),
                                     memory="memory_map; " if harness else "",
                                     split=f"splitnets -ports w:{register}; " if register else "",
                                     blacklist=work / f"{name}.blacklist", passes=passes))
