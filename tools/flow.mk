@@ -117,44 +117,111 @@ endef
 # a time. The job names the clock and the reset. Each proof has
 # PNR_PROOF_BUDGET seconds, and only a proved equivalence passes.
 # PNR_NETLIST names another netlist of the flow, for a run that stopped
-# before the routed one was written.
-PNR_PROOF_BUDGET ?= 1800
-PNR_PROOF_JOBS   ?= 2
+# before the routed one was written. PNR_PROOF_THREADS, if set, caps the
+# threads of each proof on a shared machine.
+PNR_PROOF_BUDGET  ?= 1800
+PNR_PROOF_JOBS    ?= 2
+PNR_PROOF_THREADS ?=
 PNR_NETLIST      ?= $(PNR_FINAL)/6_final.v
 PNR_EQ = $(abspath $(PNR_DIR)/eq)
 unit_params = $(foreach param,$(SYNTH_PARAMS),$(if $(shell grep -lw \
   "parameter.*$(firstword $(subst =, ,$(param)))" rtl/$(1).sv),-G $(param)))
 
-define PNR_PROOF
-rm -rf $(PNR_EQ)/$(1) && mkdir -p $(PNR_EQ)/$(1)/in
-cp $(PNR_NETLIST) $(PNR_EQ)/$(1)/in/routed.v
-cp -r $(PNR_EQ)/stages $(PNR_EQ)/$(1)/in/stages
-start=$$(date +%s); { gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
-  $(call unit_params,$(1)) -o $(PNR_EQ)/$(1)/in/ref.v --findings $(PNR_EQ)/$(1)/ref.findings \
-  -F $(RTL_LIST) > $(PNR_EQ)/$(1)/ref.log 2>&1 && \
+# gatesyn's reference of RTL module $(2) in proof folder $(1), with the words
+# $(3) (parameters, more boxes)
+PNR_REF = gatesyn ref --top $(2) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
+  $(3) -o $(PNR_EQ)/$(1)/in/ref.v --findings $(PNR_EQ)/$(1)/ref.findings -F $(RTL_LIST)
+
+# One proof in folder $(1), whose in/routed.v holds the candidate: $(2) writes
+# the reference, $(3) is its top and $(4) the candidate's
+define PNR_EQ_RUN
+start=$$(date +%s); { $(2) > $(PNR_EQ)/$(1)/ref.log 2>&1 && \
 printf '%s\n' "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
   "  - ['in/routed.v', 'in/ref.v.boxes']" \
-  "verilog_design1_top: '$(1)'" \
-  "verilog_design2_top: '$(1)'" \
+  "verilog_design1_top: '$(3)'" \
+  "verilog_design2_top: '$(4)'" \
   "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]" \
   "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" \
   "reset: {rst_ni: 0}" "reset_cycles: 2" "hints: ['in/stages']" \
-  "budget_wall_s: $(PNR_PROOF_BUDGET)" "report_json: report.json" "log_file: eqcheck.log" \
-  > $(PNR_EQ)/$(1)/job.yaml && \
+  "budget_wall_s: $(PNR_PROOF_BUDGET)" $(if $(PNR_PROOF_THREADS),"threads: $(PNR_PROOF_THREADS)") \
+  "report_json: report.json" "log_file: eqcheck.log" > $(PNR_EQ)/$(1)/job.yaml && \
   cd $(PNR_EQ)/$(1) && eqcheck --config job.yaml > run.log 2>&1; } && \
   echo "passed   routed $(1) equal to its RTL in $$(( $$(date +%s) - start )) s" | tee -a $(PNR_EQ)/results.txt || \
   { echo "FAILED   routed $(1) equal to its RTL (exit $$?) after $$(( $$(date +%s) - start )) s" | \
-    tee -a $(PNR_EQ)/results.txt; tail -n 3 $(PNR_EQ)/$(1)/run.log; }
+    tee -a $(PNR_EQ)/results.txt; tail -n 3 $(PNR_EQ)/$(1)/run.log 2>/dev/null || tail -n 3 $(PNR_EQ)/$(1)/ref.log; }
 endef
 
+define PNR_UNIT_PROOF
+rm -rf $(PNR_EQ)/$(1) && mkdir -p $(PNR_EQ)/$(1)/in
+cp $(PNR_NETLIST) $(PNR_EQ)/$(1)/in/routed.v
+cp -r $(PNR_EQ)/stages $(PNR_EQ)/$(1)/in/stages
+$(call PNR_EQ_RUN,$(1),$(call PNR_REF,$(1),$(1),$(call unit_params,$(1))),$(1),$(1))
+endef
+
+# A unit of PNR_PARTED_UNITS can be proved in parts (PNR_PARTS_unit), which
+# stay modules in synthesis and layout. Its reference is written with the
+# parts as boxes, one box for each set of parameters (--boxes-by-parameters),
+# whose values the .boxes file gives. unit_parts.py pairs these boxes with the
+# parts of the netlist by instance name, since synthesis names the variants of
+# a module by a hash of its own, and writes parts/NAME with the netlist
+# module, its RTL module and its parameters for each part. It also writes the
+# candidate of the unit's own logic (folder UNIT.top): the netlist with the
+# part instances renamed to their boxes and the parts' modules left out.
+PNR_PARTS_ARGS = --reference $(PNR_EQ)/$(1).top/in/ref.v --netlist $(PNR_NETLIST) --unit $(1) $(PNR_PARTS_$(1))
+
+define PNR_SPLIT
+rm -rf $(PNR_EQ)/$(1).top && mkdir -p $(PNR_EQ)/$(1).top/in && \
+  cp -r $(PNR_EQ)/stages $(PNR_EQ)/$(1).top/in/stages && \
+  $(call PNR_REF,$(1).top,$(1),--boxes-by-parameters $(addprefix --blackbox ,$(PNR_PARTS_$(1))) \
+    $(call unit_params,$(1))) > $(PNR_EQ)/$(1).top/parts_ref.log 2>&1 && \
+  $(PYTHON) tools/unit_parts.py list $(PNR_PARTS_ARGS) > $(PNR_EQ)/$(1).top/parts.txt \
+    2> $(PNR_EQ)/$(1).top/parts.log && \
+  $(PYTHON) tools/unit_parts.py top $(PNR_PARTS_ARGS) --output $(PNR_EQ)/$(1).top/in/routed.v \
+    2>> $(PNR_EQ)/$(1).top/parts.log && \
+  while read -r name part; do echo "$$part" > $(PNR_EQ)/parts/$$name; done < $(PNR_EQ)/$(1).top/parts.txt || \
+  { echo "FAILED   parts of $(1) not found in $(PNR_NETLIST)" | tee -a $(PNR_EQ)/results.txt; \
+    cat $(PNR_EQ)/$(1).top/parts.log $(PNR_EQ)/$(1).top/parts_ref.log 2>/dev/null | tail -n 3; }
+endef
+
+# The unit's own logic, its reference and candidate written by PNR_SPLIT
+PNR_TOP_PROOF = $(call PNR_EQ_RUN,$(1).top,test -s $(PNR_EQ)/$(1).top/in/routed.v,$(1),$(1))
+
+define PNR_PART_PROOF
+rm -rf $(PNR_EQ)/$(1) && mkdir -p $(PNR_EQ)/$(1)/in
+cp $(PNR_NETLIST) $(PNR_EQ)/$(1)/in/routed.v
+cp -r $(PNR_EQ)/stages $(PNR_EQ)/$(1)/in/stages
+set -- $$(cat $(PNR_EQ)/parts/$(1)) && module=$$1 && rtl=$$2 && shift $$(( $$# < 2 ? $$# : 2 )); \
+  $(call PNR_EQ_RUN,$(1),test -n "$$rtl" && $(call PNR_REF,$(1),$$rtl,$$*),$$rtl,$$module)
+endef
+
+PNR_PROOF = $(if $(filter $(addsuffix .top,$(PNR_PARTED_UNITS)),$(1)),$(call PNR_TOP_PROOF,$(basename $(1))),$(if \
+  $(filter $(PNR_UNITS),$(1)),$(call PNR_UNIT_PROOF,$(1)),$(call PNR_PART_PROOF,$(1))))
+
+PNR_SUBMAKE = $(MAKE) --no-print-directory -k -j $(PNR_PROOF_JOBS) PNR_DIR=$(PNR_DIR) SYNTH_PARAMS="$(SYNTH_PARAMS)"
+
+# A parted unit whose whole proof failed is proved in parts in its place
+define PNR_FALLBACK
+grep -q '^passed   routed $(1) ' $(PNR_EQ)/results.txt || { echo "proving $(1) in parts"; \
+  $(call PNR_SPLIT,$(1)); parts=$$(cut -d ' ' -f 1 $(PNR_EQ)/$(1).top/parts.txt 2>/dev/null); \
+  sed -i '/^$(1)$$/d' $(PNR_EQ)/proofs.txt && printf '%s\n' $(1).top $$parts >> $(PNR_EQ)/proofs.txt && \
+  $(PNR_SUBMAKE) pnr-proof-$(1).top $$(for part in $$parts; do echo pnr-proof-$$part; done); }
+endef
+
+# Every unit whole, but those of PNR_SPLIT_UNITS, whose own logic and parts are
+# proved instead. proofs.txt lists the proofs, and each must pass.
 define PNR_PROOFS_RECIPE
-rm -f $(PNR_EQ)/results.txt
+rm -rf $(PNR_EQ)/results.txt $(PNR_EQ)/parts
 test -e $(PNR_NETLIST) || { echo "FAILED   no netlist $(PNR_NETLIST)"; exit 1; }
-mkdir -p $(PNR_EQ) && echo "proving the units of $(PNR_NETLIST)" | tee $(PNR_EQ)/netlist.txt
-$(MAKE) --no-print-directory -k -j $(PNR_PROOF_JOBS) $(addprefix pnr-proof-,$(PNR_UNITS)) \
-  PNR_DIR=$(PNR_DIR) SYNTH_PARAMS="$(SYNTH_PARAMS)"
-test "$$(grep -c '^passed' $(PNR_EQ)/results.txt)" -eq $(words $(PNR_UNITS))
+mkdir -p $(PNR_EQ)/parts && echo "proving the units of $(PNR_NETLIST)" | tee $(PNR_EQ)/netlist.txt
+$(foreach unit,$(PNR_SPLIT_UNITS),$(call PNR_SPLIT,$(unit))
+)
+printf '%s\n' $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) $(addsuffix .top,$(PNR_SPLIT_UNITS)) \
+  $$(ls $(PNR_EQ)/parts) > $(PNR_EQ)/proofs.txt
+$(PNR_SUBMAKE) $$(sed 's/^/pnr-proof-/' $(PNR_EQ)/proofs.txt)
+$(foreach unit,$(filter-out $(PNR_SPLIT_UNITS),$(PNR_PARTED_UNITS)),$(call PNR_FALLBACK,$(unit))
+)
+test "$$(grep -c '^passed' $(PNR_EQ)/results.txt)" -eq "$$(wc -l < $(PNR_EQ)/proofs.txt)"
 endef
 
 # Equivalence of one module against the same module at another revision. The

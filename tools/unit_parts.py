@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Parts of a unit for its proof sub-module by sub-module.
+
+The reference of the unit is written by gatesyn ref with its parts as black
+boxes (--boxes-by-parameters), so each box stands for one set of parameters
+and the .boxes file names those values. We pair the reference's part
+instances with those of the netlist by instance name, which holds for the
+variants that synthesis writes (m, m$1, m__hash) and for modules that the
+router renames.
+"""
+
+import argparse
+import re
+import sys
+
+MODULE = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)\s*[(;#]")
+INSTANCE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(\\\S+\s|[A-Za-z_][\w$]*)(\s*\()")
+BOX_NOTE = re.compile(r"^//\s*(\S+):\s*(\S+)\s*#\((.*)\)\s*$")
+VALUE = re.compile(r"\.(\w+)\((\d+)'[hH]([0-9a-fA-F_]+)\)")
+
+
+def plain(name):
+    return name.strip().lstrip("\\")
+
+
+def modules(path):
+    """Module name to its (first, last) line index."""
+    spans = {}
+    name = None
+    with open(path) as netlist:
+        for number, line in enumerate(netlist):
+            if name is None:
+                match = MODULE.match(line)
+                if match:
+                    name = plain(match.group(1))
+                    start = number
+            elif line.strip().startswith("endmodule"):
+                spans[name] = (start, number)
+                name = None
+    return spans
+
+
+def instances(path, top, span):
+    """Instance name to module name for the instances in module top."""
+    found = {}
+    with open(path) as netlist:
+        for number, line in enumerate(netlist):
+            if number < span[0]:
+                continue
+            if number > span[1]:
+                break
+            match = INSTANCE.match(line)
+            if match and match.group(2) not in ("module", "input", "output", "inout", "wire", "assign"):
+                found[plain(match.group(4))] = plain(match.group(2))
+    if not found:
+        sys.exit(f"unit_parts: no instances in module {top} of {path}")
+    return found
+
+
+def boxes(path):
+    """Box name to (RTL module, -G words) from the notes of a .boxes file."""
+    table = {}
+    with open(path) as listing:
+        for line in listing:
+            note = BOX_NOTE.match(line)
+            if note:
+                words = []
+                for param, _, digits in VALUE.findall(note.group(3)):
+                    words.append(f"{param}={int(digits.replace('_', ''), 16)}")
+                if len(words) != note.group(3).count("."):
+                    sys.exit(f"unit_parts: parameters of {note.group(1)} not read: {note.group(3)}")
+                table[note.group(1)] = (note.group(2), words)
+                continue
+            match = MODULE.match(line)
+            if match and plain(match.group(1)) not in table:
+                table[plain(match.group(1))] = (plain(match.group(1)), [])
+    return table
+
+
+def pairing(args):
+    """Instance name to (netlist module, box name) for every part of the unit."""
+    net_modules = modules(args.netlist)
+    if args.unit not in net_modules:
+        sys.exit(f"unit_parts: no module {args.unit} in {args.netlist}")
+    ref_modules = modules(args.reference)
+    if args.unit not in ref_modules:
+        sys.exit(f"unit_parts: no module {args.unit} in {args.reference}")
+    table = boxes(args.reference + ".boxes")
+
+    ref_parts = {inst: box for inst, box in
+                 instances(args.reference, args.unit, ref_modules[args.unit]).items()
+                 if box in table and table[box][0] in args.parts}
+    if not ref_parts:
+        sys.exit(f"unit_parts: none of {' '.join(args.parts)} is a box of {args.reference}")
+    net_instances = instances(args.netlist, args.unit, net_modules[args.unit])
+    missing = sorted(inst for inst in ref_parts if net_instances.get(inst) not in net_modules)
+    if missing:
+        sys.exit(f"unit_parts: part instances of {args.unit} not kept in {args.netlist}: {' '.join(missing)}")
+    net_parts = {inst: net_instances[inst] for inst in ref_parts}
+    return {inst: (net_parts[inst], ref_parts[inst]) for inst in ref_parts}, table, net_modules
+
+
+def list_parts(args):
+    pairs, table, _ = pairing(args)
+    proofs = {}
+    for module, box in pairs.values():
+        rtl, words = table[box]
+        proofs.setdefault((module, rtl, tuple(words)), None)
+    for module, rtl, words in sorted(proofs):
+        tag = module.replace("$", "-")
+        print(" ".join([tag, module, rtl] + [f"-G {word}" for word in words]))
+
+
+def write_top(args):
+    """The netlist with the unit's parts as boxes: their instances take the
+    box names of the reference and their own modules are left out."""
+    pairs, _, net_modules = pairing(args)
+    dropped = {module for module, _ in pairs.values()}
+    keep_out = sorted(net_modules[module] for module in dropped)
+    unit_span = net_modules[args.unit]
+    with open(args.netlist) as netlist, open(args.output, "w") as out:
+        skip = iter(keep_out)
+        span = next(skip, None)
+        for number, line in enumerate(netlist):
+            while span and number > span[1]:
+                span = next(skip, None)
+            if span and span[0] <= number <= span[1]:
+                continue
+            if unit_span[0] <= number <= unit_span[1]:
+                match = INSTANCE.match(line)
+                if match and plain(match.group(4)) in pairs:
+                    box = pairs[plain(match.group(4))][1]
+                    line = match.group(1) + box + match.group(3) + line[match.start(4):]
+            out.write(line)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("command", choices=["list", "top"])
+    parser.add_argument("--reference", required=True, help="reference of the unit with its parts as boxes")
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--output", help="netlist written by top")
+    parser.add_argument("parts", nargs="+", help="RTL modules of the parts")
+    args = parser.parse_args()
+    if args.command == "list":
+        list_parts(args)
+    elif not args.output:
+        parser.error("top needs --output")
+    else:
+        write_top(args)
+
+
+if __name__ == "__main__":
+    main()
