@@ -29,8 +29,8 @@ PARAMS_sets2   := NUM_SETS=2
 check = { $(2) > $(BUILD)/log/$(1).log 2>&1 && echo "passed   $(1)"; } || \
   { echo "FAILED   $(1), see $(BUILD)/log/$(1).log"; tail -n 20 $(BUILD)/log/$(1).log; exit 1; }
 
-.PHONY: all lint test elab coverage formal model synth mutants mutant-proofs equiv pnr pnr-proofs \
-  gate clean
+.PHONY: all lint test elab coverage formal model synth mutants mutant-proofs equiv pnr pnr-synth \
+  pnr-proofs gate clean
 
 all: lint test elab
 
@@ -114,12 +114,33 @@ PNR_PARAMS := NUM_SETS=8 MSHR_ENTRIES=8 RQ_ENTRIES=16 PFQ_ENTRIES=8
 PNR_UNITS := mdl_pipe mdl_arr mdl_mshr mdl_rq mdl_link mdl_ufill mdl_wb mdl_snp \
   mdl_amo mdl_pf mdl_ras mdl_csr
 
-pnr: SYNTH_DIR := $(PNR_DIR)/synth
-pnr: SYNTH_PARAMS := $(PNR_PARAMS)
-pnr: SYNTH_HINTS := $(PNR_DIR)/eq/stages
-pnr: SYNTH_KEEP_MODULES := $(PNR_UNITS)
+# The parts of the units of PNR_PARTED_UNITS stay modules as well, so that
+# such a unit can be proved in parts: each part against its own RTL, and the
+# unit's own logic with the parts as black boxes. The units of PNR_SPLIT_UNITS
+# are always proved that way, because their whole proofs gave no answer in good
+# time. The others are proved whole, and in parts only if that fails.
+PNR_PARTED_UNITS   := mdl_mshr mdl_pipe mdl_ras
+PNR_SPLIT_UNITS    := mdl_mshr
+PNR_PARTS_mdl_mshr := mdl_mshr_issue mdl_mshr_search mdl_mshr_count mdl_mshr_class \
+  mdl_mshr_victim mdl_mshr_decide mdl_mshr_write mdl_mshr_reserve
+PNR_PARTS_mdl_pipe := mdl_pipe_load_lane mdl_pipe_store_lane mdl_pipe_mlane mdl_line_mover \
+  mdl_bank_arb
+PNR_PARTS_mdl_ras  := mdl_ras_scrub mdl_ras_repair mdl_ras_watchdog mdl_ras_records
+PNR_PARTS := $(foreach unit,$(PNR_PARTED_UNITS),$(PNR_PARTS_$(unit)))
+
+pnr pnr-synth: SYNTH_DIR := $(PNR_DIR)/synth
+pnr pnr-synth: SYNTH_PARAMS := $(PNR_PARAMS)
+pnr pnr-synth: SYNTH_HINTS := $(PNR_DIR)/eq/stages
+pnr pnr-synth: SYNTH_KEEP_MODULES := $(PNR_UNITS) $(PNR_PARTS)
 pnr:
 	$(PNR_RECIPE)
+
+# Synthesis of the layout's netlist alone, for proofs without a layout
+# (make pnr-proofs PNR_NETLIST=build/pnr/synth/mdl_l1d.v)
+pnr-synth:
+	@rm -rf $(SYNTH_DIR) $(SYNTH_HINTS) && mkdir -p $(SYNTH_DIR) $(PNR_DIR)/eq
+	@$(SYNTH) > $(PNR_DIR)/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth.log; exit 1; }
+	@head -n 4 $(SYNTH_DIR)/results.txt | tail -n 3
 
 pnr-proofs: SYNTH_PARAMS ?= $(PNR_PARAMS)
 pnr-proofs:
