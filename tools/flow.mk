@@ -219,7 +219,8 @@ $(foreach unit,$(PNR_SPLIT_UNITS),$(call PNR_SPLIT,$(unit))
 printf '%s\n' $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) $(addsuffix .top,$(PNR_SPLIT_UNITS)) \
   $$(ls $(PNR_EQ)/parts) > $(PNR_EQ)/proofs.txt
 $(PNR_SUBMAKE) $$(sed 's/^/pnr-proof-/' $(PNR_EQ)/proofs.txt)
-$(foreach unit,$(filter-out $(PNR_SPLIT_UNITS),$(PNR_PARTED_UNITS)),$(call PNR_FALLBACK,$(unit))
+$(foreach unit,$(filter $(PNR_UNITS),$(filter-out $(PNR_SPLIT_UNITS),$(PNR_PARTED_UNITS))),$(call \
+  PNR_FALLBACK,$(unit))
 )
 test "$$(grep -c '^passed' $(PNR_EQ)/results.txt)" -eq "$$(wc -l < $(PNR_EQ)/proofs.txt)"
 endef
