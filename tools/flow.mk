@@ -122,7 +122,7 @@ endef
 PNR_PROOF_BUDGET  ?= 1800
 PNR_PROOF_JOBS    ?= 2
 PNR_PROOF_THREADS ?=
-PNR_NETLIST      ?= $(PNR_FINAL)/6_final.v
+PNR_NETLIST       ?= $(PNR_FINAL)/6_final.v
 PNR_EQ = $(abspath $(PNR_DIR)/eq)
 unit_params = $(foreach param,$(SYNTH_PARAMS),$(if $(shell grep -lw \
   "parameter.*$(firstword $(subst =, ,$(param)))" rtl/$(1).sv),-G $(param)))
@@ -166,7 +166,7 @@ endef
 # parts of the netlist by instance name, since synthesis names the variants of
 # a module by a hash of its own, and writes parts/NAME with the netlist
 # module, its RTL module and its parameters for each part. It also writes the
-# candidate of the unit's own logic (folder UNIT.top): the netlist with the
+# candidate of the unit's top level (folder UNIT.top): the netlist with the
 # part instances renamed to their boxes and the parts' modules left out.
 PNR_PARTS_ARGS = --reference $(PNR_EQ)/$(1).top/in/ref.v --netlist $(PNR_NETLIST) --unit $(1) $(PNR_PARTS_$(1))
 
@@ -184,7 +184,7 @@ rm -rf $(PNR_EQ)/$(1).top && mkdir -p $(PNR_EQ)/$(1).top/in && \
     cat $(PNR_EQ)/$(1).top/parts.log $(PNR_EQ)/$(1).top/parts_ref.log 2>/dev/null | tail -n 3; }
 endef
 
-# The unit's own logic, its reference and candidate written by PNR_SPLIT
+# The unit's top level, its reference and candidate written by PNR_SPLIT
 PNR_TOP_PROOF = $(call PNR_EQ_RUN,$(1).top,test -s $(PNR_EQ)/$(1).top/in/routed.v,$(1),$(1))
 
 define PNR_PART_PROOF
@@ -208,7 +208,7 @@ grep -q '^passed   routed $(1) ' $(PNR_EQ)/results.txt || { echo "proving $(1) i
   $(PNR_SUBMAKE) pnr-proof-$(1).top $$(for part in $$parts; do echo pnr-proof-$$part; done); }
 endef
 
-# Every unit whole, but those of PNR_SPLIT_UNITS, whose own logic and parts are
+# Every unit whole, but those of PNR_SPLIT_UNITS, whose top level and parts are
 # proved instead. proofs.txt lists the proofs, and each must pass.
 define PNR_PROOFS_RECIPE
 rm -rf $(PNR_EQ)/results.txt $(PNR_EQ)/parts
