@@ -116,7 +116,7 @@ PNR_UNITS := mdl_pipe mdl_arr mdl_mshr mdl_rq mdl_link mdl_ufill mdl_wb mdl_snp 
 
 # The parts of the units of PNR_PARTED_UNITS stay modules as well, so that
 # such a unit can be proved in parts: each part against its own RTL, and the
-# unit's own logic with the parts as black boxes. The units of PNR_SPLIT_UNITS
+# unit's top level with the parts as black boxes. The units of PNR_SPLIT_UNITS
 # are always proved that way, because their whole proofs gave no answer in good
 # time. The others are proved whole, and in parts only if that fails.
 PNR_PARTED_UNITS   := mdl_mshr mdl_pipe mdl_ras
