@@ -2718,6 +2718,149 @@ each, from 11:20 UTC, and those of the second column two at a time with a
 budget of 900 s each, at the same time. A proof without an answer within its
 budget counts as a failure.
 
+Proofs in parts
+---------------
+
+The MSHR file, the pipeline and the RAS unit keep their sub-modules as
+modules through synthesis and layout (``PNR_PARTED_UNITS`` and
+``PNR_PARTS_<unit>`` in the Makefile). Such a unit can be proved in parts:
+each sub-module of the netlist against its RTL at the parameters of its
+instance, and the unit's top level against the RTL of the unit with the
+sub-modules as black boxes on both sides. The three load lanes, for example,
+are three variants of ``mdl_pipe_load_lane`` in the netlist, and each one is
+proved at the ``PORT`` of its instance. The MSHR file (``PNR_SPLIT_UNITS``)
+is always proved in parts. The pipeline and RAS are proved whole, and in
+parts only if the whole proof fails, so a layout does not have to be redone
+when one of them gives no answer. ``eq/proofs.txt`` lists the proofs of a run, and
+every one must pass. The flow's notes in ``tools/README.rst`` describe how
+the parts are found.
+
+No layout was run for these results. We synthesized the design at
+``PNR_PARAMS`` as ``make pnr`` does, once with the twelve units kept (the
+netlist of the last layout's settings) and once with the parts kept as well
+(``make pnr-synth``), and proved each netlist in place of the routed one
+(``make pnr-proofs PNR_NETLIST=...``). The router read the second netlist
+with the hierarchy kept, ran the hook of the layout and wrote it out again,
+and every kept module and part instance kept its name. Keeping the parts
+costs 43 ps of the layout estimate, because logic no longer moves across
+their borders, and the latest path now ends in the MSHR file's reserve logic
+(``u_mshr/u_reserve/notify_q[5]``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Synthesis at ``PNR_PARAMS``
+     - Cells, registers
+     - Layout estimate of synthesis
+     - Worst slack, ideal clocks
+   * - Units kept
+     - 339,957, 59,457
+     - +48 ps
+     - -231.8 ps
+   * - Units and parts kept
+     - 338,587, 59,776
+     - +5 ps
+     - -328.7 ps
+
+The area went from 58,899 um2 to 58,965 um2. The proofs below ran at most
+two at a time on a machine shared with other jobs, and none held more than
+3.2 GB (the pipeline's whole proof on the second netlist).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Units kept, whole
+     - Units and parts kept, whole
+     - Units and parts kept, in parts
+   * - ``mdl_pipe``
+     - proved, 193 s
+     - no answer after 1,555 s
+     - proved: top level 21 s, eight parts 17 s to 67 s
+   * - ``mdl_arr``
+     - not run
+     - proved, 336 s
+     -
+   * - ``mdl_mshr``
+     - no answer, stopped after 2,752 s
+     - not run
+     - seven parts proved in 5 s to 69 s, no answer from
+       ``mdl_mshr_write`` (490 s) and the top level (266 s)
+   * - ``mdl_rq``
+     - proved, 77 s
+     - proved, 16 s
+     -
+   * - ``mdl_link``
+     - not run
+     - proved, 551 s
+     -
+   * - ``mdl_ufill``
+     - proved, 232 s
+     - proved, 104 s
+     -
+   * - ``mdl_wb``
+     - not run
+     - proved, 32 s
+     -
+   * - ``mdl_snp``
+     - proved, 74 s
+     - proved, 37 s
+     -
+   * - ``mdl_amo``
+     - proved, 38 s
+     - proved, 10 s
+     -
+   * - ``mdl_pf``
+     - proved, 138 s
+     - proved, 19 s
+     -
+   * - ``mdl_ras``
+     - proved, 229 s
+     - proved, 393 s
+     - proved in a separate run: top level 30 s, four parts 8 s to 19 s
+   * - ``mdl_csr``
+     - proved, 29 s
+     - proved, 6 s
+     -
+
+The first column ran on the netlist with the units kept, with a budget of
+3,600 s and the checker's default thread count. The second and third columns
+are one ``make pnr-proofs`` run on the netlist with the parts kept, with the
+default budget of 1,800 s and one thread a proof (``PNR_PROOF_THREADS=1``),
+except the parts of RAS, which we proved in a separate run on the same
+netlist because its whole proof passed. The pipeline's whole proof has no
+answer on this netlist, where it took 193 s with the units alone kept, and
+the checker found no partner for 1,063 of its registers. The run then
+proved it in parts, as intended. Of its 28 proofs, 26 passed, and the two
+of the MSHR file failed.
+
+The MSHR file has no answer either way, and the cause is in its RTL, not in
+its size. In parts, seven of its eight sub-modules were proved within 69 s,
+but ``mdl_mshr_write`` and the unit's top level ended without an answer
+after 490 s and 266 s, and the checker named the outputs that it could not
+match: ``view_o`` (215 bits) and ``view_error_o``. Both read one entry at
+``view_idx_i`` (``entry_q_i[view_idx_i]`` in ``mdl_mshr_write``,
+``entry_bad[view_idx_i]`` in ``mdl_mshr``). The index has 5 bits and the
+file has 8 entries at these sizes, so the read can pass the end, where the
+RTL gives x. Synthesis warns of both reads, and the reference marks
+``view_error_o`` as an output that can be x. Our proof job requires the
+netlist to agree with the reference whatever value such an x takes, and the
+checker reports that the difference may rest on it. In the design the index
+comes from the fill unit and stays below ``MSHR_ENTRIES`` (the assertion
+``view_in_range``), but a unit proof leaves the unit's inputs free. On
+copies of the three jobs in which an x of the reference may take any value
+that serves (the setting is named in ``tools/README.rst``), the checker
+proved ``mdl_mshr_write`` equal in 18 s, the top level in 15 s and the whole
+unit of the first netlist in 204 s. We left the job as it is, because with
+that setting a pass says less for every x of the unit. The MSHR file needs a
+defined value for an index past its last entry, or the proof of this unit
+needs that setting. Until one of them is done, ``make pnr-proofs`` fails on
+these two proofs. The whole proof of the first netlist was stopped without
+an answer after 2,752 s of its 3,600 s, once the proofs in parts had shown
+the cause.
+
 Full size
 ---------
 

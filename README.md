@@ -128,7 +128,9 @@ concurrent assertions in the `props_*` rows of the test list.
 lays it out under the stock OpenROAD-flow-scripts flow from `syn/config.mk`
 and `syn/constraints.sdc`, checks the routed layout (`tools/pnr_check.py`) and
 proves the routed netlist equal to the RTL one unit at a time (`make
-pnr-proofs`). The macros are placed by `syn/macro_placement.tcl` in spines,
+pnr-proofs`). The unit proofs of the MSHR file now run sub-module by
+sub-module with its sub-modules kept as modules, and those of the pipeline
+and the RAS unit fall back to that when the whole proof fails. The macros are placed by `syn/macro_placement.tcl` in spines,
 two columns back to back with their pins facing out and a 16 um channel in
 front of every pin edge. The prefetcher's register files stand mid-core, and
 a data-bank spine on each side turns its wide macros towards them and the
