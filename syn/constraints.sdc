@@ -23,9 +23,17 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 # meet the tree's whole latency (about 460 ps at WC), and hold repair would
 # pad every input path by it. While the clock is ideal this is the same as
 # counting from the clock port, which synthesis does where it finds the
-# register or not. Layout (RESULTS_DIR set) stops if the name is lost.
+# register or not. Layout (RESULTS_DIR set) stops if the name is lost. The
+# register sits one level down once the load lanes are kept as modules.
 set reference_register {u_pipe/g_load[0].u_lane.s1_q[0]$_DFF_PN0_}
-set reference_pin [get_pins -quiet $reference_register/CLK]
+set reference_pin {}
+foreach name [list {u_pipe/g_load[0].u_lane/s1_q[0]$_DFF_PN0_} $reference_register] {
+  set reference_pin [get_pins -quiet $name/CLK]
+  if {[llength $reference_pin] == 1} {
+    set reference_register $name
+    break
+  }
+}
 if {[llength $reference_pin] == 1} {
   set port_clock [list -clock clk_i -reference_pin $reference_pin]
 } elseif {[info exists ::env(RESULTS_DIR)]} {
