@@ -2737,35 +2737,48 @@ the parts are found.
 
 No layout was run for these results. We synthesized the design at
 ``PNR_PARAMS`` as ``make pnr`` does, once with the twelve units kept (the
-netlist of the last layout's settings) and once with the parts kept as well
-(``make pnr-synth``), and proved each netlist in place of the routed one
-(``make pnr-proofs PNR_NETLIST=...``). The router read the second netlist
-with the hierarchy kept, ran the hook of the layout and wrote it out again,
-and every kept module and part instance kept its name. Keeping the parts
-costs 43 ps of the layout estimate, because logic no longer moves across
-their borders, and the latest path now ends in the MSHR file's reserve logic
-(``u_mshr/u_reserve/notify_q[5]``).
+settings of the last layout) and once with the parts kept as well (``make
+pnr-synth``), and proved the netlists in place of the routed one (``make
+pnr-proofs PNR_NETLIST=...``). The router read the netlist with the parts
+kept, ran the layout's hook and wrote it out again, and every kept module and
+part instance kept its name.
+
+Once the load lanes are modules, the register whose clock pin times the
+ports (``u_pipe/g_load[0].u_lane.s1_q[0]``) is named
+``u_pipe/g_load[0].u_lane/s1_q[0]``. The layout would have stopped at its
+first read of the constraints, and synthesis timed the ports from the clock
+port instead. ``syn/constraints.sdc`` now looks for both names, and the
+router found the pin in the new netlist with the layout's check on. The
+proofs below ran on the netlist synthesized before that fix, and we reran
+them on the new one (see below).
 
 .. list-table::
    :header-rows: 1
    :widths: 34 22 22 22
 
    * - Synthesis at ``PNR_PARAMS``
-     - Cells, registers
+     - Cells, registers, area
      - Layout estimate of synthesis
      - Worst slack, ideal clocks
    * - Units kept
-     - 339,957, 59,457
+     - 339,957, 59,457, 58,899 um2
      - +48 ps
      - -231.8 ps
-   * - Units and parts kept
-     - 338,587, 59,776
+   * - Units and parts kept, ports timed from the clock port
+     - 338,587, 59,776, 58,965 um2
      - +5 ps
      - -328.7 ps
+   * - Units and parts kept, ports timed from the lane register
+     - 339,472, 59,776, 59,062 um2
+     - +24 ps
+     - -329.0 ps
 
-The area went from 58,899 um2 to 58,965 um2. The proofs below ran at most
-two at a time on a machine shared with other jobs, and none held more than
-3.2 GB (the pipeline's whole proof on the second netlist).
+Keeping the parts costs 24 ps of the layout estimate and 0.3% of the area,
+because logic no longer moves across their borders. The latest path of the
+estimate now lies in the write-back unit (``u_wb/word_evt_q[7]``), and the
+worst path by ideal clocks in the MSHR file (``u_mshr/entry_q[810]``). The
+proofs ran at most two at a time on a machine shared with other jobs, and
+none held more than 3.2 GB (the pipeline's whole proof).
 
 .. list-table::
    :header-rows: 1
@@ -2827,14 +2840,14 @@ two at a time on a machine shared with other jobs, and none held more than
 
 The first column ran on the netlist with the units kept, with a budget of
 3,600 s and the checker's default thread count. The second and third columns
-are one ``make pnr-proofs`` run on the netlist with the parts kept, with the
-default budget of 1,800 s and one thread a proof (``PNR_PROOF_THREADS=1``),
-except the parts of RAS, which we proved in a separate run on the same
-netlist because its whole proof passed. The pipeline's whole proof has no
-answer on this netlist, where it took 193 s with the units alone kept, and
-the checker found no partner for 1,063 of its registers. The run then
-proved it in parts, as intended. Of its 28 proofs, 26 passed, and the two
-of the MSHR file failed.
+are one ``make pnr-proofs`` run on the first netlist with the parts kept,
+with the default budget of 1,800 s and one thread a proof
+(``PNR_PROOF_THREADS=1``), except the parts of RAS, which we proved in a
+separate run on the same netlist because its whole proof passed. The
+pipeline's whole proof has no answer on this netlist, where it took 193 s
+with the units alone kept, and the checker found no partner for 1,063 of its
+registers. The run then proved it in parts, as intended. Of its 28 proofs,
+26 passed, and the two of the MSHR file failed.
 
 The MSHR file has no answer either way, and the cause is in its RTL, not in
 its size. In parts, seven of its eight sub-modules were proved within 69 s,
