@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Parts of a unit for its proof sub-module by sub-module.
-
-The reference of the unit is written by gatesyn ref with its parts as black
-boxes (--boxes-by-parameters), so each box stands for one set of parameters
-and the .boxes file names those values. We pair the reference's part
-instances with those of the netlist by instance name, which holds for the
-variants that synthesis writes (m, m$1, m__hash) and for modules that the
-router renames.
-"""
+"""Parts of a unit for its proof sub-module by sub-module."""
 
 import argparse
 import re
@@ -78,7 +70,11 @@ def boxes(path):
 
 
 def pairing(args):
-    """Instance name to (netlist module, box name) for every part of the unit."""
+    """Instance name to (netlist module, box name) for every part of the unit.
+
+    Synthesis names the variants of a kept module by a hash of its own and the
+    router may rename modules, so parts are paired by instance name alone.
+    """
     net_modules = modules(args.netlist)
     if args.unit not in net_modules:
         sys.exit(f"unit_parts: no module {args.unit} in {args.netlist}")
