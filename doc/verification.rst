@@ -2849,6 +2849,16 @@ with the units alone kept, and the checker found no partner for 1,063 of its
 registers. The run then proved it in parts, as intended. Of its 28 proofs,
 26 passed, and the two of the MSHR file failed.
 
+The rerun on the netlist synthesized after the fix, again with one thread a
+proof and the default budget, gave the same picture. Ten units were proved
+whole (``mdl_arr`` 331 s, ``mdl_rq`` 33 s, ``mdl_link`` 536 s, ``mdl_ufill``
+89 s, ``mdl_wb`` 42 s, ``mdl_snp`` 27 s, ``mdl_amo`` 8 s, ``mdl_pf`` 15 s,
+``mdl_ras`` 440 s, ``mdl_csr`` 9 s). The pipeline's whole proof had no answer
+after 1,498 s, and in parts its top level (11 s) and its eight parts (8 s to
+26 s) were proved. Seven parts of the MSHR file were proved in 8 s to
+67 s, while its top level and ``mdl_mshr_write`` had no answer after 304 s
+and 493 s, on the same outputs as before. Of the 28 proofs, 26 passed.
+
 The MSHR file has no answer either way, and the cause is in its RTL, not in
 its size. In parts, seven of its eight sub-modules were proved within 69 s,
 but ``mdl_mshr_write`` and the unit's top level ended without an answer
