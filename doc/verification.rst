@@ -75,7 +75,7 @@ Make targets
        90% target
      - yes
    * - ``make mutants``
-     - the 117 one-line RTL faults of ``dv/mutants.tsv``
+     - the 129 one-line RTL faults of ``dv/mutants.tsv``
      - yes, the rows marked joined
    * - ``make mutant-proofs``
      - equivalence proofs of the mutant rows marked equivalent, in Yosys (in
@@ -2052,11 +2052,35 @@ cycle 6, but the testbench does not stop on an assertion failure, and
 Both FIFO rows now name ``unit_common``, whose FIFO checks catch them in a
 few seconds (both killed with ``make mutants`` on a table of the two rows).
 
+Draw over the delta engine
+--------------------------
+
+With the delta engine, twelve rows were added over the prefetcher's new and
+changed files, with at least two in each file that had fewer::
+
+   scripts/draw_mutants.py --add --min-per-file 2 --count 12 \
+       --files rtl/mdl_pf_delta.sv rtl/mdl_pf_delta_pkg.sv rtl/mdl_pf.sv \
+       rtl/mdl_pf_train.sv rtl/mdl_csr.sv rtl/mdl_pf_pkg.sv
+
+The draw named ``unit_pf`` for every prefetcher row, and the rows of
+``mdl_pf_delta.sv`` and ``mdl_pf_delta_pkg.sv`` were given the delta
+engine's own unit testbench (``unit_pf_delta``) before any run. Seven rows
+fall in the delta engine, four in the stride engine's training and one in the
+counters of ``mdl_csr.sv``. ``make mutants`` on a table of the twelve rows
+killed eleven. The survivor sets every valid bit of the history that the
+read entry holds, a vector that only feeds the assertion that a locked entry
+holds the deltas of its period, so it reaches no register or port. ``make
+mutant-proofs`` proved it equivalent in 125 s once the proof kept the RAM
+macros as boxes, compared at their pins as in synthesis. Before that change
+the proof refused the module because of the macros' memory, and a run that
+mapped the memories to flops was stopped after 15 minutes. The other rows
+of the table were proved again with the change (below).
+
 Waived rows
 -----------
 
-The requirements allow two waived rows. The table holds 117 rows: 108
-joined, 7 proved equivalent and 2 waived.
+The requirements allow two waived rows. The table holds 129 rows: 119
+joined, 8 proved equivalent and 2 waived.
 
 The RAM wrapper's read past its depth (``rtl/mdl_ram_1p.sv`` line 30) returns
 1 in place of 0 for an address at or past ``DEPTH``. The data banks at two

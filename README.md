@@ -122,7 +122,7 @@ repair.
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc` and `reset_mid_traffic` pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over all 227 rows, all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
-| Mutants killed | 30, at most 2 waived | 117 rows: 108 killed (one by the proof `mshr_decide_4`), 7 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
+| Mutants killed | 30, at most 2 waived | 129 rows: 119 killed (one by the proof `mshr_decide_4`), 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
 entries, two of them the miss decision against its serial form at 4 and 16
