@@ -246,7 +246,15 @@ the suite, one a line with its reason. Listed tests are run and reported by
   rerun with it six units (`mdl_amo`, `mdl_pf`, `mdl_rq`, `mdl_snp`,
   `mdl_csr`, `mdl_ufill`) were proved equal, `mdl_ras` gave no answer in 900
   s and the rest were stopped unfinished. No layout run has had that hook from the
-  start. A full-size run under the stock config was stopped in global
+  start, and none has been made of the RTL with the delta engine. On a
+  netlist synthesized at `PNR_PARAMS` with the parts of the MSHR file, the
+  pipeline and the RAS unit kept, 26 of the 28 unit and part proofs passed
+  (`make pnr-proofs` on that netlist, no layout). The two that fail are the
+  MSHR file's top level and its write stage, because two reads of an entry at
+  `view_idx_i` (`view_o` and `view_error_o`) give x past the last entry for a
+  free index, although the design keeps the index in range
+  (`view_in_range`). Those reads need a defined value before the next layout.
+  A full-size run under the stock config was stopped in global
   placement after 26 minutes because the shared machine ran short of memory,
   and an earlier one after 91 minutes in clock tree synthesis, so the reduced
   sizes stand. The verification plan (section Layout) gives every figure.
