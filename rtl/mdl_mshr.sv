@@ -661,7 +661,8 @@ module mdl_mshr
   logic [MSHR_ENTRIES-1:0] entry_bad;
 
   assign entry_bad    = errored_q | parity_bad;
-  assign view_error_o = entry_bad[int'(view_idx_i)];
+  // Past the last entry the view is not in error (the view reads as zero in the write stage)
+  assign view_error_o = (32'(view_idx_i) < MSHR_ENTRIES) && entry_bad[int'(view_idx_i)];
 
   // Events
   always_comb begin

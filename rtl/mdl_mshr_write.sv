@@ -219,10 +219,11 @@ module mdl_mshr_write
   end
 
   // The fill unit may view and claim an entry while last cycle's merge into it is still on its
-  // way
+  // way. Its index stays below MSHR_ENTRIES (view_in_range); past the last entry the view reads
+  // as zero, so that every index has one defined value.
   always_comb begin
     logic [MERGED_CNT_W-1:0] added;
-    view_o    = entry_q_i[int'(view_idx_i)];
+    view_o    = (32'(view_idx_i) < MSHR_ENTRIES) ? entry_q_i[int'(view_idx_i)] : '0;
     pend_st_o = pend_q;
     added     = '0;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
