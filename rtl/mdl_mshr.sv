@@ -661,8 +661,14 @@ module mdl_mshr
   logic [MSHR_ENTRIES-1:0] entry_bad;
 
   assign entry_bad    = errored_q | parity_bad;
-  // Past the last entry the view is not in error (the view reads as zero in the write stage)
-  assign view_error_o = (32'(view_idx_i) < MSHR_ENTRIES) && entry_bad[int'(view_idx_i)];
+  // Read as the write stage reads the view, from the index bits that an entry needs
+  localparam int unsigned VIEW_W = $clog2(MSHR_ENTRIES);
+
+  logic [VIEW_W-1:0] view_at;
+
+  assign view_at      = view_idx_i[VIEW_W-1:0];
+  assign view_error_o = ((MSHR_ENTRIES == (1 << VIEW_W)) || (32'(view_at) < MSHR_ENTRIES))
+                        && entry_bad[int'(view_at)];
 
   // Events
   always_comb begin

@@ -218,12 +218,21 @@ module mdl_mshr_write
     end
   end
 
+  localparam int unsigned VIEW_W = $clog2(MSHR_ENTRIES);
+
+  logic [VIEW_W-1:0] view_at;
+  logic              view_valid;
+
+  assign view_at    = view_idx_i[VIEW_W-1:0];
+  assign view_valid = (MSHR_ENTRIES == (1 << VIEW_W)) || (32'(view_at) < MSHR_ENTRIES);
+
   // The fill unit may view and claim an entry while last cycle's merge into it is still on its
-  // way. Its index stays below MSHR_ENTRIES (view_in_range); past the last entry the view reads
-  // as zero, so that every index has one defined value.
+  // way. Its index stays below MSHR_ENTRIES (view_in_range). So that every index reads a
+  // defined value, the read takes only the index bits that an entry needs, and past the last
+  // entry of a file whose size is no power of two it reads zero.
   always_comb begin
     logic [MERGED_CNT_W-1:0] added;
-    view_o    = (32'(view_idx_i) < MSHR_ENTRIES) ? entry_q_i[int'(view_idx_i)] : '0;
+    view_o    = view_valid ? entry_q_i[int'(view_at)] : '0;
     pend_st_o = pend_q;
     added     = '0;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
