@@ -331,7 +331,13 @@ Weaknesses that no failing test shows, found by reading the design or the
 benches:
 
 - The prefetcher trains with 4 page bits, so loads on pages 16 apart share an
-  entry, and the stream figures come from one seed with about 3% margin.
+  entry.
+- The stream tests take only the stream's address and data from the seed.
+  Run at three more seeds each, `prefetch_stream`, its two engine settings,
+  `pfq8_prefetch_stream`, `delta_streams` and `tso_store_stream` gave the same
+  figures cycle for cycle (93.58% for `prefetch_stream`, 91.58% with both
+  engines), so those seed rows were not kept. The margin of the stream
+  figures against other L2 latencies and load timings is unmeasured.
 - One error record a cycle enters the record queue, in the order that the
   interface specification gives, and the others of that cycle are only
   counted. DOUBLE injection has no effect on MSHR and retry-queue entries, for
