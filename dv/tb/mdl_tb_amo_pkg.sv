@@ -122,8 +122,8 @@ package mdl_tb_amo_pkg;
     resv_t resv[MAX_CACHES];
     bit cmo_failed[longint];  // key: line * MAX_CACHES + cache, a CmoAck with error
     sc_expect_e sc_expected[MAX_CACHES];
-    longint lr_fill[longint];  // key: line * MAX_CACHES + cache, the grant an LR installed dirty
     longint first_taken[MAX_CACHES][longint];  // key: seq, until an answer other than RETRY
+    longint open_fill[longint];  // key: line * MAX_CACHES + cache, the grant of an open state
 
     // Counts for the tests
     int sc_passed;
@@ -415,10 +415,6 @@ package mdl_tb_amo_pkg;
                      ver.value, op.item.mask
                  )
                  ));
-      // An LR that fetched its line installed it dirty, also when it merged into
-      // an RFO's entry or adopted its read. One served by an older fill may have
-      // left it clean. Either fill may have been asked for by an earlier attempt
-      // answered RETRY after t+5.
       line = line_key(op.item.paddr);
       fetched(op, line);
       resv[op.cache].valid  = 1'b1;
@@ -472,36 +468,46 @@ package mdl_tb_amo_pkg;
       end
     endfunction
 
-    // The home model checks that a CMO finds every older store at the home node
+    // The home model checks that a CMO finds every older store at the home node.
+    // A CBO.CLEAN leaves the line clean whatever state an LR left open.
     function automatic void cbo_performed(seq_op_t op, longint now);
       if (op.item.op == ST_OP_CBO_ZERO) foreach (op.writes[i]) write_owned(op, op.writes[i], now);
+      if (op.item.op == ST_OP_CBO_CLEAN) open_fill.delete(line_key(op.item.paddr) * MAX_CACHES + op.cache);
     endfunction
 
-    // Whether the read that the line's last grant answered was a READ_UNIQUE
-    // sent since the request's first taken attempt. One cache has one read of a
-    // line outstanding at a time, so that read is the last one sent before the
-    // grant. An RFO's READ_UNIQUE sent in that time counts as the request's own.
-    // The request is a demand miss like a STORE, so it merges into the RFO's
-    // entry, adopts its untracked read or waits for it, and it fetched its line.
-    function automatic bit own_fetch(int cache, longint line, longint since, longint grant);
-      for (int i = req_log.size() - 1; i >= 0; i--) begin
-        if (req_log[i].cache == cache && longint'(req_log[i].line) == line &&
-            req_log[i].op inside {REQ_READ_SHARED, REQ_READ_UNIQUE} && req_log[i].at <= grant)
-          return req_log[i].at >= since && req_log[i].op == REQ_READ_UNIQUE;
-      end
-      return 1'b0;
-    endfunction
-
-    // A fill is in progress until its CompAck, so a grant older than the
-    // request's first taken attempt still served it when that CompAck came later.
-    // The line is then dirty after a READ_UNIQUE sent for the request, and
-    // either way after a fill that it only waited for.
+    // Line state after an AMO, LR or CBO.ZERO. A request taken before the
+    // second beat of the fill that serves it waits for that fill and installs
+    // the line in M, whichever read the fill answers. One taken after the fill's
+    // CompAck found its line held and leaves the state alone. In between, the
+    // request's pass and the fill's pass meet in the cache in either order, so
+    // the line may be M or as the fill installed it until a write-back, a
+    // WRITE_CLEAN or a new grant settles it. An attempt that waited in the retry
+    // queue and was then answered RETRY hands its read or its wait to the next,
+    // so the first taken attempt counts.
     function automatic void fetched(seq_op_t op, longint line);
       longint grant;
+      longint last_beat;
       grant = refm.grant_time(line, op.cache);
+      last_beat = fill_done_at[op.cache].exists(line) ? fill_done_at[op.cache][line] : -1;
       if (grant < op.first && fill_acked(op.cache, line, grant, op.first)) return;
-      if (own_fetch(op.cache, line, op.first, grant)) refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
-      else lr_fill[line*MAX_CACHES+op.cache] = grant;
+      if (last_beat >= grant && last_beat < op.first) open_fill[line*MAX_CACHES+op.cache] = grant;
+      else refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
+    endfunction
+
+    // A copy whose state the meeting of the request and the fill left open
+    function automatic bit state_open(int cache, longint line);
+      longint key;
+      longint grant;
+      key = line * MAX_CACHES + cache;
+      grant = refm.grant_time(line, cache);
+      if (!open_fill.exists(key) || open_fill[key] != grant || refm.dir_get(line, cache) != DIR_E)
+        return 1'b0;
+      foreach (req_log[i]) begin
+        if (req_log[i].cache == cache && longint'(req_log[i].line) == line &&
+            req_log[i].at > grant && req_log[i].op inside {REQ_WRITE_BACK, REQ_WRITE_CLEAN})
+          return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     function automatic bit fill_acked(int cache, longint line, longint grant, longint since);
@@ -514,26 +520,11 @@ package mdl_tb_amo_pkg;
     endfunction
 
     // An AMO or LR answered ERROR on its word (poison, or an illegal request)
-    // after its own READ_UNIQUE still installed the line in M. One served by a
-    // fill it waited for may have left it clean, as after an LR.
+    // still left its line in the state of a performed request
     function automatic void fetched_unwritten(seq_op_t op);
       longint line;
       line = line_key(op.item.paddr);
       if (refm.dir_get(line, op.cache) == DIR_E) fetched(op, line);
-    endfunction
-
-    // The copy that an LR took from a fill it waited for, unless a later grant
-    // replaced it
-    function automatic bit lr_fetched(int cache, longint line);
-      longint key;
-      key = line * MAX_CACHES + cache;
-      return lr_fill.exists(
-          key
-      ) && lr_fill[key] == refm.grant_time(
-          line, cache
-      ) && refm.dir_get(
-          line, cache
-      ) == DIR_E;
     endfunction
 
     // A CBO.CLEAN in flight on the line, whose WRITE_CLEAN may answer snoops
@@ -549,7 +540,7 @@ package mdl_tb_amo_pkg;
 
     function automatic void reset_sync();
       ops.delete();
-      lr_fill.delete();
+      open_fill.delete();
       for (int c = 0; c < MAX_CACHES; c++) first_taken[c].delete();
       for (int c = 0; c < MAX_CACHES; c++) resv[c].valid = 1'b0;
     endfunction

@@ -57,10 +57,10 @@ function automatic void note_response(int c, home_txn txn, int beat);
 endfunction
 
 // A clean line may still answer a snoop with data: the WRITE_CLEAN of a
-// CBO.CLEAN answers from the write-back buffer, and an LR that fetched its line
-// installed it dirty
+// CBO.CLEAN answers from the write-back buffer, and an LR that met its fill may
+// have installed the line in M
 function automatic bit data_allowed(int c, longint line);
-  return amo_ref != null && (amo_ref.clean_outstanding(c, line) || amo_ref.lr_fetched(c, line));
+  return amo_ref != null && (amo_ref.clean_outstanding(c, line) || amo_ref.state_open(c, line));
 endfunction
 
 function automatic void note_snoop(snoop_out s);
