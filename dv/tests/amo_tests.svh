@@ -1761,6 +1761,259 @@ task automatic test_lr_on_rfo_read();
   end
 endtask
 
+// Whether the line is dirty, seen from the link: a snoop returns data, an
+// eviction writes it back or a CBO.CLEAN sends WRITE_CLEAN
+task automatic probe_dirty(paddr_t addr, int probe, output bit dirty, output string how);
+  longint line;
+  longint since;
+  int first;
+  int found;
+  bit written_back;
+  line = line_key(addr);
+  since = cycle;
+  case (probe)
+    0, 1: begin
+      how = (probe == 0) ? "SNP_SHARED" : "SNP_UNIQUE";
+      first = snp_log.size();
+      snoop(0, addr, snp_op_e'(probe));
+      wait_quiet();
+      found = last_snoop(0, line, first);
+      tb_check(found >= 0, $sformatf("%s of line %h was never answered", how, line));
+      dirty = found >= 0 && snp_log[found].has_data;
+    end
+    2: begin
+      how = "eviction";
+      for (int i = 0; i < 3 * NUM_WAYS && last_release(0, line, since) < 0; i++)
+      wait_load(ld(0, i % NUM_LD_PORTS, make_addr(fresh_tag(), int'(addr[PAGE_OFF_W-1:LINE_OFF_W]), 0)));
+      wait_quiet();
+      tb_check(last_release(0, line, since) >= 0, $sformatf("line %h was never evicted", line));
+      dirty = saw_request(0, line, REQ_WRITE_BACK, since);
+    end
+    default: begin
+      how = "CBO.CLEAN";
+      wait_store(cbo(0, ST_OP_CBO_CLEAN, addr));
+      wait_quiet();
+      dirty = link_count(0, line, REQ_WRITE_CLEAN, since, cycle) > 0;
+    end
+  endcase
+endtask
+
+// An LR swept one cycle at a time across the fill of a load's READ_SHARED,
+// with the two beats back to back or eight cycles apart. An LR taken before
+// the second beat waits for the fill and leaves the line in M. One taken after
+// the CompAck finds the line as the fill installed it, so an E grant stays
+// clean. One taken in between meets the fill's pass in either order. With an S
+// grant the LR sends one READ_UNIQUE after the fill's CompAck and the line is M
+// in every case. The line's state is read back by a snoop, an eviction or a
+// CBO.CLEAN.
+task automatic test_lr_fill_sweep();
+  int regions[4];
+  int window_dirty;
+  int retried;
+  int round;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  regions = '{0, 0, 0, 0};
+  window_dirty = 0;
+  retried = 0;
+  round = 0;
+  for (int pass = 0; pass < 3; pass++) begin
+    for (int d = 0; d < 40; d++) begin
+      paddr_t addr;
+      longint line;
+      longint since;
+      longint opened;
+      longint beat0;
+      longint beat1;
+      longint acked;
+      longint taken;
+      int id_lr;
+      int region;
+      bit shared;
+      bit want_dirty;
+      bit dirty;
+      string how;
+      string what;
+      shared = pass == 2;
+      if (shared && d % 2 != 0) continue;
+      addr = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+      line = line_key(addr);
+      since = cycle;
+      home_grant_shared = shared;
+      home_hold_line[line] = 1'b1;
+      void'(ld(0, urand(3), addr ^ paddr_t'(8 * urand(8))));
+      while (!saw_request(0, line, REQ_READ_SHARED, since)) tick();
+      tick(20);
+
+      // The Data response leaves eight cycles in, and in the second pass its
+      // beat 1 waits eight cycles more
+      opened = cycle;
+      id_lr = lr(0, addr, urand(2), opened + d);
+      tick(8);
+      if (pass == 1) home_beat_gap_pct = 100;
+      home_hold_line.delete(line);
+      if (pass == 1) begin
+        tick(10);
+        home_beat_gap_pct = 0;
+      end
+      wait_store(id_lr);
+      wait_quiet();
+      home_grant_shared = 1'b0;
+
+      beat0 = -1;
+      acked = -1;
+      foreach (ack_log[i]) begin
+        if (ack_log[i].cache == 0 && ack_log[i].line == line && ack_log[i].at >= since &&
+            beat0 < 0) begin
+          beat0 = ack_log[i].beat0;
+          acked = ack_log[i].at;
+        end
+      end
+      beat1 = fill_done_at[0].exists(line) ? fill_done_at[0][line] : -1;
+      if (shared) beat1 = beat0 + 1;
+      taken = st_log[id_lr].accept;
+      what = $sformatf("%s grant, gap %0d, LR taken at %0d (beats %0d and %0d, CompAck %0d)",
+                       shared ? "S" : "E", pass == 1 ? 10 : 0, taken - opened, beat0 - opened,
+                       beat1 - opened, acked - opened);
+      tb_check(store_status_is(id_lr, STATUS_DONE) && beat0 >= 0 && beat1 > beat0, $sformatf(
+               "%s: LR answered %s", what, st_log[id_lr].status.name()));
+      if (st_log[id_lr].attempts > 1) retried++;
+      region = (taken < beat0) ? 0 : (taken < beat1) ? 1 : (taken <= acked) ? 2 : 3;
+      regions[region]++;
+
+      // The link: no read of the LR's own after an E grant, one READ_UNIQUE after
+      // the CompAck of an S grant
+      if (shared) begin
+        tb_check(link_count(0, line, REQ_READ_UNIQUE, since, cycle) == 1 && first_of(
+                 0, line, REQ_READ_UNIQUE, since) > acked, $sformatf(
+                 "%s: %0d READ_UNIQUE, the first in %0d",
+                 what,
+                 link_count(0, line, REQ_READ_UNIQUE, since, cycle),
+                 first_of(0, line, REQ_READ_UNIQUE, since) - opened
+                 ));
+      end else begin
+        tb_check(line_reads(0, line, since, cycle) == 1, $sformatf(
+                 "%s: %0d reads of the line", what, line_reads(0, line, since, cycle)));
+      end
+
+      want_dirty = shared || region < 2;
+      if (shared || region != 2)
+        tb_check(refm.is_dirty(line, 0) == want_dirty, $sformatf(
+                 "%s: the model holds the line %s", what, refm.is_dirty(line, 0) ? "dirty" : "clean"));
+      probe_dirty(addr, round % 4, dirty, how);
+      if (!shared && region == 2) begin
+        if (dirty) window_dirty++;
+      end else begin
+        tb_check(dirty == want_dirty, $sformatf(
+                 "%s: the %s found the line %s, expected %s",
+                 what,
+                 how,
+                 dirty ? "dirty" : "clean",
+                 want_dirty ? "dirty" : "clean"
+                 ));
+      end
+      round++;
+    end
+  end
+  figure("lr_fill_sweep_before_first_beat", real'(regions[0]), "rounds");
+  figure("lr_fill_sweep_between_beats", real'(regions[1]), "rounds");
+  figure("lr_fill_sweep_before_compack", real'(regions[2]), "rounds");
+  figure("lr_fill_sweep_before_compack_dirty", real'(window_dirty), "rounds");
+  figure("lr_fill_sweep_after_compack", real'(regions[3]), "rounds");
+  figure("lr_fill_sweep_retried", real'(retried), "rounds");
+  tb_check(regions[0] > 0 && regions[1] > 0 && regions[3] > 0, $sformatf(
+           "the sweep missed a region: %0d before the first beat, %0d between the beats, %0d after the CompAck",
+           regions[0],
+           regions[1],
+           regions[3]
+           ));
+endtask
+
+// An LR behind a STORE or an AMO of its line that misses, and an LR followed by
+// a snoop and an SC. The LR is answered RETRY while the older request is
+// outstanding, sends no read and finds the line in M. With the snoop, an LR
+// that waited for a load's fill leaves M, so the snoop returns data, and the
+// SC after it fails.
+task automatic test_lr_behind_pending();
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  for (int round = 0; round < 24; round++) begin
+    paddr_t addr;
+    longint line;
+    longint since;
+    int kind;
+    int id_first;
+    int id_lr;
+    int id_sc;
+    int first;
+    int found;
+    bit dirty;
+    string how;
+    string what;
+    kind = round % 3;
+    addr = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+    line = line_key(addr);
+    since = cycle;
+    apb_write(0, REG_LR_HOLDOFF, (kind == 2) ? 0 : 64);
+    case (kind)
+      0: begin
+        what = "LR behind a STORE miss";
+        id_first = st(0, addr ^ paddr_t'(8 * urand(8)), rand64(), random_mask());
+      end
+      1: begin
+        what = "LR behind an AMO miss";
+        id_first = amo(0, amo_op_e'(urand(9)), addr ^ paddr_t'(8 * urand(8)), rand64());
+      end
+      default: begin
+        what = "LR on a load's fill, then a snoop and an SC";
+        home_hold_line[line] = 1'b1;
+        id_first = ld(0, urand(3), addr ^ paddr_t'(8 * urand(8)));
+      end
+    endcase
+    id_lr = lr(0, addr, urand(2), cycle + 1 + urand(4));
+    if (kind == 2) begin
+      // The home node sends the snoop after the fill's CompAck
+      while (!saw_request(0, line, REQ_READ_SHARED, since)) tick();
+      tick(12);
+      first = snp_log.size();
+      snoop(0, addr, snp_op_e'(urand(2)));
+      tick(2);
+      home_hold_line.delete(line);
+      while (!st_log.exists(id_lr)) tick();
+      id_sc = sc(0, addr, rand64(), urand(2));
+      wait_store(id_sc);
+      wait_quiet();
+      found = last_snoop(0, line, first);
+      tb_check(store_status_is(id_lr, STATUS_DONE) && store_status_is(id_sc, STATUS_DONE) &&
+               found >= 0, $sformatf("%s: LR %s, SC %s", what, st_log[id_lr].status.name(),
+                                     st_log[id_sc].status.name()));
+      tb_check(found >= 0 && snp_log[found].has_data, $sformatf(
+               "%s: the snoop returned no data", what));
+      tb_check(st_log[id_sc].data == 1, $sformatf("%s: the SC succeeded after the snoop", what));
+      tb_check(line_reads(0, line, since, cycle) == 1, $sformatf(
+               "%s: %0d reads of the line", what, line_reads(0, line, since, cycle)));
+    end else begin
+      wait_store(id_lr);
+      wait_quiet();
+      tb_check(store_status_is(id_first, STATUS_DONE) && store_status_is(id_lr, STATUS_DONE),
+               $sformatf("%s: %s then LR %s", what, st_log[id_first].status.name(),
+                         st_log[id_lr].status.name()));
+      tb_check(st_log[id_lr].attempts > 1 && st_log[id_lr].accept > st_log[id_first].resp,
+               $sformatf("%s: LR taken in %0d, the older request answered in %0d", what,
+                         st_log[id_lr].accept, st_log[id_first].resp));
+      tb_check(line_reads(0, line, since, cycle) == 1 &&
+               link_count(0, line, REQ_READ_UNIQUE, since, cycle) == 1, $sformatf(
+               "%s: %0d reads of the line", what, line_reads(0, line, since, cycle)));
+      tb_check(refm.is_dirty(line, 0), $sformatf("%s: the model holds the line clean", what));
+      probe_dirty(addr, round % 4, dirty, how);
+      tb_check(dirty, $sformatf("%s: the %s found the line clean", what, how));
+    end
+  end
+  apb_write(0, REG_LR_HOLDOFF, 64);
+endtask
+
 // Dispatch
 `MDL_TEST("amo_ops", test_amo_ops())
 `MDL_TEST("amo_lock_snoop", test_amo_lock_snoop())
@@ -1768,6 +2021,8 @@ endtask
 `MDL_TEST("lr_holdoff", test_lr_holdoff())
 `MDL_TEST("lr_snoop_sweep", test_lr_snoop_sweep())
 `MDL_TEST("lr_on_rfo_read", test_lr_on_rfo_read())
+`MDL_TEST("lr_fill_sweep", test_lr_fill_sweep())
+`MDL_TEST("lr_behind_pending", test_lr_behind_pending())
 `MDL_TEST("cbo_states", test_cbo_states())
 `MDL_TEST("cmo_ids_reused", test_cmo_ids_reused())
 `MDL_TEST("cmo_watchdog_retire", test_cmo_watchdog_retire())
