@@ -375,6 +375,18 @@ delta pattern by its steps in lines: ``1_2``, ``1_1_2``, ``1_1_1_2`` and
    * - ``lr_snoop_sweep_sc_failed``
      - ``lr_snoop_sweep``
      - rounds without the hold-off in which the snoop broke the reservation
+   * - ``lr_fill_sweep_before_first_beat``,
+       ``lr_fill_sweep_between_beats``,
+       ``lr_fill_sweep_before_compack``,
+       ``lr_fill_sweep_after_compack``
+     - ``lr_fill_sweep``
+     - rounds whose LR was taken before the fill's first beat, between its
+       beats, from its second beat to its CompAck, and after the CompAck
+   * - ``lr_fill_sweep_before_compack_dirty``,
+       ``lr_fill_sweep_retried``
+     - ``lr_fill_sweep``
+     - rounds taken between the second beat and the CompAck that left the
+       line dirty, and rounds whose LR was answered RETRY first
    * - ``random_atomics_sc_passed``,
        ``random_atomics_sc_failed``
      - ``random_atomics_*``
@@ -728,11 +740,11 @@ Each pair of the interface specification's section Where requests meet:
    * - AMO, LR, SC or CBO.ZERO and snoop
      - ``amo_lock_snoop``, ``random_atomics_*``
    * - LR, snoop and SC
-     - ``lr_sc``, ``lr_holdoff``, ``lr_snoop_sweep``
+     - ``lr_sc``, ``lr_holdoff``, ``lr_snoop_sweep``, ``lr_behind_pending``
    * - AMO and fill, AMO and load to one word
-     - ``amo_ops``, ``random_atomics_*``
+     - ``amo_ops``, ``lr_fill_sweep``, ``random_atomics_*``
    * - Ordered requests and stores, CBO and pending miss
-     - ``cbo_states``, ``random_atomics_*``
+     - ``cbo_states``, ``lr_behind_pending``, ``random_atomics_*``
    * - CBO and snoop, CBO and eviction
      - ``cbo_races``, ``random_atomics_*``
 
@@ -784,6 +796,18 @@ performed before the CMO has reached it.
        credit, in an entry or as an untracked read that the LR's entry
        cancels, leaves the line dirty, so a snoop returns its data
      - ``lr_on_rfo_read``
+   * - An LR swept one cycle at a time across a load's fill granted E, with
+       the beats back to back and ten cycles apart, and across one granted S.
+       The line is dirty after an LR taken before the second beat and clean
+       after one taken after the CompAck, the LR sends no read after E and
+       one READ_UNIQUE after the CompAck of S. A snoop, an eviction or a
+       CBO.CLEAN reads the state back.
+     - ``lr_fill_sweep``
+   * - An LR behind a STORE or AMO miss of its line is answered RETRY until
+       that request is done, sends no read and finds the line dirty. An LR
+       that waited for a load's fill leaves the line dirty for the snoop
+       that the home node sends after the CompAck, and the SC then fails.
+     - ``lr_behind_pending``
    * - A STORE beside an ordered request and one behind it answered RETRY
        and performed after it, for AMO, LR, SC and each CBO
      - ``ordered_retry``
@@ -854,44 +878,42 @@ The model takes the old value of an AMO or LR from the golden memory when the
 answer is given. A write by the other cache that falls between the AMO's
 write and its answer would therefore be reported as a wrong old value. The
 tests have not met that case, because the snoop that moves the line takes
-longer than the answer. An LR that fetched its line leaves it dirty in the
-model, as the specification says. This includes an LR whose READ_UNIQUE was
-sent by an RFO of the line, because the LR is a demand miss like a STORE and
-merges into the RFO's entry, adopts its untracked read or waits for it (see
-*Meadowlands-L1D interface specification*, Atomic memory operations and LR
-and SC). After an LR that was served by an older fill (a load's or a
-prefetch's READ_SHARED granted E, or a fill already under way when the LR was
-taken), a snoop may return the line's data or none. The same holds for an AMO
-or LR answered ERROR on its word.
+longer than the answer.
+
+The model decides the line state after an AMO, LR or CBO.ZERO from the fill
+that served it. For an AMO or a CBO.ZERO the line is dirty anyway, so the rule
+matters for the LR, and for an AMO or LR answered ERROR on its word. The
+request is a demand miss like a STORE (see *Meadowlands-L1D interface
+specification*, Atomic memory operations, LR and SC, and CBO and pending miss
+to one line), so an LR that is taken while a read of its line is outstanding
+waits for that fill, whichever read it was, and installs the line in M. The
+fill cannot be installed before its second beat, and it has been installed
+when its CompAck is sent. The model therefore holds the line dirty after an
+LR taken before the second beat of its fill (before the first beat or
+between the beats included) and leaves the line as the fill installed it
+after an LR taken after the CompAck, so an E grant stays clean. The
+specification gives no link event for the pass that installs the line, so
+an LR taken from the second beat up to the CompAck meets that pass in either
+order, and the model then accepts a clean or a dirty line until a
+WRITE_BACK, a WRITE_CLEAN, a completed CBO.CLEAN or a new grant settles it.
+Of the 100 rounds of ``lr_fill_sweep`` at its list seed, 27 took the LR in
+that window, and 6 of the E-grant ones among them left the line dirty.
 
 A fill counts for such a request from the acceptance of the first attempt
 that the cache took (one not answered RETRY in t+5), because an attempt that
 waited in the retry queue and was then answered RETRY can leave its read or
-its wait for a fill to the next attempt. It counts until the fill's CompAck,
-because the line is installed at the end of the fill. A grant whose CompAck
-was sent before that acceptance gave the line that the request found in E or
-M. Every READ_UNIQUE of the line sent from that acceptance on counts as
-the request's own. Until this rule the model
-counted only grants from the acceptance of the attempt that was answered.
-``random_atomics_standard`` then failed in Verilator at its seed 209: an LR
-retried in t+5 several times was taken just after the two beats of a
-READ_SHARED granted E, waited for that fill and installed the line dirty, so a
-later snoop returned data that the model did not allow. Two looser forms of
-the rule failed in the seed sweep. Counting from the first attempt of all took
-an older AMO's READ_UNIQUE as an LR's own (``random_atomics_hot``, seed
-1001), and taking every READ_UNIQUE took an RFO's (``random_atomics_standard``,
-seed 1001). The model then left out a READ_UNIQUE if an RFO of the line had
-been taken since the cache's previous read of the line, and accepted a clean
-or a dirty line after such an LR.
+its wait for a fill to the next attempt. An LR retried in t+5 several times
+and taken just after the two beats of a READ_SHARED granted E can still wait
+for that fill, which ``random_atomics_standard`` met at its seed 209 with
+the model that counted only the attempt that was answered. Every READ_UNIQUE
+of the line sent from the first taken attempt on serves the request, an
+RFO's included, because the LR merges into the RFO's entry, adopts its
+untracked read or waits for it.
 
-That exception is gone, since the specification allows only the dirty line.
-With the stricter model the 20 rows of the list with atomics in their names
-(``amo_*``, ``lr_*``, ``random_atomics_*`` and ``props_random_atomics``,
-``lr_on_rfo_read`` below included) pass at their list seeds in the simulator, and so do ``random_atomics_standard``
-at seeds 1001 and 1002. A probe of the model in a copy of the testbench found
-one LR in ``random_atomics_standard`` at its list seed whose READ_UNIQUE was
-sent after an RFO of its line had been taken, and that line was dirty. We did
-not run the rows in Verilator.
+With this model the 22 rows ``amo_*``, ``lr_*`` (``lr_fill_sweep`` and
+``lr_behind_pending`` included) and ``random_atomics_*`` pass at their list
+seeds in the simulator. The list has no ``sc_*`` row, because every SC case
+runs in the ``lr_*`` rows.
 
 ``lr_on_rfo_read`` sets the case up directly in 16 rounds. The cache starts
 without header credits, an RFO misses, and the LR follows while the RFO's read
