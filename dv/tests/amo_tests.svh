@@ -1799,7 +1799,7 @@ task automatic probe_dirty(paddr_t addr, int probe, output bit dirty, output str
 endtask
 
 // An LR swept one cycle at a time across the fill of a load's READ_SHARED,
-// with the two beats back to back or eight cycles apart. An LR taken before
+// with the two beats back to back or ten cycles apart. An LR taken before
 // the second beat waits for the fill and leaves the line in M. One taken after
 // the CompAck finds the line as the fill installed it, so an E grant stays
 // clean. One taken in between meets the fill's pass in either order. With an S
@@ -1847,7 +1847,7 @@ task automatic test_lr_fill_sweep();
       tick(20);
 
       // The Data response leaves eight cycles in, and in the second pass its
-      // beat 1 waits eight cycles more
+      // beat 1 waits about ten cycles more
       opened = cycle;
       id_lr = lr(0, addr, urand(2), opened + d);
       tick(8);
