@@ -1214,6 +1214,16 @@ Load and fill to one line
   line is valid, then hits. It never causes a second read. Loads merged into
   the line's MSHR entry are answered from the fill before its CompAck.
 
+AMO, LR or CBO.ZERO and a fill of its line
+  An operation taken before the fill's second beat waits for the fill, and
+  the line is M afterwards, whatever read the fill answered (an S grant is
+  followed by one READ_UNIQUE after the CompAck). One taken after the fill's
+  CompAck was sent finds the line as the fill installed it, so an LR leaves
+  an E line in E. One taken in between is serialized with the pass that
+  installs the line, and the order is free: if the operation goes first the
+  line is M, and otherwise it finds the installed state or is answered RETRY
+  while the pass is under way.
+
 Reclaim and fill
   A Data beat accepted in the same cycle as a reclaim decision wins: the entry
   is not reclaimed, and the demand takes another entry or goes on as in the
