@@ -358,9 +358,13 @@ benches:
   repair waits on it. A livelock with the fill's release pass would need the
   bad way to hold that fill's line, which we argue cannot happen, without a
   proof.
-- The atomics model accepts either a clean or a dirty line after an LR served
-  by an older fill, such as a load's READ_SHARED granted E, where the
-  specification suggests M whenever the LR was taken before the first beat.
+- An AMO, LR or CBO.ZERO taken between a fill's second beat and its CompAck
+  meets the pass that installs the line in a free order, so the atomics model
+  accepts a clean or a dirty line until a write-back, a clean or a new grant
+  settles it. Outside `lr_fill_sweep` the model sees the line state only
+  through snoop data, so a dirty line dropped with its data unchanged would
+  not be caught. No test aims at an LR that waits in the retry queue for an
+  untracked fill, for which the model expects M.
 - An uncorrectable or poisoned word that a partial store merges into in the
   fill buffer stays poisoned without a record at the merge, and is logged
   where it is next read.
