@@ -379,6 +379,17 @@ delta pattern by its steps in lines: ``1_2``, ``1_1_2``, ``1_1_1_2`` and
        ``random_atomics_sc_failed``
      - ``random_atomics_*``
      - SCs that succeeded and failed under random traffic
+   * - ``random_atomics_stride_lines``,
+       ``random_atomics_delta_lines``,
+       ``random_atomics_data_snoops``
+     - ``random_atomics_prefetch``, ``sets8_random_atomics_prefetch``
+     - lines that each engine of cache 0 sent, by the model, and snoop
+       responses with data from either cache
+   * - ``random_atomics_reclaims``,
+       ``random_atomics_untracked_reads``
+     - ``random_atomics_prefetch``, ``sets8_random_atomics_prefetch``
+     - CNT_RECLAIM and CNT_UNTRACKED of cache 0 at the end of the run, to
+       show how much of the Reclaim path the run reached
    * - ``load_miss_data_latency``
      - ``store_meets_install``, ``window_miss_meets_retire``
      - cycles from a load miss's acceptance to its first Data beat, the
@@ -826,6 +837,13 @@ performed before the CMO has reached it.
      - ``random_atomics_injection``, at seed 1006
        ``random_atomics_injection_wb_alloc`` and at seed 1015
        ``random_atomics_injection_repair_fill``
+   * - The same traffic with a fifth of the operations turned into loads of
+       cache 0 on four PC streams, both prefetch engines selected and the
+       mode held, at full size in Homeless and at the layout's parameters in
+       Reclaim. Every line that cache 0 reads and no load asked for is one
+       that the prefetcher model offered, both line counters are the
+       model's, both engines sent lines and a snoop took data.
+     - ``random_atomics_prefetch``, ``sets8_random_atomics_prefetch``
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
 read of a random pool line with an error about every N cycles, and
@@ -836,7 +854,23 @@ to 2, default 7). ``+POISON_PERIOD=N`` stops the traffic every N operations,
 makes a pool line dirty in one cache and writes one of its words with a
 double-bit flip, which the model then holds as poisoned. ``+RESETS=N`` resets
 both caches and the home node N times at random points of the traffic, and
-``+OPS=N`` shortens the run. Write-back-buffer words take no flips, because a
+``+OPS=N`` shortens the run. ``+PF_STREAMS=N`` makes N percent of the
+operations loads of cache 0 on four streams with PCs of their own. Two step
+one line down and two go -3 +1 (lines 7, 4, 5, 2, 3, 0, 1), which the delta
+engine locks on at period 2 and the stride engine does not. Each
+stream walks down the low eight lines of a fresh page and stops after four to
+eight loads, so some prefetched lines are never demanded. At 8 sets a
+prefetch above line 7 would share a copy with a line of the stream, and a
+stream that goes down keeps its prefetches below it only if its loads train
+in their own order and each new page looks new to both tables. Each stream
+therefore keeps to one port, and its next page differs from the last in
+address bits 15:12 by 2 or more. A first try without these two rules read
+lines 8, 9 and 11 of a stream's page at 8 sets, and the reference model
+flagged the aliased loads. ``+PF_STREAMS`` needs at least 8 sets and
+goes without ``+POISON_PERIOD``, whose PF_CTRL writes the prefetcher model
+does not see, and the run fails otherwise. The check of prefetch reads runs
+only with ``+MODE``, because under the mode changer a prefetch can leave as
+READ_L2 in a Homeless mode. Write-back-buffer words take no flips, because a
 word that took a bank flip and was never read would become uncorrectable there
 and the model cannot know which word it was. A state flip on a clean line
 makes the repair write the line back, so the home model accepts snoop data
@@ -1070,6 +1104,9 @@ Errors
        ``random_prefetch`` are what train it, mostly at period 1.
      - ``random_prefetch_delta``, ``random_prefetch_both``,
        ``delta64_random_prefetch``, ``random_llc_delta``, ``random_llc_both``
+   * - Both engines beside AMOs, LR/SC, CBOs and snoops in two caches, with
+       a period-2 pattern that only the delta engine follows
+     - ``random_atomics_prefetch``, ``sets8_random_atomics_prefetch``
    * - Delta engine against a model of its table and runs: each period 1 to
        4, the own period kept over a smaller one (rule 3), steps skipped at
        r = 2 and 3 (rule 4), passed lines (rule 5), deltas out of range,

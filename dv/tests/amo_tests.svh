@@ -1037,11 +1037,30 @@ task automatic atomics_reset(int c, paddr_t addr, ref paddr_t counters[$],
            "a request was accepted in reset");
 endtask
 
+// Line of load pos of a prefetcher stream, in the low eight lines of its page.
+// Even streams step one line down, odd ones go -3 +1 (7, 4, 5, 2, 3, 0, 1), a
+// pattern that the delta engine locks on and the stride engine does not.
+function automatic int atomics_stream_line(int stream, int pos);
+  if (stream % 2 == 0) return 7 - pos;
+  return (pos % 2 == 0) ? 7 - pos : 5 - pos;
+endfunction
+
 // Two caches mix AMOs, LR/SC pairs, CBOs, loads, stores, RFOs and snoops on a
 // few sets. The first words of the first lines are counters that both caches
 // only increment with AMO ADD, and each must end at its start value plus the
 // increments answered DONE. A reset makes the home copy the start value again
 // and counts only increments accepted after it.
+//
+// +PF_STREAMS=N makes N percent of the operations loads of cache 0 on four PC
+// streams, each down the low eight lines of a fresh page and cut short at
+// random, so that the prefetcher fetches lines that no load asked for. The run
+// then ends with the prefetch checks of the random prefetch test and fails
+// unless every selected engine sent lines and a snoop took data.
+//
+// At 8 sets a prefetch above line 7 would alias a line of the page, so we keep
+// every candidate below it. A stream's loads use one port, so that they train
+// in their own order, and a stream's next page differs from the last one in
+// bits 15:12 by 2 or more, so that neither table takes it for the same page.
 task automatic test_random_atomics(int ops);
   paddr_t counters[$];
   word_t start_value[$];
@@ -1054,6 +1073,11 @@ task automatic test_random_atomics(int ops);
   int reset_at[$];
   int period;
   int poison_period;
+  int stream_pct;
+  paddr_t stream_page[4];
+  int stream_pos[4];
+  int stream_length[4];
+  bit demanded[longint];
   amo_model_on();
   home_lat_mode = 2;
   // A hot pool, or one that overflows its sets, on request
@@ -1067,6 +1091,7 @@ task automatic test_random_atomics(int ops);
   end
   counted_from = 0;
   if ($value$plusargs("MODE=%d", mode)) begin
+    held_mode = mode;
     for (int c = 0; c < NUM_CACHES; c++) apb_write(c, REG_MODE, mode);
   end else begin
     mode = -1;
@@ -1099,6 +1124,18 @@ task automatic test_random_atomics(int ops);
   if (!$value$plusargs("RESETS=%d", resets)) resets = 0;
   for (int r = 1; r <= resets; r++) reset_at.push_back(r * ops / (resets + 1) + urand(ops / 8));
 
+  // Prefetcher streams on request. The poison step writes PF_CTRL behind the
+  // prefetcher model's back, and fewer than 8 sets leave no room for a stream.
+  if (!$value$plusargs("PF_STREAMS=%d", stream_pct)) stream_pct = 0;
+  if (stream_pct > 0 && (poison_period > 0 || NUM_SETS < 8))
+    tb_error("+PF_STREAMS needs 8 sets or more and goes without +POISON_PERIOD");
+  foreach (pool[i]) demanded[line_key(pool[i])] = 1'b1;
+  foreach (stream_pos[s]) begin
+    stream_page[s] = '0;
+    stream_pos[s] = 0;
+    stream_length[s] = 0;
+  end
+
   for (int i = 0; i < ops; i++) begin
     int c;
     int kind;
@@ -1115,7 +1152,7 @@ task automatic test_random_atomics(int ops);
     end
     if (poison_period > 0 && i % poison_period == poison_period - 1)
       poison_dirty_word(c, pool[4+urand(pool.size()-4)] | paddr_t'(8 * urand(8)));
-    kind = urand(100);
+    kind = (stream_pct > 0 && chance(stream_pct)) ? 100 : urand(100);
     if (kind < 18) begin
       int k;
       k = urand(4);
@@ -1138,11 +1175,26 @@ task automatic test_random_atomics(int ops);
       void'(st(c, addr, rand64(), random_mask()));
     end else if (kind < 63) begin
       void'(rfo(c, addr));
-    end else begin
+    end else if (kind < 100) begin
       int size;
       size = urand(4);
       void'(ld(c, urand(3), addr | paddr_t'(urand(8) & ~((1 << size) - 1)), size_e'(size),
                urand(2)));
+    end else begin
+      int s;
+      s = urand(4);
+      if (stream_pos[s] >= stream_length[s]) begin
+        longint unsigned tag;
+        tag = fresh_tag();
+        tag[3:0] = 4'(stream_page[s][15:12] + 4'(2 + urand(13)));
+        stream_page[s] = make_addr(tag, 0, urand(8));
+        stream_pos[s] = 0;
+        stream_length[s] = (s % 2 == 0) ? 4 + urand(5) : 5 + urand(3);
+      end
+      addr = stream_page[s] | paddr_t'(atomics_stream_line(s, stream_pos[s]) << LINE_OFF_W);
+      stream_pos[s]++;
+      demanded[line_key(addr)] = 1'b1;
+      void'(ld_with_pc(0, s % NUM_LD_PORTS, addr, 16'h7100 + 16'(64 * s), 0));
     end
     if (i % 6 == 5) begin
       while (queued(c) > 24 && !test_over) tick();
@@ -1192,6 +1244,31 @@ task automatic test_random_atomics(int ops);
   foreach (pool[i]) for (int w = 0; w < WORDS_PER_LINE; w++)
   void'(ld(i % NUM_CACHES, w % 3, pool[i] | paddr_t'(8 * w)));
   wait_quiet();
+
+  // Prefetcher and snoop data
+  if (stream_pct > 0) begin
+    int data_snoops;
+    int reclaims;
+    int untracked;
+    data_snoops = 0;
+    foreach (snp_log[i]) if (snp_log[i].has_data) data_snoops++;
+    // Under the mode changer a prefetch may leave as READ_L2, which the read
+    // check takes only in a mode held by +MODE
+    if (mode >= 0) check_prefetch_reads(0, demanded, "atomics streams", 1'b0);
+    check_pf_counters("atomics streams", 1'b0);
+    figure("random_atomics_stride_lines", real'(pf_model.stride_lines), "lines");
+    figure("random_atomics_delta_lines", real'(pf_model.delta_lines), "lines");
+    figure("random_atomics_data_snoops", real'(data_snoops), "snoops");
+    read_counter_index(int'(CNT_RECLAIM), reclaims);
+    read_counter_index(int'(CNT_UNTRACKED), untracked);
+    figure("random_atomics_reclaims", real'(reclaims), "entries");
+    figure("random_atomics_untracked_reads", real'(untracked), "headers");
+    tb_check(pf_engine == mdl_tb_pf_pkg::PF_ENGINE_DELTA || pf_model.stride_lines > 0,
+             "the stride engine sent no line");
+    tb_check(pf_engine == mdl_tb_pf_pkg::PF_ENGINE_STRIDE || pf_model.delta_lines > 0,
+             "the delta engine sent no line");
+    tb_check(data_snoops > 0, "no snoop took data");
+  end
 endtask
 
 // Poisoned words, error responses to the line's read and a CmoAck with error
