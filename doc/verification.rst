@@ -93,9 +93,10 @@ Make targets
      - layout, routing and equivalence
      - no
    * - ``make gate``
-     - two top-level tests on the synthesized netlist, one with resets
-       under traffic, and a reset from unknown state, at the layout's
-       parameters (also run by ``make pnr``)
+     - three top-level tests on the synthesized netlist, one with resets
+       under traffic and one with atomics, snoops and both prefetch engines,
+       and a reset from unknown state, at the layout's parameters (also run
+       by ``make pnr``)
      - no
    * - ``make equiv``
      - one module synthesized alone and proved equal to the same module at
@@ -2731,7 +2732,7 @@ parameters of the layout (``PNR_PARAMS``). Without ``GATE_NETLIST`` it
 synthesizes the netlist first, and ``make pnr`` hands it the netlist of its
 own synthesis step right after that step. The netlist runs with the ASAP7
 cell models and without timing, and no random start state is given, so every
-register starts as x and only the reset makes it known. There are three
+register starts as x and only the reset makes it known. There are four
 checks, and each prints a verdict line, as does the synthesis step when it
 runs.
 
@@ -2750,6 +2751,12 @@ runs.
    * - ``gate-reset_mid_traffic``
      - the same testbench, ``reset_mid_traffic`` at seed 38 and full length
      - as above
+   * - ``gate-random_atomics``
+     - the same testbench with two caches (``-GNUM_CACHES=2``),
+       ``random_atomics`` at seed 900 and full length, in Reclaim mode
+       (``+MODE=3``), with both prefetch engines (``+PF_ENGINE=2``) and
+       prefetcher streams (``+PF_STREAMS=20``)
+     - as above, and the prefetch checks and figures of the run pass
    * - ``gate-reset-unknown``
      - ``dv/gate/tb_gate_reset.sv``
      - the control outputs below are low in reset and known in each of the
@@ -2778,6 +2785,22 @@ puts 96 lines into at most 6 sets, which is more lines than ways, so victims
 must leave, and it fails if no write-back was sent. Its lines take their set
 modulo ``NUM_SETS``. Below 64 sets the tag does not hold the set bits above
 the index, so the random tests keep those bits zero there.
+
+The two tests above send no atomics, take no snoops and leave the prefetcher
+untrained, because each load's PC is its own address.
+``gate-random_atomics`` covers those. Both netlists run AMOs of every kind,
+LR/SC pairs and CBOs on a pool of 20 lines, and the home node snoops both
+caches, for the other cache's requests and at random, so that dirty lines
+leave in snoop responses with data. A fifth of the operations are loads of
+cache 0 on strided and -3 +1 streams, with ENGINE at both, so that each engine
+sends lines. In Reclaim mode a demand can reclaim a prefetch entry, whose
+read then goes on untracked, and reads that find no entry go out untracked
+(4 reclaims and 316 untracked read headers in cache 0 at seed 900). The run
+fails unless the AMO ADD counters end at their counts, every prefetch read is
+one the model offered, the counters CNT_PF_TRAIN_DROP, CNT_PF_STRIDE_LINES
+and CNT_PF_DELTA_LINES read over APB equal the model's, each engine sent at
+least one line and a snoop took data. No errors, flips, poison or resets are
+injected.
 
 The reset bench starts the netlist with the clock running and no reset for
 three cycles, holds reset for eight, and then drives the ports as an idle core
@@ -2819,11 +2842,12 @@ and no error, or if the snoop is not answered once with its ID, ``shared``
 and ``has_data`` clear. In this run no write-back or snoop data leave the
 cache, so the data bus checks of the table do not act.
 
-The test list holds the RTL twin of the gate-level test,
-``sets8_random_llc``, at the same seed, length and parameters, and its
-reference model passes with the same counts as the netlist run. The arrays'
-assertion ``read_set_in_range`` checks only a known tag read set, because the
-tags are read every cycle and an idle lane's set is x until its first op.
+The test list holds the RTL twins of the gate-level tests,
+``sets8_random_llc`` and ``sets8_random_atomics_prefetch``, at the same
+seeds, lengths and parameters, and their reference models pass with the same
+counts as the netlist runs. The arrays' assertion ``read_set_in_range``
+checks only a known tag read set, because the tags are read every cycle and an
+idle lane's set is x until its first op.
 
 Two checks showed that the benches can fail. Both used copies of the netlist
 at two sets and eight MSHR entries. On a copy whose six header-credit
@@ -2872,15 +2896,45 @@ counts of the RTL runs (6,292 checks, 1,217 loads, 756 stores, 349 requests
 in 15,373 cycles at the layout's parameters, and 6,374 checks, 1,372 loads,
 887 stores, 339 requests in 14,097 cycles at full size).
 
+``gate-random_atomics`` was added later and was run on a netlist at the
+layout's parameters from the design as it then stood (333,885 cells, 59,569
+registers). It passed with the counts and figures of
+``sets8_random_atomics_prefetch``, cycles included, and the three other checks
+passed on the same netlist with their earlier counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - ``gate-random_atomics``
+   * - checks, errors
+     - 64,473, 0
+   * - loads, store-port requests (stores, RFOs, AMOs, LR, SC and CBOs)
+     - 2,132, 2,031
+   * - snoops answered, of them with data
+     - 2,473, 1,175
+   * - requests, cycles
+     - 2,963, 42,947
+   * - SCs passed, failed
+     - 128, 57
+   * - lines sent by the stride engine, by the delta engine
+     - 370, 143
+   * - CNT_RECLAIM, CNT_UNTRACKED of cache 0
+     - 4, 316
+
 On the shared machine, synthesis at the layout's parameters took about
 6 minutes with four threads, the test 51 seconds and the reset bench 7
 seconds, and ``gate-reset_mid_traffic`` about 2 minutes. Full-size synthesis
-took about 10 minutes.
+took about 10 minutes. ``gate-random_atomics`` took 3 to 4 minutes, with
+the machine's load near 30 on eight cores.
 
 Not run: ``make pnr`` with the gate-level step. The netlists above come from
 ``make gate``'s own synthesis step at the same parameters, not from the
-layout's. ``gate-random_llc`` runs one seed of one test, so it shows that the
-netlist matches the RTL on that traffic only.
+layout's. Each gate-level test runs one seed, so it shows that the
+netlist matches the RTL on that traffic only. The gate-level runs inject no
+errors, so the error paths (ECC, poison, error responses) have not been run
+on a netlist.
 
 Layout
 ======
