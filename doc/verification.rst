@@ -93,9 +93,10 @@ Make targets
      - layout, routing and equivalence
      - no
    * - ``make gate``
-     - two top-level tests on the synthesized netlist, one with resets
-       under traffic, and a reset from unknown state, at the layout's
-       parameters (also run by ``make pnr``)
+     - three top-level tests on the synthesized netlist, one with resets
+       under traffic and one with atomics, snoops and both prefetch engines,
+       and a reset from unknown state, at the layout's parameters (also run
+       by ``make pnr``)
      - no
    * - ``make equiv``
      - one module synthesized alone and proved equal to the same module at
@@ -391,6 +392,17 @@ delta pattern by its steps in lines: ``1_2``, ``1_1_2``, ``1_1_1_2`` and
        ``random_atomics_sc_failed``
      - ``random_atomics_*``
      - SCs that succeeded and failed under random traffic
+   * - ``random_atomics_stride_lines``,
+       ``random_atomics_delta_lines``,
+       ``random_atomics_data_snoops``
+     - ``random_atomics_prefetch``, ``sets8_random_atomics_prefetch``
+     - lines that each engine of cache 0 sent, by the model, and snoop
+       responses with data from either cache
+   * - ``random_atomics_reclaims``,
+       ``random_atomics_untracked_reads``
+     - ``random_atomics_prefetch``, ``sets8_random_atomics_prefetch``
+     - CNT_RECLAIM and CNT_UNTRACKED of cache 0 at the end of the run, to
+       show how much of the Reclaim path the run reached
    * - ``load_miss_data_latency``
      - ``store_meets_install``, ``window_miss_meets_retire``
      - cycles from a load miss's acceptance to its first Data beat, the
@@ -850,6 +862,13 @@ performed before the CMO has reached it.
      - ``random_atomics_injection``, at seed 1006
        ``random_atomics_injection_wb_alloc`` and at seed 1015
        ``random_atomics_injection_repair_fill``
+   * - The same traffic with a fifth of the operations turned into loads of
+       cache 0 on four PC streams, both prefetch engines selected and the
+       mode held, at full size in Homeless and at the layout's parameters in
+       Reclaim. Every line that cache 0 reads and no load asked for is one
+       that the prefetcher model offered, both line counters are the
+       model's, both engines sent lines and a snoop took data.
+     - ``random_atomics_prefetch``, ``sets8_random_atomics_prefetch``
 
 The knobs of ``random_atomics`` are plusargs. ``+ERROR_PERIOD=N`` answers a
 read of a random pool line with an error about every N cycles, and
@@ -860,7 +879,23 @@ to 2, default 7). ``+POISON_PERIOD=N`` stops the traffic every N operations,
 makes a pool line dirty in one cache and writes one of its words with a
 double-bit flip, which the model then holds as poisoned. ``+RESETS=N`` resets
 both caches and the home node N times at random points of the traffic, and
-``+OPS=N`` shortens the run. Write-back-buffer words take no flips, because a
+``+OPS=N`` shortens the run. ``+PF_STREAMS=N`` makes N percent of the
+operations loads of cache 0 on four streams with PCs of their own. Two step
+one line down and two go -3 +1 (lines 7, 4, 5, 2, 3, 0, 1), which the delta
+engine locks on at period 2 and the stride engine does not. Each
+stream walks down the low eight lines of a fresh page and stops after four to
+eight loads, so some prefetched lines are never demanded. At 8 sets a
+prefetch above line 7 would share a copy with a line of the stream, and a
+stream that goes down keeps its prefetches below it only if its loads train
+in their own order and each new page looks new to both tables. Each stream
+therefore keeps to one port, and its next page differs from the last in
+address bits 15:12 by 2 or more. A first try without these two rules read
+lines 8, 9 and 11 of a stream's page at 8 sets, and the reference model
+flagged the aliased loads. ``+PF_STREAMS`` needs at least 8 sets and
+goes without ``+POISON_PERIOD``, whose PF_CTRL writes the prefetcher model
+does not see, and the run fails otherwise. The check of prefetch reads runs
+only with ``+MODE``, because under the mode changer a prefetch can leave as
+READ_L2 in a Homeless mode. Write-back-buffer words take no flips, because a
 word that took a bank flip and was never read would become uncorrectable there
 and the model cannot know which word it was. A state flip on a clean line
 makes the repair write the line back, so the home model accepts snoop data
@@ -1092,6 +1127,9 @@ Errors
        ``random_prefetch`` are what train it, mostly at period 1.
      - ``random_prefetch_delta``, ``random_prefetch_both``,
        ``delta64_random_prefetch``, ``random_llc_delta``, ``random_llc_both``
+   * - Both engines beside AMOs, LR/SC, CBOs and snoops in two caches, with
+       a period-2 pattern that only the delta engine follows
+     - ``random_atomics_prefetch``, ``sets8_random_atomics_prefetch``
    * - Delta engine against a model of its table and runs: each period 1 to
        4, the own period kept over a smaller one (rule 3), steps skipped at
        r = 2 and 3 (rule 4), passed lines (rule 5), deltas out of range,
@@ -2716,7 +2754,7 @@ parameters of the layout (``PNR_PARAMS``). Without ``GATE_NETLIST`` it
 synthesizes the netlist first, and ``make pnr`` hands it the netlist of its
 own synthesis step right after that step. The netlist runs with the ASAP7
 cell models and without timing, and no random start state is given, so every
-register starts as x and only the reset makes it known. There are three
+register starts as x and only the reset makes it known. There are four
 checks, and each prints a verdict line, as does the synthesis step when it
 runs.
 
@@ -2735,6 +2773,12 @@ runs.
    * - ``gate-reset_mid_traffic``
      - the same testbench, ``reset_mid_traffic`` at seed 38 and full length
      - as above
+   * - ``gate-random_atomics``
+     - the same testbench with two caches (``-GNUM_CACHES=2``),
+       ``random_atomics`` at seed 900 and full length, in Reclaim mode
+       (``+MODE=3``), with both prefetch engines (``+PF_ENGINE=2``) and
+       prefetcher streams (``+PF_STREAMS=20``)
+     - as above, and the prefetch checks and figures of the run pass
    * - ``gate-reset-unknown``
      - ``dv/gate/tb_gate_reset.sv``
      - the control outputs below are low in reset and known in each of the
@@ -2763,6 +2807,22 @@ puts 96 lines into at most 6 sets, which is more lines than ways, so victims
 must leave, and it fails if no write-back was sent. Its lines take their set
 modulo ``NUM_SETS``. Below 64 sets the tag does not hold the set bits above
 the index, so the random tests keep those bits zero there.
+
+The two tests above send no atomics, take no snoops and leave the prefetcher
+untrained, because each load's PC is its own address.
+``gate-random_atomics`` covers those. Both netlists run AMOs of every kind,
+LR/SC pairs and CBOs on a pool of 20 lines, and the home node snoops both
+caches, for the other cache's requests and at random, so that dirty lines
+leave in snoop responses with data. A fifth of the operations are loads of
+cache 0 on strided and -3 +1 streams, with ENGINE at both, so that each engine
+sends lines. In Reclaim mode a demand can reclaim a prefetch entry, whose
+read then goes on untracked, and reads that find no entry go out untracked
+(4 reclaims and 316 untracked read headers in cache 0 at seed 900). The run
+fails unless the AMO ADD counters end at their counts, every prefetch read is
+one the model offered, the counters CNT_PF_TRAIN_DROP, CNT_PF_STRIDE_LINES
+and CNT_PF_DELTA_LINES read over APB equal the model's, each engine sent at
+least one line and a snoop took data. No errors, flips, poison or resets are
+injected.
 
 The reset bench starts the netlist with the clock running and no reset for
 three cycles, holds reset for eight, and then drives the ports as an idle core
@@ -2804,11 +2864,12 @@ and no error, or if the snoop is not answered once with its ID, ``shared``
 and ``has_data`` clear. In this run no write-back or snoop data leave the
 cache, so the data bus checks of the table do not act.
 
-The test list holds the RTL twin of the gate-level test,
-``sets8_random_llc``, at the same seed, length and parameters, and its
-reference model passes with the same counts as the netlist run. The arrays'
-assertion ``read_set_in_range`` checks only a known tag read set, because the
-tags are read every cycle and an idle lane's set is x until its first op.
+The test list holds the RTL twins of the gate-level tests,
+``sets8_random_llc`` and ``sets8_random_atomics_prefetch``, at the same
+seeds, lengths and parameters, and their reference models pass with the same
+counts as the netlist runs. The arrays' assertion ``read_set_in_range``
+checks only a known tag read set, because the tags are read every cycle and an
+idle lane's set is x until its first op.
 
 Two checks showed that the benches can fail. Both used copies of the netlist
 at two sets and eight MSHR entries. On a copy whose six header-credit
@@ -2857,15 +2918,45 @@ counts of the RTL runs (6,292 checks, 1,217 loads, 756 stores, 349 requests
 in 15,373 cycles at the layout's parameters, and 6,374 checks, 1,372 loads,
 887 stores, 339 requests in 14,097 cycles at full size).
 
+``gate-random_atomics`` was added later and was run on a netlist at the
+layout's parameters from the design as it then stood (333,885 cells, 59,569
+registers). It passed with the counts and figures of
+``sets8_random_atomics_prefetch``, cycles included, and the three other checks
+passed on the same netlist with their earlier counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - ``gate-random_atomics``
+   * - checks, errors
+     - 64,473, 0
+   * - loads, store-port requests (stores, RFOs, AMOs, LR, SC and CBOs)
+     - 2,132, 2,031
+   * - snoops answered, of them with data
+     - 2,473, 1,175
+   * - requests, cycles
+     - 2,963, 42,947
+   * - SCs passed, failed
+     - 128, 57
+   * - lines sent by the stride engine, by the delta engine
+     - 370, 143
+   * - CNT_RECLAIM, CNT_UNTRACKED of cache 0
+     - 4, 316
+
 On the shared machine, synthesis at the layout's parameters took about
 6 minutes with four threads, the test 51 seconds and the reset bench 7
 seconds, and ``gate-reset_mid_traffic`` about 2 minutes. Full-size synthesis
-took about 10 minutes.
+took about 10 minutes. ``gate-random_atomics`` took 3 to 4 minutes, with
+the machine's load near 30 on eight cores.
 
 Not run: ``make pnr`` with the gate-level step. The netlists above come from
 ``make gate``'s own synthesis step at the same parameters, not from the
-layout's. ``gate-random_llc`` runs one seed of one test, so it shows that the
-netlist matches the RTL on that traffic only.
+layout's. Each gate-level test runs one seed, so it shows that the
+netlist matches the RTL on that traffic only. The gate-level runs inject no
+errors, so the error paths (ECC, poison, error responses) have not been run
+on a netlist.
 
 Layout
 ======
