@@ -3390,12 +3390,20 @@ copies of the three jobs in which an x of the reference may take any value
 that serves (the setting is named in ``tools/README.rst``), the checker
 proved ``mdl_mshr_write`` equal in 18 s, the top level in 15 s and the whole
 unit of the first netlist in 204 s. We left the job as it is, because with
-that setting a pass says less for every x of the unit. The MSHR file needs a
-defined value for an index past its last entry, or the proof of this unit
-needs that setting. Until one of them is done, ``make pnr-proofs`` fails on
-these two proofs. The whole proof of the first netlist was stopped without
-an answer after 2,752 s of its 3,600 s, once the proofs in parts had shown
-the cause.
+that setting a pass says less for every x of the unit. The whole proof of
+the first netlist was stopped without an answer after 2,752 s of its
+3,600 s, once the proofs in parts had shown the cause.
+
+The RTL now defines both reads for every index. They take the index bits
+that an entry needs (three at 8 entries, four at 16), and at 24 entries an
+index past the last entry reads zero and no error. At the sizes of a power of
+two this is the logic that synthesis made before, and full-size synthesis
+gives the same figures as before the change. The job kept its setting. On
+the netlist that ``make pnr`` synthesized from this RTL (units and parts
+kept), the top level of the MSHR file and its eight parts were proved equal
+(``make pnr-proofs`` with ``PNR_UNITS=mdl_mshr``, one proof at a time with
+two threads): the top level in 33 s, ``mdl_mshr_write`` in 12 s, the others
+in 8 s to 116 s.
 
 Full size
 ---------
