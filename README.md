@@ -396,8 +396,8 @@ benches:
 - Below 64 sets the prefetcher can fetch a line whose address has bits set
   that the interface specification requires to be zero at that size (any
   stream that goes up a page), so reduced-set builds run prefetch traffic
-  only on streams that keep to the low lines of a page. The specification
-  does not state this limit.
+  only on streams that keep to the low lines of a page, as the interface
+  specification states. The prefetchers do not filter such lines.
 - The two waived mutants are argued, not proved. The store lane's busy-fill
   check, inverted, changes only how often later stores are answered RETRY and
   when requests go out, which the interface allows, so no test can catch it.
