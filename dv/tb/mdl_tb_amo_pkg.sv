@@ -125,6 +125,12 @@ package mdl_tb_amo_pkg;
     longint lr_fill[longint];  // key: line * MAX_CACHES + cache, the grant an LR installed dirty
     longint first_taken[MAX_CACHES][longint];  // key: seq, until an answer other than RETRY
 
+    // Set by a test that fills the MSHR file in the reclaim mode, where a demand
+    // with no entry to take or reclaim sends an untracked read and waits in the
+    // retry queue. An LR whose READ_UNIQUE went out that way finds the line in E
+    // when its fill was installed before it came back, and leaves it clean.
+    bit untracked_demands;
+
     // Counts for the tests
     int sc_passed;
     int sc_failed;
@@ -500,7 +506,8 @@ package mdl_tb_amo_pkg;
       longint grant;
       grant = refm.grant_time(line, op.cache);
       if (grant < op.first && fill_acked(op.cache, line, grant, op.first)) return;
-      if (own_fetch(op.cache, line, op.first, grant)) refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
+      if (own_fetch(op.cache, line, op.first, grant) && !untracked_demands)
+        refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
       else lr_fill[line*MAX_CACHES+op.cache] = grant;
     endfunction
 
