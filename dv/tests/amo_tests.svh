@@ -1037,6 +1037,231 @@ task automatic atomics_reset(int c, paddr_t addr, ref paddr_t counters[$],
            "a request was accepted in reset");
 endtask
 
+// ---------------------------------------------------------------------------
+// Miss pressure for the miss-mode rows of random_atomics
+// ---------------------------------------------------------------------------
+
+// Conditions of the mode table met by the pressure rows, pulsed by the sampler
+typedef struct packed {
+  logic full_pf_drop;
+  logic full_read_l2;
+  logic full_demand_read_l2;
+  logic full_reclaim;
+  logic full_demand_untracked;
+} mode_seen_t;
+
+mode_seen_t mode_seen;
+
+cp_full_file_pf_drop : cover property (@(posedge clk) mode_seen.full_pf_drop);
+cp_full_file_read_l2 : cover property (@(posedge clk) mode_seen.full_read_l2);
+cp_full_file_demand_read_l2 : cover property (@(posedge clk) mode_seen.full_demand_read_l2);
+cp_full_file_reclaim : cover property (@(posedge clk) mode_seen.full_reclaim);
+cp_full_file_demand_untracked : cover property (@(posedge clk) mode_seen.full_demand_untracked);
+
+localparam int PressureStreams = 4;
+localparam int SampleWindow = 32;
+
+bit pressure_on;
+int full_windows[MAX_CACHES][counter_e];
+
+function automatic string mode_label(int mode);
+  case (mode)
+    0: return "standard";
+    1: return "homeless";
+    2: return "d2p";
+    default: return "reclaim";
+  endcase
+endfunction
+
+// The counters that count the mode's own decisions once the MSHR file is full
+function automatic void mode_events(int mode, output counter_e events[$]);
+  case (mode)
+    0: events = '{CNT_PF_DROP};
+    1: events = '{CNT_L2_ONLY};
+    2: events = '{CNT_L2_ONLY, CNT_D2P};
+    default: events = '{CNT_UNTRACKED, CNT_RECLAIM, CNT_D2P};
+  endcase
+endfunction
+
+// The counts that the sampler watches for the cover points. Few reads keep its
+// windows short.
+function automatic void mode_cover_events(int mode, output counter_e events[$]);
+  case (mode)
+    0: events = '{CNT_PF_DROP};
+    1: events = '{CNT_L2_ONLY};
+    2: events = '{CNT_D2P};
+    default: events = '{CNT_RECLAIM, CNT_D2P};
+  endcase
+endfunction
+
+// Counters that the mode table never moves in the mode
+function automatic void mode_silent(int mode, output counter_e silent[$]);
+  case (mode)
+    0: silent = '{CNT_UNTRACKED, CNT_L2_ONLY, CNT_RECLAIM, CNT_D2P};
+    1: silent = '{CNT_UNTRACKED, CNT_RECLAIM, CNT_D2P};
+    2: silent = '{CNT_UNTRACKED, CNT_RECLAIM};
+    default: silent = '{CNT_L2_ONLY};
+  endcase
+endfunction
+
+function automatic paddr_t fresh_line();
+  return make_addr(fresh_tag(), urand(NUM_SETS), urand(WORDS_PER_LINE));
+endfunction
+
+// Loads of lines that no cache has seen, so each one misses and waits for the
+// LLC. With gap 0 the cache keeps limit of them in flight. Otherwise they come
+// in bursts of limit loads, each burst gap/2 to 3*gap/2 cycles after the last
+// one was answered, so that the file drains and prefetches take entries again
+// before the next burst.
+task automatic fresh_loads(int c, int limit, int gap);
+  int ids[$];
+  while (pressure_on && !test_over) begin
+    int open[$];
+    foreach (ids[i]) if (!load_finished(ids[i])) open.push_back(ids[i]);
+    ids = open;
+    if (gap == 0 && ids.size() < limit) begin
+      ids.push_back(ld(c, urand(NUM_LD_PORTS), fresh_line()));
+    end else if (gap > 0 && ids.size() == 0) begin
+      tick(gap / 2 + urand(gap));
+      for (int i = 0; i < limit; i++) ids.push_back(ld(c, urand(NUM_LD_PORTS), fresh_line()));
+    end
+    tick();
+  end
+endtask
+
+// Loads that step a line at a time through fresh pages from four PCs, up to
+// limit in flight. The stride engine learns them and keeps prefetches running
+// ahead, which take entries up to the watermark and go on as the mode decides.
+task automatic stream_loads(int c, int limit);
+  int ids[$];
+  paddr_t stream[PressureStreams];
+  for (int s = 0; s < PressureStreams; s++) stream[s] = make_addr(fresh_tag(), 0, s);
+  while (pressure_on && !test_over) begin
+    int open[$];
+    foreach (ids[i]) if (!load_finished(ids[i])) open.push_back(ids[i]);
+    ids = open;
+    if (ids.size() < limit) begin
+      int s;
+      s = urand(PressureStreams);
+      ids.push_back(ld_with_pc(c, s % NUM_LD_PORTS, stream[s], 16'h6000 + 16'(64 * s), 0));
+      stream[s] = stream[s] + paddr_t'(1 << LINE_OFF_W);
+      if (stream[s][PAGE_OFF_W-1:LINE_OFF_W] == '0) stream[s] = make_addr(fresh_tag(), 0, s);
+    end
+    tick();
+  end
+endtask
+
+// Reads CNT_MSHR_FULL and the mode's counters of each cache in turn. A window
+// in which both grew shows the mode's decision taken with the file full, or
+// within a few cycles of it.
+task automatic mode_sampler(int mode);
+  counter_e events[$];
+  int last_full[MAX_CACHES];
+  int last_count[MAX_CACHES][$];
+  longint last_at[MAX_CACHES];
+  mode_cover_events(mode, events);
+  for (int c = 0; c < NUM_CACHES; c++) last_at[c] = -1;
+  while (pressure_on && !test_over) begin
+    for (int c = 0; c < NUM_CACHES; c++) begin
+      int full;
+      int count[$];
+      longint from;
+      from = cycle;
+      read_counter(c, CNT_MSHR_FULL, full);
+      foreach (events[k]) begin
+        int value;
+        read_counter(c, events[k], value);
+        count.push_back(value);
+      end
+      if (last_at[c] >= 0 && cycle - last_at[c] <= SampleWindow && full > last_full[c]) begin
+        mode_seen_t seen;
+        seen = '0;
+        foreach (events[k]) begin
+          if (count[k] <= last_count[c][k]) continue;
+          full_windows[c][events[k]]++;
+          case (events[k])
+            CNT_PF_DROP: seen.full_pf_drop = 1'b1;
+            CNT_L2_ONLY: seen.full_read_l2 = 1'b1;
+            CNT_RECLAIM: seen.full_reclaim = 1'b1;
+            CNT_D2P: begin
+              seen.full_demand_read_l2 = mode == 2;
+              seen.full_demand_untracked = mode == 3;
+            end
+            default: ;
+          endcase
+        end
+        mode_seen = seen;
+        tick();
+        mode_seen = '0;
+      end
+      last_full[c] = full;
+      last_count[c] = count;
+      last_at[c] = from;
+    end
+  end
+endtask
+
+// Counts of the run against the mode table: the mode's own decisions and full
+// cycles at least min_count times in each cache, no count that the mode never
+// makes, and CNT_L2_ONLY equal to the READ_L2 headers that the home node took
+task automatic check_mode_counts(int mode, int min_count, longint since);
+  counter_e events[$];
+  counter_e silent[$];
+  counter_e cover_events[$];
+  string label;
+  label = mode_label(mode);
+  mode_events(mode, events);
+  mode_cover_events(mode, cover_events);
+  mode_silent(mode, silent);
+  for (int c = 0; c < NUM_CACHES; c++) begin
+    int value[counter_e];
+    int read_l2;
+    read_counter(c, CNT_MSHR_FULL, value[CNT_MSHR_FULL]);
+    foreach (events[k]) read_counter(c, events[k], value[events[k]]);
+    foreach (silent[k]) read_counter(c, silent[k], value[silent[k]]);
+    read_counter(c, CNT_RQ_RETRY, value[CNT_RQ_RETRY]);
+    read_l2 = count_requests(c, REQ_READ_L2, since);
+
+    figure($sformatf("random_atomics_%s_full_cycles_%0d", label, c),
+           real'(value[CNT_MSHR_FULL]), "cycles");
+    foreach (events[k])
+    figure($sformatf("random_atomics_%s_%s_%0d", label, events[k].name().tolower(), c),
+           real'(value[events[k]]), "events");
+    figure($sformatf("random_atomics_%s_rq_retries_%0d", label, c), real'(value[CNT_RQ_RETRY]),
+           "loads");
+    figure($sformatf("random_atomics_%s_read_ids_%0d", label, c), real'(peak_read_ids[c]), "IDs");
+    foreach (cover_events[k])
+    figure($sformatf("random_atomics_%s_full_windows_%s_%0d", label,
+                     cover_events[k].name().tolower(), c),
+           real'(full_windows[c].exists(cover_events[k]) ? full_windows[c][cover_events[k]] : 0),
+           "windows");
+
+    tb_check(value[CNT_MSHR_FULL] >= min_count, $sformatf(
+             "%s cache %0d: CNT_MSHR_FULL counts %0d cycles with the file full, at least %0d wanted",
+             label, c, value[CNT_MSHR_FULL], min_count));
+    foreach (events[k])
+    tb_check(value[events[k]] >= min_count, $sformatf(
+             "%s cache %0d: %s counts %0d, at least %0d wanted", label, c, events[k].name(),
+             value[events[k]], min_count));
+    foreach (silent[k])
+    tb_check(value[silent[k]] == 0, $sformatf(
+             "%s cache %0d: %s counts %0d in a mode that never makes it", label, c,
+             silent[k].name(), value[silent[k]]));
+    tb_check(value[CNT_L2_ONLY] == read_l2, $sformatf(
+             "%s cache %0d: CNT_L2_ONLY counts %0d, the home node took %0d READ_L2 headers",
+             label, c, value[CNT_L2_ONLY], read_l2));
+    if (mode == 2)
+      tb_check(value[CNT_D2P] <= value[CNT_L2_ONLY], $sformatf(
+               "%s cache %0d: CNT_D2P %0d above CNT_L2_ONLY %0d", label, c, value[CNT_D2P],
+               value[CNT_L2_ONLY]));
+    if (mode == 3)
+      tb_check(value[CNT_D2P] <= value[CNT_UNTRACKED], $sformatf(
+               "%s cache %0d: CNT_D2P %0d above CNT_UNTRACKED %0d", label, c, value[CNT_D2P],
+               value[CNT_UNTRACKED]));
+  end
+  check_pf_counters($sformatf("random_atomics %s cache 0", label), 1'b0);
+endtask
+
 // Two caches mix AMOs, LR/SC pairs, CBOs, loads, stores, RFOs and snoops on a
 // few sets. The first words of the first lines are counters that both caches
 // only increment with AMO ADD, and each must end at its start value plus the
@@ -1054,6 +1279,13 @@ task automatic test_random_atomics(int ops);
   int reset_at[$];
   int period;
   int poison_period;
+  int watermark;
+  int fresh;
+  int gap;
+  int streams;
+  int depth;
+  int mode_min;
+  longint pressure_from;
   amo_model_on();
   home_lat_mode = 2;
   // A hot pool, or one that overflows its sets, on request
@@ -1074,6 +1306,51 @@ task automatic test_random_atomics(int ops);
       mode_changer(400);
     join_none
   end
+
+  // Miss pressure and the mode's counts on request
+  if ($value$plusargs("WATERMARK=%d", watermark))
+    for (int c = 0; c < NUM_CACHES; c++) apb_write(c, REG_WATERMARK, watermark);
+  if (!$value$plusargs("FRESH_LOADS=%d", fresh)) fresh = 0;
+  if (!$value$plusargs("BURST_GAP=%d", gap)) gap = 0;
+  if (!$value$plusargs("STREAM_LOADS=%d", streams)) streams = 0;
+  if (!$value$plusargs("DEPTH=%d", depth)) depth = 24 + fresh + streams;
+  if ($value$plusargs("MODE_MIN=%d", mode_min)) begin
+    tb_check(mode >= 0, "+MODE_MIN without +MODE: no mode to count");
+    pf_clear_counts();
+    for (int c = 1; c < NUM_CACHES; c++) apb_write(c, REG_CNT_CLEAR, 32'h1);
+    pressure_from = cycle;
+  end else begin
+    mode_min = -1;
+  end
+  pressure_on = fresh > 0 || streams > 0 || mode_min >= 0;
+  // A full file in the reclaim mode sends demands' reads untracked
+  if ((fresh > 0 || streams > 0) && !(mode inside {0, 1, 2})) amo_ref.untracked_demands = 1'b1;
+  if (fresh > 0) begin
+    fork
+      fresh_loads(0, fresh, gap);
+    join_none
+    if (NUM_CACHES > 1) begin
+      fork
+        fresh_loads(1, fresh, gap);
+      join_none
+    end
+  end
+  if (streams > 0) begin
+    fork
+      stream_loads(0, streams);
+    join_none
+    if (NUM_CACHES > 1) begin
+      fork
+        stream_loads(1, streams);
+      join_none
+    end
+  end
+  if (mode_min >= 0 && mode >= 0) begin
+    fork
+      mode_sampler(mode);
+    join_none
+  end
+
   if ($test$plusargs("BACKPRESSURE")) set_backpressure(20);
   fork
     snoop_injector(80);
@@ -1145,11 +1422,13 @@ task automatic test_random_atomics(int ops);
                urand(2)));
     end
     if (i % 6 == 5) begin
-      while (queued(c) > 24 && !test_over) tick();
+      while (queued(c) > depth && !test_over) tick();
       tick(urand(3));
     end
   end
+  pressure_on = 1'b0;
   wait_quiet();
+  if (mode_min >= 0 && mode >= 0) check_mode_counts(mode, mode_min, pressure_from);
   injectors_off = 1'b1;
   home_err_line.delete();
   cmo_err_line.delete();
