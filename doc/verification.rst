@@ -610,6 +610,12 @@ Miss handling and modes
    * - A prefetch-class miss at the untracked limit one, two and four cycles
        after an adoption, in the reclaim and Homeless modes
      - ``window_adopt_at_limit``
+   * - Each mode's own decisions with the MSHR file full, under two caches of
+       atomics traffic: demands beyond the file, prefetches beyond the
+       watermark, reclaims, and the untracked reads and READ_L2 of demands,
+       counted in each cache
+     - ``random_atomics_full_standard``, ``random_atomics_full_homeless``,
+       ``random_atomics_full_d2p``, ``random_atomics_full_reclaim``
 
 The MSHR unit testbench (``dv/unit/mshr``) drives the file's first-beat
 inputs from its link model, as the microarchitecture describes the link
@@ -814,6 +820,12 @@ performed before the CMO has reached it.
      - ``random_atomics_standard``, ``random_atomics_homeless``,
        ``random_atomics_d2p``, ``random_atomics_reclaim``,
        ``random_atomics_modes``
+   * - The same traffic with loads of fresh lines in bursts and with strided
+       streams that the prefetcher follows, so that each cache holds more reads
+       than MSHR entries, in each miss mode. Each mode's own decisions must
+       reach a minimum count.
+     - ``random_atomics_full_standard``, ``random_atomics_full_homeless``,
+       ``random_atomics_full_d2p``, ``random_atomics_full_reclaim``
    * - The same traffic on six lines of one set, and on 40 lines over two
        sets so that reserved, locked and CBO lines meet evictions
      - ``random_atomics_hot``, ``random_atomics_evict``
@@ -844,6 +856,64 @@ from a copy that it holds clean when a WRITE_BACK of the line from that cache
 falls within 200 cycles of the snoop, and fails the test otherwise. A reset of
 one cache alone is not tested, because the specification supports reset only
 with the home node reset too.
+
+The rows of the miss modes add load traffic of their own beside the atomics,
+because the atomics traffic alone holds at most 13 read IDs of a cache at once.
+``+FRESH_LOADS=N`` makes each cache load lines that no cache has seen, up to N
+at once, and with ``+BURST_GAP=N`` those loads come in bursts, each N/2 to
+3N/2 cycles after the last load of the one before was answered. The MSHR file
+then drains between bursts, and prefetches take entries again before the next
+one. ``+STREAM_LOADS=N`` keeps up to N loads in flight that step one line at a
+time through fresh pages from four PCs, which the stride engine follows with
+prefetches up to 32 lines ahead. ``+DEPTH=N`` replaces the traffic's limit of
+queued and outstanding requests (24 plus both load limits), and
+``+WATERMARK=N`` sets WATERMARK in both caches. The rows run with 24 fresh
+loads in bursts 200 cycles apart and 8 stream loads, at the reset watermark.
+Each fresh line is first served from the LLC, so its read takes 60 cycles.
+
+With ``+MODE_MIN=N`` the counters are cleared before the traffic starts.
+While it runs, the bench reads CNT_MSHR_FULL and the mode's own counters of
+each cache in turn for the cover points below, and at the end each cache must
+show N cycles or more in CNT_MSHR_FULL and N or more of each of the mode's own
+decisions. The counters that the mode table never moves in the mode must read
+0, CNT_L2_ONLY must equal the READ_L2 headers that the home model took from
+the cache, CNT_D2P must not exceed CNT_L2_ONLY (Homeless-D2P) or CNT_UNTRACKED
+(reclaim), and cache 0's training drops and line counters must equal the
+prefetcher model's. ``+MODE_MIN`` without ``+MODE`` fails the run. The rows use
+a minimum of 32 and print every count as a FIGURE line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Mode
+     - Must reach the minimum
+     - Must read 0
+   * - Standard
+     - CNT_MSHR_FULL, CNT_PF_DROP
+     - CNT_UNTRACKED, CNT_L2_ONLY, CNT_RECLAIM, CNT_D2P
+   * - Homeless
+     - CNT_MSHR_FULL, CNT_L2_ONLY
+     - CNT_UNTRACKED, CNT_RECLAIM, CNT_D2P
+   * - Homeless-D2P
+     - CNT_MSHR_FULL, CNT_L2_ONLY, CNT_D2P
+     - CNT_UNTRACKED, CNT_RECLAIM
+   * - Reclaim
+     - CNT_MSHR_FULL, CNT_UNTRACKED, CNT_RECLAIM, CNT_D2P
+     - CNT_L2_ONLY
+
+CNT_PF_DROP also counts drops that the mode does not decide, such as lines
+that find the prefetch queue full, so the standard row's minimum says less
+than the others. In the reclaim mode a demand that finds no entry to take or
+reclaim sends an untracked read and waits in the retry queue. When that read
+is an LR's READ_UNIQUE and its fill is installed before the LR comes back, the
+LR finds its line in E and leaves it clean (see *Meadowlands-L1D interface
+specification*, LR and SC). The bench cannot tell such a read from the read of
+an entry, so with the load knobs in a mode that may be the reclaim mode, the
+model accepts a clean or a dirty line after every LR that fetched its line, as
+it does after an LR served by an older fill. A first form of the reclaim row,
+with 24 fresh loads kept in flight, failed on four such LRs before this change
+(a snoop of the line in E returned no data).
 
 A snoop that waits for a lock or a hold-off is expected to send its last
 response flit within the specification's 40 cycles of the lock's end. The
@@ -1504,10 +1574,24 @@ list. They are written as cover properties and covergroups in the testbench.
    * - ``cp_pf_both_stride_wins``, ``cp_pf_both_delta_wins``
      - with both engines on, a stride trigger on a load that is also a delta
        trigger, and a delta trigger that restarts the stride run
+   * - ``cp_full_file_pf_drop``, ``cp_full_file_read_l2``,
+       ``cp_full_file_demand_read_l2``
+     - CNT_MSHR_FULL and the mode's own count grew between two reads of one
+       cache at most 32 cycles apart: a prefetch-class drop (standard), a
+       READ_L2 (Homeless), a demand's READ_L2 (Homeless-D2P)
+   * - ``cp_full_file_reclaim``, ``cp_full_file_demand_untracked``
+     - the same in the reclaim mode, for a reclaim and for a demand's untracked
+       read
 
 The prefetcher's points are taken from the bench's model of it, in rows whose
 reads and line counters are checked against that model. They are hit by
 ``delta_streams``, ``delta_swapped`` and ``delta_mid_stream``.
+
+The points of the full MSHR file are taken from the counters, which the rows
+``random_atomics_full_*`` read over APB while their traffic runs, and are hit
+by those rows only. A read returns the events up to three cycles before it, so
+the two counts of a window may come from cycles up to 35 apart, and a point
+shows that the mode's decision came with the file full or close to it.
 
 A fill outcome counts only in a pass that is not replayed. The merge outcome is
 the upgrade in place of a line held in S, and a drop is an untracked fill with
@@ -4349,3 +4433,60 @@ NAMES=store_meets_untracked_fill JOBS=1``) the new test passes with the
 simulator's counts, but the coverage summary was not made, because lcov was
 not installed on the machine. The whole ``make mutants`` stage, coverage and
 the rest of the test list were not run again.
+
+Miss modes with a full MSHR file
+--------------------------------
+
+The four rows ``random_atomics_full_*`` and the four older rows that differ
+only in ``+MODE`` were run in the simulator at their list seeds, two
+simulations at a time, and all eight pass:
+
+.. code-block:: none
+
+   make test NAMES="random_atomics_standard random_atomics_homeless random_atomics_d2p random_atomics_reclaim random_atomics_full_standard random_atomics_full_homeless random_atomics_full_d2p random_atomics_full_reclaim" JOBS=2
+
+The older rows draw nothing new, and they gave the same checks and cycle
+counts as before the change, with at most 7 to 11 read IDs of a cache at once.
+The new rows ran 65,267 to 68,502 cycles. Each count below is given for cache
+0 and cache 1, and a window is a pair of reads in which CNT_MSHR_FULL and that
+count grew (the cover points).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 18 30 20
+
+   * - Row
+     - Read IDs at once
+     - CNT_MSHR_FULL, cycles
+     - The mode's counts
+     - Windows
+   * - ``_full_standard``
+     - 17, 17
+     - 12,186, 12,114
+     - CNT_PF_DROP 4,802, 4,741
+     - 419, 438
+   * - ``_full_homeless``
+     - 47, 48
+     - 9,418, 9,506
+     - CNT_L2_ONLY 7,289, 7,105
+     - 617, 618
+   * - ``_full_d2p``
+     - 48, 48
+     - 6,436, 6,502
+     - CNT_L2_ONLY 9,100, 8,926, CNT_D2P 2,671, 2,691
+     - 514, 487 (CNT_D2P)
+   * - ``_full_reclaim``
+     - 53, 53
+     - 8,316, 8,356
+     - CNT_UNTRACKED 13,083, 12,985, CNT_RECLAIM 652, 609, CNT_D2P 2,000,
+       2,016
+     - 156, 151 (CNT_RECLAIM), 555, 555 (CNT_D2P)
+
+Every count is far above the minimum of 32, the counters that each mode never
+moves read 0, and CNT_L2_ONLY equals the READ_L2 headers of each cache. In
+the standard row the 17 IDs are the 16 entries and a CMO. CNT_RQ_RETRY read 0
+in every row, so the retry queue never filled and no load was answered RETRY.
+The rows did not run under ``make coverage``, so the new cover points have no
+count from Verilator yet. The testbench with these rows built passes
+Verilator's lint (``--lint-only --timing`` with the coverage target's
+options).
