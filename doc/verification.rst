@@ -4447,7 +4447,8 @@ simulations at a time, and all eight pass:
 
 The older rows draw nothing new, and they gave the same checks and cycle
 counts as before the change, with at most 7 to 11 read IDs of a cache at once.
-The new rows ran 65,267 to 68,502 cycles. Each count below is given for cache
+The new rows were run once more after the last change to the sampler, which
+gave the figures below, and ran 65,267 to 68,502 cycles. Each count below is given for cache
 0 and cache 1, and a window is a pair of reads in which CNT_MSHR_FULL and that
 count grew (the cover points).
 
@@ -4486,6 +4487,11 @@ Every count is far above the minimum of 32, the counters that each mode never
 moves read 0, and CNT_L2_ONLY equals the READ_L2 headers of each cache. In
 the standard row the 17 IDs are the 16 entries and a CMO. CNT_RQ_RETRY read 0
 in every row, so the retry queue never filled and no load was answered RETRY.
+The new rows also pass at seeds 1001 and 1002, from a list in the build folder
+that copies their words with the seed replaced, and there the smallest counts
+of a cache were 11,528 full cycles in the standard row, 623 reclaims and
+1,840 untracked demand reads in the reclaim row, and 2,601 demand READ_L2 in
+the Homeless-D2P row.
 The rows did not run under ``make coverage``, so the new cover points have no
 count from Verilator yet. The testbench with these rows built passes
 Verilator's lint (``--lint-only --timing`` with the coverage target's
