@@ -912,8 +912,9 @@ specification*, LR and SC). The bench cannot tell such a read from the read of
 an entry, so with the load knobs in a mode that may be the reclaim mode, the
 model accepts a clean or a dirty line after every LR that fetched its line, as
 it does after an LR served by an older fill. A first form of the reclaim row,
-with 24 fresh loads kept in flight, failed on four such LRs before this change
-(a snoop of the line in E returned no data).
+with 24 loads of fresh lines kept in flight, half of them in streams, failed on
+four such LRs before this change (a snoop of the line in E returned no
+data).
 
 A snoop that waits for a lock or a hold-off is expected to send its last
 response flit within the specification's 40 cycles of the lock's end. The
