@@ -308,7 +308,10 @@ a 32-bit word, and sets the *reservation* on its 64-byte line.
 An AMO, LR or CBO.ZERO that fetches its line installs it in M, like a STORE
 miss. After an LR that fetched its line and wrote nothing, the line is therefore
 dirty, and a snoop (SNP_SHARED or SNP_UNIQUE) or an eviction returns its
-unchanged data. An LR that finds its line in E leaves it in E.
+unchanged data. An LR that finds its line in E leaves it in E. An LR whose
+READ_UNIQUE goes out as an untracked read (the reclaiming mode with a full MSHR
+file) waits in the retry queue, and its fill may be installed before the LR
+passes again, so the line is then left in E or M.
 
 SC writes ``src`` to its word like an AMO SWAP, but only when it succeeds. It
 succeeds when the reservation is set, its line is the SC's line and the line

@@ -125,6 +125,14 @@ package mdl_tb_amo_pkg;
     longint first_taken[MAX_CACHES][longint];  // key: seq, until an answer other than RETRY
     longint open_fill[longint];  // key: line * MAX_CACHES + cache, the grant of an open state
 
+    // Set by a test that fills the MSHR file in the reclaim mode, where a demand
+    // with no entry to take or reclaim sends an untracked read and waits in the
+    // retry queue. An LR whose READ_UNIQUE went out that way finds the line in E
+    // when its fill was installed before it came back, and leaves it clean. The
+    // bench cannot tell such a read from a tracked one, so every fetched line's
+    // state stays open then.
+    bit untracked_demands;
+
     // Counts for the tests
     int sc_passed;
     int sc_failed;
@@ -490,7 +498,8 @@ package mdl_tb_amo_pkg;
       grant = refm.grant_time(line, op.cache);
       last_beat = fill_done_at[op.cache].exists(line) ? fill_done_at[op.cache][line] : -1;
       if (grant < op.first && fill_acked(op.cache, line, grant, op.first)) return;
-      if (last_beat >= grant && last_beat < op.first) open_fill[line*MAX_CACHES+op.cache] = grant;
+      if ((last_beat >= grant && last_beat < op.first) || untracked_demands)
+        open_fill[line*MAX_CACHES+op.cache] = grant;
       else refm.dirty[line*MAX_CACHES+op.cache] = 1'b1;
     endfunction
 

@@ -369,9 +369,14 @@ benches:
 - An uncorrectable or poisoned word that a partial store merges into in the
   fill buffer stays poisoned without a record at the merge, and is logged
   where it is next read.
-- The four random atomics rows that differ only in their miss mode ran the
-  same simulation at most seeds, because they rarely held more read IDs than
-  MSHR entries, so they cover the miss modes thinly.
+- The four random atomics rows that differ only in their miss mode rarely
+  fill the MSHR file. The rows `random_atomics_full_*` add bursts of loads to
+  fresh lines and prefetched streams, hold up to 53 read IDs a cache, and must
+  reach at least 32 of each of their mode's counts. Under that traffic the
+  atomics model accepts a clean or a dirty line after every LR that fetched
+  its line, because the bench cannot tell an untracked read from a tracked
+  one. None of them fills the retry queue, and the standard mode's minimum
+  rests on CNT_PF_DROP, which also counts drops at a full prefetch queue.
 - The protocol model runs in two scopes to stay within five minutes each, and
   neither holds a CBO waiting on an untracked read or READ_L2, an AMO whose
   line request waits in the retry queue, error answers to untracked reads,
