@@ -1,9 +1,12 @@
 # Murphi models of the protocol and of the pipeline's line state. Each model is
 # compiled to C by rumur, built and run on one thread. A model that reports an
 # error, runs out of its CPU time, or whose verifier cannot be built, fails the
-# run. The protocol model runs twice: as written, with the ordered requests and
-# error answers but only MSHR entries for misses, and as protocol-misses, with
-# every miss outcome and neither ordered requests nor error answers.
+# run. The protocol model runs three times: as written, with the ordered
+# requests and error answers but only MSHR entries for misses, as
+# protocol-misses, with every miss outcome and neither ordered requests nor
+# error answers, and as protocol-edges, where the ordered requests and error
+# answers meet untracked reads, READ_L2 and the retry queue, with the rarer
+# forms that the model's constants list.
 
 MODEL_BUILD ?= ../../build/model
 RUMUR       ?= rumur
@@ -13,7 +16,7 @@ RUMUR_FLAGS  := --threads 1 --pack-state off
 # CPU seconds per model, twice the five minutes that a model is kept within
 MODEL_CPU   ?= 600
 
-MODELS := protocol protocol-misses pipeline
+MODELS := protocol protocol-misses protocol-edges pipeline
 
 .PHONY: all clean $(MODELS)
 
@@ -27,6 +30,14 @@ $(MODEL_BUILD)/protocol-misses.m: protocol.m
 	  -e 's/^  ERROR_ANSWERS: true;$$/  ERROR_ANSWERS: false;/' $< > $@
 	@test "$$(diff $< $@ | grep -c '^>')" -eq 3 || \
 	  { echo "FAILED   protocol-misses, scope constants not found in $<"; rm -f $@; exit 1; }
+
+# The third scope of the protocol model. Both lines must be found.
+$(MODEL_BUILD)/protocol-edges.m: protocol.m
+	@mkdir -p $(MODEL_BUILD)
+	@sed -e 's/^  MISS_OUTCOMES: false;$$/  MISS_OUTCOMES: true;/' \
+	  -e 's/^  EDGES: false;$$/  EDGES: true;/' $< > $@
+	@test "$$(diff $< $@ | grep -c '^>')" -eq 2 || \
+	  { echo "FAILED   protocol-edges, scope constants not found in $<"; rm -f $@; exit 1; }
 
 $(MODEL_BUILD)/%.m: %.m
 	@mkdir -p $(MODEL_BUILD)

@@ -4,7 +4,8 @@ const
   NUM_CACHES: 2;
   NUM_LINES: 1;
   -- What a run covers. The Makefile also runs the model as protocol-misses,
-  -- with every miss outcome on and the ordered requests and error answers off.
+  -- with every miss outcome on and the ordered requests and error answers
+  -- off, and as protocol-edges, where they meet (below).
   ORDERED_OPS: true;
   MISS_OUTCOMES: false;
   -- Untracked reads, READ_L2, the retry queue, and prefetches and RFOs
@@ -14,6 +15,26 @@ const
   PREFETCHES: MISS_OUTCOMES;
   -- The home node may answer any read or CMO with an error
   ERROR_ANSWERS: true;
+  -- protocol-edges adds CBO.ZERO, the illegal AMO, LR and SC forms, RETRY
+  -- answers to requests back from the retry queue and the home node's
+  -- unrecording of a cache on an error answer. To fit, only the line requests
+  -- of AMO, LR and CBO.ZERO use the retry queue, prefetches and RFOs take no
+  -- entry, and there is no CBO.CLEAN, no CBO.INVAL (the same as CBO.FLUSH
+  -- here), no snoop of a cache that is not a recorded holder and no error
+  -- answer to a CMO.
+  EDGES: false;
+  DEMAND_RETRIES: !EDGES;
+  PREFETCH_ENTRIES: !EDGES;
+  CBO_CLEAN: !EDGES;
+  CBO_INVAL: !EDGES;
+  BROADCAST: !EDGES;
+  CMO_ERRORS: ERROR_ANSWERS & !EDGES;
+  CBO_ZERO: EDGES;
+  ILLEGAL_FORMS: EDGES;
+  RETRY_ANSWERS: EDGES;
+  -- An error answer leaves the cache unrecorded at the home node, so an S
+  -- copy is dropped (home node obligation 12)
+  ERROR_UNRECORDS: EDGES;
 
 type
   Cache: scalarset(NUM_CACHES);
@@ -48,6 +69,9 @@ type
 
   -- Ordered requests other than a STORE, one at a time per cache
   OrderedOp: enum { OP_NONE, OP_AMO, OP_LR, OP_CLEAN, OP_FLUSH, OP_INVAL };
+
+  -- What the write pass of an AMO or LR turns out to be
+  OpForm: enum { FORM_LEGAL, FORM_ILLEGAL, FORM_ZERO };
 
   -- LINE: waits for its line as the pending store miss. LOCKED: line held and
   -- locked until the write pass. READS: a CBO waits for the line's reads.
@@ -350,7 +374,7 @@ end;
 ruleset c: Cache; l: Line; choice: 0..3 do
 
   rule "load"
-    !retry[c][l].load & demand_choice(c, l, false, choice)
+    !retry[c][l].load & demand_choice(c, l, false, choice) & (choice = 0 | DEMAND_RETRIES)
   ==>
   begin
     load(c, l, choice, false);
@@ -367,6 +391,7 @@ ruleset c: Cache; l: Line; choice: 0..3 do
   -- answered RETRY and does nothing
   rule "store"
     !pending_store[c] & seq[c].op = OP_NONE & demand_choice(c, l, true, choice)
+    & (choice = 0 | DEMAND_RETRIES)
   ==>
   begin
     if state[c][l] != E & state[c][l] != M then
@@ -382,13 +407,28 @@ ruleset c: Cache; l: Line; choice: 0..3 do
     store(c, l, choice, true);
   end;
 
+  -- A STORE, or the line request of an AMO, LR or CBO.ZERO, back from the
+  -- retry queue may meet a hazard. It is then answered RETRY and ends.
+  rule "retried store answered RETRY"
+    RETRY_ANSWERS & retry[c][l].store & choice = 0
+  ==>
+  begin
+    assert pending_store[c] "store in the retry queue that is not the pending store miss";
+    retry[c][l].store := false;
+    clear_retry(c, l);
+    pending_store[c] := false;
+    if seq[c].op != OP_NONE then
+      end_ordered(c);
+    end;
+  end;
+
   -- Prefetch (unique false) or RFO (unique true). choice 0 takes an entry,
   -- 1 sends an untracked read, 2 a READ_L2. A dropped one changes nothing.
   ruleset unique: boolean do
     rule "prefetch or RFO"
       PREFETCHES & !mshr[c][l].valid & outstanding[c][l] = NONE & wb[c][l] = WB_NONE
       & (unique ? (state[c][l] = I | state[c][l] = S) : state[c][l] = I)
-      & (choice = 0 | (choice = 1 & UNTRACKED_READS & !cmo_hold(c, l))
+      & ((choice = 0 & PREFETCH_ENTRIES) | (choice = 1 & UNTRACKED_READS & !cmo_hold(c, l))
          | (choice = 2 & L2_READS & !cmo_hold(c, l)))
     ==>
     begin
@@ -436,35 +476,49 @@ ruleset c: Cache; l: Line do
   end;
 
   -- The read and write passes under the lock. LR_HOLDOFF may be zero.
-  ruleset hold: boolean do
+  -- An illegal AMO or LR and a CBO.ZERO take the same steps as a legal AMO
+  -- or LR up to here, so the form shows only now. An illegal form is
+  -- answered ERROR and writes nothing, and CBO.ZERO reads nothing and
+  -- writes the line.
+  ruleset hold: boolean; form: OpForm do
     rule "write pass"
-      locked(c, l) & (hold -> seq[c].op = OP_LR)
+      locked(c, l)
+      & (form = FORM_ILLEGAL -> ILLEGAL_FORMS)
+      & (form = FORM_ZERO -> (CBO_ZERO & seq[c].op = OP_AMO))
+      & (hold -> (seq[c].op = OP_LR & form = FORM_LEGAL))
     ==>
     begin
       assert state[c][l] = E | state[c][l] = M "locked line lost its write permission";
-      check_value(c, l, copy[c][l]);
-      if seq[c].op = OP_AMO then
+      if form = FORM_ZERO then
         write_line(c, l);
-      else
-        reservation[c].valid := true;
-        reservation[c].line := l;
-        reservation[c].undisturbed := true;
-        holdoff[c] := hold;
+      elsif form = FORM_LEGAL then
+        check_value(c, l, copy[c][l]);
+        if seq[c].op = OP_AMO then
+          write_line(c, l);
+        else
+          reservation[c].valid := true;
+          reservation[c].line := l;
+          reservation[c].undisturbed := true;
+          holdoff[c] := hold;
+        end;
       end;
       end_ordered(c);
     end;
   end;
 
-  rule "SC"
-    ORDERED_OPS & !pending_store[c] & seq[c].op = OP_NONE
-  ==>
-  begin
-    if reservation[c].valid & reservation[c].line = l
-       & (state[c][l] = E | state[c][l] = M) then
-      assert reservation[c].undisturbed "SC succeeds after another cache wrote the line";
-      write_line(c, l);
+  -- An illegal SC clears the reservation like any SC and writes nothing
+  ruleset illegal: boolean do
+    rule "SC"
+      ORDERED_OPS & (illegal -> ILLEGAL_FORMS) & !pending_store[c] & seq[c].op = OP_NONE
+    ==>
+    begin
+      if !illegal & reservation[c].valid & reservation[c].line = l
+         & (state[c][l] = E | state[c][l] = M) then
+        assert reservation[c].undisturbed "SC succeeds after another cache wrote the line";
+        write_line(c, l);
+      end;
+      clear_reservation(c);
     end;
-    clear_reservation(c);
   end;
 
   rule "hold-off ends"
@@ -476,7 +530,7 @@ ruleset c: Cache; l: Line do
 
   ruleset op: OrderedOp do
     rule "CBO"
-      ORDERED_OPS & (op = OP_CLEAN | op = OP_FLUSH | op = OP_INVAL)
+      ORDERED_OPS & ((op = OP_CLEAN & CBO_CLEAN) | op = OP_FLUSH | (op = OP_INVAL & CBO_INVAL))
       & !pending_store[c] & seq[c].op = OP_NONE
     ==>
     begin
@@ -607,6 +661,10 @@ ruleset c: Cache; l: Line do
             end;
           end;
           free_mshr(c, l);
+        end;
+        if ERROR_UNRECORDS & state[c][l] = S then
+          release(c, l);
+          set_invalid(c, l);
         end;
       else
         v := rsp[c][l].data;
@@ -768,7 +826,7 @@ ruleset c: Cache; l: Line do
     rule "home takes a read"
       req[c][l].valid & (req[c][l].op = READ_SHARED | req[c][l].op = READ_UNIQUE)
       & home[l].phase = H_IDLE & !rsp[c][l].valid
-      & (!fail | ERROR_ANSWERS) & !(fail & broadcast)
+      & (!fail | ERROR_ANSWERS) & !(fail & broadcast) & (broadcast -> BROADCAST)
     ==>
     begin
       home[l].requester := c;
@@ -778,6 +836,9 @@ ruleset c: Cache; l: Line do
         rsp[c][l].op := DATA;
         rsp[c][l].failed := true;
         rsp[c][l].unique := false;
+        if ERROR_UNRECORDS then
+          home[l].dir[c] := D_I;
+        end;
         home[l].phase := H_ACK;
       else
         home[l].phase := H_SNOOP;
@@ -838,7 +899,8 @@ ruleset c: Cache; l: Line do
       req[c][l].valid
       & (req[c][l].op = CLEAN_SHARED | req[c][l].op = CLEAN_INV | req[c][l].op = MAKE_INV)
       & home[l].phase = H_IDLE & !rsp[c][l].valid
-      & (!fail | ERROR_ANSWERS) & !(fail & broadcast) & (!broadcast | req[c][l].op != CLEAN_SHARED)
+      & (!fail | CMO_ERRORS) & !(fail & broadcast)
+      & (broadcast -> (BROADCAST & req[c][l].op != CLEAN_SHARED))
     ==>
     begin
       if fail then
@@ -1038,10 +1100,14 @@ invariant "memory is current when no cache owns dirty data"
     -> home[l].memory = latest[l]
   end;
 
+-- An error answer on its way may have unrecorded an S copy already
 invariant "home records every copy"
   forall l: Line do
     forall c: Cache do
-      state[c][l] != I -> home[l].dir[c] != D_I
+      state[c][l] != I
+      -> (home[l].dir[c] != D_I
+          | (ERROR_UNRECORDS & state[c][l] = S
+             & rsp[c][l].valid & rsp[c][l].op = DATA & rsp[c][l].failed))
     end
   end;
 
@@ -1067,7 +1133,7 @@ liveness "every transaction can finish"
     home[l].phase = H_IDLE
     & forall c: Cache do
         !mshr[c][l].valid & outstanding[c][l] = NONE & wb[c][l] = WB_NONE
-        & seq[c].op = OP_NONE & !holdoff[c]
+        & seq[c].op = OP_NONE & !holdoff[c] & !pending_store[c]
         & !retry[c][l].load & !retry[c][l].store
         & !req[c][l].valid & !rsp[c][l].valid & !ack[c][l]
         & !snp[c][l].valid & !srsp[c][l].valid
