@@ -1098,9 +1098,10 @@ by ID owner (tracked, untracked or L2-only), its retry-queue state, its
 write-back buffer slot, and the AMO sequencer with its line lock, reservation
 and LR hold-off. Every channel is a one-place slot per cache and line. Loads,
 stores, prefetches, RFOs and the ordered requests (AMO, LR, SC, CBO.CLEAN,
-CBO.FLUSH and CBO.INVAL) arrive at any time, and a miss may take any outcome
-that some miss mode allows (an entry, an untracked request, an L2-only
-request, the retry queue, or a drop), so the four modes are covered at once.
+CBO.FLUSH, CBO.INVAL and CBO.ZERO) arrive at any time, and a miss may take
+any outcome that some miss mode allows (an entry, an untracked request, an
+L2-only request, the retry queue, or a drop), so the four modes are covered
+at once.
 Reclaims, evictions and the home node's choices (S or E grant, an error
 answer, snoops to caches that are not recorded holders) are free. A message
 that a state does not expect is an error.
@@ -1120,6 +1121,14 @@ CBO.INVAL), waits for the write-back to leave, and sends its CMO. The home
 node snoops the other cache and answers with a CmoAck (interface
 specification, home node obligation 14).
 
+A CBO.ZERO fetches and locks its line as an AMO does and writes the whole
+line at its write pass. An illegal AMO or LR also takes the same steps as a
+legal one and writes nothing at its write pass, which also stands for the
+sequencer's RETRY after a parity error that its own pass finds. An illegal
+SC clears the reservation and writes nothing. A STORE, AMO, LR or CBO.ZERO
+whose line request comes back from the retry queue may be answered RETRY,
+which ends it.
+
 The model checks a single writer, that every valid copy holds the last write,
 that every load, AMO and LR returns the last write, that the home node's
 memory is current whenever no dirty copy exists, that the home node records
@@ -1127,25 +1136,36 @@ every copy, that a locked line stays writable, that the reservation lies on a
 present line, and that an SC never succeeds after another cache wrote its
 line. When the home node sends a CmoAck, its memory holds the last write and
 no other cache holds the line dirty, or at all after CLEAN_INV and MAKE_INV.
-From every state all transactions can finish, locks and hold-offs included
-(a liveness property, which also rules out deadlock).
+From every state all transactions can finish, locks, hold-offs and the
+pending store miss included (a liveness property, which also rules out
+deadlock).
 
-To stay within five minutes on one core, ``make model`` runs the model twice.
-As written it has the ordered requests and error answers, while a demand miss
-always takes an MSHR entry and there are no prefetches or RFOs, so there are
-no untracked reads, no READ_L2 and no retry queue. As ``protocol-misses`` it
-has every miss outcome and neither ordered requests nor error answers. No run
-therefore has a CBO that waits for an untracked read or a READ_L2, an AMO
-whose line request waits in the retry queue, or an error answer to an
-untracked read. The model lets a held-off line and a line whose WRITE_CLEAN
-is buffered be evicted, which the design never does, so it covers more than
-the design can do there.
+To stay within five minutes on one core, ``make model`` runs the model three
+times. As written it has the ordered requests and error answers, while a
+demand miss always takes an MSHR entry and there are no prefetches or RFOs,
+so there are no untracked reads, no READ_L2 and no retry queue. As
+``protocol-misses`` it has every miss outcome and neither ordered requests
+nor error answers. As ``protocol-edges`` the two meet. There a CBO.FLUSH
+waits for untracked reads and READ_L2 of prefetches and RFOs, the line
+request of an AMO, LR or CBO.ZERO may wait in the retry queue, and the home
+node may answer any read with an error. An error answer leaves the cache
+unrecorded at the home node (home node obligation 12), so the cache drops an
+S copy it still holds, which only this scope does. It also holds CBO.ZERO,
+the illegal forms and the RETRY answers from the retry queue. In exchange
+loads and STOREs take MSHR entries only, prefetches and RFOs take none, and
+it has no CBO.CLEAN or CBO.INVAL, no snoop of a cache that is not a recorded
+holder and no error answer to a CMO. The model lets a held-off line and a
+line whose WRITE_CLEAN is buffered be evicted, which the design never does,
+so it covers more than the design can do there.
 
 The model has one line, so it leaves out what depends on two lines: channel
 order across lines, victim choice and MSHR capacity. Capacity is covered
-instead by letting every miss take any policy outcome. It also leaves out
-CBO.ZERO, the illegal AMO, LR and SC forms, the sequencer's RETRY answers
-after a parity error, and poison.
+instead by letting every miss take any policy outcome. No run holds poison,
+which roughly tripled the states of the third scope, a CBO.CLEAN that waits
+for an untracked read or a READ_L2, or a load or STORE in the retry queue
+alongside the ordered requests. Untracked reads and READ_L2 are sent when
+their miss is decided or never, so none waits in the one-shot queue behind a
+CBO until its CmoAck.
 
 The pipeline model
 ------------------

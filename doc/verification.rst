@@ -83,7 +83,7 @@ Make targets
        input rule) or, for a module with a miter there, in SymbiYosys
      - yes
    * - ``make model``
-     - the two Murphi models in ``dv/model``, the protocol model in two
+     - the two Murphi models in ``dv/model``, the protocol model in three
        scopes
      - yes
    * - ``make synth``
@@ -1696,7 +1696,7 @@ The models
 ==========
 
 ``make model`` runs the two Murphi models of the microarchitecture (section
-Protocol models), the protocol model in two scopes, each verifier on one
+Protocol models), the protocol model in three scopes, each verifier on one
 thread. Each run must end with no error within 600 s of CPU time, twice the
 five minutes that a model is kept within, and ``.ci/run`` runs the target.
 
@@ -1706,7 +1706,8 @@ for every copy, a locked line that stays writable, a reservation on a present
 line, no SC that succeeds after another cache wrote its line, and at every
 CmoAck memory holding the last write with no other copy left dirty (or left
 at all after CLEAN_INV and MAKE_INV). As a liveness property it checks that
-every transaction can finish, locks and hold-offs included. The pipeline model
+every transaction can finish, locks, hold-offs and the pending store miss
+included. The pipeline model
 checks one copy per set, one MSHR entry per line, no duplicate or needless
 request, every entry's request outstanding, every copy holding the last write
 and the release order of loads.
@@ -1724,26 +1725,35 @@ and the release order of loads.
      - AMO, LR, SC, CBO.CLEAN, CBO.FLUSH, CBO.INVAL, error answers, misses
        to MSHR entries only
      - 591,076
-     - 71 s
-     - 193 s
+     - 61 s
+     - 62 s
    * - ``protocol-misses``
      - every miss outcome, prefetches and RFOs, no ordered requests and no
        error answers
      - 836,092
-     - 118 s
-     - 128 s
+     - 103 s
+     - 106 s
+   * - ``protocol-edges``
+     - AMO, LR, SC, CBO.FLUSH, CBO.ZERO, the illegal AMO, LR and SC forms,
+       error answers to reads, untracked reads and READ_L2 from prefetches,
+       RFOs and the retry queue, line requests of AMO, LR and CBO.ZERO in the
+       retry queue and their RETRY answers
+     - 944,218
+     - 130 s
+     - 133 s
    * - ``pipeline``
      - as in the microarchitecture
      - 1,257,178
      - 73 s
      - 207 s
 
-The figures are those of one run of ``make model`` with two jobs on a machine
-shared with other heavy jobs (a load average of 20 to 30 on eight cores), so
-the wall times run up to 2.8 times the CPU times. The run took about eight
-minutes in all, including the three verifiers' builds of about a minute and a
-half each. No run found a counterexample in the ordered requests, so they add
-no row to Model counterexamples. Before the split, the protocol
+The protocol rows come from runs of the three scopes with at most two
+verifiers at a time, on a machine shared with other heavy jobs (a load
+average of 15 to 45 on eight cores). The pipeline row comes from an earlier
+run of ``make model`` with two jobs at a load average of 20 to 30, where the
+wall times ran up to 2.8 times the CPU times. No run found a counterexample
+in the ordered requests or in the third scope, so they add no row to Model
+counterexamples. Before the split, the protocol
 model with every miss outcome and one error answer explored 2,146,510 states
 in 343 s of CPU time, already past five minutes, and with the ordered
 requests added it passed 1.8 million states with its queue still growing. We
@@ -1759,6 +1769,46 @@ stay out. Rules whose
 choice cannot matter (a hit, a merge or a dropped prefetch) now fire once,
 which cut the rules fired per state from 13 to 9 without changing the states.
 
+The third scope, ``protocol-edges``, is where the ordered requests and error
+answers meet the miss outcomes. The line request of an AMO, LR or CBO.ZERO
+may wait in the retry queue with an untracked read, a READ_L2 or nothing,
+and it may be answered RETRY when it comes back. Prefetches and RFOs send
+untracked reads and READ_L2, so a CBO.FLUSH can wait for either, and the
+home node may answer every read with an error. On such an answer the home
+node records the cache as not holding the line (interface specification,
+home node obligation 12) and the cache drops an S copy it still holds. The
+first two scopes keep the older home node, which leaves both the record and
+the copy alone. CBO.ZERO and the illegal AMO and LR forms take the same
+steps as a legal AMO or LR up to the write pass and differ only there, so
+the model picks the form at that pass. An illegal form writes nothing, and
+an illegal SC only clears the reservation. With every part of both scopes
+and the new forms together, a run passed 1.35 million states with 360,000
+still queued, and the cuts were found by runs of one variant at a time.
+Loads and STOREs take MSHR entries only, because with loads in the retry
+queue as well a run without LR and SC passed 1.79 million states with its
+queue still growing. Prefetches and RFOs take no entry, the home node snoops
+recorded holders only and never answers a CMO with an error, and CBO.CLEAN
+and CBO.INVAL are left out. CBO.INVAL does exactly what CBO.FLUSH does in
+the model. With CBO.CLEAN the scope has 1,363,660 states and took 206 to
+260 s on the loaded machine, too close to five minutes. Leaving the RFOs out
+instead changes no state count.
+
+Poisoned words were modelled as a mark carried with each value, cleared by a
+full store and by CBO.ZERO, kept by a partial store, and answered ERROR to a
+load, AMO or LR. The mark roughly tripled the states. A narrower third scope
+with no prefetches, no LR or SC and no loads or STOREs in the retry queue has
+603,550 states, and with poison it passed 1.84 million with its queue still
+growing, so no scope holds poison.
+
+No scope therefore holds poison, a CBO.CLEAN or CBO.INVAL waiting for an
+untracked read or READ_L2, a load or STORE in the retry queue alongside the
+ordered requests, prefetch entries or their reclaims alongside the ordered
+requests, or an error answer to a CMO alongside the miss outcomes. Untracked
+reads and READ_L2 are sent when their miss is decided or never, so none
+waits in the one-shot queue behind a CBO until its CmoAck. What depends on
+two lines is left out as well (see Protocol models in the
+microarchitecture).
+
 Each model has been run on copies with a fault planted, and each such copy
 fails, which shows that the checks can fail. For the pipeline model and the
 first finding of the protocol model these are the weaker timings of the
@@ -1766,7 +1816,11 @@ findings. For the ordered requests they are the faults below, each planted in
 a copy of the ordered scope and each reported within 4 s of CPU time. The
 three CBO faults first run into the model's one-place request slot (a second
 request for the line), so their copies also keep each request until the slot
-is free, and the table gives what these copies report.
+is free, and the table gives what these copies report. The last three rows
+were planted in a copy of the third scope. The first two of them are
+reported within 7 s, and the last one after the liveness pass, in 190 s. It
+went unreported until the pending store miss was added to the liveness
+property.
 
 .. list-table::
    :header-rows: 1
@@ -1792,6 +1846,15 @@ is free, and the table gives what these copies report.
      - memory not holding the last write at the CmoAck
    * - The home node discards the snoop data of a MAKE_INV
      - invariant "memory is current when no cache owns dirty data"
+   * - A CBO acts on its line while an untracked read or READ_L2 of the
+       line is outstanding (the request slot kept as above)
+     - a copy left at the CmoAck of CLEAN_INV or MAKE_INV
+   * - A cache keeps its S copy when the home node answers its untracked
+       READ_UNIQUE with an error
+     - invariant "home records every copy"
+   * - A request answered RETRY on its way back from the retry queue stays
+       the pending store miss
+     - liveness "every transaction can finish"
 
 Mutants
 =======
