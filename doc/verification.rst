@@ -1725,33 +1725,32 @@ and the release order of loads.
      - AMO, LR, SC, CBO.CLEAN, CBO.FLUSH, CBO.INVAL, error answers, misses
        to MSHR entries only
      - 591,076
-     - 61 s
-     - 62 s
+     - 58 s
+     - 60 s
    * - ``protocol-misses``
      - every miss outcome, prefetches and RFOs, no ordered requests and no
        error answers
      - 836,092
      - 103 s
-     - 106 s
+     - 105 s
    * - ``protocol-edges``
      - AMO, LR, SC, CBO.FLUSH, CBO.ZERO, the illegal AMO, LR and SC forms,
        error answers to reads, untracked reads and READ_L2 from prefetches,
        RFOs and the retry queue, line requests of AMO, LR and CBO.ZERO in the
        retry queue and their RETRY answers
      - 944,218
-     - 130 s
-     - 133 s
+     - 119 s
+     - 121 s
    * - ``pipeline``
      - as in the microarchitecture
      - 1,257,178
-     - 73 s
-     - 207 s
+     - 64 s
+     - 66 s
 
-The protocol rows come from runs of the three scopes with at most two
-verifiers at a time, on a machine shared with other heavy jobs (a load
-average of 15 to 45 on eight cores). The pipeline row comes from an earlier
-run of ``make model`` with two jobs at a load average of 20 to 30, where the
-wall times ran up to 2.8 times the CPU times. No run found a counterexample
+The figures come from runs of ``make model`` targets with two jobs, on a
+machine shared with other heavy jobs (a load average of 15 to 45 on eight
+cores). An earlier run of the whole target at a load average of 20 to 30
+had wall times up to 2.8 times the CPU times. No run found a counterexample
 in the ordered requests or in the third scope, so they add no row to Model
 counterexamples. Before the split, the protocol
 model with every miss outcome and one error answer explored 2,146,510 states
@@ -1791,7 +1790,18 @@ recorded holders only and never answers a CMO with an error, and CBO.CLEAN
 and CBO.INVAL are left out. CBO.INVAL does exactly what CBO.FLUSH does in
 the model. With CBO.CLEAN the scope has 1,363,660 states and took 206 to
 260 s on the loaded machine, too close to five minutes. Leaving the RFOs out
-instead changes no state count.
+instead changes no state count. Little is lost with CBO.CLEAN, because a
+line is never dirty while a read of it is outstanding and no store reaches
+it while a CBO waits, so a CBO.CLEAN that waits for a read finds its line
+clean and only sends its CMO, as it does in the first scope.
+
+Six cover properties hold the third scope to its purpose. They must see a
+CBO waiting for an untracked read and for a READ_L2, the line request of an
+AMO waiting in the retry queue for its untracked read and that of an LR for
+its READ_L2, an error answer to an untracked read, and an error answer that
+meets an S copy. Rumur fails a run in which a cover is never hit, as a copy
+with a cover of a state that the scope cannot reach showed. In the other
+scopes the covers hold trivially.
 
 Poisoned words were modelled as a mark carried with each value, cleared by a
 full store and by CBO.ZERO, kept by a partial store, and answered ERROR to a

@@ -1128,6 +1128,38 @@ invariant "a hold-off belongs to the reservation"
     holdoff[c] -> reservation[c].valid
   end;
 
+-- The third scope must reach what it is run for. A cover that is never hit
+-- fails the run.
+cover "a CBO waits for an untracked read"
+  !EDGES | exists c: Cache do
+    seq[c].op = OP_FLUSH & seq[c].phase = SEQ_READS & outstanding[c][seq[c].line] = UNTRACKED
+  end;
+
+cover "a CBO waits for a READ_L2"
+  !EDGES | exists c: Cache do
+    seq[c].op = OP_FLUSH & seq[c].phase = SEQ_READS & outstanding[c][seq[c].line] = L2_ONLY
+  end;
+
+cover "an AMO's line request waits in the retry queue for its untracked read"
+  !EDGES | exists c: Cache do
+    seq[c].op = OP_AMO & retry[c][seq[c].line].store & outstanding[c][seq[c].line] = UNTRACKED
+  end;
+
+cover "an LR's line request waits in the retry queue for its READ_L2"
+  !EDGES | exists c: Cache do
+    seq[c].op = OP_LR & retry[c][seq[c].line].store & outstanding[c][seq[c].line] = L2_ONLY
+  end;
+
+cover "an untracked read is answered with an error"
+  !EDGES | exists c: Cache do exists l: Line do
+    rsp[c][l].valid & rsp[c][l].op = DATA & rsp[c][l].failed & outstanding[c][l] = UNTRACKED
+  end end;
+
+cover "an error answer meets an S copy"
+  !EDGES | exists c: Cache do exists l: Line do
+    rsp[c][l].valid & rsp[c][l].op = DATA & rsp[c][l].failed & state[c][l] = S
+  end end;
+
 liveness "every transaction can finish"
   forall l: Line do
     home[l].phase = H_IDLE
