@@ -1149,14 +1149,15 @@ nor error answers. As ``protocol-edges`` the two meet. There a CBO.FLUSH
 waits for untracked reads and READ_L2 of prefetches and RFOs, the line
 request of an AMO, LR or CBO.ZERO may wait in the retry queue, and the home
 node may answer any read with an error. An error answer leaves the cache
-unrecorded at the home node (home node obligation 12), so the cache drops an
-S copy it still holds, which only this scope does. It also holds CBO.ZERO,
-the illegal forms and the RETRY answers from the retry queue. In exchange
-loads and STOREs take MSHR entries only, prefetches and RFOs take none, and
-it has no CBO.CLEAN or CBO.INVAL, no snoop of a cache that is not a recorded
-holder and no error answer to a CMO. The model lets a held-off line and a
-line whose WRITE_CLEAN is buffered be evicted, which the design never does,
-so it covers more than the design can do there.
+unrecorded at the home node (interface specification, home node obligation
+12), so the cache drops an S copy it still holds, which only this scope
+does. It also holds CBO.ZERO, the illegal forms and the RETRY answers from
+the retry queue. In exchange loads and STOREs take MSHR entries only,
+prefetches and RFOs take none, and it has no CBO.CLEAN or CBO.INVAL, no
+snoop of a cache that is not a recorded holder and no error answer to a
+CMO. The model lets a held-off line and a line whose WRITE_CLEAN is buffered
+be evicted, which the design never does, so it covers more than the design
+can do there.
 
 The model has one line, so it leaves out what depends on two lines: channel
 order across lines, victim choice and MSHR capacity. Capacity is covered
