@@ -2394,7 +2394,9 @@ Four rows left:
        made ``1'b0``)
      - when the watchdog's retirement was added
      - its line became ``rsp_load || retire_take``, so the text was gone, while
-       the load itself is still there
+       the load itself is still there. The same fault came back later as an
+       extra row on that line (``1'b0 || retire_take``), and ``random_llc``
+       kills it
      - killed
    * - the M lane's done event kind forced (``s4_done_evt.kind``)
      - in the draw that replaced the first two
@@ -2414,8 +2416,9 @@ follow their line, each with the same fault: the AMO pass check moved into
 ``mdl_amo_pass.sv`` (``pass_q`` became ``pass_i``), the AMO minimum now reads
 registered operands (``a`` and ``b`` became ``a_i`` and ``b_i``), and the
 widening of an ALU operand's half word moved from the ALU into ``operand`` of
-``mdl_amo_data.sv``. Every other row kept its fault and only moved its line
-number. Of the rows that survived their first runs, the TLB request and the
+``mdl_amo_data.sv``. A fourth, the prefetcher's count of forced slots in
+``mdl_pf.sv``, only had the spaces of its text changed when the line was
+realigned. Every other row kept its fault and only moved its line number. Of the rows that survived their first runs, the TLB request and the
 link's ID table row are killed by checks added for them, the maintenance
 lane's cleared tag write, the store lane's tag compare and partial-store grant
 and the search's reclaim record are proved equivalent, and the decision's wait

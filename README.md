@@ -122,7 +122,7 @@ repair.
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic` and `random_atomics` (two caches, snoop data, both prefetch engines) pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over all 227 rows, all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
-| Mutants killed | 30, at most 2 waived | 129 rows: 119 killed (one by the proof `mshr_decide_4`), 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
+| Mutants killed | 30, at most 2 waived | 130 rows: 120 killed (one by the proof `mshr_decide_4`), 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
 entries, two of them the miss decision against its serial form at 4 and 16
@@ -435,8 +435,10 @@ the user does and takes the rule as an assumption. `make mutants` prints the
 counts of the whole table before its verdict line, and the verification plan
 (section Mutants) gives the waived rows and the table's history. No row that survived
 ever left the table. Three rows were drawn in place of rows that left because
-they did not build or lost their line, and three rows had their text
-rewritten to follow their line with the same fault.
+they did not build or lost their line, a killed row whose line changed came
+back as an extra row with the same fault, and four rows had their text
+rewritten to follow their line with the same fault (one of them in its spaces
+only).
 The second draw put at least two rows into every RTL file with logic
 (`--min-per-file`), and rows whose text has moved are moved to the nearest
 line with that text (`--follow`).
