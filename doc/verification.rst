@@ -75,7 +75,7 @@ Make targets
        90% target
      - yes
    * - ``make mutants``
-     - the 129 one-line RTL faults of ``dv/mutants.tsv``
+     - the 130 one-line RTL faults of ``dv/mutants.tsv``
      - yes, the rows marked joined
    * - ``make mutant-proofs``
      - equivalence proofs of the mutant rows marked equivalent, in Yosys (in
@@ -2297,7 +2297,7 @@ of the table were proved again with the change (below).
 Waived rows
 -----------
 
-The requirements allow two waived rows. The table holds 129 rows: 119
+The requirements allow two waived rows. The table holds 130 rows: 120
 joined, 8 proved equivalent and 2 waived.
 
 The RAM wrapper's read past its depth (``rtl/mdl_ram_1p.sv`` line 30) returns
