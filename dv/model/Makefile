@@ -1,12 +1,12 @@
 # Murphi models of the protocol and of the pipeline's line state. Each model is
 # compiled to C by rumur, built and run on one thread. A model that reports an
 # error, runs out of its CPU time, or whose verifier cannot be built, fails the
-# run. The protocol model runs three times: as written, with the ordered
-# requests and error answers but only MSHR entries for misses, as
-# protocol-misses, with every miss outcome and neither ordered requests nor
-# error answers, and as protocol-edges, where the ordered requests and error
-# answers meet untracked reads, READ_L2 and the retry queue, with the rarer
-# forms that the model's constants list.
+# run. The protocol model runs three times, with error answers to reads in
+# each: as written, with the ordered requests but only MSHR entries for
+# misses, as protocol-misses, with every miss outcome and no ordered requests,
+# and as protocol-edges, where the ordered requests meet untracked reads,
+# READ_L2 and the retry queue, with the rarer forms that the model's constants
+# list.
 
 MODEL_BUILD ?= ../../build/model
 RUMUR       ?= rumur
@@ -22,13 +22,12 @@ MODELS := protocol protocol-misses protocol-edges pipeline
 
 all: $(MODELS)
 
-# The second scope of the protocol model. All three lines must be found.
+# The second scope of the protocol model. Both lines must be found.
 $(MODEL_BUILD)/protocol-misses.m: protocol.m
 	@mkdir -p $(MODEL_BUILD)
 	@sed -e 's/^  ORDERED_OPS: true;$$/  ORDERED_OPS: false;/' \
-	  -e 's/^  MISS_OUTCOMES: false;$$/  MISS_OUTCOMES: true;/' \
-	  -e 's/^  ERROR_ANSWERS: true;$$/  ERROR_ANSWERS: false;/' $< > $@
-	@test "$$(diff $< $@ | grep -c '^>')" -eq 3 || \
+	  -e 's/^  MISS_OUTCOMES: false;$$/  MISS_OUTCOMES: true;/' $< > $@
+	@test "$$(diff $< $@ | grep -c '^>')" -eq 2 || \
 	  { echo "FAILED   protocol-misses, scope constants not found in $<"; rm -f $@; exit 1; }
 
 # The third scope of the protocol model. Both lines must be found.

@@ -4,8 +4,8 @@ const
   NUM_CACHES: 2;
   NUM_LINES: 1;
   -- What a run covers. The Makefile also runs the model as protocol-misses,
-  -- with every miss outcome on and the ordered requests and error answers
-  -- off, and as protocol-edges, where they meet (below).
+  -- with every miss outcome on and the ordered requests off, and as
+  -- protocol-edges, where they meet (below).
   ORDERED_OPS: true;
   MISS_OUTCOMES: false;
   -- Untracked reads, READ_L2, the retry queue, and prefetches and RFOs
@@ -13,15 +13,16 @@ const
   L2_READS: MISS_OUTCOMES;
   RETRY_QUEUE: MISS_OUTCOMES;
   PREFETCHES: MISS_OUTCOMES;
-  -- The home node may answer any read or CMO with an error
+  -- The home node may answer any read or CMO with an error. An error answer
+  -- to a read leaves the cache unrecorded, so the cache drops an S copy it
+  -- still holds (home node obligation 12).
   ERROR_ANSWERS: true;
-  -- protocol-edges adds CBO.ZERO, the illegal AMO, LR and SC forms, RETRY
-  -- answers to requests back from the retry queue and the home node's
-  -- unrecording of a cache on an error answer. To fit, only the line requests
-  -- of AMO, LR and CBO.ZERO use the retry queue, prefetches and RFOs take no
-  -- entry, and there is no CBO.CLEAN, no CBO.INVAL (the same as CBO.FLUSH
-  -- here), no snoop of a cache that is not a recorded holder and no error
-  -- answer to a CMO.
+  -- protocol-edges adds CBO.ZERO, the illegal AMO, LR and SC forms and RETRY
+  -- answers to requests back from the retry queue. To fit, only the line
+  -- requests of AMO, LR and CBO.ZERO use the retry queue, prefetches and RFOs
+  -- take no entry, and there is no CBO.CLEAN, no CBO.INVAL (the same as
+  -- CBO.FLUSH here), no snoop of a cache that is not a recorded holder and no
+  -- error answer to a CMO.
   EDGES: false;
   DEMAND_RETRIES: !EDGES;
   PREFETCH_ENTRIES: !EDGES;
@@ -32,9 +33,6 @@ const
   CBO_ZERO: EDGES;
   ILLEGAL_FORMS: EDGES;
   RETRY_ANSWERS: EDGES;
-  -- An error answer leaves the cache unrecorded at the home node, so an S
-  -- copy is dropped (home node obligation 12)
-  ERROR_UNRECORDS: EDGES;
 
 type
   Cache: scalarset(NUM_CACHES);
@@ -662,7 +660,7 @@ ruleset c: Cache; l: Line do
           end;
           free_mshr(c, l);
         end;
-        if ERROR_UNRECORDS & state[c][l] = S then
+        if state[c][l] = S then
           release(c, l);
           set_invalid(c, l);
         end;
@@ -836,9 +834,7 @@ ruleset c: Cache; l: Line do
         rsp[c][l].op := DATA;
         rsp[c][l].failed := true;
         rsp[c][l].unique := false;
-        if ERROR_UNRECORDS then
-          home[l].dir[c] := D_I;
-        end;
+        home[l].dir[c] := D_I;
         home[l].phase := H_ACK;
       else
         home[l].phase := H_SNOOP;
@@ -1106,8 +1102,7 @@ invariant "home records every copy"
     forall c: Cache do
       state[c][l] != I
       -> (home[l].dir[c] != D_I
-          | (ERROR_UNRECORDS & state[c][l] = S
-             & rsp[c][l].valid & rsp[c][l].op = DATA & rsp[c][l].failed))
+          | (state[c][l] = S & rsp[c][l].valid & rsp[c][l].op = DATA & rsp[c][l].failed))
     end
   end;
 
@@ -1128,8 +1123,8 @@ invariant "a hold-off belongs to the reservation"
     holdoff[c] -> reservation[c].valid
   end;
 
--- The third scope must reach what it is run for. A cover that is never hit
--- fails the run.
+-- Each scope must reach what it is run for. A cover that is never hit fails
+-- the run.
 cover "a CBO waits for an untracked read"
   !EDGES | exists c: Cache do
     seq[c].op = OP_FLUSH & seq[c].phase = SEQ_READS & outstanding[c][seq[c].line] = UNTRACKED
@@ -1151,12 +1146,12 @@ cover "an LR's line request waits in the retry queue for its READ_L2"
   end;
 
 cover "an untracked read is answered with an error"
-  !EDGES | exists c: Cache do exists l: Line do
+  !(ERROR_ANSWERS & UNTRACKED_READS) | exists c: Cache do exists l: Line do
     rsp[c][l].valid & rsp[c][l].op = DATA & rsp[c][l].failed & outstanding[c][l] = UNTRACKED
   end end;
 
 cover "an error answer meets an S copy"
-  !EDGES | exists c: Cache do exists l: Line do
+  !ERROR_ANSWERS | exists c: Cache do exists l: Line do
     rsp[c][l].valid & rsp[c][l].op = DATA & rsp[c][l].failed & state[c][l] = S
   end end;
 
