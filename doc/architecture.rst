@@ -1103,8 +1103,10 @@ any outcome that some miss mode allows (an entry, an untracked request, an
 L2-only request, the retry queue, or a drop), so the four modes are covered
 at once.
 Reclaims, evictions and the home node's choices (S or E grant, an error
-answer, snoops to caches that are not recorded holders) are free. A message
-that a state does not expect is an error.
+answer, snoops to caches that are not recorded holders) are free. An error
+answer to a read leaves the cache unrecorded at the home node (interface
+specification, home node obligation 12), so the cache drops an S copy it
+still holds. A message that a state does not expect is an error.
 
 An AMO or LR whose line is not held in E or M asks for it as the pending
 store miss, and a fetched line is installed in M. With the line held, the
@@ -1141,23 +1143,20 @@ pending store miss included (a liveness property, which also rules out
 deadlock).
 
 To stay within five minutes on one core, ``make model`` runs the model three
-times. As written it has the ordered requests and error answers, while a
-demand miss always takes an MSHR entry and there are no prefetches or RFOs,
-so there are no untracked reads, no READ_L2 and no retry queue. As
-``protocol-misses`` it has every miss outcome and neither ordered requests
-nor error answers. As ``protocol-edges`` the two meet. There a CBO.FLUSH
-waits for untracked reads and READ_L2 of prefetches and RFOs, the line
-request of an AMO, LR or CBO.ZERO may wait in the retry queue, and the home
-node may answer any read with an error. An error answer leaves the cache
-unrecorded at the home node (interface specification, home node obligation
-12), so the cache drops an S copy it still holds, which only this scope
-does. It also holds CBO.ZERO, the illegal forms and the RETRY answers from
-the retry queue. In exchange loads and STOREs take MSHR entries only,
-prefetches and RFOs take none, and it has no CBO.CLEAN or CBO.INVAL, no
-snoop of a cache that is not a recorded holder and no error answer to a
-CMO. The model lets a held-off line and a line whose WRITE_CLEAN is buffered
-be evicted, which the design never does, so it covers more than the design
-can do there.
+times, and the home node may answer any read with an error in each. As written
+the model has the ordered requests and error answers to CMOs, while a demand
+miss always takes an MSHR entry and there are no prefetches or RFOs, so there
+are no untracked reads, no READ_L2 and no retry queue. As ``protocol-misses``
+it has every miss outcome and no ordered requests. As ``protocol-edges`` the
+two meet. There a CBO.FLUSH waits for untracked reads and READ_L2 of
+prefetches and RFOs, and the line request of an AMO, LR or CBO.ZERO may wait
+in the retry queue. It also holds CBO.ZERO, the illegal forms and the RETRY
+answers from the retry queue. In exchange loads and STOREs take MSHR entries
+only, prefetches and RFOs take none, and it has no CBO.CLEAN or CBO.INVAL, no
+snoop of a cache that is not a recorded holder and no error answer to a CMO.
+The model lets a held-off line and a line whose WRITE_CLEAN is buffered be
+evicted, which the design never does, so it covers more than the design can do
+there.
 
 The model has one line, so it leaves out what depends on two lines: channel
 order across lines, victim choice and MSHR capacity. Capacity is covered

@@ -1850,7 +1850,10 @@ in every value that a load, AMO or LR returns, current memory, a home record
 for every copy, a locked line that stays writable, a reservation on a present
 line, no SC that succeeds after another cache wrote its line, and at every
 CmoAck memory holding the last write with no other copy left dirty (or left
-at all after CLEAN_INV and MAKE_INV). As a liveness property it checks that
+at all after CLEAN_INV and MAKE_INV). In every scope the home node may answer
+any read with an error. It then records the cache as not holding the line
+(interface specification, home node obligation 12), and the cache drops an S
+copy it still holds. As a liveness property it checks that
 every transaction can finish, locks, hold-offs and the pending store miss
 included. The pipeline model
 checks one copy per set, one MSHR entry per line, no duplicate or needless
@@ -1859,52 +1862,57 @@ and the release order of loads.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 40 12 12 12
+   :widths: 20 36 12 12 10 10
 
    * - Run
      - Scope
      - States
+     - Rules fired
      - CPU time
      - Wall time
    * - ``protocol``
-     - AMO, LR, SC, CBO.CLEAN, CBO.FLUSH, CBO.INVAL, error answers, misses
-       to MSHR entries only
-     - 591,076
-     - 58 s
-     - 60 s
+     - AMO, LR, SC, CBO.CLEAN, CBO.FLUSH, CBO.INVAL, error answers to reads
+       and CMOs, misses to MSHR entries only
+     - 526,014
+     - 2,949,734
+     - 52 s
+     - 53 s
    * - ``protocol-misses``
-     - every miss outcome, prefetches and RFOs, no ordered requests and no
-       error answers
-     - 836,092
-     - 103 s
-     - 105 s
+     - every miss outcome, prefetches and RFOs, error answers to reads, no
+       ordered requests
+     - 1,139,406
+     - 9,888,648
+     - 147 s
+     - 149 s
    * - ``protocol-edges``
      - AMO, LR, SC, CBO.FLUSH, CBO.ZERO, the illegal AMO, LR and SC forms,
        error answers to reads, untracked reads and READ_L2 from prefetches,
        RFOs and the retry queue, line requests of AMO, LR and CBO.ZERO in the
        retry queue and their RETRY answers
      - 944,218
-     - 119 s
-     - 121 s
+     - 7,445,612
+     - 125 s
+     - 128 s
    * - ``pipeline``
      - as in the microarchitecture
      - 1,257,178
+     - 5,073,406
+     - 62 s
      - 64 s
-     - 66 s
 
 The figures come from runs of ``make model`` targets with two jobs, on a
 machine shared with other heavy jobs (a load average of 15 to 45 on eight
 cores). An earlier run of the whole target at a load average of 20 to 30
 had wall times up to 2.8 times the CPU times. No run found a counterexample
-in the ordered requests or in the third scope, so they add no row to Model
-counterexamples. Before the split, the protocol
+in the ordered requests, the error answers or the third scope, so they add no
+row to Model counterexamples. Before the split, the protocol
 model with every miss outcome and one error answer explored 2,146,510 states
 in 343 s of CPU time, already past five minutes, and with the ordered
 requests added it passed 1.8 million states with its queue still growing. We
 cut it as follows. Error answers are now free rather than limited to one per
 run, which took the miss scope from 2.1 to 1.3 million states, and that
 scope still spent over 190 s of CPU time with most of its liveness pass to
-go. The miss scope now leaves error answers out, and the ordered scope leaves
+go. The miss scope then left error answers out, and the ordered scope leaves
 out untracked reads, READ_L2, the retry queue, prefetches and RFOs (see
 Protocol models in the microarchitecture for what this misses). With
 prefetch entries and their reclaims put back, the ordered scope passed 1.36
@@ -1912,41 +1920,45 @@ million states in 107 s of CPU time with its queue still growing, so they
 stay out. Rules whose
 choice cannot matter (a hit, a merge or a dropped prefetch) now fire once,
 which cut the rules fired per state from 13 to 9 without changing the states.
+The miss scope now fits with error answers to reads, so it holds them
+again. If an error answer left the record and the S copy alone, it
+would have 1,310,418 states and take 164 s of CPU time. Because an error
+answer unrecords the cache and drops its S copy, it has 1,139,406 states and
+takes 140 to 147 s. The same rule takes the first scope from 591,076 to
+526,014 states and leaves the third scope, which already followed it,
+unchanged.
 
-The third scope, ``protocol-edges``, is where the ordered requests and error
-answers meet the miss outcomes. The line request of an AMO, LR or CBO.ZERO
-may wait in the retry queue with an untracked read, a READ_L2 or nothing,
-and it may be answered RETRY when it comes back. Prefetches and RFOs send
-untracked reads and READ_L2, so a CBO.FLUSH can wait for either, and the
-home node may answer every read with an error. On such an answer the home
-node records the cache as not holding the line (interface specification,
-home node obligation 12) and the cache drops an S copy it still holds. The
-first two scopes keep the older home node, which leaves both the record and
-the copy alone. CBO.ZERO and the illegal AMO and LR forms take the same
-steps as a legal AMO or LR up to the write pass and differ only there, so
-the model picks the form at that pass. An illegal form writes nothing, and
-an illegal SC only clears the reservation. With every part of both scopes
-and the new forms together, a run passed 1.35 million states with 360,000
-still queued, and the cuts were found by runs of one variant at a time.
-Loads and STOREs take MSHR entries only, because with loads in the retry
-queue as well a run without LR and SC passed 1.79 million states with its
-queue still growing. Prefetches and RFOs take no entry, the home node snoops
-recorded holders only and never answers a CMO with an error, and CBO.CLEAN
-and CBO.INVAL are left out. CBO.INVAL does exactly what CBO.FLUSH does in
-the model. With CBO.CLEAN the scope has 1,363,660 states and took 206 to
-260 s on the loaded machine, too close to five minutes. Leaving the RFOs out
-instead changes no state count. Little is lost with CBO.CLEAN, because a
-line is never dirty while a read of it is outstanding and no store reaches
-it while a CBO waits, so a CBO.CLEAN that waits for a read finds its line
-clean and only sends its CMO, as it does in the first scope.
+The third scope, ``protocol-edges``, is where the ordered requests meet the
+miss outcomes. The line request of an AMO, LR or CBO.ZERO may wait in the
+retry queue with an untracked read, a READ_L2 or nothing, and it may be
+answered RETRY when it comes back. Prefetches and RFOs send untracked reads
+and READ_L2, so a CBO.FLUSH can wait for either, and any of these reads may
+be answered with an error. CBO.ZERO and the illegal AMO and LR forms take
+the same steps as a legal AMO or LR up to the write pass and differ only
+there, so the model picks the form at that pass. An illegal form writes
+nothing, and an illegal SC only clears the reservation. With every part of
+both scopes and the new forms together, a run passed 1.35 million states
+with 360,000 still queued, and the cuts were found by runs of one variant at
+a time. Loads and STOREs take MSHR entries only, because with loads in the
+retry queue as well a run without LR and SC passed 1.79 million states with
+its queue still growing. Prefetches and RFOs take no entry, the home node
+snoops recorded holders only and never answers a CMO with an error, and
+CBO.CLEAN and CBO.INVAL are left out. CBO.INVAL does exactly what CBO.FLUSH
+does in the model. With CBO.CLEAN the scope has 1,363,660 states and took
+206 to 260 s on the loaded machine, too close to five minutes. Leaving the
+RFOs out instead changes no state count. Little is lost with CBO.CLEAN,
+because a line is never dirty while a read of it is outstanding and no store
+reaches it while a CBO waits, so a CBO.CLEAN that waits for a read finds its
+line clean and only sends its CMO, as it does in the first scope.
 
-Six cover properties hold the third scope to its purpose. They must see a
-CBO waiting for an untracked read and for a READ_L2, the line request of an
-AMO waiting in the retry queue for its untracked read and that of an LR for
-its READ_L2, an error answer to an untracked read, and an error answer that
-meets an S copy. Rumur fails a run in which a cover is never hit, as a copy
-with a cover of a state that the scope cannot reach showed. In the other
-scopes the covers hold trivially.
+Six cover properties hold the scopes to their purpose. The third scope must
+see a CBO waiting for an untracked read and for a READ_L2, and the line
+request of an AMO waiting in the retry queue for its untracked read and that
+of an LR for its READ_L2. The second and third must see an error answer to an
+untracked read, and every scope must see an error answer that meets an S
+copy. Rumur fails a run in which a cover is never hit, as a copy with a cover
+of a state that the scope cannot reach showed. A cover that a scope need not
+reach holds trivially there.
 
 Poisoned words were modelled as a mark carried with each value, cleared by a
 full store and by CBO.ZERO, kept by a partial store, and answered ERROR to a
@@ -2010,6 +2022,42 @@ property.
    * - A request answered RETRY on its way back from the retry queue stays
        the pending store miss
      - liveness "every transaction can finish"
+
+The error answers were checked in a copy of every scope in which the cache
+keeps its S copy after an error answer, while the home node still drops its
+record. Each copy fails on the invariant "home records every copy" within
+3 s of CPU time. In the first scope the trace is a load that fetches the line
+in S and a store that merges into its entry, so the S grant is installed and
+the store's READ_UNIQUE follows and is answered with an error. In the other
+two the line is fetched in S by an untracked read and an RFO's untracked
+READ_UNIQUE is answered with an error. A copy of the miss scope that drops
+the S copy only after an error answer to a tracked read fails in the same
+way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Run
+     - S copy kept after
+     - States
+     - CPU time
+   * - ``protocol``
+     - any error answer
+     - 21,754
+     - 1 s
+   * - ``protocol-misses``
+     - any error answer
+     - 47,475
+     - 2 s
+   * - ``protocol-misses``
+     - an error answer to an untracked read
+     - 47,475
+     - 2 s
+   * - ``protocol-edges``
+     - any error answer
+     - 52,600
+     - 3 s
 
 Mutants
 =======
