@@ -128,8 +128,8 @@ The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
 entries, two of them the miss decision against its serial form at 4 and 16
 entries) and the Murphi models (`make model`: the protocol model in three
 scopes, one with the AMO lock, the LR hold-off and the CMOs, one with every
-miss outcome, and one where the two meet with CBO.ZERO, error answers and the
-illegal forms, and the pipeline model) run in CI. The layout (`make pnr`) is outside CI, and its results are
+miss outcome, and one where the two meet with CBO.ZERO and the illegal forms,
+each with error answers, and the pipeline model) run in CI. The layout (`make pnr`) is outside CI, and its results are
 given in the verification plan. The properties of the proofs also run as
 concurrent assertions in the `props_*` rows of the test list.
 
@@ -381,9 +381,7 @@ benches:
 - The protocol model runs in three scopes to stay within five minutes each.
   None holds poison, a CBO.CLEAN or CBO.INVAL waiting on an untracked read or
   READ_L2, loads or STOREs in the retry queue beside the ordered requests, or
-  error answers to CMOs beside the miss outcomes. The first two scopes keep a
-  cache's S copy and the home node's record of it after an error answer,
-  which the home node's obligations rule out. Only the third drops them.
+  error answers to CMOs beside the miss outcomes.
 - A clean way invalidated because its tag failed its parity is released under
   its stored tag, which may be one bit away from the line that loads read
   before the flip. The core's TSO rule cannot match such a release to that
