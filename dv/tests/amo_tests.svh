@@ -1524,6 +1524,25 @@ task automatic test_random_atomics(int ops);
   void'(ld(i % NUM_CACHES, w % 3, pool[i] | paddr_t'(8 * w)));
   wait_quiet();
 
+  // Error events of each class in both caches. The counters restart at each
+  // reset, so with +RESETS they cover the traffic after the last one.
+  if (poison_period > 0 || $test$plusargs("FLIP_PERIOD") || $test$plusargs("ERROR_PERIOD") ||
+      $test$plusargs("CMO_ERROR_PERIOD")) begin
+    string class_names[ERR_CLASSES] = '{
+        "correctable", "ue_kept", "ue_clean", "tag_parity", "state_parity", "mshr_parity",
+        "rq_parity", "lost_way", "error_response", "watchdog", "poison_out"};
+    for (int cls = 0; cls < ERR_CLASSES; cls++) begin
+      int total;
+      total = 0;
+      for (int c = 0; c < NUM_CACHES; c++) begin
+        int count;
+        read_error_counter(c, cls, count);
+        total += count;
+      end
+      figure({"random_atomics_events_", class_names[cls]}, real'(total), "events");
+    end
+  end
+
   // Prefetcher and snoop data
   if (stream_pct > 0) begin
     int data_snoops;
