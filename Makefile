@@ -151,10 +151,11 @@ pnr-proofs:
 pnr-proof-%:
 	@$(call PNR_PROOF,$*)
 
-# Gate-level runs at the layout's parameters, outside CI: three top-level tests
-# on the synthesized netlist, one of them with resets under traffic and one with
-# two caches running atomics, snoops and both prefetch engines, and a reset
-# from unknown state. Without GATE_NETLIST the netlist is synthesized first.
+# Gate-level runs at the layout's parameters, outside CI: four top-level tests
+# on the synthesized netlist, one of them with resets under traffic, one with
+# two caches running atomics, snoops and both prefetch engines, and one with
+# the same traffic under error responses, flips, poison and resets, and a
+# reset from unknown state. Without GATE_NETLIST the netlist is synthesized first.
 # The bench lists of dv/gate leave out the RTL and the property and cover-point
 # binds, which name RTL internals.
 GATE_DIR     := $(BUILD)/gate
@@ -184,6 +185,10 @@ gate:
 	@$(call gate_check,gate-random_atomics,$(call GATE_SIM,$(NETLIST) -F dv/gate/mdl_gate_tb.f \
 	  --top $(TB_TOP) $(addprefix -G,$(GATE_PARAMS)) -GNUM_CACHES=2 +TEST=random_atomics \
 	  +SEED=900 +MODE=3 +PF_ENGINE=2 +PF_STREAMS=20),^TEST random_atomics SEED 900: PASS)
+	@$(call gate_check,gate-random_atomics_injection,$(call GATE_SIM,$(NETLIST) \
+	  -F dv/gate/mdl_gate_tb.f --top $(TB_TOP) $(addprefix -G,$(GATE_PARAMS)) -GNUM_CACHES=2 \
+	  +TEST=random_atomics +SEED=803 +ERROR_PERIOD=400 +FLIP_PERIOD=300 +POISON_PERIOD=700 \
+	  +RESETS=2 +CMO_ERROR_PERIOD=500),^TEST random_atomics SEED 803: PASS)
 	@$(call gate_check,gate-reset-unknown,$(call GATE_SIM,$(NETLIST) -F dv/gate/tb_gate_reset.f \
 	  --top tb_gate_reset),^GATE RESET PASS)
 	@test ! -e $(GATE_DIR)/failed

@@ -93,10 +93,10 @@ Make targets
      - layout, routing and equivalence
      - no
    * - ``make gate``
-     - three top-level tests on the synthesized netlist, one with resets
-       under traffic and one with atomics, snoops and both prefetch engines,
-       and a reset from unknown state, at the layout's parameters (also run
-       by ``make pnr``)
+     - four top-level tests on the synthesized netlist, one with resets
+       under traffic, one with atomics, snoops and both prefetch engines and
+       one with atomics under injected errors, and a reset from unknown
+       state, at the layout's parameters (also run by ``make pnr``)
      - no
    * - ``make equiv``
      - one module synthesized alone and proved equal to the same module at
@@ -403,6 +403,12 @@ delta pattern by its steps in lines: ``1_2``, ``1_1_2``, ``1_1_1_2`` and
      - ``random_atomics_prefetch``, ``sets8_random_atomics_prefetch``
      - CNT_RECLAIM and CNT_UNTRACKED of cache 0 at the end of the run, to
        show how much of the Reclaim path the run reached
+   * - ``random_atomics_events_<class>``
+     - ``random_atomics_injection*``, ``sets8_random_atomics_injection``
+     - the error counter of each record class (``correctable`` to
+       ``poison_out``), summed over both caches at the end of the run. The
+       counters restart at each reset, so they count the events after the
+       last one.
    * - ``load_miss_data_latency``
      - ``store_meets_install``, ``window_miss_meets_retire``
      - cycles from a load miss's acceptance to its first Data beat, the
@@ -873,7 +879,8 @@ performed before the CMO has reached it.
        counters count only the increments taken after the last reset.
      - ``random_atomics_injection``, at seed 1006
        ``random_atomics_injection_wb_alloc`` and at seed 1015
-       ``random_atomics_injection_repair_fill``
+       ``random_atomics_injection_repair_fill``, and at the layout's
+       parameters ``sets8_random_atomics_injection``
    * - The same traffic with a fifth of the operations turned into loads of
        cache 0 on four PC streams, both prefetch engines selected and the
        mode held, at full size in Homeless and at the layout's parameters in
@@ -1303,7 +1310,7 @@ Reset and registers
    * - Reset with two caches in mid-traffic of AMOs, LR/SC pairs, CBOs,
        snoops, error responses and flips, a load and an LR in the first cycle
        after it
-     - ``random_atomics_injection``
+     - ``random_atomics_injection``, ``sets8_random_atomics_injection``
    * - Reset in the middle of a prefetched stream, a load in the first cycle
        after it, and the prefetcher untrained after it
      - ``prefetch_reset``
@@ -2912,7 +2919,7 @@ parameters of the layout (``PNR_PARAMS``). Without ``GATE_NETLIST`` it
 synthesizes the netlist first, and ``make pnr`` hands it the netlist of its
 own synthesis step right after that step. The netlist runs with the ASAP7
 cell models and without timing, and no random start state is given, so every
-register starts as x and only the reset makes it known. There are four
+register starts as x and only the reset makes it known. There are five
 checks, and each prints a verdict line, as does the synthesis step when it
 runs.
 
@@ -2937,6 +2944,14 @@ runs.
        (``+MODE=3``), with both prefetch engines (``+PF_ENGINE=2``) and
        prefetcher streams (``+PF_STREAMS=20``)
      - as above, and the prefetch checks and figures of the run pass
+   * - ``gate-random_atomics_injection``
+     - the same testbench with two caches, ``random_atomics`` at seed 803
+       and full length under the mode changer, with error responses to
+       reads (``+ERROR_PERIOD=400``) and CMOs (``+CMO_ERROR_PERIOD=500``),
+       single-bit flips (``+FLIP_PERIOD=300``), poisoned words
+       (``+POISON_PERIOD=700``) and two resets (``+RESETS=2``)
+     - as above, and at least one armed flip was applied and one word
+       poisoned
    * - ``gate-reset-unknown``
      - ``dv/gate/tb_gate_reset.sv``
      - the control outputs below are low in reset and known in each of the
@@ -2982,6 +2997,28 @@ and CNT_PF_DELTA_LINES read over APB equal the model's, each engine sent at
 least one line and a snoop took data. No errors, flips, poison or resets are
 injected.
 
+``gate-random_atomics_injection`` runs the error paths on the netlist, with
+the knobs of ``random_atomics_injection``. Every error enters through the
+ports and registers. The home node answers reads and CMOs of random pool
+lines with an error, flips are armed in INJ_CTRL into a data bank, the state
+array or a fill-buffer word of a random cache, and a word is poisoned by a
+double-bit flip under a store to a line that the cache holds dirty. The
+reference model must then agree with every load, AMO, LR, SC and CBO answer,
+with the corrected data, the ERROR answers, the poison carried by
+write-backs and snoop data, and with the data left after the state-parity
+repairs. At the end the test reads the error counters of both caches over
+APB and prints them as figures. They restart at each reset, so they count
+the events after the second one. Every knob of the run works at 8 sets and 8
+MSHR entries, because the pool of 20 lines keeps to 3 sets. The prefetch
+streams of ``gate-random_atomics`` are left out, because the poison step
+writes PF_CTRL behind the prefetcher model's back and the test refuses the
+two together. The prefetcher therefore runs at its reset settings (stride
+engine on), and the miss mode changes under traffic. The injectors arm no
+flip into the tags, the MSHR file or the retry queue, so their parity paths
+have not run on a netlist. The counters show no lost way, no watchdog
+retirement and no uncorrectable word in a clean line after the last reset, so
+those paths are not shown to have run either.
+
 The reset bench starts the netlist with the clock running and no reset for
 three cycles, holds reset for eight, and then drives the ports as an idle core
 and home node would, with every valid low and every payload x. A load and a
@@ -3023,7 +3060,8 @@ and ``has_data`` clear. In this run no write-back or snoop data leave the
 cache, so the data bus checks of the table do not act.
 
 The test list holds the RTL twins of the gate-level tests,
-``sets8_random_llc`` and ``sets8_random_atomics_prefetch``, at the same
+``sets8_random_llc``, ``sets8_random_atomics_prefetch`` and
+``sets8_random_atomics_injection``, at the same
 seeds, lengths and parameters, and their reference models pass with the same
 counts as the netlist runs. The arrays' assertion ``read_set_in_range``
 checks only a known tag read set, because the tags are read every cycle and an
@@ -3034,7 +3072,12 @@ at two sets and eight MSHR entries. On a copy whose six header-credit
 registers lost their reset, the reset bench reported ``req_valid_o`` and
 ``rsp_ready_o`` unknown and failed. On a copy with bit 20 of load port 0's
 data inverted, ``gate-random_llc`` failed on the reference model's compare
-(347 errors).
+(347 errors). A third check used the netlist at the layout's parameters in a
+copy of the shell that clears the poison bits of write-back and snoop data
+at the netlist's ports. ``gate-random_atomics_injection`` failed on it (89
+errors, the first a snoop's data word without the poison that the model
+holds), while the other gate-level tests send no poison and cannot see the
+fault.
 
 Results
 -------
@@ -3103,18 +3146,54 @@ passed on the same netlist with their earlier counts.
    * - CNT_RECLAIM, CNT_UNTRACKED of cache 0
      - 4, 316
 
+``gate-random_atomics_injection`` was added after that and was run on a
+netlist of the design as committed at the layout's parameters (333,885
+cells and 59,569 registers). It passed with exactly the counts
+and figures of ``sets8_random_atomics_injection``, cycles included, and the
+four other checks passed on the same netlist with their earlier counts. The
+error events are those of both caches after the second reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - ``gate-random_atomics_injection``
+   * - checks, errors
+     - 59,803, 0
+   * - loads, store-port requests
+     - 1,648, 2,447
+   * - snoops answered, requests, cycles
+     - 2,876, 2,512, 51,393
+   * - SCs passed, failed
+     - 135, 92
+   * - flips armed, applied
+     - 135, 134
+   * - words poisoned, resets
+     - 5, 2
+   * - correctable, uncorrectable kept, state parity events
+     - 28, 1, 3
+   * - error responses, poison sent out
+     - 61, 7
+   * - other classes
+     - 0
+
 On the shared machine, synthesis at the layout's parameters took about
 6 minutes with four threads, the test 51 seconds and the reset bench 7
 seconds, and ``gate-reset_mid_traffic`` about 2 minutes. Full-size synthesis
 took about 10 minutes. ``gate-random_atomics`` took 3 to 4 minutes, with
-the machine's load near 30 on eight cores.
+the machine's load near 30 on eight cores. ``gate-random_atomics_injection``
+took about 2.5 minutes (148 seconds at a load near 30 and 147 seconds at a
+load near 12), against 28 seconds for its RTL twin. All five checks on a
+given netlist took about 7 minutes, and synthesis at the layout's parameters
+about 2 minutes with one thread.
 
 Not run: ``make pnr`` with the gate-level step. The netlists above come from
 ``make gate``'s own synthesis step at the same parameters, not from the
 layout's. Each gate-level test runs one seed, so it shows that the
-netlist matches the RTL on that traffic only. The gate-level runs inject no
-errors, so the error paths (ECC, poison, error responses) have not been run
-on a netlist.
+netlist matches the RTL on that traffic only. Of the error paths, only those
+that ``gate-random_atomics_injection`` reaches have run on a netlist (see
+above).
 
 Layout
 ======
