@@ -119,7 +119,7 @@ repair.
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (RTL before the last changes, see Known issues) | `make pnr` |
 | Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +147.5 ps setup, +28.8 ps hold; BC +621.7 ps setup, +1.6 ps hold | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | `mdl_csr` and `mdl_arr` proved on the routed netlist; the other ten refused because the floorplan removed logic behind unused unit outputs, and with that removal skipped six units of the floorplan's netlist were proved (known issue) | `make pnr`, `make pnr-proofs` |
-| Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic` and `random_atomics` (two caches, snoop data, both prefetch engines) pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
+| Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over all 227 rows, all 40 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
 | Mutants killed | 30, at most 2 waived | 130 rows: 120 killed (one by the proof `mshr_decide_4`), 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
@@ -205,10 +205,10 @@ coverage` (the test list in Verilator, summed up by the Debian package lcov,
 with `JOBS` and `NAMES` as for `make test`), `make pnr` (synthesis, place
 and route and equivalence proofs of the routed netlist, at the top
 parameters given in `PNR_PARAMS`), `make pnr-proofs` (the proofs of the
-routed netlist, one a unit, on a finished layout), `make gate` (three top-level tests, one with
-resets under traffic and one with atomics, snoop data and both prefetch
-engines, and a reset from unknown state on the synthesized netlist at
-`PNR_PARAMS`, which `make pnr` also runs),
+routed netlist, one a unit, on a finished layout), `make gate` (four top-level tests, one with
+resets under traffic, one with atomics, snoop data and both prefetch engines
+and one with atomics under injected errors, and a reset from unknown state on
+the synthesized netlist at `PNR_PARAMS`, which `make pnr` also runs),
 `make equiv` (module `EQ_MODULE` synthesized alone and proved equal to the
 same module at revision `EQ_REV`, for a change that must keep the behaviour,
 such as a split), `make model` (the Murphi models, which need the Debian
@@ -397,8 +397,9 @@ benches:
 - The layout's SDC names the reference register of the port delays as the
   synthesized netlist at `PNR_PARAMS` spells it, and layout stops if it is
   lost. The 16 um macro channel applies to the data banks as well.
-- The gate-level runs use one seed of each of three tests, without timing or
-  errors, and only one of the two caches trains the prefetcher.
+- The gate-level runs use one seed of each of four tests, without timing.
+  Tag, MSHR and retry-queue parity, lost ways and the watchdog have not run on
+  a netlist, and only one of the two caches trains the prefetcher.
 - Below 64 sets the prefetcher can fetch a line whose address has bits set
   that the interface specification requires to be zero at that size (any
   stream that goes up a page), so reduced-set builds run prefetch traffic
