@@ -153,6 +153,20 @@ foreach rows [lrange $data_spines $west_count end] {
   lappend spines [mirrored $rows]
 }
 
+# Each spine's west pin edge is moved east to the phase of 0.080 um against
+# the 0.144 um period of the M4 and M5 tracks. The data-bank spines' pins
+# routed clean at that phase, while the prefetcher's spine, at 0.010 um, left
+# its west pin edge with violations that the router could not clear.
+set ::grid_period 0.144
+set ::pin_phase   0.080
+
+proc pin_phase_shift {west_edge} {
+  set period [expr {round($::grid_period * $::dbu)}]
+  set phase  [expr {round($::pin_phase * $::dbu)}]
+  set edge   [expr {round($west_edge * $::dbu)}]
+  return [expr {double((($phase - $edge) % $period + $period) % $period) / $::dbu}]
+}
+
 # Spines stand at even steps across the core, centred in height
 set spine_count [llength $spines]
 set index 0
@@ -161,6 +175,7 @@ foreach rows $spines {
   set east_width [column_width $rows 1]
   set centre [expr {$core_left + $core_width * ($index + 0.5) / $spine_count}]
   set back   [expr {$centre - ($east_width - $west_width) / 2.0}]
+  set back   [expr {$back + [pin_phase_shift [expr {$back - $::back_gap / 2.0 - $west_width}]]}]
   set y [expr {$core_bottom + ($core_height - [spine_height $rows]) / 2.0}]
   foreach row $rows {
     lassign $row west east
