@@ -1693,7 +1693,7 @@ block called every test through nested dispatch tasks, and Verilator wrote
 all of it as one function in one 40 MB file that a single compiler process
 took minutes to build. A build of the top-level bench also gets the bench
 parameter ``TESTS`` with the names of the tests that its rows run, so a
-group of seven rows compiles seven tests and not all 116. Finally the C++ is
+group of seven rows compiles seven tests and not all 156. Finally the C++ is
 compiled at ``-O0``, which we chose by measurement (see the results below).
 The groups with the most rows are built first, and the rows of a group start
 as soon as it is built.
@@ -1712,9 +1712,14 @@ or bin, and is hit when every point that it names has a non-zero count in the
 merged data. Covergroup bins add up over all instances, and so do the counts
 of one cover property, so a point is hit by any lane or either cache. The
 points of the load lanes, the MSHR file, the line release and the request
-credits are in ``dv/tb/mdl_tb_cover_lanes.sv`` and the others in
-``dv/tb/mdl_tb_cover_fill.sv``. Both are bound into the design, so they read
-unit ports and registers and never drive anything.
+credits are in ``dv/tb/mdl_tb_cover_lanes.sv``, the fill unit's replay
+behind a queued snoop, which only the fill unit's bench reaches, in
+``dv/tb/mdl_tb_cover_ufill.sv``, and the others in
+``dv/tb/mdl_tb_cover_fill.sv``. These are bound into the design, so they read
+unit ports and registers and never drive anything. The points of the delta
+engine's periods and selection and the full-file points of the random
+atomics rows are cover properties of the tests themselves, which count what
+the tests see at the ports and in the counters.
 
 .. list-table::
    :header-rows: 1
@@ -2134,8 +2139,8 @@ fill in progress, inverted (see Waived rows below).
 Second draw
 -----------
 
-The table holds 107 rows. The first 30 were drawn over the units of the first
-release, and the other 77 were added so that every RTL file with logic holds
+After this draw the table held 107 rows. The first 30 were drawn over the
+units of the first release, and the other 77 were added so that every RTL file with logic holds
 at least two rows:
 
 .. code-block:: none
@@ -4617,8 +4622,10 @@ about 150 ps seen between synthesis runs of the same RTL.
 
 The delta engine's model and rows were run on the design after the merge of
 the delta engine, at the seeds of the list. Of the 26 new rows, 24 pass and
-``delta_stream_busy`` and ``prefetch_stream_engine_both`` fail, as listed in
-``dv/known_issues.list``. The earlier prefetcher rows (``prefetch_stream``,
+``delta_stream_busy`` and ``prefetch_stream_engine_both`` failed and were
+listed in ``dv/known_issues.list``. ``prefetch_stream_engine_both`` passes
+since the selection rule between the engines changed, and has left the
+list. The earlier prefetcher rows (``prefetch_stream``,
 the three ``mode_trace_counters`` rows, ``prefetch_port_wait``,
 ``prefetch_page_cross``, ``prefetch_toggle``, ``prefetch_reset``,
 ``random_prefetch``, ``random_prefetch_homeless``, the three ``pfq8_*`` rows),
@@ -4758,6 +4765,8 @@ NAMES=store_meets_untracked_fill JOBS=1``) the new test passes with the
 simulator's counts, but the coverage summary was not made, because lcov was
 not installed on the machine. The whole ``make mutants`` stage, coverage and
 the rest of the test list were not run again.
+With the delta engine's row the table has eight equivalent rows, and a CI
+run on a clean clone proved all eight (``8 passed, 0 failed``).
 
 Miss modes with a full MSHR file
 --------------------------------

@@ -120,7 +120,7 @@ repair.
 | Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +147.5 ps setup, +28.8 ps hold; BC +621.7 ps setup, +1.6 ps hold | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | `mdl_csr` and `mdl_arr` proved on the routed netlist; the other ten refused because the floorplan removed logic behind unused unit outputs, and with that removal skipped six units of the floorplan's netlist were proved (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over all 227 rows, all 40 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over 269 of the 270 rows that run in it, all 50 cover points hit (on a clean clone before the last test additions) | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
 | Mutants killed | 30, at most 2 waived | 130 rows: 120 killed (one by the proof `mshr_decide_4`), 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
@@ -145,7 +145,7 @@ and the RAS unit fall back to that when the whole proof fails. The macros are pl
 two columns back to back with their pins facing out and a 16 um channel in
 front of every pin edge. The prefetcher's register files stand mid-core, and
 a data-bank spine on each side turns its wide macros towards them and the
-lanes. The full design has about 560,000 cells, far more than the flow can
+lanes. The full design has about 573,000 cells, far more than the flow can
 take on this machine: a full-size run was stopped in global placement 26
 minutes after its start, when the machine ran short of memory, and an
 earlier one after 91 minutes in clock tree synthesis. So we lay it out whole
@@ -186,7 +186,7 @@ make test
 ```
 
 runs every line of `dv/tests.list` in the simulator, each in its own folder
-under `build/test`, and ends with a line such as `179 passed, 0 failed`. A line
+under `build/test`, and ends with a line such as `278 passed, 0 failed`. A line
 of the list names a test and then its words: plusargs (the bench test and its
 seed, as in `+TEST=hit_latency +SEED=3`), top parameters (`-GMSHR_ENTRIES=8`),
 `random_start=N` for a random initial state of the design (or
@@ -380,8 +380,9 @@ benches:
   rests on CNT_PF_DROP, which also counts drops at a full prefetch queue.
 - The protocol model runs in three scopes to stay within five minutes each.
   None holds poison, a CBO.CLEAN or CBO.INVAL waiting on an untracked read or
-  READ_L2, loads or STOREs in the retry queue beside the ordered requests, or
-  error answers to CMOs beside the miss outcomes.
+  READ_L2, loads or STOREs in the retry queue beside the ordered requests,
+  prefetch entries or their reclaims beside the ordered requests, or error
+  answers to CMOs beside the miss outcomes.
 - A clean way invalidated because its tag failed its parity is released under
   its stored tag, which may be one bit away from the line that loads read
   before the flip. The core's TSO rule cannot match such a release to that
@@ -397,7 +398,8 @@ benches:
 - The layout's SDC names the reference register of the port delays as the
   synthesized netlist at `PNR_PARAMS` spells it, and layout stops if it is
   lost. The 16 um macro channel applies to the data banks as well.
-- The gate-level runs use one seed of each of four tests, without timing.
+- The gate-level runs use one seed each of `random_llc`, `reset_mid_traffic`
+  and two settings of `random_atomics`, without timing.
   Tag, MSHR and retry-queue parity, lost ways and the watchdog have not run on
   a netlist, and only one of the two caches trains the prefetcher.
 - Below 64 sets the prefetcher can fetch a line whose address has bits set
