@@ -223,7 +223,7 @@ two syntheses shared.
 
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
-`make test` but do not fail it. It holds the layout only.
+`make test` but do not fail it. It holds the layout, the full-size timing and `delta_stream_busy`.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only,
   after two attempts, and the miss stands with its best figures. The second
