@@ -1788,17 +1788,10 @@ and each checks its loads and stores against the reference model:
 Results of the last run
 -----------------------
 
-The last run was CI's ``make coverage`` with eight jobs on the whole list
-(199 rows) on an 8-core machine, in about 17 minutes. An earlier run of the
-same list, sharing the machine with a synthesis run, took 20.6 minutes of wall
-time and 124 minutes of CPU time. 198 rows passed.
-``random_atomics_standard`` failed in Verilator at its seed (a snoop answered
-with data for a line the home model holds clean, because the atomics model
-ignored a grant older than the acceptance of a retried LR's last attempt),
-while it passed in the simulator. Its data are left out of the figures. The
-model has since been fixed (section Atomics, LR/SC and cache-block
-operations), and the row passes in both simulators, but the whole list has
-not been run again under coverage.
+The last run was CI's ``make coverage`` on a clean clone, with eight jobs on
+the whole list (279 rows), on an 8-core machine that a layout shared. 278
+rows passed, and ``delta_stream_busy`` failed as listed in
+``dv/known_issues.list``, so its data are left out of the figures.
 
 .. list-table::
    :header-rows: 1
@@ -1809,16 +1802,16 @@ not been run again under coverage.
      - Result
    * - Lines of ``rtl/``, less the exclusions
      - 90%
-     - 99.7% (4,837 of 4,852)
+     - 99.8% (5,467 of 5,480)
    * - Branches of ``rtl/``, less the exclusions
      - 90%
-     - 99.2% (5,531 of 5,575)
+     - 99.5% (6,280 of 6,313)
    * - Cover points of ``dv/cover_points.list``
-     - every one of 40 hit
-     - all 40 hit
+     - every one of 55 hit
+     - all 55 hit
    * - Rows of the test list
-     - 199
-     - 198 passed, one listed known issue failed
+     - 279
+     - 278 passed, one listed known issue failed
 
 The props rows read the cover-point binds through ``formal/``, so Verilator
 names their file by a second path. The script folds both paths into one point.

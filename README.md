@@ -120,7 +120,7 @@ repair.
 | Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +147.5 ps setup, +28.8 ps hold; BC +621.7 ps setup, +1.6 ps hold | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | `mdl_csr` and `mdl_arr` proved on the routed netlist; the other ten refused because the floorplan removed logic behind unused unit outputs, and with that removal skipped six units of the floorplan's netlist were proved (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over 269 of the 270 rows that run in it, all 50 cover points hit (on a clean clone before the last test additions) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over the 278 of 279 rows that pass (`delta_stream_busy` fails as listed), all 55 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
 | Mutants killed | 30, at most 2 waived | 130 rows: 120 killed (one by the proof `mshr_decide_4`), 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
@@ -216,8 +216,8 @@ package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
 elab, the Murphi models, the mutants with the equivalence proofs of `make
 mutant-proofs`, coverage and the formal proofs. The formal and mutant proofs
 run beside the simulations on half the cores. Its last run on a clean clone
-(376 checks passed) took 41 minutes on an 8-core machine that a layout and
-two syntheses shared.
+(448 checks passed) took 51 minutes on an 8-core machine that a layout
+shared.
 
 ## Known issues
 
@@ -323,9 +323,9 @@ the suite, one a line with its reason. Listed tests are run and reported by
   figure holds only with forced prefetch slots every other cycle, which can
   lower each load port's ready in one cycle of six.
 - CI misses the half hour aimed at. A clean-clone run of the final RTL took
-  41 minutes (2,481 s) on the 8-core machine while a layout, a full-size
-  synthesis and the gate-level runs shared it. The CI run of the previous
-  release, alone on the machine, took 2,086 s. The top-level bench builds in
+  51 minutes on the 8-core machine while a layout shared it, and the longest
+  formal proof (`top_answers`, 1,158 s) runs beside the simulations. The CI
+  run of the previous release, alone on the machine, took 2,086 s. The top-level bench builds in
   Verilator as one function per test, and each build holds only the tests of
   its rows.
 
