@@ -4819,7 +4819,5 @@ that copies their words with the seed replaced, and there the smallest counts
 of a cache were 11,528 full cycles in the standard row, 623 reclaims and
 1,840 untracked demand reads in the reclaim row, and 2,601 demand READ_L2 in
 the Homeless-D2P row.
-The rows did not run under ``make coverage``, so the new cover points have no
-count from Verilator yet. The testbench with these rows built passes
-Verilator's lint (``--lint-only --timing`` with the coverage target's
-options).
+In the last CI run on a clean clone the rows passed under ``make coverage``
+as well, and the five new cover points were hit.
