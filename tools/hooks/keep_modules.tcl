@@ -4,11 +4,6 @@
 # (PNR_KEEP_MODULES).
 set_opt_config -keep_module_ports 1
 
-# Repair merges tie cells that stand close, and a unit whose constant output
-# the top leaves unread then loses the output's tie (candidate-undriven-net
-# in the unit proofs, seven units of the last layout)
-set_opt_config -keep_tie_cells 1
-
 # The floorplan step's eliminate_dead_logic removes the drivers of unit
 # outputs that the top leaves unread, even with the ports kept, and the
 # equivalence checker then refuses the unit (candidate-undriven-net). Ten of
