@@ -116,9 +116,9 @@ repair.
 | Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -290.1 ps in the MSHR file and -120.8 ps in the link, every other unit met, the prefetcher by 31.6 ps (known issue) | `make synth` |
 | Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +79.1 ps | `make synth` |
 | Cells and area, full size | | 573,028 cells (94,248 registers), 106,734 um2 | `make synth` |
-| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (RTL before the last changes, see Known issues) | `make pnr` |
-| Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +147.5 ps setup, +28.8 ps hold; BC +621.7 ps setup, +1.6 ps hold | `make pnr` |
-| Routed netlist equal to the RTL, unit by unit | every unit proved | `mdl_csr` and `mdl_arr` proved on the routed netlist; the other ten refused because the floorplan removed logic behind unused unit outputs, and with that removal skipped six units of the floorplan's netlist were proved (known issue) | `make pnr`, `make pnr-proofs` |
+| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 479,103 cells, 70,855 um2 of cells and macros) | `make pnr` |
+| Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +159.8 ps setup, +14.8 ps hold; BC +567.9 ps setup, +5.0 ps hold | `make pnr` |
+| Routed netlist equal to the RTL, unit by unit | every unit proved | 8 of the 12 units proved whole (`mdl_arr`, `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_ras`, `mdl_csr`) and 6 of the 16 parts of the MSHR file and the pipeline; their top levels and the other parts refused, because the layout left outputs that nothing reads without a driver (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over the 278 of 279 rows that pass (`delta_stream_busy` fails as listed), all 55 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
@@ -142,8 +142,9 @@ proves the routed netlist equal to the RTL one unit at a time (`make
 pnr-proofs`). The unit proofs of the MSHR file now run sub-module by
 sub-module with its sub-modules kept as modules, and those of the pipeline
 and the RAS unit fall back to that when the whole proof fails. The macros are placed by `syn/macro_placement.tcl` in spines,
-two columns back to back with their pins facing out and a 16 um channel in
-front of every pin edge. The prefetcher's register files stand mid-core, and
+two columns back to back with their pins facing out, a 16 um channel in
+front of every pin edge, and each spine's west pin edge at one phase against
+the routing tracks. The prefetcher's register files stand mid-core, and
 a data-bank spine on each side turns its wide macros towards them and the
 lanes. The full design has about 573,000 cells, far more than the flow can
 take on this machine: a full-size run was stopped in global placement 26
@@ -225,41 +226,33 @@ shared.
 the suite, one a line with its reason. Listed tests are run and reported by
 `make test` but do not fail it. It holds the layout, the full-size timing and `delta_stream_busy`.
 
-- `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only,
-  after two attempts, and the miss stands with its best figures. The second
-  attempt routed every net with no router or antenna violation, and after
-  extraction both corners meet setup and hold (WC +147.5 ps and +28.8 ps, BC
-  +621.7 ps and +1.6 ps). It placed the prefetcher's register-file spine mid-core between the data-bank
-  spines with 16 um channels at every pin edge, and timed the ports from a
-  lane register's clock pin, so that each corner uses its own tree latency.
-  The worst hold slack before repair went from -205 ps to -45 ps and off the
-  ports, and clock tree synthesis inserted 51,049 hold buffers against 69,979.
-  The rest answer short paths between registers against the SDC's 50 ps
-  clock uncertainty, which also applies to hold. Setup and hold were +79 ps
-  and +0.99 ps after clock tree synthesis and +115 ps and +6.2 ps after global
-  routing. The run was stopped in detailed routing and resumed from its
-  global-routing database, and its RTL predates the last changes to the miss
-  decision, the store lanes and the repair, whose netlist passes `make gate`
-  at the same sizes. After clock tree synthesis the equivalence checker
-  refused every unit but `mdl_csr` and `mdl_arr`, because the floorplan's
-  dead-logic removal had taken the drivers of unit outputs that the top
-  never reads. On the routed netlist `mdl_csr` and `mdl_arr` were proved equal. The hook that
-  keeps the units' ports now also skips that removal, and on a floorplan
-  rerun with it six units (`mdl_amo`, `mdl_pf`, `mdl_rq`, `mdl_snp`,
-  `mdl_csr`, `mdl_ufill`) were proved equal, `mdl_ras` gave no answer in 900
-  s and the rest were stopped unfinished. No layout run has had that hook from the
-  start, and none has been made of the RTL with the delta engine. On a
-  netlist synthesized at `PNR_PARAMS` with the parts of the MSHR file, the
-  pipeline and the RAS unit kept, 26 of the 28 unit and part proofs passed
-  (`make pnr-proofs` on that netlist, no layout). The two that fail are the
-  MSHR file's top level and its write stage, because two reads of an entry at
-  `view_idx_i` (`view_o` and `view_error_o`) give x past the last entry for a
-  free index, although the design keeps the index in range
-  (`view_in_range`). Those reads need a defined value before the next layout.
-  A full-size run under the stock config was stopped in global
-  placement after 26 minutes because the shared machine ran short of memory,
-  and an earlier one after 91 minutes in clock tree synthesis, so the reduced
-  sizes stand. The verification plan (section Layout) gives every figure.
+- `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
+  layout of the final RTL, from the start with the hook that keeps the units'
+  ports, routed every net with no router or antenna violation and meets setup
+  and hold at both corners after extraction (WC +159.8 ps and +14.8 ps, BC
+  +567.9 ps and +5.0 ps), and its synthesized netlist passes `make gate`. Of
+  its 28 unit and part proofs 14 passed: eight units whole (`mdl_arr`,
+  `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_ras`,
+  `mdl_csr`), five parts of the MSHR file (among them the write stage, whose
+  view reads are now defined) and the pipeline's bank arbiter. The others
+  were refused by the equivalence checker (candidate-undriven-net) because
+  outputs that nothing reads lost their drivers in the layout: buffers and
+  tie cells behind such outputs (a load lane's set bit above the eight sets,
+  upper line bits of the prefetch request) were removed, which the top never
+  sees. The first run of this RTL stopped in detailed routing with 1,714
+  violations at the west pin edge of the prefetcher's register-file spine.
+  Each spine's west pin edge now stands at the phase against the M4 and M5
+  tracks at which the data-bank pins route clean, and the second run routed
+  clean. A third run, which also kept tie cells unmerged, still left undriven
+  outputs behind removed buffers, and its write stage of the MSHR file was
+  reported not equivalent on `entry_d_o`, with registers of the reference
+  left without a partner. That run and its setting were not kept, and the
+  report is not explained. A unit proof that leaves out the outputs that the
+  top leaves open, or a layout step that keeps their drivers, is the next
+  step. The full-size block has no layout: a full-size run was stopped in
+  global placement after 26 minutes because the machine ran short of memory,
+  and an earlier one after 91 minutes in clock tree synthesis. The
+  verification plan (section Layout) gives every figure.
 - Timing: `make synth` misses 400 MHz at the slow corner before repair, after
   two attempts at the one-cycle miss decision, and the miss stands with its
   best figure. The RTL before the delta engine gave -191.4 ps, all of it in
