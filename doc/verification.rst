@@ -3412,8 +3412,8 @@ The proofs passed for eight units whole (``mdl_arr`` 90 s, ``mdl_ras`` 98 s,
 ``mdl_csr`` in 4 s to 39 s), for five parts of the MSHR file
 (``mdl_mshr_count``, ``mdl_mshr_issue``, ``mdl_mshr_search``,
 ``mdl_mshr_victim`` and ``mdl_mshr_write``) and for the pipeline's bank
-arbiter. Every other proof was refused within seconds with
-candidate-undriven-net, each on an output that nothing in the routed netlist
+arbiter. Every other proof was refused within seconds for an undriven
+output of the netlist, each one an output that nothing in the routed netlist
 reads: a load or store lane's set bits above the eight sets
 (``tag_rd_set_o[5]``) and access bits (``acc_o``, ``wr_acc_o``), the upper
 bits of the prefetch request (``pf_op_o[133]``) and of the fill request
@@ -3424,8 +3424,7 @@ which leaves the unit's port without a source. The design as a whole keeps
 its behaviour, because nothing reads those ports, but a unit proof compares
 every output.
 
-A third run kept tie cells unmerged as well (``-keep_tie_cells``, a setting
-of the router). It routed clean (WC +125.3 ps and +12.4 ps, BC +558.7 ps and
+A third run also kept the router from merging tie cells. It routed clean (WC +125.3 ps and +12.4 ps, BC +558.7 ps and
 +3.0 ps), and its proofs were refused on the same outputs, now behind removed
 buffers, while its MSHR write stage was reported not equivalent on
 ``entry_d_o`` with nine registers of the reference left without a partner.

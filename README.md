@@ -114,7 +114,7 @@ repair.
 | Request headers per cycle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.5 cycles (`fill_stream`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -290.1 ps in the MSHR file and -120.8 ps in the link, every other unit met, the prefetcher by 31.6 ps (known issue) | `make synth` |
-| Worst setup slack of the layout estimate (FLOW-040 in the synthesis report) | 0 ps or more | +79.1 ps | `make synth` |
+| Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +79.1 ps | `make synth` |
 | Cells and area, full size | | 573,028 cells (94,248 registers), 106,734 um2 | `make synth` |
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 479,103 cells, 70,855 um2 of cells and macros) | `make pnr` |
 | Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +159.8 ps setup, +14.8 ps hold; BC +567.9 ps setup, +5.0 ps hold | `make pnr` |
@@ -235,7 +235,7 @@ the suite, one a line with its reason. Listed tests are run and reported by
   `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_ras`,
   `mdl_csr`), five parts of the MSHR file (among them the write stage, whose
   view reads are now defined) and the pipeline's bank arbiter. The others
-  were refused by the equivalence checker (candidate-undriven-net) because
+  were refused by the equivalence checker for undriven outputs, because
   outputs that nothing reads lost their drivers in the layout: buffers and
   tie cells behind such outputs (a load lane's set bit above the eight sets,
   upper line bits of the prefetch request) were removed, which the top never
