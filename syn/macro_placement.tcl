@@ -164,7 +164,7 @@ proc pin_phase_shift {west_edge} {
   set period [expr {round($::grid_period * $::dbu)}]
   set phase  [expr {round($::pin_phase * $::dbu)}]
   set edge   [expr {round($west_edge * $::dbu)}]
-  return [expr {double((($phase - $edge) % $period + $period) % $period) / $::dbu}]
+  return [expr {double(($phase - $edge) % $period) / $::dbu}]
 }
 
 # Spines stand at even steps across the core, centred in height
