@@ -1071,8 +1071,8 @@ its engine was on from the update to the offer.
 
 The delta table's tiles are placed by ``syn/macro_placement.tcl`` with the
 other macros that are not data banks, in the prefetcher's spine beside the
-stride table's eight. The script needed no change for this. It has not been
-run with the new tiles, because no layout was made.
+stride table's eight. The script needed no change for this, and the layout of
+the final RTL placed them there.
 
 Reset
 =====

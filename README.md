@@ -95,10 +95,7 @@ register header is `include/mdl_l1d_regs.h`.
 
 Figures are printed by the tests as `FIGURE` lines or by the make target in
 their row. The `make test` figures were measured on the current design. The
-`make synth` and `make gate` figures come from the final RTL. The layout
-figures come from the last `make pnr` run, whose RTL predates the delta
-engine and the last changes to the miss decision, the store lanes and the
-repair.
+`make synth`, `make gate` and `make pnr` figures come from the final RTL.
 
 | Result | Target | Measured | Make target |
 | --- | --- | --- | --- |
