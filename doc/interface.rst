@@ -1636,9 +1636,11 @@ Signal              Dir   Width  Meaning
 ``irq_o``           out   1      interrupt, high while an enabled cause is set
 ==================  ====  =====  ======================================================
 
-Every access completes with no wait state. An access to an unmapped
-offset is answered with ``pslverr_o`` and reads 0. Writes to read-only
-registers are ignored without an error. A write changes only the bytes
+Every access completes with no wait state. A read returns the value the
+register had in the setup phase of the access, so a read of IRQ_STATUS can
+return 0 in an access phase in which ``irq_o`` is already high. An access to
+an unmapped offset is answered with ``pslverr_o`` and reads 0. Writes to
+read-only registers are ignored without an error. A write changes only the bytes
 whose ``pstrb_i`` bit is set, and ``pprot_i`` is ignored. Fields not listed
 read 0 and ignore writes. Most fields sit in byte 0, so a write with
 ``pstrb_i[0]`` clear leaves them unchanged, PF_CTRL.DISTANCE follows
@@ -1755,10 +1757,11 @@ Bits    Field        Meaning
                      in the fill buffer, 3 a word in the write-back buffer
 ======  ===========  ===================================================================
 
-QUEUE sits in byte 1 and follows ``pstrb_i[1]`` like any other field. The
-flip lands as follows. Data words are flipped in bit 0 of their 72-bit code
-word, or bits 0 and 1 with DOUBLE. A flip of a poisoned word leaves it
-uncorrectable (see Poisoned words).
+QUEUE sits in byte 1 and follows ``pstrb_i[1]``, but a write of INJ_CTRL with
+``pstrb_i[0]`` clear changes no field, QUEUE included. The flip lands as
+follows. Data words are flipped in bit 0 of their 72-bit code word, or bits 0
+and 1 with DOUBLE. A flip of a poisoned word leaves it uncorrectable (see
+Poisoned words).
 
 .. list-table::
    :header-rows: 1
