@@ -1476,7 +1476,7 @@ where it is next read.
      - at every beat sent, for the first corrected word of the beat
    * - sent poisoned in a write-back or in snoop data
      - 10, 9 or 10
-     - at every beat sent (Registers gives the fields)
+     - at every beat sent
 
 The readers of the banks are the load lanes (units 0 to 2), the store lanes
 (3 and 4, for partial stores) and the atomic sequencer (5, which reads through
@@ -1484,7 +1484,9 @@ the maintenance lane). A bank record holds the word's address, the set and way
 of its line, the syndrome and the line's dirty bit. A record of unit 12, or a
 class 0 record of unit 9 or 10, holds the word's address, the set of its line
 and the syndrome, with way and DIRTY at 0. Its info field holds the ID of the
-Data response, write-back or snoop that carries the word. A fill whose whole
+Data response, write-back or snoop that carries the word. A class 10 record
+holds the address of the first poisoned word of the beat and the write-back or
+snoop ID in info, with set, way, syndrome and DIRTY at 0. A fill whose whole
 line is answered ERROR (an error response, a lost way near the line or a
 failed MSHR entry) logs no word records, only the record of that error.
 
@@ -1736,7 +1738,10 @@ a watchdog record, the index of an MSHR entry, and the position of a
 retry-queue entry in its queue (0 is the oldest). An MSHR record carries the
 line the entry held when its check failed, even when the entry is freed and
 used again before the record is logged. An MSHR or retry-queue record has
-set, way, syndrome and DIRTY at 0, and its address has offset 0. Each failing
+set, way, syndrome and DIRTY at 0, and its address has offset 0. A tag or
+state parity record holds the set and the lowest way of the set whose check
+failed, with address, syndrome and DIRTY at 0. It has the tag parity class
+when any of those ways has a bad tag. Each failing
 MSHR entry is recorded once, however often it is read. The record is read as
 ERR_INFO, ERR_ADDR_LO, then ERR_ADDR_HI, which removes it.
 
