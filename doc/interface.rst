@@ -1422,6 +1422,11 @@ Errors at the ports
        answered RETRY with nothing written.
    * - CmoAck with ``error``
      - ERROR on the CBO. Its effect on the local copy has been made.
+   * - WbAck or L2Ack with ``error``
+     - an error-response record and IRQ_STATUS.ERROR_RESPONSE, and nothing
+       else. The write-back's data are not sent again, a CBO is answered by
+       its CmoAck alone, and a later demand of a line whose READ_L2 failed is
+       served normally.
    * - parity error in the retry-queue entry of the line request of an AMO,
        LR or CBO.ZERO
      - ERROR, with no effect, as for any operation whose retry-queue entry
