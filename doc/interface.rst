@@ -541,9 +541,11 @@ Data response and the CompAck.
 A CMO is sent only after every WRITE_BACK and WRITE_CLEAN of its line from this
 cache has been acknowledged, and after the CompAck of every read of its line
 that the cache sent earlier. From the time a CBO.CLEAN, CBO.FLUSH or CBO.INVAL
-is taken until its CmoAck, the cache sends no read of that line, and a miss
-to it waits. Reads of other lines are not held by it and may be sent ahead of
-it. So at the home node every read of the line from this cache is either
+is taken until its CmoAck, the cache decides no new read of that line, and a
+miss to it waits. A read of the line decided earlier may still be sent after
+the CBO was taken, and the CBO then waits for its CompAck. Reads of other
+lines are not held by it and may be sent ahead of it. So at the home node
+every read of the line from this cache is either
 complete before the CMO arrives or sent after its CmoAck. A WRITE_CLEAN follows the same rules as a
 WRITE_BACK and uses the ID of its write-back slot.
 
