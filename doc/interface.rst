@@ -39,9 +39,10 @@ Below 64 sets only the low bits of the index are used, and the tag holds
 bits 47:12 only, so addresses must keep the unused index bits zero there, or
 two lines share one copy. The prefetchers do not keep to this rule, because
 their lines only stay inside the trigger's 4 KB page. A build below 64 sets
-therefore takes prefetch traffic only from streams whose every line in
-reach keeps the unused bits zero (at 8 sets, the low eight lines of a page,
-walked downwards).
+is therefore run with the prefetcher off, or takes prefetch traffic only from
+streams that stay in one page and walk down its lines with the unused bits
+zero (at 8 sets, the low eight lines), each from one load port and with the
+stride engine alone.
 
 Cycle numbering
 ---------------
