@@ -246,8 +246,9 @@ the link).
 
 An RFO accepted in cycle *t* that does not find its line writable is decided
 in S3 (cycle t+3). The cache decides at most three misses a cycle on its miss
-ports, which go to demands first, then to the RFOs of store ports 0 and 1 in
-that order, then to prefetches. An RFO that finds no miss port left in its
+ports, which go to demands first (a load that meets a tag write to its set in
+S3 still holds one), then to the RFOs of store ports 0 and 1 in that order,
+then to prefetches. An RFO that finds no miss port left in its
 cycle sends nothing and is counted in CNT_PF_DROP. An RFO that meets a tag
 write to its set, a fill in progress for its line, a tag or state parity error
 or a lost way in its set sends nothing and is not counted.
