@@ -604,10 +604,11 @@ Signal                      Dir   Type              Meaning
 
 The home node sends a snoop only while it holds a credit, and spends one per
 snoop. After reset the cache grants eight credits, one per cycle, and then one
-more each time a snoop's last response flit has been sent. The testbench must
-not rely on the cycle in which the initial credits arrive. ``snp_ready_o`` is
-high in every cycle out of reset. A snoop ID is not reused until the response
-to its snoop has been received.
+more each time a snoop's last response flit has been sent, in cycle t+2 for a
+flit taken in cycle t once the initial credits have been granted. The
+testbench must not rely on the cycle in which the initial credits arrive.
+``snp_ready_o`` is high in every cycle out of reset. A snoop ID is not reused
+until the response to its snoop has been received.
 
 Snoop response channel (cache to home)
 --------------------------------------
@@ -1722,7 +1723,11 @@ kept: lost way, watchdog, error response, MSHR parity, retry-queue parity, tag
 or state parity (units 0 to 5), bank words (units 0 to 5), poison sent out
 (units 9 and 10), fill-buffer words (load ports 0 to 2, then the store
 merge), and corrected words sent out (units 9 and 10). The others are dropped
-as when the queue is full, but every event is counted.
+as when the queue is full, but every event is counted. A record that is kept
+is already queued, and counted in ERR_LEVEL, for a read whose setup phase is in
+cycle t+2, where t is the cycle of the port event that shows its error: the
+load or store answer, or the link flit sent or taken that carries the error,
+the poisoned word or the corrected word.
 
 =======  ============  =================================================================
 Bits     ERR_INFO      Meaning

@@ -715,8 +715,9 @@ Coherence
      - ``snoop_states``
    * - Snoop taking a line from the write-back buffer, sent and unsent
      - ``snoop_wb_buffer``
-   * - Snoop credits: eight after reset, one back per finished snoop
-     - checker in every two-cache test
+   * - Snoop credits: eight after reset, one back per finished snoop, two
+       cycles after its last response flit
+     - checker in every two-cache test, ``snoop_states`` (the cycle)
    * - Line release for invalidation, eviction and downgrade
      - ``snoop_states``, ``uninstalled_fill_release``,
        ``release_after_old_loads``
@@ -1134,6 +1135,9 @@ Errors
    * - Error records, error counters, overflow and interrupt causes match the
        model
      - error unit testbench, ``injection_campaign``
+   * - An error-response record counted in ERR_LEVEL by a read whose setup
+       phase is two cycles after the flit
+     - ``error_response_merged``
    * - Watchdog retires a missing response
      - ``watchdog_missing_response``
    * - A retired CMO is answered CmoAck with error, and the CBO ERROR

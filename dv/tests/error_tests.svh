@@ -1185,6 +1185,7 @@ task automatic test_error_response_merged();
     bit adopt;
     string what;
     err_record_t got[$];
+    logic [APB_DATA_W-1:0] level;
     adopt = n % 2;
     what  = $sformatf("error response round %0d%s", n, adopt ? " (adopted RFO)" : "");
     fresh_error_case();
@@ -1198,6 +1199,15 @@ task automatic test_error_response_merged();
     ids.push_back(ld(0, i % 3, target | paddr_t'(8 * i), SIZE_D, 1'b0, since + 4 + i / 3));
     store_id = st(0, target | 56, rand64(), 8'hff, since + 6);
     void'(ld(0, 0, target | 24, SIZE_W, 1'b1, since + 12));
+
+    // The record is queued for a read whose setup phase is two cycles after the
+    // error flit was taken
+    do @(posedge clk);
+    while (!(rsp_valid[0] === 1'b1 && rsp_ready[0] === 1'b1 && rsp[0].error));
+    @(posedge clk);
+    apb_read(0, ERR_WINDOW_LEVEL, level);
+    tb_check(level == 1, $sformatf(
+             "%s: ERR_LEVEL reads %0d two cycles after the error flit", what, level));
     wait_quiet();
 
     foreach (ids[i])

@@ -22,8 +22,29 @@ task automatic prepare_line(paddr_t addr, hold_e state);
   wait_quiet();
 endtask
 
-// Every snoop on every state, with the table's outcome, then the line used again
+// Snoop credits of cache 0, by cycle
+bit snoop_credit_watch;
+longint snoop_credit_at[$];
+
+task automatic watch_snoop_credits();
+  while (snoop_credit_watch) begin
+    @(posedge clk);
+    if (snp_credit[0] === 1'b1) snoop_credit_at.push_back(cycle);
+  end
+endtask
+
+function automatic bit snoop_credit_in(longint at);
+  foreach (snoop_credit_at[i]) if (snoop_credit_at[i] == at) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Every snoop on every state, with the table's outcome and its credit back two
+// cycles after the last response flit, then the line used again
 task automatic test_snoop_states();
+  snoop_credit_watch = 1'b1;
+  fork
+    watch_snoop_credits();
+  join_none
   for (int round = 0; round < 4; round++) begin
     for (int state = 0; state < 4; state++) begin
       for (int op = 0; op < 2; op++) begin
@@ -47,6 +68,8 @@ task automatic test_snoop_states();
                            hold_e'(state) == HOLD_I ? "I" : hold_e'(state) == HOLD_S ? "S" :
                            hold_e'(state) == HOLD_E ? "E" : "M",
                            rec.shared, rec.has_data, want_shared, want_data));
+        tb_check(snoop_credit_in(rec.done + 2), $sformatf(
+                 "no snoop credit in cycle %0d, two after the last response flit", rec.done + 2));
         if (state == HOLD_I || (state == HOLD_S && op == SNP_SHARED))
           tb_check((rel_count[0].exists(line_key(addr)) ? rel_count[0][line_key(addr)] : 0) ==
                    releases, "a snoop that changed nothing gave a line release");
@@ -58,6 +81,7 @@ task automatic test_snoop_states();
       end
     end
   end
+  snoop_credit_watch = 1'b0;
 endtask
 
 // Review finding 5: a snoop takes a line from the write-back buffer while a miss
