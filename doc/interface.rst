@@ -39,9 +39,10 @@ Below 64 sets only the low bits of the index are used, and the tag holds
 bits 47:12 only, so addresses must keep the unused index bits zero there, or
 two lines share one copy. The prefetchers do not keep to this rule, because
 their lines only stay inside the trigger's 4 KB page. A build below 64 sets
-therefore takes prefetch traffic only from streams whose every line in
-reach keeps the unused bits zero (at 8 sets, the low eight lines of a page,
-walked downwards).
+is therefore run with the prefetcher off, or takes prefetch traffic only from
+streams that stay in one page and walk down its lines with the unused bits
+zero (at 8 sets, the low eight lines), each from one load port and with the
+stride engine alone.
 
 Cycle numbering
 ---------------
@@ -245,8 +246,9 @@ the link).
 
 An RFO accepted in cycle *t* that does not find its line writable is decided
 in S3 (cycle t+3). The cache decides at most three misses a cycle on its miss
-ports, which go to demands first, then to the RFOs of store ports 0 and 1 in
-that order, then to prefetches. An RFO that finds no miss port left in its
+ports, which go to demands first (a load that meets a tag write to its set in
+S3 still holds one), then to the RFOs of store ports 0 and 1 in that order,
+then to prefetches. An RFO that finds no miss port left in its
 cycle sends nothing and is counted in CNT_PF_DROP. An RFO that meets a tag
 write to its set, a fill in progress for its line, a tag or state parity error
 or a lost way in its set sends nothing and is not counted.
@@ -541,9 +543,11 @@ Data response and the CompAck.
 A CMO is sent only after every WRITE_BACK and WRITE_CLEAN of its line from this
 cache has been acknowledged, and after the CompAck of every read of its line
 that the cache sent earlier. From the time a CBO.CLEAN, CBO.FLUSH or CBO.INVAL
-is taken until its CmoAck, the cache sends no read of that line, and a miss
-to it waits. Reads of other lines are not held by it and may be sent ahead of
-it. So at the home node every read of the line from this cache is either
+is taken until its CmoAck, the cache decides no new read of that line, and a
+miss to it waits. A read of the line decided earlier may still be sent after
+the CBO was taken, and the CBO then waits for its CompAck. Reads of other
+lines are not held by it and may be sent ahead of it. So at the home node
+every read of the line from this cache is either
 complete before the CMO arrives or sent after its CmoAck. A WRITE_CLEAN follows the same rules as a
 WRITE_BACK and uses the ID of its write-back slot.
 
@@ -600,10 +604,11 @@ Signal                      Dir   Type              Meaning
 
 The home node sends a snoop only while it holds a credit, and spends one per
 snoop. After reset the cache grants eight credits, one per cycle, and then one
-more each time a snoop's last response flit has been sent. The testbench must
-not rely on the cycle in which the initial credits arrive. ``snp_ready_o`` is
-high in every cycle out of reset. A snoop ID is not reused until the response
-to its snoop has been received.
+more each time a snoop's last response flit has been sent, in cycle t+2 for a
+flit taken in cycle t once the initial credits have been granted. The
+testbench must not rely on the cycle in which the initial credits arrive.
+``snp_ready_o`` is high in every cycle out of reset. A snoop ID is not reused
+until the response to its snoop has been received.
 
 Snoop response channel (cache to home)
 --------------------------------------
@@ -1422,6 +1427,11 @@ Errors at the ports
        answered RETRY with nothing written.
    * - CmoAck with ``error``
      - ERROR on the CBO. Its effect on the local copy has been made.
+   * - WbAck or L2Ack with ``error``
+     - an error-response record and IRQ_STATUS.ERROR_RESPONSE, and nothing
+       else. The write-back's data are not sent again, a CBO is answered by
+       its CmoAck alone, and a later demand of a line whose READ_L2 failed is
+       served normally.
    * - parity error in the retry-queue entry of the line request of an AMO,
        LR or CBO.ZERO
      - ERROR, with no effect, as for any operation whose retry-queue entry
@@ -1476,7 +1486,7 @@ where it is next read.
      - at every beat sent, for the first corrected word of the beat
    * - sent poisoned in a write-back or in snoop data
      - 10, 9 or 10
-     - at every beat sent (Registers gives the fields)
+     - at every beat sent
 
 The readers of the banks are the load lanes (units 0 to 2), the store lanes
 (3 and 4, for partial stores) and the atomic sequencer (5, which reads through
@@ -1484,7 +1494,9 @@ the maintenance lane). A bank record holds the word's address, the set and way
 of its line, the syndrome and the line's dirty bit. A record of unit 12, or a
 class 0 record of unit 9 or 10, holds the word's address, the set of its line
 and the syndrome, with way and DIRTY at 0. Its info field holds the ID of the
-Data response, write-back or snoop that carries the word. A fill whose whole
+Data response, write-back or snoop that carries the word. A class 10 record
+holds the address of the first poisoned word of the beat and the write-back or
+snoop ID in info, with set, way, syndrome and DIRTY at 0. A fill whose whole
 line is answered ERROR (an error response, a lost way near the line or a
 failed MSHR entry) logs no word records, only the record of that error.
 
@@ -1636,9 +1648,11 @@ Signal              Dir   Width  Meaning
 ``irq_o``           out   1      interrupt, high while an enabled cause is set
 ==================  ====  =====  ======================================================
 
-Every access completes with no wait state. An access to an unmapped
-offset is answered with ``pslverr_o`` and reads 0. Writes to read-only
-registers are ignored without an error. A write changes only the bytes
+Every access completes with no wait state. A read returns the value the
+register had in the setup phase of the access, so a read of IRQ_STATUS can
+return 0 in an access phase in which ``irq_o`` is already high. An access to
+an unmapped offset is answered with ``pslverr_o`` and reads 0. Writes to
+read-only registers are ignored without an error. A write changes only the bytes
 whose ``pstrb_i`` bit is set, and ``pprot_i`` is ignored. Fields not listed
 read 0 and ignore writes. Most fields sit in byte 0, so a write with
 ``pstrb_i[0]`` clear leaves them unchanged, PF_CTRL.DISTANCE follows
@@ -1709,7 +1723,11 @@ kept: lost way, watchdog, error response, MSHR parity, retry-queue parity, tag
 or state parity (units 0 to 5), bank words (units 0 to 5), poison sent out
 (units 9 and 10), fill-buffer words (load ports 0 to 2, then the store
 merge), and corrected words sent out (units 9 and 10). The others are dropped
-as when the queue is full, but every event is counted.
+as when the queue is full, but every event is counted. A record that is kept
+is already queued, and counted in ERR_LEVEL, for a read whose setup phase is in
+cycle t+2, where t is the cycle of the port event that shows its error: the
+load or store answer, or the link flit sent or taken that carries the error,
+the poisoned word or the corrected word.
 
 =======  ============  =================================================================
 Bits     ERR_INFO      Meaning
@@ -1734,7 +1752,10 @@ a watchdog record, the index of an MSHR entry, and the position of a
 retry-queue entry in its queue (0 is the oldest). An MSHR record carries the
 line the entry held when its check failed, even when the entry is freed and
 used again before the record is logged. An MSHR or retry-queue record has
-set, way, syndrome and DIRTY at 0, and its address has offset 0. Each failing
+set, way, syndrome and DIRTY at 0, and its address has offset 0. A tag or
+state parity record holds the set and the lowest way of the set whose check
+failed, with address, syndrome and DIRTY at 0. It has the tag parity class
+when any of those ways has a bad tag. Each failing
 MSHR entry is recorded once, however often it is read. The record is read as
 ERR_INFO, ERR_ADDR_LO, then ERR_ADDR_HI, which removes it.
 
@@ -1755,10 +1776,11 @@ Bits    Field        Meaning
                      in the fill buffer, 3 a word in the write-back buffer
 ======  ===========  ===================================================================
 
-QUEUE sits in byte 1 and follows ``pstrb_i[1]`` like any other field. The
-flip lands as follows. Data words are flipped in bit 0 of their 72-bit code
-word, or bits 0 and 1 with DOUBLE. A flip of a poisoned word leaves it
-uncorrectable (see Poisoned words).
+QUEUE sits in byte 1 and follows ``pstrb_i[1]``, but a write of INJ_CTRL with
+``pstrb_i[0]`` clear changes no field, QUEUE included. The flip lands as
+follows. Data words are flipped in bit 0 of their 72-bit code word, or bits 0
+and 1 with DOUBLE. A flip of a poisoned word leaves it uncorrectable (see
+Poisoned words).
 
 .. list-table::
    :header-rows: 1
