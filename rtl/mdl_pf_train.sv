@@ -573,9 +573,10 @@ module mdl_pf_train
               (tq_num_drop != '0) |-> (tq_count_q + TQ_COUNT_W'(tq_num_take) == TQ_FULL))
   `MDL_ASSERT(train_queue_order, (tq_tail_q - tq_head_q) == TQ_PTR_W'(tq_count_q))
   `MDL_ASSERT(read_ahead_matches_head, head.valid |-> (read_index_q == head.index))
+  // A deselected stride engine takes no bypass, and its lookup finds no entry
   `MDL_ASSERT(
       read_write_race_bypassed,
-      (head.valid && write_q.valid && (head.index == write_q.index)) |=> (!lookup_q.valid || bypass_last_write_q))
+      (head.valid && write_q.valid && (head.index == write_q.index)) |=> (!lookup_q.valid || ($past(stride_enable_i) ? bypass_last_write_q : !entry_valid)))
   `MDL_ASSERT(
       bypass_older_write_matches,
       lookup_q.valid |-> (bypass_older_write_q == (older_write_q.valid && (older_write_q.index == lookup_q.index))))

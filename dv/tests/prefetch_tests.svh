@@ -562,6 +562,65 @@ task automatic test_prefetch_toggle();
   end
 endtask
 
+// Two PCs train in turn, one load every four cycles, while PF_CTRL.ENGINE is
+// written 1, 2, 0 and so on every 3 to 9 cycles. The misses' replays make the
+// lane slots inexact, so the reads are held to the lines asked for or offered
+// and the counters to those of the model's engines and training queue. Every
+// line the model offered must come from an engine that was selected in the
+// cycle of its update and in the two cycles after it.
+task automatic test_prefetch_engine_switch();
+  localparam int Loads = 120;
+  home_lat_mode = 0;
+  for (int round = 0; round < 3; round++) begin
+    bit demanded[longint];
+    longint since;
+    longint switch_at[$];
+    int switch_to[$];
+    int engine;
+    paddr_t first;
+    paddr_t second;
+    longint start;
+    restart();
+    pf_clear_counts();
+    first  = make_addr(fresh_tag(), 0, 0);
+    second = make_addr(fresh_tag(), 0, 0);
+    since  = cycle;
+    start  = cycle + 4;
+    idle_stream(first, Loads / 2, 64, 16'h3c40 + 16'(round), 8, demanded, start);
+    idle_stream(second, Loads / 2, 128 + 64 * round, 16'h5e80 + 16'(round), 8, demanded, start + 4);
+    switch_at.push_back(since);
+    switch_to.push_back(pf_engine);
+    engine = 1;
+    while (cycle < start + 4 * Loads) begin
+      tick(1 + urand(6));
+      pf_ctrl(1'b1, mdl_tb_pf_pkg::PF_DISTANCE_RESET, engine);
+      switch_at.push_back(cycle);
+      switch_to.push_back(engine);
+      engine = (engine + 1) % 3;
+    end
+    wait_quiet();
+    check_prefetch_reads(since, demanded, $sformatf("engine switch round %0d", round), 1'b0);
+    check_pf_counters($sformatf("engine switch round %0d", round), 1'b0);
+    foreach (pf_model.offered_at[i]) begin
+      if (pf_model.offered_at[i] < since) continue;
+      for (longint at = pf_model.offered_at[i] - 2; at <= pf_model.offered_at[i]; at++) begin
+        int selected;
+        foreach (switch_at[k]) if (switch_at[k] <= at) selected = switch_to[k];
+        tb_check(pf_model.offered_by[i] == mdl_tb_pf_pkg::PF_BY_STRIDE ?
+                     selected != mdl_tb_pf_pkg::PF_ENGINE_DELTA :
+                     selected != mdl_tb_pf_pkg::PF_ENGINE_STRIDE, $sformatf(
+                 "engine switch: line %h offered in %0d by the %s engine, which ENGINE %0d left out in %0d",
+                 pf_model.offered_lines[i],
+                 pf_model.offered_at[i],
+                 pf_model.offered_by[i].name(),
+                 selected,
+                 at
+                 ));
+      end
+    end
+  end
+endtask
+
 // Reset falls in the middle of a stream, with a load of the stream waiting to be
 // presented in the first cycle after it. The load is accepted and answered, the
 // prefetcher starts untrained with PF_CTRL at its reset value, and the stream
@@ -680,5 +739,6 @@ endtask
 `MDL_TEST("prefetch_port_wait", test_prefetch_port_wait())
 `MDL_TEST("prefetch_page_cross", test_prefetch_page_cross())
 `MDL_TEST("prefetch_toggle", test_prefetch_toggle())
+`MDL_TEST("prefetch_engine_switch", test_prefetch_engine_switch())
 `MDL_TEST("prefetch_reset", test_prefetch_reset())
 `MDL_TEST("random_prefetch", test_random_prefetch())
