@@ -26,7 +26,10 @@ endfunction
 // from one PC and keep one offset in the line, as a strided loop does, so all of
 // them use one bank. With three a cycle the loop is unrolled three times: each
 // port has a PC of its own striding three times as far, and a word of its own.
-task automatic stream_busy(int stride, int per_cycle, string name, output real busy);
+// A load_port of 0 to 2 puts every load of the one-a-cycle stream on that port,
+// and -1 hands them to the ports in turn.
+task automatic stream_busy(int stride, int per_cycle, string name, output real busy,
+                           input int load_port = -1);
   localparam int Lines = 640;
   localparam int Warmup = 64;
   paddr_t base;
@@ -49,7 +52,8 @@ task automatic stream_busy(int stride, int per_cycle, string name, output real b
     addr = base + paddr_t'(stride * i);
     demanded[line_key(addr)] = 1'b1;
     if (per_cycle == 1) begin
-      void'(ld_with_pc(0, i % NUM_LD_PORTS, addr, 16'h4a40, start + 2 * i));
+      void'(ld_with_pc(0, (load_port < 0) ? i % NUM_LD_PORTS : load_port, addr, 16'h4a40,
+                       start + 2 * i));
     end else begin
       int port;
       port = i % NUM_LD_PORTS;
@@ -81,10 +85,23 @@ endtask
 
 // A stride of one line is the figure of the target. Strides of two and three
 // lines, and the unrolled loop on three ports, are printed for diagnosis.
+// +LOAD_PORT=P instead runs the one stream of +STREAM_STRIDE bytes (64 unless
+// given) with every load on port P, and holds it to the same target.
 task automatic test_prefetch_stream();
   real busy;
+  int load_port;
+  int stride;
   home_lat_mode = 0;
   $display("prefetch queue of %0d entries", PFQ_ENTRIES);
+  if ($value$plusargs("LOAD_PORT=%d", load_port)) begin
+    if (!$value$plusargs("STREAM_STRIDE=%d", stride)) stride = 64;
+    stream_busy(stride, 1, $sformatf("port%0d_%0d", load_port, stride), busy, load_port);
+    figure($sformatf("fill_channel_busy_port%0d_stride_%0d", load_port, stride), busy, "percent");
+    tb_check(busy >= 90.0, $sformatf(
+             "stride %0d, loads on port %0d: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%",
+             stride, load_port, busy));
+    return;
+  end
   stream_busy(64, 1, "64", busy);
   figure("fill_channel_busy", busy, "percent");
   tb_check(busy >= 90.0, $sformatf(
