@@ -941,9 +941,14 @@ slot that nothing else wants. When all three ports are busy, such a slot
 seldom comes, because the replays of loads that lost their bank fill the
 lanes. The queue then asks for a forced slot, once it holds two lines or its
 head has waited three cycles. A credit in ``mdl_pf`` lets at most one forced
-slot through every other cycle, on ports in turn, and only while
-``mdl_mshr``'s room signal, taken from its registered counts, says that the
-prefetch would not be dropped. The grant is a register, so ``mdl_pipe`` drops
+slot through every other cycle, and only while ``mdl_mshr``'s room signal,
+taken from its registered counts, says that the prefetch would not be
+dropped. The slot goes to a port whose lane has offered no training load for
+63 cycles, taken in turn from the port after the last forced one, and to a
+busy port only when no port is idle. A count per port keeps a port from being
+forced twice in six cycles, and while every idle port is held by it the
+credit waits. A stream on one port therefore keeps its ready while the other
+ports are idle. The grant is a register, so ``mdl_pipe`` drops
 that port's ready from a flop, and the lane puts the prefetch ahead of its
 replay queue and the retry queue. A head that reaches a wait of 64 is dropped
 and counted instead.

@@ -1121,9 +1121,21 @@ a forced cycle for port *p* when all of these held in cycle c-1:
   busy MSHR entries were below WATERMARK or the mode was not STANDARD and the
   untracked ID limit of 32 had room. These are the registered counts that the
   miss decision uses.
-- Port *p* is the port after the port of the last forced cycle, in the order
-  0, 1, 2, 0. The first forced cycle after reset is on port 0. Clearing
-  ENABLE does not restart the order.
+- Port *p* was picked as below.
+
+The port is picked in the order 0, 1, 2, 0, starting from the port after the
+port of the last forced cycle (port 0 after reset). A port is *idle* when it
+accepted no load whose translation hit without a fault in cycles c-66 to c-4
+(those offered for training in cycles c-64 to c-2, see Training), and *held*
+when it was forced in one of cycles c-5 to c-1. Port *p* is the first idle
+port that is not held. If no port is idle, it is the first port that is not
+held, and one always exists because forced cycles are at least 2 cycles apart.
+If some port is idle but every idle port is held, cycle *c* is not a forced
+cycle, because the line is left to the idle ports' free slots. Clearing ENABLE
+does not restart the order. For example, while a stream on port 0 alone offers
+a load every other cycle, ports 1 and 2 are idle, and the forced cycles go to
+them and never lower port 0's ready. Ports that share a stream stay busy and
+take the forced cycles in turn.
 
 In a forced cycle ``ld_req_ready_o[p]`` is low, and lane *p* takes the oldest
 line of the prefetch queue ahead of a replayed load and a retry-queue load. A

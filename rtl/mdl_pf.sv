@@ -2,11 +2,12 @@
 // delta-pattern table through a small training queue, as PF_CTRL.ENGINE
 // selects, and a confident stride or a locked pattern sends up to three new
 // lines of the load's own page, up to the programmed distance ahead, to the
-// prefetch queue. With both engines on, a stride trigger goes first. The queue offers one prefetch a cycle to the load lanes, and
-// a registered credit forces a lane slot for a head that has waited, one every
-// few cycles and on the ports in turn. Issued lines are kept in the prefetch
-// history table, which counts late prefetches. Useful prefetches are counted
-// by the pipe, not here.
+// prefetch queue. With both engines on, a stride trigger goes first. The queue
+// offers one prefetch a cycle to the load lanes, and a registered credit forces
+// a lane slot for a head that has waited, one every few cycles and on an idle
+// port where there is one. Issued lines are kept in the prefetch history table,
+// which counts late prefetches. Useful prefetches are counted by the pipe, not
+// here.
 module mdl_pf
   import mdl_pkg::*;
   import mdl_pf_pkg::*;
@@ -128,24 +129,84 @@ module mdl_pf
   end
 
   // Forced slots. The grant is decided from registered state only, so a
-  // port's ready never waits on any valid of its own cycle.
-  logic [     SINCE_W-1:0] since_q;
-  logic [     SINCE_W-1:0] since_d;
-  logic [  PORT_IDX_W-1:0] port_q;
-  logic [  PORT_IDX_W-1:0] port_d;
-  logic                    forced_q;
-  logic                    force_d;
-  logic [NUM_LD_PORTS-1:0] force_q;
+  // port's ready never waits on any valid of its own cycle. The slot goes to
+  // the first port, counting from the one after the last forced port, whose
+  // lane sent no load for training in the last 63 cycles. A port forced in
+  // the last five cycles is passed over, which keeps the bound of one forced
+  // cycle in six on every port. While an idle port is held that way we force
+  // nothing, because its free slots take the queue's head anyway, and only
+  // when every port is busy does the slot go to a busy one. The idle window
+  // is long so that ports sharing a stream, whose loads stall unevenly, still
+  // count as busy and keep the plain rotation.
+  localparam int unsigned QUIET_W = 6;
+  localparam logic [QUIET_W-1:0] QUIET_FULL = '1;
+  localparam int unsigned HOLD_W = 3;
+  localparam logic [HOLD_W-1:0] HOLD_FULL = HOLD_W'(PF_FORCE_PERIOD * NUM_LD_PORTS - 2);
+
+  logic [     SINCE_W-1:0]              since_q;
+  logic [     SINCE_W-1:0]              since_d;
+  logic [  PORT_IDX_W-1:0]              port_q;
+  logic [  PORT_IDX_W-1:0]              port_d;
+  logic                                 forced_q;
+  logic                                 force_d;
+  logic [NUM_LD_PORTS-1:0]              force_q;
+  logic [NUM_LD_PORTS-1:0][QUIET_W-1:0] quiet_q;
+  logic [NUM_LD_PORTS-1:0][ HOLD_W-1:0] hold_q;
+  logic [NUM_LD_PORTS-1:0]              port_idle;
+  logic [NUM_LD_PORTS-1:0]              port_free;
+  logic [  PORT_IDX_W-1:0]              pick;
+  logic                                 pick_allowed;
+
+  function automatic logic [PORT_IDX_W-1:0] port_after(logic [PORT_IDX_W-1:0] port,
+                                                      logic [PORT_IDX_W-1:0] by);
+    logic [PORT_IDX_W:0] sum;
+    sum = {1'b0, port} + {1'b0, by};
+    if (sum >= (PORT_IDX_W + 1)'(NUM_LD_PORTS)) begin
+      sum = sum - (PORT_IDX_W + 1)'(NUM_LD_PORTS);
+    end
+    return sum[PORT_IDX_W-1:0];
+  endfunction
 
   assign forced_q = |force_q;
-  assign force_d = cfg_i.pf_enable && head_waited && pf_room_i && (since_q == SINCE_FULL) && !forced_q;
+  assign pick_allowed = ((port_free & port_idle) != '0) || (port_idle == '0);
+  assign force_d = cfg_i.pf_enable && head_waited && pf_room_i && (since_q == SINCE_FULL) && !forced_q
+      && pick_allowed;
+
+  for (genvar port = 0; port < NUM_LD_PORTS; port++) begin : g_port_state
+    assign port_idle[port] = (quiet_q[port] == QUIET_FULL);
+    assign port_free[port] = (hold_q[port] == '0);
+  end
+
+  // Port pick, an idle port first
+  always_comb begin
+    logic                  found;
+    logic [PORT_IDX_W-1:0] candidate;
+    pick  = port_q;
+    found = 1'b0;
+    for (int k = 0; k < NUM_LD_PORTS; k++) begin
+      candidate = port_after(port_q, PORT_IDX_W'(k));
+      if (!found && port_free[candidate] && port_idle[candidate]) begin
+        pick  = candidate;
+        found = 1'b1;
+      end
+    end
+    for (int k = 0; k < NUM_LD_PORTS; k++) begin
+      candidate = port_after(port_q, PORT_IDX_W'(k));
+      if (!found && port_free[candidate]) begin
+        pick  = candidate;
+        found = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     since_d = (since_q == SINCE_FULL) ? since_q : since_q + 1'b1;
     port_d  = port_q;
     if (forced_q) begin
       since_d = SINCE_W'(1);
-      port_d  = (port_q == PORT_IDX_W'(NUM_LD_PORTS - 1)) ? '0 : port_q + 1'b1;
+    end
+    if (force_d) begin
+      port_d = port_after(pick, PORT_IDX_W'(1));
     end
   end
 
@@ -154,11 +215,23 @@ module mdl_pf
       since_q <= SINCE_FULL;
       port_q  <= '0;
       force_q <= '0;
+      quiet_q <= {NUM_LD_PORTS{QUIET_FULL}};
+      hold_q  <= '0;
     end else begin
       since_q <= since_d;
       port_q  <= port_d;
       for (int port = 0; port < NUM_LD_PORTS; port++) begin
-        force_q[port] <= force_d && (port_q == PORT_IDX_W'(port));
+        force_q[port] <= force_d && (pick == PORT_IDX_W'(port));
+        if (train_i[port].valid) begin
+          quiet_q[port] <= '0;
+        end else if (quiet_q[port] != QUIET_FULL) begin
+          quiet_q[port] <= quiet_q[port] + 1'b1;
+        end
+        if (force_q[port]) begin
+          hold_q[port] <= HOLD_FULL;
+        end else if (hold_q[port] != '0) begin
+          hold_q[port] <= hold_q[port] - 1'b1;
+        end
       end
     end
   end
@@ -221,7 +294,12 @@ module mdl_pf
               (stride_trigger && delta_trigger) |-> ##2 (delta_push.valid == '0))
   `MDL_ASSERT(force_one_port, $onehot0(force_q))
   `MDL_ASSERT(force_apart, forced_q |=> !forced_q [* (PF_FORCE_PERIOD - 1)])
-  `MDL_ASSERT(force_rotates, forced_q |-> (force_q[port_q]))
+  `MDL_ASSERT(force_port_free, force_d |-> port_free[pick])
+  `MDL_ASSERT(force_idle_port, force_d |-> (port_idle[pick] || (port_idle == '0)))
+  for (genvar port = 0; port < NUM_LD_PORTS; port++) begin : g_force_spacing
+    `MDL_ASSERT(force_port_spaced,
+                force_q[port] |=> !force_q[port] [* (PF_FORCE_PERIOD * NUM_LD_PORTS - 1)])
+  end
   `MDL_ASSERT_KNOWN(pf_valid_known, pf_valid_o)
   `MDL_ASSERT_KNOWN(force_known, force_q)
   `MDL_ASSERT_KNOWN(perf_known, perf_o)

@@ -143,6 +143,8 @@ package mdl_tb_pf_pkg;
     int force_port;
     longint last_forced;
     int next_port;
+    longint last_forced_on[NUM_LD_PORTS];  // last forced cycle of each port
+    longint last_offer_on[NUM_LD_PORTS];  // last training offer of each port's lane
 
     // Results
     int train_drops;
@@ -184,6 +186,8 @@ package mdl_tb_pf_pkg;
       ctrl_q.delete();
       last_forced = -1000;
       next_port = 0;
+      foreach (last_forced_on[p]) last_forced_on[p] = -1000;
+      foreach (last_offer_on[p]) last_offer_on[p] = -1000;
       force_next = 1'b0;
       clear_state();
       clear_counts();
@@ -615,6 +619,37 @@ package mdl_tb_pf_pkg;
       end
     endfunction
 
+    // The port of a forced cycle, or -1 for none: from the port after the last
+    // forced one, the first whose lane offered no load for training in the
+    // 63 cycles before the decision, passing over any port forced in the
+    // five cycles before. Only with no such idle port at all may a busy one be
+    // forced.
+    function int forced_port(longint at);
+      bit any_idle;
+      any_idle = 1'b0;
+      for (int k = 0; k < NUM_LD_PORTS; k++) begin
+        int p;
+        p = (next_port + k) % NUM_LD_PORTS;
+        if (at - last_offer_on[p] < 65) continue;
+        any_idle = 1'b1;
+        if (at - last_forced_on[p] >= PF_PORT_SPACING) return p;
+      end
+      if (any_idle) return -1;
+      for (int k = 0; k < NUM_LD_PORTS; k++) begin
+        int p;
+        p = (next_port + k) % NUM_LD_PORTS;
+        if (at - last_forced_on[p] >= PF_PORT_SPACING) return p;
+      end
+      return -1;
+    endfunction
+
+    function void note_offers(longint at);
+      pf_train_t loads[$];
+      if (!offer.exists(at)) return;
+      loads = offer[at];
+      foreach (loads[i]) last_offer_on[loads[i].port] = at;
+    endfunction
+
     function bit held_line(longint line);
       foreach (pfq[i]) if (pfq[i].line == line) return 1'b1;
       return 1'b0;
@@ -645,11 +680,12 @@ package mdl_tb_pf_pkg;
         forced_at.push_back(at);
         forced_port_at[at] = force_port;
         last_forced = at;
-        next_port = (force_port + 1) % NUM_LD_PORTS;
+        last_forced_on[force_port] = at;
       end
 
       if (!enable) begin
         pf_train_t later[longint][$];
+        note_offers(at);
         foreach (offer[c]) if (c > at) later[c] = offer[c];
         clear_state();
         offer = later;
@@ -701,9 +737,13 @@ package mdl_tb_pf_pkg;
       // Forced slot for the next cycle
       if ((queue_start >= 2 || (head_offered && wait_now >= PF_FORCE_WAIT)) &&
           at - last_forced >= PF_FORCE_PERIOD - 1 && room) begin
-        force_next = 1'b1;
-        force_port = next_port;
+        force_port = forced_port(at + 1);
+        if (force_port >= 0) begin
+          force_next = 1'b1;
+          next_port  = (force_port + 1) % NUM_LD_PORTS;
+        end
       end
+      note_offers(at);
 
       // Both tables take the load that left the training queue in the cycle
       // before, under this cycle's PF_CTRL

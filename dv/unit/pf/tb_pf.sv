@@ -101,6 +101,8 @@ module tb_pf
   int unsigned                     head_wait;
   int unsigned                     force_port;
   logic         [NUM_LD_PORTS-1:0] force_expected;
+  longint                          last_forced_on   [NUM_LD_PORTS];
+  longint                          last_offer_on    [NUM_LD_PORTS];
   model_pht_t                      history          [HISTORY];
   int unsigned                     history_next;
   perf_evt_t                       perf_next;
@@ -162,6 +164,10 @@ module tb_pf
     head_wait      = 0;
     force_port     = 0;
     force_expected = '0;
+    for (int port = 0; port < NUM_LD_PORTS; port++) begin
+      last_forced_on[port] = -1000;
+      last_offer_on[port]  = -1000;
+    end
     perf_next      = '0;
     for (int entry = 0; entry < HISTORY; entry++) begin
       history[entry] = '{valid: 1'b0, touched: 1'b0, line: '0};
@@ -395,6 +401,29 @@ module tb_pf
     late_expected[0] = late;
   endtask
 
+  // Port of a forced cycle, or -1 for none: from the port after the last forced
+  // one, the first that offered no training load in the 63 cycles before the
+  // decision and was not forced in the five cycles before. A busy port is forced
+  // only when no port is idle.
+  function automatic int model_force_port(longint at);
+    bit any_idle;
+    any_idle = 1'b0;
+    for (int k = 0; k < NUM_LD_PORTS; k++) begin
+      int port;
+      port = (force_port + k) % NUM_LD_PORTS;
+      if (at - last_offer_on[port] < 65) continue;
+      any_idle = 1'b1;
+      if (at - last_forced_on[port] >= 6) return port;
+    end
+    if (any_idle) return -1;
+    for (int k = 0; k < NUM_LD_PORTS; k++) begin
+      int port;
+      port = (force_port + k) % NUM_LD_PORTS;
+      if (at - last_forced_on[port] >= 6) return port;
+    end
+    return -1;
+  endfunction
+
   // Training queue, table update, prefetch queue, forced slot and history
   task automatic model_step();
     bit          issued;
@@ -453,12 +482,22 @@ module tb_pf
     if (forced_now) begin
       num_forced++;
     end
+    for (int port = 0; port < NUM_LD_PORTS; port++) begin
+      if (force_expected[port]) last_forced_on[port] = longint'(cycle);
+    end
     force_expected = '0;
     if (force_next) begin
-      force_expected[force_port] = 1'b1;
+      int port;
+      port = model_force_port(longint'(cycle) + 1);
+      if (port >= 0) begin
+        force_expected[port] = 1'b1;
+        force_port = (port + 1) % NUM_LD_PORTS;
+      end else begin
+        force_next = 1'b0;
+      end
     end
-    if (forced_now) begin
-      force_port = (force_port + 1) % NUM_LD_PORTS;
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
+      if (train[lane].valid) last_offer_on[lane] = longint'(cycle);
     end
 
     model_queue(cfg.pf_enable, issued);
