@@ -375,6 +375,10 @@ module mdl_amo
           state_d = SEQ_IDLE;
           unlock  = 1'b1;
         end
+        // A lock taken in the cycle that ends the op would outlive its answer
+        if (unlock) begin
+          lock_take = 1'b0;
+        end
       end
 
       SEQ_REQ: begin
@@ -683,6 +687,8 @@ module mdl_amo
   `MDL_ASSERT(cmo_ack_expected, cmo_ack_i.valid |-> state_q == SEQ_ACK)
   `MDL_ASSERT(cbo_pass_after_reads, m_req_o.valid && (pass_q == PASS_CBO) |-> cmo_hold_o.valid)
   `MDL_ASSERT(cmo_under_hold, cmo_req_o.valid |-> cmo_hold_o.valid)
+  `MDL_ASSERT(no_lock_after_failure,
+              resp_o.valid && (resp_o.status != STATUS_DONE) |-> !lock_valid_q)
   `MDL_ASSERT(line_granted_before_done,
               done_take && (st_done_i.status == STATUS_DONE) |-> lock_valid_q || fill_grant)
   `MDL_ASSERT(locked_way_found,
