@@ -158,6 +158,7 @@ module mdl_amo
   logic res_valid_q, res_valid_d;
   line_t res_line_q, res_line_d;
   wb_event_t clean_q, clean_d;
+  logic repaired_q, repaired_d;
 
   line_t line_q;
 
@@ -219,9 +220,15 @@ module mdl_amo
   logic fill_grant;
   way_t fill_way;
 
+  // Error repair of the locked set since the op was taken, which may remove the line before
+  // our pass. Only the pass's assertions use it.
+  assign repaired_d = !capture && (repaired_q || (lock_valid_q && m_s3_i.valid &&
+      (m_s3_i.kind == MOP_REPAIR) && (m_s3_i.set == set_of_line(lock_line_q))));
+
   mdl_amo_pass u_pass (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .repaired_i  (repaired_q),
       .m_s3_i      (m_s3_i),
       .wait_i      (state_q == SEQ_S3),
       .pass_i      (pass_q),
@@ -612,6 +619,7 @@ module mdl_amo
       res_valid_q  <= 1'b0;
       res_line_q   <= '0;
       clean_q      <= '0;
+      repaired_q   <= 1'b0;
     end else begin
       state_q      <= state_d;
       pass_q       <= pass_d;
@@ -629,6 +637,7 @@ module mdl_amo
       res_valid_q  <= res_valid_d;
       res_line_q   <= res_line_d;
       clean_q      <= clean_d;
+      repaired_q   <= repaired_d;
       if (capture) begin
         op_q    <= req_i.op;
         amo_q   <= req_i.amo;

@@ -11,6 +11,7 @@ module mdl_amo_pass
     // Assertions only
     input logic clk_i,
     input logic rst_ni,
+    input logic repaired_i,
 
     // Pass in S3 and the sequencer's op. The set, PLRU bits and source of a pass are not
     // needed here.
@@ -171,8 +172,10 @@ module mdl_amo_pass
 
   // Assertions
 `ifndef SYNTHESIS
-  // With the lock held, only a parity error or a lost way can take the line away
-  `MDL_ASSERT(locked_line_held, mine && (pass_i != PASS_CBO) |-> hit_writable || hit_bad)
+  // With the lock held, only a parity error or a lost way can take the line away. Its repair
+  // may invalidate the way before our pass, and the error is then no longer visible.
+  `MDL_ASSERT(locked_line_held,
+              mine && (pass_i != PASS_CBO) |-> hit_writable || hit_bad || repaired_i)
   `MDL_ASSERT(slot_for_write_back, m_act_o.rd_line |-> victim_i.wb_free)
   `MDL_ASSERT(replay_writes_nothing, m_act_o.replay |-> !m_act_o.tag_wr && !m_act_o.rd_line)
   `MDL_ASSERT(fill_not_our_pass, fill_grant_o |-> !mine)
