@@ -478,9 +478,13 @@ Retry queue
 ``mdl_mshr`` pushes up to three entries a cycle at the S4 edge and decides
 MISS_QUEUED only while the registered free count covers every push of that
 cycle. An entry waits for a free MSHR entry, the completion of a named ID
-(``id_done``) or the release of a write-back line. The release is registered
-before the 32 line compares, so an entry wakes the cycle after it, and a push
-checks the registered release only. A freed MSHR entry is reserved for the
+(``id_done``) or the release of a write-back line. Whatever it waits for, it
+also wakes when a fill pass installs its line, in any state for a load and
+writable for a store. The lock of an AMO starts with that install, so its line
+request must not wait for a freed entry or for an ID, which frees only when the
+request channel takes the CompAck. Releases and installs are registered before
+the 32 line compares, so an entry wakes the cycle after them, and a push checks
+the registered ones only. A freed MSHR entry is reserved for the
 oldest waiter. Injection is valid/ready, oldest ready entry first, into the
 entry's own load lane or store lane 0, with a flag when the entry failed its
 parity check.
@@ -1373,7 +1377,7 @@ from it as follows.
      - Without it, new misses take every freed entry ahead of the queue. The
        timeout gives the entry back when the waiter no longer needs it.
    * - A demand that finds an untracked read for its line but no free entry
-       waits in the retry queue for that read's ID and sends nothing.
+       waits in the retry queue for that read's fill or ID and sends nothing.
      - A second read for the line would break the one-read-per-line rule,
        and the fill of the untracked read usually serves the retry as a hit.
    * - CBO.INVAL writes a dirty line back before it invalidates, as

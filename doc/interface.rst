@@ -295,7 +295,10 @@ untracked read, reclaim a prefetch entry, send an untracked read or wait in the
 retry queue, exactly as a STORE would. While its line is fetched, it is the
 pending store miss. When the line arrives with write permission, the AMO is
 performed and answered. If the home node answers with an error, the AMO is
-answered ERROR and nothing is written. An AMO that needs the retry queue
+answered ERROR and nothing is written. When that error answers the untracked
+read of an AMO, LR or CBO.ZERO that waits in the retry queue, either outcome
+may be seen: the operation is answered ERROR, or it sends a new READ_UNIQUE
+from an MSHR entry and is performed. An AMO that needs the retry queue
 while it is full is answered RETRY in t+5.
 
 LR and SC

@@ -416,6 +416,8 @@ module mdl_l1d
       .entry_freed_i (entry_freed),
       .id_done_i     (id_done),
       .line_release_i(wb_release),
+      .m_s3_i        (m_s3),
+      .m_fill_act_i  (m_fill_act),
       .inj_o         (rq_inj),
       .inj_error_o   (rq_inj_error),
       .inj_ready_i   (rq_inj_ready),

@@ -1,10 +1,11 @@
 // Retry queue of demands waiting for an MSHR entry, a transaction ID or a write-back release.
 // Entries are flops kept in age order, oldest at index 0, and the queue closes up behind the
-// one entry that leaves each cycle. An entry wakes on its event and is then moved to a
-// two-entry output buffer, oldest awake first, and injected into its lane with retried set.
-// An entry that fails its parity check on the way out is injected marked, for an ERROR answer.
-// Write-back releases are registered before they wake entries, which keeps the line compares
-// off the write-back buffer's acknowledge path.
+// one entry that leaves each cycle. An entry wakes on its event, or when a fill installs its
+// line, and is then moved to a two-entry output buffer, oldest awake first, and injected into
+// its lane with retried set. An entry that fails its parity check on the way out is injected
+// marked, for an ERROR answer. Write-back releases and installs are registered before they
+// wake entries, which keeps the line compares off the write-back buffer's acknowledge path and
+// off the fill decision.
 module mdl_rq
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -25,6 +26,12 @@ module mdl_rq
     /* verilator lint_on UNUSEDSIGNAL */
     input id_event_t   id_done_i,
     input line_event_t line_release_i,
+
+    // Fill passes in the M lane's S3, for their installs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input m_s3_t  m_s3_i       = '0,
+    input m_act_t m_fill_act_i = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Injection into the lanes
     output rq_inj_t inj_o,
@@ -62,6 +69,10 @@ module mdl_rq
   ras_entry_evt_t                  ras_par_d;
   id_event_t                       id_done_q;
   line_event_t                     release_q;
+  line_event_t                     install_q;
+  line_event_t                     install_d;
+  logic                            install_writable_q;
+  logic                            install_writable_d;
 
   // Occupancy
   logic           [RQ_ENTRIES-1:0] valid;
@@ -89,12 +100,37 @@ module mdl_rq
     end
   end
 
+  // Installs of a line by a fill pass, new or upgraded in place. A waiter passes again once
+  // its line is installed, whatever it waits for, because an AMO's lock starts with that
+  // install and its answer must not wait for a freed entry or ID. A store wakes only on a
+  // writable copy.
+  always_comb begin
+    logic new_line;
+    logic upgrade;
+
+    new_line = m_fill_act_i.wr_line && m_fill_act_i.wr_tag.state.valid;
+    upgrade  = m_fill_act_i.tag_wr && m_fill_act_i.tag_val.state.valid;
+
+    install_d.valid = m_s3_i.valid && (m_s3_i.kind == MOP_FILL) && !m_fill_act_i.replay
+                   && (new_line || upgrade);
+    install_d.line = m_s3_i.line;
+    install_writable_d = (new_line && m_fill_act_i.wr_tag.state.writable)
+                      || (upgrade && m_fill_act_i.tag_val.state.writable);
+  end
+
+  function automatic logic installed(op_kind_e kind, paddr_t paddr);
+    return install_q.valid && (install_writable_q || (kind == OP_LOAD))
+        && (install_q.line == line_of(paddr));
+  endfunction
+
   // Wake-up of queued entries
   logic [RQ_ENTRIES-1:0] wake;
+  logic [RQ_ENTRIES-1:0] install_wake;
 
   always_comb begin
     for (int i = 0; i < RQ_ENTRIES; i++) begin
-      wake[i] = 1'b0;
+      wake[i]         = 1'b0;
+      install_wake[i] = 1'b0;
       if (valid[i] && !awake_q[i]) begin
         unique case (entry_q[i].wait_kind)
           WAIT_ENTRY:
@@ -104,6 +140,8 @@ module mdl_rq
           wake[i] = release_q.valid && (release_q.line == line_of(entry_q[i].op.paddr));
           WAIT_NONE: wake[i] = 1'b1;
         endcase
+        install_wake[i] = installed(entry_q[i].op.kind, entry_q[i].op.paddr);
+        wake[i]         = wake[i] || install_wake[i];
       end
     end
   end
@@ -115,8 +153,8 @@ module mdl_rq
   logic [         CNT_W-1:0]            push_count;
 
   // An event in this or the previous cycle may already be the one a new entry waits for,
-  // because the miss was decided against the state of the previous cycle. Releases are seen
-  // a cycle late by every entry, so a push checks only the registered one.
+  // because the miss was decided against the state of the previous cycle. Releases and
+  // installs are seen a cycle late by every entry, so a push checks only the registered one.
   always_comb begin
     logic entry_taken;
     entry_taken = oldest_waiter_found;
@@ -142,6 +180,8 @@ module mdl_rq
           end
           WAIT_NONE: push_awake[port] = 1'b1;
         endcase
+        push_awake[port] = push_awake[port]
+                        || installed(push_i[port].entry.op.kind, push_i[port].entry.op.paddr);
       end
     end
   end
@@ -255,6 +295,8 @@ module mdl_rq
       ras_par_q   <= '0;
       id_done_q   <= '0;
       release_q   <= '0;
+      install_q   <= '0;
+      install_writable_q <= 1'b0;
     end else begin
       awake_q     <= awake_d;
       count_q     <= count_d;
@@ -264,6 +306,8 @@ module mdl_rq
       ras_par_q   <= ras_par_d;
       id_done_q   <= id_done_i;
       release_q   <= line_release_i;
+      install_q   <= install_d;
+      install_writable_q <= install_writable_d;
     end
   end
 
@@ -290,6 +334,7 @@ module mdl_rq
   `MDL_ASSERT(free_matches, free_q == (CNT_W'(RQ_ENTRIES) - count_q - out_count))
   `MDL_ASSERT(buffer_packed, out_q[1].valid |-> out_q[0].valid)
   `MDL_COVER(bad_entry_injected, inj_o.valid && inj_error_o)
+  `MDL_COVER(woken_by_install, install_wake != '0)
   `MDL_ASSERT(pushes_packed, (!push_valid[1] || push_valid[0]) && (!push_valid[2] || push_valid[1]))
 
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_push_checks
