@@ -2389,6 +2389,107 @@ task automatic test_lr_behind_pending();
   apb_write(0, REG_LR_HOLDOFF, 64);
 endtask
 
+// An AMO, LR or CBO.ZERO whose line request waits in the retry queue is
+// answered soon after a fill installs its line, and its lock stays within
+// bounds. Every MSHR entry holds a demand load whose Data the home node holds
+// back (RECLAIM mode). In half the rounds the op's line comes by its own
+// untracked read. In the others a load of the line has sent an untracked
+// READ_SHARED first, granted E, the op waits for that read's ID, and the home
+// node holds the request channel from before the fill, so the CompAck that
+// would free the ID cannot leave. An illegal AMO still fetches its line, is
+// answered ERROR and must leave no lock behind, so a snoop of the line that
+// follows its answer is answered in time.
+task automatic test_lock_rq_install();
+  amo_model_on();
+  // The untracked fill may install the line before the op passes, so E or M
+  amo_ref.untracked_demands = 1'b1;
+  for (int round = 0; round < 16; round++) begin
+    paddr_t fillers[$];
+    paddr_t addr;
+    longint line;
+    longint since;
+    longint beat;
+    bit behind_load;
+    bit illegal;
+    int id;
+    int first;
+    int found;
+    st_op_e op;
+    amo_op_e code;
+    logic [7:0] mask;
+    string what;
+    behind_load = (round / 4) % 2;
+    illegal = (round % 4) == 3;
+    code = AMO_XOR;
+    mask = 8'hff;
+    case (round % 4)
+      0: op = ST_OP_LR;
+      1: op = ST_OP_AMO;
+      2: op = ST_OP_CBO_ZERO;
+      default: begin
+        op = ST_OP_AMO;
+        if (round / 8) mask = 8'he6;
+        else code = amo_op_e'(15);
+      end
+    endcase
+    what = $sformatf("round %0d, %s%s, %s", round, illegal ? "illegal " : "", op.name(),
+                     behind_load ? "behind a load's untracked read" : "own untracked read");
+    home_credits = 16;
+    home_credit_hold = 1'b0;
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    apb_write(0, REG_MODE, 32'h3);
+    since = cycle;
+    addr = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+    line = line_key(addr);
+    hold_demands(MSHR_ENTRIES, fillers);
+    tick(40);
+    if (behind_load) begin
+      home_hold_line[line] = 1'b1;
+      void'(ld(0, urand(3), addr ^ paddr_t'(8 * urand(8))));
+      while (!saw_request(0, line, REQ_READ_SHARED, since)) tick();
+      id = seq_op(0, op, addr, rand64(), mask, code, cycle + 1);
+      tick(30);
+      home_req_bp_pct = 100;
+      home_hold_line.delete(line);
+    end else begin
+      id = seq_op(0, op, addr, rand64(), mask, code, cycle + 1);
+      while (!saw_request(0, line, REQ_READ_UNIQUE, since)) tick();
+    end
+    for (int wait_cycles = 0; wait_cycles < 300 && !st_log.exists(id); wait_cycles++) tick();
+    home_req_bp_pct = 0;
+    first = snp_log.size();
+    if (illegal) begin
+      tick(20);
+      snoop(0, addr, SNP_SHARED);
+      for (int wait_cycles = 0; wait_cycles < 300 && last_snoop(0, line, first) < 0;
+           wait_cycles++) tick();
+    end
+    home_hold_line.delete();
+    wait_quiet();
+    beat = -1;
+    foreach (ack_log[i]) begin
+      if (ack_log[i].cache == 0 && ack_log[i].line == line && ack_log[i].beat0 >= since) begin
+        beat = ack_log[i].beat0;
+      end
+    end
+    tb_check(store_status_is(id, illegal ? STATUS_ERROR : STATUS_DONE), $sformatf(
+             "%s: answered %s", what, st_log.exists(id) ? st_log[id].status.name() : "nothing"));
+    tb_check(beat >= 0 && st_log.exists(id) && st_log[id].resp <= beat + 1 + 160, $sformatf(
+             "%s: answered in %0d, the fill's first beat in %0d", what,
+             st_log.exists(id) ? st_log[id].resp : -1, beat));
+    tb_check(line_reads(0, line, since, cycle) == 1, $sformatf("%s: %0d reads of the line", what,
+             line_reads(0, line, since, cycle)));
+    if (illegal) begin
+      found = last_snoop(0, line, first);
+      tb_check(found >= 0 && snp_log[found].done - snp_log[found].sent <= 128 + 40, $sformatf(
+               "%s: the snoop after the ERROR answer took %0d cycles", what,
+               (found >= 0) ? snp_log[found].done - snp_log[found].sent : -1));
+    end
+  end
+endtask
+
 // Dispatch
 `MDL_TEST("amo_ops", test_amo_ops())
 `MDL_TEST("amo_lock_snoop", test_amo_lock_snoop())
@@ -2398,6 +2499,7 @@ endtask
 `MDL_TEST("lr_on_rfo_read", test_lr_on_rfo_read())
 `MDL_TEST("lr_fill_sweep", test_lr_fill_sweep())
 `MDL_TEST("lr_behind_pending", test_lr_behind_pending())
+`MDL_TEST("lock_rq_install", test_lock_rq_install())
 `MDL_TEST("cbo_states", test_cbo_states())
 `MDL_TEST("cmo_ids_reused", test_cmo_ids_reused())
 `MDL_TEST("cmo_watchdog_retire", test_cmo_watchdog_retire())
