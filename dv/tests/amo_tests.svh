@@ -2399,7 +2399,7 @@ endtask
 // would free the ID cannot leave. An illegal AMO still fetches its line, is
 // answered ERROR and must leave no lock behind, so a snoop of the line that
 // follows its answer is answered in time.
-task automatic test_lock_rq_install();
+task automatic test_rq_install_wake();
   amo_model_on();
   // The untracked fill may install the line before the op passes, so E or M
   amo_ref.untracked_demands = 1'b1;
@@ -2499,7 +2499,7 @@ endtask
 `MDL_TEST("lr_on_rfo_read", test_lr_on_rfo_read())
 `MDL_TEST("lr_fill_sweep", test_lr_fill_sweep())
 `MDL_TEST("lr_behind_pending", test_lr_behind_pending())
-`MDL_TEST("lock_rq_install", test_lock_rq_install())
+`MDL_TEST("rq_install_wake", test_rq_install_wake())
 `MDL_TEST("cbo_states", test_cbo_states())
 `MDL_TEST("cmo_ids_reused", test_cmo_ids_reused())
 `MDL_TEST("cmo_watchdog_retire", test_cmo_watchdog_retire())
