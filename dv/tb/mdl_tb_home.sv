@@ -772,7 +772,7 @@ module mdl_tb_home
         srsp_ready[c] <= 1'b0;
         continue;
       end
-      req_ready[c]  <= !chance(home_req_bp_pct);
+      req_ready[c]  <= !chance(home_req_bp_pct) && !home_req_hold;
       srsp_ready[c] <= !chance(home_srsp_bp_pct);
 
       // Header credits, the initial ones first

@@ -41,6 +41,7 @@ package mdl_tb_pkg;
   int home_credits = 16;
   bit home_credit_hold;
   int home_req_bp_pct;
+  bit home_req_hold;  // req_ready low while set
   int home_rsp_gap_pct;
   int home_beat_gap_pct;
   int home_snp_gap_pct;
@@ -128,6 +129,8 @@ package mdl_tb_pkg;
   st_log_t st_log[int];
   // STORE attempts answered RETRY later than t+5, by request id
   int store_late_retries[int];
+  // Cycles of every RETRY later than t+5 to a STORE or ordered request, by request id
+  longint late_retry_at[int][$];
   tlb_entry_t tlb_map[MAX_CACHES][longint];
   int next_id = 1;
 

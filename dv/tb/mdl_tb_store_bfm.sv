@@ -264,6 +264,7 @@ module mdl_tb_store_bfm
 
   // A retried op is resent, and the oldest retried one restarts the stream
   function automatic void retried(int idx, tag_t rec);
+    if (cycle != rec.accept + 5) late_retry_at[sb[idx].item.id].push_back(cycle);
     sb[idx].state = SB_UNSENT;
     stores_retried++;
     if (rec.seq < send_seq) begin
