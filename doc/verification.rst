@@ -832,6 +832,22 @@ performed before the CMO has reached it.
        that waited for a load's fill leaves the line dirty for the snoop
        that the home node sends after the CompAck, and the SC then fails.
      - ``lr_behind_pending``
+   * - An LR, AMO XOR or CBO.ZERO to an absent line with every MSHR entry
+       held by a load whose Data comes 300 cycles later, its READ_UNIQUE
+       untracked (Reclaim) or served by a load's E fill (Standard). It is
+       answered within 160 cycles of the fill's second beat, and a snoop sent
+       after the CompAck within the lock bound.
+     - ``lock_rq_install``, ``sets8_lock_rq_install``
+   * - An AMO OR to a line in S, resent behind a pending store miss or taken
+       on an RFO's untracked read, with the file full and req_ready held low
+       for 250 cycles from just after the line's READ_UNIQUE. It is answered
+       within 160 cycles of the fill's second beat.
+     - ``sets8_lock_rq_held_ack``
+   * - An illegal AMO (code 15, or mask ``8'hE6``) that waits for its line's
+       fill, on an RFO's untracked read or resent behind a pending store
+       miss, with the file full. It is answered ERROR, a SNP_SHARED 20 cycles
+       later is answered within the lock bound, and no word changes.
+     - ``sets8_lock_illegal_rfo_read``, ``lock_illegal_restart``
    * - A STORE beside an ordered request and one behind it answered RETRY
        and performed after it, for AMO, LR, SC and each CBO
      - ``ordered_retry``

@@ -1,0 +1,461 @@
+// Line lock and answer bounds of atomics whose line request waits in the retry queue
+
+localparam int LOCK_WATCH_LIMIT = 1500;
+
+// Demand loads to new lines, one a set, whose Data the home node holds
+task automatic busy_file(int count, output paddr_t lines[$]);
+  lines.delete();
+  for (int i = 0; i < count; i++) begin
+    lines.push_back(make_addr(fresh_tag(), i % NUM_SETS, 0));
+    home_hold_line[line_key(lines[i])] = 1'b1;
+    void'(ld(0, i % NUM_LD_PORTS, lines[i] | paddr_t'(8 * urand(8))));
+  end
+endtask
+
+function automatic int busy_reads(paddr_t lines[$], longint since);
+  int n;
+  n = 0;
+  foreach (lines[i]) n += reads_since(0, line_key(lines[i]), since);
+  return n;
+endfunction
+
+task automatic wait_file_busy(paddr_t lines[$], longint since, string what);
+  for (int t = 0; t < 400 && busy_reads(lines, since) < lines.size(); t++) tick();
+  tb_check(busy_reads(lines, since) == lines.size(), $sformatf(
+           "%s: %0d of %0d loads sent their read, the MSHR file is not full", what,
+           busy_reads(lines, since), lines.size()));
+endtask
+
+task automatic free_file(ref paddr_t lines[$]);
+  foreach (lines[i]) home_hold_line.delete(line_key(lines[i]));
+  lines.delete();
+endtask
+
+// First answer of a request from a cycle on, a late RETRY included, or -1
+function automatic longint answer_from(int id, longint from);
+  longint first;
+  longint retries[$];
+  first = -1;
+  if (late_retry_at.exists(id)) retries = late_retry_at[id];
+  foreach (retries[i]) if (retries[i] >= from && (first < 0 || retries[i] < first)) first = retries[i];
+  if (st_log.exists(id) && st_log[id].resp >= from && (first < 0 || st_log[id].resp < first))
+    first = st_log[id].resp;
+  return first;
+endfunction
+
+// Until the request's answer, or now while it has none
+function automatic longint answered_or_now(int id);
+  return st_log.exists(id) ? st_log[id].resp : cycle;
+endfunction
+
+function automatic longint beat_after(longint line, longint since);
+  if (fill_done_at[0].exists(line) && fill_done_at[0][line] >= since) return fill_done_at[0][line];
+  return -1;
+endfunction
+
+// A snoop that finds the line locked waits at most for the lock, or after an LR
+// for its hold-off, and then for its own latency
+function automatic longint snoop_due(longint sent, int id, bit after_lr, int holdoff);
+  longint due;
+  due = sent + LOCK_BOUND;
+  if (after_lr && st_log.exists(id) && st_log[id].resp + holdoff > due)
+    due = st_log[id].resp + holdoff;
+  return due + SNOOP_OWN_LATENCY;
+endfunction
+
+// The answer of the request from its fill, and the snoop of its line
+task automatic check_answer_and_snoop(int id, longint beat1, int first_snoop, longint line,
+                                      bit after_lr, int holdoff, string what);
+  longint first;
+  int rec;
+  first = answer_from(id, beat1);
+  tb_check(beat1 >= 0, $sformatf("%s: no fill of the line arrived", what));
+  if (beat1 >= 0 && first < 0)
+    tb_error($sformatf("%s: not answered within %0d cycles of the fill's second beat", what,
+                       SEQ_ANSWER_BOUND));
+  else if (beat1 >= 0)
+    tb_check(first <= beat1 + SEQ_ANSWER_BOUND, $sformatf(
+             "%s: first answered %0d cycles after the fill's second beat, bound %0d", what,
+             first - beat1, SEQ_ANSWER_BOUND));
+  rec = last_snoop(0, line, first_snoop);
+  tb_check(rec >= 0, $sformatf("%s: the snoop of the line was never answered", what));
+  if (rec >= 0)
+    tb_check(snp_log[rec].done <= snoop_due(snp_log[rec].sent, id, after_lr, holdoff), $sformatf(
+             "%s: snoop answered %0d cycles after it was taken, bound %0d", what,
+             snp_log[rec].done - snp_log[rec].sent,
+             snoop_due(snp_log[rec].sent, id, after_lr, holdoff) - snp_log[rec].sent));
+endtask
+
+// Every word of the line read back, so the golden memory checks each value
+task automatic read_line_back(paddr_t addr);
+  for (int w = 0; w < WORDS_PER_LINE; w++)
+    void'(ld(0, w % NUM_LD_PORTS, (addr & ~paddr_t'(63)) | paddr_t'(8 * w)));
+  wait_quiet();
+endtask
+
+// ---------------------------------------------------------------------------
+// Request waiting in the retry queue while its fill is installed
+// ---------------------------------------------------------------------------
+
+// The MSHR file is full of demand loads whose Data come 300 cycles later, and
+// an LR, AMO XOR or CBO.ZERO goes to an absent line. In the reclaim mode its
+// READ_UNIQUE goes out untracked and it waits in the retry queue. In the
+// standard mode a load of the line holds the last entry and its E fill serves
+// the request. The fill's install locks the line, so the request must be
+// answered within 160 cycles of the second beat, and a snoop sent after the
+// CompAck within the lock bound.
+task automatic lock_install_round(st_op_e op, int mode, snp_op_e snoop_op);
+  paddr_t fillers[$];
+  paddr_t target;
+  longint line;
+  longint since;
+  longint issued;
+  longint release_at;
+  longint beat1;
+  longint acked;
+  longint wall;
+  int id;
+  int load_id;
+  int first_snoop;
+  int holdoff;
+  int untracked_before;
+  int untracked_after;
+  bit line_held;
+  bit snooped;
+  string what;
+  what = $sformatf("%s in mode %0d, %s after the CompAck", op.name(), mode, snoop_op.name());
+  home_hold_line.delete();
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  restart();
+  prefetcher_off();
+  home_lat_mode = 0;
+  home_l2_lat = 20;
+  holdoff = 64;
+  amo_ref.untracked_demands = 1'b1;
+  apb_write(0, REG_MODE, 32'(mode));
+  apb_write(0, REG_LR_HOLDOFF, 32'(holdoff));
+  target = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+  line = line_key(target);
+  since = cycle;
+
+  busy_file(mode == 0 ? MSHR_ENTRIES - 1 : MSHR_ENTRIES, fillers);
+  wait_file_busy(fillers, since, what);
+  line_held = mode == 0;
+  if (line_held) begin
+    home_hold_line[line] = 1'b1;
+    load_id = ld(0, 0, target ^ paddr_t'(8));
+    for (int t = 0; t < 100 && reads_since(0, line, since) == 0; t++) tick();
+    tb_check(reads_since(0, line, since) == 1, $sformatf("%s: the load of the line sent no read",
+                                                          what));
+  end
+  read_counter(0, CNT_UNTRACKED, untracked_before);
+
+  issued = cycle;
+  id = seq_op(0, op, target, rand64(), 8'hff, AMO_XOR);
+  release_at = issued + 300;
+  first_snoop = snp_log.size();
+  snooped = 1'b0;
+  beat1 = -1;
+  acked = -1;
+  wall = issued + LOCK_WATCH_LIMIT;
+  while (cycle < wall && !(st_log.exists(id) && last_snoop(0, line, first_snoop) >= 0)) begin
+    tick();
+    if (line_held && cycle >= issued + 10) begin
+      home_hold_line.delete(line);
+      line_held = 1'b0;
+    end
+    if (beat1 < 0) beat1 = beat_after(line, issued);
+    if (beat1 >= 0 && acked < 0) acked = ack_after(0, line, beat1);
+    if (acked >= 0 && !snooped) begin
+      snoop(0, target, snoop_op);
+      snooped = 1'b1;
+      wall = cycle + 2 * (LOCK_BOUND + holdoff + SNOOP_OWN_LATENCY);
+    end
+  end
+  check_answer_and_snoop(id, beat1, first_snoop, line, op == ST_OP_LR, holdoff, what);
+  tb_check(st_log.exists(id) && st_log[id].status == STATUS_DONE, $sformatf(
+           "%s: answered %s", what, st_log.exists(id) ? st_log[id].status.name() : "nothing"));
+
+  // Up to its answer the line was read once, untracked in the reclaim mode
+  read_counter(0, CNT_UNTRACKED, untracked_after);
+  if (mode == 3)
+    tb_check(link_count(0, line, REQ_READ_UNIQUE, issued, answered_or_now(id)) == 1 &&
+             line_reads(0, line, issued, answered_or_now(id)) == 1 &&
+             untracked_after - untracked_before == 1, $sformatf(
+             "%s: %0d reads of the line, %0d untracked reads", what,
+             line_reads(0, line, issued, answered_or_now(id)), untracked_after - untracked_before));
+  else
+    tb_check(line_reads(0, line, since, answered_or_now(id)) == 1 &&
+             link_count(0, line, REQ_READ_SHARED, since, answered_or_now(id)) == 1, $sformatf(
+             "%s: %0d reads of the line, expected the load's READ_SHARED alone", what,
+             line_reads(0, line, since, answered_or_now(id))));
+
+  while (cycle < release_at) tick();
+  free_file(fillers);
+  wait_quiet();
+  read_line_back(target);
+endtask
+
+task automatic test_lock_rq_install();
+  st_op_e ops[3] = '{ST_OP_LR, ST_OP_AMO, ST_OP_CBO_ZERO};
+  amo_model_on();
+  foreach (ops[i]) begin
+    lock_install_round(ops[i], 3, SNP_SHARED);
+    lock_install_round(ops[i], 3, SNP_UNIQUE);
+    lock_install_round(ops[i], 0, snp_op_e'(i % 2));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Request waiting for its fill's CompAck while the request channel is held
+// ---------------------------------------------------------------------------
+
+// An AMO OR to a line held in S, in the reclaim mode with the MSHR file full of
+// load misses, waits for a fill of its line while the home node holds req_ready
+// low for 250 cycles from just after the line's READ_UNIQUE, so the fill's
+// CompAck cannot leave. In even rounds a pending store miss comes first: the
+// AMO is answered RETRY until the store is done, is then taken on a resend with
+// restart, and sends its own untracked read. In odd rounds an RFO's untracked
+// read of the line is outstanding (watermark 0) and the AMO comes 15 cycles
+// after it. Either way the install locks the line, and the AMO must be answered
+// within 160 cycles of the second beat.
+task automatic test_lock_rq_held_ack();
+  amo_model_on();
+  for (int round = 0; round < 8; round++) begin
+    paddr_t fillers[$];
+    paddr_t target;
+    paddr_t store_addr;
+    longint line;
+    longint since;
+    longint read_at;
+    longint beat1;
+    longint acked;
+    longint wall;
+    longint hold_end;
+    longint release_at;
+    int id;
+    int store_id;
+    int first_snoop;
+    bit behind_store;
+    bit snooped;
+    string what;
+    behind_store = round % 2 == 0;
+    what = $sformatf("round %0d, AMO OR %s, request channel held", round,
+                     behind_store ? "resent behind a store miss" : "on an RFO's untracked read");
+    home_hold_line.delete();
+    home_credits = 16;
+    home_credit_hold = 1'b0;
+    home_req_hold = 1'b0;
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    home_l2_lat = 60;
+    amo_ref.untracked_demands = 1'b1;
+    apb_write(0, REG_MODE, 32'h3);
+    target = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+    store_addr = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+    line = line_key(target);
+
+    // The AMO's line in S
+    home_grant_shared = 1'b1;
+    wait_load(ld(0, 0, target ^ paddr_t'(8)));
+    home_grant_shared = 1'b0;
+    wait_quiet();
+
+    since = cycle;
+    store_id = 0;
+    if (behind_store) begin
+      // The store miss takes an entry, and loads fill the others and wait in
+      // the retry queue for the store's, so the file stays full when it frees
+      store_id = st(0, store_addr, rand64());
+      for (int t = 0; t < 100 && first_of(0, line_key(store_addr), REQ_READ_UNIQUE, since) < 0; t++)
+        tick();
+      busy_file(MSHR_ENTRIES + 2, fillers);
+      wait_file_busy(fillers, since, what);
+      id = seq_op(0, ST_OP_AMO, target, rand64(), 8'hff, AMO_OR, cycle + 1 + round);
+    end else begin
+      apb_write(0, REG_WATERMARK, 32'h0);
+      busy_file(MSHR_ENTRIES, fillers);
+      wait_file_busy(fillers, since, what);
+      void'(rfo(0, target));
+    end
+
+    // Hold the request channel from the cycle after the line's read
+    read_at = -1;
+    for (int t = 0; t < LOCK_WATCH_LIMIT && read_at < 0; t++) begin
+      tick();
+      read_at = first_of(0, line, REQ_READ_UNIQUE, since);
+    end
+    tb_check(read_at >= 0, $sformatf("%s: no READ_UNIQUE of the line", what));
+    home_req_hold = 1'b1;
+    hold_end = cycle + 250;
+    release_at = cycle + 400;
+    if (!behind_store) id = seq_op(0, ST_OP_AMO, target, rand64(), 8'hff, AMO_OR, read_at + 15);
+
+    first_snoop = snp_log.size();
+    snooped = 1'b0;
+    beat1 = -1;
+    acked = -1;
+    wall = cycle + LOCK_WATCH_LIMIT;
+    while (cycle < wall && !(st_log.exists(id) && last_snoop(0, line, first_snoop) >= 0)) begin
+      tick();
+      if (home_req_hold && cycle >= hold_end) home_req_hold = 1'b0;
+      if (cycle >= release_at && fillers.size() > 0) free_file(fillers);
+      if (beat1 < 0) beat1 = beat_after(line, read_at);
+      if (beat1 >= 0 && acked < 0) acked = ack_after(0, line, beat1);
+      if (acked >= 0 && !snooped) begin
+        snoop(0, target, snp_op_e'(round / 2 % 2));
+        snooped = 1'b1;
+        wall = cycle + 2 * (LOCK_BOUND + SNOOP_OWN_LATENCY);
+      end
+    end
+    home_req_hold = 1'b0;
+    check_answer_and_snoop(id, beat1, first_snoop, line, 1'b0, 0, what);
+    tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+             "%s: answered %s", what, st_log.exists(id) ? st_log[id].status.name() : "nothing"));
+    if (behind_store)
+      tb_check(store_status_is(store_id, STATUS_DONE) && st_log[id].attempts > 1, $sformatf(
+               "%s: the store miss answered %s, the AMO taken on attempt %0d", what,
+               st_log.exists(store_id) ? st_log[store_id].status.name() : "nothing",
+               st_log.exists(id) ? st_log[id].attempts : 0));
+    tb_check(link_count(0, line, REQ_READ_UNIQUE, since, answered_or_now(id)) == 1,
+             $sformatf("%s: %0d READ_UNIQUE of the line up to the answer", what,
+                       link_count(0, line, REQ_READ_UNIQUE, since, answered_or_now(id))));
+    free_file(fillers);
+    wait_quiet();
+    read_line_back(target);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Illegal AMO that waited for its line's fill
+// ---------------------------------------------------------------------------
+
+// An illegal AMO (code 15, or mask 8'hE6) fetches its line first and is then
+// answered ERROR. Its lock must end with that answer at the latest, so a
+// SNP_SHARED sent 20 cycles after the answer is answered within its bound, and
+// no word of the line changes. In the first form an RFO's untracked
+// READ_UNIQUE is outstanding when the AMO comes (watermark 0) and the MSHR file
+// is full, so the AMO waits for that fill. In the second the line is held in S
+// and the AMO is resent with restart behind a pending store miss, which holds
+// an entry while load misses fill the others and wait in the retry queue. The
+// loads are let go 10 cycles after the fill.
+task automatic lock_illegal_round(int form, bit bad_code, int round);
+  paddr_t fillers[$];
+  paddr_t target;
+  longint line;
+  longint since;
+  longint read_at;
+  longint beat1;
+  longint answer;
+  longint wall;
+  int id;
+  int store_id;
+  int first_snoop;
+  word_t old_words[WORDS_PER_LINE];
+  bit snooped;
+  string what;
+  what = $sformatf("round %0d, illegal AMO (%s) %s", round, bad_code ? "code 15" : "mask e6",
+                   form == 0 ? "on an RFO's untracked read" : "resent behind a store miss");
+  home_hold_line.delete();
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  restart();
+  prefetcher_off();
+  home_lat_mode = 0;
+  home_l2_lat = 60;
+  amo_ref.untracked_demands = 1'b1;
+  apb_write(0, REG_MODE, 32'h3);
+  target = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+  line = line_key(target);
+  if (form == 1) begin
+    home_grant_shared = 1'b1;
+    wait_load(ld(0, 0, target ^ paddr_t'(8)));
+    home_grant_shared = 1'b0;
+    wait_quiet();
+  end
+  for (int w = 0; w < WORDS_PER_LINE; w++) old_words[w] = refm.current(line * WORDS_PER_LINE + w).value;
+
+  since = cycle;
+  store_id = 0;
+  if (form == 0) begin
+    apb_write(0, REG_WATERMARK, 32'h0);
+    void'(rfo(0, target));
+    for (int t = 0; t < 100 && first_of(0, line, REQ_READ_UNIQUE, since) < 0; t++) tick();
+    read_at = first_of(0, line, REQ_READ_UNIQUE, since);
+    tb_check(read_at >= 0, $sformatf("%s: the RFO sent no READ_UNIQUE", what));
+    busy_file(MSHR_ENTRIES, fillers);
+    id = seq_op(0, ST_OP_AMO, target, rand64(), bad_code ? 8'hff : 8'he6,
+                bad_code ? amo_op_e'(15) : AMO_ADD, read_at + 15);
+    wait_file_busy(fillers, since, what);
+  end else begin
+    paddr_t store_addr;
+    store_addr = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+    store_id = st(0, store_addr, rand64());
+    for (int t = 0; t < 100 && first_of(0, line_key(store_addr), REQ_READ_UNIQUE, since) < 0; t++)
+      tick();
+    busy_file(MSHR_ENTRIES + 2, fillers);
+    wait_file_busy(fillers, since, what);
+    id = seq_op(0, ST_OP_AMO, target, rand64(), bad_code ? 8'hff : 8'he6,
+                bad_code ? amo_op_e'(15) : AMO_ADD, cycle + 1 + round);
+    read_at = since;
+  end
+
+  first_snoop = snp_log.size();
+  snooped = 1'b0;
+  beat1 = -1;
+  answer = -1;
+  wall = cycle + LOCK_WATCH_LIMIT;
+  while (cycle < wall && !(st_log.exists(id) && last_snoop(0, line, first_snoop) >= 0)) begin
+    tick();
+    if (beat1 < 0) beat1 = beat_after(line, read_at);
+    if (beat1 >= 0 && cycle >= beat1 + 10 && fillers.size() > 0) free_file(fillers);
+    if (answer < 0 && st_log.exists(id)) answer = st_log[id].resp;
+    if (answer >= 0 && !snooped && cycle >= answer + 20) begin
+      snoop(0, target, SNP_SHARED);
+      snooped = 1'b1;
+      wall = cycle + 2 * (LOCK_BOUND + SNOOP_OWN_LATENCY);
+    end
+  end
+  free_file(fillers);
+  check_answer_and_snoop(id, beat1, first_snoop, line, 1'b0, 0, what);
+  tb_check(store_status_is(id, STATUS_ERROR), $sformatf(
+           "%s: answered %s, expected ERROR", what,
+           st_log.exists(id) ? st_log[id].status.name() : "nothing"));
+  if (form == 1)
+    tb_check(store_status_is(store_id, STATUS_DONE) && st_log[id].attempts > 1, $sformatf(
+             "%s: the store miss answered %s, the AMO taken on attempt %0d", what,
+             st_log.exists(store_id) ? st_log[store_id].status.name() : "nothing",
+             st_log.exists(id) ? st_log[id].attempts : 0));
+  tb_check(link_count(0, line, REQ_READ_UNIQUE, since, answered_or_now(id)) == 1,
+           $sformatf("%s: %0d READ_UNIQUE of the line up to the answer", what,
+                     link_count(0, line, REQ_READ_UNIQUE, since, answered_or_now(id))));
+  wait_quiet();
+
+  // Nothing written
+  for (int w = 0; w < WORDS_PER_LINE; w++) begin
+    int load_id;
+    load_id = ld(0, w % NUM_LD_PORTS, (target & ~paddr_t'(63)) | paddr_t'(8 * w));
+    wait_load(load_id);
+    tb_check(ld_log[load_id].status == STATUS_DONE && ld_log[load_id].data == old_words[w], $sformatf(
+             "%s: word %0d reads %s %h after the ERROR, it held %h", what, w,
+             ld_log[load_id].status.name(), ld_log[load_id].data, old_words[w]));
+  end
+  wait_quiet();
+endtask
+
+task automatic test_lock_illegal_rfo_read();
+  amo_model_on();
+  for (int round = 0; round < 4; round++) lock_illegal_round(0, round % 2 == 0, round);
+endtask
+
+task automatic test_lock_illegal_restart();
+  amo_model_on();
+  for (int round = 0; round < 4; round++) lock_illegal_round(1, round % 2 == 1, round);
+endtask
+
+`MDL_TEST("lock_rq_install", test_lock_rq_install())
+`MDL_TEST("lock_rq_held_ack", test_lock_rq_held_ack())
+`MDL_TEST("lock_illegal_rfo_read", test_lock_illegal_rfo_read())
+`MDL_TEST("lock_illegal_restart", test_lock_illegal_restart())
