@@ -848,6 +848,13 @@ performed before the CMO has reached it.
        miss, with the file full. It is answered ERROR, a SNP_SHARED 20 cycles
        later is answered within the lock bound, and no word changes.
      - ``sets8_lock_illegal_rfo_read``, ``lock_illegal_restart``
+   * - An LR or AMO ADD waits for a load's fill, and a state flip lands on the
+       install, with the operation's distance, the grant, the beat gap, loads
+       of the line, other fills and RFOs drawn per round. The operation is
+       answered RETRY with nothing written or DONE with the model's value,
+       one state parity record is logged, and at least one round is answered
+       RETRY after the line's release.
+     - ``lock_lr_repair``
    * - A STORE beside an ordered request and one behind it answered RETRY
        and performed after it, for AMO, LR, SC and each CBO
      - ``ordered_retry``

@@ -455,7 +455,122 @@ task automatic test_lock_illegal_restart();
   for (int round = 0; round < 4; round++) lock_illegal_round(1, round % 2 == 1, round);
 endtask
 
+// ---------------------------------------------------------------------------
+// State flip on the install that an LR or AMO waits for
+// ---------------------------------------------------------------------------
+
+// An LR, or in a third of the rounds an AMO ADD, waits for a load's fill of its
+// line, and a state flip lands on that fill's install. The repair writes the way
+// back, invalidates and releases it, and an operation whose pass finds the line
+// gone or bad is answered RETRY with nothing written. Its resend fetches the
+// line again and is answered DONE with the model's value. Each round draws the
+// operation's distance from the load's read, an S or E grant, the gap between
+// the beats, loads of the line around the install, fills of other lines and
+// RFOs on the store ports. At least one operation must be answered RETRY after
+// its line's release.
+task automatic test_lock_lr_repair();
+  int met;
+  amo_model_on();
+  met = 0;
+  for (int round = 0; round < 60; round++) begin
+    paddr_t others[$];
+    paddr_t fillers[$];
+    paddr_t target;
+    longint line;
+    longint since;
+    longint read_at;
+    longint beat1;
+    longint released;
+    int set;
+    int id;
+    int load_id;
+    int op_at;
+    int loads_at;
+    int rfos;
+    bit shared;
+    bit gap;
+    st_op_e op;
+    err_record_t got[$];
+    string what;
+    op = (round % 3 == 2) ? ST_OP_AMO : ST_OP_LR;
+    op_at = urand(30);
+    shared = urand(4) == 0;
+    gap = urand(3) == 0;
+    loads_at = urand(20) - 4;
+    rfos = urand(3);
+    what = $sformatf("round %0d, %s %0d cycles after the load's read, %s grant%s, %0d RFOs a cycle",
+                     round, op.name(), op_at + 6, shared ? "S" : "E", gap ? " with a beat gap" : "",
+                     rfos);
+    fresh_error_case();
+    home_hold_line.delete();
+    home_lat_mode = 0;
+    set = urand(NUM_SETS);
+    target = make_addr(fresh_tag(), set, urand(8));
+    line = line_key(target);
+    others.delete();
+    for (int i = 0; i < 4; i++) begin
+      others.push_back(make_addr(fresh_tag(), (set + 1 + i) % NUM_SETS, i));
+      warm(0, others[i], 1'b1);
+    end
+    wait_quiet();
+    since = cycle;
+
+    // The load's read waits at the home node while the operation is sent
+    home_grant_shared = shared;
+    home_hold_line[line] = 1'b1;
+    load_id = ld(0, urand(NUM_LD_PORTS), target ^ paddr_t'(8));
+    for (int t = 0; t < 100 && first_of(0, line, REQ_READ_SHARED, since) < 0; t++) tick();
+    read_at = first_of(0, line, REQ_READ_SHARED, since);
+    tb_check(read_at >= 0, $sformatf("%s: the load sent no read", what));
+    busy_file(3 * urand(4), fillers);
+    arm_injection(INJ_STATE, 0, 1'b0);
+    id = seq_op(0, op, target, rand64(), 8'hff, AMO_ADD, read_at + 6 + op_at);
+    while (cycle < read_at + 30) tick();
+
+    // The fill, then traffic around its install
+    if (gap) home_beat_gap_pct = 100;
+    home_hold_line.delete(line);
+    if (gap) begin
+      tick(3 + urand(8));
+      home_beat_gap_pct = 0;
+    end
+    tick(urand(10));
+    free_file(fillers);
+    beat1 = -1;
+    for (int t = 0; t < 200 && beat1 < 0; t++) begin
+      tick();
+      beat1 = beat_after(line, read_at);
+    end
+    home_grant_shared = 1'b0;
+    tb_check(beat1 >= 0, $sformatf("%s: no fill of the line", what));
+    if (urand(2))
+      for (int p = 0; p < NUM_LD_PORTS; p++)
+        void'(ld(0, p, target ^ paddr_t'(8 * (p + 2)), SIZE_D, 1'b0, beat1 + loads_at + p));
+    for (int k = 0; k < 30; k++)
+      for (int r = 0; r < rfos; r++) void'(rfo(0, others[(k + r) % 4], beat1 + loads_at + k));
+
+    wait_load(load_id);
+    wait_store(id);
+    wait_quiet();
+    wait_injected(0);
+    tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+             "%s: answered %s at last", what, st_log[id].status.name()));
+    released = last_release(0, line, beat1);
+    if (released >= 0 && answer_from(id, released + 1) >= 0 &&
+        answer_from(id, released + 1) < st_log[id].resp)
+      met++;
+
+    // The flip shows as one state parity record of the set
+    expect_record(1 << CLASS_STATE_PARITY, 0, -1, set, -1, 1'b0, -1, 1'b0, "the flipped install");
+    check_error_records(0, what, got);
+    read_line_back(target);
+  end
+  figure("lock_lr_repair_rounds_retried_after_release", real'(met), "rounds");
+  tb_check(met > 0, "no operation was answered RETRY after its line's release");
+endtask
+
 `MDL_TEST("lock_rq_install", test_lock_rq_install())
 `MDL_TEST("lock_rq_held_ack", test_lock_rq_held_ack())
 `MDL_TEST("lock_illegal_rfo_read", test_lock_illegal_rfo_read())
 `MDL_TEST("lock_illegal_restart", test_lock_illegal_restart())
+`MDL_TEST("lock_lr_repair", test_lock_lr_repair())
