@@ -834,9 +834,10 @@ performed before the CMO has reached it.
      - ``lr_behind_pending``
    * - An LR, AMO XOR or CBO.ZERO to an absent line with every MSHR entry
        held by a load whose Data comes 300 cycles later, its READ_UNIQUE
-       untracked (Reclaim) or served by a load's E fill (Standard). It is
-       answered within 160 cycles of the fill's second beat, and a snoop sent
-       after the CompAck within the lock bound.
+       untracked (Reclaim) or served by a load's E fill (Standard), also with
+       that load waiting in the retry queue until one entry frees (Standard
+       and Homeless-D2P). It is answered within 160 cycles of the fill's
+       second beat, and a snoop sent after the CompAck within the lock bound.
      - ``lock_rq_install``, ``sets8_lock_rq_install``
    * - An AMO OR to a line in S, resent behind a pending store miss or taken
        on an RFO's untracked read, with the file full and req_ready held low

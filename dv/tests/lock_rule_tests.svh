@@ -197,6 +197,88 @@ task automatic lock_install_round(st_op_e op, int mode, snp_op_e snoop_op);
   read_line_back(target);
 endtask
 
+// The same in the standard and Homeless-D2P modes with the load of the line
+// first: the file is full, so the load waits in the retry queue (after its
+// READ_L2 in Homeless-D2P) and the request waits behind it. Forty cycles later
+// one entry frees, the line's read goes out and its E fill serves the request.
+// The rest of the file stays full until 300 cycles after the request.
+task automatic lock_late_entry_round(st_op_e op, int mode, snp_op_e snoop_op);
+  paddr_t fillers[$];
+  paddr_t target;
+  longint line;
+  longint since;
+  longint issued;
+  longint read_at;
+  longint beat1;
+  longint acked;
+  longint wall;
+  int id;
+  int load_id;
+  int first_snoop;
+  int holdoff;
+  bit snooped;
+  string what;
+  what = $sformatf("%s in mode %0d behind a load in the retry queue, %s after the CompAck",
+                   op.name(), mode, snoop_op.name());
+  home_hold_line.delete();
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  restart();
+  prefetcher_off();
+  home_lat_mode = 0;
+  home_l2_lat = 20;
+  holdoff = 64;
+  amo_ref.untracked_demands = 1'b1;
+  apb_write(0, REG_MODE, 32'(mode));
+  apb_write(0, REG_LR_HOLDOFF, 32'(holdoff));
+  target = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+  line = line_key(target);
+  since = cycle;
+  busy_file(MSHR_ENTRIES, fillers);
+  wait_file_busy(fillers, since, what);
+
+  load_id = ld(0, 0, target ^ paddr_t'(8));
+  tick(2);
+  issued = cycle;
+  id = seq_op(0, op, target, rand64(), 8'hff, AMO_XOR);
+  first_snoop = snp_log.size();
+  snooped = 1'b0;
+  read_at = -1;
+  beat1 = -1;
+  acked = -1;
+  wall = issued + LOCK_WATCH_LIMIT;
+  while (cycle < wall && !(st_log.exists(id) && last_snoop(0, line, first_snoop) >= 0)) begin
+    tick();
+    if (cycle == issued + 40) home_hold_line.delete(line_key(fillers[0]));
+    if (cycle == issued + 300) free_file(fillers);
+    if (read_at < 0) begin
+      read_at = first_of(0, line, REQ_READ_SHARED, issued);
+      if (first_of(0, line, REQ_READ_UNIQUE, issued) >= 0) read_at = first_of(0, line, REQ_READ_UNIQUE, issued);
+    end
+    if (read_at >= 0 && beat1 < 0) beat1 = beat_after(line, read_at);
+    if (beat1 >= 0 && acked < 0) acked = ack_after(0, line, beat1);
+    if (acked >= 0 && !snooped) begin
+      snoop(0, target, snoop_op);
+      snooped = 1'b1;
+      wall = cycle + 2 * (LOCK_BOUND + holdoff + SNOOP_OWN_LATENCY);
+    end
+  end
+  check_answer_and_snoop(id, beat1, first_snoop, line, op == ST_OP_LR, holdoff, what);
+  tb_check(st_log.exists(id) && st_log[id].status == STATUS_DONE && load_finished(load_id),
+           $sformatf("%s: answered %s, the load %s", what,
+                     st_log.exists(id) ? st_log[id].status.name() : "nothing",
+                     load_finished(load_id) ? "answered" : "not answered"));
+  tb_check(link_count(0, line, REQ_READ_SHARED, since, answered_or_now(id)) +
+           link_count(0, line, REQ_READ_UNIQUE, since, answered_or_now(id)) == 1, $sformatf(
+           "%s: %0d reads of the line with data up to the answer", what,
+           link_count(0, line, REQ_READ_SHARED, since, answered_or_now(id)) +
+           link_count(0, line, REQ_READ_UNIQUE, since, answered_or_now(id))));
+  while (cycle < issued + 300) tick();
+  free_file(fillers);
+  wait_quiet();
+  read_line_back(target);
+endtask
+
 task automatic test_lock_rq_install();
   st_op_e ops[3] = '{ST_OP_LR, ST_OP_AMO, ST_OP_CBO_ZERO};
   amo_model_on();
@@ -204,6 +286,8 @@ task automatic test_lock_rq_install();
     lock_install_round(ops[i], 3, SNP_SHARED);
     lock_install_round(ops[i], 3, SNP_UNIQUE);
     lock_install_round(ops[i], 0, snp_op_e'(i % 2));
+    lock_late_entry_round(ops[i], 0, snp_op_e'((i + 1) % 2));
+    lock_late_entry_round(ops[i], 2, snp_op_e'(i % 2));
   end
 endtask
 
