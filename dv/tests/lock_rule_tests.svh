@@ -1,4 +1,4 @@
-// Line lock and answer bounds of atomics whose line request waits in the retry queue
+// Line lock and answer bounds of atomics that wait for their line's fill
 
 localparam int LOCK_WATCH_LIMIT = 1500;
 
@@ -399,7 +399,8 @@ task automatic test_lock_rq_held_ack();
     tb_check(store_status_is(id, STATUS_DONE), $sformatf(
              "%s: answered %s", what, st_log.exists(id) ? st_log[id].status.name() : "nothing"));
     if (behind_store)
-      tb_check(store_status_is(store_id, STATUS_DONE) && st_log[id].attempts > 1, $sformatf(
+      tb_check(store_status_is(store_id, STATUS_DONE) && st_log.exists(id) &&
+               st_log[id].attempts > 1, $sformatf(
                "%s: the store miss answered %s, the AMO taken on attempt %0d", what,
                st_log.exists(store_id) ? st_log[store_id].status.name() : "nothing",
                st_log.exists(id) ? st_log[id].attempts : 0));
@@ -508,7 +509,8 @@ task automatic lock_illegal_round(int form, bit bad_code, int round);
            "%s: answered %s, expected ERROR", what,
            st_log.exists(id) ? st_log[id].status.name() : "nothing"));
   if (form == 1)
-    tb_check(store_status_is(store_id, STATUS_DONE) && st_log[id].attempts > 1, $sformatf(
+    tb_check(store_status_is(store_id, STATUS_DONE) && st_log.exists(id) &&
+             st_log[id].attempts > 1, $sformatf(
              "%s: the store miss answered %s, the AMO taken on attempt %0d", what,
              st_log.exists(store_id) ? st_log[store_id].status.name() : "nothing",
              st_log.exists(id) ? st_log[id].attempts : 0));
