@@ -158,6 +158,7 @@ module mdl_amo
   logic res_valid_q, res_valid_d;
   line_t res_line_q, res_line_d;
   wb_event_t clean_q, clean_d;
+  logic repaired_q, repaired_d;
 
   line_t line_q;
 
@@ -219,9 +220,15 @@ module mdl_amo
   logic fill_grant;
   way_t fill_way;
 
+  // Error repair of the locked set since the op was taken, which may remove the line before
+  // our pass. Only the pass's assertions use it.
+  assign repaired_d = !capture && (repaired_q || (lock_valid_q && m_s3_i.valid &&
+      (m_s3_i.kind == MOP_REPAIR) && (m_s3_i.set == set_of_line(lock_line_q))));
+
   mdl_amo_pass u_pass (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .repaired_i  (repaired_q),
       .m_s3_i      (m_s3_i),
       .wait_i      (state_q == SEQ_S3),
       .pass_i      (pass_q),
@@ -374,6 +381,10 @@ module mdl_amo
         end else if (line_report && req_i.failed) begin
           state_d = SEQ_IDLE;
           unlock  = 1'b1;
+        end
+        // A lock taken in the cycle that ends the op would outlive its answer
+        if (unlock) begin
+          lock_take = 1'b0;
         end
       end
 
@@ -608,6 +619,7 @@ module mdl_amo
       res_valid_q  <= 1'b0;
       res_line_q   <= '0;
       clean_q      <= '0;
+      repaired_q   <= 1'b0;
     end else begin
       state_q      <= state_d;
       pass_q       <= pass_d;
@@ -625,6 +637,7 @@ module mdl_amo
       res_valid_q  <= res_valid_d;
       res_line_q   <= res_line_d;
       clean_q      <= clean_d;
+      repaired_q   <= repaired_d;
       if (capture) begin
         op_q    <= req_i.op;
         amo_q   <= req_i.amo;
@@ -683,6 +696,8 @@ module mdl_amo
   `MDL_ASSERT(cmo_ack_expected, cmo_ack_i.valid |-> state_q == SEQ_ACK)
   `MDL_ASSERT(cbo_pass_after_reads, m_req_o.valid && (pass_q == PASS_CBO) |-> cmo_hold_o.valid)
   `MDL_ASSERT(cmo_under_hold, cmo_req_o.valid |-> cmo_hold_o.valid)
+  `MDL_ASSERT(no_lock_after_failure,
+              resp_o.valid && (resp_o.status != STATUS_DONE) |-> !lock_valid_q)
   `MDL_ASSERT(line_granted_before_done,
               done_take && (st_done_i.status == STATUS_DONE) |-> lock_valid_q || fill_grant)
   `MDL_ASSERT(locked_way_found,
