@@ -453,8 +453,10 @@ module mdl_pipe
     doom[0][0] = any_blocker || (!s0_retried[0] && (pending_q || amo_busy_i ||
                                                     ((retry_q || retry_seen) && !s0_restart[0])));
     restart_clear[0] = s0_store[0] && s0_restart[0] && retry_q && !doom[0][0];
-    doom[1][0] = any_blocker || (s0_store[0] && doom[0][0]) ||
-        (!s0_retried[1] && (pending_q || amo_busy_i ||
+    // Port 0 is the older only between two core requests. The pending store miss back in
+    // port 1's S0 is older than any store the core presents, so port 0's doom spares it.
+    doom[1][0] = any_blocker ||
+        (!s0_retried[1] && ((s0_store[0] && doom[0][0]) || pending_q || amo_busy_i ||
                             ((retry_seen || (retry_q && !restart_clear[0])) && !s0_restart[1])));
     restart_clear[1] = s0_store[1] && s0_restart[1] && retry_q && !doom[1][0];
   end
