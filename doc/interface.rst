@@ -443,7 +443,11 @@ CBO.CLEAN, CBO.FLUSH, CBO.INVAL                     after the CmoAck, within 16 
 ==================================================  ===========================================
 
 An AMO, LR or CBO.ZERO whose line request waited in the retry queue comes
-back from it like such a STORE, and may then also be answered RETRY.
+back from it like such a STORE, and may then also be answered RETRY. A request
+that is still waiting at a store port in the cycle of this late RETRY, or of
+the RETRY after an error found by an ordered request's own pass (see Errors at
+the ports), is answered RETRY even with ``restart`` set, because the core must
+restart from the ordered request.
 
 The sequencer hands its answer to the request's port, which gives it in the
 first cycle without another answer. While it waits, the port's ready is low.

@@ -432,6 +432,33 @@ module mdl_pipe
     end
   end
 
+  // A taken ordered op can be answered RETRY late, by the sequencer or when its line
+  // request comes back from the retry queue and fails, and the core then restarts from
+  // that op. A request already waiting at a port in that cycle was sent before the core
+  // saw the RETRY and cannot be withdrawn, so its restart does not end the retry state.
+  logic [NUM_ST_PORTS-1:0] late_answer_q;
+  logic [NUM_ST_PORTS-1:0] late_answer_d;
+  logic                    late_retry;
+  logic [NUM_ST_PORTS-1:0] stale_q;
+  logic [NUM_ST_PORTS-1:0] stale_d;
+  logic [NUM_ST_PORTS-1:0] restart_ok;
+
+  always_comb begin
+    late_retry = 1'b0;
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      late_answer_d[port] = (st_amo_req[port].valid && st_amo_req[port].line_op) ||
+          (amo_resp_i.valid && amo_resp_ready_o && (amo_resp_i.port == PORT_W'(port)));
+      late_retry = late_retry || (late_answer_q[port] && st_resp_valid_o[port] &&
+                                  (st_resp_o[port].status == STATUS_RETRY));
+    end
+
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      stale_d[port] = st_req_valid_i[port] && !st_req_ready_o[port] &&
+          (stale_q[port] || late_retry);
+      restart_ok[port] = s0_restart[port] && !stale_q[port];
+    end
+  end
+
   always_comb begin
     any_blocker = 1'b0;
     for (int port = 0; port < NUM_ST_PORTS; port++) begin
@@ -451,14 +478,14 @@ module mdl_pipe
     end
 
     doom[0][0] = any_blocker || (!s0_retried[0] && (pending_q || amo_busy_i ||
-                                                    ((retry_q || retry_seen) && !s0_restart[0])));
-    restart_clear[0] = s0_store[0] && s0_restart[0] && retry_q && !doom[0][0];
+                                                    ((retry_q || retry_seen) && !restart_ok[0])));
+    restart_clear[0] = s0_store[0] && restart_ok[0] && retry_q && !doom[0][0];
     // Port 0 is the older only between two core requests. The pending store miss back in
     // port 1's S0 is older than any store the core presents, so port 0's doom spares it.
     doom[1][0] = any_blocker ||
         (!s0_retried[1] && ((s0_store[0] && doom[0][0]) || pending_q || amo_busy_i ||
-                            ((retry_seen || (retry_q && !restart_clear[0])) && !s0_restart[1])));
-    restart_clear[1] = s0_store[1] && s0_restart[1] && retry_q && !doom[1][0];
+                            ((retry_seen || (retry_q && !restart_clear[0])) && !restart_ok[1])));
+    restart_clear[1] = s0_store[1] && restart_ok[1] && retry_q && !doom[1][0];
   end
 
   assign retry_d = (retry_q && !(|restart_clear)) || retry_seen;
@@ -471,11 +498,15 @@ module mdl_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_q   <= 1'b0;
-      pending_q <= 1'b0;
+      retry_q       <= 1'b0;
+      pending_q     <= 1'b0;
+      late_answer_q <= '0;
+      stale_q       <= '0;
     end else begin
-      retry_q   <= retry_d;
-      pending_q <= pending_d;
+      retry_q       <= retry_d;
+      pending_q     <= pending_d;
+      late_answer_q <= late_answer_d;
+      stale_q       <= stale_d;
     end
   end
 
@@ -782,6 +813,7 @@ module mdl_pipe
   `MDL_ASSERT(single_pending_store, $onehot0(pend_set)
               && !(pending_q && (|pend_set) && !(|pend_clear)))
   `MDL_ASSERT(restart_port0_only, st_req_valid_i[0] && st_req_valid_i[1] |-> !st_req_i[1].restart)
+  `MDL_ASSERT(closed_at_late_retry, late_retry |-> st_req_ready_o == '0)
   for (genvar port = 0; port < NUM_MISS_PORTS; port++) begin : g_miss_check
     `MDL_ASSERT(miss_rsp_follows_req, miss_rsp_i[port].valid |-> $past(miss_req_o[port].valid))
   end
