@@ -182,6 +182,7 @@ module mdl_tb_home
     case (home_lat_mode)
       0: return home_l2_lat;
       1: return home_llc_lat;
+      3: return home_l2_lat + int'(urand(home_llc_lat - home_l2_lat + 1));
       default: begin
         if (in_l2.exists(line)) return home_l2_lat;
         in_l2[line] = 1'b1;

@@ -33,10 +33,15 @@ package mdl_tb_pkg;
   int st_resend_delay_max = 4;
   bit ld_reissue_retry = 1'b1;
   bit st_drop_restart;  // the next first resend goes without restart, once
+  // A core that raises valid without waiting for ready and holds the request
+  // until it is taken, and the store ports the store buffer may use
+  bit st_hold_valid;
+  bit [1:0] st_port_mask = 2'b11;
 
   int home_l2_lat = 15;
   int home_llc_lat = 60;
-  int home_lat_mode;  // 0: every read at the L2 latency, 1: every read at the LLC latency, 2: L2 holds lines it served
+  int home_lat_mode;  // 0: every read at the L2 latency, 1: every read at the LLC latency, 2: L2 holds lines it served,
+                     // 3: each read drawn between the two
   int home_wb_lat = 4;
   int home_credits = 16;
   bit home_credit_hold;

@@ -48,6 +48,7 @@ module mdl_tb_store_bfm
   bit        restart_due;
   longint    resend_at;
   bit        present                         [NUM_ST_PORTS];
+  bit        holding                         [NUM_ST_PORTS];
   st_req_t   shown                           [NUM_ST_PORTS];
   bit        shown_rfo                       [NUM_ST_PORTS];
   longint    shown_seq                       [NUM_ST_PORTS];
@@ -82,6 +83,7 @@ module mdl_tb_store_bfm
   // so that acceptance order is program order.
   always @(negedge clk) begin
     int idx;
+    bit any_held;
     while (st_q[CACHE].size() > 0 && st_q[CACHE][0].not_before <= cycle) begin
       sb_entry_t entry;
       entry.item = st_q[CACHE].pop_front();
@@ -92,11 +94,23 @@ module mdl_tb_store_bfm
       entry.attempts = 0;
       sb.push_back(entry);
     end
-    for (int p = 0; p < NUM_ST_PORTS; p++) present[p] = 1'b0;
+    any_held = 1'b0;
+    for (int p = 0; p < NUM_ST_PORTS; p++) begin
+      present[p] = 1'b0;
+      any_held |= holding[p];
+    end
     if (rst_n) begin
       for (int p = 0; p < NUM_ST_PORTS; p++) begin
         int tag;
-        if (st_req_ready[p] !== 1'b1 || chance(st_gap_pct)) continue;
+        // A held request stays as it was shown, and nothing younger goes
+        // beside it, so that the ports still take requests in program order
+        if (holding[p]) begin
+          present[p] = 1'b1;
+          continue;
+        end
+        if (!st_port_mask[p] || any_held) continue;
+        if (p > 0 && present[p-1] && st_req_ready[p-1] !== 1'b1) continue;
+        if ((st_req_ready[p] !== 1'b1 && !st_hold_valid) || chance(st_gap_pct)) continue;
         // Skip requests already finished, such as an atomic answered ERROR
         idx = sb_index(send_seq);
         while (idx >= 0 && sb[idx].state == SB_DONE) begin
@@ -143,6 +157,7 @@ module mdl_tb_store_bfm
   always @(posedge clk) begin
     if (!rst_n) begin
       abandon();
+      for (int p = 0; p < NUM_ST_PORTS; p++) holding[p] = 1'b0;
     end else begin
       for (int p = 0; p < NUM_ST_PORTS; p++) begin
         if (st_resp_valid[p] === 1'b1) response(p, st_resp[p]);
@@ -150,8 +165,10 @@ module mdl_tb_store_bfm
           tb_error($sformatf("cache %0d st_resp_valid[%0d] unknown", CACHE, p));
       end
       for (int p = 0; p < NUM_ST_PORTS; p++) begin
+        holding[p] = 1'b0;
         if (st_req_valid[p] === 1'b1) begin
           if (st_req_ready[p] === 1'b1) accept(p);
+          else if (st_hold_valid) holding[p] = 1'b1;
           else begin
             // Ready fell under a valid request; send it again in order
             if (!shown_rfo[p] && shown_seq[p] < send_seq) send_seq = shown_seq[p];
