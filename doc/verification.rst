@@ -519,6 +519,11 @@ Load path
        checks it in every top-level test), answer next cycle, TLB_MISS and
        TLB_FAULT (fault first), remapped pages
      - ``tlb_miss_fault``, ``random_tlb``
+   * - A load one cycle before a corrected load or one to three cycles after
+       it on the same port, whose TLB answer has fault set or hit clear and
+       names a held or an absent page, is answered TLB_FAULT or TLB_MISS and
+       sends no read, on every port
+     - ``corrected_load_tlb``, ``sets8_corrected_load_tlb``
    * - Secondary misses merge (up to eight), the ninth waits
      - ``miss_secondary``, ``random_merge``, ``random_merge_standard``
    * - RETRY when the retry queue is full, reissue hits later
@@ -692,6 +697,12 @@ Fills, write-backs and the link
      - ``uninstalled_fill_release``, ``miss_before_compack``
    * - CompAck once per Data response, after its loads
      - checker in every test
+   * - Two to eight loads merged into one fill, on one port or three, with
+       and without hits beside them, and fourteen lines of one set with
+       merged loads on every port: every merged load answered before the
+       fill's CompAck, and no load answered after a release of its line
+       without a fill since
+     - ``merged_loads_before_compack``, ``sets8_merged_loads_before_compack``
    * - Dirty victims written back, two beats in order, WRITE_BACK gives up
        the line
      - ``dirty_evict``, ``writeback_ownership``

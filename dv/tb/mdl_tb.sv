@@ -481,6 +481,7 @@ module mdl_tb
   `include "amo_tests.svh"
   `include "cover_tests.svh"
   `include "meet_tests.svh"
+  `include "port_rule_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

@@ -1,0 +1,312 @@
+// Store order, TLB answers and fill answers at the core ports
+
+// Releases seen on the line release port, for checks that need every one
+typedef struct {
+  longint line;
+  longint at;
+} release_rec_t;
+
+release_rec_t release_seen[$];
+bit release_watch;
+
+task automatic watch_releases();
+  release_seen.delete();
+  release_watch = 1'b1;
+  fork
+    while (release_watch) begin
+      @(posedge clk);
+      if (rel_valid[0] === 1'b1) release_seen.push_back('{longint'(rel_line[0]), cycle});
+    end
+  join_none
+endtask
+
+// Cycle of the CompAck of the first Data response for a line at or after a
+// cycle, or -1
+function automatic longint compack_of(longint line, longint since, output longint beat0);
+  beat0 = -1;
+  foreach (ack_log[i]) begin
+    if (ack_log[i].cache == 0 && ack_log[i].line == line && ack_log[i].beat0 >= since) begin
+      beat0 = ack_log[i].beat0;
+      return ack_log[i].at;
+    end
+  end
+  return -1;
+endfunction
+
+// A load answered after a release of its line that came while it was in
+// flight must come from a fill whose data arrived after that release
+function automatic int check_release_order(int ids[$], string what);
+  int stale;
+  stale = 0;
+  foreach (ids[i]) begin
+    ld_log_t rec;
+    if (!ld_log.exists(ids[i]) || ld_log[ids[i]].status != STATUS_DONE) continue;
+    rec = ld_log[ids[i]];
+    foreach (release_seen[r]) begin
+      bit refetched;
+      if (release_seen[r].line != line_key(rec.paddr) || release_seen[r].at < rec.accept ||
+          release_seen[r].at >= rec.resp)
+        continue;
+      refetched = 1'b0;
+      foreach (ack_log[a]) begin
+        if (ack_log[a].cache == 0 && ack_log[a].line == line_key(rec.paddr) &&
+            ack_log[a].beat0 > release_seen[r].at && ack_log[a].beat0 < rec.resp)
+          refetched = 1'b1;
+      end
+      if (!refetched) stale++;
+      tb_check(refetched, $sformatf(
+               "%s: load id %0d of line %h accepted in %0d answered in %0d, after the release in %0d, with no fill since",
+               what,
+               rec.id,
+               line_key(rec.paddr),
+               rec.accept,
+               rec.resp,
+               release_seen[r].at
+               ));
+    end
+  end
+  return stale;
+endfunction
+
+// ---------------------------------------------------------------------------
+// TLB answer of a load that follows a corrected load
+// ---------------------------------------------------------------------------
+
+// On each port, a load of a word with an injected single-bit error, and right
+// behind it on the same port a load whose page the TLB answers with fault set
+// or hit clear. The page number of that answer names a line the cache holds,
+// or one it does not, so that a wrong pass either reads it or sends a read.
+// Hits follow on the port. The second load is placed one cycle before the
+// corrected one, and one, two and three cycles after it.
+task automatic test_corrected_load_tlb();
+  int gaps[4] = '{-1, 1, 2, 3};
+  int cases;
+  prefetcher_off();
+  home_lat_mode = 0;
+  cases = 0;
+  for (int port = 0; port < NUM_LD_PORTS; port++) begin
+    foreach (gaps[g]) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        paddr_t line_addr;
+        paddr_t word_addr;
+        paddr_t target;
+        paddr_t vaddr;
+        tlb_entry_t entry;
+        longint vpn;
+        longint at;
+        longint since;
+        int gap;
+        int bank;
+        int id_corrected;
+        int id_tlb;
+        int hits[$];
+        string what;
+
+        // Word with a single-bit error, and a line for the answer's page
+        gap = gaps[g];
+        bank = urand(NUM_BANKS);
+        line_addr = make_addr(fresh_tag(), urand(NUM_SETS), 0);
+        word_addr = line_addr | paddr_t'(8 * bank);
+        warm(0, line_addr | paddr_t'(8 * ((bank + 1) % 8)), 1'b1);
+        inject_data(0, bank, 1'b0);
+        wait_store(st(0, word_addr, rand64()));
+        wait_injected(0);
+        target = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+        if (kind < 2) warm(0, target);
+        wait_quiet();
+
+        vpn = longint'(fresh_tag());
+        entry.hit = !kind[0];
+        entry.fault = !kind[0];
+        entry.ppn = target[PA_W-1:PAGE_OFF_W];
+        tlb_map[0][vpn] = entry;
+        vaddr = {vpn[TAG_W-1:0], target[PAGE_OFF_W-1:0]};
+        what = $sformatf("port %0d, %s load %0d cycles from a corrected load, page %s",
+                         port, entry.fault ? "faulting" : "TLB-missing", gap,
+                         kind < 2 ? "held" : "absent");
+
+        since = cycle;
+        at = cycle + 4;
+        if (gap < 0) id_tlb = ld(0, port, vaddr, SIZE_D, 1'b0, at + gap);
+        id_corrected = ld(0, port, word_addr, SIZE_D, 1'b0, at);
+        if (gap > 0) id_tlb = ld(0, port, vaddr, SIZE_D, 1'b0, at + gap);
+        for (int i = 0; i < 4; i++)
+          hits.push_back(ld(0, port, line_addr | paddr_t'(8 * ((bank + 1) % 8)), SIZE_D, 1'b0,
+                            at + gap + 1 + i));
+        wait_quiet();
+
+        if (!tb_ran(ld_log.exists(id_corrected) && ld_log.exists(id_tlb), what)) continue;
+        tb_check(ld_log[id_corrected].status == STATUS_DONE &&
+                 ld_log[id_corrected].resp == ld_log[id_corrected].accept + 6, $sformatf(
+                 "%s: corrected load answered %s after %0d cycles, expected DONE after 6",
+                 what,
+                 ld_log[id_corrected].status.name(),
+                 ld_log[id_corrected].resp - ld_log[id_corrected].accept
+                 ));
+        tb_check(ld_log[id_tlb].accept == ld_log[id_corrected].accept + gap, $sformatf(
+                 "%s: loads accepted in %0d and %0d", what, ld_log[id_corrected].accept,
+                 ld_log[id_tlb].accept));
+        tb_check(ld_log[id_tlb].status == (entry.fault ? STATUS_TLB_FAULT : STATUS_TLB_MISS),
+                 $sformatf(
+                 "%s: answered %s in %0d (accepted in %0d), data %h",
+                 what,
+                 ld_log[id_tlb].status.name(),
+                 ld_log[id_tlb].resp,
+                 ld_log[id_tlb].accept,
+                 ld_log[id_tlb].data
+                 ));
+        tb_check(requests_for(0, target, since) == 0, $sformatf(
+                 "%s: a read of line %h was sent", what, line_key(target)));
+        cases++;
+      end
+    end
+  end
+  figure("corrected_load_tlb_cases", real'(cases), "cases");
+endtask
+
+// A check that could not run fails the test
+function automatic bit tb_ran(bit ran, string what);
+  tb_check(ran, $sformatf("%s: the case did not run", what));
+  return ran;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Loads merged into a fill
+// ---------------------------------------------------------------------------
+
+// A miss and one to seven more loads of its line, on one port or spread over
+// three, with and without hits to another line beside them. Every load of the
+// line accepted before the fill's data must be answered before its CompAck.
+// Then fourteen lines of one set, each with merged loads on every port, whose
+// fills evict lines that were just installed: a load answered after the
+// release of its line must not return the data of the earlier fill.
+task automatic test_merged_loads_before_compack();
+  paddr_t other;
+  int merged;
+  int late;
+  int stale;
+  prefetcher_off();
+  home_lat_mode = 0;
+  home_l2_lat = 40;
+  watch_releases();
+  other = make_addr(fresh_tag(), 1, 0);
+  warm(0, other);
+  merged = 0;
+  late = 0;
+  stale = 0;
+
+  for (int count = 2; count <= 8; count++) begin
+    for (int spread = 0; spread < 2; spread++) begin
+      for (int busy = 0; busy < 2; busy++) begin
+        paddr_t line_addr;
+        longint at;
+        longint since;
+        longint beat0;
+        longint ack;
+        int ids[$];
+        string what;
+        line_addr = make_addr(fresh_tag(), 2 + urand(NUM_SETS - 2), 0);
+        what = $sformatf("%0d loads of line %h on %0d port%s%s", count, line_key(line_addr),
+                         spread ? 3 : 1, spread ? "s" : "", busy ? " beside hits" : "");
+        since = cycle;
+        at = cycle + 4;
+        for (int i = 0; i < count; i++) begin
+          int port;
+          port = spread ? i % NUM_LD_PORTS : 0;
+          ids.push_back(ld(0, port, line_addr | paddr_t'(8 * (i % 8)), SIZE_D, 1'b0,
+                           at + (spread ? i / NUM_LD_PORTS : i)));
+        end
+        if (busy) begin
+          for (int i = 0; i < 60; i++)
+            void'(ld(0, spread ? i % NUM_LD_PORTS : 1 + i % 2, other | paddr_t'(8 * urand(8)),
+                     SIZE_D, 1'b0, at + i / 2));
+        end
+        wait_quiet();
+
+        ack = compack_of(line_key(line_addr), since, beat0);
+        if (!tb_ran(ack >= 0, what)) continue;
+        foreach (ids[i]) begin
+          if (!tb_ran(ld_log.exists(ids[i]), what)) continue;
+          // Only loads that missed before the data came were merged
+          if (ld_log[ids[i]].accept + 5 >= beat0) continue;
+          merged++;
+          if (ld_log[ids[i]].resp >= ack) late++;
+          tb_check(ld_log[ids[i]].status == STATUS_DONE && ld_log[ids[i]].resp < ack, $sformatf(
+                   "%s: load id %0d on port %0d accepted in %0d answered %s in %0d, CompAck in %0d (data in %0d)",
+                   what,
+                   ids[i],
+                   ld_log[ids[i]].port,
+                   ld_log[ids[i]].accept,
+                   ld_log[ids[i]].status.name(),
+                   ld_log[ids[i]].resp,
+                   ack,
+                   beat0
+                   ));
+        end
+        stale += check_release_order(ids, what);
+      end
+    end
+  end
+
+  // Fills that evict lines just installed
+  for (int round = 0; round < 8; round++) begin
+    paddr_t lines[$];
+    int ids[$];
+    int count;
+    int set;
+    longint at;
+    longint since;
+    string what;
+    set = 2 + urand(NUM_SETS - 2);
+    count = (MSHR_ENTRIES < 14) ? MSHR_ENTRIES : 14;
+    // At a small MSHR file the set is partly filled first, so that the
+    // crowd's fills still go past its ways
+    for (int i = count; i < 14; i++) warm(0, make_addr(fresh_tag(), set, 0));
+    wait_quiet();
+    what = $sformatf("round %0d of %0d lines in set %0d", round, count, set);
+    since = cycle;
+    at = cycle + 4;
+    for (int i = 0; i < count; i++) begin
+      lines.push_back(make_addr(fresh_tag(), set, 0));
+      for (int p = 0; p < NUM_LD_PORTS; p++)
+        ids.push_back(ld(0, p, lines[i] | paddr_t'(8 * spread_word(p)), SIZE_D, 1'b0,
+                         at + i + round % 3 * p));
+    end
+    wait_quiet();
+    foreach (lines[l]) begin
+      longint beat0;
+      longint ack;
+      ack = compack_of(line_key(lines[l]), since, beat0);
+      if (!tb_ran(ack >= 0, what)) continue;
+      foreach (ids[i]) begin
+        if (!tb_ran(ld_log.exists(ids[i]), what)) continue;
+        if (line_key(ld_log[ids[i]].paddr) != line_key(lines[l]) ||
+            ld_log[ids[i]].accept + 5 >= beat0)
+          continue;
+        merged++;
+        if (ld_log[ids[i]].resp >= ack) late++;
+        tb_check(ld_log[ids[i]].status == STATUS_DONE && ld_log[ids[i]].resp < ack, $sformatf(
+                 "%s: load id %0d of line %h on port %0d accepted in %0d answered %s in %0d, CompAck in %0d (data in %0d)",
+                 what,
+                 ids[i],
+                 line_key(lines[l]),
+                 ld_log[ids[i]].port,
+                 ld_log[ids[i]].accept,
+                 ld_log[ids[i]].status.name(),
+                 ld_log[ids[i]].resp,
+                 ack,
+                 beat0
+                 ));
+      end
+    end
+    stale += check_release_order(ids, what);
+  end
+  release_watch = 1'b0;
+  figure("merged_loads", real'(merged), "loads");
+  figure("merged_loads_after_compack", real'(late), "loads");
+  figure("loads_after_release_without_fill", real'(stale), "loads");
+  tb_check(merged >= 100, $sformatf("only %0d loads were merged into fills", merged));
+endtask
+
+`MDL_TEST("corrected_load_tlb", test_corrected_load_tlb())
+`MDL_TEST("merged_loads_before_compack", test_merged_loads_before_compack())
