@@ -308,5 +308,175 @@ task automatic test_merged_loads_before_compack();
   tb_check(merged >= 100, $sformatf("only %0d loads were merged into fills", merged));
 endtask
 
+// ---------------------------------------------------------------------------
+// Pending store miss behind a write-back, with younger stores resent
+// ---------------------------------------------------------------------------
+
+typedef struct {
+  rsp_op_e op;
+  id_t     id;
+  longint  at;
+} rsp_rec_t;
+
+rsp_rec_t rsp_seen[$];
+bit rsp_watch;
+
+task automatic watch_responses();
+  rsp_seen.delete();
+  rsp_watch = 1'b1;
+  fork
+    while (rsp_watch) begin
+      @(posedge clk);
+      if (rsp_valid[0] === 1'b1 && rsp_ready[0] === 1'b1 && !rsp[0].beat)
+        rsp_seen.push_back('{rsp[0].op, rsp[0].id, cycle});
+    end
+  join_none
+endtask
+
+function automatic longint wback_ack_at(id_t id, longint since);
+  foreach (rsp_seen[i])
+    if (rsp_seen[i].op == RSP_WB_ACK && rsp_seen[i].id == id && rsp_seen[i].at >= since)
+      return rsp_seen[i].at;
+  return -1;
+endfunction
+
+// Runs on until a cycle, then a moment past its rising edge, where the store
+// buffer's knobs can change before it drives again
+task automatic until_cycle(longint at);
+  while (cycle < at) begin
+    @(posedge clk);
+    #1;
+  end
+endtask
+
+// A set of twelve dirty lines and a STORE to a thirteenth, which evicts one of
+// them. A STORE to the written-back line goes alone on store port 1 while the
+// write-back waits for its WbAck, so it becomes the pending store miss and
+// waits for the WbAck in the retry queue. Younger STOREs follow on both
+// ports, and from then on the core resends them on port 0 only, each resend
+// answered RETRY. The read of the line must go out after the WbAck and the
+// pending store must be answered DONE within 400 cycles of it. The case is
+// swept over the launch of the store after the write-back header and over
+// the resend delay.
+task automatic test_pending_store_behind_writeback();
+  int cases;
+  cases = 0;
+  watch_responses();
+  for (int delay = 0; delay < 3; delay++) begin
+    for (int launch = 0; launch < 8; launch++) begin
+      paddr_t evictor;
+      paddr_t victim;
+      paddr_t younger[3];
+      longint since;
+      longint header;
+      longint start;
+      longint ack;
+      longint bound;
+      longint read;
+      id_t wb_id;
+      int set;
+      int id_evictor;
+      int id_pending;
+      int id_younger[3];
+      string what;
+
+      restart();
+      prefetcher_off();
+      rsp_seen.delete();
+      home_lat_mode = 0;
+      home_l2_lat = 25;
+      home_wb_lat = 14;
+      st_resend_delay_max = delay;
+      st_port_mask = 2'b11;
+      set = urand(NUM_SETS);
+      for (int i = 0; i < NUM_WAYS; i++)
+        wait_store(st(0, make_addr(fresh_tag(), set, urand(8)), rand64()));
+      wait_quiet();
+
+      // Eviction of a dirty line by the thirteenth
+      since = cycle;
+      evictor = make_addr(fresh_tag(), set, urand(8));
+      id_evictor = st(0, evictor, rand64());
+      header = -1;
+      while (header < 0 && cycle < since + 400) begin
+        tick();
+        foreach (req_log[i]) begin
+          if (req_log[i].cache == 0 && req_log[i].op == REQ_WRITE_BACK && req_log[i].at >= since &&
+              int'(req_log[i].line[SET_W-1:0]) % NUM_SETS == set) begin
+            header = req_log[i].at;
+            wb_id = req_log[i].id;
+            victim = paddr_t'(req_log[i].line) << LINE_OFF_W;
+          end
+        end
+      end
+      what = $sformatf("resend delay up to %0d, store sent %0d cycles after the write-back header",
+                       delay, 4 + launch);
+      if (!tb_ran(header >= 0, what)) break;
+      wait_store(id_evictor);
+      if (!tb_ran(wback_ack_at(wb_id, header) < 0 && st_log[id_evictor].status == STATUS_DONE,
+                  {what, " (WbAck before the store)"}))
+        continue;
+
+      // The pending store alone on port 1, then the younger ones
+      start = header + 4 + launch;
+      if (start <= cycle + 1) start = cycle + 2;
+      st_port_mask = 2'b10;
+      id_pending = st(0, victim | paddr_t'(8 * urand(8)), rand64(), 8'hff, start);
+      for (int i = 0; i < 3; i++) begin
+        younger[i] = make_addr(fresh_tag(), (set + 1 + i) % NUM_SETS, urand(8));
+        id_younger[i] = st(0, younger[i], rand64(), 8'hff, start + 1 + i / 2);
+      end
+      until_cycle(start + 1);
+      st_port_mask = 2'b11;
+      until_cycle(start + 3);
+      st_port_mask = 2'b01;
+
+      // Bounded wait for the WbAck and the pending store's answer
+      ack = -1;
+      bound = cycle + 400;
+      while (!st_log.exists(id_pending) && cycle < bound) begin
+        tick();
+        if (ack < 0) begin
+          ack = wback_ack_at(wb_id, header);
+          if (ack >= 0) bound = ack + 400;
+        end
+      end
+      read = first_of(0, line_key(victim), REQ_READ_UNIQUE, header);
+      tb_check(ack >= 0 && read > ack, $sformatf(
+               "%s: WRITE_BACK of line %h in %0d, WbAck in %0d, READ_UNIQUE in %0d",
+               what, line_key(victim), header, ack, read));
+      if (!st_log.exists(id_pending)) begin
+        tb_error($sformatf(
+                 "%s: the STORE to line %h sent in %0d was not answered by %0d, %0d cycles after the WbAck in %0d",
+                 what, line_key(victim), start, cycle, cycle - ack, ack));
+        st_port_mask = 2'b11;
+        report_outstanding();
+        end_test();
+      end
+      tb_check(st_log[id_pending].status == STATUS_DONE && st_log[id_pending].port == 1 &&
+               st_log[id_pending].attempts == 1 && st_log[id_pending].accept == start &&
+               start < ack, $sformatf(
+               "%s: the STORE accepted on port %0d in %0d after %0d attempts answered %s in %0d",
+               what, st_log[id_pending].port, st_log[id_pending].accept,
+               st_log[id_pending].attempts, st_log[id_pending].status.name(),
+               st_log[id_pending].resp));
+      foreach (id_younger[i]) begin
+        bound = cycle + 400;
+        while (!st_log.exists(id_younger[i]) && cycle < bound) tick();
+        tb_check(st_log.exists(id_younger[i]) && st_log[id_younger[i]].status == STATUS_DONE,
+                 $sformatf("%s: younger STORE %0d not answered DONE", what, i));
+      end
+      st_port_mask = 2'b11;
+      wait_quiet();
+      cases++;
+    end
+  end
+  rsp_watch = 1'b0;
+  st_resend_delay_max = 4;
+  figure("pending_store_behind_writeback_cases", real'(cases), "cases");
+  tb_check(cases == 24, $sformatf("only %0d of 24 cases ran", cases));
+endtask
+
 `MDL_TEST("corrected_load_tlb", test_corrected_load_tlb())
 `MDL_TEST("merged_loads_before_compack", test_merged_loads_before_compack())
+`MDL_TEST("pending_store_behind_writeback", test_pending_store_behind_writeback())
