@@ -579,6 +579,13 @@ Store path
      - ``store_order_replay``
    * - Retry state and restart bit
      - ``store_restart``
+   * - A CBO.ZERO, AMO or LR of an absent line in the standard mode with every
+       MSHR entry held by load misses, three STOREs to its words right behind
+       it, and a core that holds a request valid until it is taken: every
+       DONE of a younger STORE's attempts comes after the ordered request's
+       DONE, and the line's words read back as the ordered request followed
+       by the STOREs in program order, in 96 rounds
+     - ``stores_behind_ordered_retry``, ``sets8_stores_behind_ordered_retry``
    * - A STORE alone on port 1 to a dirty line whose WRITE_BACK waits for its
        WbAck, with younger STOREs resent on port 0 every six cycles: its
        READ_UNIQUE goes out after the WbAck and it is answered DONE within

@@ -131,7 +131,8 @@ package mdl_tb_pkg;
   st_item_t rfo_q[MAX_CACHES][$];
   ld_log_t ld_log[int];
   st_log_t st_log[int];
-  // STORE attempts answered RETRY later than t+5, by request id
+  // Attempts of STOREs and other ordered requests answered RETRY later than
+  // t+5, by request id
   int store_late_retries[int];
   tlb_entry_t tlb_map[MAX_CACHES][longint];
   int next_id = 1;

@@ -419,6 +419,7 @@ module mdl_tb_store_bfm
     end
     amo_ref.answered(sb[idx].handle, resp.status, resp.data, cycle);
     if (resp.status == STATUS_RETRY) begin
+      if (cycle != rec.accept + 5) store_late_retries[sb[idx].item.id]++;
       retried(idx, rec);
       return;
     end

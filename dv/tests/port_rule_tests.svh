@@ -477,6 +477,196 @@ task automatic test_pending_store_behind_writeback();
   tb_check(cases == 24, $sformatf("only %0d of 24 cases ran", cases));
 endtask
 
+// ---------------------------------------------------------------------------
+// Younger STOREs behind an ordered request that waits in the retry queue
+// ---------------------------------------------------------------------------
+
+// Load misses to new lines, so that every MSHR entry stays held by a load
+task automatic miss_stream(int count, longint from, int spacing = 0);
+  for (int i = 0; i < count; i++)
+    void'(ld(0, i % NUM_LD_PORTS, make_addr(fresh_tag(), urand(NUM_SETS), urand(8)), SIZE_D, 1'b0,
+             from + (spacing > 0 ? i * spacing : i / NUM_LD_PORTS)));
+endtask
+
+// DONE answers at the store ports, each with the request it answers, so that
+// an attempt the store buffer already gave up on is seen too
+typedef struct {
+  st_req_t req;
+  longint  accept;
+  longint  at;
+} st_done_t;
+
+st_done_t st_done_seen[$];
+bit st_watch;
+
+task automatic watch_store_answers();
+  st_req_t taken[NUM_ST_PORTS][longint];
+  longint taken_at[NUM_ST_PORTS][longint];
+  st_done_seen.delete();
+  st_watch = 1'b1;
+  fork
+    while (st_watch) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_ST_PORTS; p++) begin
+        if (st_resp_valid[0][p] === 1'b1 && st_resp[0][p].status == STATUS_DONE &&
+            taken[p].exists(longint'(st_resp[0][p].tag)))
+          st_done_seen.push_back('{taken[p][longint'(st_resp[0][p].tag)],
+                                   taken_at[p][longint'(st_resp[0][p].tag)], cycle});
+      end
+      for (int p = 0; p < NUM_ST_PORTS; p++) begin
+        if (st_req_valid[0][p] === 1'b1 && st_req_ready[0][p] === 1'b1) begin
+          taken[p][longint'(st_req[0][p].tag)] = st_req[0][p];
+          taken_at[p][longint'(st_req[0][p].tag)] = cycle;
+        end
+      end
+    end
+  join_none
+endtask
+
+// First DONE of a request with this operation, address and data, or -1
+function automatic longint first_done(st_op_e op, paddr_t addr, word_t data, longint since);
+  foreach (st_done_seen[i]) begin
+    if (st_done_seen[i].req.op == op && st_done_seen[i].req.paddr == addr &&
+        st_done_seen[i].req.data == data && st_done_seen[i].accept >= since)
+      return st_done_seen[i].at;
+  end
+  return -1;
+endfunction
+
+// In the standard mode with every MSHR entry held by load misses, a CBO.ZERO,
+// AMO or LR of an absent line and three STOREs to words of that line right
+// behind it. The ordered request's line request waits in the retry queue,
+// the STOREs are answered RETRY and resent, and the core raises valid
+// without waiting for ready and holds it until the request is taken, as the
+// handshake allows. No STORE may be performed before the older ordered
+// request: each is answered DONE after it, and the line's final words,
+// loaded at the end, must be the ordered request's result with the STOREs
+// laid over it in program order.
+task automatic test_stores_behind_ordered_retry();
+  localparam int ROUNDS = 96;
+  int late;
+  int rounds;
+  amo_model_on();
+  prefetcher_off();
+  apb_write(0, REG_MODE, 32'(MODE_STANDARD));
+  home_lat_mode = 3;
+  home_l2_lat = 20;
+  home_llc_lat = 120;
+  st_hold_valid = 1'b1;
+  watch_store_answers();
+  late = 0;
+  rounds = 0;
+  for (int round = 0; round < ROUNDS; round++) begin
+    paddr_t line_addr;
+    word_t prior[WORDS_PER_LINE];
+    word_t expect_word[WORDS_PER_LINE];
+    st_op_e op;
+    amo_op_e amo_op;
+    word_t operand;
+    logic [7:0] mask;
+    paddr_t store_addr[3];
+    word_t store_data[3];
+    int ordered_word;
+    int id_ordered;
+    int id_store[3];
+    int id_load[WORDS_PER_LINE];
+    longint at;
+    longint since;
+    longint ordered_done;
+    string what;
+
+    since = cycle;
+    line_addr = make_addr(fresh_tag(), urand(NUM_SETS), 0);
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      prior[w] = refm.current(word_index(line_addr | paddr_t'(8 * w))).value;
+    case (round % 3)
+      0: op = ST_OP_CBO_ZERO;
+      1: op = ST_OP_AMO;
+      default: op = ST_OP_LR;
+    endcase
+    amo_op = amo_op_e'(urand(9));
+    operand = rand64();
+    ordered_word = urand(8);
+    mask = 8'hff;
+    what = $sformatf("round %0d, %s of line %h", round, op.name(), line_key(line_addr));
+
+    // Every entry taken by load misses first
+    at = cycle + 4;
+    miss_stream(MSHR_ENTRIES + urand(RQ_ENTRIES / 2), at);
+    at += MSHR_ENTRIES + 6 + urand(8);
+    id_ordered = seq_op(0, op, line_addr | paddr_t'(8 * ordered_word), operand, mask, amo_op, at);
+    for (int i = 0; i < 3; i++) begin
+      store_addr[i] = line_addr | paddr_t'(8 * ((ordered_word + i) % 8));
+      store_data[i] = rand64();
+      id_store[i] = st(0, store_addr[i], store_data[i], 8'h0f << (4 * (i % 2)) | 8'h81, at);
+    end
+    miss_stream(4 * MSHR_ENTRIES, at + 2, 1 + urand(6));
+    wait_quiet();
+
+    // Loads of the line's words, after everything was answered
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      id_load[w] = ld(0, w % NUM_LD_PORTS, line_addr | paddr_t'(8 * w));
+    wait_quiet();
+
+    if (!tb_ran(st_log.exists(id_ordered), what)) continue;
+    foreach (id_store[i]) if (!tb_ran(st_log.exists(id_store[i]), what)) continue;
+    if (store_late_retries.exists(id_ordered)) late++;
+    rounds++;
+
+    // Every DONE of a younger STORE's attempts after the ordered request's
+    ordered_done = first_done(op, line_addr | paddr_t'(8 * ordered_word), operand, since);
+    foreach (id_store[i]) begin
+      longint done;
+      done = first_done(ST_OP_STORE, store_addr[i], store_data[i], since);
+      tb_check(done > ordered_done && ordered_done >= 0, $sformatf(
+               "%s (answered DONE in %0d after %0d late RETRY): younger STORE %0d first answered DONE in %0d",
+               what,
+               ordered_done,
+               store_late_retries.exists(id_ordered) ? store_late_retries[id_ordered] : 0,
+               i,
+               done
+               ));
+    end
+
+    // TSO: the ordered request, then the STOREs in program order
+    for (int w = 0; w < WORDS_PER_LINE; w++) expect_word[w] = prior[w];
+    if (st_log[id_ordered].status == STATUS_DONE) begin
+      if (op == ST_OP_CBO_ZERO) foreach (expect_word[w]) expect_word[w] = '0;
+      else if (op == ST_OP_AMO)
+        expect_word[ordered_word] = amo_new_word(amo_op, prior[ordered_word], operand, mask);
+    end
+    foreach (id_store[i]) begin
+      int w;
+      w = int'(store_addr[i][5:3]);
+      tb_check(st_log[id_store[i]].status == STATUS_DONE &&
+               st_log[id_store[i]].resp > st_log[id_ordered].resp, $sformatf(
+               "%s (answered %s in %0d after %0d late RETRY): younger STORE %0d answered %s in %0d",
+               what,
+               st_log[id_ordered].status.name(),
+               st_log[id_ordered].resp,
+               store_late_retries.exists(id_ordered) ? store_late_retries[id_ordered] : 0,
+               i,
+               st_log[id_store[i]].status.name(),
+               st_log[id_store[i]].resp
+               ));
+      if (st_log[id_store[i]].status == STATUS_DONE)
+        expect_word[w] = merge_bytes(expect_word[w], store_data[i], 8'h0f << (4 * (i % 2)) | 8'h81);
+    end
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      if (!tb_ran(ld_log.exists(id_load[w]), what)) continue;
+      tb_check(ld_log[id_load[w]].status == STATUS_DONE && ld_log[id_load[w]].data == expect_word[w],
+               $sformatf("%s: word %0d reads %s %h, store order gives %h", what, w,
+                         ld_log[id_load[w]].status.name(), ld_log[id_load[w]].data,
+                         expect_word[w]));
+    end
+  end
+  st_hold_valid = 1'b0;
+  st_watch = 1'b0;
+  figure("ordered_requests_retried_late", real'(late), "rounds");
+  tb_check(rounds == ROUNDS, $sformatf("only %0d of %0d rounds ran", rounds, ROUNDS));
+endtask
+
 `MDL_TEST("corrected_load_tlb", test_corrected_load_tlb())
 `MDL_TEST("merged_loads_before_compack", test_merged_loads_before_compack())
 `MDL_TEST("pending_store_behind_writeback", test_pending_store_behind_writeback())
+`MDL_TEST("stores_behind_ordered_retry", test_stores_behind_ordered_retry())
