@@ -710,9 +710,10 @@ Fills, write-backs and the link
      - ``uninstalled_fill_release``, ``miss_before_compack``
    * - CompAck once per Data response, after its loads
      - checker in every test
-   * - Two to eight loads merged into one fill, on one port or three, with
-       and without hits beside them, and fourteen lines of one set with
-       merged loads on every port: every merged load answered before the
+   * - Two to eight loads merged into one fill, on one port or three, alone,
+       beside hits or with a SnpUnique right after the CompAck, then fourteen
+       lines of one set loaded on every port, and a fill that answers its
+       loads without installing: every merged load answered before the
        fill's CompAck, and no load answered after a release of its line
        without a fill since
      - ``merged_loads_before_compack``, ``sets8_merged_loads_before_compack``

@@ -175,16 +175,23 @@ endfunction
 // ---------------------------------------------------------------------------
 
 // A miss and one to seven more loads of its line, on one port or spread over
-// three, with and without hits to another line beside them. Every load of the
-// line accepted before the fill's data must be answered before its CompAck.
-// Then fourteen lines of one set, each with merged loads on every port, whose
-// fills evict lines that were just installed: a load answered after the
-// release of its line must not return the data of the earlier fill.
+// three, alone, beside hits to another line, or with a SnpUnique that the home
+// node sends as soon as the fill is acknowledged. Every load of the line
+// accepted before the fill's data must be answered before its CompAck, and
+// none answered after a release of its line may come from the fill before
+// it. The same checks follow for fourteen lines of one set with merged loads
+// on every port, for the same lines loaded over and over so that fills evict
+// lines just installed, and for a fill that answers its loads without
+// installing because every way is dirty and the write-back buffer is full.
 task automatic test_merged_loads_before_compack();
   paddr_t other;
   int merged;
   int late;
   int stale;
+  int evicted;
+  int thrashed;
+  int evicted_early;
+  int uninstalled;
   prefetcher_off();
   home_lat_mode = 0;
   home_l2_lat = 40;
@@ -194,10 +201,14 @@ task automatic test_merged_loads_before_compack();
   merged = 0;
   late = 0;
   stale = 0;
+  evicted = 0;
+  thrashed = 0;
+  evicted_early = 0;
+  uninstalled = 0;
 
   for (int count = 2; count <= 8; count++) begin
     for (int spread = 0; spread < 2; spread++) begin
-      for (int busy = 0; busy < 2; busy++) begin
+      for (int busy = 0; busy < 3; busy++) begin
         paddr_t line_addr;
         longint at;
         longint since;
@@ -207,7 +218,8 @@ task automatic test_merged_loads_before_compack();
         string what;
         line_addr = make_addr(fresh_tag(), 2 + urand(NUM_SETS - 2), 0);
         what = $sformatf("%0d loads of line %h on %0d port%s%s", count, line_key(line_addr),
-                         spread ? 3 : 1, spread ? "s" : "", busy ? " beside hits" : "");
+                         spread ? 3 : 1, spread ? "s" : "",
+                         busy == 1 ? " beside hits" : busy == 2 ? ", SnpUnique after the CompAck" : "");
         since = cycle;
         at = cycle + 4;
         for (int i = 0; i < count; i++) begin
@@ -216,7 +228,9 @@ task automatic test_merged_loads_before_compack();
           ids.push_back(ld(0, port, line_addr | paddr_t'(8 * (i % 8)), SIZE_D, 1'b0,
                            at + (spread ? i / NUM_LD_PORTS : i)));
         end
-        if (busy) begin
+        // The home node holds a snoop of the line until the fill's CompAck
+        if (busy == 2) snoop(0, line_addr, SNP_UNIQUE, at + 20);
+        if (busy == 1) begin
           for (int i = 0; i < 60; i++)
             void'(ld(0, spread ? i % NUM_LD_PORTS : 1 + i % 2, other | paddr_t'(8 * urand(8)),
                      SIZE_D, 1'b0, at + i / 2));
@@ -225,6 +239,10 @@ task automatic test_merged_loads_before_compack();
 
         ack = compack_of(line_key(line_addr), since, beat0);
         if (!tb_ran(ack >= 0, what)) continue;
+        foreach (release_seen[r])
+          if (release_seen[r].line == line_key(line_addr) && release_seen[r].at > ack &&
+              release_seen[r].at <= ack + 8)
+            evicted++;
         foreach (ids[i]) begin
           if (!tb_ran(ld_log.exists(ids[i]), what)) continue;
           // Only loads that missed before the data came were merged
@@ -278,6 +296,10 @@ task automatic test_merged_loads_before_compack();
       longint ack;
       ack = compack_of(line_key(lines[l]), since, beat0);
       if (!tb_ran(ack >= 0, what)) continue;
+      foreach (release_seen[r])
+        if (release_seen[r].line == line_key(lines[l]) && release_seen[r].at >= beat0 &&
+            release_seen[r].at <= ack + 3)
+          evicted++;
       foreach (ids[i]) begin
         if (!tb_ran(ld_log.exists(ids[i]), what)) continue;
         if (line_key(ld_log[ids[i]].paddr) != line_key(lines[l]) ||
@@ -301,11 +323,108 @@ task automatic test_merged_loads_before_compack();
     end
     stale += check_release_order(ids, what);
   end
+  // Fourteen lines of one set loaded over and over on every port, so that
+  // fills keep evicting lines that were installed just before
+  home_lat_mode = 3;
+  home_l2_lat = 20;
+  home_llc_lat = 60;
+  for (int round = 0; round < 8; round++) begin
+    paddr_t lines[$];
+    int ids[$];
+    int set;
+    longint at;
+    set = 2 + urand(NUM_SETS - 2);
+    for (int i = 0; i < 14; i++) lines.push_back(make_addr(fresh_tag(), set, 0));
+    at = cycle + 4;
+    for (int k = 0; k < 80; k++) begin
+      for (int p = 0; p < NUM_LD_PORTS; p++)
+        ids.push_back(ld(0, p, lines[(k * NUM_LD_PORTS + p + urand(2)) % 14] |
+                                   paddr_t'(8 * spread_word(p)), SIZE_D, 1'b0, at + k));
+    end
+    wait_quiet();
+    foreach (ack_log[a]) begin
+      if (ack_log[a].cache != 0 || ack_log[a].at < at || int'(ack_log[a].line[SET_W-1:0]) != set)
+        continue;
+      foreach (release_seen[r])
+        if (release_seen[r].line == ack_log[a].line && release_seen[r].at > ack_log[a].at &&
+            release_seen[r].at <= ack_log[a].at + 3)
+          evicted_early++;
+    end
+    thrashed += ids.size();
+    stale += check_release_order(ids, $sformatf("thrash round %0d in set %0d", round, set));
+  end
+  // A fill into a set of dirty lines while the write-back buffer is full
+  // answers its loads without installing and releases the line, so every
+  // merged load must be answered by the release
+  for (int round = 0; round < 4; round++) begin
+    paddr_t line_addr;
+    longint since;
+    longint at;
+    longint beat0;
+    longint ack;
+    int ids[$];
+    int target_set;
+    int tries;
+    string what;
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    target_set = urand(NUM_SETS);
+    for (int set = 0; set < NUM_SETS; set++)
+      for (int i = 0; i < NUM_WAYS; i++) void'(st(0, make_addr(fresh_tag(), set, urand(8)), rand64()));
+    wait_quiet();
+    home_hold_wback = 1'b1;
+    since = cycle;
+    tries = 0;
+    while (count_requests(0, REQ_WRITE_BACK, since) < WB_ENTRIES && tries < 4 * WB_ENTRIES) begin
+      int set;
+      set = (target_set + 1 + tries % (NUM_SETS - 1)) % NUM_SETS;
+      wait_load(ld(0, tries % NUM_LD_PORTS, make_addr(fresh_tag(), set, 0)));
+      tick(20);
+      tries++;
+    end
+    what = $sformatf("uninstalled fill round %0d in set %0d", round, target_set);
+    if (!tb_ran(count_requests(0, REQ_WRITE_BACK, since) >= WB_ENTRIES, what)) begin
+      home_hold_wback = 1'b0;
+      continue;
+    end
+    line_addr = make_addr(fresh_tag(), target_set, 0);
+    since = cycle;
+    at = cycle + 4;
+    for (int i = 0; i < 2 + 2 * round; i++)
+      ids.push_back(ld(0, i % NUM_LD_PORTS, line_addr | paddr_t'(8 * (i % 8)), SIZE_D, 1'b0,
+                       at + i / NUM_LD_PORTS));
+    foreach (ids[i]) wait_load(ids[i]);
+    tick(100);
+    home_hold_wback = 1'b0;
+    wait_quiet();
+    ack = compack_of(line_key(line_addr), since, beat0);
+    if (!tb_ran(ack >= 0, what)) continue;
+    foreach (release_seen[r])
+      if (release_seen[r].line == line_key(line_addr) && release_seen[r].at >= beat0 &&
+          release_seen[r].at <= ack)
+        uninstalled++;
+    foreach (ids[i]) begin
+      merged++;
+      if (ld_log[ids[i]].resp >= ack) late++;
+      tb_check(ld_log[ids[i]].status == STATUS_DONE && ld_log[ids[i]].resp < ack, $sformatf(
+               "%s: load id %0d on port %0d accepted in %0d answered %s in %0d, CompAck in %0d (data in %0d)",
+               what, ids[i], ld_log[ids[i]].port, ld_log[ids[i]].accept,
+               ld_log[ids[i]].status.name(), ld_log[ids[i]].resp, ack, beat0));
+    end
+    stale += check_release_order(ids, what);
+  end
   release_watch = 1'b0;
+  figure("uninstalled_fills", real'(uninstalled), "fills");
+  figure("thrash_loads", real'(thrashed), "loads");
+  figure("thrash_lines_released_by_their_compack", real'(evicted_early), "lines");
   figure("merged_loads", real'(merged), "loads");
   figure("merged_loads_after_compack", real'(late), "loads");
   figure("loads_after_release_without_fill", real'(stale), "loads");
+  figure("lines_released_by_their_compack", real'(evicted), "lines");
   tb_check(merged >= 100, $sformatf("only %0d loads were merged into fills", merged));
+  tb_check(evicted >= 14, $sformatf("only %0d lines were released within 8 cycles of their CompAck",
+                                    evicted));
 endtask
 
 // ---------------------------------------------------------------------------
