@@ -589,7 +589,7 @@ Store path
    * - A STORE alone on port 1 to a dirty line whose WRITE_BACK waits for its
        WbAck, with younger STOREs resent on port 0 every six cycles: its
        READ_UNIQUE goes out after the WbAck and it is answered DONE within
-       400 cycles of it, swept over 8 launch cycles and 3 resend delays
+       400 cycles of it, swept over 11 launch cycles and 3 resend delays
      - ``pending_store_behind_writeback``,
        ``sets8_pending_store_behind_writeback``
    * - RFO answered DONE in t+5 in every case, no memory effect

@@ -475,14 +475,17 @@ endtask
 // ports, and from then on the core resends them on port 0 only, each resend
 // answered RETRY. The read of the line must go out after the WbAck and the
 // pending store must be answered DONE within 400 cycles of it. The case is
-// swept over the launch of the store after the write-back header and over
-// the resend delay.
+// swept over the launch of the store, 4 to 14 cycles after the write-back
+// header and so before the WbAck, and over the resend delay. A case that
+// hangs is ended by a reset.
 task automatic test_pending_store_behind_writeback();
   int cases;
+  int hung;
   cases = 0;
+  hung = 0;
   watch_responses();
   for (int delay = 0; delay < 3; delay++) begin
-    for (int launch = 0; launch < 8; launch++) begin
+    for (int launch = 0; launch < 11; launch++) begin
       paddr_t evictor;
       paddr_t victim;
       paddr_t younger[3];
@@ -568,9 +571,13 @@ task automatic test_pending_store_behind_writeback();
         tb_error($sformatf(
                  "%s: the STORE to line %h sent in %0d was not answered by %0d, %0d cycles after the WbAck in %0d",
                  what, line_key(victim), start, cycle, cycle - ack, ack));
+        // A reset ends the hang, so that the other cases still run
+        hung++;
         st_port_mask = 2'b11;
         report_outstanding();
-        end_test();
+        restart();
+        wait_quiet();
+        continue;
       end
       tb_check(st_log[id_pending].status == STATUS_DONE && st_log[id_pending].port == 1 &&
                st_log[id_pending].attempts == 1 && st_log[id_pending].accept == start &&
@@ -593,7 +600,8 @@ task automatic test_pending_store_behind_writeback();
   rsp_watch = 1'b0;
   st_resend_delay_max = 4;
   figure("pending_store_behind_writeback_cases", real'(cases), "cases");
-  tb_check(cases == 24, $sformatf("only %0d of 24 cases ran", cases));
+  figure("pending_store_behind_writeback_hung", real'(hung), "cases");
+  tb_check(cases + hung == 33, $sformatf("only %0d of 33 cases ran", cases + hung));
 endtask
 
 // ---------------------------------------------------------------------------
