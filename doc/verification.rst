@@ -519,10 +519,8 @@ Load path
        checks it in every top-level test), answer next cycle, TLB_MISS and
        TLB_FAULT (fault first), remapped pages
      - ``tlb_miss_fault``, ``random_tlb``
-   * - A load one cycle before a corrected load or one to three cycles after
-       it on the same port, whose TLB answer has fault set or hit clear and
-       names a held or an absent page, is answered TLB_FAULT or TLB_MISS and
-       sends no read, on every port
+   * - A TLB_FAULT or TLB_MISS load beside a corrected load on its port is
+       answered so and sends no read, on every port
      - ``corrected_load_tlb``, ``sets8_corrected_load_tlb``
    * - Secondary misses merge (up to eight), the ninth waits
      - ``miss_secondary``, ``random_merge``, ``random_merge_standard``
@@ -579,17 +577,13 @@ Store path
      - ``store_order_replay``
    * - Retry state and restart bit
      - ``store_restart``
-   * - A CBO.ZERO, AMO or LR of an absent line in the standard mode with every
-       MSHR entry held by load misses, three STOREs to its words right behind
-       it, and a core that holds a request valid until it is taken: every
-       DONE of a younger STORE's attempts comes after the ordered request's
-       DONE, and the line's words read back as the ordered request followed
-       by the STOREs in program order, in 96 rounds
+   * - STOREs behind a CBO.ZERO, AMO or LR that waits in the retry queue,
+       with valid held until taken, are answered DONE after it and leave the
+       line in store order
      - ``stores_behind_ordered_retry``, ``sets8_stores_behind_ordered_retry``
-   * - A STORE alone on port 1 to a dirty line whose WRITE_BACK waits for its
-       WbAck, with younger STOREs resent on port 0 every six cycles: its
-       READ_UNIQUE goes out after the WbAck and it is answered DONE within
-       400 cycles of it, swept over 11 launch cycles and 3 resend delays
+   * - A pending STORE on port 1 behind its line's write-back, with younger
+       STOREs resent on port 0, reads after the WbAck and is answered DONE
+       within 400 cycles
      - ``pending_store_behind_writeback``,
        ``sets8_pending_store_behind_writeback``
    * - RFO answered DONE in t+5 in every case, no memory effect
@@ -710,12 +704,8 @@ Fills, write-backs and the link
      - ``uninstalled_fill_release``, ``miss_before_compack``
    * - CompAck once per Data response, after its loads
      - checker in every test
-   * - Two to eight loads merged into one fill, on one port or three, alone,
-       beside hits or with a SnpUnique right after the CompAck, then fourteen
-       lines of one set loaded on every port, and a fill that answers its
-       loads without installing: every merged load answered before the
-       fill's CompAck, and no load answered after a release of its line
-       without a fill since
+   * - Two to eight merged loads on one or three ports are answered before
+       the fill's CompAck and never return data older than a release
      - ``merged_loads_before_compack``, ``sets8_merged_loads_before_compack``
    * - Dirty victims written back, two beats in order, WRITE_BACK gives up
        the line
