@@ -317,6 +317,7 @@ task automatic test_merged_loads_before_compack();
     end
     stale += check_release_order(ids, what);
   end
+
   // Fourteen lines of one set loaded over and over on every port, so that
   // fills keep evicting lines that were installed just before
   home_lat_mode = 3;
@@ -347,6 +348,7 @@ task automatic test_merged_loads_before_compack();
     thrashed += ids.size();
     stale += check_release_order(ids, $sformatf("thrash round %0d in set %0d", round, set));
   end
+
   // A fill into a set of dirty lines while the write-back buffer is full
   // answers its loads without installing and releases the line, so every
   // merged load must be answered by the release
@@ -411,6 +413,7 @@ task automatic test_merged_loads_before_compack();
     end
     stale += check_release_order(ids, what);
   end
+
   release_watch = 1'b0;
   figure("uninstalled_fills", real'(uninstalled), "fills");
   figure("thrash_loads", real'(thrashed), "loads");
