@@ -519,6 +519,9 @@ Load path
        checks it in every top-level test), answer next cycle, TLB_MISS and
        TLB_FAULT (fault first), remapped pages
      - ``tlb_miss_fault``, ``random_tlb``
+   * - A TLB_FAULT or TLB_MISS load beside a corrected load on its port is
+       answered so and sends no read, on every port
+     - ``corrected_load_tlb``, ``sets8_corrected_load_tlb``
    * - Secondary misses merge (up to eight), the ninth waits
      - ``miss_secondary``, ``random_merge``, ``random_merge_standard``
    * - RETRY when the retry queue is full, reissue hits later
@@ -574,6 +577,15 @@ Store path
      - ``store_order_replay``
    * - Retry state and restart bit
      - ``store_restart``
+   * - STOREs behind a CBO.ZERO, AMO or LR that waits in the retry queue,
+       with valid held until taken, are answered DONE after it and leave the
+       line in store order
+     - ``stores_behind_ordered_retry``, ``sets8_stores_behind_ordered_retry``
+   * - A pending STORE on port 1 behind its line's write-back, with younger
+       STOREs resent on port 0, reads after the WbAck and is answered DONE
+       within 400 cycles
+     - ``pending_store_behind_writeback``,
+       ``sets8_pending_store_behind_writeback``
    * - RFO answered DONE in t+5 in every case, no memory effect
      - ``random_modes``, ``id_limit``
    * - Partial store over a correctable word RETRY until scrubbed, full store
@@ -692,6 +704,9 @@ Fills, write-backs and the link
      - ``uninstalled_fill_release``, ``miss_before_compack``
    * - CompAck once per Data response, after its loads
      - checker in every test
+   * - Two to eight merged loads on one or three ports are answered before
+       the fill's CompAck and never return data older than a release
+     - ``merged_loads_before_compack``, ``sets8_merged_loads_before_compack``
    * - Dirty victims written back, two beats in order, WRITE_BACK gives up
        the line
      - ``dirty_evict``, ``writeback_ownership``

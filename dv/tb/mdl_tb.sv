@@ -482,6 +482,7 @@ module mdl_tb
   `include "cover_tests.svh"
   `include "meet_tests.svh"
   `include "lock_rule_tests.svh"
+  `include "port_rule_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
