@@ -138,9 +138,17 @@ module mdl_pipe_load_lane
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A replayed op keeps the answer it already has, such as a TLB fault, because
+  // it comes back translated and does not ask the TLB again
+  typedef struct packed {
+    lane_op_t op;
+    status_e  status;
+  } replay_t;
+
   typedef struct packed {
     logic     valid;
     lane_op_t op;
+    status_e  status;
   } s1_t;
 
   typedef struct packed {
@@ -207,15 +215,15 @@ module mdl_pipe_load_lane
 
   // Push ports: replays from S1 to S4
   logic     [REPLAY_PUSH_PORTS-1:0] push_valid;
-  lane_op_t [REPLAY_PUSH_PORTS-1:0] push_op;
+  replay_t  [REPLAY_PUSH_PORTS-1:0] push_op;
   logic                             head_valid;
   logic                             head_pop;
-  lane_op_t                         head_op;
+  replay_t                          head_op;
   logic     [   REPLAY_COUNT_W-1:0] queue_count;
   logic     [   REPLAY_COUNT_W+1:0] occupancy;
 
   mdl_pipe_replay_q #(
-      .WIDTH     ($bits(lane_op_t)),
+      .WIDTH     ($bits(replay_t)),
       .DEPTH     (REPLAY_DEPTH),
       .PUSH_PORTS(REPLAY_PUSH_PORTS)
   ) u_replay_q (
@@ -259,6 +267,7 @@ module mdl_pipe_load_lane
   lane_op_t core_op;
   lane_op_t pf_op;
   lane_op_t s0_op;
+  status_e  s0_status;
   logic     s0_valid;
   logic     core_take;
   logic     rq_take;
@@ -310,14 +319,16 @@ module mdl_pipe_load_lane
   assign pf_take = pf_valid_i && pf_ready_o;
 
   always_comb begin
-    s0_valid = 1'b1;
+    s0_valid  = 1'b1;
+    s0_status = STATUS_DONE;
     if (fill_ret_i.valid) begin
       s0_op = fill_op;
     end else if (pf_force_i) begin
       s0_op    = pf_op;
       s0_valid = pf_take;
     end else if (head_valid) begin
-      s0_op = head_op;
+      s0_op     = head_op.op;
+      s0_status = head_op.status;
     end else if (core_take) begin
       s0_op = core_op;
     end else if (rq_take) begin
@@ -332,8 +343,9 @@ module mdl_pipe_load_lane
   assign tlb_req_o.vpn   = s0_op.op.paddr[PA_W-1:PAGE_OFF_W];
 
   always_comb begin
-    s1_d.valid = s0_valid;
-    s1_d.op    = s0_op;
+    s1_d.valid  = s0_valid;
+    s1_d.op     = s0_op;
+    s1_d.status = s0_status;
   end
 
   // ---------------------------------------------------------------------------
@@ -348,7 +360,7 @@ module mdl_pipe_load_lane
   // A bad retry-queue entry is answered ERROR like a TLB fault, without a lookup
   always_comb begin
     s1_paddr  = s1_q.op.op.paddr;
-    s1_status = s1_q.op.entry_error ? STATUS_ERROR : STATUS_DONE;
+    s1_status = s1_q.op.entry_error ? STATUS_ERROR : s1_q.status;
     if (!s1_q.op.translated) begin
       s1_paddr = {tlb_resp_i.ppn, s1_q.op.op.paddr[PAGE_OFF_W-1:0]};
       if (tlb_resp_i.fault) begin
@@ -724,12 +736,13 @@ module mdl_pipe_load_lane
   // Only lost banks age a load. A load held back for another reason, such as a
   // fill in progress for its line, starts again from zero, so it never takes
   // bank slots from the line mover that would end its wait.
-  function automatic lane_op_t replayed(lane_op_t op, logic lost_bank);
-    lane_op_t result;
-    result         = op;
-    result.replays = '0;
+  function automatic replay_t replayed(lane_op_t op, status_e status, logic lost_bank);
+    replay_t result;
+    result.op         = op;
+    result.status     = status;
+    result.op.replays = '0;
     if (lost_bank) begin
-      result.replays = (op.replays == '1) ? op.replays : op.replays + REPLAYS_W'(1);
+      result.op.replays = (op.replays == '1) ? op.replays : op.replays + REPLAYS_W'(1);
     end
     return result;
   endfunction
@@ -744,11 +757,11 @@ module mdl_pipe_load_lane
       s2_replay && !is_prefetch(s2_q.op),
       s1_replay
     };
-    push_op[0] = replayed(s2_d.op, 1'b1);
-    push_op[1] = replayed(s2_q.op, 1'b0);
-    push_op[2] = replayed(s3_q.op, 1'b0);
-    push_op[3] = replayed(s4_q.op, 1'b0);
-    push_op[4] = replayed(held_q.op, 1'b0);
+    push_op[0] = replayed(s2_d.op, s2_d.status, 1'b1);
+    push_op[1] = replayed(s2_q.op, s2_q.status, 1'b0);
+    push_op[2] = replayed(s3_q.op, s3_q.status, 1'b0);
+    push_op[3] = replayed(s4_q.op, s4_q.status, 1'b0);
+    push_op[4] = replayed(held_q.op, STATUS_DONE, 1'b0);
   end
 
   // ---------------------------------------------------------------------------

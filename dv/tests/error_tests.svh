@@ -2097,6 +2097,75 @@ task automatic late_release_round(bit held, bit late_error, int lead, output lon
   check_error_records(0, {what, ", reload"}, got);
 endtask
 
+// A load right behind a corrected load on its port loses its response slot to
+// the corrected word and replays. A TLB fault or miss must still be its answer,
+// with no read sent for the page the TLB named, on every port and at spacings of
+// zero to two cycles behind the corrected load, with hits following.
+task automatic test_tlb_after_corrected_load();
+  int stolen;
+  stolen = 0;
+  warm_set_of_lines(8, 1'b1);
+  for (int kind = 0; kind < 2; kind++) begin
+    for (int p = 0; p < NUM_LD_PORTS; p++) begin
+      for (int gap = 0; gap < 3; gap++) begin
+        int bank;
+        paddr_t addr;
+        paddr_t target;
+        paddr_t vaddr;
+        tlb_entry_t entry;
+        longint at;
+        longint since;
+        int first;
+        int second;
+        int hits[$];
+        bank = (3 * kind + p + gap) % NUM_BANKS;
+        addr = warm_lines[bank] | paddr_t'(8 * bank);
+
+        // The TLB names a page that is present, so a lost status would read it
+        target = warm_lines[(bank + 1) % NUM_BANKS];
+        vaddr = make_addr(fresh_tag(), 0, 0) | target[PAGE_OFF_W-1:0];
+        entry.hit = (kind == 0);
+        entry.fault = (kind == 0);
+        entry.ppn = target[PA_W-1:PAGE_OFF_W];
+        tlb_map[0][longint'(vaddr[PA_W-1:PAGE_OFF_W])] = entry;
+
+        inject_data(0, bank, 1'b0);
+        wait_store(st(0, addr, rand64()));
+        wait_injected(0);
+        wait_quiet();
+
+        since = cycle;
+        at = cycle + 4;
+        first = ld(0, p, addr, SIZE_D, 1'b0, at);
+        second = ld(0, p, vaddr, SIZE_D, 1'b0, at + gap);
+        for (int i = 0; i < 4; i++)
+          hits.push_back(ld(0, p, warm_lines[(bank + 2 + i) % NUM_BANKS], SIZE_D, 1'b0, at + gap + 1));
+        wait_quiet();
+
+        tb_check(ld_log[first].status == STATUS_DONE &&
+                     ld_log[first].resp - ld_log[first].accept == 6,
+                 $sformatf("corrected load on port %0d: %s after %0d cycles, expected DONE after 6",
+                           p, ld_log[first].status.name(),
+                           ld_log[first].resp - ld_log[first].accept));
+        tb_check(ld_log[second].status == ((kind == 0) ? STATUS_TLB_FAULT : STATUS_TLB_MISS),
+                 $sformatf("load %0d cycles behind a corrected load on port %0d: %s, TLB said %s",
+                           ld_log[second].accept - ld_log[first].accept, p,
+                           ld_log[second].status.name(), (kind == 0) ? "fault" : "miss"));
+        tb_check(requests_for(0, target, since) == 0,
+                 "a load with a TLB fault or miss sent a read");
+        foreach (hits[i])
+          tb_check(ld_log[hits[i]].status == STATUS_DONE,
+                   $sformatf("hit behind the TLB %s answered %s", (kind == 0) ? "fault" : "miss",
+                             ld_log[hits[i]].status.name()));
+        if (ld_log[second].accept == ld_log[first].accept + 1) stolen++;
+        tlb_map[0].delete(longint'(vaddr[PA_W-1:PAGE_OFF_W]));
+      end
+    end
+  end
+  tb_check(stolen >= 2 * NUM_LD_PORTS,
+           $sformatf("only %0d loads were taken right behind the corrected load", stolen));
+endtask
+
 // The release lands from two cycles after the second Data's first flit back to
 // three cycles before it, with and without an error in the late Data. The
 // first round measures the latencies of the hold and the write.
@@ -2139,4 +2208,5 @@ endtask
 `MDL_TEST("ecc_clean_refetch", test_ecc_clean_refetch())
 `MDL_TEST("tag_parity_clean", test_tag_parity_clean())
 `MDL_TEST("scrub_after_correct", test_scrub_after_correct())
+`MDL_TEST("tlb_after_corrected_load", test_tlb_after_corrected_load())
 `MDL_TEST("watchdog_release_late", test_watchdog_release_late())
