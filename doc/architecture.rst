@@ -541,8 +541,12 @@ touch. ``fill_claim`` stops an entry from merging more loads and from being
 reclaimed. ``fill_reissue`` sends an entry whose store adopted an S grant back
 to unsent, to ask for READ_UNIQUE after the CompAck. ``fill_retire`` frees the
 entry. Merged loads return through ``fill_ret`` into S0 of their own lane with
-the corrected word, and the pending store completes on ``st_done``. The
-CompAck leaves after the pass and after every merged load was returned.
+the corrected word and their slot, and the pending store completes on
+``st_done``. Each lane reports the answer of a return on ``ret_done``, and the
+slot counts its returns down at those answers. The CompAck leaves after the
+pass and after every merged load was answered at its port, which can be
+several cycles after the return when a corrected word in S5 takes the
+return's response slot and the return replays.
 
 M lane
 ------
@@ -1293,7 +1297,7 @@ from it as follows.
      - The fill unit owns the data write, so merging in the fill buffer
        needs no second pass.
    * - The CompAck leaves after the fill's pass and after every merged load
-       was returned. A load fill that is not installed answers its loads,
+       was answered. A load fill that is not installed answers its loads,
        gives a release, then sends its CompAck.
      - A snoop must not overtake the loads of a fill, or the core sees the
        release before the old data and breaks TSO load order. A load fill
@@ -1339,8 +1343,8 @@ from it as follows.
        against the install decision in S3. A replayed pass searches for its
        entry again, so lane ops need not wait for it.
    * - The release of a load fill that was not installed goes out in a
-       second M-lane pass that only releases. It enters S0 at least two
-       cycles after the last load return.
+       second M-lane pass that only releases. It is requested only after
+       the last of the fill's loads was answered.
      - The first pass decides before the loads are returned, so a release
        given there would reach the core ahead of them.
    * - The pending store is answered in the same step that retires its

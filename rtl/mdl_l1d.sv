@@ -180,6 +180,7 @@ module mdl_l1d
   logic                                                           fill_ready;
   fill_beat_t                                                     fill_beat;
   fill_ret_t                   [  NUM_LD_PORTS-1:0]               fill_ret;
+  ret_done_t                   [  NUM_LD_PORTS-1:0]               ret_done;
   st_done_t                                                       st_done;
   logic                                                           st_done_ready;
   logic                                                           ack_valid;
@@ -297,6 +298,7 @@ module mdl_l1d
       .rq_inj_error_i  (rq_inj_error),
       .rq_inj_ready_o  (rq_inj_ready),
       .fill_ret_i      (fill_ret),
+      .ret_done_o      (ret_done),
       .st_done_i       (st_done),
       .st_done_ready_o (st_done_ready),
       .amo_req_o       (amo_req),
@@ -498,6 +500,7 @@ module mdl_l1d
       .fb_rd_slot_i   (fb_rd_slot),
       .fb_rd_data_o   (fb_rd_data),
       .fill_ret_o     (fill_ret),
+      .ret_done_i     (ret_done),
       .word_evt_o     (fill_word_evt),
       .merge_evt_o    (fill_merge_evt),
       .st_done_o      (st_done),

@@ -60,6 +60,7 @@ module mdl_pipe
 
     // Fills
     input  fill_ret_t [NUM_LD_PORTS-1:0] fill_ret_i,
+    output ret_done_t [NUM_LD_PORTS-1:0] ret_done_o,
     input  st_done_t                     st_done_i,
     output logic                         st_done_ready_o,
 
@@ -244,6 +245,7 @@ module mdl_pipe
         .req_i            (ld_req_i[port]),
         .resp_valid_o     (ld_resp_valid[port]),
         .resp_o           (ld_resp_o[port]),
+        .ret_done_o       (ret_done_o[port]),
         .tlb_req_valid_o  (tlb_valid[port]),
         .tlb_req_o        (tlb_req_o[port]),
         .tlb_resp_i       (tlb_resp_i[port]),

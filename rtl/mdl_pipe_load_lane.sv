@@ -23,6 +23,7 @@ module mdl_pipe_load_lane
     input  ld_req_t  req_i,
     output logic     resp_valid_o,
     output ld_resp_t resp_o,
+    output ret_done_t ret_done_o,
 
     // TLB
     output logic      tlb_req_valid_o,
@@ -139,22 +140,26 @@ module mdl_pipe_load_lane
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A replayed op keeps the answer it already has, such as a TLB fault, because
-  // it comes back translated and does not ask the TLB again
+  // it comes back translated and does not ask the TLB again. A merged-load return
+  // keeps its fill-buffer slot, which counts its answer.
   typedef struct packed {
     lane_op_t op;
     status_e  status;
+    fb_idx_t  fill_slot;
   } replay_t;
 
   typedef struct packed {
     logic     valid;
     lane_op_t op;
     status_e  status;
+    fb_idx_t  fill_slot;
   } s1_t;
 
   typedef struct packed {
     logic                      valid;
     lane_op_t                  op;
     status_e                   status;
+    fb_idx_t                   fill_slot;
     logic                      granted;
     logic                      tag_written;
     way_mask_t                 written_ways;
@@ -165,6 +170,7 @@ module mdl_pipe_load_lane
     logic       valid;
     lane_op_t   op;
     status_e    status;
+    fb_idx_t    fill_slot;
     logic       read;
     logic       hit;
     way_t       hit_way;
@@ -180,6 +186,7 @@ module mdl_pipe_load_lane
     logic                    valid;
     lane_op_t                op;
     status_e                 status;
+    fb_idx_t                 fill_slot;
     way_t                    hit_way;
     logic                    hit_prefetch;
     logic                    hit_dirty;
@@ -204,6 +211,7 @@ module mdl_pipe_load_lane
   held_t held_q, held_d;
   logic resp_valid_q, resp_valid_d;
   ld_resp_t resp_q, resp_d;
+  ret_done_t ret_done_q, ret_done_d;
   ras_data_evt_t data_evt_q, data_evt_d;
   ras_par_evt_t par_evt_q, par_evt_d;
   logic                             active_q;
@@ -268,6 +276,7 @@ module mdl_pipe_load_lane
   lane_op_t pf_op;
   lane_op_t s0_op;
   status_e  s0_status;
+  fb_idx_t  s0_fill_slot;
   logic     s0_valid;
   logic     core_take;
   logic     rq_take;
@@ -319,16 +328,19 @@ module mdl_pipe_load_lane
   assign pf_take = pf_valid_i && pf_ready_o;
 
   always_comb begin
-    s0_valid  = 1'b1;
-    s0_status = STATUS_DONE;
+    s0_valid     = 1'b1;
+    s0_status    = STATUS_DONE;
+    s0_fill_slot = '0;
     if (fill_ret_i.valid) begin
-      s0_op = fill_op;
+      s0_op        = fill_op;
+      s0_fill_slot = fill_ret_i.slot;
     end else if (pf_force_i) begin
       s0_op    = pf_op;
       s0_valid = pf_take;
     end else if (head_valid) begin
-      s0_op     = head_op.op;
-      s0_status = head_op.status;
+      s0_op        = head_op.op;
+      s0_status    = head_op.status;
+      s0_fill_slot = head_op.fill_slot;
     end else if (core_take) begin
       s0_op = core_op;
     end else if (rq_take) begin
@@ -343,9 +355,10 @@ module mdl_pipe_load_lane
   assign tlb_req_o.vpn   = s0_op.op.paddr[PA_W-1:PAGE_OFF_W];
 
   always_comb begin
-    s1_d.valid  = s0_valid;
-    s1_d.op     = s0_op;
-    s1_d.status = s0_status;
+    s1_d.valid     = s0_valid;
+    s1_d.op        = s0_op;
+    s1_d.status    = s0_status;
+    s1_d.fill_slot = s0_fill_slot;
   end
 
   // ---------------------------------------------------------------------------
@@ -406,6 +419,7 @@ module mdl_pipe_load_lane
     s2_d.op.op.paddr   = s1_paddr;
     s2_d.op.translated = 1'b1;
     s2_d.status        = s1_status;
+    s2_d.fill_slot     = s1_q.fill_slot;
     s2_d.granted       = rd_gnt_i;
     s2_d.tag_written   = tag_write_hits(tag_wr_i, set_of(s1_q.op.op.paddr));
     s2_d.written_ways  = tag_write_ways(tag_wr_i, set_of(s1_q.op.op.paddr));
@@ -462,6 +476,7 @@ module mdl_pipe_load_lane
     s3_d.valid        = s2_q.valid && !s2_replay;
     s3_d.op           = s2_q.op;
     s3_d.status       = s2_lost ? STATUS_ERROR : s2_q.status;
+    s3_d.fill_slot    = s2_q.fill_slot;
     s3_d.read         = rd_acc_o.en;
     s3_d.hit          = s2_cmp.hit;
     s3_d.hit_way      = s2_cmp.way;
@@ -535,6 +550,7 @@ module mdl_pipe_load_lane
     s4_d.valid        = s3_q.valid && !s3_replay;
     s4_d.op           = s3_q.op;
     s4_d.status       = s3_q.status;
+    s4_d.fill_slot    = s3_q.fill_slot;
     s4_d.hit_way      = s3_q.hit_way;
     s4_d.hit_prefetch = s3_q.hit_prefetch;
     s4_d.hit_dirty    = s3_q.hit_dirty;
@@ -712,6 +728,7 @@ module mdl_pipe_load_lane
   always_comb begin
     resp_valid_d = 1'b0;
     resp_d       = '0;
+    ret_done_d   = '0;
     if (held_q.valid) begin
       resp_valid_d = !held_released;
       resp_d.tag = held_q.op.op.tag;
@@ -719,15 +736,18 @@ module mdl_pipe_load_lane
       resp_d.data = align_load(held_word, held_q.op.op.paddr[WORD_OFF_W-1:0], held_q.op.op.size,
                                held_q.op.op.sign);
     end else if (s4_respond) begin
-      resp_valid_d  = 1'b1;
-      resp_d.tag    = s4_q.op.op.tag;
-      resp_d.status = s4_status;
-      resp_d.data   = s4_data;
+      resp_valid_d     = 1'b1;
+      resp_d.tag       = s4_q.op.op.tag;
+      resp_d.status    = s4_status;
+      resp_d.data      = s4_data;
+      ret_done_d.valid = s4_q.op.from_fill;
+      ret_done_d.slot  = s4_q.fill_slot;
     end
   end
 
   assign resp_valid_o = resp_valid_q;
   assign resp_o       = resp_q;
+  assign ret_done_o   = ret_done_q;
 
   // ---------------------------------------------------------------------------
   // Replays
@@ -736,10 +756,12 @@ module mdl_pipe_load_lane
   // Only lost banks age a load. A load held back for another reason, such as a
   // fill in progress for its line, starts again from zero, so it never takes
   // bank slots from the line mover that would end its wait.
-  function automatic replay_t replayed(lane_op_t op, status_e status, logic lost_bank);
+  function automatic replay_t replayed(lane_op_t op, status_e status, fb_idx_t fill_slot,
+                                       logic lost_bank);
     replay_t result;
     result.op         = op;
     result.status     = status;
+    result.fill_slot  = fill_slot;
     result.op.replays = '0;
     if (lost_bank) begin
       result.op.replays = (op.replays == '1) ? op.replays : op.replays + REPLAYS_W'(1);
@@ -757,11 +779,11 @@ module mdl_pipe_load_lane
       s2_replay && !is_prefetch(s2_q.op),
       s1_replay
     };
-    push_op[0] = replayed(s2_d.op, s2_d.status, 1'b1);
-    push_op[1] = replayed(s2_q.op, s2_q.status, 1'b0);
-    push_op[2] = replayed(s3_q.op, s3_q.status, 1'b0);
-    push_op[3] = replayed(s4_q.op, s4_q.status, 1'b0);
-    push_op[4] = replayed(held_q.op, STATUS_DONE, 1'b0);
+    push_op[0] = replayed(s2_d.op, s2_d.status, s2_d.fill_slot, 1'b1);
+    push_op[1] = replayed(s2_q.op, s2_q.status, s2_q.fill_slot, 1'b0);
+    push_op[2] = replayed(s3_q.op, s3_q.status, s3_q.fill_slot, 1'b0);
+    push_op[3] = replayed(s4_q.op, s4_q.status, s4_q.fill_slot, 1'b0);
+    push_op[4] = replayed(held_q.op, STATUS_DONE, '0, 1'b0);
   end
 
   // ---------------------------------------------------------------------------
@@ -779,6 +801,7 @@ module mdl_pipe_load_lane
       held_q       <= '0;
       resp_valid_q <= 1'b0;
       resp_q       <= '0;
+      ret_done_q   <= '0;
       data_evt_q   <= '0;
       par_evt_q    <= '0;
       train_q      <= '0;
@@ -792,6 +815,7 @@ module mdl_pipe_load_lane
       held_q       <= held_d;
       resp_valid_q <= resp_valid_d;
       resp_q       <= resp_d;
+      ret_done_q   <= ret_done_d;
       data_evt_q   <= data_evt_d;
       par_evt_q    <= par_evt_d;
       train_q      <= train_d;
@@ -824,6 +848,9 @@ module mdl_pipe_load_lane
   `MDL_ASSERT_HANDSHAKE(rq_hs, rq_valid_i, rq_ready_o, rq_op_i)
   `MDL_ASSERT(forward_single, $onehot0(s4_q.forward & {st_s5_i[1].valid, st_s5_i[0].valid}))
   `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)
+  `MDL_ASSERT(ret_done_with_answer, ret_done_o.valid |-> resp_valid_o)
+  `MDL_ASSERT(fill_ret_never_lost,
+              s4_q.valid && s4_q.op.from_fill |-> (resp_valid_d && ret_done_d.valid) || s4_replay)
 `endif
 
 endmodule

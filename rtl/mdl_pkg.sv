@@ -576,7 +576,14 @@ package mdl_pkg;
     merged_ld_t ld;
     word_t      data;
     logic       error;
+    fb_idx_t    slot;
   } fill_ret_t;
+
+  // A merged load answered at its port, with the fill-buffer slot that returned it
+  typedef struct packed {
+    logic    valid;
+    fb_idx_t slot;
+  } ret_done_t;
 
   // A word with a nonzero syndrome that leaves the fill buffer for a merged load, or the
   // write-back buffer or the snoop queue for the link, given by its line and its index in

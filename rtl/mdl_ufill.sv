@@ -1,9 +1,10 @@
 // Fill unit: the fill buffer and the maintenance-lane pass of every Data response.
 // A response lands in a free slot and asks for one M-lane pass, whose S3 decision (install,
 // upgrade in place, drop or replay) mdl_ufill_decide makes. Merged loads are then returned from
-// the slot, the CompAck is queued once the pass is done and the loads are out, and the entry
-// is retired or sent back to request E. An error response, a lost way near the line or an
-// MSHR entry that failed its parity check makes the fill install nothing and answer ERROR.
+// the slot, the CompAck is queued once the pass is done and the loads are answered at their
+// ports, and the entry is retired or sent back to request E. An error response, a lost way
+// near the line or an MSHR entry that failed its parity check makes the fill install nothing
+// and answer ERROR.
 module mdl_ufill
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -42,6 +43,7 @@ module mdl_ufill
 
     // Merged loads and the pending store
     output fill_ret_t [NUM_LD_PORTS-1:0] fill_ret_o,
+    input  ret_done_t [NUM_LD_PORTS-1:0] ret_done_i,
     output word_err_t [NUM_LD_PORTS-1:0] word_evt_o,
     output word_err_t                    merge_evt_o,
     output st_done_t                     st_done_o,
@@ -393,8 +395,8 @@ module mdl_ufill
   // ---------------------------------------------------------------------------
 
   // A return takes two cycles: a slot and up to one load per lane are picked, then the words
-  // are read from the slot and corrected. The CompAck and a release pass wait for both. Every
-  // slot's picks are formed side by side and the grant selects one, to keep the pick short.
+  // are read from the slot and corrected. Every slot's picks are formed side by side and the
+  // grant selects one, to keep the pick short.
   load_mask_t [  FB_ENTRIES-1:0]                   ret_mask_q;
   load_mask_t [  FB_ENTRIES-1:0]                   ret_mask_d;
   merged_ld_t [  FB_ENTRIES-1:0][  MAX_MERGED-1:0] ret_loads_q;
@@ -505,6 +507,7 @@ module mdl_ufill
       fill_ret_d[lane].ld    = pick_q[lane].ld;
       fill_ret_d[lane].error = meta_q[pick_slot_q].error || uncorrectable;
       fill_ret_d[lane].data  = meta_q[pick_slot_q].error ? '0 : corrected;
+      fill_ret_d[lane].slot  = pick_slot_q;
     end
 
     // A slot that answers ERROR for the whole line has logged its own record
@@ -551,6 +554,47 @@ module mdl_ufill
 
   assign fill_ret_o = fill_ret_q;
   assign word_evt_o = word_evt_q;
+
+  // ---------------------------------------------------------------------------
+  // Merged-load answers
+  // ---------------------------------------------------------------------------
+
+  // The CompAck and a release pass wait until every load of the slot is answered at its port.
+  // A return reaches the port in S5 of its lane, or later when a corrected word takes its
+  // response slot and it replays, so we count the returns read from the slot down at the
+  // answers the lanes report.
+  logic       [FB_ENTRIES-1:0][MERGED_CNT_W-1:0] unanswered_q;
+  logic       [FB_ENTRIES-1:0][MERGED_CNT_W-1:0] unanswered_d;
+  logic       [FB_ENTRIES-1:0][MERGED_CNT_W-1:0] answered;
+  slot_mask_t                                    loads_open;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      logic [MERGED_CNT_W-1:0] read;
+      read           = '0;
+      answered[slot] = '0;
+      for (int unsigned lane = 0; lane < NUM_LD_PORTS; lane++) begin
+        if (pick_q[lane].valid && (pick_slot_q == fb_idx_t'(slot))) begin
+          read = read + 1'b1;
+        end
+        if (ret_done_i[lane].valid && (ret_done_i[lane].slot == fb_idx_t'(slot))) begin
+          answered[slot] = answered[slot] + 1'b1;
+        end
+      end
+      unanswered_d[slot] = unanswered_q[slot] + read - answered[slot];
+      // Still open after this cycle's answers
+      loads_open[slot] = (ret_mask_q[slot] != '0) || pick_holds[slot]
+                      || (unanswered_q[slot] != answered[slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unanswered_q <= '0;
+    end else begin
+      unanswered_q <= unanswered_d;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // CompAck
@@ -634,11 +678,9 @@ module mdl_ufill
                          || (beat0_fire && fill_i.flit.error && (alloc_slot == fb_idx_t'(slot)));
       done_now[slot]      = m_done_i.valid && (m_done_i.kind == MOP_FILL)
                          && (m_done_i.src == fb_idx_t'(slot));
-      enter_ack[slot]     = (done_now[slot] || (state_q[slot] == SLOT_LOADS))
-                         && (ret_mask_q[slot] == '0) && !pick_holds[slot]
+      enter_ack[slot]     = (done_now[slot] || (state_q[slot] == SLOT_LOADS)) && !loads_open[slot]
                          && !(need_release_q[slot] && !release_pass_q[slot]);
-      enter_release[slot] = (done_now[slot] || (state_q[slot] == SLOT_LOADS))
-                         && (ret_mask_q[slot] == '0) && !pick_holds[slot]
+      enter_release[slot] = (done_now[slot] || (state_q[slot] == SLOT_LOADS)) && !loads_open[slot]
                          && need_release_q[slot] && !release_pass_q[slot];
       finish_slots[slot]  = ((state_q[slot] == SLOT_FINISH) && !owes_store[slot])
                          || (ack_fire && (ack_slot_q == fb_idx_t'(slot)) && !owes_store[slot]);
@@ -676,9 +718,7 @@ module mdl_ufill
       // Loads served without an install still need a release, after the loads
       need_release_d[s3_slot] = no_way && (new_loads != '0);
     end
-    // Loads out, then the release pass if one is owed, then the CompAck. The release pass
-    // enters S0 at least two cycles after the last load return, so the release is reported
-    // after the load's response.
+    // Loads answered, then the release pass if one is owed, then the CompAck
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
       if (enter_release[slot]) begin
         state_d[slot]        = SLOT_READY;
@@ -764,6 +804,21 @@ module mdl_ufill
   for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret_check
     `MDL_ASSERT(fill_ret_own_lane,
                 fill_ret_q[lane].valid |-> (fill_ret_q[lane].ld.port == PORT_W'(lane)))
+  end
+  `MDL_ASSERT(ack_after_answers,
+              ack_valid_o |-> (unanswered_q[ack_slot_q] == '0) && (ret_mask_q[ack_slot_q] == '0)
+                               && !pick_holds[ack_slot_q])
+  `MDL_ASSERT(release_pass_after_answers,
+              (m_req_o.valid && release_pass_q[mreq_slot_q]) |-> !loads_open[mreq_slot_q])
+  for (genvar slot = 0; slot < FB_ENTRIES; slot++) begin : g_answer_check
+    `MDL_ASSERT(answer_of_read_return, answered[slot] <= unanswered_q[slot])
+    `MDL_ASSERT(answers_only_while_open,
+                (unanswered_q[slot] != '0)
+                    |-> ((state_q[slot] == SLOT_MOVE) || (state_q[slot] == SLOT_LOADS)))
+    // A line that a fill evicts or drops has no merged load left to answer
+    `MDL_ASSERT(no_release_under_open_loads,
+                (decide && m_act_o.release_line && (s3_slot != fb_idx_t'(slot))
+                 && (m_act_o.rel_line == meta_q[slot].line)) |-> !loads_open[slot])
   end
 
 endmodule

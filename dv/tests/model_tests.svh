@@ -459,8 +459,179 @@ task automatic test_miss_before_compack();
   wait_quiet();
 endtask
 
+
+// ---------------------------------------------------------------------------
+// Merged loads and the CompAck
+// ---------------------------------------------------------------------------
+
+// The first CompAck of a line since a cycle, with the cycle of its Data's first beat
+function automatic longint first_ack(longint line, longint since, output longint beat0);
+  beat0 = -1;
+  foreach (ack_log[i]) begin
+    if (ack_log[i].cache == 0 && ack_log[i].line == line && ack_log[i].at >= since) begin
+      beat0 = ack_log[i].beat0;
+      return ack_log[i].at;
+    end
+  end
+  return -1;
+endfunction
+
+// A set away from the warmed lines, and below NUM_SETS so that the line's
+// address is kept whole in its tag and set
+function automatic int fresh_set();
+  return (NUM_SETS >= 64) ? 8 + urand(56) : urand(NUM_SETS);
+endfunction
+
+// Every load of the line taken before its Data arrived was merged into the fill,
+// so it must be answered in an earlier cycle than the fill's CompAck
+function automatic void check_answered_before_ack(longint line, int ids[$], longint since,
+                                                  string what);
+  longint ack;
+  longint beat0;
+  ack = first_ack(line, since, beat0);
+  tb_check(ack >= 0, $sformatf("%s: no CompAck for line %h", what, line));
+  if (ack < 0) return;
+  foreach (ids[i]) begin
+    if (!ld_log.exists(ids[i]) || ld_log[ids[i]].accept >= beat0) continue;
+    tb_check(ld_log[ids[i]].resp < ack, $sformatf(
+             "%s: merged load id %0d of line %h answered in %0d, CompAck in %0d", what, ids[i],
+             line, ld_log[ids[i]].resp, ack));
+  end
+endfunction
+
+// Merged loads are answered from the fill before its CompAck: two to eight loads
+// on one port or three, with and without hits on every port, then with a
+// corrected word in S5 taking the response slot of a return, and with fourteen
+// lines of one set, whose fills evict lines of the set. A load answered after its
+// line's release must come from a read sent after the release.
+task automatic test_merged_before_compack();
+  int counts[4] = '{2, 3, 5, 8};
+  int base_resp[2];
+  int late;
+  int evicted;
+  home_lat_mode = 0;
+  home_l2_lat = 40;
+  prefetcher_off();
+  warm_set_of_lines(8, 1'b1);
+
+  for (int round = 0; round < 16; round++) begin
+    paddr_t target;
+    longint since;
+    longint start;
+    int ids[$];
+    int n;
+    bit spread;
+    bit traffic;
+    n = counts[round % 4];
+    spread = (round / 4) % 2;
+    traffic = round / 8;
+    target = make_addr(fresh_tag(), fresh_set(), 0);
+    since = cycle;
+    start = cycle + 4;
+    for (int i = 0; i < n; i++)
+      ids.push_back(ld(0, spread ? i % 3 : 0, target | paddr_t'(8 * (i % 8)), SIZE_D, 1'b0,
+                       start + i));
+    if (traffic) begin
+      for (int t = 30; t < 70; t++) begin
+        for (int p = 0; p < NUM_LD_PORTS; p++)
+          void'(ld(0, p, warm_lines[(p + t) % 8] | paddr_t'(8 * spread_word(p)), SIZE_D, 1'b0,
+                   start + t));
+      end
+    end
+    wait_quiet();
+    check_answered_before_ack(line_key(target), ids, since, $sformatf(
+                              "%0d loads on %s%s", n, spread ? "three ports" : "one port",
+                              traffic ? " with hits" : ""));
+  end
+
+  // A corrected hit in S5 takes the response slot of a return, which replays. The
+  // hit is swept across the returns of two loads on each port.
+  late = 0;
+  for (int round = -1; round < 3 * 8; round++) begin
+    paddr_t target;
+    paddr_t word;
+    longint since;
+    longint start;
+    int ids[$];
+    int p;
+    int bank;
+    p = (round < 0) ? 0 : round / 8;
+    bank = (round < 0) ? 0 : round % 8;
+    word = warm_lines[bank] | paddr_t'(8 * bank);
+    if (round >= 0) begin
+      inject_data(0, bank, 1'b0);
+      wait_store(st(0, word, rand64()));
+      wait_injected(0);
+      wait_quiet();
+    end
+    target = make_addr(fresh_tag(), fresh_set(), 0);
+    since = cycle;
+    start = cycle + 4;
+    ids.push_back(ld(0, p, target, SIZE_D, 1'b0, start));
+    ids.push_back(ld(0, p, target | 8, SIZE_D, 1'b0, start + 1));
+    if (round >= 0) void'(ld(0, p, word, SIZE_D, 1'b0, start + base_resp[0] - 9 + bank));
+    wait_quiet();
+    if (round < 0) begin
+      base_resp[0] = int'(ld_log[ids[0]].resp - start);
+      base_resp[1] = int'(ld_log[ids[1]].resp - start);
+      continue;
+    end
+    if (ld_log[ids[0]].resp - start > base_resp[0] || ld_log[ids[1]].resp - start > base_resp[1])
+      late++;
+    check_answered_before_ack(line_key(target), ids, since, $sformatf(
+                              "corrected hit at %0d on port %0d", bank, p));
+  end
+  figure("merged_returns_behind_corrected_hit", real'(late), "rounds");
+  tb_check(late >= NUM_LD_PORTS, $sformatf(
+           "corrected hits took the response slot of merged loads in %0d rounds, one a port wanted",
+           late));
+
+  // Fourteen lines of one set, loaded on every port. A smaller MSHR file takes
+  // them in waves that it can hold, because a load that finds no entry waits in
+  // the retry queue and is not merged. With eight sets the earlier rounds have
+  // filled the set, so twice its ways are loaded to evict some of the new lines.
+  evicted = 0;
+  for (int round = 0; round < 4; round++) begin
+    paddr_t lines[2 * NUM_WAYS];
+    int ids[2 * NUM_WAYS][$];
+    longint since;
+    int count;
+    int wave;
+    int set;
+    count = (NUM_SETS >= 64) ? 14 : 2 * NUM_WAYS;
+    wave = (MSHR_ENTRIES > count) ? count : MSHR_ENTRIES - 1;
+    set = (NUM_SETS >= 64) ? 8 + 13 * round : 1 + 2 * round;
+    since = cycle;
+    for (int l = 0; l < count; l++) begin
+      longint start;
+      if (l % wave == 0) wait_quiet();
+      start = cycle + 4;
+      lines[l] = make_addr(fresh_tag(), set, 0);
+      for (int p = 0; p < NUM_LD_PORTS; p++)
+        ids[l].push_back(ld(0, p, lines[l] | paddr_t'(8 * spread_word(p)), SIZE_D, 1'b0,
+                            start + l % wave));
+    end
+    wait_quiet();
+    for (int l = 0; l < count; l++) begin
+      int done[$];
+      check_answered_before_ack(line_key(lines[l]), ids[l], since, $sformatf(
+                                "line %0d of %0d in set %0d", l, count, set));
+      if (last_release(0, line_key(lines[l]), since) < 0) continue;
+      evicted++;
+      for (int i = 0; i < ids[l].size(); i++)
+        if (ld_log.exists(ids[l][i]) && ld_log[ids[l][i]].status == STATUS_DONE)
+          done.push_back(ids[l][i]);
+      void'(check_loads_after_release(line_key(lines[l]), done, since, $sformatf(
+                                      "line %0d of %0d in set %0d", l, count, set)));
+    end
+  end
+  figure("merged_lines_evicted", real'(evicted), "lines");
+  tb_check(evicted > 0, "no line of the set's new lines was evicted");
+endtask
+
 // Dispatch
 `MDL_TEST("snoop_after_writeback_taken", test_snoop_after_writeback_taken())
+`MDL_TEST("merged_before_compack", test_merged_before_compack())
 `MDL_TEST("release_after_old_loads", test_release_after_old_loads())
 `MDL_TEST("adopt_in_decision_cycle", test_adopt_in_decision_cycle())
 `MDL_TEST("miss_before_compack", test_miss_before_compack())

@@ -25,6 +25,8 @@ module tb_fill;
   int unsigned rate_reclaim = 10;
   int unsigned rate_parity = 4;
   int unsigned rate_lost = 4;
+  // Merged-load returns answered late, as after a replay in their lane
+  int unsigned rate_answer_late = 30;
   // Per mille of cycles: a retirement offered, an unclaimed entry failing its parity check
   int unsigned rate_retire = 6;
   int unsigned rate_bad = 4;
@@ -91,6 +93,7 @@ module tb_fill;
   fb_idx_t                            fb_rd_slot;
   code_t         [     NUM_BANKS-1:0] fb_rd_data;
   fill_ret_t     [  NUM_LD_PORTS-1:0] fill_ret;
+  ret_done_t     [  NUM_LD_PORTS-1:0] ret_done;
   st_done_t                           st_done;
   logic                               st_done_ready;
   pend_st_t                           pend_st;
@@ -176,6 +179,7 @@ module tb_fill;
       .fb_rd_slot_i   (fb_rd_slot),
       .fb_rd_data_o   (fb_rd_data),
       .fill_ret_o     (fill_ret),
+      .ret_done_i     (ret_done),
       .st_done_o      (st_done),
       .st_done_ready_i(st_done_ready),
       .pend_st_i      (pend_st),
@@ -264,6 +268,7 @@ module tb_fill;
     int unsigned num_loads;
     merged_ld_t  loads[MAX_MERGED];
     bit          returned[MAX_MERGED];
+    bit          answered[MAX_MERGED];
     bit          has_store;
     bit          store_answered;
     bit          acked;
@@ -463,6 +468,7 @@ module tb_fill;
   int unsigned fills_seen;
   int unsigned acks_seen;
   int unsigned loads_returned;
+  int unsigned answers_seen;
   int unsigned installs;
   int unsigned upgrades;
   int unsigned drops;
@@ -702,6 +708,17 @@ module tb_fill;
   // The stand-ins draw their numbers in this process, so the seed is given to it here
   bit                        seeded = 1'b0;
 
+  // Load lanes: a return is answered at its port in S5, or later when it replays
+  typedef struct {
+    int      entry;
+    int      load;
+    fb_idx_t slot;
+    longint  due;
+  } answer_t;
+
+  answer_t answers_due[NUM_LD_PORTS][$];
+  answer_t answer_shown[NUM_LD_PORTS];
+
   always @(posedge clk) begin
     if (!seeded) begin
       void'($urandom(seed));
@@ -769,6 +786,8 @@ module tb_fill;
     m_s2         = '{default: '0};
     m_s3         = '0;
     m_done       = '0;
+    ret_done     = '0;
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) answers_due[lane].delete();
   endtask
 
   // A sent prefetch entry that can give its ID up: no loads, no store, and a response that
@@ -1163,8 +1182,15 @@ module tb_fill;
         else if (load >= int'(entries[entry].num_loads) || entries[entry].returned[load])
           fail("load returned twice");
         else begin
+          answer_t answer;
           entries[entry].returned[load] = 1'b1;
           loads_returned++;
+          answer.entry = entry;
+          answer.load  = load;
+          answer.slot  = fill_ret[lane].slot;
+          answer.due   = cycle + 5;
+          if ($urandom_range(0, 99) < rate_answer_late) answer.due += $urandom_range(1, 12);
+          answers_due[lane].push_back(answer);
           if (fill_ret[lane].ld != entries[entry].loads[load]) fail("load fields changed");
           if (int'(fill_ret[lane].ld.port) != lane) fail("load on the wrong lane");
           expect_error = error_of_entry[entry] ||
@@ -1197,9 +1223,30 @@ module tb_fill;
         if (entries[entry].valid && entries[entry].claimed && (entries[entry].id == ack_id)) begin
           entries[entry].acked = 1'b1;
           for (int load = 0; load < entries[entry].num_loads; load++) begin
-            if (!entries[entry].returned[load]) fail("CompAck before a merged load");
+            if (!entries[entry].answered[load]) fail("CompAck before a merged load's answer");
           end
         end
+      end
+    end
+
+    // Answers shown in this cycle are taken after the CompAck check, so a CompAck in the
+    // same cycle as an answer fails
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
+      int pick;
+      if (ret_done[lane].valid) begin
+        entries[answer_shown[lane].entry].answered[answer_shown[lane].load] = 1'b1;
+        answers_seen++;
+      end
+      pick = -1;
+      for (int index = 0; index < answers_due[lane].size(); index++) begin
+        if ((pick < 0) && (answers_due[lane][index].due <= cycle)) pick = index;
+      end
+      ret_done[lane] <= '0;
+      if (pick >= 0) begin
+        answer_shown[lane]   = answers_due[lane][pick];
+        ret_done[lane].valid <= 1'b1;
+        ret_done[lane].slot  <= answers_due[lane][pick].slot;
+        answers_due[lane].delete(pick);
       end
     end
 
@@ -1548,6 +1595,11 @@ module tb_fill;
       if (!m_act.release_line || (m_act.rel_line != m_s3.line) || m_act.tag_wr || m_act.wr_line
           || m_act.rd_line || m_act.replay)
         fail("release_pass pass");
+      if (entry >= 0) begin
+        for (int load = 0; load < entries[entry].num_loads; load++) begin
+          if (!entries[entry].answered[load]) fail("release pass before a merged load's answer");
+        end
+      end
       releases++;
       release_owed[slot] = 1'b0;
       schedule(slot, 1'b0, m_s3.line, entry, 1'b0);
@@ -1693,6 +1745,7 @@ module tb_fill;
     void'($value$plusargs("txn=%d", num_txn));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("rate_answer_late=%d", rate_answer_late));
     void'($value$plusargs("rate_cmo=%d", rate_cmo));
     void'($value$plusargs("rate_retire=%d", rate_retire));
     void'($value$plusargs("min_cmos_retired=%d", min_cmos_retired));
@@ -1728,6 +1781,8 @@ module tb_fill;
     victim        = '0;
     fb_rd_slot    = '0;
     st_done_ready = 1'b0;
+    ret_done      = '0;
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) answers_due[lane].delete();
     rst_n         = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1761,6 +1816,8 @@ module tb_fill;
     for (int slot = 0; slot < FB_ENTRIES; slot++) begin
       if (fill_busy[slot].valid) fail($sformatf("slot %0d busy at the end", slot));
     end
+    if ((resets == 0) && (answers_seen != loads_returned))
+      fail($sformatf("%0d of %0d merged loads answered", answers_seen, loads_returned));
     for (int id = 0; id < NUM_IDS; id++) begin
       if (home_id_live[id]) fail($sformatf("ID %0d still open at the home node", id));
       if (unresolved[id]) fail($sformatf("retired ID %0d never resolved", id));
