@@ -1,0 +1,798 @@
+// Store order, TLB answers and fill answers at the core ports
+
+// Releases seen on the line release port, for checks that need every one
+typedef struct {
+  longint line;
+  longint at;
+} release_rec_t;
+
+release_rec_t release_seen[$];
+bit release_watch;
+
+task automatic watch_releases();
+  release_seen.delete();
+  release_watch = 1'b1;
+  fork
+    while (release_watch) begin
+      @(posedge clk);
+      if (rel_valid[0] === 1'b1) release_seen.push_back('{longint'(rel_line[0]), cycle});
+    end
+  join_none
+endtask
+
+// Cycle of the CompAck of the first Data response for a line at or after a
+// cycle, or -1
+function automatic longint compack_of(longint line, longint since, output longint beat0);
+  beat0 = -1;
+  foreach (ack_log[i]) begin
+    if (ack_log[i].cache == 0 && ack_log[i].line == line && ack_log[i].beat0 >= since) begin
+      beat0 = ack_log[i].beat0;
+      return ack_log[i].at;
+    end
+  end
+  return -1;
+endfunction
+
+// A load answered after a release of its line that came while it was in
+// flight must come from a fill whose data arrived after that release
+function automatic int check_release_order(int ids[$], string what);
+  int stale;
+  stale = 0;
+  foreach (ids[i]) begin
+    ld_log_t rec;
+    if (!ld_log.exists(ids[i]) || ld_log[ids[i]].status != STATUS_DONE) continue;
+    rec = ld_log[ids[i]];
+    foreach (release_seen[r]) begin
+      bit refetched;
+      if (release_seen[r].line != line_key(rec.paddr) || release_seen[r].at < rec.accept ||
+          release_seen[r].at >= rec.resp)
+        continue;
+      refetched = 1'b0;
+      foreach (ack_log[a]) begin
+        if (ack_log[a].cache == 0 && ack_log[a].line == line_key(rec.paddr) &&
+            ack_log[a].beat0 > release_seen[r].at && ack_log[a].beat0 < rec.resp)
+          refetched = 1'b1;
+      end
+      if (!refetched) stale++;
+      tb_check(refetched, $sformatf(
+               "%s: load id %0d of line %h accepted in %0d answered in %0d, after the release in %0d, with no fill since",
+               what,
+               rec.id,
+               line_key(rec.paddr),
+               rec.accept,
+               rec.resp,
+               release_seen[r].at
+               ));
+    end
+  end
+  return stale;
+endfunction
+
+// ---------------------------------------------------------------------------
+// TLB answer of a load that follows a corrected load
+// ---------------------------------------------------------------------------
+
+// On each port, a load of a word with an injected single-bit error, and right
+// behind it on the same port a load whose page the TLB answers with fault set
+// or hit clear. The page number of that answer names a line the cache holds,
+// or one it does not, so that a wrong pass either reads it or sends a read.
+// Hits follow on the port. The second load is placed one cycle before the
+// corrected one, and one, two and three cycles after it.
+task automatic test_corrected_load_tlb();
+  int gaps[4] = '{-1, 1, 2, 3};
+  int cases;
+  prefetcher_off();
+  home_lat_mode = 0;
+  cases = 0;
+  for (int port = 0; port < NUM_LD_PORTS; port++) begin
+    foreach (gaps[g]) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        paddr_t line_addr;
+        paddr_t word_addr;
+        paddr_t target;
+        paddr_t vaddr;
+        tlb_entry_t entry;
+        longint vpn;
+        longint at;
+        longint since;
+        int gap;
+        int bank;
+        int id_corrected;
+        int id_tlb;
+        int hits[$];
+        string what;
+
+        // Word with a single-bit error, and a line for the answer's page
+        gap = gaps[g];
+        bank = urand(NUM_BANKS);
+        line_addr = make_addr(fresh_tag(), urand(NUM_SETS), 0);
+        word_addr = line_addr | paddr_t'(8 * bank);
+        warm(0, line_addr | paddr_t'(8 * ((bank + 1) % 8)), 1'b1);
+        inject_data(0, bank, 1'b0);
+        wait_store(st(0, word_addr, rand64()));
+        wait_injected(0);
+        target = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+        if (kind < 2) warm(0, target);
+        wait_quiet();
+
+        vpn = longint'(fresh_tag());
+        entry.hit = !kind[0];
+        entry.fault = !kind[0];
+        entry.ppn = target[PA_W-1:PAGE_OFF_W];
+        tlb_map[0][vpn] = entry;
+        vaddr = {vpn[TAG_W-1:0], target[PAGE_OFF_W-1:0]};
+        what = $sformatf("port %0d, %s load %0d cycles from a corrected load, page %s",
+                         port, entry.fault ? "faulting" : "TLB-missing", gap,
+                         kind < 2 ? "held" : "absent");
+
+        since = cycle;
+        at = cycle + 4;
+        if (gap < 0) id_tlb = ld(0, port, vaddr, SIZE_D, 1'b0, at + gap);
+        id_corrected = ld(0, port, word_addr, SIZE_D, 1'b0, at);
+        if (gap > 0) id_tlb = ld(0, port, vaddr, SIZE_D, 1'b0, at + gap);
+        for (int i = 0; i < 4; i++)
+          hits.push_back(ld(0, port, line_addr | paddr_t'(8 * ((bank + 1) % 8)), SIZE_D, 1'b0,
+                            at + gap + 1 + i));
+        wait_quiet();
+
+        if (!tb_ran(ld_log.exists(id_corrected) && ld_log.exists(id_tlb), what)) continue;
+        tb_check(ld_log[id_corrected].status == STATUS_DONE &&
+                 ld_log[id_corrected].resp == ld_log[id_corrected].accept + 6, $sformatf(
+                 "%s: corrected load answered %s after %0d cycles, expected DONE after 6",
+                 what,
+                 ld_log[id_corrected].status.name(),
+                 ld_log[id_corrected].resp - ld_log[id_corrected].accept
+                 ));
+        tb_check(ld_log[id_tlb].accept == ld_log[id_corrected].accept + gap, $sformatf(
+                 "%s: loads accepted in %0d and %0d", what, ld_log[id_corrected].accept,
+                 ld_log[id_tlb].accept));
+        tb_check(ld_log[id_tlb].status == (entry.fault ? STATUS_TLB_FAULT : STATUS_TLB_MISS),
+                 $sformatf(
+                 "%s: answered %s in %0d (accepted in %0d), data %h",
+                 what,
+                 ld_log[id_tlb].status.name(),
+                 ld_log[id_tlb].resp,
+                 ld_log[id_tlb].accept,
+                 ld_log[id_tlb].data
+                 ));
+        tb_check(requests_for(0, target, since) == 0, $sformatf(
+                 "%s: a read of line %h was sent", what, line_key(target)));
+        cases++;
+      end
+    end
+  end
+  figure("corrected_load_tlb_cases", real'(cases), "cases");
+endtask
+
+// A check that could not run fails the test
+function automatic bit tb_ran(bit ran, string what);
+  tb_check(ran, $sformatf("%s: the case did not run", what));
+  return ran;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Loads merged into a fill
+// ---------------------------------------------------------------------------
+
+// A miss and one to seven more loads of its line, on one port or spread over
+// three, alone, beside hits to another line, or with a SnpUnique that the home
+// node sends as soon as the fill is acknowledged. Every load of the line
+// accepted before the fill's data must be answered before its CompAck, and
+// none answered after a release of its line may come from the fill before
+// it. The same checks follow for fourteen lines of one set with merged loads
+// on every port, for the same lines loaded over and over so that fills evict
+// lines just installed, and for a fill that answers its loads without
+// installing because every way is dirty and the write-back buffer is full.
+task automatic test_merged_loads_before_compack();
+  paddr_t other;
+  int merged;
+  int late;
+  int stale;
+  int evicted;
+  int thrashed;
+  int evicted_early;
+  int uninstalled;
+  prefetcher_off();
+  home_lat_mode = 0;
+  home_l2_lat = 40;
+  watch_releases();
+  other = make_addr(fresh_tag(), 1, 0);
+  warm(0, other);
+  merged = 0;
+  late = 0;
+  stale = 0;
+  evicted = 0;
+  thrashed = 0;
+  evicted_early = 0;
+  uninstalled = 0;
+
+  for (int count = 2; count <= 8; count++) begin
+    for (int spread = 0; spread < 2; spread++) begin
+      for (int busy = 0; busy < 3; busy++) begin
+        paddr_t line_addr;
+        longint at;
+        longint since;
+        longint beat0;
+        longint ack;
+        int ids[$];
+        string what;
+        line_addr = make_addr(fresh_tag(), 2 + urand(NUM_SETS - 2), 0);
+        what = $sformatf("%0d loads of line %h on %0d port%s%s", count, line_key(line_addr),
+                         spread ? 3 : 1, spread ? "s" : "",
+                         busy == 1 ? " beside hits" : busy == 2 ? ", SnpUnique after the CompAck" : "");
+        since = cycle;
+        at = cycle + 4;
+        for (int i = 0; i < count; i++) begin
+          int port;
+          port = spread ? i % NUM_LD_PORTS : 0;
+          ids.push_back(ld(0, port, line_addr | paddr_t'(8 * (i % 8)), SIZE_D, 1'b0,
+                           at + (spread ? i / NUM_LD_PORTS : i)));
+        end
+        // The home node holds a snoop of the line until the fill's CompAck
+        if (busy == 2) snoop(0, line_addr, SNP_UNIQUE, at + 20);
+        if (busy == 1) begin
+          for (int i = 0; i < 60; i++)
+            void'(ld(0, spread ? i % NUM_LD_PORTS : 1 + i % 2, other | paddr_t'(8 * urand(8)),
+                     SIZE_D, 1'b0, at + i / 2));
+        end
+        wait_quiet();
+
+        ack = compack_of(line_key(line_addr), since, beat0);
+        if (!tb_ran(ack >= 0, what)) continue;
+        foreach (release_seen[r])
+          if (release_seen[r].line == line_key(line_addr) && release_seen[r].at > ack) evicted++;
+        foreach (ids[i]) begin
+          if (!tb_ran(ld_log.exists(ids[i]), what)) continue;
+          // Only loads that missed before the data came were merged
+          if (ld_log[ids[i]].accept + 5 >= beat0) continue;
+          merged++;
+          if (ld_log[ids[i]].resp >= ack) late++;
+          tb_check(ld_log[ids[i]].status == STATUS_DONE && ld_log[ids[i]].resp < ack, $sformatf(
+                   "%s: load id %0d on port %0d accepted in %0d answered %s in %0d, CompAck in %0d (data in %0d)",
+                   what,
+                   ids[i],
+                   ld_log[ids[i]].port,
+                   ld_log[ids[i]].accept,
+                   ld_log[ids[i]].status.name(),
+                   ld_log[ids[i]].resp,
+                   ack,
+                   beat0
+                   ));
+        end
+        stale += check_release_order(ids, what);
+      end
+    end
+  end
+
+  // Fills that evict lines just installed
+  for (int round = 0; round < 8; round++) begin
+    paddr_t lines[$];
+    int ids[$];
+    int count;
+    int set;
+    longint at;
+    longint since;
+    string what;
+    set = 2 + urand(NUM_SETS - 2);
+    count = (MSHR_ENTRIES < 14) ? MSHR_ENTRIES : 14;
+    // At a small MSHR file the set is partly filled first, so that the
+    // crowd's fills still go past its ways
+    for (int i = count; i < 14; i++) warm(0, make_addr(fresh_tag(), set, 0));
+    wait_quiet();
+    what = $sformatf("round %0d of %0d lines in set %0d", round, count, set);
+    since = cycle;
+    at = cycle + 4;
+    for (int i = 0; i < count; i++) begin
+      lines.push_back(make_addr(fresh_tag(), set, 0));
+      for (int p = 0; p < NUM_LD_PORTS; p++)
+        ids.push_back(ld(0, p, lines[i] | paddr_t'(8 * spread_word(p)), SIZE_D, 1'b0,
+                         at + i + round % 3 * p));
+    end
+    wait_quiet();
+    foreach (lines[l]) begin
+      longint beat0;
+      longint ack;
+      ack = compack_of(line_key(lines[l]), since, beat0);
+      if (!tb_ran(ack >= 0, what)) continue;
+      foreach (ids[i]) begin
+        if (!tb_ran(ld_log.exists(ids[i]), what)) continue;
+        if (line_key(ld_log[ids[i]].paddr) != line_key(lines[l]) ||
+            ld_log[ids[i]].accept + 5 >= beat0)
+          continue;
+        merged++;
+        if (ld_log[ids[i]].resp >= ack) late++;
+        tb_check(ld_log[ids[i]].status == STATUS_DONE && ld_log[ids[i]].resp < ack, $sformatf(
+                 "%s: load id %0d of line %h on port %0d accepted in %0d answered %s in %0d, CompAck in %0d (data in %0d)",
+                 what,
+                 ids[i],
+                 line_key(lines[l]),
+                 ld_log[ids[i]].port,
+                 ld_log[ids[i]].accept,
+                 ld_log[ids[i]].status.name(),
+                 ld_log[ids[i]].resp,
+                 ack,
+                 beat0
+                 ));
+      end
+    end
+    stale += check_release_order(ids, what);
+  end
+
+  // Fourteen lines of one set loaded over and over on every port, so that
+  // fills keep evicting lines that were installed just before
+  home_lat_mode = 3;
+  home_l2_lat = 20;
+  home_llc_lat = 60;
+  for (int round = 0; round < 8; round++) begin
+    paddr_t lines[$];
+    int ids[$];
+    int set;
+    longint at;
+    set = 2 + urand(NUM_SETS - 2);
+    for (int i = 0; i < 14; i++) lines.push_back(make_addr(fresh_tag(), set, 0));
+    at = cycle + 4;
+    for (int k = 0; k < 80; k++) begin
+      for (int p = 0; p < NUM_LD_PORTS; p++)
+        ids.push_back(ld(0, p, lines[(k * NUM_LD_PORTS + p + urand(2)) % 14] |
+                                   paddr_t'(8 * spread_word(p)), SIZE_D, 1'b0, at + k));
+    end
+    wait_quiet();
+    foreach (ack_log[a]) begin
+      if (ack_log[a].cache != 0 || ack_log[a].at < at || int'(ack_log[a].line[SET_W-1:0]) != set)
+        continue;
+      foreach (release_seen[r])
+        if (release_seen[r].line == ack_log[a].line && release_seen[r].at > ack_log[a].at &&
+            release_seen[r].at <= ack_log[a].at + 3)
+          evicted_early++;
+    end
+    thrashed += ids.size();
+    stale += check_release_order(ids, $sformatf("thrash round %0d in set %0d", round, set));
+  end
+
+  // A fill into a set of dirty lines while the write-back buffer is full
+  // answers its loads without installing and releases the line, so every
+  // merged load must be answered by the release
+  for (int round = 0; round < 4; round++) begin
+    paddr_t line_addr;
+    longint since;
+    longint at;
+    longint beat0;
+    longint ack;
+    int ids[$];
+    int target_set;
+    int dirty_sets;
+    int tries;
+    string what;
+    restart();
+    prefetcher_off();
+    home_lat_mode = 0;
+    target_set = urand(NUM_SETS);
+    dirty_sets = (NUM_SETS < WB_ENTRIES + 1) ? NUM_SETS : WB_ENTRIES + 1;
+    for (int k = 0; k < dirty_sets; k++)
+      for (int i = 0; i < NUM_WAYS; i++)
+        void'(st(0, make_addr(fresh_tag(), (target_set + k) % NUM_SETS, urand(8)), rand64()));
+    wait_quiet();
+    home_hold_wback = 1'b1;
+    since = cycle;
+    tries = 0;
+    while (count_requests(0, REQ_WRITE_BACK, since) < WB_ENTRIES && tries < 4 * WB_ENTRIES) begin
+      int set;
+      set = (target_set + 1 + tries % (dirty_sets - 1)) % NUM_SETS;
+      wait_load(ld(0, tries % NUM_LD_PORTS, make_addr(fresh_tag(), set, 0)));
+      tick(20);
+      tries++;
+    end
+    what = $sformatf("uninstalled fill round %0d in set %0d", round, target_set);
+    if (!tb_ran(count_requests(0, REQ_WRITE_BACK, since) >= WB_ENTRIES, what)) begin
+      home_hold_wback = 1'b0;
+      continue;
+    end
+    line_addr = make_addr(fresh_tag(), target_set, 0);
+    since = cycle;
+    at = cycle + 4;
+    for (int i = 0; i < 2 + 2 * round; i++)
+      ids.push_back(ld(0, i % NUM_LD_PORTS, line_addr | paddr_t'(8 * (i % 8)), SIZE_D, 1'b0,
+                       at + i / NUM_LD_PORTS));
+    foreach (ids[i]) wait_load(ids[i]);
+    tick(100);
+    home_hold_wback = 1'b0;
+    wait_quiet();
+    ack = compack_of(line_key(line_addr), since, beat0);
+    if (!tb_ran(ack >= 0, what)) continue;
+    foreach (release_seen[r])
+      if (release_seen[r].line == line_key(line_addr) && release_seen[r].at >= beat0 &&
+          release_seen[r].at <= ack)
+        uninstalled++;
+    foreach (ids[i]) begin
+      merged++;
+      if (ld_log[ids[i]].resp >= ack) late++;
+      tb_check(ld_log[ids[i]].status == STATUS_DONE && ld_log[ids[i]].resp < ack, $sformatf(
+               "%s: load id %0d on port %0d accepted in %0d answered %s in %0d, CompAck in %0d (data in %0d)",
+               what, ids[i], ld_log[ids[i]].port, ld_log[ids[i]].accept,
+               ld_log[ids[i]].status.name(), ld_log[ids[i]].resp, ack, beat0));
+    end
+    stale += check_release_order(ids, what);
+  end
+
+  release_watch = 1'b0;
+  figure("uninstalled_fills", real'(uninstalled), "fills");
+  figure("thrash_loads", real'(thrashed), "loads");
+  figure("thrash_lines_released_by_their_compack", real'(evicted_early), "lines");
+  figure("merged_loads", real'(merged), "loads");
+  figure("merged_loads_after_compack", real'(late), "loads");
+  figure("loads_after_release_without_fill", real'(stale), "loads");
+  figure("lines_released_after_their_compack", real'(evicted), "lines");
+  tb_check(merged >= 100, $sformatf("only %0d loads were merged into fills", merged));
+  tb_check(evicted >= 14, $sformatf("only %0d lines were released after their CompAck", evicted));
+endtask
+
+// ---------------------------------------------------------------------------
+// Pending store miss behind a write-back, with younger stores resent
+// ---------------------------------------------------------------------------
+
+typedef struct {
+  rsp_op_e op;
+  id_t     id;
+  longint  at;
+} rsp_rec_t;
+
+rsp_rec_t rsp_seen[$];
+bit rsp_watch;
+
+task automatic watch_responses();
+  rsp_seen.delete();
+  rsp_watch = 1'b1;
+  fork
+    while (rsp_watch) begin
+      @(posedge clk);
+      if (rsp_valid[0] === 1'b1 && rsp_ready[0] === 1'b1 && !rsp[0].beat)
+        rsp_seen.push_back('{rsp[0].op, rsp[0].id, cycle});
+    end
+  join_none
+endtask
+
+function automatic longint wback_ack_at(id_t id, longint since);
+  foreach (rsp_seen[i])
+    if (rsp_seen[i].op == RSP_WB_ACK && rsp_seen[i].id == id && rsp_seen[i].at >= since)
+      return rsp_seen[i].at;
+  return -1;
+endfunction
+
+// Runs on until a cycle, then a moment past its rising edge, where the store
+// buffer's knobs can change before it drives again
+task automatic until_cycle(longint at);
+  while (cycle < at) begin
+    @(posedge clk);
+    #1;
+  end
+endtask
+
+// A set of twelve dirty lines and a STORE to a thirteenth, which evicts one of
+// them. A STORE to the written-back line goes alone on store port 1 while the
+// write-back waits for its WbAck, so it becomes the pending store miss and
+// waits for the WbAck in the retry queue. Younger STOREs follow on both
+// ports, and from then on the core resends them on port 0 only, each resend
+// answered RETRY. The read of the line must go out after the WbAck and the
+// pending store must be answered DONE within 400 cycles of it. The case is
+// swept over the launch of the store, 4 to 14 cycles after the write-back
+// header and so before the WbAck, and over the resend delay. A case that
+// hangs is ended by a reset.
+task automatic test_pending_store_behind_writeback();
+  int cases;
+  int hung;
+  cases = 0;
+  hung = 0;
+  watch_responses();
+  for (int delay = 0; delay < 3; delay++) begin
+    for (int launch = 0; launch < 11; launch++) begin
+      paddr_t evictor;
+      paddr_t victim;
+      paddr_t younger[3];
+      longint since;
+      longint header;
+      longint start;
+      longint ack;
+      longint bound;
+      longint read;
+      id_t wb_id;
+      int set;
+      int id_evictor;
+      int id_pending;
+      int id_younger[3];
+      string what;
+
+      restart();
+      prefetcher_off();
+      rsp_seen.delete();
+      home_lat_mode = 0;
+      home_l2_lat = 25;
+      home_wb_lat = 14;
+      st_resend_delay_max = delay;
+      st_port_mask = 2'b11;
+      set = urand(NUM_SETS);
+      for (int i = 0; i < NUM_WAYS; i++)
+        wait_store(st(0, make_addr(fresh_tag(), set, urand(8)), rand64()));
+      wait_quiet();
+
+      // Eviction of a dirty line by the thirteenth
+      since = cycle;
+      evictor = make_addr(fresh_tag(), set, urand(8));
+      id_evictor = st(0, evictor, rand64());
+      header = -1;
+      while (header < 0 && cycle < since + 400) begin
+        tick();
+        foreach (req_log[i]) begin
+          if (req_log[i].cache == 0 && req_log[i].op == REQ_WRITE_BACK && req_log[i].at >= since &&
+              int'(req_log[i].line[SET_W-1:0]) % NUM_SETS == set) begin
+            header = req_log[i].at;
+            wb_id = req_log[i].id;
+            victim = paddr_t'(req_log[i].line) << LINE_OFF_W;
+          end
+        end
+      end
+      what = $sformatf("resend delay up to %0d, store sent %0d cycles after the write-back header",
+                       delay, 4 + launch);
+      if (!tb_ran(header >= 0, what)) break;
+      wait_store(id_evictor);
+      if (!tb_ran(wback_ack_at(wb_id, header) < 0 && st_log[id_evictor].status == STATUS_DONE,
+                  {what, " (WbAck before the store)"}))
+        continue;
+
+      // The pending store alone on port 1, then the younger ones
+      start = header + 4 + launch;
+      if (start <= cycle + 1) start = cycle + 2;
+      st_port_mask = 2'b10;
+      id_pending = st(0, victim | paddr_t'(8 * urand(8)), rand64(), 8'hff, start);
+      for (int i = 0; i < 3; i++) begin
+        younger[i] = make_addr(fresh_tag(), (set + 1 + i) % NUM_SETS, urand(8));
+        id_younger[i] = st(0, younger[i], rand64(), 8'hff, start + 1 + i / 2);
+      end
+      until_cycle(start + 1);
+      st_port_mask = 2'b11;
+      until_cycle(start + 3);
+      st_port_mask = 2'b01;
+
+      // Bounded wait for the WbAck and the pending store's answer
+      ack = -1;
+      bound = cycle + 400;
+      while (!st_log.exists(id_pending) && cycle < bound) begin
+        tick();
+        if (ack < 0) begin
+          ack = wback_ack_at(wb_id, header);
+          if (ack >= 0) bound = ack + 400;
+        end
+      end
+      read = first_of(0, line_key(victim), REQ_READ_UNIQUE, header);
+      tb_check(ack >= 0 && read > ack, $sformatf(
+               "%s: WRITE_BACK of line %h in %0d, WbAck in %0d, READ_UNIQUE in %0d",
+               what, line_key(victim), header, ack, read));
+      if (!st_log.exists(id_pending)) begin
+        tb_error($sformatf(
+                 "%s: the STORE to line %h sent in %0d was not answered by %0d, %0d cycles after the WbAck in %0d",
+                 what, line_key(victim), start, cycle, cycle - ack, ack));
+        // A reset ends the hang, so that the other cases still run
+        hung++;
+        st_port_mask = 2'b11;
+        report_outstanding();
+        restart();
+        wait_quiet();
+        continue;
+      end
+      tb_check(st_log[id_pending].status == STATUS_DONE && st_log[id_pending].port == 1 &&
+               st_log[id_pending].attempts == 1 && st_log[id_pending].accept == start &&
+               start < ack, $sformatf(
+               "%s: the STORE accepted on port %0d in %0d after %0d attempts answered %s in %0d",
+               what, st_log[id_pending].port, st_log[id_pending].accept,
+               st_log[id_pending].attempts, st_log[id_pending].status.name(),
+               st_log[id_pending].resp));
+      foreach (id_younger[i]) begin
+        bound = cycle + 400;
+        while (!st_log.exists(id_younger[i]) && cycle < bound) tick();
+        tb_check(st_log.exists(id_younger[i]) && st_log[id_younger[i]].status == STATUS_DONE,
+                 $sformatf("%s: younger STORE %0d not answered DONE", what, i));
+      end
+      st_port_mask = 2'b11;
+      wait_quiet();
+      cases++;
+    end
+  end
+  rsp_watch = 1'b0;
+  st_resend_delay_max = 4;
+  figure("pending_store_behind_writeback_cases", real'(cases), "cases");
+  figure("pending_store_behind_writeback_hung", real'(hung), "cases");
+  tb_check(cases + hung == 33, $sformatf("only %0d of 33 cases ran", cases + hung));
+endtask
+
+// ---------------------------------------------------------------------------
+// Younger STOREs behind an ordered request that waits in the retry queue
+// ---------------------------------------------------------------------------
+
+// Load misses to new lines, so that every MSHR entry stays held by a load
+task automatic miss_stream(int count, longint from, int spacing = 0);
+  for (int i = 0; i < count; i++)
+    void'(ld(0, i % NUM_LD_PORTS, make_addr(fresh_tag(), urand(NUM_SETS), urand(8)), SIZE_D, 1'b0,
+             from + (spacing > 0 ? i * spacing : i / NUM_LD_PORTS)));
+endtask
+
+// DONE answers at the store ports, each with the request it answers, so that
+// an attempt the store buffer already gave up on is seen too
+typedef struct {
+  st_req_t req;
+  longint  accept;
+  longint  at;
+} st_done_t;
+
+st_done_t st_done_seen[$];
+bit st_watch;
+
+task automatic watch_store_answers();
+  st_req_t taken[NUM_ST_PORTS][longint];
+  longint taken_at[NUM_ST_PORTS][longint];
+  st_done_seen.delete();
+  st_watch = 1'b1;
+  fork
+    while (st_watch) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_ST_PORTS; p++) begin
+        if (st_resp_valid[0][p] === 1'b1 && st_resp[0][p].status == STATUS_DONE &&
+            taken[p].exists(longint'(st_resp[0][p].tag)))
+          st_done_seen.push_back('{taken[p][longint'(st_resp[0][p].tag)],
+                                   taken_at[p][longint'(st_resp[0][p].tag)], cycle});
+      end
+      for (int p = 0; p < NUM_ST_PORTS; p++) begin
+        if (st_req_valid[0][p] === 1'b1 && st_req_ready[0][p] === 1'b1) begin
+          taken[p][longint'(st_req[0][p].tag)] = st_req[0][p];
+          taken_at[p][longint'(st_req[0][p].tag)] = cycle;
+        end
+      end
+    end
+  join_none
+endtask
+
+// First DONE of a request with this operation, address and data, or -1
+function automatic longint first_done(st_op_e op, paddr_t addr, word_t data, longint since);
+  foreach (st_done_seen[i]) begin
+    if (st_done_seen[i].req.op == op && st_done_seen[i].req.paddr == addr &&
+        st_done_seen[i].req.data == data && st_done_seen[i].accept >= since)
+      return st_done_seen[i].at;
+  end
+  return -1;
+endfunction
+
+// In the standard mode with every MSHR entry held by load misses, a CBO.ZERO,
+// AMO or LR of an absent line and three STOREs to words of that line right
+// behind it. The ordered request's line request waits in the retry queue,
+// the STOREs are answered RETRY and resent, and the core raises valid
+// without waiting for ready and holds it until the request is taken, as the
+// handshake allows. No STORE may be performed before the older ordered
+// request: each is answered DONE after it, and the line's final words,
+// loaded at the end, must be the ordered request's result with the STOREs
+// laid over it in program order.
+task automatic test_stores_behind_ordered_retry();
+  localparam int ROUNDS = 96;
+  int late;
+  int rounds;
+  amo_model_on();
+  prefetcher_off();
+  apb_write(0, REG_MODE, 32'(MODE_STANDARD));
+  home_lat_mode = 3;
+  home_l2_lat = 20;
+  home_llc_lat = 120;
+  st_hold_valid = 1'b1;
+  watch_store_answers();
+  late = 0;
+  rounds = 0;
+  for (int round = 0; round < ROUNDS; round++) begin
+    paddr_t line_addr;
+    word_t prior[WORDS_PER_LINE];
+    word_t expect_word[WORDS_PER_LINE];
+    st_op_e op;
+    amo_op_e amo_op;
+    word_t operand;
+    logic [7:0] mask;
+    paddr_t store_addr[3];
+    word_t store_data[3];
+    int ordered_word;
+    int id_ordered;
+    int id_store[3];
+    int id_load[WORDS_PER_LINE];
+    longint at;
+    longint since;
+    longint ordered_done;
+    string what;
+
+    since = cycle;
+    line_addr = make_addr(fresh_tag(), urand(NUM_SETS), 0);
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      prior[w] = refm.current(word_index(line_addr | paddr_t'(8 * w))).value;
+    case (round % 3)
+      0: op = ST_OP_CBO_ZERO;
+      1: op = ST_OP_AMO;
+      default: op = ST_OP_LR;
+    endcase
+    amo_op = amo_op_e'(urand(9));
+    operand = rand64();
+    ordered_word = urand(8);
+    mask = 8'hff;
+    what = $sformatf("round %0d, %s of line %h", round, op.name(), line_key(line_addr));
+
+    // Every entry taken by load misses first
+    at = cycle + 4;
+    miss_stream(MSHR_ENTRIES + urand(RQ_ENTRIES / 2), at);
+    at += MSHR_ENTRIES + 6 + urand(8);
+    id_ordered = seq_op(0, op, line_addr | paddr_t'(8 * ordered_word), operand, mask, amo_op, at);
+    for (int i = 0; i < 3; i++) begin
+      store_addr[i] = line_addr | paddr_t'(8 * ((ordered_word + i) % 8));
+      store_data[i] = rand64();
+      id_store[i] = st(0, store_addr[i], store_data[i], 8'h0f << (4 * (i % 2)) | 8'h81, at);
+    end
+    miss_stream(4 * MSHR_ENTRIES, at + 2, 1 + urand(6));
+    wait_quiet();
+
+    // Loads of the line's words, after everything was answered
+    for (int w = 0; w < WORDS_PER_LINE; w++)
+      id_load[w] = ld(0, w % NUM_LD_PORTS, line_addr | paddr_t'(8 * w));
+    wait_quiet();
+
+    if (!tb_ran(st_log.exists(id_ordered), what)) continue;
+    foreach (id_store[i]) if (!tb_ran(st_log.exists(id_store[i]), what)) continue;
+    if (store_late_retries.exists(id_ordered)) late++;
+    rounds++;
+
+    // Every DONE of a younger STORE's attempts after the ordered request's
+    ordered_done = first_done(op, line_addr | paddr_t'(8 * ordered_word), operand, since);
+    foreach (id_store[i]) begin
+      longint done;
+      done = first_done(ST_OP_STORE, store_addr[i], store_data[i], since);
+      tb_check(done > ordered_done && ordered_done >= 0, $sformatf(
+               "%s (answered DONE in %0d after %0d late RETRY): younger STORE %0d first answered DONE in %0d",
+               what,
+               ordered_done,
+               store_late_retries.exists(id_ordered) ? store_late_retries[id_ordered] : 0,
+               i,
+               done
+               ));
+    end
+
+    // TSO: the ordered request, then the STOREs in program order
+    for (int w = 0; w < WORDS_PER_LINE; w++) expect_word[w] = prior[w];
+    if (st_log[id_ordered].status == STATUS_DONE) begin
+      if (op == ST_OP_CBO_ZERO) foreach (expect_word[w]) expect_word[w] = '0;
+      else if (op == ST_OP_AMO)
+        expect_word[ordered_word] = amo_new_word(amo_op, prior[ordered_word], operand, mask);
+    end
+    foreach (id_store[i]) begin
+      int w;
+      w = int'(store_addr[i][5:3]);
+      tb_check(st_log[id_store[i]].status == STATUS_DONE &&
+               st_log[id_store[i]].resp > st_log[id_ordered].resp, $sformatf(
+               "%s (answered %s in %0d after %0d late RETRY): younger STORE %0d answered %s in %0d",
+               what,
+               st_log[id_ordered].status.name(),
+               st_log[id_ordered].resp,
+               store_late_retries.exists(id_ordered) ? store_late_retries[id_ordered] : 0,
+               i,
+               st_log[id_store[i]].status.name(),
+               st_log[id_store[i]].resp
+               ));
+      if (st_log[id_store[i]].status == STATUS_DONE)
+        expect_word[w] = merge_bytes(expect_word[w], store_data[i], 8'h0f << (4 * (i % 2)) | 8'h81);
+    end
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      if (!tb_ran(ld_log.exists(id_load[w]), what)) continue;
+      tb_check(ld_log[id_load[w]].status == STATUS_DONE && ld_log[id_load[w]].data == expect_word[w],
+               $sformatf("%s: word %0d reads %s %h, store order gives %h", what, w,
+                         ld_log[id_load[w]].status.name(), ld_log[id_load[w]].data,
+                         expect_word[w]));
+    end
+  end
+  st_hold_valid = 1'b0;
+  st_watch = 1'b0;
+  figure("ordered_requests_retried_late", real'(late), "rounds");
+  tb_check(rounds == ROUNDS, $sformatf("only %0d of %0d rounds ran", rounds, ROUNDS));
+endtask
+
+`MDL_TEST("corrected_load_tlb", test_corrected_load_tlb())
+`MDL_TEST("merged_loads_before_compack", test_merged_loads_before_compack())
+`MDL_TEST("pending_store_behind_writeback", test_pending_store_behind_writeback())
+`MDL_TEST("stores_behind_ordered_retry", test_stores_behind_ordered_retry())
