@@ -792,7 +792,124 @@ task automatic test_stores_behind_ordered_retry();
   tb_check(rounds == ROUNDS, $sformatf("only %0d of %0d rounds ran", rounds, ROUNDS));
 endtask
 
+// ---------------------------------------------------------------------------
+// Victim with merged loads still open
+// ---------------------------------------------------------------------------
+
+// One set holds eleven dirty lines and one clean line, and the home node holds
+// every WbAck with the write-back buffer full, so that a fill can only take the
+// clean way. A miss of line X with one to eight loads on all three ports lands
+// in that way, and a miss of a second line of the set sent a few cycles behind
+// it finds X as its only victim. The spacing is swept from the same cycle to
+// past the end of X's returns. Every load of both lines must be answered before
+// its line's release, or from a fill after it.
+task automatic test_victim_under_merged_loads();
+  int counts[5] = '{1, 2, 3, 5, 8};
+  int dirty_sets;
+  int target_set;
+  int tries;
+  int rounds;
+  int evicted;
+  int stale;
+  int closest;
+  longint since;
+  prefetcher_off();
+  home_lat_mode = 0;
+  home_l2_lat = 40;
+  watch_releases();
+  rounds = 0;
+  evicted = 0;
+  stale = 0;
+  closest = -1;
+
+  // Eleven dirty lines and one clean line in the target set, dirty lines in the others
+  target_set = urand(NUM_SETS);
+  dirty_sets = (NUM_SETS < WB_ENTRIES + 1) ? NUM_SETS : WB_ENTRIES + 1;
+  for (int i = 0; i < NUM_WAYS - 1; i++)
+    void'(st(0, make_addr(fresh_tag(), target_set, urand(8)), rand64()));
+  warm(0, make_addr(fresh_tag(), target_set, 0));
+  for (int k = 1; k < dirty_sets; k++)
+    for (int i = 0; i < NUM_WAYS; i++)
+      void'(st(0, make_addr(fresh_tag(), (target_set + k) % NUM_SETS, urand(8)), rand64()));
+  wait_quiet();
+
+  // Write-back buffer full
+  home_hold_wback = 1'b1;
+  since = cycle;
+  tries = 0;
+  while (count_requests(0, REQ_WRITE_BACK, since) < WB_ENTRIES && tries < 4 * WB_ENTRIES) begin
+    int set;
+    set = (target_set + 1 + tries % (dirty_sets - 1)) % NUM_SETS;
+    wait_load(ld(0, tries % NUM_LD_PORTS, make_addr(fresh_tag(), set, 0)));
+    tick(20);
+    tries++;
+  end
+  if (!tb_ran(count_requests(0, REQ_WRITE_BACK, since) >= WB_ENTRIES, "write-back buffer full"))
+  begin
+    home_hold_wback = 1'b0;
+    return;
+  end
+
+  // The second line takes the first one's way, which becomes the clean way of the next round
+  foreach (counts[c]) begin
+    for (int gap = 0; gap <= 16; gap++) begin
+      paddr_t first;
+      paddr_t second;
+      longint at;
+      longint released;
+      longint last_answer;
+      int ids[$];
+      int follower;
+      string what;
+      first = make_addr(fresh_tag(), target_set, 0);
+      second = make_addr(fresh_tag(), target_set, 0);
+      what = $sformatf("%0d loads of line %h, line %h %0d cycles behind", counts[c],
+                       line_key(first), line_key(second), gap);
+      since = cycle;
+      at = cycle + 4;
+      for (int i = 0; i < counts[c]; i++)
+        ids.push_back(ld(0, i % NUM_LD_PORTS, first | paddr_t'(8 * (i % 8)), SIZE_D, 1'b0,
+                         at + i / NUM_LD_PORTS));
+      follower = ld(0, (counts[c] + gap) % NUM_LD_PORTS, second, SIZE_D, 1'b0, at + gap);
+      foreach (ids[i]) wait_load(ids[i]);
+      wait_load(follower);
+      tick(60);
+      rounds++;
+
+      foreach (ids[i])
+        tb_check(ld_log[ids[i]].status == STATUS_DONE && ld_log[ids[i]].accept < ld_log[ids[0]].resp,
+                 $sformatf("%s: load id %0d answered %s, accepted in %0d", what, ids[i],
+                           ld_log[ids[i]].status.name(), ld_log[ids[i]].accept));
+      released = -1;
+      foreach (release_seen[r])
+        if (release_seen[r].line == line_key(first) && release_seen[r].at >= since &&
+            released < 0)
+          released = release_seen[r].at;
+      if (released >= 0) begin
+        evicted++;
+        last_answer = 0;
+        foreach (ids[i]) if (ld_log[ids[i]].resp > last_answer) last_answer = ld_log[ids[i]].resp;
+        if (closest < 0 || released - last_answer < closest) closest = int'(released - last_answer);
+      end
+      ids.push_back(follower);
+      stale += check_release_order(ids, what);
+    end
+  end
+  home_hold_wback = 1'b0;
+  wait_quiet();
+
+  release_watch = 1'b0;
+  figure("victim_rounds", real'(rounds), "rounds");
+  figure("victim_first_line_evicted", real'(evicted), "rounds");
+  figure("victim_release_after_last_answer", real'(closest), "cycles");
+  figure("victim_stale_answers", real'(stale), "loads");
+  tb_check(evicted >= rounds / 2, $sformatf(
+           "the first line was released in %0d of %0d rounds, so the case did not run", evicted,
+           rounds));
+endtask
+
 `MDL_TEST("corrected_load_tlb", test_corrected_load_tlb())
 `MDL_TEST("merged_loads_before_compack", test_merged_loads_before_compack())
 `MDL_TEST("pending_store_behind_writeback", test_pending_store_behind_writeback())
 `MDL_TEST("stores_behind_ordered_retry", test_stores_behind_ordered_retry())
+`MDL_TEST("victim_under_merged_loads", test_victim_under_merged_loads())
