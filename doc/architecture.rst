@@ -546,7 +546,10 @@ the corrected word and their slot, and the pending store completes on
 slot counts its returns down at those answers. The CompAck leaves after the
 pass and after every merged load was answered at its port, which can be
 several cycles after the return when a corrected word in S5 takes the
-return's response slot and the return replays.
+return's response slot and the return replays. A pass whose line is not present
+replays while another slot of its set still has loads to answer, because its
+victim could be that slot's line, and its own line stays busy until the pass
+decides.
 
 M lane
 ------

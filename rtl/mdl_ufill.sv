@@ -119,6 +119,7 @@ module mdl_ufill
   logic                         s3_release;
   logic                         s3_error;
   logic                         decide;
+  logic                         set_open;
 
   // ---------------------------------------------------------------------------
   // Response intake
@@ -283,6 +284,7 @@ module mdl_ufill
       .view_i        (view_i),
       .view_error_i  (view_error_i),
       .snp_pending_i (snp_pending_i),
+      .set_open_i    (set_open),
       .victim_i      (victim_i),
       .pend_st_i     (pend_st_i),
       .entry_o       (s3_entry),
@@ -596,6 +598,47 @@ module mdl_ufill
     end
   end
 
+  // Sets with loads open. A fill pass of another slot in such a set replays, so that it
+  // never picks as its victim a line whose loads are still on their way to the ports. The
+  // term is built from registers only to keep it off the victim path, so a slot still counts
+  // as open in the cycle of its last answer. The open slot needs no M-lane pass to drain.
+  set_t       [FB_ENTRIES-1:0]                   slot_set_q;
+  slot_mask_t                                    open_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s3_fill) begin
+      slot_set_q[s3_slot] <= m_s3_i.set;
+    end
+  end
+
+  // A slot that replayed for an open set keeps its line busy until its pass decides. Lane
+  // misses on the line then keep replaying, so no entry for it lands just after a search
+  // that will be made again.
+  slot_mask_t                                    set_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_wait_q <= '0;
+    end else begin
+      if (beat0_fire) begin
+        set_wait_q[alloc_slot] <= 1'b0;
+      end
+      if (s3_fill) begin
+        set_wait_q[s3_slot] <= !decide && set_open;
+      end
+    end
+  end
+
+  always_comb begin
+    set_open = 1'b0;
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      open_q[slot] = (ret_mask_q[slot] != '0) || pick_gnt_q[slot] || (unanswered_q[slot] != '0);
+      if (open_q[slot] && (fb_idx_t'(slot) != s3_slot) && (slot_set_q[slot] == m_s3_i.set)) begin
+        set_open = 1'b1;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // CompAck
   // ---------------------------------------------------------------------------
@@ -762,7 +805,8 @@ module mdl_ufill
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
       fill_busy_o[slot].valid = (state_q[slot] == SLOT_PASS) || (state_q[slot] == SLOT_MOVE)
                              || (state_q[slot] == SLOT_LOADS) || (state_q[slot] == SLOT_ACK)
-                             || ((state_q[slot] == SLOT_READY) && release_pass_q[slot]);
+                             || ((state_q[slot] == SLOT_READY)
+                                 && (release_pass_q[slot] || set_wait_q[slot]));
       fill_busy_o[slot].line = meta_q[slot].line;
     end
   end

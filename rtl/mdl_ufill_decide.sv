@@ -26,6 +26,7 @@ module mdl_ufill_decide
     input  mshr_view_t view_i,
     input  logic       view_error_i,
     input  logic       snp_pending_i,
+    input  logic       set_open_i,
     input  victim_t    victim_i,
     input  pend_st_t   pend_st_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -150,6 +151,7 @@ module mdl_ufill_decide
                     && (set_parity_bad
                      || (!error_o
                          && (snp_pending_i
+                          || (set_open_i && !m_s3_i.hit)
                           || (store_o && meta_i.grant_unique && !m_s3_i.hit && !can_install))));
   assign decide_o = fill_o && !replay;
   assign take_o = decide_o && !release_i && entry_known;
@@ -246,6 +248,7 @@ module mdl_ufill_decide
   `MDL_COVER(lost_way_fill, decide_o && !release_i && lost_hit)
   `MDL_COVER(bad_entry_fill, take_o && view_error_i)
   `MDL_COVER(parity_replay, fill_o && replay && set_parity_bad)
+  `MDL_COVER(open_set_replay, fill_o && replay && set_open_i && !snp_pending_i)
 `endif
 
 endmodule

@@ -493,6 +493,7 @@ module tb_fill;
   int unsigned bad_entries;
   int unsigned bad_fills;
   int unsigned parity_replays;
+  int unsigned open_set_replays;
   int unsigned lost_fills;
   int unsigned reclaims;
   int unsigned search_checks;
@@ -718,6 +719,13 @@ module tb_fill;
 
   answer_t answers_due[NUM_LD_PORTS][$];
   answer_t answer_shown[NUM_LD_PORTS];
+
+  // Slot and set of each claimed entry, and the slots with loads open before this cycle's
+  // answers, whose sets make other fills replay
+  fb_idx_t slot_of_entry[MSHR_ENTRIES_DEF];
+  set_t    set_of_entry [MSHR_ENTRIES_DEF];
+  bit      slot_open    [FB_ENTRIES];
+  set_t    open_set     [FB_ENTRIES];
 
   always @(posedge clk) begin
     if (!seeded) begin
@@ -1116,6 +1124,18 @@ module tb_fill;
       end
     end
 
+    // Taken ahead of this pass's claim and this cycle's answers
+    for (int slot = 0; slot < FB_ENTRIES; slot++) slot_open[slot] = 1'b0;
+    for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
+      if (!entries[entry].valid || !entries[entry].claimed) continue;
+      for (int load = 0; load < entries[entry].num_loads; load++) begin
+        if (!entries[entry].answered[load]) begin
+          slot_open[slot_of_entry[entry]] = 1'b1;
+          open_set[slot_of_entry[entry]]  = set_of_entry[entry];
+        end
+      end
+    end
+
     if (fill_claim.valid) begin
       if (!entries[fill_claim.idx].valid) fail("claim of a free entry");
       entries[fill_claim.idx].claimed = 1'b1;
@@ -1365,9 +1385,12 @@ module tb_fill;
     end
 
     // -------------------------------------------------------------- MSHR parity errors
+    // The entry in view of this cycle's pass is left alone. The flip is a blocking write that
+    // the fill unit's registers could take at this edge, after the pass was checked.
     if ($urandom_range(0, 999) < rate_bad) begin
       int entry = $urandom_range(0, MSHR_ENTRIES_DEF - 1);
-      if (entries[entry].valid && !entries[entry].claimed && !entries[entry].bad) begin
+      if (entries[entry].valid && !entries[entry].claimed && !entries[entry].bad
+          && !(m_s3.valid && (int'(view_idx) == entry))) begin
         entries[entry].bad      = 1'b1;
         entries[entry].bad_flip = id_t'($urandom_range(0, NUM_IDS - 1));
         bad_entries++;
@@ -1587,6 +1610,7 @@ module tb_fill;
     bit          can = victim_ok || victim.clean_found;
     bit          exp_replay;
     bit          drop_shared;
+    bit          set_open = 1'b0;
 
     entry = entry_of_id(id);
     store = (entry >= 0) && st_valid && (int'(st_entry) == entry);
@@ -1609,8 +1633,15 @@ module tb_fill;
     // An error answer, a lost way near the line or an entry with bad parity make an error
     // fill. Bad parity in the set replays any other fill.
     error = answer_error || s3_lost_near || ((entry >= 0) && entries[entry].bad);
+    // A fill whose line is not present also replays while another slot of its set has loads
+    // open
+    for (int other = 0; other < FB_ENTRIES; other++) begin
+      if ((other != int'(slot)) && slot_open[other] && (open_set[other] == m_s3.set))
+        set_open = 1'b1;
+    end
     exp_replay = !answer_error
-              && (s3_parity_bad || (!error && (snp_pending || (store && grant_e && !hit && !can))));
+              && (s3_parity_bad
+               || (!error && (snp_pending || (set_open && !hit) || (store && grant_e && !hit && !can))));
     if (m_act.replay != exp_replay) begin
       fail($sformatf("replay %0d, expected %0d", m_act.replay, exp_replay));
       return;
@@ -1618,11 +1649,14 @@ module tb_fill;
     if (exp_replay) begin
       replays++;
       if (s3_parity_bad) parity_replays++;
+      else if (set_open && !snp_pending) open_set_replays++;
       return;
     end
 
     if ((entry >= 0) != fill_claim.valid) fail("claim");
     if (entry >= 0) begin
+      slot_of_entry[entry]   = slot;
+      set_of_entry[entry]    = m_s3.set;
       grant_of_entry[entry]  = grant_e;
       error_of_entry[entry]  = error;
       poison_of_entry[entry] = fake_live[id] ? '0 : home_id_poison[id];
@@ -1800,6 +1834,8 @@ module tb_fill;
         resets++;
       end
     end
+    // CompAcks still in the link at a slow request channel are waited for
+    while ((home_id_live.or() != 1'b0) && (cycle < MAX_CYCLES)) @(posedge clk);
     repeat (50) @(posedge clk);
 
     if (cycle >= MAX_CYCLES)
@@ -1836,7 +1872,8 @@ module tb_fill;
     $display(
         "bad entries %0d, their fills %0d, parity replays %0d, lost-way fills %0d, reclaims %0d",
         bad_entries, bad_fills, parity_replays, lost_fills, reclaims);
-    $display("search checks %0d, count checks %0d", search_checks, count_checks);
+    $display("search checks %0d, count checks %0d, replays in a set with loads open %0d",
+             search_checks, count_checks, open_set_replays);
     if (errors != 0) $fatal(1, "0 passed, 1 failed");
     $display("1 passed, 0 failed");
     $finish;
