@@ -25,6 +25,8 @@ module tb_fill;
   int unsigned rate_reclaim = 10;
   int unsigned rate_parity = 4;
   int unsigned rate_lost = 4;
+  // Merged-load returns answered late, as after a replay in their lane
+  int unsigned rate_answer_late = 30;
   // Per mille of cycles: a retirement offered, an unclaimed entry failing its parity check
   int unsigned rate_retire = 6;
   int unsigned rate_bad = 4;
@@ -91,6 +93,7 @@ module tb_fill;
   fb_idx_t                            fb_rd_slot;
   code_t         [     NUM_BANKS-1:0] fb_rd_data;
   fill_ret_t     [  NUM_LD_PORTS-1:0] fill_ret;
+  ret_done_t     [  NUM_LD_PORTS-1:0] ret_done;
   st_done_t                           st_done;
   logic                               st_done_ready;
   pend_st_t                           pend_st;
@@ -176,6 +179,7 @@ module tb_fill;
       .fb_rd_slot_i   (fb_rd_slot),
       .fb_rd_data_o   (fb_rd_data),
       .fill_ret_o     (fill_ret),
+      .ret_done_i     (ret_done),
       .st_done_o      (st_done),
       .st_done_ready_i(st_done_ready),
       .pend_st_i      (pend_st),
@@ -264,6 +268,7 @@ module tb_fill;
     int unsigned num_loads;
     merged_ld_t  loads[MAX_MERGED];
     bit          returned[MAX_MERGED];
+    bit          answered[MAX_MERGED];
     bit          has_store;
     bit          store_answered;
     bit          acked;
@@ -463,6 +468,7 @@ module tb_fill;
   int unsigned fills_seen;
   int unsigned acks_seen;
   int unsigned loads_returned;
+  int unsigned answers_seen;
   int unsigned installs;
   int unsigned upgrades;
   int unsigned drops;
@@ -487,6 +493,7 @@ module tb_fill;
   int unsigned bad_entries;
   int unsigned bad_fills;
   int unsigned parity_replays;
+  int unsigned open_set_replays;
   int unsigned lost_fills;
   int unsigned reclaims;
   int unsigned search_checks;
@@ -702,6 +709,24 @@ module tb_fill;
   // The stand-ins draw their numbers in this process, so the seed is given to it here
   bit                        seeded = 1'b0;
 
+  // Load lanes: a return is answered at its port in S5, or later when it replays
+  typedef struct {
+    int      entry;
+    int      load;
+    fb_idx_t slot;
+    longint  due;
+  } answer_t;
+
+  answer_t answers_due[NUM_LD_PORTS][$];
+  answer_t answer_shown[NUM_LD_PORTS];
+
+  // Slot and set of each claimed entry, and the slots with loads open before this cycle's
+  // answers, whose sets make other fills replay
+  fb_idx_t slot_of_entry[MSHR_ENTRIES_DEF];
+  set_t    set_of_entry [MSHR_ENTRIES_DEF];
+  bit      slot_open    [FB_ENTRIES];
+  set_t    open_set     [FB_ENTRIES];
+
   always @(posedge clk) begin
     if (!seeded) begin
       void'($urandom(seed));
@@ -769,6 +794,8 @@ module tb_fill;
     m_s2         = '{default: '0};
     m_s3         = '0;
     m_done       = '0;
+    ret_done     = '0;
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) answers_due[lane].delete();
   endtask
 
   // A sent prefetch entry that can give its ID up: no loads, no store, and a response that
@@ -1097,6 +1124,18 @@ module tb_fill;
       end
     end
 
+    // Taken ahead of this pass's claim and this cycle's answers
+    for (int slot = 0; slot < FB_ENTRIES; slot++) slot_open[slot] = 1'b0;
+    for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
+      if (!entries[entry].valid || !entries[entry].claimed) continue;
+      for (int load = 0; load < entries[entry].num_loads; load++) begin
+        if (!entries[entry].answered[load]) begin
+          slot_open[slot_of_entry[entry]] = 1'b1;
+          open_set[slot_of_entry[entry]]  = set_of_entry[entry];
+        end
+      end
+    end
+
     if (fill_claim.valid) begin
       if (!entries[fill_claim.idx].valid) fail("claim of a free entry");
       entries[fill_claim.idx].claimed = 1'b1;
@@ -1163,8 +1202,15 @@ module tb_fill;
         else if (load >= int'(entries[entry].num_loads) || entries[entry].returned[load])
           fail("load returned twice");
         else begin
+          answer_t answer;
           entries[entry].returned[load] = 1'b1;
           loads_returned++;
+          answer.entry = entry;
+          answer.load  = load;
+          answer.slot  = fill_ret[lane].slot;
+          answer.due   = cycle + 5;
+          if ($urandom_range(0, 99) < rate_answer_late) answer.due += $urandom_range(1, 12);
+          answers_due[lane].push_back(answer);
           if (fill_ret[lane].ld != entries[entry].loads[load]) fail("load fields changed");
           if (int'(fill_ret[lane].ld.port) != lane) fail("load on the wrong lane");
           expect_error = error_of_entry[entry] ||
@@ -1197,9 +1243,30 @@ module tb_fill;
         if (entries[entry].valid && entries[entry].claimed && (entries[entry].id == ack_id)) begin
           entries[entry].acked = 1'b1;
           for (int load = 0; load < entries[entry].num_loads; load++) begin
-            if (!entries[entry].returned[load]) fail("CompAck before a merged load");
+            if (!entries[entry].answered[load]) fail("CompAck before a merged load's answer");
           end
         end
+      end
+    end
+
+    // Answers shown in this cycle are taken after the CompAck check, so a CompAck in the
+    // same cycle as an answer fails
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
+      int pick;
+      if (ret_done[lane].valid) begin
+        entries[answer_shown[lane].entry].answered[answer_shown[lane].load] = 1'b1;
+        answers_seen++;
+      end
+      pick = -1;
+      for (int index = 0; index < answers_due[lane].size(); index++) begin
+        if ((pick < 0) && (answers_due[lane][index].due <= cycle)) pick = index;
+      end
+      ret_done[lane] <= '0;
+      if (pick >= 0) begin
+        answer_shown[lane]   = answers_due[lane][pick];
+        ret_done[lane].valid <= 1'b1;
+        ret_done[lane].slot  <= answers_due[lane][pick].slot;
+        answers_due[lane].delete(pick);
       end
     end
 
@@ -1318,9 +1385,12 @@ module tb_fill;
     end
 
     // -------------------------------------------------------------- MSHR parity errors
+    // The entry in view of this cycle's pass is left alone. The flip is a blocking write that
+    // the fill unit's registers could take at this edge, after the pass was checked.
     if ($urandom_range(0, 999) < rate_bad) begin
       int entry = $urandom_range(0, MSHR_ENTRIES_DEF - 1);
-      if (entries[entry].valid && !entries[entry].claimed && !entries[entry].bad) begin
+      if (entries[entry].valid && !entries[entry].claimed && !entries[entry].bad
+          && !(m_s3.valid && (int'(view_idx) == entry))) begin
         entries[entry].bad      = 1'b1;
         entries[entry].bad_flip = id_t'($urandom_range(0, NUM_IDS - 1));
         bad_entries++;
@@ -1540,6 +1610,7 @@ module tb_fill;
     bit          can = victim_ok || victim.clean_found;
     bit          exp_replay;
     bit          drop_shared;
+    bit          set_open = 1'b0;
 
     entry = entry_of_id(id);
     store = (entry >= 0) && st_valid && (int'(st_entry) == entry);
@@ -1548,6 +1619,11 @@ module tb_fill;
       if (!m_act.release_line || (m_act.rel_line != m_s3.line) || m_act.tag_wr || m_act.wr_line
           || m_act.rd_line || m_act.replay)
         fail("release_pass pass");
+      if (entry >= 0) begin
+        for (int load = 0; load < entries[entry].num_loads; load++) begin
+          if (!entries[entry].answered[load]) fail("release pass before a merged load's answer");
+        end
+      end
       releases++;
       release_owed[slot] = 1'b0;
       schedule(slot, 1'b0, m_s3.line, entry, 1'b0);
@@ -1557,8 +1633,15 @@ module tb_fill;
     // An error answer, a lost way near the line or an entry with bad parity make an error
     // fill. Bad parity in the set replays any other fill.
     error = answer_error || s3_lost_near || ((entry >= 0) && entries[entry].bad);
+    // A fill whose line is not present also replays while another slot of its set has loads
+    // open
+    for (int other = 0; other < FB_ENTRIES; other++) begin
+      if ((other != int'(slot)) && slot_open[other] && (open_set[other] == m_s3.set))
+        set_open = 1'b1;
+    end
     exp_replay = !answer_error
-              && (s3_parity_bad || (!error && (snp_pending || (store && grant_e && !hit && !can))));
+              && (s3_parity_bad
+               || (!error && (snp_pending || (set_open && !hit) || (store && grant_e && !hit && !can))));
     if (m_act.replay != exp_replay) begin
       fail($sformatf("replay %0d, expected %0d", m_act.replay, exp_replay));
       return;
@@ -1566,11 +1649,14 @@ module tb_fill;
     if (exp_replay) begin
       replays++;
       if (s3_parity_bad) parity_replays++;
+      else if (set_open && !snp_pending) open_set_replays++;
       return;
     end
 
     if ((entry >= 0) != fill_claim.valid) fail("claim");
     if (entry >= 0) begin
+      slot_of_entry[entry]   = slot;
+      set_of_entry[entry]    = m_s3.set;
       grant_of_entry[entry]  = grant_e;
       error_of_entry[entry]  = error;
       poison_of_entry[entry] = fake_live[id] ? '0 : home_id_poison[id];
@@ -1693,6 +1779,7 @@ module tb_fill;
     void'($value$plusargs("txn=%d", num_txn));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("rate_answer_late=%d", rate_answer_late));
     void'($value$plusargs("rate_cmo=%d", rate_cmo));
     void'($value$plusargs("rate_retire=%d", rate_retire));
     void'($value$plusargs("min_cmos_retired=%d", min_cmos_retired));
@@ -1728,6 +1815,8 @@ module tb_fill;
     victim        = '0;
     fb_rd_slot    = '0;
     st_done_ready = 1'b0;
+    ret_done      = '0;
+    for (int lane = 0; lane < NUM_LD_PORTS; lane++) answers_due[lane].delete();
     rst_n         = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1745,6 +1834,8 @@ module tb_fill;
         resets++;
       end
     end
+    // CompAcks still in the link at a slow request channel are waited for
+    while ((home_id_live.or() != 1'b0) && (cycle < MAX_CYCLES)) @(posedge clk);
     repeat (50) @(posedge clk);
 
     if (cycle >= MAX_CYCLES)
@@ -1761,6 +1852,8 @@ module tb_fill;
     for (int slot = 0; slot < FB_ENTRIES; slot++) begin
       if (fill_busy[slot].valid) fail($sformatf("slot %0d busy at the end", slot));
     end
+    if ((resets == 0) && (answers_seen != loads_returned))
+      fail($sformatf("%0d of %0d merged loads answered", answers_seen, loads_returned));
     for (int id = 0; id < NUM_IDS; id++) begin
       if (home_id_live[id]) fail($sformatf("ID %0d still open at the home node", id));
       if (unresolved[id]) fail($sformatf("retired ID %0d never resolved", id));
@@ -1779,7 +1872,8 @@ module tb_fill;
     $display(
         "bad entries %0d, their fills %0d, parity replays %0d, lost-way fills %0d, reclaims %0d",
         bad_entries, bad_fills, parity_replays, lost_fills, reclaims);
-    $display("search checks %0d, count checks %0d", search_checks, count_checks);
+    $display("search checks %0d, count checks %0d, replays in a set with loads open %0d",
+             search_checks, count_checks, open_set_replays);
     if (errors != 0) $fatal(1, "0 passed, 1 failed");
     $display("1 passed, 0 failed");
     $finish;
