@@ -1,11 +1,11 @@
 // Retry queue of demands waiting for an MSHR entry, a transaction ID or a write-back release.
 // Entries are flops kept in age order, oldest at index 0, and the queue closes up behind the
-// one entry that leaves each cycle. An entry wakes on its event, or when a fill installs its
-// line, and is then moved to a two-entry output buffer, oldest awake first, and injected into
-// its lane with retried set. An entry that fails its parity check on the way out is injected
-// marked, for an ERROR answer. Write-back releases and installs are registered before they
-// wake entries, which keeps the line compares off the write-back buffer's acknowledge path and
-// off the fill decision.
+// one entry that leaves each cycle. An entry wakes on its event, or, for a STORE, when a fill
+// installs its line writable. It is then moved to a two-entry output buffer, oldest awake
+// first, and injected into its lane with retried set. An entry that fails its parity check on
+// the way out is injected marked, for an ERROR answer. Write-back releases and installs are
+// registered before they wake entries, which keeps the line compares off the write-back
+// buffer's acknowledge path and off the fill decision.
 module mdl_rq
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -71,8 +71,6 @@ module mdl_rq
   line_event_t                     release_q;
   line_event_t                     install_q;
   line_event_t                     install_d;
-  logic                            install_writable_q;
-  logic                            install_writable_d;
 
   // Occupancy
   logic           [RQ_ENTRIES-1:0] valid;
@@ -100,27 +98,27 @@ module mdl_rq
     end
   end
 
-  // Installs of a line by a fill pass, new or upgraded in place. A waiter passes again once
-  // its line is installed, whatever it waits for, because an AMO's lock starts with that
-  // install and its answer must not wait for a freed entry or ID. A store wakes only on a
-  // writable copy.
+  // Writable installs of a line by a fill pass, new or upgraded in place. A STORE waiter,
+  // which is also how the line request of an AMO, LR or CBO.ZERO waits, passes again once
+  // its line is installed writable, whatever it waits for, because an ordered op's lock
+  // starts with that install and its answer must not wait for a freed entry or ID. Loads
+  // keep to their own events, since waking them early only adds passes.
   always_comb begin
     logic new_line;
     logic upgrade;
 
-    new_line = m_fill_act_i.wr_line && m_fill_act_i.wr_tag.state.valid;
-    upgrade  = m_fill_act_i.tag_wr && m_fill_act_i.tag_val.state.valid;
+    new_line = m_fill_act_i.wr_line && m_fill_act_i.wr_tag.state.valid
+            && m_fill_act_i.wr_tag.state.writable;
+    upgrade  = m_fill_act_i.tag_wr && m_fill_act_i.tag_val.state.valid
+            && m_fill_act_i.tag_val.state.writable;
 
     install_d.valid = m_s3_i.valid && (m_s3_i.kind == MOP_FILL) && !m_fill_act_i.replay
                    && (new_line || upgrade);
     install_d.line = m_s3_i.line;
-    install_writable_d = (new_line && m_fill_act_i.wr_tag.state.writable)
-                      || (upgrade && m_fill_act_i.tag_val.state.writable);
   end
 
   function automatic logic installed(op_kind_e kind, paddr_t paddr);
-    return install_q.valid && (install_writable_q || (kind == OP_LOAD))
-        && (install_q.line == line_of(paddr));
+    return install_q.valid && (kind == OP_STORE) && (install_q.line == line_of(paddr));
   endfunction
 
   // Wake-up of queued entries
@@ -296,7 +294,6 @@ module mdl_rq
       id_done_q   <= '0;
       release_q   <= '0;
       install_q   <= '0;
-      install_writable_q <= 1'b0;
     end else begin
       awake_q     <= awake_d;
       count_q     <= count_d;
@@ -307,7 +304,6 @@ module mdl_rq
       id_done_q   <= id_done_i;
       release_q   <= line_release_i;
       install_q   <= install_d;
-      install_writable_q <= install_writable_d;
     end
   end
 
