@@ -478,11 +478,13 @@ Retry queue
 ``mdl_mshr`` pushes up to three entries a cycle at the S4 edge and decides
 MISS_QUEUED only while the registered free count covers every push of that
 cycle. An entry waits for a free MSHR entry, the completion of a named ID
-(``id_done``) or the release of a write-back line. Whatever it waits for, it
-also wakes when a fill pass installs its line, in any state for a load and
-writable for a store. The lock of an AMO starts with that install, so its line
-request must not wait for a freed entry or for an ID, which frees only when the
-request channel takes the CompAck. Releases and installs are registered before
+(``id_done``) or the release of a write-back line. Whatever a STORE waits for,
+it also wakes when a fill pass installs its line writable. The line request of
+an AMO, LR or CBO.ZERO waits as a STORE, and its lock starts with that install,
+so it must not wait for a freed entry or for an ID, which frees only when the
+request channel takes the CompAck. Loads keep to their own events, because
+waking them at every install only adds passes (a strided stream's fill channel
+fell by four points). Releases and installs are registered before
 the 32 line compares, so an entry wakes the cycle after them, and a push checks
 the registered ones only. A freed MSHR entry is reserved for the
 oldest waiter. Injection is valid/ready, oldest ready entry first, into the
