@@ -661,16 +661,19 @@ endfunction
 
 // In the standard mode with every MSHR entry held by load misses, a CBO.ZERO,
 // AMO or LR of an absent line and three STOREs to words of that line right
-// behind it. The ordered request's line request waits in the retry queue,
-// the STOREs are answered RETRY and resent, and the core raises valid
+// behind it, then more load misses at a rate that changes from round to
+// round. The ordered request's line request waits in the retry queue, where
+// the misses can take the entry it waits for, the STOREs are answered RETRY
+// and resent after a delay that also changes, and the core raises valid
 // without waiting for ready and holds it until the request is taken, as the
 // handshake allows. No STORE may be performed before the older ordered
 // request: each is answered DONE after it, and the line's final words,
 // loaded at the end, must be the ordered request's result with the STOREs
 // laid over it in program order.
 task automatic test_stores_behind_ordered_retry();
-  localparam int ROUNDS = 96;
+  localparam int ROUNDS = 288;
   int late;
+  int out_of_order;
   int rounds;
   amo_model_on();
   prefetcher_off();
@@ -681,6 +684,7 @@ task automatic test_stores_behind_ordered_retry();
   st_hold_valid = 1'b1;
   watch_store_answers();
   late = 0;
+  out_of_order = 0;
   rounds = 0;
   for (int round = 0; round < ROUNDS; round++) begin
     paddr_t line_addr;
@@ -699,8 +703,12 @@ task automatic test_stores_behind_ordered_retry();
     longint at;
     longint since;
     longint ordered_done;
+    bit in_order;
     string what;
 
+    // The core resends at once in some rounds, so that the first resend is
+    // more often waiting at the port when the ordered request is answered
+    st_resend_delay_max = (round % 3 == 0) ? 0 : 2 * (round % 3);
     since = cycle;
     line_addr = make_addr(fresh_tag(), urand(NUM_SETS), 0);
     for (int w = 0; w < WORDS_PER_LINE; w++)
@@ -726,7 +734,7 @@ task automatic test_stores_behind_ordered_retry();
       store_data[i] = rand64();
       id_store[i] = st(0, store_addr[i], store_data[i], 8'h0f << (4 * (i % 2)) | 8'h81, at);
     end
-    miss_stream(4 * MSHR_ENTRIES, at + 2, 1 + urand(6));
+    miss_stream((4 + 2 * urand(3)) * MSHR_ENTRIES, at + 3, urand(4));
     wait_quiet();
 
     // Loads of the line's words, after everything was answered
@@ -741,9 +749,11 @@ task automatic test_stores_behind_ordered_retry();
 
     // Every DONE of a younger STORE's attempts after the ordered request's
     ordered_done = first_done(op, line_addr | paddr_t'(8 * ordered_word), operand, since);
+    in_order = 1'b1;
     foreach (id_store[i]) begin
       longint done;
       done = first_done(ST_OP_STORE, store_addr[i], store_data[i], since);
+      if (done <= ordered_done || ordered_done < 0) in_order = 1'b0;
       tb_check(done > ordered_done && ordered_done >= 0, $sformatf(
                "%s (answered DONE in %0d after %0d late RETRY): younger STORE %0d first answered DONE in %0d",
                what,
@@ -761,6 +771,7 @@ task automatic test_stores_behind_ordered_retry();
       else if (op == ST_OP_AMO)
         expect_word[ordered_word] = amo_new_word(amo_op, prior[ordered_word], operand, mask);
     end
+    if (!in_order) out_of_order++;
     foreach (id_store[i]) begin
       int w;
       w = int'(store_addr[i][5:3]);
@@ -788,7 +799,9 @@ task automatic test_stores_behind_ordered_retry();
   end
   st_hold_valid = 1'b0;
   st_watch = 1'b0;
+  st_resend_delay_max = 4;
   figure("ordered_requests_retried_late", real'(late), "rounds");
+  figure("rounds_out_of_store_order", real'(out_of_order), "rounds");
   tb_check(rounds == ROUNDS, $sformatf("only %0d of %0d rounds ran", rounds, ROUNDS));
 endtask
 
