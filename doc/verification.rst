@@ -872,6 +872,11 @@ performed before the CMO has reached it.
        one state parity record is logged, and at least one round is answered
        RETRY after the line's release.
      - ``lock_lr_repair``
+   * - In the sequencer's unit testbench, a repair pass invalidates the locked
+       way of an LR, AMO or SC 0 to 4 cycles before its own pass. It is
+       answered RETRY with nothing written, the lock ends and an SC on the
+       refetched line fails.
+     - ``unit_amo_repair_before_pass``
    * - A STORE beside an ordered request and one behind it answered RETRY
        and performed after it, for AMO, LR, SC and each CBO
      - ``ordered_retry``

@@ -322,6 +322,21 @@ module tb_amo #(
   logic                    res_valid;
   line_t                   res_line;
 
+  // Error repair that takes the locked line away before the op's own pass
+  typedef enum int {
+    REPAIR_IDLE,
+    REPAIR_ARMED,
+    REPAIR_SCHEDULED,
+    REPAIR_PASS
+  } repair_e;
+
+  repair_e                 repair_step;
+  logic                    repair_want;
+  int                      repair_gap;
+  int                      repair_at;
+  int                      ready_at;
+  logic                    repair_answer;
+
   int unsigned
       n_amo,
       n_lr,
@@ -337,7 +352,8 @@ module tb_amo #(
       n_holdoff_checked,
       n_resets,
       n_done,
-      n_evict;
+      n_evict,
+      n_repair;
 
   function automatic logic spec_legal(op_spec_t spec);
     if (spec.op inside {ST_OP_AMO, ST_OP_LR, ST_OP_SC}) begin
@@ -380,6 +396,7 @@ module tb_amo #(
   amo_word_t   lane_word;
   int          lane_flip;
   int          snoop_want;
+  int          env_fill_want;
   logic        snoop_unique;
   logic        snoop_counted;
   int          ack_timer;
@@ -540,6 +557,21 @@ module tb_amo #(
       phase = PH_CBO;
       n_cbo++;
     end
+
+    // A fetched line gets its bad state at the install, a held one here
+    repair_answer = 1'b0;
+    if (repair_want) begin
+      repair_want = 1'b0;
+      if ((phase == PH_LINE) && (spec.op inside {ST_OP_AMO, ST_OP_LR})) begin
+        repair_step = REPAIR_ARMED;
+      end else if ((phase == PH_READ) && (spec.op == ST_OP_SC)) begin
+        repair_step = REPAIR_ARMED;
+        arr_ways[set_index(cur_line)][way].state_par ^= 1'b1;
+      end else begin
+        fail($sformatf("%s for the repair case neither waits for its line nor holds it",
+                       spec.op.name()));
+      end
+    end
   endfunction
 
   // The line is held: from a tracked fill's completion or a line request that found it
@@ -578,6 +610,15 @@ module tb_amo #(
       lane_line     = hot_line[snoop_want];
       snoop_want    = -1;
       snoop_counted = 1'b0;
+      return 1'b1;
+    end
+    if (env_fill_want >= 0) begin
+      lane          = LANE_FILL;
+      lane_line     = hot_line[env_fill_want];
+      lane_unique   = 1'b1;
+      lane_dirty    = 1'b0;
+      lane_for_dut  = 1'b0;
+      env_fill_want = -1;
       return 1'b1;
     end
     if (fill_dut_want) begin
@@ -667,6 +708,9 @@ module tb_amo #(
     for (int index = 0; index < WORDS_PER_LINE; index++) begin
       arr_data[set][lane_way][index] = (hot >= 0) ? home_data[hot][index] : {$urandom, $urandom};
     end
+    if (lane_for_dut && (repair_step == REPAIR_ARMED)) begin
+      arr_ways[set][lane_way].state_par ^= 1'b1;
+    end
     if (lane_for_dut) begin
       // The sequencer locks the line from this pass on
       open_window(lane_line, way_t'(lane_way), 1);
@@ -720,6 +764,43 @@ module tb_amo #(
     end
   endfunction
 
+  // Repair of a way whose state failed parity. A dirty-looking way is written back, and
+  // the way is invalidated with a release.
+  function automatic void repair_s4();
+    int set;
+    int way;
+    set = set_index(cur_line);
+    way = find_way(cur_line);
+    if (way < 0) begin
+      fail("repair finds no way to invalidate");
+      return;
+    end
+    if (arr_ways[set][way].state.dirty) wb_push(cur_line, set, way, free_slot());
+    arr_ways[set][way] = '0;
+    release_line(cur_line);
+  endfunction
+
+  // Per Errors at the ports, an error found by the op's own pass after its line was held
+  // is answered RETRY with nothing written
+  function automatic void repaired_pass(m_act_t act, amo_word_t access, logic present);
+    int gap;
+    gap = int'(cycle) - 2 - repair_at;
+    if ((repair_step != REPAIR_PASS) || present || (gap != repair_gap)) begin
+      fail($sformatf("repair case set up wrongly: step %s, line present %0b, gap %0d not %0d",
+                     repair_step.name(), present, gap, repair_gap));
+    end
+    if ((access.wr_mask != '0) || act.tag_wr || act.rd_line) begin
+      fail($sformatf("%s pass after a repair, gap %0d: word write %h, tag write %0b, line read %0b",
+                     cur.op.name(), repair_gap, access.wr_mask, act.tag_wr, act.rd_line));
+    end
+    repair_step   = REPAIR_IDLE;
+    repair_answer = 1'b1;
+    exp_status    = STATUS_RETRY;
+    win_to        = int'(cycle);
+    phase         = PH_RESP;
+    n_repair++;
+  endfunction
+
   // S4 of a sequencer pass: the answer is checked against the model and applied
   function automatic void dut_s4(m_act_t act, amo_word_t access);
     int   set;
@@ -732,6 +813,10 @@ module tb_amo #(
     dirty   = present && arr_ways[set][way].state.dirty;
     case (phase)
       PH_READ: begin
+        if (repair_step != REPAIR_IDLE) begin
+          repaired_pass(act, access, present);
+          return;
+        end
         if (!present || !access.rd || (access.rd_bank != cur.word_index) ||
             (access.way != way_t'(way)) || (access.wr_mask != '0) || act.tag_wr ||
             act.rd_line || act.release_line || act.replay) begin
@@ -878,6 +963,10 @@ module tb_amo #(
     if ((cur.op inside {ST_OP_CBO_CLEAN, ST_OP_CBO_FLUSH, ST_OP_CBO_INVAL}) && !cmo_sent) begin
       fail("CBO answered without its CMO");
     end
+    if (repair_answer && lock.valid) begin
+      fail($sformatf("%s answered after a repair with its line still locked", cur.op.name()));
+    end
+    repair_answer = 1'b0;
     if (resp.status == STATUS_ERROR) n_error++;
     n_done++;
     phase = PH_NONE;
@@ -921,6 +1010,8 @@ module tb_amo #(
       snoop_want    = -1;
       snoop_counted = 1'b0;
       lane_quiet    = 0;
+      repair_step   = REPAIR_IDLE;
+      env_fill_want = -1;
       done_next     = '0;
     end else begin
 
@@ -1084,6 +1175,18 @@ module tb_amo #(
       end
       if (random_mode && !wb_full && ($urandom_range(149) == 0)) wb_full = 1'b1;
 
+      // Repair pass of the locked set, timed from the op's request so that its S3 comes
+      // repair_gap cycles ahead of the op's own S3
+      if ((repair_step == REPAIR_ARMED) && m_req.valid) begin
+        repair_step = REPAIR_SCHEDULED;
+        repair_at   = int'(cycle) + 5;
+        ready_at    = repair_at + repair_gap - 2;
+      end
+      if ((repair_step inside {REPAIR_SCHEDULED, REPAIR_PASS}) &&
+          (int'(cycle) == repair_at + 1)) begin
+        repair_s4();
+      end
+
       // Maintenance lane: the pass in flight
       if (lane != LANE_IDLE) begin
         case (lane_cnt)
@@ -1145,8 +1248,17 @@ module tb_amo #(
         lane      = LANE_DUT;
         lane_line = m_req.line;
         lane_cnt  = 1;
+        if (repair_step == REPAIR_SCHEDULED) begin
+          if (int'(cycle) != ready_at + 1) fail("sequencer pass taken off its repair schedule");
+          repair_step = REPAIR_PASS;
+        end
       end else if ((lane == LANE_IDLE) && !m_ready) begin
         if (start_env_pass()) lane_cnt = 1;
+      end
+
+      if ((repair_step inside {REPAIR_SCHEDULED, REPAIR_PASS}) && (int'(cycle) == repair_at)) begin
+        if (s3_next.valid) fail("repair pass meets another pass in S3");
+        s3_next = make_s3(MOP_REPAIR, cur_line);
       end
 
       // Snoops wanted
@@ -1198,6 +1310,10 @@ module tb_amo #(
                   (lock.valid && (lock.line == hot_line[snoop_want]))) && ($urandom_range(
         3
     ) != 0);
+    // The op's pass is let in only at its place in the repair schedule
+    if (repair_step inside {REPAIR_ARMED, REPAIR_SCHEDULED}) begin
+      m_ready <= rst_n && (repair_step == REPAIR_SCHEDULED) && (int'(cycle) == ready_at);
+    end
     resp_ready <= rst_n && ($urandom_range(3) != 0);
     cmo_ready <= rst_n && ($urandom_range(2) != 0);
     // Reads of the held line sent before the hold may still be outstanding for a few
@@ -1263,31 +1379,8 @@ module tb_amo #(
     n_resets++;
   endtask
 
-  initial begin
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-
-    errors         = 0;
-    cycle          = 0;
-    random_mode    = 1'b0;
-    ops_left       = 0;
-    wb_full        = 1'b0;
-    snoop_want     = -1;
-    cfg            = '0;
-    cfg.lr_holdoff = 16'd24;
-    for (int index = 0; index < NUM_HOT; index++) begin
-      hot_line[index] = {36'({$urandom, 4'(index)}), SETS[index%NUM_TB_SETS]};
-      for (int word_index = 0; word_index < WORDS_PER_LINE; word_index++) begin
-        home_data[index][word_index] = {$urandom, $urandom};
-      end
-    end
-    for (int slot = 0; slot < WB_ENTRIES; slot++) wbm_valid[slot] = 1'b0;
-
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #1;
-    rst_n = 1'b1;
-
+  // Directed ops, then random traffic
+  task automatic mixed_traffic();
     // Every AMO, on a line fetched by a tracked fill and then held
     for (int op = 0; op < 9; op++) begin
       script.push_back(spec(ST_OP_AMO, 0, 8'hFF, amo_op_e'(op), 64'h8000_0000_0000_0005, GET_FILL));
@@ -1370,12 +1463,94 @@ module tb_amo #(
            n_evict
            ));
     end
+  endtask
+
+  // An LR, AMO and SC whose locked line is repaired away 0 to 4 cycles before its own pass,
+  // each followed by an SC on the refetched line, which must fail
+  task automatic repair_before_pass();
+    st_op_e ops[3];
+    ops = '{ST_OP_LR, ST_OP_AMO, ST_OP_SC};
+    foreach (ops[index]) begin
+      for (int gap = 0; gap <= 4; gap++) begin
+        int hot;
+        int guard;
+        hot = 1 + index;
+        if (ops[index] == ST_OP_SC) begin
+          script.push_back(spec(ST_OP_LR, hot, 8'hFF, AMO_SWAP, '0, GET_FILL));
+          wait_idle();
+        end
+        repair_gap  = gap;
+        repair_want = 1'b1;
+        script.push_back(spec(ops[index], hot, 8'hFF, AMO_ADD, 64'd3, GET_FILL));
+        wait_idle();
+        if (find_way(hot_line[hot]) >= 0) fail("line still valid after its repair");
+
+        // No reservation left
+        guard = 0;
+        while ((wb_slot_of(hot_line[hot]) >= 0) && (guard < 1000)) begin
+          @(posedge clk);
+          guard++;
+        end
+        env_fill_want = hot;
+        while (((find_way(hot_line[hot]) < 0) || (lane != LANE_IDLE)) && (guard < 1000)) begin
+          @(posedge clk);
+          guard++;
+        end
+        if (guard >= 1000) fail("repaired line never refetched");
+        script.push_back(spec(ST_OP_SC, hot, 8'hFF, AMO_SWAP, 64'd9, GET_FILL));
+        wait_idle();
+
+        script.push_back(spec(ST_OP_CBO_INVAL, hot, 8'hFF, AMO_SWAP, '0, GET_FILL));
+        wait_idle();
+      end
+    end
+    if (n_repair != 15) fail($sformatf("%0d of 15 repair cases reached their pass", n_repair));
+  endtask
+
+  initial begin
+    string test_name;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "mixed";
+    void'($urandom(seed));
+
+    errors         = 0;
+    cycle          = 0;
+    random_mode    = 1'b0;
+    ops_left       = 0;
+    wb_full        = 1'b0;
+    snoop_want     = -1;
+    env_fill_want  = -1;
+    repair_want    = 1'b0;
+    repair_gap     = 0;
+    n_repair       = 0;
+    cfg            = '0;
+    cfg.lr_holdoff = 16'd24;
+    for (int index = 0; index < NUM_HOT; index++) begin
+      hot_line[index] = {36'({$urandom, 4'(index)}), SETS[index%NUM_TB_SETS]};
+      for (int word_index = 0; word_index < WORDS_PER_LINE; word_index++) begin
+        home_data[index][word_index] = {$urandom, $urandom};
+      end
+    end
+    for (int slot = 0; slot < WB_ENTRIES; slot++) wbm_valid[slot] = 1'b0;
+
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    if (test_name == "repair_before_pass") repair_before_pass();
+    else if (test_name == "mixed") mixed_traffic();
+    else fail($sformatf("no test %s", test_name));
+
     if (errors == 0) begin
       $display("tb_amo: %0d ops answered, seed %0d", n_done, seed);
       $display("tb_amo: amo %0d, lr %0d, sc %0d won and %0d lost, cbo %0d, zero %0d, errors %0d",
                n_amo, n_lr, n_sc_ok, n_sc_fail, n_cbo, n_zero, n_error);
       $display("tb_amo: %0d snoops held off, %0d hold-off ends checked, %0d slot replays",
                n_snoop_held, n_holdoff_checked, n_slot_replay);
+      if (n_repair != 0) begin
+        $display("tb_amo: %0d ops answered RETRY after a repair of their locked line", n_repair);
+      end
       $display("1 passed, 0 failed");
     end else begin
       $display("tb_amo: %0d failures", errors);
