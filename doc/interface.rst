@@ -322,7 +322,9 @@ SC writes ``src`` to its word like an AMO SWAP, but only when it succeeds. It
 succeeds when the reservation is set, its line is the SC's line and the line
 is held in E or M at the SC's pass. It is then answered DONE with ``data`` 0.
 Otherwise it fails, is answered DONE with ``data`` 1, writes nothing and sends
-no request. The SC's address within the line and its width need not match the
+no request. An SC whose held line is taken by a parity error or a lost way
+before its pass is answered RETRY instead (see Errors at the ports). The SC's
+address within the line and its width need not match the
 LR's.
 
 There is one reservation. It is cleared by:
