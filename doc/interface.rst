@@ -429,7 +429,8 @@ affected.
 The cache performs one ordered request other than a STORE at a time. Once it
 has taken one (not answered it RETRY in t+5), that request is *outstanding*
 until it is answered, and every STORE, AMO, LR, SC and CBO accepted in the
-meantime is answered RETRY, as for the pending store miss. So is any of them
+meantime is answered RETRY, as for the pending store miss. One taken in the
+cycle of that answer is performed after it. So is any of them
 on port 1 in the same cycle as an ordered request taken on port 0. An
 ordered request is therefore performed after every older STORE and before
 every younger one, and the core resends the younger ones after its answer,

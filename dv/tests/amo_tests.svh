@@ -2375,7 +2375,8 @@ task automatic test_lr_behind_pending();
       tb_check(store_status_is(id_first, STATUS_DONE) && store_status_is(id_lr, STATUS_DONE),
                $sformatf("%s: %s then LR %s", what, st_log[id_first].status.name(),
                          st_log[id_lr].status.name()));
-      tb_check(st_log[id_lr].attempts > 1 && st_log[id_lr].accept > st_log[id_first].resp,
+      // An LR taken in the cycle of the older answer is performed after it
+      tb_check(st_log[id_lr].attempts > 1 && st_log[id_lr].accept >= st_log[id_first].resp,
                $sformatf("%s: LR taken in %0d, the older request answered in %0d", what,
                          st_log[id_lr].accept, st_log[id_first].resp));
       tb_check(line_reads(0, line, since, cycle) == 1 &&
