@@ -522,6 +522,10 @@ Load path
    * - A TLB_FAULT or TLB_MISS load beside a corrected load on its port is
        answered so and sends no read, on every port
      - ``corrected_load_tlb``, ``sets8_corrected_load_tlb``
+   * - A TLB_FAULT, TLB_MISS or lost-way ERROR load replayed behind a
+       corrected load on its port keeps its answer, at spacings of one
+       cycle before to one after
+     - ``tlb_after_corrected_load``, ``sets8_tlb_after_corrected_load``
    * - Secondary misses merge (up to eight), the ninth waits
      - ``miss_secondary``, ``random_merge``, ``random_merge_standard``
    * - RETRY when the retry queue is full, reissue hits later
@@ -707,6 +711,15 @@ Fills, write-backs and the link
    * - Two to eight merged loads on one or three ports are answered before
        the fill's CompAck and never return data older than a release
      - ``merged_loads_before_compack``, ``sets8_merged_loads_before_compack``
+   * - Two to eight merged loads, a corrected hit taking a return's response
+       slot, and fourteen lines of one set: every merged load answered before
+       the CompAck and before the release pass of an uninstalled fill
+     - ``merged_before_compack``, ``sets8_merged_before_compack``
+   * - A set of eleven dirty lines and one clean one, with every WbAck held:
+       a second fill of the set has a line whose one to eight merged loads
+       are still open as its only victim, at 0 to 16 cycles behind. No load
+       is answered after its line's release with older data
+     - ``victim_under_merged_loads``, ``sets8_victim_under_merged_loads``
    * - Dirty victims written back, two beats in order, WRITE_BACK gives up
        the line
      - ``dirty_evict``, ``writeback_ownership``
@@ -855,6 +868,12 @@ performed before the CMO has reached it.
        and Homeless-D2P). It is answered within 160 cycles of the fill's
        second beat, and a snoop sent after the CompAck within the lock bound.
      - ``lock_rq_install``, ``sets8_lock_rq_install``
+   * - An LR, AMO or CBO.ZERO waiting in the retry queue for an entry or an
+       ID while its own untracked read or another fill installs its line
+       writable, also an illegal AMO: answered within 160 cycles of the fill,
+       no lock after an ERROR answer, a snoop after it answered within the
+       lock bound
+     - ``rq_install_wake``, ``sets8_rq_install_wake``
    * - An AMO OR to a line in S, resent behind a pending store miss or taken
        on an RFO's untracked read, with the file full and req_ready held low
        for 250 cycles from just after the line's READ_UNIQUE. It is answered
@@ -1217,6 +1236,16 @@ Errors
        ``prefetch_toggle``, ``prefetch_reset``. Every read of
        ``random_prefetch`` and ``prefetch_stream`` is for a line the test
        asked for or the model offered to the queue.
+   * - Two PCs training while PF_CTRL.ENGINE is written 1, 2, 0 and so on
+       every 3 to 9 cycles: every read is a line asked for or offered, the
+       training-drop and per-engine line counters equal the model's, and every
+       offered line came from an engine selected in its update cycle
+     - ``prefetch_engine_switch``
+   * - A strided stream with every load on load port 0, one line per two
+       cycles, at strides of one, two and three lines, stride engine and
+       both engines: fill channel at least 90% busy
+     - ``prefetch_stream_port0_64``, ``_128``, ``_192`` and
+       ``prefetch_stream_both_port0_64``, ``_128``, ``_192``
    * - Prefetches stay in the trigger's page, also where the next virtual
        page maps elsewhere
      - ``prefetch_page_cross``
