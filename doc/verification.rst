@@ -282,6 +282,9 @@ delta pattern by its steps in lines: ``1_2``, ``1_1_2``, ``1_1_1_2`` and
        ``fill_channel_busy_stride_192``
      - ``prefetch_stream``
      - ``fill_channel_busy`` at strides of two and three lines
+   * - ``fill_channel_busy_port0_stride_<stride>``
+     - ``prefetch_stream_port0_<stride>``
+     - ``fill_channel_busy`` with every load of the stream on load port 0
    * - ``fill_channel_busy_three_ports``
      - ``prefetch_stream``
      - ``fill_channel_busy`` for a loop unrolled three times, three loads in
@@ -4119,10 +4122,14 @@ parallel decision (two READ_L2 of one line).
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each
 (one for ``prefetch_stream``), which are not in the list. On the current
-design ``prefetch_stream`` measured ``fill_channel_busy`` at 93.58% with 16
-prefetch-queue entries (93.66% and 92.71% at strides of 128 and 192 bytes,
+design ``prefetch_stream`` measured ``fill_channel_busy`` at 89.84% with 16
+prefetch-queue entries (86.11% and 92.36% at strides of 128 and 192 bytes,
 99.83% for the loop unrolled over three ports), and
-``pfq8_prefetch_stream`` at 94.79% with 8 (93.84%, 94.88% and 100.00%). In
+``pfq8_prefetch_stream`` at 89.93% with 8 (93.40%, 92.71% and 99.83%). With
+every load on port 0 the stream measured 92.36%, 91.32% and 89.58% at the
+three strides, under either engine setting. Before the fill unit waited for
+its merged loads' answers the same rows gave 93.58%, 93.66% and 92.71%, and
+94.79%, 93.84% and 94.88%, so the rows below 90% are listed as known issues. In
 ``prefetch_port_wait`` every port waited at most one cycle for a forced slot
 and accepted 0.86 loads a cycle (0.89 with 8 entries), and every ready-low
 cycle was a forced cycle of the model.
@@ -4802,8 +4809,8 @@ extended model. Coverage and the mutants of the new files were not run.
 
 With training loads swapped by one or two places (150 to 170 of the 400
 loads moved) the covered shares are 94.1, 94.1, 95.8 and 94.6 %. The
-prefetch stream keeps the fill channel 93.6 % busy with ENGINE at stride and
-89.9 % with both.
+prefetch stream keeps the fill channel 89.8 % busy with ENGINE at stride and
+87.2 % with both (known issues).
 
 We traced ``delta_stream_busy`` at its seed with monitors added to a copy of
 the bench in the build folder. The fill channel goes idle because of one data
