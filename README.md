@@ -11,9 +11,11 @@ the requirements, a delta prefetch engine beside the stride engine. It has
 every feature of the requirements, and no data corruption or hang is known in
 it. Two sign-off figures are still missed: full-size timing at 400 MHz, and the
 unit-by-unit equivalence proof of the layout, which is routed clean and meets
-both corners at reduced sizes. The delta engine's fill-channel target with a
-load every cycle is missed as well. They stand with their best figures and
-reasons under Known issues.
+both corners at reduced sizes. Two throughput targets are missed as well: the
+delta engine's fill channel with a load every cycle, and the strided stream's
+fill channel at some strides, since merged loads are answered before their
+fill's CompAck. They stand with their best figures and reasons under Known
+issues.
 
 ```
    load ports (3) + TLB        store ports (2)                      APB4, irq
@@ -71,8 +73,9 @@ register header is `include/mdl_l1d_regs.h`.
 - IP-stride prefetcher (1,024 entries, degree 3) that runs a programmable
   distance ahead of the stream, trained by every accepted load through a
   training queue, with a 16-entry prefetch queue (8 to 16), forced issue slots
-  that rotate across the load ports, and a 16-entry prefetch history table for
-  useful and late counts.
+  that go to a load port with no recent load, or in turn over the ports when
+  every one is busy, and a 16-entry prefetch history table for useful and late
+  counts.
 - Delta prefetcher (128 entries, 64 to 256) that locks on repeating line-delta
   patterns of period 1 to 4 of each load PC, such as +1 +2, and keeps them
   through training loads swapped by up to two places. PF_CTRL.ENGINE runs it
@@ -306,12 +309,26 @@ the suite, one a line with its reason. Listed tests are run and reported by
   queue gave 84.3% to 86.6% and was not kept. A retry-queue waiter with a
   reserved MSHR entry getting back into its lane ahead of replayed loads is
   the next step. The verification plan gives the trace.
-- The prefetched stream has little margin over its 90% target (92.7% at a
-  three-line stride, 93.6% at one line). Its loads all use one data bank,
-  which its fills also write, so that bank is nearly full at one line per
-  two cycles, and each page crossing restarts the prefetcher's run. The
-  figure holds only with forced prefetch slots every other cycle, which can
-  lower each load port's ready in one cycle of six.
+- The prefetched stream misses its 90% target at some strides: with the
+  loads on the three ports in turn 89.8% at one line and 86.1% at two lines
+  (92.4% at three), 87.2% at one line with both engines, and with every load
+  on port 0 89.6% at three lines (92.4% and 91.3% at one and two). The fill
+  unit now holds a fill-buffer slot until every merged load of its line has
+  been answered at its port, which the CompAck rule of the interface
+  specification needs, so a slot's residency in `fill_stream` went from 13.5
+  to 16.3 cycles a line and the eight slots no longer cover one line per two
+  cycles. Reporting each answer to the fill unit a cycle early gave 15.6
+  cycles but 88.3% at one line and was not kept. A slot whose data are read
+  out, freed while a smaller record waits for the answers and the CompAck,
+  is the next step. The stream's loads all use one data bank, which its fills
+  also write, and each page crossing restarts the prefetcher's run.
+- `window_reclaim_lane_hit` measures the allocation of a reclaiming demand
+  through its read header and gives 3 cycles in one of its ten rounds,
+  against 2. It passes without the replay that keeps a fill from evicting a
+  line whose merged loads are still on their way to the ports. The MSHR file
+  is unchanged, `reclaim_alloc_latency` still gives 1 cycle, and the MSHR
+  unit bench's reclaim burst passes, so we take it for a later header rather
+  than a later allocation, but the cause was not found.
 - CI misses the half hour aimed at. A clean-clone run of the final RTL took
   51 minutes on the 8-core machine while a layout shared it, and the longest
   formal proof (`top_answers`, 1,158 s) runs beside the simulations. The CI
@@ -328,15 +345,13 @@ benches:
   Run at three more seeds each, `prefetch_stream`, its two engine settings,
   `pfq8_prefetch_stream`, `delta_streams` and `tso_store_stream` gave the same
   figures cycle for cycle (93.58% for `prefetch_stream`, 91.58% with both
-  engines), so those seed rows were not kept. The margin of the stream
+  engines, on the design before the wait for merged-load answers), so those
+  seed rows were not kept. The margin of the stream
   figures against other L2 latencies and load timings is unmeasured.
 - One error record a cycle enters the record queue, in the order that the
   interface specification gives, and the others of that cycle are only
   counted. DOUBLE injection has no effect on MSHR and retry-queue entries, for
   the reason the specification gives.
-- A lane cancelled in S3 by a tag write still holds its miss port for that
-  cycle, and an RFO that loses its port to it is dropped and counted in
-  CNT_PF_DROP. The interface specification does not cover that case.
 - Two retried demands and a core demand meeting one reserved entry, and a
   port cancelled by a tag write, cannot be set up from the ports. Only the
   decision proof covers them. The field writes of the MSHR file rely on the
@@ -357,6 +372,15 @@ benches:
   through snoop data, so a dirty line dropped with its data unchanged would
   not be caught. No test aims at an LR that waits in the retry queue for an
   untracked fill, for which the model expects M.
+- An AMO that merged into a tracked entry is answered only once its fill's
+  CompAck is queued in the link, whose queue holds four. If that queue stays
+  full while the home node holds the request channel, the lock taken at the
+  install can outlast its 128 cycles. No test drives that case.
+- A store request still waiting at a port when an ordered request is answered
+  RETRY late is answered RETRY even with `restart`. This relies on the ports
+  being closed in the cycle of every late RETRY, which an assertion checks.
+  `stores_behind_ordered_retry` catches the old fault in only a few of its
+  288 rounds.
 - An uncorrectable or poisoned word that a partial store merges into in the
   fill buffer stays poisoned without a record at the merge, and is logged
   where it is next read.
@@ -427,7 +451,7 @@ counts of the whole table before its verdict line, and the verification plan
 (section Mutants) gives the waived rows and the table's history. No row that survived
 ever left the table. Three rows were drawn in place of rows that left because
 they did not build or lost their line, a killed row whose line changed came
-back as an extra row with the same fault, and four rows had their text
+back as an extra row with the same fault, and five rows had their text
 rewritten to follow their line with the same fault (one of them in its spaces
 only).
 The second draw put at least two rows into every RTL file with logic
