@@ -113,9 +113,9 @@ their row. The `make test` figures were measured on the current design. The
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle, in a burst of `MSHR_ENTRIES` read misses from idle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles | 13.5 cycles (`fill_stream`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -290.1 ps in the MSHR file and -120.8 ps in the link, every other unit met, the prefetcher by 31.6 ps (known issue) | `make synth` |
-| Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +79.1 ps | `make synth` |
-| Cells and area, full size | | 573,028 cells (94,248 registers), 106,734 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -272.0 ps in the MSHR file, -24.7 ps in the prefetcher's delta table and -15.5 ps in the link, every other unit met (known issue) | `make synth` |
+| Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +70 ps | `make synth` |
+| Cells and area, full size | | 574,863 cells (94,650 registers), 107,292 um2 | `make synth` |
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 479,103 cells, 70,855 um2 of cells and macros) | `make pnr` |
 | Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +159.8 ps setup, +14.8 ps hold; BC +567.9 ps setup, +5.0 ps hold | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | 8 of the 12 units proved whole (`mdl_arr`, `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_ras`, `mdl_csr`) and 6 of the 16 parts of the MSHR file and the pipeline; their top levels and the other parts refused, because the layout left outputs that nothing reads without a driver (known issue) | `make pnr`, `make pnr-proofs` |
@@ -258,17 +258,18 @@ the suite, one a line with its reason. Listed tests are run and reported by
   best figure. The RTL before the delta engine gave -191.4 ps, all of it in
   the MSHR file: every other unit met the clock (the link by 67 ps, the
   prefetcher by 38 ps and the AMO sequencer by 76 ps), and the layout
-  estimate of the same run met it by 40 ps. The final RTL, with the delta
-  engine, gives -290.1 ps in the MSHR file and -120.8 ps in the link (from
-  `u_link.u_ids.update_q`), although the delta engine changed neither unit,
-  while the prefetcher meets the clock by 31.6 ps and the layout estimate by
-  79.1 ps. Its worst path is reported from `merge_op_q` of the write
-  stage, but synthesis merged that register with the search's record of the
-  previous decision's lines, which has the same input. The path therefore
-  runs through the record's line compare in S3, the port's hit and load
-  count, the class and the decision into an entry's fields. The second kind
-  (-190.9 ps) runs from the entry flops through the reclaim candidates and the
-  decision into the one-shot queue.
+  estimate of the same run met it by 40 ps. The RTL with the delta engine
+  gave -290.1 ps in the MSHR file and -120.8 ps in the link, with the
+  prefetcher 31.6 ps clear, its worst path running through the search's
+  record of the previous decision's lines, the port's hit and load count, the
+  class and the decision into an entry's fields. The final RTL gives -272.0 ps
+  in the MSHR file, on a path from the link's CompAck queue through the
+  release of an ID into the MSHR file's reservation of a freed entry for the
+  oldest retry-queue waiter, -24.7 ps in the prefetcher's delta table and
+  -15.5 ps in the link, and the layout estimate meets the clock by 70 ps.
+  Neither the delta table nor the reservation changed in this release, so
+  their paths moved as unchanged paths do when the RTL elsewhere changes
+  (below).
 - The two attempts kept the behaviour at the ports and passed the MSHR unit
   benches, the window rows, the allocation-latency rows and the random and
   mode rows, but both came out worse, so they were backed out. The first
