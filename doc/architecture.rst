@@ -1352,10 +1352,13 @@ from it as follows.
      - Found by the protocol model (finding 1 above).
    * - ``fill_busy`` is raised for a slot's line at the end of the S0 cycle
        of its pass, so lanes see it from the pass's S1, until its CompAck is
-       queued, and dropped again if the pass replays.
+       queued, and dropped again if the pass replays, unless it replayed
+       because another slot of its set still has loads open.
      - A registered line compare per slot is easier to time than a compare
        against the install decision in S3. A replayed pass searches for its
-       entry again, so lane ops need not wait for it.
+       entry again, so lane ops need not wait for it. A pass held back for
+       an open set keeps the line busy, so that no MSHR entry for the line
+       lands just after a search that will be made again.
    * - The release of a load fill that was not installed goes out in a
        second M-lane pass that only releases. It is requested only after
        the last of the fill's loads was answered.
