@@ -3443,23 +3443,15 @@ tree reached 469 ps to 498 ps at WC (skew 29 ps).
 Layout of the final RTL
 -----------------------
 
-The final RTL, with the delta engine and the defined view reads of the MSHR
-file, was laid out three times at ``PNR_PARAMS``, each from the floorplan with
-the hook that keeps the units' ports. Synthesis and ``make gate`` (all five
-checks) passed before the first run, and the later runs took the same
-netlist.
-
-The first run (``make pnr JOBS=4``, 2,671 s of layout) stopped in detailed
-routing with 1,714 violations, almost all on M4 within 0.1 um of the west pin
-edge of the prefetcher's spine (x = 187.066 um). Reruns of detailed routing
-alone from its global routes, with another router seed and with wires off the
-tracks, left 1,689 and 1,714. The spine's east pin edge and every pin edge of
-the data banks were clean. The macros' pins are 0.024 um squares at the edge,
-and the M4 and M5 tracks repeat every 0.144 um, so the edges differed only in
-their phase against the tracks: 0.080 um at the data banks' west edges and
-0.010 um at the prefetcher's. ``syn/macro_placement.tcl`` now moves each
-spine east to the data banks' phase, 0.070 um for the prefetcher's spine, and
-the second run (``make pnr JOBS=5``, 1,829 s of layout) routed clean.
+The final RTL was laid out once at ``PNR_PARAMS`` (``make pnr JOBS=4``, 1,265 s
+of layout, 47 minutes in all with synthesis, ``make gate`` and the proofs), from
+the floorplan with the hook that keeps the units' ports and with each macro
+spine's west pin edge at the phase against the M4 and M5 tracks at which the
+data-bank pins route clean (``syn/macro_placement.tcl``). The macros' pins are
+0.024 um squares at the edge and the tracks repeat every 0.144 um, and an
+earlier run with the prefetcher's spine at another phase left 1,714 router
+violations along that edge. ``make gate`` passed all five checks on the
+synthesized netlist before the layout.
 
 .. list-table::
    :header-rows: 1
@@ -3467,51 +3459,46 @@ the second run (``make pnr JOBS=5``, 1,829 s of layout) routed clean.
 
    * - Figure
      - Target
-     - Second run
-   * - Cells, area of cells and macros
+     - Measured
+   * - Synthesized cells, registers and area, units kept
      -
-     - 479,103 cells, 70,855 um2
+     - 351,806 cells (61,290 registers), 61,201 um2
+   * - Cells, area of cells and macros after layout
+     -
+     - 478,324 cells, 70,909 um2
    * - Nets routed, router and antenna violations
      - every net, none
      - every net, 0, 0
    * - Worst setup and hold slack after extraction, WC
      - 0 ps or more
-     - +159.8 ps, +14.8 ps
+     - +139.6 ps, +9.4 ps
    * - Worst setup and hold slack after extraction, BC
      - 0 ps or more
-     - +567.9 ps, +5.0 ps
-   * - Hold buffers inserted by clock tree synthesis and global routing
-     -
-     - 50,520 and 5,793
+     - +568.6 ps, +4.4 ps
    * - Unit and part proofs of the routed netlist
      - every one
      - 14 of 28
 
-The proofs passed for eight units whole (``mdl_arr`` 90 s, ``mdl_ras`` 98 s,
-``mdl_ufill``, ``mdl_rq``, ``mdl_wb``, ``mdl_snp``, ``mdl_amo`` and
-``mdl_csr`` in 4 s to 39 s), for five parts of the MSHR file
-(``mdl_mshr_count``, ``mdl_mshr_issue``, ``mdl_mshr_search``,
-``mdl_mshr_victim`` and ``mdl_mshr_write``) and for the pipeline's bank
-arbiter. Every other proof was refused within seconds for an undriven
-output of the netlist, each one an output that nothing in the routed netlist
-reads: a load or store lane's set bits above the eight sets
-(``tag_rd_set_o[5]``) and access bits (``acc_o``, ``wr_acc_o``), the upper
-bits of the prefetch request (``pf_op_o[133]``) and of the fill request
-(``fill_o[313]``), and some outputs of the MSHR file's class, decision and
-reservation parts. Synthesis drove each of them from a buffer or tie cell
-inside the unit, and the layout removed that cell once its net had no load,
-which leaves the unit's port without a source. The design as a whole keeps
-its behaviour, because nothing reads those ports, but a unit proof compares
-every output.
-
-A third run also kept the router from merging tie cells. It routed clean (WC +125.3 ps and +12.4 ps, BC +558.7 ps and
-+3.0 ps), and its proofs were refused on the same outputs, now behind removed
-buffers, while its MSHR write stage was reported not equivalent on
-``entry_d_o`` with nine registers of the reference left without a partner.
-We did not find the cause in the time we had, so the setting was not kept,
-and the second run's figures stand. Proving a unit on the outputs that the
-top reads, or a layout step that keeps the drivers of unit ports, is the next
-step.
+The proofs passed for nine units whole (``mdl_arr`` 172 s, ``mdl_ras``
+174 s, ``mdl_link`` 395 s, ``mdl_ufill``, ``mdl_rq``, ``mdl_wb``, ``mdl_snp``,
+``mdl_amo`` and ``mdl_csr`` in 6 s to 56 s), for four parts of the MSHR file
+(``mdl_mshr_count``, ``mdl_mshr_issue``, ``mdl_mshr_search`` and
+``mdl_mshr_victim``) and for the pipeline's bank arbiter. Every other proof
+was refused within seconds. Twelve were refused for an undriven output of the
+netlist, each one an output that nothing in the routed netlist reads: a load
+or store lane's set bits above the eight sets (``tag_rd_set_o[5]``) and access
+bits (``acc_o``, ``wr_acc_o``), the upper bits of the prefetch request
+(``pf_op_o[133]``), and outputs of the MSHR file's class, decision and
+reservation parts (``load_slot_o``, ``oneshot_push_o``, ``entry_freed_o``).
+Synthesis drove each of them from a buffer or tie cell inside the unit, and
+the layout removed that cell once its net had no load, which leaves the
+unit's port without a source. The pipeline's top level was refused for an
+internal net left without a source behind such a part output. The MSHR write
+stage and the MSHR file's top level were refused because the layout gave the
+write stage a port of its own (``net99755``) that its RTL lacks. The design as
+a whole keeps its behaviour, because nothing reads those ports, but a unit
+proof compares every port. Proving a unit on the outputs that the top reads,
+or a layout step that keeps the drivers and ports of units, is the next step.
 
 Results of the earlier RTL
 --------------------------
