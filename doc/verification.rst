@@ -723,6 +723,11 @@ Fills, write-backs and the link
        are still open as its only victim, at 0 to 16 cycles behind. No load
        is answered after its line's release with older data
      - ``victim_under_merged_loads``, ``sets8_victim_under_merged_loads``
+   * - The same set: an AMO, LR or CBO.ZERO fills the clean way, and a load
+       or RFO of the set has its Data 0 to 12 cycles behind. Its fill leaves
+       the locked line, the operation and both lines return the values of
+       memory and the locked line still hits
+     - ``fill_spares_locked_line``, ``sets8_fill_spares_locked_line``
    * - Dirty victims written back, two beats in order, WRITE_BACK gives up
        the line
      - ``dirty_evict``, ``writeback_ownership``

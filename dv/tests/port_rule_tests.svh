@@ -921,8 +921,245 @@ task automatic test_victim_under_merged_loads();
            rounds));
 endtask
 
+// ---------------------------------------------------------------------------
+// Fill of a second line inside the lock of an AMO, LR or CBO.ZERO
+// ---------------------------------------------------------------------------
+
+// Eleven dirty lines and one clean one in a set, dirty lines in the others, and
+// every WbAck held until the write-back buffer is full
+function automatic int lock_dirty_sets();
+  return (NUM_SETS < WB_ENTRIES + 1) ? NUM_SETS : WB_ENTRIES + 1;
+endfunction
+
+task automatic one_clean_way(int target_set, output bit ready);
+  int dirty_sets;
+  int tries;
+  longint since;
+  home_hold_wback = 1'b0;
+  wait_quiet();
+  dirty_sets = lock_dirty_sets();
+  for (int i = 0; i < NUM_WAYS - 1; i++)
+    void'(st(0, make_addr(fresh_tag(), target_set, urand(8)), rand64()));
+  warm(0, make_addr(fresh_tag(), target_set, 0));
+  for (int k = 1; k < dirty_sets; k++)
+    for (int i = 0; i < NUM_WAYS; i++)
+      void'(st(0, make_addr(fresh_tag(), (target_set + k) % NUM_SETS, urand(8)), rand64()));
+  wait_quiet();
+
+  home_hold_wback = 1'b1;
+  since = cycle;
+  tries = 0;
+  while (count_requests(0, REQ_WRITE_BACK, since) < WB_ENTRIES && tries < 4 * WB_ENTRIES) begin
+    int set;
+    set = (target_set + 1 + tries % (dirty_sets - 1)) % NUM_SETS;
+    wait_load(ld(0, tries % NUM_LD_PORTS, make_addr(fresh_tag(), set, 0)));
+    tick(20);
+    tries++;
+  end
+  ready = count_requests(0, REQ_WRITE_BACK, since) >= WB_ENTRIES;
+endtask
+
+// Waits for a load or store answer for at most a number of cycles
+task automatic bounded_wait(int id, bit is_load, int bound, output bit answered);
+  longint limit;
+  limit = cycle + bound;
+  answered = 1'b0;
+  while (cycle < limit && !answered) begin
+    @(posedge clk);
+    answered = is_load ? load_finished(id) : st_log.exists(id);
+  end
+endtask
+
+// With the set above, an AMO, LR or CBO.ZERO of an absent line X fills the
+// clean way and locks it. A load miss or an RFO of a line Y of the same set
+// follows, and the home node holds both reads, then lets Y's Data go 0 to 14
+// cycles behind X's, so that Y's fill pass meets X's lock. X's way is then the
+// only clean one, and Y's fill must not take it. The operation must be
+// answered DONE with the value of memory, X must not be released before that
+// answer, a load of Y must return its value, and a later load of X must hit
+// and return the operation's result.
+task automatic test_fill_spares_locked_line();
+  localparam int ROUND_BOUND = 2000;
+  st_op_e ops[3] = '{ST_OP_AMO, ST_OP_LR, ST_OP_CBO_ZERO};
+  int target_set;
+  int rounds;
+  int spacing_seen[int];
+  int closest;
+  int farthest;
+  amo_model_on();
+  prefetcher_off();
+  home_lat_mode = 0;
+  home_l2_lat = 40;
+  watch_releases();
+  rounds = 0;
+  closest = -1;
+  farthest = -1;
+  target_set = urand(NUM_SETS);
+
+  foreach (ops[o]) begin
+    for (int follower = 0; follower < 2; follower++) begin
+      for (int delay = 0; delay <= 14; delay++) begin
+        paddr_t x_addr;
+        paddr_t y_addr;
+        longint x_line;
+        longint y_line;
+        longint since;
+        longint limit;
+        longint x_beat1;
+        longint y_beat0;
+        word_t x_value;
+        word_t y_value;
+        word_t operand;
+        word_t expect_answer;
+        word_t expect_word;
+        logic [7:0] mask;
+        amo_op_e code;
+        int id_op;
+        int id_follower;
+        int id_y;
+        int id_x;
+        bit ready;
+        bit answered;
+        string what;
+
+        one_clean_way(target_set, ready);
+        if (!tb_ran(ready, "write-back buffer full")) begin
+          home_hold_wback = 1'b0;
+          release_watch = 1'b0;
+          return;
+        end
+
+        x_addr = make_addr(fresh_tag(), target_set, urand(8));
+        y_addr = make_addr(fresh_tag(), target_set, urand(8));
+        x_line = line_key(x_addr);
+        y_line = line_key(y_addr);
+        x_value = edge_operand();
+        y_value = rand64();
+        set_home_word(x_addr, x_value);
+        set_home_word(y_addr, y_value);
+
+        // The operation's answer and the word it leaves, from the specification
+        code = amo_op_e'(urand(int'(AMO_MAXU) + 1));
+        mask = width_mask(x_addr, urand(2));
+        operand = edge_operand();
+        if (mask != 8'hff) operand = {operand[31:0], operand[31:0]};
+        case (ops[o])
+          ST_OP_AMO: begin
+            expect_answer = amo_old_value(x_value, mask);
+            expect_word = amo_new_word(code, x_value, operand, mask);
+          end
+          ST_OP_LR: begin
+            expect_answer = amo_old_value(x_value, mask);
+            expect_word = x_value;
+          end
+          default: begin
+            expect_answer = '0;
+            expect_word = '0;
+          end
+        endcase
+        what = $sformatf("%s of line %h, %s of line %h released %0d cycles later",
+                         ops[o].name(), x_line, follower ? "RFO" : "load", y_line, delay);
+
+        // Both reads held at the home node, then let go in order
+        since = cycle;
+        home_hold_line[x_line] = 1'b1;
+        home_hold_line[y_line] = 1'b1;
+        if (ops[o] == ST_OP_CBO_ZERO) id_op = cbo(0, ops[o], x_addr);
+        else id_op = seq_op(0, ops[o], x_addr, operand, mask, code);
+        limit = cycle + ROUND_BOUND;
+        while (!saw_request(0, x_line, REQ_READ_UNIQUE, since) && cycle < limit) tick();
+        if (follower) id_follower = rfo(0, y_addr);
+        else id_follower = ld(0, urand(NUM_LD_PORTS), y_addr);
+        while (line_reads(0, y_line, since, cycle) == 0 && cycle < limit) tick();
+        if (!tb_ran(cycle < limit, $sformatf("%s: both reads sent", what))) begin
+          home_hold_line.delete();
+          home_hold_wback = 1'b0;
+          release_watch = 1'b0;
+          return;
+        end
+        tick(home_l2_lat + 4);
+        home_hold_line.delete(x_line);
+        tick(delay);
+        home_hold_line.delete(y_line);
+
+        // A hang ends the test
+        bounded_wait(id_op, 1'b0, ROUND_BOUND, answered);
+        if (answered && !follower) bounded_wait(id_follower, 1'b1, ROUND_BOUND, answered);
+        if (!tb_ran(answered, $sformatf("%s: answers within %0d cycles", what, ROUND_BOUND)))
+        begin
+          home_hold_wback = 1'b0;
+          release_watch = 1'b0;
+          return;
+        end
+        tick(40);
+        rounds++;
+
+        tb_check(store_status_is(id_op, STATUS_DONE), $sformatf(
+                 "%s: answered %s", what, st_log[id_op].status.name()));
+        if (ops[o] != ST_OP_CBO_ZERO)
+          tb_check(st_log[id_op].data == expect_answer, $sformatf(
+                   "%s: answered %h, memory held %h", what, st_log[id_op].data, expect_answer));
+        foreach (release_seen[r])
+          tb_check(!(release_seen[r].line == x_line && release_seen[r].at >= since &&
+                     release_seen[r].at <= st_log[id_op].resp), $sformatf(
+                   "%s: line %h released in %0d, the answer in %0d", what, x_line,
+                   release_seen[r].at, st_log[id_op].resp));
+
+        // Spacing of Y's first beat behind X's second
+        x_beat1 = fill_done_at[0].exists(x_line) ? fill_done_at[0][x_line] : -1;
+        y_beat0 = -1;
+        foreach (ack_log[i])
+          if (ack_log[i].cache == 0 && ack_log[i].line == y_line && ack_log[i].beat0 >= since &&
+              y_beat0 < 0)
+            y_beat0 = ack_log[i].beat0;
+        if (x_beat1 >= since && y_beat0 > x_beat1) begin
+          int spacing;
+          spacing = int'(y_beat0 - x_beat1 - 1);
+          spacing_seen[spacing] = 1;
+          if (closest < 0 || spacing < closest) closest = spacing;
+          if (spacing > farthest) farthest = spacing;
+        end
+
+        // Y's value, then a hit on X with the operation's result
+        if (follower) begin
+          id_y = ld(0, urand(NUM_LD_PORTS), y_addr);
+          bounded_wait(id_y, 1'b1, ROUND_BOUND, answered);
+        end else begin
+          id_y = id_follower;
+        end
+        tb_check(ld_log.exists(id_y) && ld_log[id_y].status == STATUS_DONE &&
+                 ld_log[id_y].data == y_value, $sformatf(
+                 "%s: load of line %h answered %s %h, memory held %h", what, y_line,
+                 ld_log.exists(id_y) ? ld_log[id_y].status.name() : "nothing",
+                 ld_log.exists(id_y) ? ld_log[id_y].data : '0, y_value));
+        since = cycle;
+        id_x = ld(0, urand(NUM_LD_PORTS), x_addr);
+        bounded_wait(id_x, 1'b1, ROUND_BOUND, answered);
+        tb_check(ld_log.exists(id_x) && ld_log[id_x].status == STATUS_DONE &&
+                 ld_log[id_x].data == expect_word &&
+                 line_reads(0, x_line, since, cycle) == 0, $sformatf(
+                 "%s: later load of line %h answered %s %h with %0d reads, expected %h from a hit",
+                 what, x_line, ld_log.exists(id_x) ? ld_log[id_x].status.name() : "nothing",
+                 ld_log.exists(id_x) ? ld_log[id_x].data : '0,
+                 line_reads(0, x_line, since, cycle), expect_word));
+      end
+    end
+  end
+  home_hold_wback = 1'b0;
+  wait_quiet();
+  release_watch = 1'b0;
+
+  figure("locked_fill_rounds", real'(rounds), "rounds");
+  figure("locked_fill_closest_spacing", real'(closest), "cycles");
+  figure("locked_fill_farthest_spacing", real'(farthest), "cycles");
+  figure("locked_fill_spacings", real'(spacing_seen.num()), "values");
+  tb_check(closest == 0 && farthest >= 12, $sformatf(
+           "second fills came %0d to %0d cycles behind the first, not 0 to 12", closest, farthest));
+endtask
+
 `MDL_TEST("corrected_load_tlb", test_corrected_load_tlb())
 `MDL_TEST("merged_loads_before_compack", test_merged_loads_before_compack())
 `MDL_TEST("pending_store_behind_writeback", test_pending_store_behind_writeback())
 `MDL_TEST("stores_behind_ordered_retry", test_stores_behind_ordered_retry())
 `MDL_TEST("victim_under_merged_loads", test_victim_under_merged_loads())
+`MDL_TEST("fill_spares_locked_line", test_fill_spares_locked_line())
