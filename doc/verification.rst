@@ -726,7 +726,9 @@ Fills, write-backs and the link
    * - The same set: an AMO, LR or CBO.ZERO fills the clean way, and a load
        or RFO of the set has its Data 0 to 12 cycles behind. Its fill leaves
        the locked line, the operation and both lines return the values of
-       memory and the locked line still hits
+       memory and the locked line still hits. An LR's line held off under
+       sixteen fills of its set with write-backs free also still hits, and
+       the SC after them succeeds
      - ``fill_spares_locked_line``, ``sets8_fill_spares_locked_line``
    * - Dirty victims written back, two beats in order, WRITE_BACK gives up
        the line

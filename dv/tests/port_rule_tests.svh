@@ -977,9 +977,12 @@ endtask
 // only clean one, and Y's fill must not take it. The operation must be
 // answered DONE with the value of memory, X must not be released before that
 // answer, a load of Y must return its value, and a later load of X must hit
-// and return the operation's result.
+// and return the operation's result. Then an LR's line is held off while
+// sixteen load misses of its set fill with write-backs free, and must still hit,
+// with the SC after them succeeding.
 task automatic test_fill_spares_locked_line();
   localparam int ROUND_BOUND = 2000;
+  localparam int HOLDOFF_LONG = 4000;
   st_op_e ops[3] = '{ST_OP_AMO, ST_OP_LR, ST_OP_CBO_ZERO};
   int target_set;
   int rounds;
@@ -1147,6 +1150,77 @@ task automatic test_fill_spares_locked_line();
   end
   home_hold_wback = 1'b0;
   wait_quiet();
+
+  // Held-off line under a stream of fills of its set. Write-backs now go, so
+  // every way is a victim but the held-off one, and the tree walks every way
+  // within NUM_WAYS + 4 fills.
+  apb_write(0, REG_LR_HOLDOFF, HOLDOFF_LONG);
+  for (int round = 0; round < 6; round++) begin
+    paddr_t x_addr;
+    longint x_line;
+    longint answer;
+    longint since;
+    word_t x_value;
+    word_t sc_value;
+    int id_lr;
+    int id_sc;
+    int id_x;
+    int ids[$];
+    bit answered;
+    string what;
+    x_addr = make_addr(fresh_tag(), target_set, urand(8));
+    x_line = line_key(x_addr);
+    x_value = rand64();
+    set_home_word(x_addr, x_value);
+    what = $sformatf("LR of line %h held off, round %0d", x_line, round);
+    since = cycle;
+    id_lr = lr(0, x_addr);
+    bounded_wait(id_lr, 1'b0, ROUND_BOUND, answered);
+    if (!tb_ran(answered, $sformatf("%s: LR answered within %0d cycles", what, ROUND_BOUND)))
+      break;
+    answer = st_log[id_lr].resp;
+    tb_check(store_status_is(id_lr, STATUS_DONE) && st_log[id_lr].data == x_value, $sformatf(
+             "%s: answered %s %h, memory held %h", what, st_log[id_lr].status.name(),
+             st_log[id_lr].data, x_value));
+
+    for (int i = 0; i < NUM_WAYS + 4; i++)
+      ids.push_back(ld(0, i % NUM_LD_PORTS, make_addr(fresh_tag(), target_set, urand(8)), SIZE_D,
+                       1'b0, cycle + 2 * i));
+    foreach (ids[i]) begin
+      bounded_wait(ids[i], 1'b1, ROUND_BOUND, answered);
+      if (!answered) break;
+    end
+    if (!tb_ran(answered, $sformatf("%s: fills of the set within %0d cycles", what, ROUND_BOUND)))
+      break;
+    since = cycle;
+    id_x = ld(0, urand(NUM_LD_PORTS), x_addr);
+    bounded_wait(id_x, 1'b1, ROUND_BOUND, answered);
+    if (!tb_ran(answered && cycle < answer + HOLDOFF_LONG - 2,
+                $sformatf("%s: the stream within the hold-off", what)))
+      break;
+    tb_check(ld_log[id_x].status == STATUS_DONE && ld_log[id_x].data == x_value &&
+             line_reads(0, x_line, since, cycle) == 0, $sformatf(
+             "%s: load after %0d fills answered %s %h with %0d reads, expected %h from a hit",
+             what, ids.size(), ld_log[id_x].status.name(), ld_log[id_x].data,
+             line_reads(0, x_line, since, cycle), x_value));
+    foreach (release_seen[r])
+      tb_check(!(release_seen[r].line == x_line && release_seen[r].at >= answer &&
+                 release_seen[r].at <= cycle), $sformatf(
+               "%s: line %h released in %0d, in the hold-off from %0d", what, x_line,
+               release_seen[r].at, answer));
+
+    // The SC ends the hold-off and must find its reservation
+    sc_value = rand64();
+    id_sc = sc(0, x_addr, sc_value);
+    bounded_wait(id_sc, 1'b0, ROUND_BOUND, answered);
+    tb_check(answered && store_status_is(id_sc, STATUS_DONE) && st_log[id_sc].data == 0,
+             $sformatf("%s: SC answered %s %0h", what,
+                       answered ? st_log[id_sc].status.name() : "nothing",
+                       answered ? st_log[id_sc].data : '0));
+    wait_quiet();
+    rounds++;
+  end
+  apb_write(0, REG_LR_HOLDOFF, 64);
   release_watch = 1'b0;
 
   figure("locked_fill_rounds", real'(rounds), "rounds");
