@@ -116,9 +116,9 @@ their row. The `make test` figures were measured on the current design. The
 | Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -272.0 ps in the MSHR file, -24.7 ps in the prefetcher's delta table and -15.5 ps in the link, every other unit met (known issue) | `make synth` |
 | Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +70 ps | `make synth` |
 | Cells and area, full size | | 574,863 cells (94,650 registers), 107,292 um2 | `make synth` |
-| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 479,103 cells, 70,855 um2 of cells and macros) | `make pnr` |
-| Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +159.8 ps setup, +14.8 ps hold; BC +567.9 ps setup, +5.0 ps hold | `make pnr` |
-| Routed netlist equal to the RTL, unit by unit | every unit proved | 8 of the 12 units proved whole (`mdl_arr`, `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_ras`, `mdl_csr`) and 6 of the 16 parts of the MSHR file and the pipeline; their top levels and the other parts refused, because the layout left outputs that nothing reads without a driver (known issue) | `make pnr`, `make pnr-proofs` |
+| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 478,324 cells, 70,909 um2 of cells and macros) | `make pnr` |
+| Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +139.6 ps setup, +9.4 ps hold; BC +568.6 ps setup, +4.4 ps hold | `make pnr` |
+| Routed netlist equal to the RTL, unit by unit | every unit proved | 9 of the 12 units proved whole (`mdl_arr`, `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_link`, `mdl_ras`, `mdl_csr`) and 5 of the 16 parts of the MSHR file and the pipeline; their top levels and the other parts refused, because the layout left outputs that nothing reads without a driver and gave one part a port of its own (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over the 278 of 279 rows that pass (`delta_stream_busy` fails as listed), all 55 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
@@ -227,32 +227,25 @@ the suite, one a line with its reason. Listed tests are run and reported by
 `make test` but do not fail it. It holds the layout, the full-size timing and `delta_stream_busy`.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
-  layout of the final RTL, from the start with the hook that keeps the units'
-  ports, routed every net with no router or antenna violation and meets setup
-  and hold at both corners after extraction (WC +159.8 ps and +14.8 ps, BC
-  +567.9 ps and +5.0 ps), and its synthesized netlist passes `make gate`. Of
-  its 28 unit and part proofs 14 passed: eight units whole (`mdl_arr`,
-  `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_ras`,
-  `mdl_csr`), five parts of the MSHR file (among them the write stage, whose
-  view reads are now defined) and the pipeline's bank arbiter. The others
-  were refused by the equivalence checker for undriven outputs, because
-  outputs that nothing reads lost their drivers in the layout: buffers and
-  tie cells behind such outputs (a load lane's set bit above the eight sets,
-  upper line bits of the prefetch request) were removed, which the top never
-  sees. The first run of this RTL stopped in detailed routing with 1,714
-  violations at the west pin edge of the prefetcher's register-file spine.
-  Each spine's west pin edge now stands at the phase against the M4 and M5
-  tracks at which the data-bank pins route clean, and the second run routed
-  clean. A third run, which also kept tie cells unmerged, still left undriven
-  outputs behind removed buffers, and its write stage of the MSHR file was
-  reported not equivalent on `entry_d_o`, with registers of the reference
-  left without a partner. That run and its setting were not kept, and the
-  report is not explained. A unit proof that leaves out the outputs that the
-  top leaves open, or a layout step that keeps their drivers, is the next
-  step. The full-size block has no layout: a full-size run was stopped in
-  global placement after 26 minutes because the machine ran short of memory,
-  and an earlier one after 91 minutes in clock tree synthesis. The
-  verification plan (section Layout) gives every figure.
+  layout of the final RTL routed every net with no router or antenna
+  violation and meets setup and hold at both corners after extraction (WC
+  +139.6 ps and +9.4 ps, BC +568.6 ps and +4.4 ps), and its synthesized
+  netlist passes `make gate`. Of its 28 unit and part proofs 14 passed: nine
+  units whole (`mdl_arr`, `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`,
+  `mdl_amo`, `mdl_link`, `mdl_ras`, `mdl_csr`), four parts of the MSHR file
+  and the pipeline's bank arbiter. The others were refused by the equivalence
+  checker. Twelve name an undriven output, because outputs that nothing reads
+  lost their drivers in the layout: buffers and tie cells behind such outputs
+  (a load lane's set bit above the eight sets, upper line bits of the
+  prefetch request) were removed, which the top never sees. The pipeline's
+  top level names an internal net behind such a part output, and the MSHR
+  write stage and the MSHR file's top level a port (`net99755`) that the
+  layout added to the write stage. A unit proof that leaves out the outputs
+  that the top leaves open, or a layout step that keeps the drivers and ports
+  of units, is the next step. The full-size block has no layout: a full-size
+  run was stopped in global placement after 26 minutes because the machine
+  ran short of memory, and an earlier one after 91 minutes in clock tree
+  synthesis. The verification plan (section Layout) gives every figure.
 - Timing: `make synth` misses 400 MHz at the slow corner before repair, after
   two attempts at the one-cycle miss decision, and the miss stands with its
   best figure. The RTL before the delta engine gave -191.4 ps, all of it in
