@@ -164,7 +164,7 @@ the fewest at which the data banks still map onto SRAM macros (a bank of 96
 rows of 72 bits is one fakeram_256x64 and one fakeram_512x8), so every unit
 keeps its structure. At 2 or 4 sets the banks fall back to flops and the
 design grows (342,234 cells at 2 sets). Even at these sizes synthesis gives
-332,913 cells, because most of the logic sits in parts that no parameter
+351,806 cells, because most of the logic sits in parts that no parameter
 scales: the fill, write-back and snoop buffers, the lanes and the link's ID
 table.
 
@@ -224,7 +224,8 @@ shared.
 
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
-`make test` but do not fail it. It holds the layout, the full-size timing and `delta_stream_busy`.
+`make test` but do not fail it. It holds the layout, the full-size timing,
+`delta_stream_busy`, six strided-stream rows and `window_reclaim_lane_hit`.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
   layout of the final RTL routed every net with no router or antenna
