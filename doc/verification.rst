@@ -729,7 +729,7 @@ Fills, write-backs and the link
        memory and the locked line still hits. An LR's line held off under
        sixteen fills of its set with write-backs free also still hits, and
        the SC after them succeeds
-     - ``fill_spares_locked_line``, ``sets8_fill_spares_locked_line``
+     - ``fill_spares_locked_line``, ``sets8_fill_spares_locked_line``, ``holdoff_spares_line`` (the hold-off phase alone)
    * - Dirty victims written back, two beats in order, WRITE_BACK gives up
        the line
      - ``dirty_evict``, ``writeback_ownership``

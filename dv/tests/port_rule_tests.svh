@@ -989,6 +989,9 @@ task automatic test_fill_spares_locked_line();
   int spacing_seen[int];
   int closest;
   int farthest;
+  bit holdoff_only;
+  // The hold-off phase alone, as a short row
+  holdoff_only = $test$plusargs("HOLDOFF_ONLY");
   amo_model_on();
   prefetcher_off();
   home_lat_mode = 0;
@@ -999,7 +1002,7 @@ task automatic test_fill_spares_locked_line();
   farthest = -1;
   target_set = urand(NUM_SETS);
 
-  foreach (ops[o]) begin
+  if (!holdoff_only) foreach (ops[o]) begin
     for (int follower = 0; follower < 2; follower++) begin
       for (int delay = 0; delay <= 14; delay++) begin
         paddr_t x_addr;
@@ -1227,7 +1230,7 @@ task automatic test_fill_spares_locked_line();
   figure("locked_fill_closest_spacing", real'(closest), "cycles");
   figure("locked_fill_farthest_spacing", real'(farthest), "cycles");
   figure("locked_fill_spacings", real'(spacing_seen.num()), "values");
-  tb_check(closest == 0 && farthest >= 12, $sformatf(
+  tb_check(holdoff_only || (closest == 0 && farthest >= 12), $sformatf(
            "second fills came %0d to %0d cycles behind the first, not 0 to 12", closest, farthest));
 endtask
 
