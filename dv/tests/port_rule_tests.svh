@@ -624,25 +624,29 @@ typedef struct {
 
 st_done_t st_done_seen[$];
 bit st_watch;
+st_req_t st_taken[NUM_ST_PORTS][longint];
+longint st_taken_at[NUM_ST_PORTS][longint];
 
 task automatic watch_store_answers();
-  st_req_t taken[NUM_ST_PORTS][longint];
-  longint taken_at[NUM_ST_PORTS][longint];
   st_done_seen.delete();
+  foreach (st_taken[p]) begin
+    st_taken[p].delete();
+    st_taken_at[p].delete();
+  end
   st_watch = 1'b1;
   fork
     while (st_watch) begin
       @(posedge clk);
       for (int p = 0; p < NUM_ST_PORTS; p++) begin
         if (st_resp_valid[0][p] === 1'b1 && st_resp[0][p].status == STATUS_DONE &&
-            taken[p].exists(longint'(st_resp[0][p].tag)))
-          st_done_seen.push_back('{taken[p][longint'(st_resp[0][p].tag)],
-                                   taken_at[p][longint'(st_resp[0][p].tag)], cycle});
+            st_taken[p].exists(longint'(st_resp[0][p].tag)))
+          st_done_seen.push_back('{st_taken[p][longint'(st_resp[0][p].tag)],
+                                   st_taken_at[p][longint'(st_resp[0][p].tag)], cycle});
       end
       for (int p = 0; p < NUM_ST_PORTS; p++) begin
         if (st_req_valid[0][p] === 1'b1 && st_req_ready[0][p] === 1'b1) begin
-          taken[p][longint'(st_req[0][p].tag)] = st_req[0][p];
-          taken_at[p][longint'(st_req[0][p].tag)] = cycle;
+          st_taken[p][longint'(st_req[0][p].tag)] = st_req[0][p];
+          st_taken_at[p][longint'(st_req[0][p].tag)] = cycle;
         end
       end
     end
