@@ -568,6 +568,9 @@ endtask
 // the S copy, with their S3 from two cycles before to two after the demand's.
 // The hits must not keep the entry from the reclaim, so the demand is allocated
 // within the 2 cycles of the requirement, and the RFO's read goes on untracked.
+// The hits read other banks than the demand (word 0). A hit in the same bank
+// and cycle can win the bank slot and make the demand replay, which puts its
+// tag result two cycles later than the latency count assumes.
 task automatic test_window_reclaim_lane_hit();
   int free_latency;
   int worst;
@@ -624,7 +627,7 @@ task automatic test_window_reclaim_lane_hit();
     id = ld(0, port, demand, SIZE_D, 1'b0, at);
     for (int p = 0; p < NUM_LD_PORTS; p++)
       if (p != port)
-        hit_ids.push_back(ld(0, p, shared_line | paddr_t'(8 * p), SIZE_D, 1'b0, at + gap));
+        hit_ids.push_back(ld(0, p, shared_line | paddr_t'(8 * (p + 1)), SIZE_D, 1'b0, at + gap));
     tick(40);
     home_hold_line.delete();
     wait_quiet();
