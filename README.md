@@ -105,7 +105,7 @@ their row. The `make test` figures were measured on the current design. The
 | Load-to-use latency on a hit | 5 cycles | 5 cycles (`hit_latency`) | `make test` |
 | Loads per cycle to different banks | 3 | 3.00 (`hit_bandwidth`) | `make test` |
 | Load latency with a correctable error | at most 7 cycles | 6 cycles (`ecc_load_correctable`) | `make test` |
-| Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | 1 cycle, measured through the read header of one to three reclaiming demands (`reclaim_alloc_latency`), with every lane on a prefetch entry's line at 8 entries (`mshr8_reclaim_lanes_on_prefetches`), and checked in `unit_mshr_reclaim_burst`; 3 cycles by the read header in one round of `window_reclaim_lane_hit` (known issue) | `make test` |
+| Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | 1 cycle, measured through the read header of one to three reclaiming demands (`reclaim_alloc_latency`), with every lane on a prefetch entry's line at 8 entries (`mshr8_reclaim_lanes_on_prefetches`), and checked in `unit_mshr_reclaim_burst`; within 2 cycles with hits on the prefetch's line in the other lanes (`window_reclaim_lane_hit`) | `make test` |
 | Fill channel busy on a strided stream, 15-cycle L2, one PC, one load per two cycles, every load at the same word of its line | 90% | loads on ports 0, 1 and 2 in turn: 89.8% at a one-line stride, 86.1% and 92.4% at two and three lines (`prefetch_stream`), 87.2%, 92.8% and 92.5% with both engines on (`prefetch_stream_engine_both`); every load on port 0: 92.4%, 91.3% and 89.6%, under either engine setting (`prefetch_stream_port0_*`, `prefetch_stream_both_port0_*`); the figures under 90% are known issues | `make test` |
 | Loads of a line-delta pattern from one PC, one every four cycles, 15-cycle L2, that find their line present or in flight (a hit in t+5, or a read of the line sent before the load's own miss could have sent one) after the first 64 loads, delta engine | 90% | 94.1% (+1 +2), 94.6% (+1 +1 +2), 95.5% (+1 +1 +1 +2), 94.6% (+3 -1 +2) (`delta_streams`), against 92.3%, 94.6%, 95.2% and 91.7% with the stride engine | `make test` |
 | The same patterns with training loads swapped by up to two places | the pattern stays locked | no restart after the first 64 loads, 94.1%, 94.1%, 95.8% and 94.6% found (`delta_swapped`) | `make test` |
@@ -225,7 +225,7 @@ shared.
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
 `make test` but do not fail it. It holds the layout, the full-size timing,
-`delta_stream_busy`, six strided-stream rows and `window_reclaim_lane_hit`.
+`delta_stream_busy` and six strided-stream rows.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
   layout of the final RTL routed every net with no router or antenna
@@ -317,13 +317,6 @@ the suite, one a line with its reason. Listed tests are run and reported by
   out, freed while a smaller record waits for the answers and the CompAck,
   is the next step. The stream's loads all use one data bank, which its fills
   also write, and each page crossing restarts the prefetcher's run.
-- `window_reclaim_lane_hit` measures the allocation of a reclaiming demand
-  through its read header and gives 3 cycles in one of its ten rounds,
-  against 2. It passes without the replay that keeps a fill from evicting a
-  line whose merged loads are still on their way to the ports. The MSHR file
-  is unchanged, `reclaim_alloc_latency` still gives 1 cycle, and the MSHR
-  unit bench's reclaim burst passes, so we take it for a later header rather
-  than a later allocation, but the cause was not found.
 - CI misses the half hour aimed at. A clean-clone run of the final RTL took
   51 minutes on the 8-core machine while a layout shared it, and the longest
   formal proof (`top_answers`, 1,158 s) runs beside the simulations. The CI
