@@ -120,7 +120,7 @@ their row. The `make test` figures were measured on the current design. The
 | Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +139.6 ps setup, +9.4 ps hold; BC +568.6 ps setup, +4.4 ps hold | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | 9 of the 12 units proved whole (`mdl_arr`, `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_link`, `mdl_ras`, `mdl_csr`) and 5 of the 16 parts of the MSHR file and the pipeline; their top levels and the other parts refused, because the layout left outputs that nothing reads without a driver and gave one part a port of its own (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over the 278 of 279 rows that pass (`delta_stream_busy` fails as listed), all 55 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over the 303 of 312 rows that pass in the coverage build (the listed stream rows, `delta_stream_busy` and `unit_fill_release_late` fail, with `window_reclaim_lane_hit` before its test was mended), all 55 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
 | Mutants killed | 30, at most 2 waived | 130 rows: 120 killed (one by the proof `mshr_decide_4`), 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
@@ -217,15 +217,17 @@ package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
 elab, the Murphi models, the mutants with the equivalence proofs of `make
 mutant-proofs`, coverage and the formal proofs. The formal and mutant proofs
 run beside the simulations on half the cores. Its last run on a clean clone
-(448 checks passed) took 51 minutes on an 8-core machine that a layout
-shared.
+took 38 minutes on an 8-core machine that helpers shared, with every
+section passing but coverage, where `unit_fill_release_late` failed before it
+was listed.
 
 ## Known issues
 
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
 `make test` but do not fail it. It holds the layout, the full-size timing,
-`delta_stream_busy` and six strided-stream rows.
+`delta_stream_busy`, six strided-stream rows and `unit_fill_release_late`,
+which fails in the coverage build only.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
   layout of the final RTL routed every net with no router or antenna
@@ -307,16 +309,21 @@ the suite, one a line with its reason. Listed tests are run and reported by
 - The prefetched stream misses its 90% target at some strides: with the
   loads on the three ports in turn 89.8% at one line and 86.1% at two lines
   (92.4% at three), 87.2% at one line with both engines, and with every load
-  on port 0 89.6% at three lines (92.4% and 91.3% at one and two). The fill
-  unit now holds a fill-buffer slot until every merged load of its line has
-  been answered at its port, which the CompAck rule of the interface
-  specification needs, so a slot's residency in `fill_stream` went from 13.5
-  to 16.3 cycles a line and the eight slots no longer cover one line per two
-  cycles. Reporting each answer to the fill unit a cycle early gave 15.6
-  cycles but 88.3% at one line and was not kept. A slot whose data are read
-  out, freed while a smaller record waits for the answers and the CompAck,
-  is the next step. The stream's loads all use one data bank, which its fills
+  on port 0 89.6% at three lines (92.4% and 91.3% at one and two). The
+  figures fell when the fill unit began to hold a fill's CompAck and release
+  pass until every merged load of its line has been answered at its port,
+  which the CompAck rule of the interface specification needs. A build with
+  12 fill-buffer slots in place of 8 gave 87.3%, 86.1% and 92.4% with the
+  same residency of 16.3 cycles a line, so the slot count is not what limits,
+  and the mechanism was not found. Reporting each answer to the fill unit a
+  cycle early gave 88.3% at one line and was not kept.
+  The stream's loads all use one data bank, which its fills
   also write, and each page crossing restarts the prefetcher's run.
+- `unit_fill_release_late` passes in the simulator but fails in the coverage
+  build, whose random stream differs: at seed 7 the fill unit bench's home
+  model sees a second read of a line while an earlier read ID of that line is
+  still live. Whether the design or the bench's model of the MSHR file is at
+  fault was not found.
 - CI misses the half hour aimed at. A clean-clone run of the final RTL took
   51 minutes on the 8-core machine while a layout shared it, and the longest
   formal proof (`top_answers`, 1,158 s) runs beside the simulations. The CI
