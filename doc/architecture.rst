@@ -1407,12 +1407,12 @@ from it as follows.
      - The store miss already works in every miss mode, with reclaim,
        adoption, the S-grant upgrade and the retry queue, so no new miss
        type is needed.
-   * - A CBO.CLEAN, CBO.FLUSH or CBO.INVAL keeps new reads of its line from
-       being decided until its CmoAck, and acts only once no read of the line
-       is outstanding.
+   * - A CBO.CLEAN, CBO.FLUSH or CBO.INVAL keeps reads of its line from
+       being sent until its CmoAck, though misses to the line are decided as
+       usual, and acts only once no read of the line is outstanding.
      - A read that crossed the CMO would install a line that the home node
-       records as gone. A read decided before the CBO was taken may still be
-       sent after it, and the CBO then waits for that read's CompAck. The
+       records as gone. For a read sent before the CBO was taken, the CBO
+       waits for its CompAck, or its L2Ack for a READ_L2. The
        issue unit skips reads of the held line, so reads of other lines go
        on. Its compares are registered, so a read of the
        line chosen in the first cycle of the hold is taken back out of the

@@ -206,7 +206,10 @@ Stores are performed in the order they were accepted (TSO). A store that hits
 a line in E or M is performed and answered DONE in t+5. A store that misses, or
 finds its line in S, becomes the *pending store miss*. It is performed when its
 line arrives with write permission and is then answered DONE, or ERROR if the
-home node answered with an error. At most one pending store miss exists.
+home node answered with an error (when that error answers the untracked read of
+a store that waits in the retry queue, the store may instead send a new
+READ_UNIQUE from an MSHR entry and be performed). At most one pending store
+miss exists.
 
 Every store-port answer is given in t+5, except the DONE or ERROR of the
 pending store miss, which comes when that miss completes. A store that cannot
@@ -411,7 +414,9 @@ carries ``error``, the local effects of the table above stand and only the
 home node's part of the CMO is missing.
 
 CBO.ZERO is answered DONE after its zeros are written, or ERROR if the home
-node answers its read with an error. Its old data are never returned to the
+node answers its read with an error (when that error answers its untracked read
+while it waits in the retry queue, it may instead send a new READ_UNIQUE from an
+MSHR entry and be performed). Its old data are never returned to the
 core or to a snoop: the line is locked from its fill until the zeros are
 written, and it is written with correct check bits, clearing any error or
 poison in the line.
@@ -552,11 +557,13 @@ Data response and the CompAck.
 
 A CMO is sent only after every WRITE_BACK and WRITE_CLEAN of its line from this
 cache has been acknowledged, and after the CompAck of every read of its line
-that the cache sent earlier. From the time a CBO.CLEAN, CBO.FLUSH or CBO.INVAL
-is taken until its CmoAck, the cache decides no new read of that line, and a
-miss to it waits. A read of the line decided earlier may still be sent after
-the CBO was taken, and the CBO then waits for its CompAck. Reads of other
-lines are not held by it and may be sent ahead of it. So at the home node
+that the cache sent earlier, or its L2Ack for a READ_L2. From the time a
+CBO.CLEAN, CBO.FLUSH or CBO.INVAL is taken until its CmoAck, the cache sends
+no read of that line: a miss to it is decided as usual, and its read waits in
+its MSHR entry or in the one-shot queue. A read of the line sent before the
+CBO was taken is waited for: the CBO waits for its CompAck, or its L2Ack for a
+READ_L2. Reads of other lines are not held by it and may be sent ahead of
+it. So at the home node
 every read of the line from this cache is either
 complete before the CMO arrives or sent after its CmoAck. A WRITE_CLEAN follows the same rules as a
 WRITE_BACK and uses the ID of its write-back slot.
@@ -1440,7 +1447,10 @@ Errors at the ports
        its new word with correct check bits, and after an LR the word is
        scrubbed.
    * - error in the Data response of an AMO, LR or CBO.ZERO
-     - ERROR, nothing written, no reservation
+     - ERROR, nothing written, no reservation. When the error answers the
+       untracked read of one that waits in the retry queue, it may instead
+       send a new READ_UNIQUE from an MSHR entry and be performed (see Atomic
+       memory operations).
    * - AMO, LR, SC or CBO near a lost way
      - ERROR in t+5, with no effect, as for a STORE
    * - tag or state parity error in the set of an AMO, LR, SC or CBO

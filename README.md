@@ -413,9 +413,11 @@ benches:
   a netlist, and only one of the two caches trains the prefetcher.
 - Below 64 sets the prefetcher can fetch a line whose address has bits set
   that the interface specification requires to be zero at that size (any
-  stream that goes up a page), so reduced-set builds run prefetch traffic
-  only on streams that keep to the low lines of a page, as the interface
-  specification states. The prefetchers do not filter such lines.
+  stream that goes up a page), so a reduced-set build runs with the
+  prefetcher off, or takes prefetch traffic only from streams that stay in
+  one page and walk down its lines with the unused index bits zero, each from
+  one load port and with the stride engine alone (interface specification,
+  Parameters and figures). The prefetchers do not filter such lines.
 - The two waived mutants are argued, not proved. The store lane's busy-fill
   check, inverted, changes only how often later stores are answered RETRY and
   when requests go out, which the interface allows, so no test can catch it.
