@@ -211,7 +211,7 @@ module mdl_pipe_load_lane
   held_t held_q, held_d;
   logic resp_valid_q, resp_valid_d;
   ld_resp_t resp_q, resp_d;
-  ret_done_t ret_done_q, ret_done_d;
+  ret_done_t ret_done_d;
   ras_data_evt_t data_evt_q, data_evt_d;
   ras_par_evt_t par_evt_q, par_evt_d;
   logic                             active_q;
@@ -745,9 +745,11 @@ module mdl_pipe_load_lane
     end
   end
 
+  // A fill return is reported to its slot from S4, because its answer in the next cycle is
+  // then certain. This lets the CompAck leave one cycle sooner and still follow the answer.
   assign resp_valid_o = resp_valid_q;
   assign resp_o       = resp_q;
-  assign ret_done_o   = ret_done_q;
+  assign ret_done_o   = ret_done_d;
 
   // ---------------------------------------------------------------------------
   // Replays
@@ -801,7 +803,6 @@ module mdl_pipe_load_lane
       held_q       <= '0;
       resp_valid_q <= 1'b0;
       resp_q       <= '0;
-      ret_done_q   <= '0;
       data_evt_q   <= '0;
       par_evt_q    <= '0;
       train_q      <= '0;
@@ -815,7 +816,6 @@ module mdl_pipe_load_lane
       held_q       <= held_d;
       resp_valid_q <= resp_valid_d;
       resp_q       <= resp_d;
-      ret_done_q   <= ret_done_d;
       data_evt_q   <= data_evt_d;
       par_evt_q    <= par_evt_d;
       train_q      <= train_d;
@@ -848,7 +848,7 @@ module mdl_pipe_load_lane
   `MDL_ASSERT_HANDSHAKE(rq_hs, rq_valid_i, rq_ready_o, rq_op_i)
   `MDL_ASSERT(forward_single, $onehot0(s4_q.forward & {st_s5_i[1].valid, st_s5_i[0].valid}))
   `MDL_ASSERT_KNOWN(resp_valid_known, resp_valid_o)
-  `MDL_ASSERT(ret_done_with_answer, ret_done_o.valid |-> resp_valid_o)
+  `MDL_ASSERT(ret_done_before_answer, ret_done_o.valid |=> resp_valid_o)
   `MDL_ASSERT(fill_ret_never_lost,
               s4_q.valid && s4_q.op.from_fill |-> (resp_valid_d && ret_done_d.valid) || s4_replay)
 `endif

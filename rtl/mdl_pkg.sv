@@ -579,7 +579,8 @@ package mdl_pkg;
     fb_idx_t    slot;
   } fill_ret_t;
 
-  // A merged load answered at its port, with the fill-buffer slot that returned it
+  // A merged load answered at its port in the next cycle, with the fill-buffer slot that
+  // returned it
   typedef struct packed {
     logic    valid;
     fb_idx_t slot;

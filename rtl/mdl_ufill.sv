@@ -1,8 +1,10 @@
 // Fill unit: the fill buffer and the maintenance-lane pass of every Data response.
 // A response lands in a free slot and asks for one M-lane pass, whose S3 decision (install,
 // upgrade in place, drop or replay) mdl_ufill_decide makes. Merged loads are then returned from
-// the slot, the CompAck is queued once the pass is done and the loads are answered at their
-// ports, and the entry is retired or sent back to request E. An error response, a lost way
+// the slot, and the CompAck is queued once the loads are answered at their ports. The entry
+// retires, and a pending store is answered, once the pass is done and the loads have left the
+// slot, so neither waits for the request channel. An entry that must request E again is sent
+// back only after the CompAck is queued. An error response, a lost way
 // near the line or an MSHR entry that failed its parity check makes the fill install nothing
 // and answer ERROR.
 module mdl_ufill
@@ -103,11 +105,15 @@ module mdl_ufill
   slot_mask_t                   need_release_d;
   slot_mask_t                   release_pass_q;
   slot_mask_t                   release_pass_d;
+  slot_mask_t                   passed_q;
+  slot_mask_t                   passed_d;
 
   slot_mask_t                   free_slots;
   slot_mask_t                   ready_slots;
   slot_mask_t                   ack_slots;
-  slot_mask_t                   finish_slots;
+  slot_mask_t                   entry_slots;
+  slot_mask_t                   entry_done;
+  slot_mask_t                   free_now;
   slot_mask_t                   enter_ready;
   slot_mask_t                   done_now;
   slot_mask_t                   enter_ack;
@@ -354,9 +360,10 @@ module mdl_ufill
   logic                   st_answer;
   logic                   st_fire;
 
-  // The store is answered with the fill's error, or DONE once the line holds it. The answer
-  // waits for the slot's last step, so the entry retires with it and a following store miss
-  // never finds the old one still pending in the MSHR file.
+  // The store is answered with the fill's error, or DONE once the line holds it. The entry
+  // retires with the answer, so a following store miss never finds the old one still pending
+  // in the MSHR file. An AMO, LR or CBO.ZERO holds its lock from the install, so the answer
+  // must not wait for the CompAck, which the request channel can hold back.
   assign st_answer = take_entry && s3_store && (s3_error || merge_store);
   assign st_fire   = st_done_o.valid && st_done_ready_i;
 
@@ -386,7 +393,7 @@ module mdl_ufill
 
   always_comb begin
     st_done_o        = '0;
-    st_done_o.valid  = st_pending_q && (state_q[st_slot_q] == SLOT_FINISH);
+    st_done_o.valid  = st_pending_q && entry_done[st_slot_q];
     st_done_o.port   = st_port_q;
     st_done_o.tag    = st_tag_q;
     st_done_o.status = st_status_q;
@@ -564,7 +571,8 @@ module mdl_ufill
   // The CompAck and a release pass wait until every load of the slot is answered at its port.
   // A return reaches the port in S5 of its lane, or later when a corrected word takes its
   // response slot and it replays, so we count the returns read from the slot down at the
-  // answers the lanes report.
+  // reports of the lanes, each given in the cycle before its answer. Both steps take at least
+  // two more cycles to reach the request channel or the release.
   logic       [FB_ENTRIES-1:0][MERGED_CNT_W-1:0] unanswered_q;
   logic       [FB_ENTRIES-1:0][MERGED_CNT_W-1:0] unanswered_d;
   logic       [FB_ENTRIES-1:0][MERGED_CNT_W-1:0] answered;
@@ -686,8 +694,9 @@ module mdl_ufill
   mshr_cmd_t  retire_q;
   mshr_cmd_t  reissue_q;
 
-  // A slot whose store was just answered goes first, so its entry retires with the answer
-  assign finish_gnt  = st_fire ? slot_mask_t'(1) << st_slot_q : lowest_slot(finish_slots);
+  // One entry command a cycle. A slot whose store was just answered goes first, so its entry
+  // retires with the answer.
+  assign finish_gnt  = st_fire ? slot_mask_t'(1) << st_slot_q : lowest_slot(entry_slots);
   assign finish_slot = slot_index(finish_gnt);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -710,7 +719,10 @@ module mdl_ufill
   // ---------------------------------------------------------------------------
 
   // A slot can join the M-lane and CompAck requests in the cycle it gets there, and it frees at
-  // its CompAck when no store answer is owed. This keeps the residency per line short.
+  // its CompAck once its entry is done with. This keeps the residency per line short. An entry
+  // retires once its pass is done and its loads have been read out of the slot, because the
+  // busy line keeps every new miss off it until the CompAck is queued. One sent back to
+  // request E waits for the CompAck, so its new read follows it.
   always_comb begin
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
       free_slots[slot] = state_q[slot] == SLOT_FREE;
@@ -725,8 +737,15 @@ module mdl_ufill
                          && !(need_release_q[slot] && !release_pass_q[slot]);
       enter_release[slot] = (done_now[slot] || (state_q[slot] == SLOT_LOADS)) && !loads_open[slot]
                          && need_release_q[slot] && !release_pass_q[slot];
-      finish_slots[slot]  = ((state_q[slot] == SLOT_FINISH) && !owes_store[slot])
-                         || (ack_fire && (ack_slot_q == fb_idx_t'(slot)) && !owes_store[slot]);
+      entry_done[slot]    = passed_q[slot] && (ret_mask_q[slot] == '0) && !pick_gnt_q[slot];
+      entry_slots[slot]   = ((finish_q[slot] == FINISH_RETIRE) && entry_done[slot]
+                             && !owes_store[slot])
+                         || ((finish_q[slot] == FINISH_REISSUE)
+                             && ((state_q[slot] == SLOT_FINISH)
+                              || (ack_fire && (ack_slot_q == fb_idx_t'(slot)))));
+      free_now[slot]      = ((state_q[slot] == SLOT_FINISH)
+                          || (ack_fire && (ack_slot_q == fb_idx_t'(slot))))
+                         && ((finish_q[slot] == FINISH_NONE) || finish_gnt[slot]);
     end
   end
 
@@ -736,6 +755,7 @@ module mdl_ufill
     entry_d        = entry_q;
     need_release_d = need_release_q;
     release_pass_d = release_pass_q;
+    passed_d       = passed_q | done_now;
 
     // Intake
     if (beat0_fire) begin
@@ -743,6 +763,7 @@ module mdl_ufill
       finish_d[alloc_slot]       = FINISH_NONE;
       need_release_d[alloc_slot] = 1'b0;
       release_pass_d[alloc_slot] = 1'b0;
+      passed_d[alloc_slot]       = 1'b0;
     end
     if (beat1_fire) begin
       state_d[beat1_slot_q] = SLOT_READY;
@@ -777,7 +798,12 @@ module mdl_ufill
       state_d[ack_slot_q] = SLOT_FINISH;
     end
     if (finish_gnt != '0) begin
-      state_d[finish_slot] = SLOT_FREE;
+      finish_d[finish_slot] = FINISH_NONE;
+    end
+    for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
+      if (free_now[slot]) begin
+        state_d[slot] = SLOT_FREE;
+      end
     end
   end
 
@@ -790,12 +816,14 @@ module mdl_ufill
       entry_q        <= '0;
       need_release_q <= '0;
       release_pass_q <= '0;
+      passed_q       <= '0;
     end else begin
       state_q        <= state_d;
       finish_q       <= finish_d;
       entry_q        <= entry_d;
       need_release_q <= need_release_d;
       release_pass_q <= release_pass_d;
+      passed_q       <= passed_d;
     end
   end
 
@@ -838,11 +866,22 @@ module mdl_ufill
       done_for_slot_moving,
       (m_done_i.valid && (m_done_i.kind == MOP_FILL)) |-> (state_q[m_done_i.src] == SLOT_MOVE))
   `MDL_ASSERT(ack_from_ack_state, ack_valid_o |-> (state_q[ack_slot_q] == SLOT_ACK))
-  `MDL_ASSERT(
-      slot_freed_after_ack,
-      (finish_gnt != '0) |-> ((state_q[finish_slot] == SLOT_FINISH) || (ack_fire && (ack_slot_q == finish_slot))))
-  `MDL_ASSERT(store_answered_before_free,
+  `MDL_ASSERT(entry_done_after_pass, (finish_gnt != '0) |-> entry_done[finish_slot])
+  `MDL_ASSERT(reissue_after_ack,
+              ((finish_gnt != '0) && (finish_q[finish_slot] == FINISH_REISSUE))
+                  |-> ((state_q[finish_slot] == SLOT_FINISH)
+                    || (ack_fire && (ack_slot_q == finish_slot))))
+  `MDL_ASSERT(store_answered_before_retire,
               (finish_gnt != '0) |-> (!owes_store[finish_slot] || st_fire))
+  `MDL_ASSERT(answered_store_retires, st_fire |-> (finish_q[st_slot_q] == FINISH_RETIRE))
+  for (genvar slot = 0; slot < FB_ENTRIES; slot++) begin : g_free_check
+    `MDL_ASSERT(slot_freed_after_ack,
+                (state_d[slot] == SLOT_FREE) && (state_q[slot] != SLOT_FREE)
+                    |-> ((state_q[slot] == SLOT_FINISH) || (ack_fire && (ack_slot_q == slot))))
+    `MDL_ASSERT(slot_freed_without_entry,
+                free_now[slot] |-> ((finish_q[slot] == FINISH_NONE) || finish_gnt[slot])
+                                   && (!owes_store[slot] || st_fire))
+  end
   `MDL_ASSERT(merged_loads_to_load_lanes, (take_entry && !view_error_i) |-> ports_in_range)
   `MDL_ASSERT(one_pending_store, st_answer |-> !st_pending_q)
   for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret_check

@@ -144,8 +144,9 @@ module mdl_ufill_decide
   assign can_install = use_victim || use_clean;
 
   // A pending store goes into the line only under an E grant, and such a fill waits for a
-  // way rather than drop the store.
-  assign merge_store_o = store_o && meta_i.grant_unique && !error_o && !present_enough
+  // way rather than drop the store. A release pass can come after the entry has retired, when
+  // the pending store it finds belongs to another line.
+  assign merge_store_o = store_o && !release_i && meta_i.grant_unique && !error_o && !present_enough
                     && (present_upgrade || can_install);
   assign replay      = !release_i && !meta_i.error
                     && (set_parity_bad
