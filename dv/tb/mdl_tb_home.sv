@@ -179,6 +179,7 @@ module mdl_tb_home
   endfunction
 
   function automatic int read_latency(longint line);
+    if (home_line_lat.exists(line)) return home_line_lat[line];
     case (home_lat_mode)
       0: return home_l2_lat;
       1: return home_llc_lat;

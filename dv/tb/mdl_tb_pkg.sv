@@ -59,6 +59,9 @@ package mdl_tb_pkg;
   bit home_hold_line[longint];
   int home_err_line[longint];
 
+  // Read latency of single lines, in place of the latency mode's
+  int home_line_lat[longint];
+
   // An error response also ends the requester's record as a holder, where the
   // home node held it in S before (home node obligation 12 read literally)
   bit home_error_drops_holder;

@@ -655,8 +655,258 @@ task automatic test_lock_lr_repair();
   tb_check(met > 0, "no operation was answered RETRY after its line's release");
 endtask
 
+// ---------------------------------------------------------------------------
+// Request on its own entry's fill while the request channel is held
+// ---------------------------------------------------------------------------
+
+// Holds req_ready low for 250 cycles from a delay after the line's READ_UNIQUE,
+// and watches the request's answer, the line's CompAck and a snoop of the line
+// sent once that CompAck has left. The first filler's fill is let go at
+// free_at, if that is not negative, and the fills of the lines in during five
+// cycles into the hold.
+task automatic own_entry_watch(int id, paddr_t target, longint since, int hold_delay,
+                               longint free_at, paddr_t during[$], snp_op_e snoop_op,
+                               int holdoff, ref paddr_t fillers[$],
+                               output longint read_at, output longint hold_start,
+                               output longint beat1, input string what);
+  longint line;
+  longint acked;
+  longint wall;
+  int first_snoop;
+  bit snooped;
+  line = line_key(target);
+  read_at = -1;
+  for (int t = 0; t < LOCK_WATCH_LIMIT && read_at < 0; t++) begin
+    tick();
+    if (free_at >= 0 && cycle >= free_at && fillers.size() > 0)
+      home_hold_line.delete(line_key(fillers[0]));
+    read_at = first_of(0, line, REQ_READ_UNIQUE, since);
+  end
+  tb_check(read_at >= 0, $sformatf("%s: no READ_UNIQUE of the line", what));
+  tb_check(free_at < 0 || cycle >= free_at, $sformatf(
+           "%s: the line's READ_UNIQUE went out before a filler was let go", what));
+  tick(hold_delay);
+  home_req_hold = 1'b1;
+  hold_start = cycle;
+
+  first_snoop = snp_log.size();
+  snooped = 1'b0;
+  beat1 = -1;
+  acked = -1;
+  wall = cycle + LOCK_WATCH_LIMIT;
+  while (cycle < wall && !(st_log.exists(id) && last_snoop(0, line, first_snoop) >= 0)) begin
+    tick();
+    if (home_req_hold && cycle >= hold_start + 250) home_req_hold = 1'b0;
+    if (cycle == hold_start + 5) foreach (during[i]) home_hold_line.delete(line_key(during[i]));
+    if (fillers.size() > 0 && cycle >= hold_start + 400) free_file(fillers);
+    if (beat1 < 0 && read_at >= 0) beat1 = beat_after(line, read_at);
+    if (beat1 >= 0 && acked < 0) acked = ack_after(0, line, beat1);
+    if (acked >= 0 && !snooped) begin
+      snoop(0, target, snoop_op);
+      snooped = 1'b1;
+      wall = cycle + 2 * (LOCK_BOUND + holdoff + SNOOP_OWN_LATENCY);
+    end
+  end
+  home_req_hold = 1'b0;
+  check_answer_and_snoop(id, beat1, first_snoop, line, st_log.exists(id) &&
+                         st_log[id].op == ST_OP_LR, holdoff, what);
+  tb_check(store_status_is(id, STATUS_DONE), $sformatf(
+           "%s: answered %s", what, st_log.exists(id) ? st_log[id].status.name() : "nothing"));
+  tb_check(acked >= 0 && acked >= hold_start + 250, $sformatf(
+           "%s: the line's CompAck left at %0d, the request channel was held from %0d to %0d",
+           what, acked, hold_start, hold_start + 250));
+endtask
+
+// In the standard mode six loads to absent lines come on the three load ports
+// eight and seven cycles ahead of an AMO ADD, LR or CBO.ZERO to an absent line,
+// which takes a free MSHR entry of its own. The home node answers the loads
+// 30 cycles after their reads and the operation's READ_UNIQUE after 60, and
+// holds req_ready low from the cycle after that read. The loads' CompAcks then
+// fill the link's queue before the operation's fill arrives, so its CompAck
+// cannot leave either. The install locks the line, and the operation must be
+// answered within 160 cycles of the second beat whatever the request channel
+// does.
+task automatic lock_own_entry_round(st_op_e op, snp_op_e snoop_op, int round);
+  paddr_t fillers[$];
+  paddr_t during[$];
+  paddr_t loads[$];
+  int load_ids[$];
+  paddr_t target;
+  longint line;
+  longint since;
+  longint issued;
+  longint read_at;
+  longint hold_start;
+  longint beat1;
+  int id;
+  int set;
+  int holdoff;
+  string what;
+  what = $sformatf("round %0d, %s on its own entry's fill behind six loads, %s after the CompAck",
+                   round, op.name(), snoop_op.name());
+  home_hold_line.delete();
+  home_line_lat.delete();
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  home_req_hold = 1'b0;
+  restart();
+  prefetcher_off();
+  home_lat_mode = 0;
+  home_l2_lat = 30;
+  holdoff = 64;
+  amo_ref.untracked_demands = 1'b0;
+  apb_write(0, REG_MODE, 32'h0);
+  apb_write(0, REG_LR_HOLDOFF, 32'(holdoff));
+  set = urand(NUM_SETS);
+  target = make_addr(fresh_tag(), set, urand(8));
+  line = line_key(target);
+  home_line_lat[line] = 60;
+
+  since = cycle;
+  issued = cycle + 10;
+  for (int i = 0; i < 6; i++) begin
+    loads.push_back(make_addr(fresh_tag(), (set + 1 + i) % NUM_SETS, urand(8)));
+    load_ids.push_back(ld(0, i % NUM_LD_PORTS, loads[i], SIZE_D, 1'b0,
+                          issued - 8 + i / NUM_LD_PORTS));
+  end
+  id = seq_op(0, op, target, rand64(), 8'hff, AMO_ADD, issued);
+  own_entry_watch(id, target, since, 0, -1, during, snoop_op, holdoff, fillers, read_at,
+                  hold_start, beat1, what);
+
+  // The loads were answered and their CompAcks held before the line came
+  foreach (loads[i]) begin
+    longint done_at;
+    done_at = beat_after(line_key(loads[i]), since);
+    tb_check(load_finished(load_ids[i]) && ld_log[load_ids[i]].status == STATUS_DONE &&
+             done_at > hold_start && beat1 >= 0 && done_at < beat1, $sformatf(
+             "%s: load %0d answered %s, its fill ended at %0d, the hold from %0d, the line's at %0d",
+             what, i, load_finished(load_ids[i]) ? ld_log[load_ids[i]].status.name() : "nothing",
+             done_at, hold_start, beat1));
+  end
+  tb_check(link_count(0, line, REQ_READ_UNIQUE, since, answered_or_now(id)) == 1 &&
+           line_reads(0, line, since, answered_or_now(id)) == 1, $sformatf(
+           "%s: %0d reads of the line up to the answer, expected its READ_UNIQUE alone", what,
+           line_reads(0, line, since, answered_or_now(id))));
+  wait_quiet();
+  read_line_back(target);
+endtask
+
+task automatic test_lock_own_entry_ack_held();
+  st_op_e ops[3] = '{ST_OP_AMO, ST_OP_LR, ST_OP_CBO_ZERO};
+  amo_model_on();
+  for (int round = 0; round < 6; round++)
+    lock_own_entry_round(ops[round % 3], snp_op_e'(round / 3), round);
+  home_line_lat.delete();
+endtask
+
+// In the reclaim mode the line of an AMO OR, LR or CBO.ZERO is held in S, a
+// store miss holds an MSHR entry and load misses hold all the others. The
+// operation is answered RETRY while the store is pending, and 20 cycles after it
+// is sent one load's fill is let go, so an entry is free when the resend with
+// restart is taken. Its READ_UNIQUE then goes out from an entry of its own, not
+// untracked, and the home node answers it 60 cycles after the header and holds
+// req_ready low for 250 cycles from two cycles after it. Five cycles into the
+// hold the fills of none, five or six other loads are let go, whose CompAcks
+// then wait ahead of the operation's own.
+task automatic lock_own_entry_resent_round(st_op_e op, snp_op_e snoop_op, int acks_ahead,
+                                          int round);
+  paddr_t fillers[$];
+  paddr_t during[$];
+  paddr_t target;
+  paddr_t store_addr;
+  longint line;
+  longint since;
+  longint issued;
+  longint read_at;
+  longint hold_start;
+  longint beat1;
+  int id;
+  int store_id;
+  int holdoff;
+  int untracked_before;
+  int untracked_after;
+  string what;
+  what = $sformatf("round %0d, %s resent on its own entry's fill, %0d CompAcks ahead, %s after it",
+                   round, op.name(), acks_ahead, snoop_op.name());
+  home_hold_line.delete();
+  home_line_lat.delete();
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  home_req_hold = 1'b0;
+  restart();
+  prefetcher_off();
+  home_lat_mode = 0;
+  home_l2_lat = 60;
+  holdoff = 64;
+  amo_ref.untracked_demands = 1'b0;
+  apb_write(0, REG_MODE, 32'h3);
+  apb_write(0, REG_LR_HOLDOFF, 32'(holdoff));
+  target = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+  store_addr = make_addr(fresh_tag(), urand(NUM_SETS), urand(8));
+  line = line_key(target);
+
+  // The line in S
+  home_grant_shared = 1'b1;
+  wait_load(ld(0, 0, target ^ paddr_t'(8)));
+  home_grant_shared = 1'b0;
+  wait_quiet();
+
+  // The store miss and the loads fill the MSHR file
+  since = cycle;
+  store_id = st(0, store_addr, rand64());
+  for (int t = 0; t < 100 && first_of(0, line_key(store_addr), REQ_READ_UNIQUE, since) < 0; t++)
+    tick();
+  tb_check(first_of(0, line_key(store_addr), REQ_READ_UNIQUE, since) >= 0, $sformatf(
+           "%s: the store miss sent no READ_UNIQUE", what));
+  busy_file(MSHR_ENTRIES - 1, fillers);
+  wait_file_busy(fillers, since, what);
+  read_counter(0, CNT_UNTRACKED, untracked_before);
+  for (int i = 1; i <= acks_ahead; i++) during.push_back(fillers[i]);
+
+  issued = cycle;
+  id = seq_op(0, op, target, rand64(), 8'hff, AMO_OR);
+  own_entry_watch(id, target, issued, 1, issued + 20, during, snoop_op, holdoff, fillers, read_at,
+                  hold_start, beat1, what);
+
+  tb_check(store_status_is(store_id, STATUS_DONE) && st_log.exists(id) && st_log[id].attempts > 1,
+           $sformatf("%s: the store miss answered %s, the request taken on attempt %0d", what,
+                     st_log.exists(store_id) ? st_log[store_id].status.name() : "nothing",
+                     st_log.exists(id) ? st_log[id].attempts : 0));
+  tb_check(link_count(0, line, REQ_READ_UNIQUE, issued, answered_or_now(id)) == 1 &&
+           line_reads(0, line, issued, answered_or_now(id)) == 1, $sformatf(
+           "%s: %0d reads of the line up to the answer, expected one READ_UNIQUE", what,
+           line_reads(0, line, issued, answered_or_now(id))));
+
+  // The other loads' fills came in the hold, ahead of the line's
+  foreach (during[i]) begin
+    longint done_at;
+    done_at = beat_after(line_key(during[i]), hold_start);
+    tb_check(done_at > hold_start && beat1 >= 0 && done_at < beat1, $sformatf(
+             "%s: load fill %0d ended at %0d, the hold from %0d, the line's fill at %0d", what, i,
+             done_at, hold_start, beat1));
+  end
+  free_file(fillers);
+  wait_quiet();
+  read_counter(0, CNT_UNTRACKED, untracked_after);
+  tb_check(untracked_after == untracked_before, $sformatf(
+           "%s: %0d untracked reads, the request's read must come from an MSHR entry", what,
+           untracked_after - untracked_before));
+  read_line_back(target);
+endtask
+
+task automatic test_lock_own_entry_resent();
+  st_op_e ops[3] = '{ST_OP_AMO, ST_OP_LR, ST_OP_CBO_ZERO};
+  int acks_ahead[3] = '{0, 5, 6};
+  amo_model_on();
+  for (int round = 0; round < 9; round++)
+    lock_own_entry_resent_round(ops[round % 3], snp_op_e'(round % 2), acks_ahead[round / 3],
+                                round);
+endtask
+
 `MDL_TEST("lock_rq_install", test_lock_rq_install())
 `MDL_TEST("lock_rq_held_ack", test_lock_rq_held_ack())
 `MDL_TEST("lock_illegal_rfo_read", test_lock_illegal_rfo_read())
 `MDL_TEST("lock_illegal_restart", test_lock_illegal_restart())
 `MDL_TEST("lock_lr_repair", test_lock_lr_repair())
+`MDL_TEST("lock_own_entry_ack_held", test_lock_own_entry_ack_held())
+`MDL_TEST("lock_own_entry_resent", test_lock_own_entry_resent())
