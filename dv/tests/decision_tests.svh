@@ -552,6 +552,9 @@ task automatic test_window_same_line_three_ports();
     state = file_state_e'((round / 5) % 5);
     first = (round / 25 + round) % NUM_LD_PORTS;
     apb_write(0, REG_MODE, state == FILE_DEMANDS_STANDARD ? 32'h0 : 32'h3);
+    // An entry freed in the last round can stay held for a retried demand for up to 64 cycles
+    // (architecture, departures), and a filler would then wait instead of holding it
+    tick(64);
     since = cycle;
     case (state)
       FILE_LAST_FREE: hold_demands(MSHR_ENTRIES - 1, fillers);
