@@ -546,13 +546,22 @@ buffer or the snoop buffer, a line write from its slot, a release and a PLRU
 touch. ``fill_claim`` stops an entry from merging more loads and from being
 reclaimed. ``fill_reissue`` sends an entry whose store adopted an S grant back
 to unsent, to ask for READ_UNIQUE after the CompAck. ``fill_retire`` frees the
-entry. Merged loads return through ``fill_ret`` into S0 of their own lane with
-the corrected word and their slot, and the pending store completes on
-``st_done``. Each lane reports the answer of a return on ``ret_done``, and the
-slot counts its returns down at those answers. The CompAck leaves after the
-pass and after every merged load was answered at its port, which can be
-several cycles after the return when a corrected word in S5 takes the
-return's response slot and the return replays. A pass whose line is not present
+entry once the pass is done and the merged loads have been read out of the
+slot, without waiting for the CompAck, and the pending store completes on
+``st_done`` in the same cycle. From then on only the busy slot (hazard rule 5)
+keeps new misses off the line. This matters twice. An AMO, LR or CBO.ZERO
+holds its line lock from the install, so its answer must not wait on a
+request channel that the home node holds, and a strided stream keeps more
+reads in flight when each entry is free for reuse a few cycles sooner. Merged
+loads return through ``fill_ret`` into S0 of their own lane with the
+corrected word and their slot. Each lane reports a return on ``ret_done`` from
+S4, the cycle before its answer, which is certain once the return is there,
+and the slot counts its returns down at those reports. The CompAck leaves
+after the pass and after every merged load was answered at its port, which
+can be several cycles after the return when a corrected word in S5 takes the
+return's response slot and the return replays. Queueing it takes a cycle and
+the link's CompAck queue another, so it reaches the request channel at the
+earliest one cycle after the last answer. A pass whose line is not present
 replays while another slot of its set still has loads to answer, because its
 victim could be that slot's line, and its own line stays busy until the pass
 decides.
@@ -1278,8 +1287,10 @@ which reports the deadlock at once.
 Choices the models settled
 --------------------------
 
-- A tracked entry retires when its loads are answered, before its CompAck
-  frees the ID. Until then the ID names a retired entry, and only the busy
+- A tracked entry retires before its CompAck frees the ID. The pipeline model
+  retires it in the step that answers its loads, and the RTL retires it once
+  its pass is done and its loads have left the fill buffer. Until the CompAck
+  the ID names a retired entry, and only the busy
   window (hazard rule 5) keeps a miss from using it.
 - When a store lane and the M lane would enter S1 in the same cycle on one
   set, the M lane goes first.
@@ -1365,9 +1376,10 @@ from it as follows.
      - The first pass decides before the loads are returned, so a release
        given there would reach the core ahead of them.
    * - The pending store is answered in the same step that retires its
-       entry.
+       entry, once the pass is done and not at the CompAck.
      - A store miss that follows then never finds the old store still
-       pending in the MSHR file.
+       pending in the MSHR file, and an AMO's lock does not wait on the
+       request channel.
    * - A WRITE_BACK header always carries beat 0 in its own flit, and beat 1
        follows in the next flit.
      - The header and beat 0 need one arbitration, and only beat 1 has to be

@@ -889,6 +889,18 @@ performed before the CMO has reached it.
        for 250 cycles from just after the line's READ_UNIQUE. It is answered
        within 160 cycles of the fill's second beat.
      - ``sets8_lock_rq_held_ack``
+   * - An AMO ADD, LR or CBO.ZERO on its own MSHR entry in the standard mode,
+       six loads to other lines eight and seven cycles ahead of it, the loads'
+       Data 30 cycles after their reads and the line's after 60, and
+       req_ready held low for 250 cycles from the cycle after the line's
+       READ_UNIQUE, so the loads' CompAcks fill the link's queue before the
+       line arrives. Also an AMO OR, LR or CBO.ZERO to a line in S, resent
+       with restart onto a freed entry in the reclaim mode, with the fills of
+       none, five or six other loads let go five cycles into the same hold.
+       Each is answered DONE within 160 cycles of the fill's second beat, and
+       a snoop sent after the CompAck within the lock bound.
+     - ``lock_own_entry_ack_held``, ``sets8_lock_own_entry_ack_held``,
+       ``lock_own_entry_resent``, ``sets8_lock_own_entry_resent``
    * - An illegal AMO (code 15, or mask ``8'hE6``) that waits for its line's
        fill, on an RFO's untracked read or resent behind a pending store
        miss, with the file full. It is answered ERROR, a SNP_SHARED 20 cycles

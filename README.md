@@ -367,10 +367,6 @@ benches:
   through snoop data, so a dirty line dropped with its data unchanged would
   not be caught. No test aims at an LR that waits in the retry queue for an
   untracked fill, for which the model expects M.
-- An AMO that merged into a tracked entry is answered only once its fill's
-  CompAck is queued in the link, whose queue holds four. If that queue stays
-  full while the home node holds the request channel, the lock taken at the
-  install can outlast its 128 cycles. No test drives that case.
 - A store request still waiting at a port when an ordered request is answered
   RETRY late is answered RETRY even with `restart`. This relies on the ports
   being closed in the cycle of every late RETRY, which an assertion checks.
