@@ -162,6 +162,7 @@ task automatic test_fill_stream();
   longint start;
   longint stop;
   longint beats_before;
+  real residency;
   home_lat_mode = 0;
   beats_before = rsp_data_beats;
   fill_residency_sum = 0;
@@ -175,11 +176,17 @@ task automatic test_fill_stream();
   end
   wait_quiet();
   stop = cycle;
-  if (fill_residency_count > 0)
-    figure("fill_buffer_residency", real'(fill_residency_sum) / real'(fill_residency_count),
-           "cycles/line");
+  if (fill_residency_count > 0) begin
+    residency = real'(fill_residency_sum) / real'(fill_residency_count);
+    figure("fill_buffer_residency", residency, "cycles/line");
+  end
   figure("response_channel_data_busy", 100.0 * real'(rsp_data_beats - beats_before) /
          real'(stop - start), "%");
+  tb_check(fill_residency_count > 0, "no fill of the stream was acknowledged");
+  // README figure, 8 lines at one line per two cycles
+  tb_check(residency <= 16.0, $sformatf(
+           "fill-buffer residency %0.2f cycles a line over %0d fills, the target is 16",
+           residency, fill_residency_count));
 endtask
 
 // A burst of misses to new lines: the request channel carries one header a cycle

@@ -27,9 +27,11 @@ endfunction
 // them use one bank. With three a cycle the loop is unrolled three times: each
 // port has a PC of its own striding three times as far, and a word of its own.
 // A load_port of 0 to 2 puts every load of the one-a-cycle stream on that port,
-// and -1 hands them to the ports in turn.
+// and -1 hands them to the ports in turn. The residency is the mean time from
+// the first Data beat to the CompAck of the fills whose first beat came in the
+// window.
 task automatic stream_busy(int stride, int per_cycle, string name, output real busy,
-                           input int load_port = -1);
+                           output real residency, input int load_port = -1);
   localparam int Lines = 640;
   localparam int Warmup = 64;
   paddr_t base;
@@ -42,6 +44,8 @@ task automatic stream_busy(int stride, int per_cycle, string name, output real b
   int late;
   int untracked;
   int dropped;
+  int fills;
+  longint residency_sum;
   bit demanded[longint];
   restart();
   pf_ctrl(1'b1);
@@ -71,6 +75,20 @@ task automatic stream_busy(int stride, int per_cycle, string name, output real b
 
   // Two beats a line
   busy = 100.0 * real'(beats_end - beats_start) / real'(window_end - window_start);
+
+  // Fill-buffer residency
+  fills = 0;
+  residency_sum = 0;
+  foreach (ack_log[i]) begin
+    if (ack_log[i].cache != 0 || ack_log[i].beat0 < window_start || ack_log[i].beat0 >= window_end)
+      continue;
+    fills++;
+    residency_sum += ack_log[i].at - ack_log[i].beat0;
+  end
+  tb_check(fills > 0, $sformatf("stream %s: no fill began in the window", name));
+  residency = (fills > 0) ? real'(residency_sum) / real'(fills) : 0.0;
+  figure($sformatf("prefetch_stream_%s_residency", name), residency, "cycles/line");
+
   read_counter(0, CNT_PF_USEFUL, useful);
   read_counter(0, CNT_PF_LATE, late);
   figure($sformatf("prefetch_stream_%s_useful", name), real'(useful), "lines");
@@ -83,34 +101,43 @@ task automatic stream_busy(int stride, int per_cycle, string name, output real b
   check_pf_counters($sformatf("stream %s", name), 1'b0);
 endtask
 
-// A stride of one line is the figure of the target. Strides of two and three
-// lines, and the unrolled loop on three ports, are printed for diagnosis.
+// The fill channel and the fill-buffer residency of one stream against the
+// README's figures
+function automatic void check_stream(string what, real busy, real residency);
+  tb_check(busy >= 90.0, $sformatf(
+           "%s: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%", what, busy));
+  tb_check(residency <= 16.0, $sformatf(
+           "%s: fill-buffer residency %0.2f cycles a line in the window, the target is 16", what,
+           residency));
+endfunction
+
+// The one-PC stream at strides of one, two and three lines is held to the
+// targets. The unrolled loop on three ports is printed for diagnosis.
 // +LOAD_PORT=P instead runs the one stream of +STREAM_STRIDE bytes (64 unless
-// given) with every load on port P, and holds it to the same target.
+// given) with every load on port P, and holds it to the same targets.
 task automatic test_prefetch_stream();
+  int strides[3] = '{64, 128, 192};
   real busy;
+  real residency;
   int load_port;
   int stride;
   home_lat_mode = 0;
   $display("prefetch queue of %0d entries", PFQ_ENTRIES);
   if ($value$plusargs("LOAD_PORT=%d", load_port)) begin
     if (!$value$plusargs("STREAM_STRIDE=%d", stride)) stride = 64;
-    stream_busy(stride, 1, $sformatf("port%0d_%0d", load_port, stride), busy, load_port);
+    stream_busy(stride, 1, $sformatf("port%0d_%0d", load_port, stride), busy, residency,
+                load_port);
     figure($sformatf("fill_channel_busy_port%0d_stride_%0d", load_port, stride), busy, "percent");
-    tb_check(busy >= 90.0, $sformatf(
-             "stride %0d, loads on port %0d: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%",
-             stride, load_port, busy));
+    check_stream($sformatf("stride %0d, loads on port %0d", stride, load_port), busy, residency);
     return;
   end
-  stream_busy(64, 1, "64", busy);
-  figure("fill_channel_busy", busy, "percent");
-  tb_check(busy >= 90.0, $sformatf(
-           "stride 64: fill channel busy %0.1f%% of the stream's cycles, the target is 90%%", busy));
-  stream_busy(128, 1, "128", busy);
-  figure("fill_channel_busy_stride_128", busy, "percent");
-  stream_busy(192, 1, "192", busy);
-  figure("fill_channel_busy_stride_192", busy, "percent");
-  stream_busy(64, NUM_LD_PORTS, "three_ports", busy);
+  foreach (strides[i]) begin
+    stream_busy(strides[i], 1, $sformatf("%0d", strides[i]), busy, residency);
+    figure((strides[i] == 64) ? "fill_channel_busy" :
+           $sformatf("fill_channel_busy_stride_%0d", strides[i]), busy, "percent");
+    check_stream($sformatf("stride %0d", strides[i]), busy, residency);
+  end
+  stream_busy(64, NUM_LD_PORTS, "three_ports", busy, residency);
   figure("fill_channel_busy_three_ports", busy, "percent");
 endtask
 
