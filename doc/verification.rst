@@ -147,10 +147,17 @@ known-issues list (``dv/known_issues.list``) with its reason.
        ``mshr8_reclaim_alloc_beat_sweep``, ``mshr24_reclaim_alloc_beat_sweep``
      - test
    * - Fill channel at least 90% busy at one line per two
-       cycles against a 15-cycle L2
-     - ``fill_channel_busy`` >= 90 %
+       cycles against a 15-cycle L2, with the fill-buffer residency within
+       16 cycles
+     - ``fill_channel_busy``, ``fill_channel_busy_stride_128``,
+       ``fill_channel_busy_stride_192`` and
+       ``fill_channel_busy_port0_stride_<stride>`` >= 90 %,
+       ``prefetch_stream_<stride>_residency`` and ``fill_buffer_residency``
+       <= 16 cycles
      - ``prefetch_stream``, ``pfq8_prefetch_stream``,
-       ``prefetch_stream_engine_stride``, ``prefetch_stream_engine_both``
+       ``prefetch_stream_engine_stride``, ``prefetch_stream_engine_both``,
+       ``prefetch_stream_port0_<stride>``,
+       ``prefetch_stream_both_port0_<stride>``, ``fill_stream``
      - test
    * - Delta streams from one PC, one load every four cycles against a
        15-cycle L2: at least 90% of the loads after the first 64 find their
@@ -4128,14 +4135,18 @@ parallel decision (two READ_L2 of one line).
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each
 (one for ``prefetch_stream``), which are not in the list. On the current
-design ``prefetch_stream`` measured ``fill_channel_busy`` at 89.84% with 16
-prefetch-queue entries (86.11% and 92.36% at strides of 128 and 192 bytes,
+design ``prefetch_stream`` measured ``fill_channel_busy`` at 93.58% with 16
+prefetch-queue entries (93.66% and 92.71% at strides of 128 and 192 bytes,
 99.83% for the loop unrolled over three ports), and
-``pfq8_prefetch_stream`` at 89.93% with 8 (93.40%, 92.71% and 99.83%). With
-every load on port 0 the stream measured 92.36%, 91.32% and 89.58% at the
-three strides, under either engine setting. Before the fill unit waited for
-its merged loads' answers the same rows gave 93.58%, 93.66% and 92.71%, and
-94.79%, 93.84% and 94.88%, so the rows below 90% are listed as known issues. In
+``pfq8_prefetch_stream`` at 94.79% with 8 (93.84%, 94.88% and 100.00%). With
+every load on port 0 the stream measured 97.57%, 95.49% and 93.06% at the
+three strides, under either engine setting. The mean fill-buffer residency,
+from a fill's first Data beat to its CompAck, was 15.41 to 15.75 cycles on the
+three ports and 15.90 to 16.00 on port 0, against the 16 cycles that 8 slots
+allow at one line per two cycles, and each row fails above that. While the
+fill unit retired an entry only after its CompAck had been queued, and that
+CompAck waited for the merged loads' answers, the same rows gave 89.84%,
+86.11% and 92.36% at 16.14 to 16.28 cycles. In
 ``prefetch_port_wait`` every port waited at most one cycle for a forced slot
 and accepted 0.86 loads a cycle (0.89 with 8 entries), and every ready-low
 cycle was a forced cycle of the model.

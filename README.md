@@ -106,13 +106,13 @@ their row. The `make test` figures were measured on the current design. The
 | Loads per cycle to different banks | 3 | 3.00 (`hit_bandwidth`) | `make test` |
 | Load latency with a correctable error | at most 7 cycles | 6 cycles (`ecc_load_correctable`) | `make test` |
 | Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | 1 cycle, measured through the read header of one to three reclaiming demands (`reclaim_alloc_latency`), with every lane on a prefetch entry's line at 8 entries (`mshr8_reclaim_lanes_on_prefetches`), and checked in `unit_mshr_reclaim_burst`; within 2 cycles with hits on the prefetch's line in the other lanes (`window_reclaim_lane_hit`) | `make test` |
-| Fill channel busy on a strided stream, 15-cycle L2, one PC, one load per two cycles, every load at the same word of its line | 90% | loads on ports 0, 1 and 2 in turn: 89.8% at a one-line stride, 86.1% and 92.4% at two and three lines (`prefetch_stream`), 87.2%, 92.8% and 92.5% with both engines on (`prefetch_stream_engine_both`); every load on port 0: 92.4%, 91.3% and 89.6%, under either engine setting (`prefetch_stream_port0_*`, `prefetch_stream_both_port0_*`); the figures under 90% are known issues | `make test` |
+| Fill channel busy on a strided stream, 15-cycle L2, one PC, one load per two cycles, every load at the same word of its line | 90% | loads on ports 0, 1 and 2 in turn: 93.6% at a one-line stride, 93.7% and 92.7% at two and three lines (`prefetch_stream`), 91.6%, 93.5% and 93.8% with both engines on (`prefetch_stream_engine_both`), 94.8%, 93.8% and 94.9% with an 8-entry prefetch queue (`pfq8_prefetch_stream`); every load on port 0: 97.6%, 95.5% and 93.1%, under either engine setting (`prefetch_stream_port0_*`, `prefetch_stream_both_port0_*`) | `make test` |
 | Loads of a line-delta pattern from one PC, one every four cycles, 15-cycle L2, that find their line present or in flight (a hit in t+5, or a read of the line sent before the load's own miss could have sent one) after the first 64 loads, delta engine | 90% | 94.1% (+1 +2), 94.6% (+1 +1 +2), 95.5% (+1 +1 +1 +2), 94.6% (+3 -1 +2) (`delta_streams`), against 92.3%, 94.6%, 95.2% and 91.7% with the stride engine | `make test` |
 | The same patterns with training loads swapped by up to two places | the pattern stays locked | no restart after the first 64 loads, 94.1%, 94.1%, 95.8% and 94.6% found (`delta_swapped`) | `make test` |
 | Fill channel busy on the same patterns with a load every cycle, delta engine | 90% | 81.1%, 79.7%, 80.4% and 79.7% (`delta_stream_busy`, known issue) | `make test` |
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle, in a burst of `MSHR_ENTRIES` read misses from idle | 1 | 1.00 (`header_rate`) | `make test` |
-| Fill-buffer residency per line | 8 lines cover one line per two cycles (16 cycles) | 16.3 cycles (`fill_stream`, known issue) | `make test` |
+| Fill-buffer residency per line | 8 lines cover one line per two cycles (16 cycles) | 15.7 cycles (`fill_stream`); 15.4 to 15.8 cycles in the strided streams on the three ports and 15.9 to 16.0 with every load on port 0 (`prefetch_stream*`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -272.0 ps in the MSHR file, -24.7 ps in the prefetcher's delta table and -15.5 ps in the link, every other unit met (known issue) | `make synth` |
 | Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +70 ps | `make synth` |
 | Cells and area, full size | | 574,863 cells (94,650 registers), 107,292 um2 | `make synth` |
@@ -226,8 +226,8 @@ was listed.
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
 `make test` but do not fail it. It holds the layout, the full-size timing,
-`delta_stream_busy`, six strided-stream rows and `unit_fill_release_late`,
-which fails in the coverage build only.
+`delta_stream_busy` and `unit_fill_release_late`, which fails in the
+coverage build only.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
   layout of the final RTL routed every net with no router or antenna
@@ -306,19 +306,6 @@ which fails in the coverage build only.
   queue gave 84.3% to 86.6% and was not kept. A retry-queue waiter with a
   reserved MSHR entry getting back into its lane ahead of replayed loads is
   the next step. The verification plan gives the trace.
-- The prefetched stream misses its 90% target at some strides: with the
-  loads on the three ports in turn 89.8% at one line and 86.1% at two lines
-  (92.4% at three), 87.2% at one line with both engines, and with every load
-  on port 0 89.6% at three lines (92.4% and 91.3% at one and two). The
-  figures fell when the fill unit began to hold a fill's CompAck and release
-  pass until every merged load of its line has been answered at its port,
-  which the CompAck rule of the interface specification needs. A build with
-  12 fill-buffer slots in place of 8 gave 87.3%, 86.1% and 92.4% with the
-  same residency of 16.3 cycles a line, so the slot count is not what limits,
-  and the mechanism was not found. Reporting each answer to the fill unit a
-  cycle early gave 88.3% at one line and was not kept.
-  The stream's loads all use one data bank, which its fills
-  also write, and each page crossing restarts the prefetcher's run.
 - `unit_fill_release_late` passes in the simulator but fails in the coverage
   build, whose random stream differs: at seed 7 the fill unit bench's home
   model sees a second read of a line while an earlier read ID of that line is
@@ -338,11 +325,11 @@ benches:
   entry.
 - The stream tests take only the stream's address and data from the seed.
   Run at three more seeds each, `prefetch_stream`, its two engine settings,
-  `pfq8_prefetch_stream`, `delta_streams` and `tso_store_stream` gave the same
-  figures cycle for cycle (93.58% for `prefetch_stream`, 91.58% with both
-  engines, on the design before the wait for merged-load answers), so those
-  seed rows were not kept. The margin of the stream
-  figures against other L2 latencies and load timings is unmeasured.
+  `pfq8_prefetch_stream` and the rows with every load on port 0 gave the same
+  figures cycle for cycle, so those seed rows were not kept. With every load
+  on port 0 the residency is 15.9 to 16.0 cycles, at the target with no
+  margin. The margin of the stream figures against other L2 latencies and
+  load timings is unmeasured.
 - One error record a cycle enters the record queue, in the order that the
   interface specification gives, and the others of that cycle are only
   counted. DOUBLE injection has no effect on MSHR and retry-queue entries, for
