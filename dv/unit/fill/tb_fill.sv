@@ -268,10 +268,8 @@ module tb_fill;
     int unsigned num_loads;
     merged_ld_t  loads[MAX_MERGED];
     bit          returned[MAX_MERGED];
-    bit          answered[MAX_MERGED];
     bit          has_store;
     bit          store_answered;
-    bit          acked;
     int unsigned st_word;
     word_t       st_data;
     logic [7:0]  st_mask;
@@ -494,6 +492,8 @@ module tb_fill;
   int unsigned bad_fills;
   int unsigned parity_replays;
   int unsigned open_set_replays;
+  int unsigned reused_releases;
+  int unsigned reused_store_releases;
   int unsigned lost_fills;
   int unsigned reclaims;
   int unsigned search_checks;
@@ -621,7 +621,7 @@ module tb_fill;
   endtask
 
   // A retired ID is resolved when its late response has been acknowledged or taken, or when
-  // software released it
+  // software released it before that response began
   task automatic resolve(id_t id);
     int index = pool_index(id_line[id]);
     unresolved[id] = 1'b0;
@@ -711,7 +711,6 @@ module tb_fill;
 
   // Load lanes: a return is answered at its port in S5, or later when it replays
   typedef struct {
-    int      entry;
     int      load;
     fb_idx_t slot;
     longint  due;
@@ -720,12 +719,52 @@ module tb_fill;
   answer_t answers_due[NUM_LD_PORTS][$];
   answer_t answer_shown[NUM_LD_PORTS];
 
-  // Slot and set of each claimed entry, and the slots with loads open before this cycle's
-  // answers, whose sets make other fills replay
-  fb_idx_t slot_of_entry[MSHR_ENTRIES_DEF];
-  set_t    set_of_entry [MSHR_ENTRIES_DEF];
-  bit      slot_open    [FB_ENTRIES];
-  set_t    open_set     [FB_ENTRIES];
+  // Claimed fills by slot. An entry retires once its pass is done and its loads have left the
+  // slot, and can serve another line soon after, so the fill is followed here until both its
+  // CompAck is queued and its entry is retired or sent back. Its line stays busy until then.
+  typedef struct {
+    bit          valid;
+    int          entry;
+    id_t         id;
+    line_t       line;
+    set_t        set;
+    int unsigned num_loads;
+    bit          answered[MAX_MERGED];
+    bit          passed;
+    bit          retired;
+    bit          acked;
+  } slot_fill_t;
+
+  slot_fill_t slot_fill[FB_ENTRIES];
+
+  // Slots with loads open before this cycle's answers, whose sets make other fills replay
+  bit         slot_open[FB_ENTRIES];
+
+  // Entry of a store answered in the last cycle, which must retire in this one
+  int         store_retire = -1;
+
+  // Slot of a live entry's claimed fill, or -1
+  function automatic int slot_of_entry(int entry);
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      if (slot_fill[slot].valid && !slot_fill[slot].retired && (slot_fill[slot].entry == entry))
+        return slot;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit line_claimed(line_t line);
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      if (slot_fill[slot].valid && (slot_fill[slot].line == line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The fill's CompAck is queued and its entry is retired, so a new miss may take the line
+  task automatic fill_finished(int slot);
+    line_busy[pool_index(slot_fill[slot].line)] = 1'b0;
+    slot_fill[slot].valid = 1'b0;
+    txn_done++;
+  endtask
 
   always @(posedge clk) begin
     if (!seeded) begin
@@ -774,7 +813,11 @@ module tb_fill;
     lane_line    = '0;
     wb_hdr_clean = 1'b0;
     prio_check   = 1'b0;
-    for (int slot = 0; slot < FB_ENTRIES; slot++) release_owed[slot] = 1'b0;
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      release_owed[slot]    = 1'b0;
+      slot_fill[slot].valid = 1'b0;
+    end
+    store_retire = -1;
     req_queue.delete();
     home_queue.delete();
     done_queue.delete();
@@ -1125,14 +1168,10 @@ module tb_fill;
     end
 
     // Taken ahead of this pass's claim and this cycle's answers
-    for (int slot = 0; slot < FB_ENTRIES; slot++) slot_open[slot] = 1'b0;
-    for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
-      if (!entries[entry].valid || !entries[entry].claimed) continue;
-      for (int load = 0; load < entries[entry].num_loads; load++) begin
-        if (!entries[entry].answered[load]) begin
-          slot_open[slot_of_entry[entry]] = 1'b1;
-          open_set[slot_of_entry[entry]]  = set_of_entry[entry];
-        end
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      slot_open[slot] = 1'b0;
+      for (int load = 0; load < slot_fill[slot].num_loads; load++) begin
+        if (slot_fill[slot].valid && !slot_fill[slot].answered[load]) slot_open[slot] = 1'b1;
       end
     end
 
@@ -1141,23 +1180,39 @@ module tb_fill;
       entries[fill_claim.idx].claimed = 1'b1;
     end
 
+    // An entry retires once its pass is done and its loads have left the slot. One with a
+    // store retires in the cycle after the store's answer, and the line stays busy until the
+    // fill's CompAck is queued.
+    if (store_retire >= 0) begin
+      if (!(fill_retire.valid && (int'(fill_retire.idx) == store_retire)))
+        fail($sformatf("entry %0d not retired with its store's answer", store_retire));
+    end
     if (fill_retire.valid) begin
       int entry = fill_retire.idx;
-      if (!entries[entry].valid || !entries[entry].claimed) fail("retire of an unclaimed entry");
-      for (int load = 0; load < entries[entry].num_loads; load++) begin
-        if (!entries[entry].returned[load])
-          fail($sformatf("entry %0d retired before load %0d", entry, load));
+      int slot = slot_of_entry(entry);
+      if (!entries[entry].valid || !entries[entry].claimed || (slot < 0))
+        fail("retire of an unclaimed entry");
+      else begin
+        for (int load = 0; load < entries[entry].num_loads; load++) begin
+          if (!entries[entry].returned[load])
+            fail($sformatf("entry %0d retired before load %0d", entry, load));
+        end
+        if (entries[entry].has_store && !entries[entry].store_answered)
+          fail("entry retired before its store");
+        else if (entries[entry].has_store && (store_retire != entry))
+          fail("entry retired after the cycle of its store's answer");
+        if (!slot_fill[slot].passed) fail("entry retired before its pass was done");
+        entries[entry].valid    = 1'b0;
+        slot_fill[slot].retired = 1'b1;
+        if (slot_fill[slot].acked) fill_finished(slot);
       end
-      if (entries[entry].has_store && !entries[entry].store_answered)
-        fail("entry retired before its store");
-      if (!entries[entry].acked) fail("entry retired before its CompAck");
-      entries[entry].valid = 1'b0;
-      line_busy[pool_index(entries[entry].line)] = 1'b0;
-      txn_done++;
     end
+    store_retire = -1;
 
+    // Only an entry that requests E again waits for the CompAck
     if (fill_reissue.valid) begin
       int entry = fill_reissue.idx;
+      int slot = slot_of_entry(entry);
       mshr_req_t req;
       if (!entries[entry].valid || !entries[entry].has_store || entries[entry].store_answered)
         fail("reissue without a waiting store");
@@ -1165,10 +1220,11 @@ module tb_fill;
       for (int load = 0; load < entries[entry].num_loads; load++) begin
         if (!entries[entry].returned[load]) fail("reissue before the loads");
       end
+      if ((slot < 0) || !slot_fill[slot].acked) fail("entry sent back before its CompAck");
+      else slot_fill[slot].valid = 1'b0;
       entries[entry].num_loads = 0;
       entries[entry].claimed   = 1'b0;
       entries[entry].sent      = 1'b0;
-      entries[entry].acked     = 1'b0;
       req                      = '0;
       req.valid                = 1'b1;
       req.op                   = REQ_READ_UNIQUE;
@@ -1180,35 +1236,28 @@ module tb_fill;
       reissues++;
     end
 
-    if (st_done.valid && st_done_ready) begin
-      int entry = int'(st_entry);
-      if (!st_valid) fail("store answered without a pending store");
-      if (st_done.tag != st_tag) fail("store answer tag");
-      if (error_of_entry[entry] != (st_done.status == STATUS_ERROR)) fail("store answer status");
-      entries[entry].store_answered = 1'b1;
-      st_valid = 1'b0;
-      stores_done++;
-    end
-    st_done_ready <= ($urandom_range(0, 3) != 0);
-
     // -------------------------------------------------------------- merged-load returns
     for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
       if (fill_ret[lane].valid) begin
         int entry = int'(fill_ret[lane].ld.tag) / MAX_MERGED;
         int load = int'(fill_ret[lane].ld.tag) % MAX_MERGED;
         int unsigned word = fill_ret[lane].ld.word;
+        int slot = slot_of_entry(entry);
         bit expect_error;
-        if (!entries[entry].valid || !entries[entry].claimed) fail("load return for an idle entry");
+        if (!entries[entry].valid || !entries[entry].claimed || (slot < 0))
+          fail("load return for an idle entry");
         else if (load >= int'(entries[entry].num_loads) || entries[entry].returned[load])
           fail("load returned twice");
         else begin
           answer_t answer;
           entries[entry].returned[load] = 1'b1;
           loads_returned++;
-          answer.entry = entry;
-          answer.load  = load;
-          answer.slot  = fill_ret[lane].slot;
-          answer.due   = cycle + 5;
+          if (fill_ret[lane].slot != fb_idx_t'(slot))
+            fail($sformatf("load returned from slot %0d, claimed in slot %0d", fill_ret[lane].slot,
+                           slot));
+          answer.load = load;
+          answer.slot = fb_idx_t'(slot);
+          answer.due  = cycle + 5;
           if ($urandom_range(0, 99) < rate_answer_late) answer.due += $urandom_range(1, 12);
           answers_due[lane].push_back(answer);
           if (fill_ret[lane].ld != entries[entry].loads[load]) fail("load fields changed");
@@ -1231,7 +1280,33 @@ module tb_fill;
       end
     end
 
+    // -------------------------------------------------------------- store answer
+    // The answer may come with the last load's return, which has left the slot by then
+    if (st_done.valid && st_done_ready) begin
+      int entry = int'(st_entry);
+      int slot = slot_of_entry(entry);
+      if (!st_valid) fail("store answered without a pending store");
+      if (st_done.tag != st_tag) fail("store answer tag");
+      if (error_of_entry[entry] != (st_done.status == STATUS_ERROR)) fail("store answer status");
+      if ((slot < 0) || !slot_fill[slot].passed) fail("store answered before its pass was done");
+      for (int load = 0; load < entries[entry].num_loads; load++) begin
+        if (!entries[entry].returned[load]) fail("store answered before the loads were returned");
+      end
+      entries[entry].store_answered = 1'b1;
+      store_retire = entry;
+      st_valid = 1'b0;
+      stores_done++;
+    end
+    st_done_ready <= ($urandom_range(0, 3) != 0);
+
     // -------------------------------------------------------------- CompAck from the fill unit
+    // A claimed slot keeps its line busy up to the cycle its CompAck is queued, which keeps
+    // new misses off the line after its entry has retired
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      if (slot_fill[slot].valid && !slot_fill[slot].acked
+          && !(fill_busy[slot].valid && (fill_busy[slot].line == slot_fill[slot].line)))
+        fail($sformatf("slot %0d not busy before its CompAck", slot));
+    end
     if (ack_queued.valid != (ack_valid && ack_ready)) fail("ack_queued");
     else if (ack_queued.valid && (ack_queued.id != ack_id)) fail("ack_queued ID");
     if (ack_valid && ack_ready) begin
@@ -1239,22 +1314,32 @@ module tb_fill;
       acked_id[ack_id]  = 1'b1;
       fake_live[ack_id] = 1'b0;
       ref_gone_from(int'(ack_id), cycle + 1);
-      for (int entry = 0; entry < MSHR_ENTRIES_DEF; entry++) begin
-        if (entries[entry].valid && entries[entry].claimed && (entries[entry].id == ack_id)) begin
-          entries[entry].acked = 1'b1;
-          for (int load = 0; load < entries[entry].num_loads; load++) begin
-            if (!entries[entry].answered[load]) fail("CompAck before a merged load's answer");
+      for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+        if (slot_fill[slot].valid && !slot_fill[slot].acked && (slot_fill[slot].id == ack_id))
+        begin
+          for (int load = 0; load < slot_fill[slot].num_loads; load++) begin
+            if (!slot_fill[slot].answered[load]) fail("CompAck before a merged load's answer");
           end
+          if (!slot_fill[slot].passed) fail("CompAck before the pass was done");
+          slot_fill[slot].acked = 1'b1;
+          if (slot_fill[slot].retired) fill_finished(slot);
         end
       end
     end
 
+    // A pass done in this cycle counts from the next, after the retirement, store answer and
+    // CompAck checks above
+    if (m_done.valid && slot_fill[m_done.src].valid) slot_fill[m_done.src].passed = 1'b1;
+
     // Answers shown in this cycle are taken after the CompAck check, so a CompAck in the
-    // same cycle as an answer fails
+    // same cycle as ret_done fails. The lane answers at its port in the next cycle, the
+    // earliest one for the CompAck.
     for (int lane = 0; lane < NUM_LD_PORTS; lane++) begin
       int pick;
       if (ret_done[lane].valid) begin
-        entries[answer_shown[lane].entry].answered[answer_shown[lane].load] = 1'b1;
+        fb_idx_t slot = answer_shown[lane].slot;
+        if (!slot_fill[slot].valid) fail($sformatf("answer for slot %0d without a fill", slot));
+        slot_fill[slot].answered[answer_shown[lane].load] = 1'b1;
         answers_seen++;
       end
       pick = -1;
@@ -1429,7 +1514,9 @@ module tb_fill;
       pulse.valid = 1'b1;
       pulse.id    = item.id;
       wd_release <= pulse;
-      resolve(item.id);
+      // A release that comes after the late response's first flit has no effect of its own.
+      // The ID and its line then wait for the late response's own end, its CompAck for Data.
+      if (!home_id_started[item.id]) resolve(item.id);
       id_releases++;
     end
 
@@ -1508,7 +1595,7 @@ module tb_fill;
     lost_near_line = 1'b0;
     lost_way       = -1;
     if (m_s2.valid) begin
-      bit any_entry = entry_on_line(m_s2.line);
+      bit any_entry = entry_on_line(m_s2.line) || line_claimed(m_s2.line);
       next.valid   = 1'b1;
       next.kind    = MOP_FILL;
       next.src     = m_s2.slot;
@@ -1616,13 +1703,20 @@ module tb_fill;
     store = (entry >= 0) && st_valid && (int'(st_entry) == entry);
 
     if (release_pass) begin
+      int old_entry = slot_fill[slot].entry;
       if (!m_act.release_line || (m_act.rel_line != m_s3.line) || m_act.tag_wr || m_act.wr_line
           || m_act.rd_line || m_act.replay)
         fail("release_pass pass");
-      if (entry >= 0) begin
-        for (int load = 0; load < entries[entry].num_loads; load++) begin
-          if (!entries[entry].answered[load]) fail("release pass before a merged load's answer");
-        end
+      if (!slot_fill[slot].valid) fail("release pass of a slot without a claimed fill");
+      for (int load = 0; load < slot_fill[slot].num_loads; load++) begin
+        if (!slot_fill[slot].answered[load]) fail("release pass before a merged load's answer");
+      end
+      // The slot's entry can have retired and taken another line by now, whose store must not
+      // be merged here. No port shows such a merge, so the decision is read inside the unit.
+      if (u_ufill.merge_store) fail("release pass merged a store");
+      if (slot_fill[slot].retired && entries[old_entry].valid) begin
+        reused_releases++;
+        if (st_valid && (int'(st_entry) == old_entry)) reused_store_releases++;
       end
       releases++;
       release_owed[slot] = 1'b0;
@@ -1636,7 +1730,7 @@ module tb_fill;
     // A fill whose line is not present also replays while another slot of its set has loads
     // open
     for (int other = 0; other < FB_ENTRIES; other++) begin
-      if ((other != int'(slot)) && slot_open[other] && (open_set[other] == m_s3.set))
+      if ((other != int'(slot)) && slot_open[other] && (slot_fill[other].set == m_s3.set))
         set_open = 1'b1;
     end
     exp_replay = !answer_error
@@ -1655,8 +1749,13 @@ module tb_fill;
 
     if ((entry >= 0) != fill_claim.valid) fail("claim");
     if (entry >= 0) begin
-      slot_of_entry[entry]   = slot;
-      set_of_entry[entry]    = m_s3.set;
+      slot_fill[slot]           = '{default: '0};
+      slot_fill[slot].valid     = 1'b1;
+      slot_fill[slot].entry     = entry;
+      slot_fill[slot].id        = id;
+      slot_fill[slot].line      = m_s3.line;
+      slot_fill[slot].set       = m_s3.set;
+      slot_fill[slot].num_loads = entries[entry].num_loads;
       grant_of_entry[entry]  = grant_e;
       error_of_entry[entry]  = error;
       poison_of_entry[entry] = fake_live[id] ? '0 : home_id_poison[id];
@@ -1851,6 +1950,7 @@ module tb_fill;
                      min_cmos_retired));
     for (int slot = 0; slot < FB_ENTRIES; slot++) begin
       if (fill_busy[slot].valid) fail($sformatf("slot %0d busy at the end", slot));
+      if (slot_fill[slot].valid) fail($sformatf("fill of slot %0d never finished", slot));
     end
     if ((resets == 0) && (answers_seen != loads_returned))
       fail($sformatf("%0d of %0d merged loads answered", answers_seen, loads_returned));
@@ -1874,6 +1974,8 @@ module tb_fill;
         bad_entries, bad_fills, parity_replays, lost_fills, reclaims);
     $display("search checks %0d, count checks %0d, replays in a set with loads open %0d",
              search_checks, count_checks, open_set_replays);
+    $display("release passes after the entry took another line %0d, with its store pending %0d",
+             reused_releases, reused_store_releases);
     if (errors != 0) $fatal(1, "0 passed, 1 failed");
     $display("1 passed, 0 failed");
     $finish;

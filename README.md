@@ -225,9 +225,8 @@ was listed.
 
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
-`make test` but do not fail it. It holds the layout, the full-size timing,
-`delta_stream_busy` and `unit_fill_release_late`, which fails in the
-coverage build only.
+`make test` but do not fail it. It holds the layout, the full-size timing and
+`delta_stream_busy`.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
   layout of the final RTL routed every net with no router or antenna
@@ -306,11 +305,6 @@ coverage build only.
   queue gave 84.3% to 86.6% and was not kept. A retry-queue waiter with a
   reserved MSHR entry getting back into its lane ahead of replayed loads is
   the next step. The verification plan gives the trace.
-- `unit_fill_release_late` passes in the simulator but fails in the coverage
-  build, whose random stream differs: at seed 7 the fill unit bench's home
-  model sees a second read of a line while an earlier read ID of that line is
-  still live. Whether the design or the bench's model of the MSHR file is at
-  fault was not found.
 - CI misses the half hour aimed at. A clean-clone run of the final RTL took
   51 minutes on the 8-core machine while a layout shared it, and the longest
   formal proof (`top_answers`, 1,158 s) runs beside the simulations. The CI
