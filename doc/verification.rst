@@ -4826,8 +4826,8 @@ extended model. Coverage and the mutants of the new files were not run.
 
 With training loads swapped by one or two places (150 to 170 of the 400
 loads moved) the covered shares are 94.1, 94.1, 95.8 and 94.6 %. The
-prefetch stream keeps the fill channel 89.8 % busy with ENGINE at stride and
-87.2 % with both (known issues).
+prefetch stream keeps the fill channel 93.6 % busy with ENGINE at stride and
+91.6 % with both.
 
 We traced ``delta_stream_busy`` at its seed with monitors added to a copy of
 the bench in the build folder. The fill channel goes idle because of one data
