@@ -296,6 +296,7 @@ module mdl_mshr_formal
   logic       [     ENV_IDS-1:0][LINE_SEL_W-1:0] id_line_q;
   logic       [     ENV_IDS-1:0]                 id_unique_q;
   logic       [     ENV_IDS-1:0]                 id_passed_q;
+  logic       [     ENV_IDS-1:0]                 id_retired_q;
   logic       [MSHR_ENTRIES-1:0]                 finish_q;
 
   function automatic logic outstanding(env_state_e state);
@@ -453,13 +454,45 @@ module mdl_mshr_formal
     end
   end
 
-  // CompAck frees the ID. The entry is then retired, or sent again when its store needs E.
-  logic do_ack;
-  logic do_finish;
+  // From the cycle after its pass, the entry of a tracked ID may retire before the CompAck.
+  // The ID then stays outstanding and names that entry, which can be reused for another line,
+  // so the CompAck finishes no entry. A reissue still waits for the CompAck.
+  logic [MSHR_ENTRIES-1:0] early_ok;
+  logic [     ENV_IDS-1:0] early_id;
+
+  always_comb begin
+    for (int id = 0; id < ENV_IDS; id++) begin
+      early_id[id] = (id_state_q[id] == ENV_DATA) && id_passed_q[id] && !id_retired_q[id]
+                  && (id_owner_q[id] == OWNER_MSHR);
+    end
+    for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
+      early_ok[entry] = 1'b0;
+      for (int id = 0; id < ENV_IDS; id++) begin
+        if (early_id[id] && (32'(id_entry_q[id]) == entry)) begin
+          early_ok[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // CompAck frees the ID. An entry still held is then retired, or sent again when its store
+  // needs E.
+  logic               do_ack;
+  logic               do_finish;
+  logic               do_early;
+  logic [ENV_IDS-1:0] retiring_id;
 
   assign do_ack    = rst_n && ack_fire_i && (id_state_q[ack_id_i] == ENV_DATA)
                   && id_passed_q[ack_id_i];
-  assign do_finish = rst_n && finish_fire_i && finish_q[finish_entry_i];
+  assign do_finish = rst_n && finish_fire_i
+                  && (finish_q[finish_entry_i] || early_ok[finish_entry_i]);
+  assign do_early  = do_finish && !finish_q[finish_entry_i];
+
+  always_comb begin
+    for (int id = 0; id < ENV_IDS; id++) begin
+      retiring_id[id] = do_early && early_id[id] && (id_entry_q[id] == finish_entry_i);
+    end
+  end
 
   // The model frees an ID in the cycle its CompAck is queued
   always_comb begin
@@ -482,29 +515,32 @@ module mdl_mshr_formal
     fill_reissue       = '0;
     fill_retire.idx    = mshr_idx_t'(finish_entry_i);
     fill_reissue.idx   = mshr_idx_t'(finish_entry_i);
-    fill_reissue.valid = do_finish && reissue_i && view.has_store;
+    fill_reissue.valid = do_finish && !do_early && reissue_i && view.has_store;
     fill_retire.valid  = do_finish && !fill_reissue.valid;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      id_state_q  <= '{default: ENV_FREE};
-      id_owner_q  <= '{default: OWNER_MSHR};
-      id_entry_q  <= '0;
-      id_line_q   <= '0;
-      id_unique_q <= '0;
-      id_passed_q <= '0;
-      finish_q    <= '0;
-      update_q    <= '0;
+      id_state_q   <= '{default: ENV_FREE};
+      id_owner_q   <= '{default: OWNER_MSHR};
+      id_entry_q   <= '0;
+      id_line_q    <= '0;
+      id_unique_q  <= '0;
+      id_passed_q  <= '0;
+      id_retired_q <= '0;
+      finish_q     <= '0;
+      update_q     <= '0;
     end else begin
-      update_q <= id_update;
+      update_q     <= id_update;
+      id_retired_q <= id_retired_q | retiring_id;
       if (accept) begin
-        id_state_q[free_id]  <= ENV_SENT;
-        id_owner_q[free_id]  <= mshr_req.owner;
-        id_entry_q[free_id]  <= ENTRY_W'(mshr_req.entry);
-        id_line_q[free_id]   <= sel_of_line(mshr_req.line);
-        id_unique_q[free_id] <= mshr_req.op == REQ_READ_UNIQUE;
-        id_passed_q[free_id] <= 1'b0;
+        id_state_q[free_id]   <= ENV_SENT;
+        id_owner_q[free_id]   <= mshr_req.owner;
+        id_entry_q[free_id]   <= ENTRY_W'(mshr_req.entry);
+        id_line_q[free_id]    <= sel_of_line(mshr_req.line);
+        id_unique_q[free_id]  <= mshr_req.op == REQ_READ_UNIQUE;
+        id_passed_q[free_id]  <= 1'b0;
+        id_retired_q[free_id] <= 1'b0;
       end
       for (int port = 0; port < NUM_MISS_PORTS; port++) begin
         if (id_update[port].valid) begin
@@ -522,8 +558,10 @@ module mdl_mshr_formal
         finish_q[finish_entry_i] <= 1'b0;
       end
       if (do_ack) begin
-        id_state_q[ack_id_i] <= ENV_FREE;
-        if (id_owner_q[ack_id_i] == OWNER_MSHR) begin
+        id_state_q[ack_id_i]   <= ENV_FREE;
+        id_retired_q[ack_id_i] <= 1'b0;
+        if ((id_owner_q[ack_id_i] == OWNER_MSHR) && !id_retired_q[ack_id_i]
+            && !retiring_id[ack_id_i]) begin
           finish_q[id_entry_q[ack_id_i]] <= 1'b1;
         end
       end
@@ -665,7 +703,8 @@ module mdl_mshr_formal
     end
   end
 
-  // Entries that have sent own exactly one outstanding ID, until its CompAck
+  // Entries that have sent own exactly one outstanding ID, until its CompAck or an early
+  // retire
   logic entry_bad;
 
   always_comb begin
@@ -701,6 +740,10 @@ module mdl_mshr_formal
             ))) begin
           entry_bad = 1'b1;
         end
+        // An ID whose entry retired early is never owned again, even by a reuse of the entry
+        if (id_retired_q[id]) begin
+          entry_bad = 1'b1;
+        end
         // Only a demand that adopted an arrived untracked fill is sent with its data in
         if ((entries[entry].phase == PHASE_SENT) && (id_state_q[id] == ENV_DATA)
             && !entries[entry].demand) begin
@@ -719,7 +762,7 @@ module mdl_mshr_formal
   end
 
   // Outstanding IDs: one per line, an owning entry for a tracked one, and no entry or
-  // one-shot of the line for an untracked one
+  // one-shot of the line for an untracked one or one whose entry retired early
   logic id_bad;
 
   always_comb begin
@@ -729,20 +772,27 @@ module mdl_mshr_formal
           || ((id_state_q[id] == ENV_SENT) && id_passed_q[id])) begin
         id_bad = 1'b1;
       end
+      // Only a tracked ID with its Data passed can have its entry retire before the CompAck
+      if (id_retired_q[id] && ((id_state_q[id] != ENV_DATA) || !id_passed_q[id]
+                               || (id_owner_q[id] != OWNER_MSHR))) begin
+        id_bad = 1'b1;
+      end
       if (outstanding(id_state_q[id])) begin
         for (int other = id + 1; other < ENV_IDS; other++) begin
           if (outstanding(id_state_q[other]) && (id_line_q[id] == id_line_q[other])) begin
             id_bad = 1'b1;
           end
         end
-        if (id_owner_q[id] == OWNER_MSHR) begin
+        if ((id_owner_q[id] == OWNER_MSHR) && !id_retired_q[id]) begin
           for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
             if (32'(id_entry_q[id]) == entry) begin
               id_bad = id_bad || !entries[entry].valid || (entries[entry].phase == PHASE_UNSENT)
                     || (32'(entries[entry].id) != id) || finish_q[entry];
             end
           end
-        end else if (off_entry(id_owner_q[id])) begin
+        end else if (off_entry(id_owner_q[id]) || id_retired_q[id]) begin
+          // A line whose entry retired early stays busy to the lanes until the CompAck, so it
+          // gets no new entry
           for (int entry = 0; entry < MSHR_ENTRIES; entry++) begin
             if (entries[entry].valid && (sel_of_line(entries[entry].line) == id_line_q[id])) begin
               id_bad = 1'b1;
