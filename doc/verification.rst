@@ -3469,15 +3469,16 @@ tree reached 469 ps to 498 ps at WC (skew 29 ps).
 Layout of the final RTL
 -----------------------
 
-The final RTL was laid out once at ``PNR_PARAMS`` (``make pnr JOBS=4``, 1,265 s
-of layout, 47 minutes in all with synthesis, ``make gate`` and the proofs), from
-the floorplan with the hook that keeps the units' ports and with each macro
-spine's west pin edge at the phase against the M4 and M5 tracks at which the
-data-bank pins route clean (``syn/macro_placement.tcl``). The macros' pins are
-0.024 um squares at the edge and the tracks repeat every 0.144 um, and an
-earlier run with the prefetcher's spine at another phase left 1,714 router
-violations along that edge. ``make gate`` passed all five checks on the
-synthesized netlist before the layout.
+The final RTL was laid out once at ``PNR_PARAMS`` (``make pnr JOBS=4``, 721 s
+of layout, 23 minutes in all with synthesis, ``make gate`` and the proofs, on
+an 8-core machine that simulations and proofs shared), from the floorplan
+with the hook that keeps the units' ports and with each macro spine's west pin
+edge at the phase against the M4 and M5 tracks at which the data-bank pins
+route clean (``syn/macro_placement.tcl``). The macros' pins are 0.024 um
+squares at the edge and the tracks repeat every 0.144 um, and an earlier run
+with the prefetcher's spine at another phase left 1,714 router violations
+along that edge. ``make gate`` passed all five checks on the synthesized
+netlist before the layout.
 
 .. list-table::
    :header-rows: 1
@@ -3488,32 +3489,36 @@ synthesized netlist before the layout.
      - Measured
    * - Synthesized cells, registers and area, units kept
      -
-     - 351,806 cells (61,290 registers), 61,201 um2
+     - 353,999 cells (61,286 registers), 61,361 um2
    * - Cells, area of cells and macros after layout
      -
-     - 478,324 cells, 70,909 um2
+     - 487,524 cells, 71,516 um2
    * - Nets routed, router and antenna violations
      - every net, none
      - every net, 0, 0
    * - Worst setup and hold slack after extraction, WC
      - 0 ps or more
-     - +139.6 ps, +9.4 ps
+     - +160.6 ps, +22.6 ps
    * - Worst setup and hold slack after extraction, BC
      - 0 ps or more
-     - +568.6 ps, +4.4 ps
+     - +562.1 ps, +3.2 ps
    * - Unit and part proofs of the routed netlist
      - every one
-     - 14 of 28
+     - 13 of 29
 
-The proofs passed for nine units whole (``mdl_arr`` 172 s, ``mdl_ras``
-174 s, ``mdl_link`` 395 s, ``mdl_ufill``, ``mdl_rq``, ``mdl_wb``, ``mdl_snp``,
-``mdl_amo`` and ``mdl_csr`` in 6 s to 56 s), for four parts of the MSHR file
-(``mdl_mshr_count``, ``mdl_mshr_issue``, ``mdl_mshr_search`` and
-``mdl_mshr_victim``) and for the pipeline's bank arbiter. Every other proof
-was refused within seconds. Twelve were refused for an undriven output of the
-netlist, each one an output that nothing in the routed netlist reads: a load
-or store lane's set bits above the eight sets (``tag_rd_set_o[5]``) and access
-bits (``acc_o``, ``wr_acc_o``), the upper bits of the prefetch request
+The 29 proofs are eleven units whole, the MSHR file's top level and its
+eight parts, and the pipeline's top level and its eight parts, which run
+because the pipeline's whole proof was refused. They passed for eight units
+whole (``mdl_link`` 188 s, ``mdl_ras`` 108 s, ``mdl_arr`` 77 s,
+``mdl_ufill``, ``mdl_wb``, ``mdl_snp``, ``mdl_amo`` and ``mdl_csr`` in 3 s
+to 33 s), for four parts of the MSHR file (``mdl_mshr_count``,
+``mdl_mshr_issue``, ``mdl_mshr_search`` and ``mdl_mshr_victim``) and for the
+pipeline's bank arbiter. The other 16 were refused within seconds. Thirteen
+were refused for an undriven output of the netlist, each one an output that
+nothing in the routed netlist reads: the pipeline's and a load or store
+lane's set bits above the eight sets (``tag_rd_set_o[9]``,
+``tag_rd_set_o[5]``) and access bits (``acc_o``, ``wr_acc_o``), a bit of the
+retry queue's injection (``inj_o[0]``), the upper bits of the prefetch request
 (``pf_op_o[133]``), and outputs of the MSHR file's class, decision and
 reservation parts (``load_slot_o``, ``oneshot_push_o``, ``entry_freed_o``).
 Synthesis drove each of them from a buffer or tie cell inside the unit, and
@@ -3521,8 +3526,8 @@ the layout removed that cell once its net had no load, which leaves the
 unit's port without a source. The pipeline's top level was refused for an
 internal net left without a source behind such a part output. The MSHR write
 stage and the MSHR file's top level were refused because the layout gave the
-write stage a port of its own (``net99755``) that its RTL lacks. The design as
-a whole keeps its behaviour, because nothing reads those ports, but a unit
+write stage a port of its own (``net106154``) that its RTL lacks. The design
+as a whole keeps its behaviour, because nothing reads those ports, but a unit
 proof compares every port. Proving a unit on the outputs that the top reads,
 or a layout step that keeps the drivers and ports of units, is the next step.
 

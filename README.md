@@ -116,9 +116,9 @@ their row. The `make test` figures were measured on the current design. The
 | Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -252.9 ps in the MSHR file, -51.7 ps in the link and -38.2 ps in the RAS unit (from a store port's valid input), every other unit met (known issue) | `make synth` |
 | Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +62 ps | `make synth` |
 | Cells and area, full size | | 578,317 cells (94,646 registers), 107,416 um2 | `make synth` |
-| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 478,324 cells, 70,909 um2 of cells and macros) | `make pnr` |
-| Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +139.6 ps setup, +9.4 ps hold; BC +568.6 ps setup, +4.4 ps hold | `make pnr` |
-| Routed netlist equal to the RTL, unit by unit | every unit proved | 9 of the 12 units proved whole (`mdl_arr`, `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_link`, `mdl_ras`, `mdl_csr`) and 5 of the 16 parts of the MSHR file and the pipeline; their top levels and the other parts refused, because the layout left outputs that nothing reads without a driver and gave one part a port of its own (known issue) | `make pnr`, `make pnr-proofs` |
+| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 487,524 cells, 71,516 um2 of cells and macros) | `make pnr` |
+| Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +160.6 ps setup, +22.6 ps hold; BC +562.1 ps setup, +3.2 ps hold | `make pnr` |
+| Routed netlist equal to the RTL, unit by unit | every unit proved | 13 of the 29 unit and part proofs: 8 of the 11 units proved whole (`mdl_arr`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_link`, `mdl_ras`, `mdl_csr`), 4 of the 9 MSHR proofs and 1 of the 9 pipeline proofs; the others refused, because the layout left outputs that nothing reads without a driver and gave one part a port of its own (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines and 99.5% of branches over the 303 of 312 rows that pass in the coverage build (the listed stream rows, `delta_stream_busy` and `unit_fill_release_late` fail, with `window_reclaim_lane_hit` before its test was mended), all 55 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,448 s (`top_answers`) on a loaded machine | `make formal` |
@@ -163,8 +163,9 @@ The queues and the MSHR file are at their smallest legal sizes. Eight sets is
 the fewest at which the data banks still map onto SRAM macros (a bank of 96
 rows of 72 bits is one fakeram_256x64 and one fakeram_512x8), so every unit
 keeps its structure. At 2 or 4 sets the banks fall back to flops and the
-design grows (342,234 cells at 2 sets). Even at these sizes synthesis gives
-351,806 cells, because most of the logic sits in parts that no parameter
+design grows (`make synth` at 2 sets gives 362,121 cells and 71,009
+registers). Even at these sizes synthesis gives 353,999 cells and 61,286
+registers, because most of the logic sits in parts that no parameter
 scales: the fill, write-back and snoop buffers, the lanes and the link's ID
 table.
 
@@ -231,23 +232,24 @@ the suite, one a line with its reason. Listed tests are run and reported by
 - `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
   layout of the final RTL routed every net with no router or antenna
   violation and meets setup and hold at both corners after extraction (WC
-  +139.6 ps and +9.4 ps, BC +568.6 ps and +4.4 ps), and its synthesized
-  netlist passes `make gate`. Of its 28 unit and part proofs 14 passed: nine
-  units whole (`mdl_arr`, `mdl_rq`, `mdl_ufill`, `mdl_wb`, `mdl_snp`,
-  `mdl_amo`, `mdl_link`, `mdl_ras`, `mdl_csr`), four parts of the MSHR file
-  and the pipeline's bank arbiter. The others were refused by the equivalence
-  checker. Twelve name an undriven output, because outputs that nothing reads
-  lost their drivers in the layout: buffers and tie cells behind such outputs
-  (a load lane's set bit above the eight sets, upper line bits of the
-  prefetch request) were removed, which the top never sees. The pipeline's
-  top level names an internal net behind such a part output, and the MSHR
-  write stage and the MSHR file's top level a port (`net99755`) that the
-  layout added to the write stage. A unit proof that leaves out the outputs
-  that the top leaves open, or a layout step that keeps the drivers and ports
-  of units, is the next step. The full-size block has no layout: a full-size
-  run was stopped in global placement after 26 minutes because the machine
-  ran short of memory, and an earlier one after 91 minutes in clock tree
-  synthesis. The verification plan (section Layout) gives every figure.
+  +160.6 ps and +22.6 ps, BC +562.1 ps and +3.2 ps), and its synthesized
+  netlist passes `make gate`. Of its 29 unit and part proofs 13 passed: eight
+  units whole (`mdl_arr`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`,
+  `mdl_link`, `mdl_ras`, `mdl_csr`), four parts of the MSHR file and the
+  pipeline's bank arbiter. The other 16 were refused by the equivalence
+  checker. Thirteen name an undriven output, because outputs that nothing
+  reads lost their drivers in the layout: buffers and tie cells behind such
+  outputs (a load lane's set bit above the eight sets, upper line bits of the
+  prefetch request, a bit of the retry queue's injection) were removed, which
+  the top never sees. The pipeline's top level names an internal net behind
+  such a part output, and the MSHR write stage and the MSHR file's top level
+  a port (`net106154`) that the layout added to the write stage. A unit proof
+  that leaves out the outputs that the top leaves open, or a layout step that
+  keeps the drivers and ports of units, is the next step. The full-size block
+  has no layout: a full-size run was stopped in global placement after 26
+  minutes because the machine ran short of memory, and an earlier one after
+  91 minutes in clock tree synthesis. The verification plan (section Layout)
+  gives every figure.
 - Timing: `make synth` misses 400 MHz at the slow corner before repair, after
   two attempts at the one-cycle miss decision, and the miss stands with its
   best figure. The RTL before the delta engine gave -191.4 ps, all of it in
