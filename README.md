@@ -11,11 +11,9 @@ the requirements, a delta prefetch engine beside the stride engine. It has
 every feature of the requirements, and no data corruption or hang is known in
 it. Two sign-off figures are still missed: full-size timing at 400 MHz, and the
 unit-by-unit equivalence proof of the layout, which is routed clean and meets
-both corners at reduced sizes. Two throughput targets are missed as well: the
-delta engine's fill channel with a load every cycle, and the strided stream's
-fill channel at some strides, since merged loads are answered before their
-fill's CompAck. They stand with their best figures and reasons under Known
-issues.
+both corners at reduced sizes. One throughput target is missed as well: the
+delta engine's fill channel with a load every cycle. They stand with their
+best figures and reasons under Known issues.
 
 ```
    load ports (3) + TLB        store ports (2)                      APB4, irq
