@@ -908,6 +908,13 @@ performed before the CMO has reached it.
        a snoop sent after the CompAck within the lock bound.
      - ``lock_own_entry_ack_held``, ``sets8_lock_own_entry_ack_held``,
        ``lock_own_entry_resent``, ``sets8_lock_own_entry_resent``
+   * - Random atomics of two caches in the reclaim mode with bursts of loads to
+       fresh lines and prefetched streams, while the home node holds
+       req_ready low for 100 to 300 cycles about every 1,000 cycles
+       (``+REQ_HOLD_PERIOD``, ``+REQ_HOLD_LEN``). Up to 12 CompAcks wait ahead
+       of an operation's own, and every answer keeps its bound and the lock
+       assertion holds.
+     - ``random_atomics_req_hold``
    * - An illegal AMO (code 15, or mask ``8'hE6``) that waits for its line's
        fill, on an RFO's untracked read or resent behind a pending store
        miss, with the file full. It is answered ERROR, a SNP_SHARED 20 cycles

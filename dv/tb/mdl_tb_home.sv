@@ -105,6 +105,90 @@ module mdl_tb_home
   // transactions of the line, but its WbAcks wait in the response queue
   bit hold_wback_ack[NUM_CACHES];
 
+  // Random holds of the request channel
+  bit req_held;
+  longint held_from[$];
+  longint held_to[$];
+
+  initial begin
+    req_held = 1'b0;
+    wait (home_req_hold_period > 0);
+    while (!injectors_off) begin
+      repeat (home_req_hold_period / 2 + urand(home_req_hold_period)) @(posedge clk);
+      if (injectors_off) break;
+      held_from.push_back(cycle);
+      req_held = 1'b1;
+      repeat (home_req_hold_len / 3 + urand(home_req_hold_len - home_req_hold_len / 3 + 1))
+        @(posedge clk);
+      req_held = 1'b0;
+      held_to.push_back(cycle);
+    end
+  end
+
+  // Answers given while the channel was held, those of them given after the
+  // line's Data and before its CompAck reached us, and the most CompAcks of the
+  // cache that were still waiting when such a Data came
+  function automatic void report_holds();
+    longint held_cycles;
+    int ordered;
+    int ordered_early;
+    int stores_early;
+    int most_ahead;
+    longint worst;
+    if (held_to.size() < held_from.size()) held_to.push_back(cycle);
+    held_cycles = 0;
+    foreach (held_from[h]) held_cycles += held_to[h] - held_from[h];
+    ordered = 0;
+    ordered_early = 0;
+    stores_early = 0;
+    most_ahead = 0;
+    worst = 0;
+    foreach (st_log[id]) begin
+      bit held;
+      bit early;
+      longint beat;
+      if (!(st_log[id].op inside {ST_OP_STORE, ST_OP_AMO, ST_OP_LR, ST_OP_CBO_ZERO})) continue;
+      held = 1'b0;
+      foreach (held_from[h])
+        if (st_log[id].resp > held_from[h] && st_log[id].resp <= held_to[h]) held = 1'b1;
+      if (!held) continue;
+      early = 1'b0;
+      foreach (ack_log[a]) begin
+        if (ack_log[a].cache == st_log[id].cache && ack_log[a].line == line_key(st_log[id].paddr) &&
+            ack_log[a].beat0 >= st_log[id].accept && ack_log[a].beat0 < st_log[id].resp &&
+            ack_log[a].at > st_log[id].resp) begin
+          early = 1'b1;
+          beat  = ack_log[a].beat0;
+        end
+      end
+      if (st_log[id].op == ST_OP_STORE) begin
+        if (early) stores_early++;
+        continue;
+      end
+      ordered++;
+      if (early) begin
+        int ahead;
+        ahead = 0;
+        foreach (ack_log[a])
+          if (ack_log[a].cache == st_log[id].cache && ack_log[a].beat0 < beat &&
+              ack_log[a].at > beat)
+            ahead++;
+        ordered_early++;
+        if (ahead > most_ahead) most_ahead = ahead;
+        if (st_log[id].resp - beat > worst) worst = st_log[id].resp - beat;
+      end
+    end
+    figure("req_holds", real'(held_from.size()), "holds");
+    figure("req_held_cycles", real'(held_cycles), "cycles");
+    figure("req_held_ordered_answers", real'(ordered), "answers");
+    figure("req_held_ordered_before_ack", real'(ordered_early), "answers");
+    figure("req_held_ordered_acks_ahead_max", real'(most_ahead), "CompAcks");
+    figure("req_held_stores_before_ack", real'(stores_early), "answers");
+    figure("req_held_worst_answer_after_data", real'(worst), "cycles");
+  endfunction
+
+  final if (home_req_hold_period > 0) report_holds();
+
   initial begin
     req_ready = '0;
     req_credit = '0;
@@ -774,7 +858,7 @@ module mdl_tb_home
         srsp_ready[c] <= 1'b0;
         continue;
       end
-      req_ready[c]  <= !chance(home_req_bp_pct) && !home_req_hold;
+      req_ready[c]  <= !chance(home_req_bp_pct) && !home_req_hold && !req_held;
       srsp_ready[c] <= !chance(home_srsp_bp_pct);
 
       // Header credits, the initial ones first

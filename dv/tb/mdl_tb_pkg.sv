@@ -47,6 +47,10 @@ package mdl_tb_pkg;
   bit home_credit_hold;
   int home_req_bp_pct;
   bit home_req_hold;  // req_ready low while set
+  // Holds of req_ready now and then until the injectors stop: one every
+  // period/2 to 3*period/2 cycles, each len/3 to len cycles long (period 0: none)
+  int home_req_hold_period;
+  int home_req_hold_len = 300;
   int home_rsp_gap_pct;
   int home_beat_gap_pct;
   int home_snp_gap_pct;
