@@ -350,7 +350,12 @@ benches:
   settles it. Outside `lr_fill_sweep` the model sees the line state only
   through snoop data, so a dirty line dropped with its data unchanged would
   not be caught. No test aims at an LR that waits in the retry queue for an
-  untracked fill, for which the model expects M.
+  untracked fill, for which the model expects M unless the row sets its
+  untracked-demand easing, which only `+FRESH_LOADS` and `+STREAM_LOADS` do.
+  The row `sets8_random_atomics_prefetch` therefore fails at some seeds
+  (3 of 100 further seeds, and 1 of 100 on the RTL before the fill unit's
+  early retire) with a snoop of a clean E line that the model holds dirty
+  after such an LR, which the interface specification allows.
 - A store request still waiting at a port when an ordered request is answered
   RETRY late is answered RETRY even with `restart`. This relies on the ports
   being closed in the cycle of every late RETRY, which an assertion checks.
