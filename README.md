@@ -118,8 +118,8 @@ their row. The `make test` figures were measured on the current design. The
 | Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +160.6 ps setup, +22.6 ps hold; BC +562.1 ps setup, +3.2 ps hold | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | 13 of the 29 unit and part proofs: 8 of the 11 units proved whole (`mdl_arr`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_link`, `mdl_ras`, `mdl_csr`), 4 of the 9 MSHR proofs and 1 of the 9 pipeline proofs; the others refused, because the layout left outputs that nothing reads without a driver and gave one part a port of its own (known issue) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines (5,597 of 5,610) and 99.5% of branches (6,423 of 6,457) over the 315 of 316 rows that pass in the coverage build (`delta_stream_busy` fails), all 55 cover points hit | `make coverage` |
-| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 931 s (`top_answers`) on a shared machine | `make formal` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines (5,597 of 5,610) and 99.5% of branches (6,423 of 6,457) over the 316 of 317 rows that pass in the coverage build (`delta_stream_busy` fails), all 55 cover points hit | `make coverage` |
+| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 695 s (`top_answers`) | `make formal` |
 | Mutants killed | 30, at most 2 waived | 130 rows: 120 killed (one by the proof `mshr_decide_4`), 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
@@ -216,8 +216,8 @@ package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
 elab, the Murphi models, the mutants with the equivalence proofs of `make
 mutant-proofs`, coverage and the formal proofs. The formal and mutant proofs
 run beside the simulations on half the cores. Its last run on a clean clone, with an
-empty HOME, took 50 minutes (2,988 s) on an 8-core machine that other
-simulations shared, and every section passed (485 checks).
+empty HOME, took 35 minutes (2,119 s) on an 8-core machine, and every
+section passed (486 checks).
 
 ## Known issues
 
@@ -308,8 +308,9 @@ the suite, one a line with its reason. Listed tests are run and reported by
   reserved MSHR entry getting back into its lane ahead of replayed loads is
   the next step. The verification plan gives the trace.
 - CI misses the half hour aimed at. A clean-clone run of the final RTL took
-  2,988 s on the 8-core machine while other simulations shared it, and the
-  longest formal proof (`top_answers`, 931 s) runs beside the simulations.
+  2,119 s on the 8-core machine, and 2,988 s while other simulations shared
+  it, and the longest formal proof (`top_answers`, 695 s) runs beside the
+  simulations.
   The CI run of the previous release, alone on the machine, took 2,086 s.
   The top-level bench builds in
   Verilator as one function per test, and each build holds only the tests of
