@@ -506,6 +506,9 @@ module mdl_tb
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
     verbose = $test$plusargs("VERBOSE");
     home_error_drops_holder = $test$plusargs("ERROR_DROPS_HOLDER");
+    // Holds of the request channel now and then, in any test
+    void'($value$plusargs("REQ_HOLD_PERIOD=%d", home_req_hold_period));
+    void'($value$plusargs("REQ_HOLD_LEN=%d", home_req_hold_len));
     rng_seed(longint'(seed));
     refm = new(mix64(longint'(seed) + 64'h5eed));
     $display("TEST %s SEED %0d: caches %0d, sets %0d, MSHR entries %0d, retry queue %0d",

@@ -14,13 +14,6 @@ function automatic void make_pool(int lines, int sets);
   end
 endfunction
 
-// +REQ_HOLD_PERIOD=N and +REQ_HOLD_LEN=M hold the request channel now and then
-// in every test (home_req_hold_period)
-initial begin
-  void'($value$plusargs("REQ_HOLD_PERIOD=%d", home_req_hold_period));
-  void'($value$plusargs("REQ_HOLD_LEN=%d", home_req_hold_len));
-end
-
 // +OPS=N shortens a random test for slow runs such as the synthesized netlist
 function automatic int op_count(int ops);
   int given;
