@@ -911,7 +911,7 @@ performed before the CMO has reached it.
    * - Random atomics of two caches in the reclaim mode with bursts of loads to
        fresh lines and prefetched streams, while the home node holds
        req_ready low for 100 to 300 cycles about every 1,000 cycles
-       (``+REQ_HOLD_PERIOD``, ``+REQ_HOLD_LEN``). Up to 12 CompAcks wait ahead
+       (``+REQ_HOLD_PERIOD``, ``+REQ_HOLD_LEN``). Up to 11 CompAcks wait ahead
        of an operation's own, and every answer keeps its bound and the lock
        assertion holds.
      - ``random_atomics_req_hold``
