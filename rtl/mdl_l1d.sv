@@ -246,6 +246,7 @@ module mdl_l1d
   amo_rd_t                                                        amo_rd;
   amo_lock_t                                                      amo_lock;
   way_mask_t                                                      amo_busy_ways;
+  way_mask_t                                                      fill_open_ways;
   way_mask_t                                                      busy_ways;
   line_t                                                          wb_amo_line;
   logic                                                           wb_amo_hit;
@@ -515,6 +516,7 @@ module mdl_l1d
       .ack_id_o       (ack_id),
       .ack_ready_i    (ack_ready),
       .fill_busy_o    (fill_busy),
+      .open_ways_o    (fill_open_ways),
       .inj_i          (inj),
       .inj_done_o     (fill_inj_done)
   );
@@ -586,8 +588,8 @@ module mdl_l1d
   );
 
   // AMO, LR/SC and CBO sequencer. Victim selection skips its locked way as well as
-  // the ways that MSHR entries upgrade in place.
-  assign busy_ways = mshr_busy_ways | amo_busy_ways;
+  // the ways that MSHR entries upgrade in place and the lines whose merged loads are open.
+  assign busy_ways = mshr_busy_ways | amo_busy_ways | fill_open_ways;
   assign link_cmo  = mdl_fill_pkg::link_cmo_t'(amo_cmo);
 
   mdl_amo #(

@@ -64,6 +64,9 @@ module mdl_ufill
 
     output line_event_t [FB_ENTRIES-1:0] fill_busy_o,
 
+    // Ways of the M-lane pass's set whose line still has merged loads to answer
+    output way_mask_t open_ways_o,
+
     // Error injection into a fill-buffer word
     input  inj_t inj_i = '0,
     output logic inj_done_o
@@ -125,7 +128,6 @@ module mdl_ufill
   logic                         s3_release;
   logic                         s3_error;
   logic                         decide;
-  logic                         set_open;
 
   // ---------------------------------------------------------------------------
   // Response intake
@@ -273,6 +275,8 @@ module mdl_ufill
   logic       merge_store;
   logic       take_entry;
   logic       no_way;
+  logic       held;
+  way_t       held_way;
 
   assign s3_slot    = m_s3_i.src;
   assign s3_meta    = meta_q[s3_slot];
@@ -290,7 +294,6 @@ module mdl_ufill
       .view_i        (view_i),
       .view_error_i  (view_error_i),
       .snp_pending_i (snp_pending_i),
-      .set_open_i    (set_open),
       .victim_i      (victim_i),
       .pend_st_i     (pend_st_i),
       .entry_o       (s3_entry),
@@ -301,7 +304,9 @@ module mdl_ufill
       .error_o       (s3_error),
       .store_o       (s3_store),
       .merge_store_o (merge_store),
-      .no_way_o      (no_way)
+      .no_way_o      (no_way),
+      .held_o        (held),
+      .held_way_o    (held_way)
   );
 
   // The store is merged into the slot in S4 and S5 and is written at the end of S5, in time
@@ -606,43 +611,29 @@ module mdl_ufill
     end
   end
 
-  // Sets with loads open. A fill pass of another slot in such a set replays, so that it
-  // never picks as its victim a line whose loads are still on their way to the ports. The
-  // term is built from registers only to keep it off the victim path, so a slot still counts
-  // as open in the cycle of its last answer. The open slot needs no M-lane pass to drain.
+  // Ways with loads open. Victim choice skips the way of every slot of the pass's set whose
+  // merged loads are still on their way to the ports, so no fill evicts such a line. The mask
+  // is built from registers only to keep it short ahead of the victim choice, so a slot still
+  // counts as open in the cycle of its last answer.
   set_t       [FB_ENTRIES-1:0]                   slot_set_q;
+  way_t       [FB_ENTRIES-1:0]                   slot_way_q;
+  slot_mask_t                                    slot_held_q;
   slot_mask_t                                    open_q;
 
   always_ff @(posedge clk_i) begin
     if (s3_fill) begin
-      slot_set_q[s3_slot] <= m_s3_i.set;
-    end
-  end
-
-  // A slot that replayed for an open set keeps its line busy until its pass decides. Lane
-  // misses on the line then keep replaying, so no entry for it lands just after a search
-  // that will be made again.
-  slot_mask_t                                    set_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      set_wait_q <= '0;
-    end else begin
-      if (beat0_fire) begin
-        set_wait_q[alloc_slot] <= 1'b0;
-      end
-      if (s3_fill) begin
-        set_wait_q[s3_slot] <= !decide && set_open;
-      end
+      slot_set_q[s3_slot]  <= m_s3_i.set;
+      slot_way_q[s3_slot]  <= held_way;
+      slot_held_q[s3_slot] <= decide && held;
     end
   end
 
   always_comb begin
-    set_open = 1'b0;
+    open_ways_o = '0;
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
       open_q[slot] = (ret_mask_q[slot] != '0) || pick_gnt_q[slot] || (unanswered_q[slot] != '0);
-      if (open_q[slot] && (fb_idx_t'(slot) != s3_slot) && (slot_set_q[slot] == m_s3_i.set)) begin
-        set_open = 1'b1;
+      if (open_q[slot] && slot_held_q[slot] && (slot_set_q[slot] == m_s3_i.set)) begin
+        open_ways_o = open_ways_o | (way_mask_t'(1) << slot_way_q[slot]);
       end
     end
   end
@@ -833,8 +824,7 @@ module mdl_ufill
     for (int unsigned slot = 0; slot < FB_ENTRIES; slot++) begin
       fill_busy_o[slot].valid = (state_q[slot] == SLOT_PASS) || (state_q[slot] == SLOT_MOVE)
                              || (state_q[slot] == SLOT_LOADS) || (state_q[slot] == SLOT_ACK)
-                             || ((state_q[slot] == SLOT_READY)
-                                 && (release_pass_q[slot] || set_wait_q[slot]));
+                             || ((state_q[slot] == SLOT_READY) && release_pass_q[slot]);
       fill_busy_o[slot].line = meta_q[slot].line;
     end
   end
@@ -882,6 +872,10 @@ module mdl_ufill
                 free_now[slot] |-> ((finish_q[slot] == FINISH_NONE) || finish_gnt[slot])
                                    && (!owes_store[slot] || st_fire))
   end
+  `MDL_ASSERT(install_skips_open_ways,
+              (decide && m_act_o.wr_line && !m_s3_i.hit)
+                  |-> ((open_ways_o & (way_mask_t'(1) << m_act_o.wr_way)) == '0))
+  `MDL_COVER(open_way_skipped, decide && m_act_o.wr_line && !m_s3_i.hit && (open_ways_o != '0))
   `MDL_ASSERT(merged_loads_to_load_lanes, (take_entry && !view_error_i) |-> ports_in_range)
   `MDL_ASSERT(one_pending_store, st_answer |-> !st_pending_q)
   for (genvar lane = 0; lane < NUM_LD_PORTS; lane++) begin : g_ret_check
@@ -898,7 +892,8 @@ module mdl_ufill
     `MDL_ASSERT(answers_only_while_open,
                 (unanswered_q[slot] != '0)
                     |-> ((state_q[slot] == SLOT_MOVE) || (state_q[slot] == SLOT_LOADS)))
-    // A line that a fill evicts or drops has no merged load left to answer
+    // A line that a fill evicts or drops has no merged load left to answer, and its way was
+    // kept from the victim choice while it had
     `MDL_ASSERT(no_release_under_open_loads,
                 (decide && m_act_o.release_line && (s3_slot != fb_idx_t'(slot))
                  && (m_act_o.rel_line == meta_q[slot].line)) |-> !loads_open[slot])

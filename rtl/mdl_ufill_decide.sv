@@ -1,7 +1,8 @@
 // S3 decision of a fill pass. We find the pass's MSHR entry (by ID for a tracked fill, by
 // line for an adopted untracked one) and choose between install, upgrade in place, drop and
 // replay, with the pending store merged only under an E grant. An error response, a lost
-// way near the line or an entry that failed its parity check install nothing.
+// way near the line or an entry that failed its parity check install nothing. We also name
+// the way that holds the line after the pass, for the ways kept from later victim choices.
 module mdl_ufill_decide
   import mdl_pkg::*;
   import mdl_ras_pkg::*;
@@ -26,7 +27,6 @@ module mdl_ufill_decide
     input  mshr_view_t view_i,
     input  logic       view_error_i,
     input  logic       snp_pending_i,
-    input  logic       set_open_i,
     input  victim_t    victim_i,
     input  pend_st_t   pend_st_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,7 +40,11 @@ module mdl_ufill_decide
     output logic   error_o,
     output logic   store_o,
     output logic   merge_store_o,
-    output logic   no_way_o
+    output logic   no_way_o,
+
+    // Way that holds the line once the pass is applied
+    output logic   held_o,
+    output way_t   held_way_o
 );
 
   `include "mdl_assert.svh"
@@ -152,7 +156,6 @@ module mdl_ufill_decide
                     && (set_parity_bad
                      || (!error_o
                          && (snp_pending_i
-                          || (set_open_i && !m_s3_i.hit)
                           || (store_o && meta_i.grant_unique && !m_s3_i.hit && !can_install))));
   assign decide_o = fill_o && !replay;
   assign take_o = decide_o && !release_i && entry_known;
@@ -167,6 +170,9 @@ module mdl_ufill_decide
 
   assign do_install = !release_i && !error_o && !m_s3_i.hit && can_install;
   assign no_way_o = !release_i && !error_o && !m_s3_i.hit && !can_install;
+
+  assign held_o     = !release_i && (m_s3_i.hit || do_install);
+  assign held_way_o = m_s3_i.hit ? m_s3_i.hit_way : install_way;
 
   always_comb begin
     new_state          = '0;
@@ -249,7 +255,6 @@ module mdl_ufill_decide
   `MDL_COVER(lost_way_fill, decide_o && !release_i && lost_hit)
   `MDL_COVER(bad_entry_fill, take_o && view_error_i)
   `MDL_COVER(parity_replay, fill_o && replay && set_parity_bad)
-  `MDL_COVER(open_set_replay, fill_o && replay && set_open_i && !snp_pending_i)
 `endif
 
 endmodule
