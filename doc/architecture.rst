@@ -561,10 +561,11 @@ after the pass and after every merged load was answered at its port, which
 can be several cycles after the return when a corrected word in S5 takes the
 return's response slot and the return replays. Queueing it takes a cycle and
 the link's CompAck queue another, so it reaches the request channel at the
-earliest one cycle after the last answer. A pass whose line is not present
-replays while another slot of its set still has loads to answer, because its
-victim could be that slot's line, and its own line stays busy until the pass
-decides.
+earliest one cycle after the last answer. Each slot records the way that
+holds its line after its pass. While the slot still has loads to answer, the
+fill unit offers that way to victim selection as busy whenever a pass of the
+same set reaches S3, so no later fill evicts a line whose merged loads are
+still on their way to the ports, and no fill waits for another slot's loads.
 
 M lane
 ------
@@ -586,7 +587,8 @@ Write-back buffer
 -----------------
 
 ``mdl_wb`` chooses the victim for the set in M-lane S3: an invalid way first,
-then the PLRU way, skipping lost ways and ways with a live MSHR entry, and also
+then the PLRU way, skipping lost ways, ways with a live MSHR entry, the AMO
+sequencer's locked way and ways whose line has merged loads open, and also
 reports the best clean way and a free slot. A slot that receives a dirty line
 offers a WRITE_BACK header to the link, which then reads the two beats with the
 poison bits of uncorrectable words. The WbAck frees the slot and broadcasts the
@@ -757,7 +759,8 @@ drops.
 
 Install
   The line is absent. The victim is an invalid way, else the PLRU way,
-  skipping locked, lost and busy ways. A dirty victim's eight words are read
+  skipping locked and lost ways, ways upgraded in place and ways whose line
+  still has merged loads to answer. A dirty victim's eight words are read
   into the write-back buffer before the fill writes its data.
 
 Merge
@@ -1363,13 +1366,10 @@ from it as follows.
      - Found by the protocol model (finding 1 above).
    * - ``fill_busy`` is raised for a slot's line at the end of the S0 cycle
        of its pass, so lanes see it from the pass's S1, until its CompAck is
-       queued, and dropped again if the pass replays, unless it replayed
-       because another slot of its set still has loads open.
+       queued, and dropped again if the pass replays.
      - A registered line compare per slot is easier to time than a compare
        against the install decision in S3. A replayed pass searches for its
-       entry again, so lane ops need not wait for it. A pass held back for
-       an open set keeps the line busy, so that no MSHR entry for the line
-       lands just after a search that will be made again.
+       entry again, so lane ops need not wait for it.
    * - The release of a load fill that was not installed goes out in a
        second M-lane pass that only releases. It is requested only after
        the last of the fill's loads was answered.
