@@ -171,7 +171,7 @@ module mdl_ufill_decide
   assign do_install = !release_i && !error_o && !m_s3_i.hit && can_install;
   assign no_way_o = !release_i && !error_o && !m_s3_i.hit && !can_install;
 
-  assign held_o     = !release_i && (m_s3_i.hit || do_install);
+  assign held_o     = !release_i && ((m_s3_i.hit && !drop_shared) || do_install);
   assign held_way_o = m_s3_i.hit ? m_s3_i.hit_way : install_way;
 
   always_comb begin
