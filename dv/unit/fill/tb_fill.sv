@@ -1,5 +1,5 @@
-// Link and fill unit against behavioural MSHR file, maintenance lane, home node, write-back
-// buffer, watchdog and AMO sequencer
+// Link and fill unit against behavioural MSHR file, maintenance lane, victim selector, home
+// node, write-back buffer, watchdog and AMO sequencer
 module tb_fill;
 
   import mdl_pkg::*;
@@ -36,6 +36,8 @@ module tb_fill;
   // flit is taken, while the flit is still in the link's response register
   int unsigned rate_release_late = 0;
   int unsigned min_late_releases = 0;
+  // Installs in a set whose other lines have merged loads open
+  int unsigned min_open_installs = 1;
 
   localparam int unsigned LINE_POOL = 24;
   localparam int unsigned MAX_CYCLES = 400000;
@@ -101,6 +103,7 @@ module tb_fill;
   mshr_cmd_t                          fill_reissue;
   mshr_cmd_t                          fill_retire;
   line_event_t   [    FB_ENTRIES-1:0] fill_busy;
+  way_mask_t                          open_ways;
   line_event_t   [NUM_CORE_LANES-1:0] lane_line;
   id_search_t    [NUM_CORE_LANES-1:0] lane_search;
   id_event_t                          ack_queued;
@@ -189,7 +192,8 @@ module tb_fill;
       .ack_valid_o    (ack_valid),
       .ack_id_o       (ack_id),
       .ack_ready_i    (ack_ready),
-      .fill_busy_o    (fill_busy)
+      .fill_busy_o    (fill_busy),
+      .open_ways_o    (open_ways)
   );
 
   // ---------------------------------------------------------------------------
@@ -491,7 +495,9 @@ module tb_fill;
   int unsigned bad_entries;
   int unsigned bad_fills;
   int unsigned parity_replays;
-  int unsigned open_set_replays;
+  int unsigned open_installs;
+  int unsigned open_dodges;
+  int unsigned open_checks;
   int unsigned reused_releases;
   int unsigned reused_store_releases;
   int unsigned lost_fills;
@@ -728,6 +734,8 @@ module tb_fill;
     id_t         id;
     line_t       line;
     set_t        set;
+    bit          held;
+    way_t        way;
     int unsigned num_loads;
     bit          answered[MAX_MERGED];
     bit          passed;
@@ -737,8 +745,10 @@ module tb_fill;
 
   slot_fill_t slot_fill[FB_ENTRIES];
 
-  // Slots with loads open before this cycle's answers, whose sets make other fills replay
+  // Slots with loads open before this cycle's answers. The ways that hold their lines are kept
+  // from the victim choice of every pass in their set.
   bit         slot_open[FB_ENTRIES];
+  way_mask_t  s3_open_ways;
 
   // Entry of a store answered in the last cycle, which must retire in this one
   int         store_retire = -1;
@@ -750,6 +760,23 @@ module tb_fill;
         return slot;
     end
     return -1;
+  endfunction
+
+  function automatic bit loads_left(int slot);
+    for (int load = 0; load < slot_fill[slot].num_loads; load++) begin
+      if (slot_fill[slot].valid && !slot_fill[slot].answered[load]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Ways of a set that hold the line of a slot with loads open in this cycle
+  function automatic way_mask_t open_ways_of(set_t set);
+    way_mask_t ways = '0;
+    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+      if (slot_open[slot] && slot_fill[slot].held && (slot_fill[slot].set == set))
+        ways[slot_fill[slot].way] = 1'b1;
+    end
+    return ways;
   endfunction
 
   function automatic bit line_claimed(line_t line);
@@ -1167,13 +1194,14 @@ module tb_fill;
       end
     end
 
-    // Taken ahead of this pass's claim and this cycle's answers
-    for (int slot = 0; slot < FB_ENTRIES; slot++) begin
-      slot_open[slot] = 1'b0;
-      for (int load = 0; load < slot_fill[slot].num_loads; load++) begin
-        if (slot_fill[slot].valid && !slot_fill[slot].answered[load]) slot_open[slot] = 1'b1;
-      end
-    end
+    // Taken ahead of this pass's claim and this cycle's answers, so a slot still counts as
+    // open in the cycle of its last answer
+    for (int slot = 0; slot < FB_ENTRIES; slot++) slot_open[slot] = loads_left(slot);
+    s3_open_ways = open_ways_of(m_s3.set);
+    if (open_ways != s3_open_ways)
+      fail($sformatf("open ways %03h of set %0d, expected %03h", open_ways, m_s3.set,
+                     s3_open_ways));
+    if (s3_open_ways != '0) open_checks++;
 
     if (fill_claim.valid) begin
       if (!entries[fill_claim.idx].valid) fail("claim of a free entry");
@@ -1561,10 +1589,11 @@ module tb_fill;
 
   // Maintenance lane: S0 on the handshake, S3 three cycles later, m_done after the line move
   task automatic m_step();
-    m_s3_t next;
-    bit    parity_bad;
-    bit    lost_near_line;
-    int    lost_way;
+    m_s3_t     next;
+    bit        parity_bad;
+    bit        lost_near_line;
+    int        lost_way;
+    way_mask_t placed;
 
     // S3 checks against a model of the decision
     if (m_s3.valid) begin
@@ -1613,6 +1642,21 @@ module tb_fill;
         state.lost     = 1'b0;
         next.ways[way] = make_tag_entry(tag_t'({$urandom, $urandom} | 64'h1), state);
       end
+      // Lines with loads open in the next cycle stay in the ways their passes put them in
+      placed = '0;
+      for (int slot = 0; slot < FB_ENTRIES; slot++) begin
+        if (loads_left(slot) && slot_fill[slot].held && (slot_fill[slot].set == next.set)) begin
+          line_state_t state;
+          state          = '0;
+          state.valid    = 1'b1;
+          state.writable = ($urandom_range(0, 1) == 1);
+          state.dirty    = state.writable && ($urandom_range(0, 1) == 1);
+          next.ways[slot_fill[slot].way] = make_tag_entry(
+              slot_fill[slot].line[LINE_W-1-:TAG_W], state);
+          placed[slot_fill[slot].way] = 1'b1;
+        end
+      end
+      while (placed[next.hit_way]) next.hit_way = way_t'((next.hit_way + 1) % NUM_WAYS);
       if (next.hit) begin
         line_state_t state;
         state                   = '0;
@@ -1631,11 +1675,12 @@ module tb_fill;
           flip[$urandom_range(0, TAG_W-1)] = 1'b1;
         end
         lost_way = $urandom_range(0, NUM_WAYS - 1);
-        if (next.hit && (lost_way == next.hit_way)) lost_way = (lost_way + 1) % NUM_WAYS;
+        while ((next.hit && (lost_way == next.hit_way)) || placed[lost_way])
+          lost_way = (lost_way + 1) % NUM_WAYS;
         next.ways[lost_way] = make_tag_entry(m_s2.line[LINE_W-1-:TAG_W] ^ flip, LOST_STATE);
         lost_near_line = ((flip & (flip - 1'b1)) == '0);
       end
-      victim_next(next, lost_way);
+      victim_next();
       // A bad tag parity on a valid way, or a bad state parity on any way
       if ($urandom_range(0, 99) < rate_parity) begin
         int way = $urandom_range(0, NUM_WAYS - 1);
@@ -1652,32 +1697,55 @@ module tb_fill;
     snp_pending <= ($urandom_range(0, 99) < rate_snoop);
   endtask
 
-  // The victim and the clean way are never the hit way or a lost way
-  function automatic way_t other_way(way_t way, m_s3_t next, int lost_way);
-    while ((next.hit && (way == next.hit_way)) || (int'(way) == lost_way)) begin
-      way = way_t'((way + 1) % NUM_WAYS);
+  // Victim selector stand-in. As in the top, the ways whose lines have merged loads open are
+  // skipped. The hit way and lost ways are never taken either, and the order is random.
+  typedef struct packed {
+    logic    found;
+    way_t    start;
+    logic    wb_free;
+    wb_idx_t wb_slot;
+    logic    clean_found;
+    way_t    clean_start;
+  } victim_draw_t;
+
+  victim_draw_t victim_draw;
+
+  function automatic way_t first_from(way_mask_t ways, way_t start);
+    for (int step = 0; step < NUM_WAYS; step++) begin
+      way_t way = way_t'((int'(start) + step) % NUM_WAYS);
+      if (ways[way]) return way;
     end
-    return way;
+    return start;
   endfunction
 
-  task automatic victim_next(ref m_s3_t next, input int lost_way);
-    victim_t pick;
-    pick             = '0;
-    pick.found       = ($urandom_range(0, 9) != 0);
-    pick.way         = other_way(way_t'($urandom_range(0, NUM_WAYS - 1)), next, lost_way);
-    pick.dirty       = next.ways[pick.way].state.valid && next.ways[pick.way].state.dirty;
-    pick.line        = {next.ways[pick.way].tag, next.set};
-    pick.wb_free     = ($urandom_range(0, 2) != 0);
-    pick.wb_slot     = wb_idx_t'($urandom_range(0, WB_ENTRIES - 1));
-    pick.clean_found = ($urandom_range(0, 2) != 0);
-    pick.clean_way   = other_way(way_t'($urandom_range(0, NUM_WAYS - 1)), next, lost_way);
-    if (pick.clean_found) begin
-      next.ways[pick.clean_way].state.dirty = 1'b0;
-      next.ways[pick.clean_way].state_par   = state_parity(next.ways[pick.clean_way].state);
+  always_comb begin
+    way_mask_t eligible;
+    way_mask_t clean;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      eligible[way] = !m_s3.ways[way].state.lost && !open_ways[way]
+                   && !(m_s3.hit && (m_s3.hit_way == way_t'(way)));
+      clean[way] = eligible[way] && !(m_s3.ways[way].state.valid && m_s3.ways[way].state.dirty);
     end
-    pick.dirty = next.ways[pick.way].state.valid && next.ways[pick.way].state.dirty;
-    pick.line  = {next.ways[pick.way].tag, next.set};
-    victim <= pick;
+    victim             = '0;
+    victim.found       = victim_draw.found && (eligible != '0);
+    victim.way         = first_from(eligible, victim_draw.start);
+    victim.dirty       = m_s3.ways[victim.way].state.valid && m_s3.ways[victim.way].state.dirty;
+    victim.line        = {m_s3.ways[victim.way].tag, m_s3.set};
+    victim.wb_free     = victim_draw.wb_free;
+    victim.wb_slot     = victim_draw.wb_slot;
+    victim.clean_found = victim_draw.clean_found && (clean != '0);
+    victim.clean_way   = first_from(clean, victim_draw.clean_start);
+  end
+
+  task automatic victim_next();
+    victim_draw_t draw;
+    draw.found       = ($urandom_range(0, 9) != 0);
+    draw.start       = way_t'($urandom_range(0, NUM_WAYS - 1));
+    draw.wb_free     = ($urandom_range(0, 2) != 0);
+    draw.wb_slot     = wb_idx_t'($urandom_range(0, WB_ENTRIES - 1));
+    draw.clean_found = ($urandom_range(0, 2) != 0);
+    draw.clean_start = way_t'($urandom_range(0, NUM_WAYS - 1));
+    victim_draw <= draw;
   endtask
 
   // Reference decision for one S3 pass, written from the fill rules
@@ -1697,7 +1765,6 @@ module tb_fill;
     bit          can = victim_ok || victim.clean_found;
     bit          exp_replay;
     bit          drop_shared;
-    bit          set_open = 1'b0;
 
     entry = entry_of_id(id);
     store = (entry >= 0) && st_valid && (int'(st_entry) == entry);
@@ -1727,15 +1794,9 @@ module tb_fill;
     // An error answer, a lost way near the line or an entry with bad parity make an error
     // fill. Bad parity in the set replays any other fill.
     error = answer_error || s3_lost_near || ((entry >= 0) && entries[entry].bad);
-    // A fill whose line is not present also replays while another slot of its set has loads
-    // open
-    for (int other = 0; other < FB_ENTRIES; other++) begin
-      if ((other != int'(slot)) && slot_open[other] && (slot_fill[other].set == m_s3.set))
-        set_open = 1'b1;
-    end
     exp_replay = !answer_error
               && (s3_parity_bad
-               || (!error && (snp_pending || (set_open && !hit) || (store && grant_e && !hit && !can))));
+               || (!error && (snp_pending || (store && grant_e && !hit && !can))));
     if (m_act.replay != exp_replay) begin
       fail($sformatf("replay %0d, expected %0d", m_act.replay, exp_replay));
       return;
@@ -1743,8 +1804,18 @@ module tb_fill;
     if (exp_replay) begin
       replays++;
       if (s3_parity_bad) parity_replays++;
-      else if (set_open && !snp_pending) open_set_replays++;
       return;
+    end
+
+    // No decided pass writes or releases a line whose merged loads are still open
+    if ((m_act.wr_line && s3_open_ways[m_act.wr_way])
+        || (m_act.tag_wr && s3_open_ways[m_act.tag_way]))
+      fail($sformatf("write into way %0d of set %0d, whose line has loads open",
+                     m_act.wr_line ? m_act.wr_way : m_act.tag_way, m_s3.set));
+    for (int other = 0; other < FB_ENTRIES; other++) begin
+      if (m_act.release_line && (other != int'(slot)) && slot_open[other]
+          && (m_act.rel_line == slot_fill[other].line))
+        fail($sformatf("release of line %h while slot %0d has loads open", m_act.rel_line, other));
     end
 
     if ((entry >= 0) != fill_claim.valid) fail("claim");
@@ -1769,6 +1840,7 @@ module tb_fill;
       // An error answer lets the home node drop the cache as a holder, so an S copy of the
       // line is invalidated and released
       drop_shared = answer_error && hit && !hit_state.writable;
+      if ((entry >= 0) && hit && !drop_shared) hold_line(slot, m_s3.hit_way);
       if (drop_shared) begin
         if (!m_act.tag_wr || (m_act.tag_way != m_s3.hit_way) || m_act.tag_val.state.valid ||
             !m_act.release_line || (m_act.rel_line != m_s3.line) || m_act.wr_line || m_act.rd_line)
@@ -1780,6 +1852,7 @@ module tb_fill;
       return;
     end
 
+    if ((entry >= 0) && hit) hold_line(slot, m_s3.hit_way);
     if (hit && (hit_state.writable || !grant_e)) begin
       drops++;
       if (m_act.tag_wr || m_act.wr_line || m_act.rd_line || m_act.release_line) fail("drop acted");
@@ -1801,6 +1874,11 @@ module tb_fill;
       bit way_valid = m_s3.ways[way].state.valid;
       bit dirty = victim_ok && victim.dirty;
       installs++;
+      if (entry >= 0) hold_line(slot, way);
+      if (s3_open_ways != '0) begin
+        open_installs++;
+        if (s3_open_ways[victim_ok ? victim_draw.start : victim_draw.clean_start]) open_dodges++;
+      end
       if (store && grant_e) merged_of_entry[entry] = 1'b1;
       if (!m_act.wr_line || (m_act.wr_way != way) || (m_act.wr_slot != slot)) fail("install way");
       if (m_act.tag_wr != way_valid) fail("install invalidation");
@@ -1823,6 +1901,11 @@ module tb_fill;
       schedule(slot, 1'b0, m_s3.line, entry, 1'b0);
       if ((entry >= 0) && (entries[entry].num_loads != 0)) release_owed[slot] = 1'b1;
     end
+  endtask
+
+  task automatic hold_line(fb_idx_t slot, way_t way);
+    slot_fill[slot].held = 1'b1;
+    slot_fill[slot].way  = way;
   endtask
 
   // Line data at the done of a move, read through the line mover's port. The earliest done is
@@ -1885,6 +1968,7 @@ module tb_fill;
     void'($value$plusargs("rate_req_ready=%d", rate_req_ready));
     void'($value$plusargs("rate_release_late=%d", rate_release_late));
     void'($value$plusargs("min_late_releases=%d", min_late_releases));
+    void'($value$plusargs("min_open_installs=%d", min_open_installs));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     for (int index = 0; index < LINE_POOL; index++) begin
@@ -1911,7 +1995,7 @@ module tb_fill;
     m_s3          = '0;
     m_done        = '0;
     snp_pending   = 1'b0;
-    victim        = '0;
+    victim_draw   = '0;
     fb_rd_slot    = '0;
     st_done_ready = 1'b0;
     ret_done      = '0;
@@ -1945,6 +2029,9 @@ module tb_fill;
     if (late_releases < min_late_releases)
       fail($sformatf("%0d releases right after a late response, %0d wanted", late_releases,
                      min_late_releases));
+    if (open_installs < min_open_installs)
+      fail($sformatf("%0d installs in a set with loads open, %0d wanted", open_installs,
+                     min_open_installs));
     if (cmos_retired < min_cmos_retired)
       fail($sformatf("%0d CMOs answered by a retirement, %0d wanted", cmos_retired,
                      min_cmos_retired));
@@ -1972,8 +2059,9 @@ module tb_fill;
     $display(
         "bad entries %0d, their fills %0d, parity replays %0d, lost-way fills %0d, reclaims %0d",
         bad_entries, bad_fills, parity_replays, lost_fills, reclaims);
-    $display("search checks %0d, count checks %0d, replays in a set with loads open %0d",
-             search_checks, count_checks, open_set_replays);
+    $display("search checks %0d, count checks %0d", search_checks, count_checks);
+    $display("cycles with open ways %0d, installs beside them %0d, victims moved off them %0d",
+             open_checks, open_installs, open_dodges);
     $display("release passes after the entry took another line %0d, with its store pending %0d",
              reused_releases, reused_store_releases);
     if (errors != 0) $fatal(1, "0 passed, 1 failed");
