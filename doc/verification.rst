@@ -908,6 +908,21 @@ performed before the CMO has reached it.
        a snoop sent after the CompAck within the lock bound.
      - ``lock_own_entry_ack_held``, ``sets8_lock_own_entry_ack_held``,
        ``lock_own_entry_resent``, ``sets8_lock_own_entry_resent``
+   * - In the reset configuration, two loads of a new line of one set (words
+       0 and 1 on load ports 0 and 1, each line in its own page) every third
+       cycle from 50 cycles before an LR, AMO ADD or CBO.ZERO of another new
+       line of the set, and for 300 cycles after it, at a home latency of 20
+       and of 30 cycles. The operation is answered within 160 cycles of its
+       fill's second beat with the model's value, and every load with the
+       model's data. The specification gives merged loads no bound, so the
+       test holds them to the same 160 cycles after their line's second beat.
+     - ``open_set_fill_bound``, ``sets8_open_set_fill_bound``
+   * - Random loads of new and recent lines of one set, one or two a line on
+       load ports 0 to 2, with LRs, AMOs and CBO.ZEROs of the set. Only the
+       operations write, so the write-back buffer never fills (the run fails
+       if its WRITE_BACKs use all eight IDs), and the model then holds every
+       answer to its bound without the write-back exception.
+     - ``random_open_set``, ``sets8_random_open_set``
    * - Random atomics of two caches in the reclaim mode with bursts of loads to
        fresh lines and prefetched streams, while the home node holds
        req_ready low for 100 to 300 cycles about every 1,000 cycles

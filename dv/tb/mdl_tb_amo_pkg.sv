@@ -133,6 +133,10 @@ package mdl_tb_amo_pkg;
     // state stays open then.
     bit untracked_demands;
 
+    // Set by a test whose write-back buffer can never fill, so that no fill
+    // waits for a slot and a write-back in flight excuses no late answer
+    bit slots_never_full;
+
     // Counts for the tests
     int sc_passed;
     int sc_failed;
@@ -312,7 +316,8 @@ package mdl_tb_amo_pkg;
       from = op.accept;
       if (fill_done_at[op.cache].exists(line) && fill_done_at[op.cache][line] >= op.accept)
         from = fill_done_at[op.cache][line];
-      if (now > from + SEQ_ANSWER_BOUND && !writeback_sent(op.cache, op.accept, now))
+      if (now > from + SEQ_ANSWER_BOUND &&
+          (slots_never_full || !writeback_sent(op.cache, op.accept, now)))
         tb_error($sformatf(
                  "cache %0d %s addr %h answered %0d cycles after acceptance or its fill, bound %0d",
                  op.cache,

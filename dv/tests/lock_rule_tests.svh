@@ -903,6 +903,266 @@ task automatic test_lock_own_entry_resent();
                                 round);
 endtask
 
+// ---------------------------------------------------------------------------
+// Request whose fill meets younger fills of its set
+// ---------------------------------------------------------------------------
+
+// The specification gives merged loads no answer bound after their fill. We
+// hold them to the bound of an operation that waits for its fill, so that a
+// load fill passed over by younger fills of its set shows as well.
+localparam int MERGED_ANSWER_BOUND = SEQ_ANSWER_BOUND;
+
+// Second beats of every fill of a line, in order
+longint line_beats[longint][$];
+
+function automatic void note_beats(paddr_t lines[$]);
+  foreach (lines[i]) begin
+    longint key;
+    key = line_key(lines[i]);
+    if (!fill_done_at[0].exists(key)) continue;
+    if (line_beats.exists(key) && line_beats[key].size() > 0 &&
+        line_beats[key][$] == fill_done_at[0][key])
+      continue;
+    line_beats[key].push_back(fill_done_at[0][key]);
+  end
+endfunction
+
+// The first second beat of the line's fills at or after a cycle, or -1
+function automatic longint beat_from(longint line, longint since);
+  longint beats[$];
+  if (!line_beats.exists(line)) return -1;
+  beats = line_beats[line];
+  foreach (beats[i]) if (beats[i] >= since) return beats[i];
+  return -1;
+endfunction
+
+// Write-back IDs that WRITE_BACK headers used in a window. A write-back buffer
+// that filled up would have used every one of its IDs.
+function automatic int writeback_ids(longint since, longint last);
+  bit used[int];
+  foreach (req_log[i])
+    if (req_log[i].cache == 0 && req_log[i].op == REQ_WRITE_BACK && req_log[i].at >= since &&
+        req_log[i].at <= last)
+      used[int'(req_log[i].id)] = 1'b1;
+  return used.size();
+endfunction
+
+// Acceptance of a request's first attempt while the sequencer's model holds it, or -1
+function automatic longint first_accept(int id);
+  longint first;
+  first = -1;
+  foreach (amo_ref.ops[h])
+    if (amo_ref.ops[h].item.id == id && (first < 0 || amo_ref.ops[h].accept < first))
+      first = amo_ref.ops[h].accept;
+  return first;
+endfunction
+
+// In the reset configuration, two loads of a new line of one set come every
+// third cycle on load ports 0 and 1, words 0 and 1, each line in its own page,
+// so the second merges into the first's entry. Fifty cycles into them an LR,
+// AMO ADD or CBO.ZERO of another new line of the set comes on store port 0,
+// with nothing dirty in the cache. The loads go on for 300 cycles past it. The
+// operation must be answered within 160 cycles of its fill's second beat with
+// the model's value, and every load with the model's data (bound above).
+task automatic open_set_round(st_op_e op, int latency, int round);
+  paddr_t lines[$];
+  int first_ids[$];
+  int second_ids[$];
+  paddr_t target;
+  longint line;
+  longint start;
+  longint issued;
+  longint taken;
+  longint beat1;
+  longint answer;
+  longint wall;
+  longint worst_load;
+  int late_loads;
+  int id;
+  int set;
+  string what;
+  set = 21 % NUM_SETS;
+  what = $sformatf("round %0d, %s of a new line of set %0d at home latency %0d, %s", round,
+                   op.name(), set, latency,
+                   "two loads of a new line of the set every 3 cycles from 50 cycles before it");
+  home_hold_line.delete();
+  home_line_lat.delete();
+  home_credits = 16;
+  home_credit_hold = 1'b0;
+  home_req_hold = 1'b0;
+  restart();
+  // The home model gives a response in the cycle after it is due, so the first
+  // beat comes latency cycles after the header
+  home_lat_mode = 0;
+  home_l2_lat = latency - 1;
+  // A full MSHR file sends the operation's read untracked
+  amo_ref.untracked_demands = 1'b1;
+  st_port_mask = 2'b01;
+  line_beats.delete();
+  target = make_addr(fresh_tag(), set, urand(WORDS_PER_LINE));
+  line = line_key(target);
+
+  // The load stream, then the operation 50 cycles into it
+  start = cycle + 4;
+  for (int k = 0; k < 117; k++) begin
+    lines.push_back(make_addr(fresh_tag(), set, 0));
+    first_ids.push_back(ld(0, 0, lines[k], SIZE_D, 1'b0, start + 3 * k));
+    second_ids.push_back(ld(0, 1, lines[k] | paddr_t'(8), SIZE_D, 1'b0, start + 3 * k));
+  end
+  lines.push_back(target);
+  case (op)
+    ST_OP_AMO: id = amo(0, AMO_ADD, target, edge_operand(), 1'b0, start + 50);
+    ST_OP_LR:  id = lr(0, target, 1'b0, start + 50);
+    default:   id = cbo(0, op, target, start + 50);
+  endcase
+
+  taken = -1;
+  wall = start + LOCK_WATCH_LIMIT;
+  while (cycle < wall && !(st_log.exists(id) && load_finished(first_ids[$]) &&
+                           load_finished(second_ids[$]))) begin
+    tick();
+    note_beats(lines);
+    if (taken < 0) taken = first_accept(id);
+  end
+  wait_quiet();
+  note_beats(lines);
+  st_port_mask = 2'b11;
+
+  // The operation, from its own fill. An answer RETRY after the fill counts,
+  // and the resend is then held to its own bounds by the sequencer's model.
+  issued = start + 50;
+  beat1 = beat_from(line, issued);
+  answer = answer_from(id, beat1 >= 0 ? beat1 : issued);
+  figure($sformatf("open_set_fill_bound_answer_%0d", round),
+         real'(beat1 >= 0 && answer >= 0 ? answer - beat1 : -1), "cycles");
+  tb_check(beat1 >= 0, $sformatf("%s: no fill of the line arrived", what));
+  if (beat1 >= 0 && answer < 0)
+    tb_error($sformatf("%s: fill's second beat at %0d, never answered after it", what, beat1));
+  else if (beat1 >= 0)
+    tb_check(answer <= beat1 + SEQ_ANSWER_BOUND, $sformatf(
+             "%s: accepted at %0d, fill's second beat at %0d, first answered at %0d, %0d cycles after it, bound %0d",
+             what, taken, beat1, answer, answer - beat1, SEQ_ANSWER_BOUND));
+  tb_check(store_status_is(id, STATUS_DONE), $sformatf("%s: answered %s, expected DONE", what,
+           st_log.exists(id) ? st_log[id].status.name() : "nothing"));
+  tb_check(writeback_ids(start, answered_or_now(id)) == 0, $sformatf(
+           "%s: a WRITE_BACK went out before the answer, with no line dirty", what));
+  tb_check(link_count(0, line, REQ_READ_UNIQUE, issued, answered_or_now(id)) > 0 &&
+           line_reads(0, line, issued, answered_or_now(id)) ==
+           link_count(0, line, REQ_READ_UNIQUE, issued, answered_or_now(id)), $sformatf(
+           "%s: %0d reads of the line up to the answer, %0d of them READ_UNIQUE", what,
+           line_reads(0, line, issued, answered_or_now(id)),
+           link_count(0, line, REQ_READ_UNIQUE, issued, answered_or_now(id))));
+
+  // Every load, from its line's fill or its own acceptance. The bench checks
+  // each value against the golden memory as it is answered.
+  late_loads = 0;
+  worst_load = 0;
+  for (int k = 0; k < lines.size() - 1; k++) begin
+    int ids[2];
+    ids = '{first_ids[k], second_ids[k]};
+    foreach (ids[j]) begin
+      longint from;
+      longint beat;
+      if (!load_finished(ids[j])) begin
+        tb_error($sformatf("%s: load of word %0d of line %h never answered", what, j,
+                           line_key(lines[k])));
+        continue;
+      end
+      checks++;
+      if (ld_log[ids[j]].status != STATUS_DONE)
+        tb_error($sformatf("%s: load of word %0d of line %h answered %s", what, j,
+                           line_key(lines[k]), ld_log[ids[j]].status.name()));
+      from = ld_log[ids[j]].accept;
+      beat = beat_from(line_key(lines[k]), from);
+      if (beat >= 0 && beat <= ld_log[ids[j]].resp) from = beat;
+      if (ld_log[ids[j]].resp - from > worst_load) worst_load = ld_log[ids[j]].resp - from;
+      if (ld_log[ids[j]].resp > from + MERGED_ANSWER_BOUND) begin
+        late_loads++;
+        if (late_loads <= 4)
+          tb_error($sformatf(
+                   "%s: load of word %0d of line %h taken at %0d, line's second beat at %0d, answered at %0d, %0d cycles after it, bound %0d",
+                   what, j, line_key(lines[k]), ld_log[ids[j]].accept, beat,
+                   ld_log[ids[j]].resp, ld_log[ids[j]].resp - from, MERGED_ANSWER_BOUND));
+      end
+    end
+  end
+  figure($sformatf("open_set_fill_bound_worst_load_%0d", round), real'(worst_load), "cycles");
+  tb_check(late_loads == 0, $sformatf("%s: %0d loads answered past the bound, worst %0d cycles",
+                                      what, late_loads, worst_load));
+  read_line_back(target);
+endtask
+
+task automatic test_open_set_fill_bound();
+  st_op_e ops[3] = '{ST_OP_LR, ST_OP_AMO, ST_OP_CBO_ZERO};
+  int latencies[2] = '{20, 30};
+  amo_model_on();
+  foreach (latencies[l])
+    foreach (ops[i]) open_set_round(ops[i], latencies[l], 3 * l + i);
+endtask
+
+// ---------------------------------------------------------------------------
+// Random traffic of one set
+// ---------------------------------------------------------------------------
+
+// In the reset configuration, loads of new lines of one set, one or two of each
+// line on random load ports up to two cycles apart, now and then loads of a
+// recent line, and in about one pick in twelve an LR, AMO or CBO.ZERO of a new
+// or recent line of the set. Reads take 20 to 60 cycles. Only the operations
+// make lines dirty, one at a time, and every WbAck comes a few cycles after its
+// header, so the write-back buffer never fills. The sequencer's model then
+// holds every answer to its bound with no exception, and the lines of the
+// operations are read back at the end.
+task automatic test_random_open_set(int picks);
+  paddr_t recent[$];
+  paddr_t written[$];
+  int set;
+  int depth;
+  amo_model_on();
+  amo_ref.untracked_demands = 1'b1;
+  amo_ref.slots_never_full = 1'b1;
+  home_lat_mode = 3;
+  home_l2_lat = 19;
+  home_llc_lat = 59;
+  if (!$value$plusargs("DEPTH=%d", depth)) depth = 24;
+  set = urand(NUM_SETS);
+
+  for (int i = 0; i < picks; i++) begin
+    paddr_t line_addr;
+    line_addr = (recent.size() > 0 && chance(15)) ? recent[urand(recent.size())] :
+        make_addr(fresh_tag(), set, 0);
+    if (chance(8)) begin
+      paddr_t addr;
+      addr = line_addr | paddr_t'(8 * urand(WORDS_PER_LINE));
+      case (urand(3))
+        0: void'(lr(0, addr, urand(2)));
+        1: void'(amo(0, amo_op_e'(urand(9)), addr, edge_operand(), urand(2)));
+        default: void'(cbo(0, ST_OP_CBO_ZERO, addr));
+      endcase
+      written.push_back(line_addr);
+    end else begin
+      int loads;
+      loads = 1 + urand(2);
+      for (int j = 0; j < loads; j++) begin
+        int size;
+        size = urand(4);
+        void'(ld(0, urand(NUM_LD_PORTS), line_addr | paddr_t'(urand(64) & ~((1 << size) - 1)),
+                 size_e'(size), urand(2), cycle + urand(3)));
+      end
+    end
+    recent.push_back(line_addr);
+    if (recent.size() > 16) void'(recent.pop_front());
+    tick(1 + urand(4));
+    while (queued(0) > depth && !test_over) tick();
+  end
+  wait_quiet();
+  figure("random_open_set_operations", real'(written.size()), "requests");
+  figure("random_open_set_writeback_ids", real'(writeback_ids(0, cycle)), "IDs");
+  tb_check(writeback_ids(0, cycle) < WB_ENTRIES, $sformatf(
+           "WRITE_BACKs used all %0d IDs, so the buffer may have filled and the bound checks are void",
+           WB_ENTRIES));
+  foreach (written[i]) read_line_back(written[i]);
+endtask
+
 `MDL_TEST("lock_rq_install", test_lock_rq_install())
 `MDL_TEST("lock_rq_held_ack", test_lock_rq_held_ack())
 `MDL_TEST("lock_illegal_rfo_read", test_lock_illegal_rfo_read())
@@ -910,3 +1170,5 @@ endtask
 `MDL_TEST("lock_lr_repair", test_lock_lr_repair())
 `MDL_TEST("lock_own_entry_ack_held", test_lock_own_entry_ack_held())
 `MDL_TEST("lock_own_entry_resent", test_lock_own_entry_resent())
+`MDL_TEST("open_set_fill_bound", test_open_set_fill_bound())
+`MDL_TEST("random_open_set", test_random_open_set(op_count(3000)))
