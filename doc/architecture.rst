@@ -487,9 +487,11 @@ waking them at every install only adds passes (a strided stream's fill channel
 fell by four points). Releases and installs are registered before
 the 32 line compares, so an entry wakes the cycle after them, and a push checks
 the registered ones only. A freed MSHR entry is reserved for the
-oldest waiter. Injection is valid/ready, oldest ready entry first, into the
-entry's own load lane or store lane 0, with a flag when the entry failed its
-parity check.
+oldest waiter. Injection is valid/ready, into the entry's own load lane or
+store lane 0, with a flag when the entry failed its parity check. The oldest
+awake STORE is injected first, and otherwise the oldest awake entry. Loads can
+wait long for their lanes under core traffic, and a STORE behind them would
+hold an ordered op's answer past its bound.
 
 A STORE that comes back from the queue is the pending store miss, so it must
 end with DONE or ERROR and never with RETRY. Its pass can still fail like any

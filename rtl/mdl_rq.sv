@@ -1,8 +1,8 @@
 // Retry queue of demands waiting for an MSHR entry, a transaction ID or a write-back release.
 // Entries are flops kept in age order, oldest at index 0, and the queue closes up behind the
 // one entry that leaves each cycle. An entry wakes on its event, or, for a STORE, when a fill
-// installs its line writable. It is then moved to a two-entry output buffer, oldest awake
-// first, and injected into its lane with retried set. An entry that fails its parity check on
+// installs its line writable. It is then moved to a two-entry output buffer, the oldest awake
+// STORE first and otherwise the oldest awake entry, and injected into its lane with retried set. An entry that fails its parity check on
 // the way out is injected marked, for an ERROR answer. Write-back releases and installs are
 // registered before they wake entries, which keeps the line compares off the write-back
 // buffer's acknowledge path and off the fill decision.
@@ -184,9 +184,15 @@ module mdl_rq
     end
   end
 
-  // Oldest awake entry to the output buffer
+  // Oldest awake entry to the output buffer. An awake STORE goes ahead of older loads, which
+  // can wait long for their lanes under core traffic, while the answer of an ordered op that
+  // waits here as a STORE is bounded from its install.
   logic                  take_found;
   logic      [POS_W-1:0] take_pos;
+  logic                  store_found;
+  logic      [POS_W-1:0] store_pos;
+  logic                  load_found;
+  logic      [POS_W-1:0] load_pos;
   logic                  out_accept;
   logic                  out_load;
   rq_entry_t             taken_entry;
@@ -194,14 +200,23 @@ module mdl_rq
   rq_inj_t               taken_inj;
 
   always_comb begin
-    take_found = 1'b0;
-    take_pos   = '0;
+    store_found = 1'b0;
+    store_pos   = '0;
+    load_found  = 1'b0;
+    load_pos    = '0;
     for (int i = RQ_ENTRIES - 1; i >= 0; i--) begin
       if (valid[i] && awake_q[i]) begin
-        take_found = 1'b1;
-        take_pos   = POS_W'(i);
+        if (entry_q[i].op.kind == OP_STORE) begin
+          store_found = 1'b1;
+          store_pos   = POS_W'(i);
+        end else begin
+          load_found = 1'b1;
+          load_pos   = POS_W'(i);
+        end
       end
     end
+    take_found = store_found || load_found;
+    take_pos   = store_found ? store_pos : load_pos;
   end
 
   // The buffer takes an entry whenever its second place is free, so the queue never waits

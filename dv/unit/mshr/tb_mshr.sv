@@ -1659,8 +1659,8 @@ module tb_mshr
            ));
     end
 
-    // Output buffer against the model. The buffer takes the oldest awake entry whenever its
-    // second place was free at the start of the cycle.
+    // Output buffer against the model. The buffer takes an awake entry whenever its second
+    // place was free at the start of the cycle.
     loadable = rq_slots.size() < 2;
     if (inj.valid !== (rq_slots.size() != 0)) begin
       fail($sformatf("injection valid %b, the model %0d buffered", inj.valid, rq_slots.size()));
@@ -1693,19 +1693,25 @@ module tb_mshr
       resend.push_back(again);
       void'(rq_slots.pop_front());
     end
+    // The oldest awake STORE goes ahead of older awake loads
     if (loadable) begin
+      int take;
+      take = -1;
       foreach (rq_model[index]) begin
-        if (rq_model[index].awake) begin
-          if (rq_model[index].bad) begin
-            record_t want;
-            want.index = index;
-            want.line  = line_of(rq_model[index].op.paddr);
-            rq_records.push_back(want);
-          end
-          rq_slots.push_back(rq_model[index]);
-          rq_model.delete(index);
-          break;
+        if (rq_model[index].awake && (take < 0 || (rq_model[index].op.kind == OP_STORE
+                                                   && rq_model[take].op.kind != OP_STORE))) begin
+          take = index;
         end
+      end
+      if (take >= 0) begin
+        if (rq_model[take].bad) begin
+          record_t want;
+          want.index = take;
+          want.line  = line_of(rq_model[take].op.paddr);
+          rq_records.push_back(want);
+        end
+        rq_slots.push_back(rq_model[take]);
+        rq_model.delete(take);
       end
     end
 
