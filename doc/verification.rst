@@ -913,9 +913,10 @@ performed before the CMO has reached it.
        cycle from 50 cycles before an LR, AMO ADD or CBO.ZERO of another new
        line of the set, and for 300 cycles after it, at a home latency of 20
        and of 30 cycles. The operation is answered within 160 cycles of its
-       fill's second beat with the model's value, and every load with the
-       model's data. The specification gives merged loads no bound, so the
-       test holds them to the same 160 cycles after their line's second beat.
+       fill's second beat with the model's value, and every load DONE with
+       the model's data. The loads ask for lines faster than one set takes
+       fills, and the specification bounds no load miss, so their worst wait
+       is printed only.
      - ``open_set_fill_bound``, ``sets8_open_set_fill_bound``
    * - Random loads of new and recent lines of one set, one or two a line on
        load ports 0 to 2, with LRs, AMOs and CBO.ZEROs of the set. Only the

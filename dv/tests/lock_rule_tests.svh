@@ -907,11 +907,6 @@ endtask
 // Request whose fill meets younger fills of its set
 // ---------------------------------------------------------------------------
 
-// The specification gives merged loads no answer bound after their fill. We
-// hold them to the bound of an operation that waits for its fill, so that a
-// load fill passed over by younger fills of its set shows as well.
-localparam int MERGED_ANSWER_BOUND = SEQ_ANSWER_BOUND;
-
 // Second beats of every fill of a line, in order
 longint line_beats[longint][$];
 
@@ -963,7 +958,10 @@ endfunction
 // AMO ADD or CBO.ZERO of another new line of the set comes on store port 0,
 // with nothing dirty in the cache. The loads go on for 300 cycles past it. The
 // operation must be answered within 160 cycles of its fill's second beat with
-// the model's value, and every load with the model's data (bound above).
+// the model's value, and every load DONE with the model's data. The loads ask
+// for a new line of the set every third cycle, faster than one set takes fills
+// (a pass and its line move), so their waits grow with the queue. The
+// specification bounds no load miss, so the worst wait is only printed.
 task automatic open_set_round(st_op_e op, int latency, int round);
   paddr_t lines[$];
   int first_ids[$];
@@ -977,7 +975,6 @@ task automatic open_set_round(st_op_e op, int latency, int round);
   longint answer;
   longint wall;
   longint worst_load;
-  int late_loads;
   int id;
   int set;
   string what;
@@ -1055,7 +1052,6 @@ task automatic open_set_round(st_op_e op, int latency, int round);
 
   // Every load, from its line's fill or its own acceptance. The bench checks
   // each value against the golden memory as it is answered.
-  late_loads = 0;
   worst_load = 0;
   for (int k = 0; k < lines.size() - 1; k++) begin
     int ids[2];
@@ -1076,19 +1072,9 @@ task automatic open_set_round(st_op_e op, int latency, int round);
       beat = beat_from(line_key(lines[k]), from);
       if (beat >= 0 && beat <= ld_log[ids[j]].resp) from = beat;
       if (ld_log[ids[j]].resp - from > worst_load) worst_load = ld_log[ids[j]].resp - from;
-      if (ld_log[ids[j]].resp > from + MERGED_ANSWER_BOUND) begin
-        late_loads++;
-        if (late_loads <= 4)
-          tb_error($sformatf(
-                   "%s: load of word %0d of line %h taken at %0d, line's second beat at %0d, answered at %0d, %0d cycles after it, bound %0d",
-                   what, j, line_key(lines[k]), ld_log[ids[j]].accept, beat,
-                   ld_log[ids[j]].resp, ld_log[ids[j]].resp - from, MERGED_ANSWER_BOUND));
-      end
     end
   end
   figure($sformatf("open_set_fill_bound_worst_load_%0d", round), real'(worst_load), "cycles");
-  tb_check(late_loads == 0, $sformatf("%s: %0d loads answered past the bound, worst %0d cycles",
-                                      what, late_loads, worst_load));
   read_line_back(target);
 endtask
 
