@@ -148,7 +148,8 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2, with the fill-buffer residency within
-       16 cycles
+       16 cycles. A prefetched stream has 3,000 loads and is measured over
+       the 4,800 cycles that follow its first 400 loads.
      - ``fill_channel_busy``, ``fill_channel_busy_stride_128``,
        ``fill_channel_busy_stride_192`` and
        ``fill_channel_busy_port0_stride_<stride>`` >= 90 %,

@@ -21,19 +21,22 @@ endfunction
 // ---------------------------------------------------------------------------
 
 // One load a line, one line every two cycles on average, against the 15-cycle L2,
-// with the prefetcher on. After a page of warm-up the Data beats must fill at
-// least 90% of the response channel's cycles. With one load a cycle the loads come
-// from one PC and keep one offset in the line, as a strided loop does, so all of
-// them use one bank. With three a cycle the loop is unrolled three times: each
-// port has a PC of its own striding three times as far, and a word of its own.
-// A load_port of 0 to 2 puts every load of the one-a-cycle stream on that port,
-// and -1 hands them to the ports in turn. The residency is the mean time from
-// the first Data beat to the CompAck of the fills whose first beat came in the
-// window.
+// with the prefetcher on. The stream has 3,000 loads. The first 400 warm it up,
+// and while the next 2,400 fall due (4,800 cycles) the Data beats must fill at
+// least 90% of the response channel's cycles. The fill buffer can fall behind
+// slowly, so the window is long and leaves out the last loads as well. With one
+// load a cycle the loads come from one PC and keep one offset in the line, as a
+// strided loop does, so all of them use one bank. With three a cycle the loop is
+// unrolled three times: each port has a PC of its own striding three times as
+// far, and a word of its own. A load_port of 0 to 2 puts every load of the
+// one-a-cycle stream on that port, and -1 hands them to the ports in turn. The
+// residency is the mean time from the first Data beat to the CompAck of the
+// fills whose first beat came in the window.
 task automatic stream_busy(int stride, int per_cycle, string name, output real busy,
                            output real residency, input int load_port = -1);
-  localparam int Lines = 640;
-  localparam int Warmup = 64;
+  localparam int Loads = 3000;
+  localparam int WindowFirst = 400;
+  localparam int WindowLast = 2800;
   paddr_t base;
   longint start;
   longint window_start;
@@ -51,7 +54,7 @@ task automatic stream_busy(int stride, int per_cycle, string name, output real b
   pf_ctrl(1'b1);
   base  = make_addr(fresh_tag(), 0, 0) | paddr_t'(8 * urand(WORDS_PER_LINE));
   start = cycle + 4;
-  for (int i = 0; i < Lines; i++) begin
+  for (int i = 0; i < Loads; i++) begin
     paddr_t addr;
     addr = base + paddr_t'(stride * i);
     demanded[line_key(addr)] = 1'b1;
@@ -65,8 +68,8 @@ task automatic stream_busy(int stride, int per_cycle, string name, output real b
                        start + 2 * NUM_LD_PORTS * (i / NUM_LD_PORTS)));
     end
   end
-  window_start = start + 2 * Warmup;
-  window_end   = start + 2 * Lines;
+  window_start = start + 2 * WindowFirst;
+  window_end   = start + 2 * WindowLast;
   while (cycle < window_start) tick();
   beats_start = rsp_data_beats;
   while (cycle < window_end) tick();
