@@ -148,8 +148,9 @@ known-issues list (``dv/known_issues.list``) with its reason.
      - test
    * - Fill channel at least 90% busy at one line per two
        cycles against a 15-cycle L2, with the fill-buffer residency within
-       16 cycles. A prefetched stream has 3,000 loads and is measured over
-       the 4,800 cycles that follow its first 400 loads.
+       16 cycles. A prefetched stream has 3,000 loads, starts at a line of
+       its page drawn from the seed, and is measured over the 4,800 cycles
+       that follow its first 400 loads.
      - ``fill_channel_busy``, ``fill_channel_busy_stride_128``,
        ``fill_channel_busy_stride_192`` and
        ``fill_channel_busy_port0_stride_<stride>`` >= 90 %,
@@ -338,6 +339,9 @@ delta pattern by its steps in lines: ``1_2``, ``1_1_2``, ``1_1_1_2`` and
      - ``mode_trace_counters``
      - CNT_PF_USEFUL and CNT_PF_LATE of the trace in each mode, equal to the
        model's. The test fails if either is 0.
+   * - ``prefetch_stream_<stride>_start_line``
+     - ``prefetch_stream``
+     - the line of the page at which the stream starts, 0 to 63
    * - ``prefetch_stream_<stride>_useful``,
        ``prefetch_stream_<stride>_late``
      - ``prefetch_stream``

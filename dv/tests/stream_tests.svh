@@ -32,11 +32,17 @@ endfunction
 // one-a-cycle stream on that port, and -1 hands them to the ports in turn. The
 // residency is the mean time from the first Data beat to the CompAck of the
 // fills whose first beat came in the window.
+//
+// We draw the start line in the page from the seed, like the word, because the
+// figures depend on where in the page the stream starts and line 0 is one of
+// the best starts.
 task automatic stream_busy(int stride, int per_cycle, string name, output real busy,
                            output real residency, input int load_port = -1);
   localparam int Loads = 3000;
   localparam int WindowFirst = 400;
   localparam int WindowLast = 2800;
+  localparam int PageLines = 1 << (PAGE_OFF_W - LINE_OFF_W);
+  int first_line;
   paddr_t base;
   longint start;
   longint window_start;
@@ -52,7 +58,9 @@ task automatic stream_busy(int stride, int per_cycle, string name, output real b
   bit demanded[longint];
   restart();
   pf_ctrl(1'b1);
-  base  = make_addr(fresh_tag(), 0, 0) | paddr_t'(8 * urand(WORDS_PER_LINE));
+  first_line = int'(urand(PageLines));
+  base = make_addr(fresh_tag(), first_line, 0) | paddr_t'(8 * urand(WORDS_PER_LINE));
+  figure($sformatf("prefetch_stream_%s_start_line", name), real'(first_line), "line");
   start = cycle + 4;
   for (int i = 0; i < Loads; i++) begin
     paddr_t addr;
