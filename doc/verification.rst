@@ -4168,18 +4168,19 @@ parallel decision (two READ_L2 of one line).
 The prefetcher tests and the miss-mode trace with the prefetcher on pass at
 the seeds of the test list, and passed again at two or three other seeds each
 (one for ``prefetch_stream``), which are not in the list. On the current
-design ``prefetch_stream`` measured ``fill_channel_busy`` at 93.58% with 16
-prefetch-queue entries (93.66% and 92.71% at strides of 128 and 192 bytes,
-99.83% for the loop unrolled over three ports), and
-``pfq8_prefetch_stream`` at 94.79% with 8 (93.84%, 94.88% and 100.00%). With
-every load on port 0 the stream measured 97.57%, 95.49% and 93.06% at the
-three strides, under either engine setting. The mean fill-buffer residency,
-from a fill's first Data beat to its CompAck, was 15.41 to 15.75 cycles on the
-three ports and 15.90 to 16.00 on port 0, against the 16 cycles that 8 slots
-allow at one line per two cycles, and each row fails above that. While the
-fill unit retired an entry only after its CompAck had been queued, and that
-CompAck waited for the merged loads' answers, the same rows gave 89.84%,
-86.11% and 92.36% at 16.14 to 16.28 cycles. In
+design, over 3,000 loads with the start line in the page drawn from the seed,
+``prefetch_stream`` measured ``fill_channel_busy`` at 93.27%, 87.17% and
+91.40% at strides of 64, 128 and 192 bytes, from lines 39, 4 and 39 (99.94% to
+100% for the loop unrolled over three ports), ``prefetch_stream_engine_stride``
+at 88.29%, 93.06% and 93.69%, ``prefetch_stream_engine_both`` at 83.04%,
+88.33% and 92.00%, and ``pfq8_prefetch_stream`` at 92.90%, 92.92% and 93.31%.
+With every load on port 0 the stream measured 97.75%, 95.50% and 93.46% with
+the stride engine and 97.67%, 94.04% and 92.75% with both. The mean
+fill-buffer residency, from a fill's first Data beat to its CompAck, was 15.16
+to 16.03 cycles on the three ports and 15.91 to 16.00 on port 0, against the
+16 cycles that 8 slots allow at one line per two cycles, and each row fails
+above that. Four more seeds a pattern gave the ranges of the README's results
+table. In
 ``prefetch_port_wait`` every port waited at most one cycle for a forced slot
 and accepted 0.86 loads a cycle (0.89 with 8 entries), and every ready-low
 cycle was a forced cycle of the model.
@@ -4859,8 +4860,9 @@ extended model. Coverage and the mutants of the new files were not run.
 
 With training loads swapped by one or two places (150 to 170 of the 400
 loads moved) the covered shares are 94.1, 94.1, 95.8 and 94.6 %. The
-prefetch stream keeps the fill channel 93.6 % busy with ENGINE at stride and
-91.6 % with both.
+prefetch stream on the three ports keeps the fill channel 84.9 % to 94.4 %
+busy at a one-line stride with ENGINE at stride and 83.0 % to 88.7 % with both
+(README, Known issues).
 
 We traced ``delta_stream_busy`` at its seed with monitors added to a copy of
 the bench in the build folder. The fill channel goes idle because of one data

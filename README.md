@@ -104,13 +104,13 @@ their row. The `make test` figures were measured on the current design. The
 | Loads per cycle to different banks | 3 | 3.00 (`hit_bandwidth`) | `make test` |
 | Load latency with a correctable error | at most 7 cycles | 6 cycles (`ecc_load_correctable`) | `make test` |
 | Demand allocation with every entry held by prefetches | within 2 cycles of the tag result | 1 cycle, measured through the read header of one to three reclaiming demands (`reclaim_alloc_latency`), with every lane on a prefetch entry's line at 8 entries (`mshr8_reclaim_lanes_on_prefetches`), and checked in `unit_mshr_reclaim_burst`; within 2 cycles with hits on the prefetch's line in the other lanes (`window_reclaim_lane_hit`) | `make test` |
-| Fill channel busy on a strided stream, 15-cycle L2, one PC, one load per two cycles, every load at the same word of its line | 90% | loads on ports 0, 1 and 2 in turn: 93.6% at a one-line stride, 93.7% and 92.7% at two and three lines (`prefetch_stream`), 91.6%, 93.5% and 93.8% with both engines on (`prefetch_stream_engine_both`), 94.8%, 93.8% and 94.9% with an 8-entry prefetch queue (`pfq8_prefetch_stream`); every load on port 0: 97.6%, 95.5% and 93.1%, under either engine setting (`prefetch_stream_port0_*`, `prefetch_stream_both_port0_*`) | `make test` |
+| Fill channel busy on a strided stream, 15-cycle L2, one PC, one load per two cycles, every load at the same word of its line | 90% | over 3,000 loads, from the 400th load's due cycle to the 2,800th's, with the start line in the page drawn from the seed, at the listed seeds and four more a pattern: loads on ports 0, 1 and 2 in turn 84.9% to 94.4% at a one-line stride, 87.2% to 94.1% at two lines and 88.2% to 93.7% at three (`prefetch_stream`, `prefetch_stream_engine_stride`), 83.0% to 88.7%, 88.3% to 93.6% and 90.5% to 92.5% with both engines on (`prefetch_stream_engine_both`), 86.2% to 94.7%, 85.5% to 93.0% and 93.1% to 94.9% with an 8-entry prefetch queue (`pfq8_prefetch_stream`); every load on port 0: 97.7% to 97.8%, 94.0% to 95.5% and 92.8% to 93.5%, under either engine setting (`prefetch_stream_port0_*`, `prefetch_stream_both_port0_*`). Missed on the three ports at every stride (known issue) | `make test` |
 | Loads of a line-delta pattern from one PC, one every four cycles, 15-cycle L2, that find their line present or in flight (a hit in t+5, or a read of the line sent before the load's own miss could have sent one) after the first 64 loads, delta engine | 90% | 94.1% (+1 +2), 94.6% (+1 +1 +2), 95.5% (+1 +1 +1 +2), 94.6% (+3 -1 +2) (`delta_streams`), against 92.3%, 94.6%, 95.2% and 91.7% with the stride engine | `make test` |
 | The same patterns with training loads swapped by up to two places | the pattern stays locked | no restart after the first 64 loads, 94.1%, 94.1%, 95.8% and 94.6% found (`delta_swapped`) | `make test` |
 | Fill channel busy on the same patterns with a load every cycle, delta engine | 90% | 81.1%, 79.7%, 80.4% and 79.7% (`delta_stream_busy`, known issue) | `make test` |
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle, in a burst of `MSHR_ENTRIES` read misses from idle | 1 | 1.00 (`header_rate`) | `make test` |
-| Fill-buffer residency per line | 8 lines cover one line per two cycles (16 cycles) | 15.7 cycles (`fill_stream`); 15.4 to 15.8 cycles in the strided streams on the three ports and 15.9 to 16.0 with every load on port 0 (`prefetch_stream*`) | `make test` |
+| Fill-buffer residency per line | 8 lines cover one line per two cycles (16 cycles) | 15.7 cycles (`fill_stream`); 15.0 to 16.3 cycles in the long strided streams on the three ports, above 16 in four runs at one and two lines (known issue), and 15.9 to 16.0 with every load on port 0 (`prefetch_stream*`) | `make test` |
 | Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -252.9 ps in the MSHR file, -51.7 ps in the link and -38.2 ps in the RAS unit (from a store port's valid input), every other unit met (known issue) | `make synth` |
 | Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +62 ps | `make synth` |
 | Cells and area, full size | | 578,317 cells (94,646 registers), 107,416 um2 | `make synth` |
@@ -223,8 +223,8 @@ section passed (486 checks).
 
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
-`make test` but do not fail it. It holds the layout, the full-size timing and
-`delta_stream_busy`.
+`make test` but do not fail it. It holds the layout, the full-size timing,
+`delta_stream_busy` and the three strided-stream rows on three ports.
 
 - `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
   layout of the final RTL routed every net with no router or antenna
@@ -307,6 +307,30 @@ the suite, one a line with its reason. Listed tests are run and reported by
   queue gave 84.3% to 86.6% and was not kept. A retry-queue waiter with a
   reserved MSHR entry getting back into its lane ahead of replayed loads is
   the next step. The verification plan gives the trace.
+- The strided stream misses the fill channel's 90% over a long stream on the
+  three ports. Over 3,000 loads, from the 400th load's due cycle to the
+  2,800th's, with the start line in the page drawn from the seed, the one-PC
+  stream on load ports 0, 1 and 2 in turn keeps the channel 84.9% to 94.4%
+  busy at a one-line stride, 87.2% to 94.1% at two lines and 88.2% to 93.7%
+  at three with the stride engine, 83.0% to 88.7%, 88.3% to 93.6% and 90.5%
+  to 92.5% with both engines, and 86.2% to 94.7%, 85.5% to 93.0% and 93.1% to
+  94.9% with an 8-entry prefetch queue (`make test`, the listed rows and four
+  more seeds a pattern). The residency reaches 16.3 cycles at one line. The
+  rows `prefetch_stream` (87.2% at two lines from line 4),
+  `prefetch_stream_engine_stride` (88.3% at one line from line 48) and
+  `prefetch_stream_engine_both` (83.0% and 88.3% at one and two lines) fail
+  and are listed. With every load on port 0 the target is met (92.8% or
+  more). Two causes meet. Every load has the same word offset and every fill
+  writes that word, so one data bank is busy in every cycle of the window,
+  and the channel runs at the rate at which loads get through that bank,
+  less the bank slots of retry-queue passes and replays that answer nothing.
+  And nothing ties the three ports' progress together, so their lags drift
+  apart until the stride entry's training rules lose the stream, the
+  prefetches cover fewer lines and more loads pass through the retry queue.
+  No small mend keeps the interface specification. The training rules are
+  fixed there, oldest-first bank arbitration breaks its rule that aged loads
+  of one bank take turns, and spreading a stream over the banks changes its
+  bank mapping.
 - CI misses the half hour aimed at. A clean-clone run of the final RTL took
   2,119 s on the 8-core machine, and 2,988 s while other simulations shared
   it, and the longest formal proof (`top_answers`, 695 s) runs beside the
@@ -321,13 +345,10 @@ benches:
 
 - The prefetcher trains with 4 page bits, so loads on pages 16 apart share an
   entry.
-- The stream tests take only the stream's address and data from the seed.
-  Run at three more seeds each, `prefetch_stream`, its two engine settings,
-  `pfq8_prefetch_stream` and the rows with every load on port 0 gave the same
-  figures cycle for cycle, so those seed rows were not kept. With every load
-  on port 0 the residency is 15.9 to 16.0 cycles, at the target with no
-  margin. The margin of the stream figures against other L2 latencies and
-  load timings is unmeasured.
+- The stream tests take only the stream's address, its start line in the page
+  and its data from the seed. With every load on port 0 the residency is 15.9
+  to 16.0 cycles, at the target with no margin. The margin of the stream
+  figures against other L2 latencies and load timings is unmeasured.
 - One error record a cycle enters the record queue, in the order that the
   interface specification gives, and the others of that cycle are only
   counted. DOUBLE injection has no effect on MSHR and retry-queue entries, for
