@@ -10,8 +10,9 @@ follow in the second table. The prefetcher's distance, training queue and
 forced slots were reviewed in the same way, and the third table holds that
 result. Test names are those of ``dv/tests.list``, and the
 models are those of ``dv/model`` (run by ``make model``). Every test named
-below is in the test list, and only ``delta_stream_busy`` stands in the
-known-issues list (row 26).
+below is in the test list. ``delta_stream_busy`` (row 26) and
+``prefetch_stream`` (row 9, with its two engine rows) stand in the
+known-issues list.
 
 First review
 ============
@@ -97,8 +98,11 @@ First review
      - With a four-line fill buffer and about nine cycles per line, one line
        per two cycles needs 4.05 lines, so the fill channel cannot reach 90%.
      - Target missed
-     - The fill buffer holds eight lines.
-     - ``prefetch_stream`` (``fill_channel_busy``),
+     - The fill buffer holds eight lines. Over a long stream on three ports
+       the target is still missed, because the stream's one data bank is busy
+       in every cycle and the ports drift apart until the stride entry loses
+       the stream. It stands in the known issues of the README.
+     - ``prefetch_stream`` (``fill_channel_busy``, known issue),
        ``fill_stream`` (``response_channel_data_busy``,
        ``fill_buffer_residency``)
    * - 10
