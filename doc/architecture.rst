@@ -487,11 +487,13 @@ waking them at every install only adds passes (a strided stream's fill channel
 fell by four points). Releases and installs are registered before
 the 32 line compares, so an entry wakes the cycle after them, and a push checks
 the registered ones only. A freed MSHR entry is reserved for the
-oldest waiter. Injection is valid/ready, into the entry's own load lane or
-store lane 0, with a flag when the entry failed its parity check. The oldest
-awake STORE is injected first, and otherwise the oldest awake entry. Loads can
-wait long for their lanes under core traffic, and a STORE behind them would
-hold an ordered op's answer past its bound.
+oldest waiter. One entry leaves the queue a cycle. The oldest awake load moves
+to a two-entry buffer that injects into the load's own lane, and the oldest
+awake STORE to a one-entry register that injects into the store lane of its
+port, both valid/ready and with a flag when the entry failed its parity check.
+The STORE goes first when both could leave. A load at the head of its buffer
+can wait many cycles for its lane behind replays and merged-load returns, and a
+STORE that waited behind it would hold an ordered op's answer past its bound.
 
 A STORE that comes back from the queue is the pending store miss, so it must
 end with DONE or ERROR and never with RETRY. Its pass can still fail like any
@@ -883,7 +885,7 @@ merges, is never reclaimed, and the fill unit answers its loads and store
 ERROR, installs nothing and retires it. Its record is queued with the line
 captured in the cycle of the failure, because the entry can be freed and
 reused before the one-a-cycle record port gets to it. The retry queue checks
-an entry as it moves to the output buffer. The entry goes on to its lane
+an entry as it moves to its output place. The entry goes on to its lane
 marked, and the lane answers it ERROR from its own S5 without reading tags or
 banks. A marked store ends the pending store miss, so the store port's order
 rules need nothing new.

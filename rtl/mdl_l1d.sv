@@ -161,6 +161,9 @@ module mdl_l1d
   mshr_cmd_t                                                      entry_freed;
   rq_inj_t                                                        rq_inj;
   logic                                                           rq_inj_ready;
+  rq_inj_t                                                        rq_st_inj;
+  logic                                                           rq_st_inj_ready;
+  logic                                                           rq_st_inj_error;
 
   // MSHR file and link
   mshr_req_t                                                      mshr_req;
@@ -298,6 +301,9 @@ module mdl_l1d
       .rq_inj_i        (rq_inj),
       .rq_inj_error_i  (rq_inj_error),
       .rq_inj_ready_o  (rq_inj_ready),
+      .rq_st_inj_i     (rq_st_inj),
+      .rq_st_inj_error_i(rq_st_inj_error),
+      .rq_st_inj_ready_o(rq_st_inj_ready),
       .fill_ret_i      (fill_ret),
       .ret_done_o      (ret_done),
       .st_done_i       (st_done),
@@ -424,6 +430,9 @@ module mdl_l1d
       .inj_o         (rq_inj),
       .inj_error_o   (rq_inj_error),
       .inj_ready_i   (rq_inj_ready),
+      .st_inj_o      (rq_st_inj),
+      .st_inj_error_o(rq_st_inj_error),
+      .st_inj_ready_i(rq_st_inj_ready),
       .ras_par_o     (rq_ras_par),
       .inj_i         (inj),
       .inj_done_o    (rq_inj_done)

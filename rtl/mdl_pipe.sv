@@ -57,6 +57,9 @@ module mdl_pipe
     input  rq_inj_t                          rq_inj_i,
     input  logic                             rq_inj_error_i,
     output logic                             rq_inj_ready_o,
+    input  rq_inj_t                          rq_st_inj_i,
+    input  logic                             rq_st_inj_error_i,
+    output logic                             rq_st_inj_ready_o,
 
     // Fills
     input  fill_ret_t [NUM_LD_PORTS-1:0] fill_ret_i,
@@ -294,8 +297,7 @@ module mdl_pipe
     logic st_rq_valid;
 
     // A retried store comes back on the lane of its own port, where it is answered
-    assign st_rq_valid = rq_inj_i.valid && (rq_inj_i.lane == LANE_W'(NUM_LD_PORTS)) &&
-        (rq_inj_i.op.port == PORT_W'(port));
+    assign st_rq_valid = rq_st_inj_i.valid && (rq_st_inj_i.op.port == PORT_W'(port));
 
     mdl_pipe_store_lane #(
         .NUM_SETS(NUM_SETS),
@@ -312,8 +314,8 @@ module mdl_pipe
         .amo_resp_i       (amo_resp_i),
         .amo_resp_ready_o (st_amo_ready[port]),
         .rq_valid_i       (st_rq_valid),
-        .rq_op_i          (rq_inj_i.op),
-        .rq_error_i       (rq_inj_error_i),
+        .rq_op_i          (rq_st_inj_i.op),
+        .rq_error_i       (rq_st_inj_error_i),
         .rq_ready_o       (st_rq_ready[port]),
         .done_i           (lane_done),
         .done_ready_o     (st_done_ready[port]),
@@ -369,15 +371,16 @@ module mdl_pipe
   end
 
   always_comb begin
-    rq_inj_ready_o = 1'b0;
-    for (int port = 0; port < NUM_ST_PORTS; port++) begin
-      if (rq_inj_i.op.port == PORT_W'(port)) begin
-        rq_inj_ready_o = st_rq_ready[port];
-      end
-    end
+    rq_inj_ready_o    = 1'b0;
+    rq_st_inj_ready_o = 1'b0;
     for (int port = 0; port < NUM_LD_PORTS; port++) begin
       if (rq_inj_i.lane == LANE_W'(port)) begin
         rq_inj_ready_o = ld_rq_ready[port];
+      end
+    end
+    for (int port = 0; port < NUM_ST_PORTS; port++) begin
+      if (rq_st_inj_i.op.port == PORT_W'(port)) begin
+        rq_st_inj_ready_o = st_rq_ready[port];
       end
     end
   end
@@ -807,7 +810,9 @@ module mdl_pipe
 
   `MDL_ASSERT_HANDSHAKE(rq_inj_hs, rq_inj_i.valid, rq_inj_ready_o, rq_inj_i)
   `MDL_ASSERT_HANDSHAKE(st_done_hs, st_done_i.valid, st_done_ready_o, st_done_i)
-  `MDL_ASSERT(rq_inj_lane, rq_inj_i.valid |-> rq_inj_i.lane <= LANE_W'(NUM_LD_PORTS))
+  `MDL_ASSERT_HANDSHAKE(rq_st_inj_hs, rq_st_inj_i.valid, rq_st_inj_ready_o, rq_st_inj_i)
+  `MDL_ASSERT(rq_inj_lane, rq_inj_i.valid |-> rq_inj_i.lane < LANE_W'(NUM_LD_PORTS))
+  `MDL_ASSERT(rq_st_inj_port, rq_st_inj_i.valid |-> rq_st_inj_i.op.port < PORT_W'(NUM_ST_PORTS))
   `MDL_ASSERT(st_done_port, st_done_i.valid |-> st_done_i.port < PORT_W'(NUM_ST_PORTS))
   `MDL_ASSERT(st_done_for_pending, st_done_i.valid |-> pending_q)
   `MDL_ASSERT(one_amo_report, !(st_amo_req[0].valid && st_amo_req[1].valid))

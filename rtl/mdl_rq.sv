@@ -1,8 +1,9 @@
 // Retry queue of demands waiting for an MSHR entry, a transaction ID or a write-back release.
 // Entries are flops kept in age order, oldest at index 0, and the queue closes up behind the
 // one entry that leaves each cycle. An entry wakes on its event, or, for a STORE, when a fill
-// installs its line writable. It is then moved to a two-entry output buffer, the oldest awake
-// STORE first and otherwise the oldest awake entry, and injected into its lane with retried set. An entry that fails its parity check on
+// installs its line writable. A load then moves, oldest awake first, to a two-entry output
+// buffer for the load lanes, and a STORE to a register of its own for the store lanes, and
+// each is injected into its lane with retried set. An entry that fails its parity check on
 // the way out is injected marked, for an ERROR answer. Write-back releases and installs are
 // registered before they wake entries, which keeps the line compares off the write-back
 // buffer's acknowledge path and off the fill decision.
@@ -33,10 +34,15 @@ module mdl_rq
     input m_act_t m_fill_act_i = '0,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Injection into the lanes
+    // Injection into the load lanes
     output rq_inj_t inj_o,
     output logic    inj_error_o,
     input  logic    inj_ready_i,
+
+    // Injection into the store lanes
+    output rq_inj_t st_inj_o,
+    output logic    st_inj_error_o,
+    input  logic    st_inj_ready_i,
 
     output ras_entry_evt_t ras_par_o,
 
@@ -65,6 +71,10 @@ module mdl_rq
   rq_inj_t        [           1:0] out_d;
   logic           [           1:0] out_error_q;
   logic           [           1:0] out_error_d;
+  rq_inj_t                         st_out_q;
+  rq_inj_t                         st_out_d;
+  logic                            st_out_error_q;
+  logic                            st_out_error_d;
   ras_entry_evt_t                  ras_par_q;
   ras_entry_evt_t                  ras_par_d;
   id_event_t                       id_done_q;
@@ -184,15 +194,17 @@ module mdl_rq
     end
   end
 
-  // Oldest awake entry to the output buffer. An awake STORE goes ahead of older loads, which
-  // can wait long for their lanes under core traffic, while the answer of an ordered op that
-  // waits here as a STORE is bounded from its install.
-  logic                  take_found;
-  logic      [POS_W-1:0] take_pos;
+  // Oldest awake entry of each kind to its output place. A STORE, which is also how the line
+  // request of an ordered op waits here, has a place of its own, because a load at the head
+  // of the load buffer can wait long for its lane behind replays and merged-load returns,
+  // while the op's answer is bounded from its install.
   logic                  store_found;
   logic      [POS_W-1:0] store_pos;
   logic                  load_found;
   logic      [POS_W-1:0] load_pos;
+  logic                  store_take;
+  logic                  load_take;
+  logic      [POS_W-1:0] take_pos;
   logic                  out_accept;
   logic                  out_load;
   rq_entry_t             taken_entry;
@@ -215,14 +227,19 @@ module mdl_rq
         end
       end
     end
-    take_found = store_found || load_found;
-    take_pos   = store_found ? store_pos : load_pos;
   end
 
-  // The buffer takes an entry whenever its second place is free, so the queue never waits
-  // for the lane's ready, which arrives late in the cycle
+  // One entry leaves a cycle. Each place takes one whenever it is free, so the queue never
+  // waits for a lane's ready, which arrives late in the cycle.
+  assign store_take = store_found && !st_out_q.valid;
+  assign load_take  = load_found && !out_q[1].valid && !store_take;
+  assign take_pos   = store_take ? store_pos : load_pos;
+
+  logic st_accept;
+
   assign out_accept  = out_q[0].valid && inj_ready_i;
-  assign out_load    = take_found && !out_q[1].valid;
+  assign st_accept   = st_out_q.valid && st_inj_ready_i;
+  assign out_load    = store_take || load_take;
   assign taken_entry = entry_q[take_pos];
   assign taken_bad   = ^taken_entry;
 
@@ -231,19 +248,29 @@ module mdl_rq
     taken_inj.valid = 1'b1;
     taken_inj.op = taken_entry.op;
     taken_inj.op.retried = 1'b1;
-    taken_inj.lane = (taken_entry.op.kind == OP_STORE) ? STORE_LANE : LANE_W'(taken_entry.op.port);
+    taken_inj.lane = store_take ? STORE_LANE : LANE_W'(taken_entry.op.port);
   end
 
   always_comb begin
-    out_d       = out_q;
-    out_error_d = out_error_q;
+    out_d          = out_q;
+    out_error_d    = out_error_q;
+    st_out_d       = st_out_q;
+    st_out_error_d = st_out_error_q;
     if (out_accept) begin
       out_d[0]       = out_q[1];
       out_d[1]       = '0;
       out_error_d[0] = out_error_q[1];
       out_error_d[1] = 1'b0;
     end
-    if (out_load) begin
+    if (st_accept) begin
+      st_out_d       = '0;
+      st_out_error_d = 1'b0;
+    end
+    if (store_take) begin
+      st_out_d       = taken_inj;
+      st_out_error_d = taken_bad;
+    end
+    if (load_take) begin
       if (!out_d[0].valid) begin
         out_d[0]       = taken_inj;
         out_error_d[0] = taken_bad;
@@ -295,7 +322,8 @@ module mdl_rq
       end
     end
     count_d = base + push_count;
-    free_d  = CNT_W'(RQ_ENTRIES) - count_d - CNT_W'(out_d[0].valid) - CNT_W'(out_d[1].valid);
+    free_d  = CNT_W'(RQ_ENTRIES) - count_d - CNT_W'(out_d[0].valid) - CNT_W'(out_d[1].valid)
+            - CNT_W'(st_out_d.valid);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,6 +333,8 @@ module mdl_rq
       free_q      <= CNT_W'(RQ_ENTRIES);
       out_q       <= '0;
       out_error_q <= '0;
+      st_out_q    <= '0;
+      st_out_error_q <= 1'b0;
       ras_par_q   <= '0;
       id_done_q   <= '0;
       release_q   <= '0;
@@ -315,6 +345,8 @@ module mdl_rq
       free_q      <= free_d;
       out_q       <= out_d;
       out_error_q <= out_error_d;
+      st_out_q    <= st_out_d;
+      st_out_error_q <= st_out_error_d;
       ras_par_q   <= ras_par_d;
       id_done_q   <= id_done_i;
       release_q   <= line_release_i;
@@ -331,15 +363,22 @@ module mdl_rq
   assign waiters_o   = |waiting_entry;
   assign inj_o       = out_q[0];
   assign inj_error_o = out_error_q[0];
+  assign st_inj_o       = st_out_q;
+  assign st_inj_error_o = st_out_error_q;
   assign ras_par_o   = ras_par_q;
 
   // Assertions
 `ifndef SYNTHESIS
   logic [CNT_W-1:0] out_count;
 
-  assign out_count = CNT_W'(out_q[0].valid) + CNT_W'(out_q[1].valid);
+  assign out_count = CNT_W'(out_q[0].valid) + CNT_W'(out_q[1].valid) + CNT_W'(st_out_q.valid);
 
   `MDL_ASSERT_HANDSHAKE(inj_handshake, inj_o.valid, inj_ready_i, {inj_o, inj_error_o})
+  `MDL_ASSERT_HANDSHAKE(st_inj_handshake, st_inj_o.valid, st_inj_ready_i,
+                        {st_inj_o, st_inj_error_o})
+  `MDL_ASSERT(loads_to_load_lanes, inj_o.valid |-> (inj_o.lane != STORE_LANE))
+  `MDL_ASSERT(stores_to_store_lanes, st_inj_o.valid |-> (st_inj_o.lane == STORE_LANE))
+  `MDL_COVER(store_passes_waiting_load, st_inj_o.valid && inj_o.valid && !inj_ready_i)
   `MDL_ASSERT(push_fits, push_count <= free_q)
   `MDL_ASSERT(count_in_range, (count_q + out_count) <= CNT_W'(RQ_ENTRIES))
   `MDL_ASSERT(free_matches, free_q == (CNT_W'(RQ_ENTRIES) - count_q - out_count))

@@ -65,6 +65,9 @@ module tb_mshr
   rq_inj_t                             inj;
   logic                                inj_error;
   logic                                inj_ready;
+  rq_inj_t                             st_inj;
+  logic                                st_inj_error;
+  logic                                st_inj_ready;
   logic                                view_error;
   ras_entry_evt_t                      mshr_par;
   ras_entry_evt_t                      rq_par;
@@ -140,6 +143,9 @@ module tb_mshr
       .inj_o         (inj),
       .inj_error_o   (inj_error),
       .inj_ready_i   (inj_ready),
+      .st_inj_o      (st_inj),
+      .st_inj_error_o(st_inj_error),
+      .st_inj_ready_i(st_inj_ready),
       .ras_par_o     (rq_par),
       .inj_i         (rq_inj_ctrl),
       .inj_done_o    (rq_inj_done)
@@ -411,8 +417,9 @@ module tb_mshr
   } model_rq_t;
 
   model_rq_t   rq_model     [$];
-  // The two-entry output buffer, oldest first
+  // The two-entry load buffer, oldest first, and the STORE's place
   model_rq_t   rq_slots     [$];
+  model_rq_t   st_slots     [$];
   id_event_t   last_id_done;
   line_event_t last_release;
 
@@ -608,7 +615,8 @@ module tb_mshr
       end
     end
 
-    inj_ready = $urandom_range(99) < inject_ready_percent;
+    inj_ready    = $urandom_range(99) < inject_ready_percent;
+    st_inj_ready = $urandom_range(99) < inject_ready_percent;
 
     // Misses: staged ones, else resends and new traffic
     misses = 0;
@@ -1627,11 +1635,54 @@ module tb_mshr
     return reissue;
   endfunction
 
-  // Retry queue model: wake-ups, output slot and pushes
+  // An output place against the head of its model
+  function automatic void check_injection(rq_inj_t seen, logic seen_error, model_rq_t slots[$],
+                                          bit store);
+    logic [LANE_W-1:0] lane;
+    if (seen.valid !== (slots.size() != 0)) begin
+      fail($sformatf("%s injection valid %b, the model %0d buffered", store ? "store" : "load",
+                     seen.valid, slots.size()));
+      return;
+    end
+    if (slots.size() == 0) return;
+    if ((slots[0].op.kind == OP_STORE) != store) begin
+      fail($sformatf("tag %0d in the %s place", slots[0].op.tag, store ? "store" : "load"));
+    end
+    lane = store ? LANE_W'(3) : LANE_W'(slots[0].op.port);
+    if (seen.op.tag != slots[0].op.tag || seen.op.paddr != slots[0].op.paddr ||
+        !seen.op.retried || seen.lane != lane) begin
+      fail($sformatf("injection of tag %0d, the model tag %0d", seen.op.tag, slots[0].op.tag));
+    end
+    if (seen_error !== slots[0].bad) begin
+      fail($sformatf("injection error %b, the model %b", seen_error, slots[0].bad));
+    end
+  endfunction
+
+  // An injected entry comes back as a resend two cycles later
+  function automatic void resend_injected(model_rq_t entry, logic [LANE_W-1:0] lane);
+    int      tag;
+    resend_t again;
+    tag = int'(entry.op.tag);
+    if (!demands[tag].live || demands[tag].state != D_QUEUED) begin
+      fail($sformatf("injection of tag %0d, which is not queued", tag));
+    end
+    again.ready_at       = cycle + 2;
+    again.req            = '0;
+    again.req.valid      = 1'b1;
+    again.req.op         = entry.op;
+    again.req.op.retried = 1'b1;
+    again.req.lane       = lane;
+    again.req.write      = entry.op.kind == OP_STORE;
+    demands[tag].state   = D_RESEND;
+    resend.push_back(again);
+  endfunction
+
+  // Retry queue model: wake-ups, output places and pushes
   task automatic rq_edge();
     bit existing_waiter;
     bit waiters;
-    bit loadable;
+    bit load_loadable;
+    bit store_loadable;
 
     // Holds for the retry queue
     waiters = 1'b0;
@@ -1651,58 +1702,39 @@ module tb_mshr
       last_release_event = cycle;
     end
 
-    if (int'(rq_free_cnt) != RQ_ENTRIES - rq_model.size() - rq_slots.size()) begin
+    if (int'(rq_free_cnt) != RQ_ENTRIES - rq_model.size() - rq_slots.size() - st_slots.size()) begin
       fail($sformatf(
            "retry queue free count %0d, the model %0d",
            rq_free_cnt,
-           RQ_ENTRIES - rq_model.size() - rq_slots.size()
+           RQ_ENTRIES - rq_model.size() - rq_slots.size() - st_slots.size()
            ));
     end
 
-    // Output buffer against the model. The buffer takes an awake entry whenever its second
-    // place was free at the start of the cycle.
-    loadable = rq_slots.size() < 2;
-    if (inj.valid !== (rq_slots.size() != 0)) begin
-      fail($sformatf("injection valid %b, the model %0d buffered", inj.valid, rq_slots.size()));
-    end else if (rq_slots.size() != 0) begin
-      logic [LANE_W-1:0] lane;
-      lane = (rq_slots[0].op.kind == OP_STORE) ? LANE_W'(3) : LANE_W'(rq_slots[0].op.port);
-      if (inj.op.tag != rq_slots[0].op.tag || inj.op.paddr != rq_slots[0].op.paddr ||
-          !inj.op.retried || inj.lane != lane) begin
-        fail($sformatf("injection of tag %0d, the model tag %0d", inj.op.tag, rq_slots[0].op.tag));
-      end
-      if (inj_error !== rq_slots[0].bad) begin
-        fail($sformatf("injection error %b, the model %b", inj_error, rq_slots[0].bad));
-      end
-    end
-    if (rq_slots.size() != 0 && inj_ready) begin
-      int      tag;
-      resend_t again;
-      tag = int'(rq_slots[0].op.tag);
-      if (!demands[tag].live || demands[tag].state != D_QUEUED) begin
-        fail($sformatf("injection of tag %0d, which is not queued", tag));
-      end
-      again.ready_at       = cycle + 2;
-      again.req            = '0;
-      again.req.valid      = 1'b1;
-      again.req.op         = rq_slots[0].op;
-      again.req.op.retried = 1'b1;
-      again.req.lane       = inj.lane;
-      again.req.write      = rq_slots[0].op.kind == OP_STORE;
-      demands[tag].state   = D_RESEND;
-      resend.push_back(again);
-      void'(rq_slots.pop_front());
-    end
-    // The oldest awake STORE goes ahead of older awake loads
-    if (loadable) begin
+    // Output places against the model: two for loads and one for a STORE. Each takes the
+    // oldest awake entry of its kind whenever it was free at the start of the cycle, the
+    // STORE's first, and one entry leaves the queue a cycle.
+    load_loadable  = rq_slots.size() < 2;
+    store_loadable = st_slots.size() == 0;
+    check_injection(inj, inj_error, rq_slots, 1'b0);
+    check_injection(st_inj, st_inj_error, st_slots, 1'b1);
+    if (rq_slots.size() != 0 && inj_ready) resend_injected(rq_slots.pop_front(), inj.lane);
+    if (st_slots.size() != 0 && st_inj_ready) resend_injected(st_slots.pop_front(), st_inj.lane);
+    begin
+      int store_at;
+      int load_at;
       int take;
-      take = -1;
+      store_at = -1;
+      load_at  = -1;
       foreach (rq_model[index]) begin
-        if (rq_model[index].awake && (take < 0 || (rq_model[index].op.kind == OP_STORE
-                                                   && rq_model[take].op.kind != OP_STORE))) begin
-          take = index;
+        if (rq_model[index].awake) begin
+          if (rq_model[index].op.kind == OP_STORE) begin
+            if (store_at < 0) store_at = index;
+          end else if (load_at < 0) begin
+            load_at = index;
+          end
         end
       end
+      take = (store_loadable && store_at >= 0) ? store_at : load_loadable ? load_at : -1;
       if (take >= 0) begin
         if (rq_model[take].bad) begin
           record_t want;
@@ -1710,7 +1742,8 @@ module tb_mshr
           want.line  = line_of(rq_model[take].op.paddr);
           rq_records.push_back(want);
         end
-        rq_slots.push_back(rq_model[take]);
+        if (take == store_at) st_slots.push_back(rq_model[take]);
+        else rq_slots.push_back(rq_model[take]);
         rq_model.delete(take);
       end
     end
@@ -1915,6 +1948,7 @@ module tb_mshr
     installed.delete();
     wb_release_at.delete();
     rq_slots.delete();
+    st_slots.delete();
     staged_any   = 1'b0;
     probe        = '0;
     demands_live = 0;
@@ -1961,6 +1995,7 @@ module tb_mshr
     id_done        = '0;
     line_release   = '0;
     inj_ready      = 1'b0;
+    st_inj_ready   = 1'b0;
     untracked_cnt  = '0;
     free_ids       = '0;
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
@@ -2030,7 +2065,8 @@ module tb_mshr
               0
           ) == 0 && count_entries(
               1
-          ) == 0 && rq_model.size() == 0 && rq_slots.size() == 0 && resend.size() == 0) begin
+          ) == 0 && rq_model.size() == 0 && rq_slots.size() == 0 && st_slots.size() == 0 &&
+              resend.size() == 0) begin
         break;
       end
       run_cycle();
@@ -2045,7 +2081,8 @@ module tb_mshr
       end
     end
     if (count_entries(0) + count_entries(1) != 0) fail("entries left after the drain");
-    if (rq_model.size() != 0 || rq_slots.size() != 0) fail("retry queue not empty after the drain");
+    if (rq_model.size() != 0 || rq_slots.size() != 0 || st_slots.size() != 0)
+      fail("retry queue not empty after the drain");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2475,7 +2512,7 @@ module tb_mshr
       end
     end
     run(40);
-    if (rq_model.size() + rq_slots.size() != 9) begin
+    if (rq_model.size() + rq_slots.size() + st_slots.size() != 9) begin
       fail($sformatf("%0d demands queued, expected 9", rq_model.size()));
     end
     drain();
@@ -2497,7 +2534,7 @@ module tb_mshr
       if (line_index >= MSHR_ENTRIES + RQ_ENTRIES + 6) break;
     end
     run(5);
-    if (rq_model.size() + rq_slots.size() != RQ_ENTRIES) begin
+    if (rq_model.size() + rq_slots.size() + st_slots.size() != RQ_ENTRIES) begin
       fail($sformatf("%0d queued, expected a full queue of %0d", rq_model.size(), RQ_ENTRIES));
     end
     if (sum_rq_retry == 0) fail("no RETRY counted with the retry queue full");
@@ -2634,6 +2671,7 @@ module tb_mshr
     mshr_req_ready       = 1'b0;
     req_sent             = '0;
     inj_ready            = 1'b0;
+    st_inj_ready         = 1'b0;
     reset_models();
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
