@@ -569,7 +569,10 @@ earliest one cycle after the last answer. Each slot records the way that
 holds its line after its pass. While the slot still has loads to answer, the
 fill unit offers that way to victim selection as busy whenever a pass of the
 same set reaches S3, so no later fill evicts a line whose merged loads are
-still on their way to the ports, and no fill waits for another slot's loads.
+still on their way to the ports. A fill then takes another way, or, when none
+is left, answers its loads from the slot without installing. Only a fill that
+carries the pending store waits for a usable way, and the open ways can make
+that wait longer.
 
 M lane
 ------
