@@ -922,6 +922,16 @@ function automatic void note_beats(paddr_t lines[$]);
   end
 endfunction
 
+// The latest second beat of the line's fills from one cycle to another, or -1
+function automatic longint latest_beat(longint line, longint since, longint last);
+  longint found;
+  found = -1;
+  if (!line_beats.exists(line)) return -1;
+  foreach (line_beats[line][i])
+    if (line_beats[line][i] >= since && line_beats[line][i] <= last) found = line_beats[line][i];
+  return found;
+endfunction
+
 // The first second beat of the line's fills at or after a cycle, or -1
 function automatic longint beat_from(longint line, longint since);
   longint beats[$];
@@ -972,7 +982,9 @@ task automatic open_set_round(st_op_e op, int latency, int round);
   longint issued;
   longint taken;
   longint beat1;
-  longint answer;
+  longint answers[$];
+  longint worst;
+  longint since;
   longint wall;
   longint worst_load;
   int id;
@@ -1025,20 +1037,29 @@ task automatic open_set_round(st_op_e op, int latency, int round);
   note_beats(lines);
   st_port_mask = 2'b11;
 
-  // The operation, from its own fill. An answer RETRY after the fill counts,
-  // and the resend is then held to its own bounds by the sequencer's model.
+  // The operation, from its own fill. Each attempt ends with an answer RETRY
+  // or the final answer, and one whose line came before that answer is held to
+  // the bound from the latest such fill. A fill that lands after an answer
+  // RETRY belongs to the attempt that was answered, not to the resend.
   issued = start + 50;
-  beat1 = beat_from(line, issued);
-  answer = answer_from(id, beat1 >= 0 ? beat1 : issued);
-  figure($sformatf("open_set_fill_bound_answer_%0d", round),
-         real'(beat1 >= 0 && answer >= 0 ? answer - beat1 : -1), "cycles");
-  tb_check(beat1 >= 0, $sformatf("%s: no fill of the line arrived", what));
-  if (beat1 >= 0 && answer < 0)
-    tb_error($sformatf("%s: fill's second beat at %0d, never answered after it", what, beat1));
-  else if (beat1 >= 0)
-    tb_check(answer <= beat1 + SEQ_ANSWER_BOUND, $sformatf(
-             "%s: accepted at %0d, fill's second beat at %0d, first answered at %0d, %0d cycles after it, bound %0d",
-             what, taken, beat1, answer, answer - beat1, SEQ_ANSWER_BOUND));
+  if (late_retry_at.exists(id)) answers = late_retry_at[id];
+  answers.sort();
+  if (st_log.exists(id)) answers.push_back(st_log[id].resp);
+  tb_check(answers.size() > 0, $sformatf("%s: never answered", what));
+  worst = -1;
+  since = issued;
+  foreach (answers[a]) begin
+    beat1 = latest_beat(line, since, answers[a]);
+    if (beat1 >= 0) begin
+      if (answers[a] - beat1 > worst) worst = answers[a] - beat1;
+      tb_check(answers[a] <= beat1 + SEQ_ANSWER_BOUND, $sformatf(
+               "%s: accepted at %0d, fill's second beat at %0d, answered at %0d, %0d cycles after it, bound %0d",
+               what, taken, beat1, answers[a], answers[a] - beat1, SEQ_ANSWER_BOUND));
+    end
+    since = answers[a] + 1;
+  end
+  figure($sformatf("open_set_fill_bound_answer_%0d", round), real'(worst), "cycles");
+  tb_check(worst >= 0, $sformatf("%s: no fill of the line came before an answer", what));
   tb_check(store_status_is(id, STATUS_DONE), $sformatf("%s: answered %s, expected DONE", what,
            st_log.exists(id) ? st_log[id].status.name() : "nothing"));
   tb_check(writeback_ids(start, answered_or_now(id)) == 0, $sformatf(
