@@ -344,6 +344,16 @@ the suite, one a line with its reason. Listed tests are run and reported by
 Weaknesses that no failing test shows, found by reading the design or the
 benches:
 
+- A repair pass that invalidates a clean way with a bad tag or state releases
+  its line at once. If a fill slot still has merged loads of that line open,
+  the release can reach the core before them. The repair's replay guards
+  only its write-back form. A fill's victim choice keeps such lines, but no
+  assertion covers releases by repairs, snoops or CBOs.
+- A fill that carries the pending store and finds no usable way replays until
+  one frees, and the ways of lines with merged loads open count as unusable.
+  In a set whose other ways are lost or upgraded in place, younger load fills
+  can take each freed way first, so that wait is bounded only by the traffic.
+  The answer table's exemption names only a wait for a write-back slot.
 - The prefetcher trains with 4 page bits, so loads on pages 16 apart share an
   entry.
 - The stream tests take only the stream's address, its start line in the page
