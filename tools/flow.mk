@@ -132,24 +132,32 @@ unit_params = $(foreach param,$(SYNTH_PARAMS),$(if $(shell grep -lw \
 PNR_REF = gatesyn ref --top $(2) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
   $(3) -o $(PNR_EQ)/$(1)/in/ref.v --findings $(PNR_EQ)/$(1)/ref.findings -F $(RTL_LIST)
 
+# Output bits that nothing in the routed netlist reads lose their drivers in
+# layout. open_outputs.py lists them in the proof's left_out.txt, checking
+# each at every instance of the module in the netlist, and writes the job's
+# designs: when bits are left out, both sides are wrapped in a module without
+# them. The results line counts every bit of the left_out lists.
+PNR_LEFT_OUT = $$(test -e $(PNR_EQ)/$(1)/left_out.txt && \
+  echo ", unread bits left out: $$(cat $(PNR_EQ)/$(1)/left_out*.txt | wc -l)")
+
 # One proof in folder $(1), whose in/routed.v holds the candidate: $(2) writes
 # the reference, $(3) is its top and $(4) the candidate's
 define PNR_EQ_RUN
 start=$$(date +%s); { $(2) > $(PNR_EQ)/$(1)/ref.log 2>&1 && \
-printf '%s\n' "input_paths:" \
-  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-  "  - ['in/routed.v', 'in/ref.v.boxes']" \
-  "verilog_design1_top: '$(3)'" \
-  "verilog_design2_top: '$(4)'" \
+$(PYTHON) tools/open_outputs.py $(PNR_EQ)/$(1) --netlist $(PNR_NETLIST) --top $(TOP) \
+  --golden $(3) --candidate $(4) > $(PNR_EQ)/$(1)/job.yaml 2> $(PNR_EQ)/$(1)/open_outputs.log && \
+printf '%s\n' \
   "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]" \
   "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" \
   "reset: {rst_ni: 0}" "reset_cycles: 2" "hints: ['in/stages']" \
   "budget_wall_s: $(PNR_PROOF_BUDGET)" $(if $(PNR_PROOF_THREADS),"threads: $(PNR_PROOF_THREADS)") \
-  "report_json: report.json" "log_file: eqcheck.log" > $(PNR_EQ)/$(1)/job.yaml && \
+  "report_json: report.json" "log_file: eqcheck.log" >> $(PNR_EQ)/$(1)/job.yaml && \
   cd $(PNR_EQ)/$(1) && eqcheck --config job.yaml > run.log 2>&1; } && \
-  echo "passed   routed $(1) equal to its RTL in $$(( $$(date +%s) - start )) s" | tee -a $(PNR_EQ)/results.txt || \
-  { echo "FAILED   routed $(1) equal to its RTL (exit $$?) after $$(( $$(date +%s) - start )) s" | \
-    tee -a $(PNR_EQ)/results.txt; tail -n 3 $(PNR_EQ)/$(1)/run.log 2>/dev/null || tail -n 3 $(PNR_EQ)/$(1)/ref.log; }
+  echo "passed   routed $(1) equal to its RTL in $$(( $$(date +%s) - start )) s$(PNR_LEFT_OUT)" | \
+    tee -a $(PNR_EQ)/results.txt || \
+  { echo "FAILED   routed $(1) equal to its RTL (exit $$?) after $$(( $$(date +%s) - start )) s$(PNR_LEFT_OUT)" | \
+    tee -a $(PNR_EQ)/results.txt; tail -n 3 $(PNR_EQ)/$(1)/run.log 2>/dev/null || \
+    cat $(PNR_EQ)/$(1)/open_outputs.log 2>/dev/null || tail -n 3 $(PNR_EQ)/$(1)/ref.log; }
 endef
 
 define PNR_UNIT_PROOF
@@ -168,17 +176,29 @@ endef
 # module, its RTL module and its parameters for each part. It also writes the
 # candidate of the unit's top level (folder UNIT.top): the netlist with the
 # part instances renamed to their boxes and the parts' modules left out.
+#
+# The router can move logic across a part's ports and give the part ports of
+# its own (LPN-0191), and such a part no longer matches its RTL alone. Its
+# RTL module is then listed in UNIT.top/merged.txt, the reference is written
+# again without that box, and the part is proved inside the top level.
 PNR_PARTS_ARGS = --reference $(PNR_EQ)/$(1).top/in/ref.v --netlist $(PNR_NETLIST) --unit $(1) $(PNR_PARTS_$(1))
+PNR_SPLIT_REF = $(call PNR_REF,$(1).top,$(1),--boxes-by-parameters $(2) $(call unit_params,$(1))) \
+  >> $(PNR_EQ)/$(1).top/parts_ref.log 2>&1
 
 define PNR_SPLIT
 rm -rf $(PNR_EQ)/$(1).top && mkdir -p $(PNR_EQ)/$(1).top/in && \
   cp -r $(PNR_EQ)/stages $(PNR_EQ)/$(1).top/in/stages && \
-  $(call PNR_REF,$(1).top,$(1),--boxes-by-parameters $(addprefix --blackbox ,$(PNR_PARTS_$(1))) \
-    $(call unit_params,$(1))) > $(PNR_EQ)/$(1).top/parts_ref.log 2>&1 && \
-  $(PYTHON) tools/unit_parts.py list $(PNR_PARTS_ARGS) > $(PNR_EQ)/$(1).top/parts.txt \
-    2> $(PNR_EQ)/$(1).top/parts.log && \
+  $(call PNR_SPLIT_REF,$(1),$(addprefix --blackbox ,$(PNR_PARTS_$(1)))) && \
+  $(PYTHON) tools/unit_parts.py list $(PNR_PARTS_ARGS) --merged $(PNR_EQ)/$(1).top/merged.txt \
+    > $(PNR_EQ)/$(1).top/parts.txt 2> $(PNR_EQ)/$(1).top/parts.log && \
+  { test ! -s $(PNR_EQ)/$(1).top/merged.txt || { \
+    boxes=$$(for part in $(PNR_PARTS_$(1)); do \
+      grep -qx "$$part" $(PNR_EQ)/$(1).top/merged.txt || echo "--blackbox $$part"; done) && \
+    $(call PNR_SPLIT_REF,$(1),$$boxes) && \
+    echo "merged   $$(paste -sd " " $(PNR_EQ)/$(1).top/merged.txt) into $(1).top, the router gave it ports" | \
+      tee -a $(PNR_EQ)/results.txt; }; } && \
   $(PYTHON) tools/unit_parts.py top $(PNR_PARTS_ARGS) --output $(PNR_EQ)/$(1).top/in/routed.v \
-    2>> $(PNR_EQ)/$(1).top/parts.log && \
+    --left-out $(PNR_EQ)/$(1).top/left_out_boxes.txt 2>> $(PNR_EQ)/$(1).top/parts.log && \
   while read -r name part; do echo "$$part" > $(PNR_EQ)/parts/$$name; done < $(PNR_EQ)/$(1).top/parts.txt || \
   { echo "FAILED   parts of $(1) not found in $(PNR_NETLIST)" | tee -a $(PNR_EQ)/results.txt; \
     cat $(PNR_EQ)/$(1).top/parts.log $(PNR_EQ)/$(1).top/parts_ref.log 2>/dev/null | tail -n 3; }

@@ -2,8 +2,12 @@
 """Parts of a unit for its proof sub-module by sub-module."""
 
 import argparse
+import os
 import re
+import shutil
 import sys
+
+import open_outputs
 
 MODULE = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)\s*[(;#]")
 INSTANCE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(\\\S+\s|[A-Za-z_][\w$]*)(\s*\()")
@@ -47,6 +51,21 @@ def instances(path, top, span):
     if not found:
         sys.exit(f"unit_parts: no instances in module {top} of {path}")
     return found
+
+
+def header_ports(path, span):
+    """Port names of the module at span, from its header alone."""
+    words = []
+    with open(path) as netlist:
+        for number, line in enumerate(netlist):
+            if number < span[0]:
+                continue
+            words.append(line)
+            if ";" in line or number >= span[1]:
+                break
+    header = "".join(words)
+    header = header[header.index("(") + 1:header.index(";")]
+    return {plain(name) for name in re.findall(r"\\\S+|[A-Za-z_][\w$]*", header)}
 
 
 def boxes(path):
@@ -97,20 +116,87 @@ def pairing(args):
 
 
 def list_parts(args):
-    pairs, table, _ = pairing(args)
+    """A line for each part to prove alone. A part whose module has not the
+    ports of its box (the router gave it a port) can only be proved with the
+    unit's top level, so its RTL module is written to --merged instead."""
+    pairs, table, net_modules = pairing(args)
+    box_modules = modules(args.reference + ".boxes")
+    merged = set()
+    for module, box in pairs.values():
+        if header_ports(args.netlist, net_modules[module]) != \
+                header_ports(args.reference + ".boxes", box_modules[box]):
+            merged.add(table[box][0])
+    if args.merged:
+        with open(args.merged, "w") as out:
+            out.writelines(f"{rtl}\n" for rtl in sorted(merged))
+    elif merged:
+        sys.exit(f"unit_parts: parts with ports of their own, and no --merged: {' '.join(sorted(merged))}")
     proofs = {}
     for module, box in pairs.values():
         rtl, words = table[box]
-        proofs.setdefault((module, rtl, tuple(words)), None)
+        if rtl not in merged:
+            proofs.setdefault((module, rtl, tuple(words)), None)
     for module, rtl, words in sorted(proofs):
         tag = module.replace("$", "-")
         print(" ".join([tag, module, rtl] + [f"-G {word}" for word in words]))
+
+
+def read_module(path, span):
+    with open(path) as source:
+        text = "".join(line for number, line in enumerate(source) if span[0] <= number <= span[1])
+    try:
+        return open_outputs.parse(text, path)
+    except open_outputs.NetlistError as error:
+        sys.exit(f"unit_parts: {error}")
+
+
+def box_inputs(args, pairs, net_modules):
+    """Rewrite the .boxes file so that each box leaves out the input bits that
+    none of its routed parts reads, and list them in --left-out.
+
+    The router leaves such bits open or on an undriven net, and the top
+    level's proof would compare them at the box. The parts' own proofs show
+    that their RTL does not read them either."""
+    boxes_path = args.reference + ".boxes"
+    box_spans = modules(boxes_path)
+    unread = {}
+    for instance, (module, box) in sorted(pairs.items()):
+        bits = set(open_outputs.unread_inputs(read_module(args.netlist, net_modules[module])))
+        unread[box] = unread[box] & bits if box in unread else bits
+    with open(boxes_path) as source:
+        lines = source.readlines()
+    shutil.copy(boxes_path, boxes_path + ".orig")
+    listing = []
+    wrappers = []
+    for box, bits in sorted(unread.items(), key=lambda item: box_spans[item[0]], reverse=True):
+        if not bits:
+            continue
+        span = box_spans[box]
+        interface = read_module(boxes_path, span)
+        start = span[0] - 1 if lines[span[0] - 1].strip() == "(* blackbox *)" else span[0]
+        box_text, wrapper_text = open_outputs.reduced_box(interface, bits)
+        lines[start:span[1] + 1] = [box_text]
+        wrappers.append(wrapper_text)
+        order = [bit for port in interface.ports for bit in interface.bits(port) if bit in bits]
+        for instance, (module, paired) in sorted(pairs.items()):
+            if paired == box:
+                listing += [f"{instance}.{open_outputs.show(bit)}  input of box {box}, unread in {module}\n"
+                            for bit in order]
+    with open(boxes_path, "w") as out:
+        out.writelines(lines)
+    if wrappers:
+        with open(os.path.join(os.path.dirname(boxes_path), "box_wrappers.v"), "w") as out:
+            out.writelines(wrappers)
+    with open(args.left_out, "w") as out:
+        out.writelines(listing)
 
 
 def write_top(args):
     """The netlist with the unit's parts as boxes: their instances take the
     box names of the reference and their own modules are left out."""
     pairs, _, net_modules = pairing(args)
+    if args.left_out:
+        box_inputs(args, pairs, net_modules)
     dropped = {module for module, _ in pairs.values()}
     keep_out = sorted(net_modules[module] for module in dropped)
     unit_span = net_modules[args.unit]
@@ -137,6 +223,9 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--unit", required=True)
     parser.add_argument("--output", help="netlist written by top")
+    parser.add_argument("--merged", help="list gets the RTL modules of parts to prove with the top level")
+    parser.add_argument("--left-out", help="top rewrites the .boxes file without the box inputs that no part reads, "
+                        "and lists them here")
     parser.add_argument("parts", nargs="+", help="RTL modules of the parts")
     args = parser.parse_args()
     if args.command == "list":
