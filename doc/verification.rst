@@ -3890,6 +3890,31 @@ kept), the top level of the MSHR file and its eight parts were proved equal
 two threads): the top level in 33 s, ``mdl_mshr_write`` in 12 s, the others
 in 8 s to 116 s.
 
+Outputs that nothing reads
+--------------------------
+
+The router removes the drivers of unit outputs that nothing in the top
+reads, such as the set bits of a load lane above the eight sets or a bit of
+the retry queue's injection, and the equivalence checker refuses a compared
+output without a driver. Each proof therefore compares only the output bits
+that the routed netlist reads. Before the proof we check every output bit of
+the module at each of its instances in the routed netlist, and a bit is left
+out only if its net has no other pin on it and reaches no output of the
+parent that is read in turn. The bits that were left out are listed in the
+proof's ``left_out.txt``, and its results line counts them.
+
+The top level of a unit proved in parts leaves out, in the same way, the
+inputs of a part that the routed part does not read, which the router
+leaves open or on a net without a driver. This is sound because the part's
+own proof shows that its RTL outputs do not depend on them either.
+
+The router can also move logic across the ports of a part and give it ports
+of its own. In the last layout the MSHR write stage gained four in the setup
+repair after the clock tree, where an inverter in the MSHR file's top level
+now feeds logic inside the stage. Such a part no longer matches its RTL
+alone, so it is proved together with its unit's top level, whose reference
+then keeps the part's RTL in place of its box.
+
 Full size
 ---------
 
