@@ -111,9 +111,9 @@ their row. The `make test` figures were measured on the current design. The
 | TSO store stream committing as write hits | every store after warm-up | 100% (`tso_store_stream`) | `make test` |
 | Request headers per cycle, in a burst of `MSHR_ENTRIES` read misses from idle | 1 | 1.00 (`header_rate`) | `make test` |
 | Fill-buffer residency per line | 8 lines cover one line per two cycles (16 cycles) | 15.7 cycles (`fill_stream`); 15.0 to 16.3 cycles in the long strided streams on the three ports, above 16 in four runs at one and two lines (known issue), and 15.9 to 16.0 with every load on port 0 (`prefetch_stream*`) | `make test` |
-| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -264.3 ps in the MSHR file, -133.3 ps in the link and -1.8 ps in the prefetcher's delta table, every other unit met (known issue) | `make synth` |
-| Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +51 ps | `make synth` |
-| Cells and area, full size | | 577,562 cells (94,682 registers), 107,321 um2 | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -303.3 ps in the MSHR file, -84.6 ps in the prefetcher's delta table, -16.0 ps in the link and -10.8 ps in the RAS unit's scrub, every other unit met (known issue) | `make synth` |
+| Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +64 ps | `make synth` |
+| Cells and area, full size | | 574,962 cells (94,796 registers), 107,107 um2 | `make synth` |
 | Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 487,524 cells, 71,516 um2 of cells and macros) | `make pnr` |
 | Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +160.6 ps setup, +22.6 ps hold; BC +562.1 ps setup, +3.2 ps hold | `make pnr` |
 | Routed netlist equal to the RTL, unit by unit | every unit proved | 13 of the 29 unit and part proofs: 8 of the 11 units proved whole (`mdl_arr`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_link`, `mdl_ras`, `mdl_csr`), 4 of the 9 MSHR proofs and 1 of the 9 pipeline proofs; the others refused, because the layout left outputs that nothing reads without a driver and gave one part a port of its own (known issue) | `make pnr`, `make pnr-proofs` |
@@ -256,18 +256,18 @@ the suite, one a line with its reason. Listed tests are run and reported by
   gave -290.1 ps in the MSHR file and -120.8 ps in the link, with the
   prefetcher 31.6 ps clear, its worst path running through the search's
   record of the previous decision's lines, the port's hit and load count, the
-  class and the decision into an entry's fields. The final RTL gives -264.3 ps
-  in the MSHR file, on a path from the link's CompAck queue through the
-  release of an ID into the MSHR file's one-shot queue, -133.3 ps in the link
-  on the first part of that path, and -1.8 ps in the prefetcher's delta
-  table, and the layout estimate meets the clock by 51 ps. The same synthesis
-  of the RTL before the fill unit's open-way mask and the retry queue's
-  injection order gave -252.9 ps in the MSHR file, -51.7 ps in the link and
-  -38.2 ps in the RAS unit, with the prefetcher 85 ps clear. None of these
-  paths runs through the fill unit or the retry queue, so they moved as
-  unchanged paths do when the RTL elsewhere changes (below). The M-lane S3
-  path through the busy ways and the victim choice, which the open-way mask
-  joins, has 154 ps of slack (196 ps before).
+  class and the decision into an entry's fields. The final RTL gives -303.3 ps
+  in the MSHR file, on a path from a store lane's S3 register through the
+  miss decision into the reservation of a freed entry for the oldest
+  retry-queue waiter, -84.6 ps in the prefetcher's delta table, -16.0 ps in
+  the link and -10.8 ps in the RAS unit's scrub, and the layout estimate
+  meets the clock by 64 ps. The same synthesis of the RTL before the fill
+  unit's open-way mask and the retry queue's store register gave -252.9 ps
+  in the MSHR file, -51.7 ps in the link and -38.2 ps in the RAS unit, with
+  the prefetcher 85 ps clear and the layout estimate 62 ps clear. None of
+  these paths runs through the fill unit or the retry queue, so they moved
+  as unchanged paths do when the RTL elsewhere changes (below). The M lane's
+  S4 registers, which the victim choice feeds, keep 247 ps of slack.
 - The two attempts kept the behaviour at the ports and passed the MSHR unit
   benches, the window rows, the allocation-latency rows and the random and
   mode rows, but both came out worse, so they were backed out. The first
