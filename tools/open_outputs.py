@@ -243,7 +243,8 @@ def parse(text, where):
 
 def read_netlist(path, top, module):
     """The module, the top and every module that names one of them or their
-    parents. Any other module names none of them, so it holds no instance."""
+    parents, and the text of every module. Any other module names none of
+    them, so it holds no instance of them."""
     texts = module_texts(path)
     for name in (top, module):
         if name not in texts:
@@ -258,7 +259,7 @@ def read_netlist(path, top, module):
         word = re.compile(r"(?<![\w$])" + re.escape(name) + r"(?![\w$])")
         wanted += [other for other, text in texts.items()
                    if other != name and other not in modules and word.search(text)]
-    return modules
+    return modules, texts
 
 
 def expand(module, parts):
@@ -291,21 +292,33 @@ def unread_inputs(module):
 
 
 class Design:
-    def __init__(self, modules, top):
+    def __init__(self, modules, top, texts=None):
         if top not in modules:
             raise NetlistError(f"no module {top}")
         self.modules = modules
         self.top = top
+        self.texts = texts or {}
         self.uses = {}
+        self.cells = {}
         self.parents = {}
         self.port_memo = {}
-        for module in modules.values():
+        for module in list(modules.values()):
             self.index(module)
+
+    def kept(self, name):
+        """A module of the netlist, parsed when first asked for; None for a cell."""
+        if name not in self.modules:
+            if name not in self.texts:
+                return None
+            self.modules[name] = parse(self.texts[name], f"module {name}")
+            self.index(self.modules[name])
+        return self.modules[name]
 
     def index(self, module):
         """Where each net bit of a module appears, and the instances of each module."""
         uses = {}
         pin_bits = {}
+        self.cells[module.name] = {instance: cell for cell, instance, _ in module.instances}
         for cell, instance, pins in module.instances:
             for pin, parts in pins.items():
                 bits = expand(module, parts)
@@ -343,10 +356,41 @@ class Design:
             return None, None
         return bits[position], position
 
+    def pin_reads(self, module_name, use, seen):
+        """Whether an instance pin reads its bit. A cell's pin does, and an
+        input of a kept module does if that module's body reads the bit."""
+        _, instance, pin, position = use
+        child = self.kept(self.cells[module_name].get(instance, ""))
+        if child is None or child.direction.get(pin) != "input":
+            return True
+        bits = self.uses[module_name][2][(instance, pin)]
+        port_bits = child.bits(pin)
+        if len(bits) > len(port_bits):
+            raise NetlistError(f"{module_name}: {instance}.{pin} has {len(bits)} bits for a port of {len(port_bits)}")
+        return self.input_read(child.name, port_bits[len(port_bits) - len(bits) + position], seen)
+
+    def input_read(self, module_name, bit, seen):
+        """Whether a kept module's body reads a bit of one of its inputs."""
+        if (module_name, bit) in seen:
+            return False
+        seen = seen | {(module_name, bit)}
+        uses, assigns, _ = self.uses[module_name]
+        for use in uses.get(bit, []):
+            if use[0] == "assign":
+                _, number, position = use
+                target = assigns[number][0][position]
+                if target is None or self.net_read(module_name, target, ("driven", number, position), seen):
+                    return True
+                continue
+            if use[0] == "pin" and not self.pin_reads(module_name, use, seen):
+                continue
+            return True
+        return False
+
     def net_read(self, module_name, bit, skip, seen):
-        """Whether anything but the use skip reads a net bit of a module. Any
-        instance pin counts as a load, and an assign reads only if its target
-        is read."""
+        """Whether anything but the use skip reads a net bit of a module. A
+        cell's pin counts as a load, a kept module's input only if its body
+        reads the bit, and an assign only if its target is read."""
         if (module_name, bit) in seen:
             return False
         seen = seen | {(module_name, bit)}
@@ -360,6 +404,8 @@ class Design:
                 target = assigns[number][0][position]
                 if target is None or self.net_read(module_name, target, ("driven", number, position), seen):
                     return True
+                continue
+            if use[0] == "pin" and not self.pin_reads(module_name, use, seen):
                 continue
             return True
         name, index = bit
@@ -491,7 +537,8 @@ def main():
     args = parser.parse_args()
 
     try:
-        design = Design(read_netlist(args.netlist, args.top, args.candidate), args.top)
+        modules, texts = read_netlist(args.netlist, args.top, args.candidate)
+        design = Design(modules, args.top, texts)
         module = design.modules[args.candidate]
         found = design.open_bits(args.candidate)
     except NetlistError as error:
