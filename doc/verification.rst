@@ -3899,8 +3899,11 @@ the retry queue's injection, and the equivalence checker refuses a compared
 output without a driver. Each proof therefore compares only the output bits
 that the routed netlist reads. Before the proof we check every output bit of
 the module at each of its instances in the routed netlist, and a bit is left
-out only if its net has no other pin on it and reaches no output of the
-parent that is read in turn. The bits that were left out are listed in the
+out only if its net reaches no cell, no input of another unit that the
+unit's routed body reads, and no output of the parent that is read in turn.
+An input that a unit leaves unread, such as a tag write's set bits above the
+eight sets at the array, does not matter to that unit's outputs, which its
+own proof shows against its RTL. The bits that were left out are listed in the
 proof's ``left_out.txt``, and its results line counts them.
 
 The top level of a unit proved in parts leaves out, in the same way, the
