@@ -180,7 +180,8 @@ endef
 # The router can move logic across a part's ports and give the part ports of
 # its own (LPN-0191), and such a part no longer matches its RTL alone. Its
 # RTL module is then listed in UNIT.top/merged.txt, the reference is written
-# again without that box, and the part is proved inside the top level.
+# again without that box, and the part is proved inside the top level. $(2)
+# holds more --merge words for unit_parts.py, one for each part to merge so.
 PNR_PARTS_ARGS = --reference $(PNR_EQ)/$(1).top/in/ref.v --netlist $(PNR_NETLIST) --unit $(1) $(PNR_PARTS_$(1))
 PNR_SPLIT_REF = $(call PNR_REF,$(1).top,$(1),--boxes-by-parameters $(2) $(call unit_params,$(1))) \
   >> $(PNR_EQ)/$(1).top/parts_ref.log 2>&1
@@ -189,13 +190,14 @@ define PNR_SPLIT
 rm -rf $(PNR_EQ)/$(1).top && mkdir -p $(PNR_EQ)/$(1).top/in && \
   cp -r $(PNR_EQ)/stages $(PNR_EQ)/$(1).top/in/stages && \
   $(call PNR_SPLIT_REF,$(1),$(addprefix --blackbox ,$(PNR_PARTS_$(1)))) && \
-  $(PYTHON) tools/unit_parts.py list $(PNR_PARTS_ARGS) --merged $(PNR_EQ)/$(1).top/merged.txt \
+  $(PYTHON) tools/unit_parts.py list $(PNR_PARTS_ARGS) $(2) \
+    --merged $(PNR_EQ)/$(1).top/merged.txt \
     > $(PNR_EQ)/$(1).top/parts.txt 2> $(PNR_EQ)/$(1).top/parts.log && \
   { test ! -s $(PNR_EQ)/$(1).top/merged.txt || { \
     boxes=$$(for part in $(PNR_PARTS_$(1)); do \
       grep -qx "$$part" $(PNR_EQ)/$(1).top/merged.txt || echo "--blackbox $$part"; done) && \
     $(call PNR_SPLIT_REF,$(1),$$boxes) && \
-    echo "merged   $$(paste -sd " " $(PNR_EQ)/$(1).top/merged.txt) into $(1).top, the router gave it ports" | \
+    echo "merged   $$(paste -sd " " $(PNR_EQ)/$(1).top/merged.txt) into $(1).top" | \
       tee -a $(PNR_EQ)/results.txt; }; } && \
   $(PYTHON) tools/unit_parts.py top $(PNR_PARTS_ARGS) --output $(PNR_EQ)/$(1).top/in/routed.v \
     --left-out $(PNR_EQ)/$(1).top/left_out_boxes.txt 2>> $(PNR_EQ)/$(1).top/parts.log && \
@@ -228,6 +230,20 @@ grep -q '^passed   routed $(1) ' $(PNR_EQ)/results.txt || { echo "proving $(1) i
   $(PNR_SUBMAKE) pnr-proof-$(1).top $$(for part in $$parts; do echo pnr-proof-$$part; done); }
 endef
 
+# The router can also move logic across a part's ports without new ports, by
+# inverting a signal on both sides. A unit proved in parts whose part proofs
+# failed is proved once more with those parts inside its top level, and the
+# failed part proofs leave proofs.txt, since the new top-level proof covers them.
+define PNR_MERGE_FALLBACK
+test ! -s $(PNR_EQ)/$(1).top/parts.txt || { failed=$$(for name in $$(cut -d ' ' -f 1 $(PNR_EQ)/$(1).top/parts.txt); do \
+  grep -q "^FAILED   routed $$name " $(PNR_EQ)/results.txt && { sed -i "/^$$name$$/d" $(PNR_EQ)/proofs.txt; \
+  cut -d ' ' -f 2 $(PNR_EQ)/parts/$$name; }; done | sort -u); test -z "$$failed" || { \
+  echo "proving $(1).top again with $$(echo $$failed) inside"; \
+  merges=$$(for part in $$failed; do printf -- '--merge %s ' $$part; done); \
+  $(call PNR_SPLIT,$(1),$$merges); \
+  $(PNR_SUBMAKE) pnr-proof-$(1).top; }; }
+endef
+
 # Every unit whole, but those of PNR_SPLIT_UNITS, whose top level and parts are
 # proved instead. proofs.txt lists the proofs, and each must pass.
 define PNR_PROOFS_RECIPE
@@ -241,6 +257,8 @@ printf '%s\n' $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) $(addsuffix .top,$(P
 $(PNR_SUBMAKE) $$(sed 's/^/pnr-proof-/' $(PNR_EQ)/proofs.txt)
 $(foreach unit,$(filter $(PNR_UNITS),$(filter-out $(PNR_SPLIT_UNITS),$(PNR_PARTED_UNITS))),$(call \
   PNR_FALLBACK,$(unit))
+)
+$(foreach unit,$(PNR_PARTED_UNITS),$(call PNR_MERGE_FALLBACK,$(unit))
 )
 test "$$(grep -c '^passed' $(PNR_EQ)/results.txt)" -eq "$$(wc -l < $(PNR_EQ)/proofs.txt)"
 endef

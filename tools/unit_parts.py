@@ -118,10 +118,11 @@ def pairing(args):
 def list_parts(args):
     """A line for each part to prove alone. A part whose module has not the
     ports of its box (the router gave it a port) can only be proved with the
-    unit's top level, so its RTL module is written to --merged instead."""
+    unit's top level, so its RTL module is written to --merged instead, and
+    so is a part named by --merge, whose proof alone failed."""
     pairs, table, net_modules = pairing(args)
     box_modules = modules(args.reference + ".boxes")
-    merged = set()
+    merged = set(args.merge)
     for module, box in pairs.values():
         if header_ports(args.netlist, net_modules[module]) != \
                 header_ports(args.reference + ".boxes", box_modules[box]):
@@ -224,6 +225,8 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--output", help="netlist written by top")
     parser.add_argument("--merged", help="list gets the RTL modules of parts to prove with the top level")
+    parser.add_argument("--merge", action="append", default=[],
+                        help="RTL module of a part to prove with the top level in any case")
     parser.add_argument("--left-out", help="top rewrites the .boxes file without the box inputs that no part reads, "
                         "and lists them here")
     parser.add_argument("parts", nargs="+", help="RTL modules of the parts")
