@@ -3497,16 +3497,18 @@ tree reached 469 ps to 498 ps at WC (skew 29 ps).
 Layout of the final RTL
 -----------------------
 
-The final RTL was laid out once at ``PNR_PARAMS`` (``make pnr JOBS=4``, 721 s
-of layout, 23 minutes in all with synthesis, ``make gate`` and the proofs, on
-an 8-core machine that simulations and proofs shared), from the floorplan
-with the hook that keeps the units' ports and with each macro spine's west pin
-edge at the phase against the M4 and M5 tracks at which the data-bank pins
-route clean (``syn/macro_placement.tcl``). The macros' pins are 0.024 um
-squares at the edge and the tracks repeat every 0.144 um, and an earlier run
-with the prefetcher's spine at another phase left 1,714 router violations
-along that edge. ``make gate`` passed all five checks on the synthesized
-netlist before the layout.
+The final RTL was laid out once at ``PNR_PARAMS`` (``make pnr JOBS=4``, 3,689 s
+of layout on an 8-core machine that a CI run and simulations shared), from
+the floorplan with the hook that keeps the units' ports and with each macro
+spine's west pin edge at the phase against the M4 and M5 tracks at which the
+data-bank pins route clean (``syn/macro_placement.tcl``). The macros' pins
+are 0.024 um squares at the edge and the tracks repeat every 0.144 um, and an
+earlier run with the prefetcher's spine at another phase left 1,714 router
+violations along that edge. ``make gate`` passed all five checks on the
+synthesized netlist before the layout. The unit proofs were then run again
+on the routed netlist with ``make pnr-proofs``, after the proof recipe had
+learnt to leave out outputs that reach only unread inputs of other units and
+to prove a part with its unit's top level when its own proof fails.
 
 .. list-table::
    :header-rows: 1
@@ -3517,47 +3519,38 @@ netlist before the layout.
      - Measured
    * - Synthesized cells, registers and area, units kept
      -
-     - 353,999 cells (61,286 registers), 61,361 um2
+     - 354,733 cells (61,458 registers), 61,508 um2
    * - Cells, area of cells and macros after layout
      -
-     - 487,524 cells, 71,516 um2
+     - 484,803 cells, 71,486 um2
    * - Nets routed, router and antenna violations
      - every net, none
      - every net, 0, 0
    * - Worst setup and hold slack after extraction, WC
      - 0 ps or more
-     - +160.6 ps, +22.6 ps
+     - +193.5 ps, +47.8 ps
    * - Worst setup and hold slack after extraction, BC
      - 0 ps or more
-     - +562.1 ps, +3.2 ps
+     - +604.2 ps, +4.9 ps
    * - Unit and part proofs of the routed netlist
      - every one
-     - 13 of 29
+     - 19 of 19
 
-The 29 proofs are eleven units whole, the MSHR file's top level and its
-eight parts, and the pipeline's top level and its eight parts, which run
-because the pipeline's whole proof was refused. They passed for eight units
-whole (``mdl_link`` 188 s, ``mdl_ras`` 108 s, ``mdl_arr`` 77 s,
-``mdl_ufill``, ``mdl_wb``, ``mdl_snp``, ``mdl_amo`` and ``mdl_csr`` in 3 s
-to 33 s), for four parts of the MSHR file (``mdl_mshr_count``,
-``mdl_mshr_issue``, ``mdl_mshr_search`` and ``mdl_mshr_victim``) and for the
-pipeline's bank arbiter. The other 16 were refused within seconds. Thirteen
-were refused for an undriven output of the netlist, each one an output that
-nothing in the routed netlist reads: the pipeline's and a load or store
-lane's set bits above the eight sets (``tag_rd_set_o[9]``,
-``tag_rd_set_o[5]``) and access bits (``acc_o``, ``wr_acc_o``), a bit of the
-retry queue's injection (``inj_o[0]``), the upper bits of the prefetch request
-(``pf_op_o[133]``), and outputs of the MSHR file's class, decision and
-reservation parts (``load_slot_o``, ``oneshot_push_o``, ``entry_freed_o``).
-Synthesis drove each of them from a buffer or tie cell inside the unit, and
-the layout removed that cell once its net had no load, which leaves the
-unit's port without a source. The pipeline's top level was refused for an
-internal net left without a source behind such a part output. The MSHR write
-stage and the MSHR file's top level were refused because the layout gave the
-write stage a port of its own (``net106154``) that its RTL lacks. The design
-as a whole keeps its behaviour, because nothing reads those ports, but a unit
-proof compares every port. Proving a unit on the outputs that the top reads,
-or a layout step that keeps the drivers and ports of units, is the next step.
+The 19 proofs are the eleven units other than the MSHR file, each whole
+(``mdl_link`` 357 s, ``mdl_pipe`` 345 s, ``mdl_arr`` 257 s, ``mdl_ras``
+258 s, the others 23 s to 125 s), and the MSHR file's top level and seven of
+its parts. The search part's own proof failed, with the checker's suspects
+at its input ``miss_req_i[437]`` and two inverters of the repair
+(``rebuffer54336``, ``rebuffer88360``), and the top level's proof with the
+search part as a box failed at another of that box's inputs
+(``miss_req_i[134]``), as when logic moves across a part's ports. The recipe then proved
+the top level with the search part's RTL in place of its box, and that
+passed (72 s). Each proof left out the output bits that nothing in the
+routed netlist reads, from none (``mdl_arr``, ``mdl_csr``, the count, issue
+and victim parts) to 663 (``mdl_pipe``, chiefly the bank watch bits that the
+error unit does not read and set bits above the eight sets), and 1,160 in the
+MSHR file's top level, most of them box inputs that no part reads. Each
+proof's ``left_out.txt`` lists them.
 
 Results of the earlier RTL
 --------------------------

@@ -114,9 +114,9 @@ their row. The `make test` figures were measured on the current design. The
 | Worst setup slack at 400 MHz, slow corner, before repair | 0 ps or more | -303.3 ps in the MSHR file, -84.6 ps in the prefetcher's delta table, -16.0 ps in the link and -10.8 ps in the RAS unit's scrub, every other unit met (known issue) | `make synth` |
 | Worst setup slack of the layout estimate (in the synthesis report) | 0 ps or more | +64 ps | `make synth` |
 | Cells and area, full size | | 574,962 cells (94,796 registers), 107,107 um2 | `make synth` |
-| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 487,524 cells, 71,516 um2 of cells and macros) | `make pnr` |
-| Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +160.6 ps setup, +22.6 ps hold; BC +562.1 ps setup, +3.2 ps hold | `make pnr` |
-| Routed netlist equal to the RTL, unit by unit | every unit proved | 13 of the 29 unit and part proofs: 8 of the 11 units proved whole (`mdl_arr`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`, `mdl_link`, `mdl_ras`, `mdl_csr`), 4 of the 9 MSHR proofs and 1 of the 9 pipeline proofs; the others refused, because the layout left outputs that nothing reads without a driver and gave one part a port of its own (known issue) | `make pnr`, `make pnr-proofs` |
+| Layout at the sizes of `PNR_PARAMS`: nets routed, router violations | every net, none | every net routed, 0 router violations, 0 antenna violations (final RTL; 484,803 cells, 71,486 um2 of cells and macros) | `make pnr` |
+| Layout: worst setup and hold slack after extraction, WC and BC | 0 ps or more | WC +193.5 ps setup, +47.8 ps hold; BC +604.2 ps setup, +4.9 ps hold | `make pnr` |
+| Routed netlist equal to the RTL, unit by unit | every unit proved | 19 of 19 proofs: the 11 units other than the MSHR file proved whole, and the MSHR file in 8 proofs (its top level with its search part inside, whose own proof failed where the layout's repair had moved logic across its ports, and its 7 other parts). Each proof compares the output bits that the routed netlist reads and lists the others (1 to 663 a proof, none in `mdl_arr`, `mdl_csr` and three MSHR parts) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines (5,597 of 5,610) and 99.5% of branches (6,423 of 6,457) over the 316 of 317 rows that pass in the coverage build (`delta_stream_busy` fails), all 55 cover points hit | `make coverage` |
 | Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 695 s (`top_answers`) | `make formal` |
@@ -137,14 +137,17 @@ concurrent assertions in the `props_*` rows of the test list.
 lays it out under the stock OpenROAD-flow-scripts flow from `syn/config.mk`
 and `syn/constraints.sdc`, checks the routed layout (`tools/pnr_check.py`) and
 proves the routed netlist equal to the RTL one unit at a time (`make
-pnr-proofs`). The unit proofs of the MSHR file now run sub-module by
-sub-module with its sub-modules kept as modules, and those of the pipeline
-and the RAS unit fall back to that when the whole proof fails. The macros are placed by `syn/macro_placement.tcl` in spines,
+pnr-proofs`). The unit proofs of the MSHR file run sub-module by sub-module
+with its sub-modules kept as modules, and those of the pipeline and the RAS
+unit fall back to that when the whole proof fails. A proof compares only the
+output bits that something in the routed netlist reads, and a part whose
+proof fails because the router moved logic across its ports is proved
+again inside its unit's top level (`tools/README.rst`). The macros are placed by `syn/macro_placement.tcl` in spines,
 two columns back to back with their pins facing out, a 16 um channel in
 front of every pin edge, and each spine's west pin edge at one phase against
 the routing tracks. The prefetcher's register files stand mid-core, and
 a data-bank spine on each side turns its wide macros towards them and the
-lanes. The full design has about 573,000 cells, far more than the flow can
+lanes. The full design has about 575,000 cells, far more than the flow can
 take on this machine: a full-size run was stopped in global placement 26
 minutes after its start, when the machine ran short of memory, and an
 earlier one after 91 minutes in clock tree synthesis. So we lay it out whole
@@ -162,7 +165,7 @@ the fewest at which the data banks still map onto SRAM macros (a bank of 96
 rows of 72 bits is one fakeram_256x64 and one fakeram_512x8), so every unit
 keeps its structure. At 2 or 4 sets the banks fall back to flops and the
 design grows (`make synth` at 2 sets gives 362,121 cells and 71,009
-registers). Even at these sizes synthesis gives 353,999 cells and 61,286
+registers). Even at these sizes synthesis gives 354,733 cells and 61,458
 registers, because most of the logic sits in parts that no parameter
 scales: the fill, write-back and snoop buffers, the lanes and the link's ID
 table.
@@ -223,30 +226,14 @@ section passed (486 checks).
 
 `dv/known_issues.list` lists the tests and make targets that fail and stay in
 the suite, one a line with its reason. Listed tests are run and reported by
-`make test` but do not fail it. It holds the layout, the full-size timing,
+`make test` but do not fail it. It holds the full-size timing,
 `delta_stream_busy` and the three strided-stream rows on three ports.
 
-- `make pnr` fails at the sizes of `PNR_PARAMS` on the unit proofs only. The
-  layout of the final RTL routed every net with no router or antenna
-  violation and meets setup and hold at both corners after extraction (WC
-  +160.6 ps and +22.6 ps, BC +562.1 ps and +3.2 ps), and its synthesized
-  netlist passes `make gate`. Of its 29 unit and part proofs 13 passed: eight
-  units whole (`mdl_arr`, `mdl_ufill`, `mdl_wb`, `mdl_snp`, `mdl_amo`,
-  `mdl_link`, `mdl_ras`, `mdl_csr`), four parts of the MSHR file and the
-  pipeline's bank arbiter. The other 16 were refused by the equivalence
-  checker. Thirteen name an undriven output, because outputs that nothing
-  reads lost their drivers in the layout: buffers and tie cells behind such
-  outputs (a load lane's set bit above the eight sets, upper line bits of the
-  prefetch request, a bit of the retry queue's injection) were removed, which
-  the top never sees. The pipeline's top level names an internal net behind
-  such a part output, and the MSHR write stage and the MSHR file's top level
-  a port (`net106154`) that the layout added to the write stage. A unit proof
-  that leaves out the outputs that the top leaves open, or a layout step that
-  keeps the drivers and ports of units, is the next step. The full-size block
-  has no layout: a full-size run was stopped in global placement after 26
-  minutes because the machine ran short of memory, and an earlier one after
-  91 minutes in clock tree synthesis. The verification plan (section Layout)
-  gives every figure.
+- The full-size block has no layout: a full-size run was stopped in global
+  placement after 26 minutes because the machine ran short of memory, and an
+  earlier one after 91 minutes in clock tree synthesis. The block is laid
+  out at the sizes of `PNR_PARAMS`, where `make pnr` passes (see Measured
+  results and the verification plan, section Layout).
 - Timing: `make synth` misses 400 MHz at the slow corner before repair, after
   two attempts at the one-cycle miss decision, and the miss stands with its
   best figure. The RTL before the delta engine gave -191.4 ps, all of it in
