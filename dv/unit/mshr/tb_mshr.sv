@@ -1335,8 +1335,9 @@ module tb_mshr
     for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
       hit_now[idx] = 1'b0;
     end
+    // Only a load or store miss of the cycle keeps its entry from reclaim, not a prefetch or RFO
     for (int port = 0; port < NUM_MISS_PORTS; port++) begin
-      if (miss_req[port].valid) begin
+      if (miss_req[port].valid && miss_req[port].op.kind inside {OP_LOAD, OP_STORE}) begin
         for (int idx = 0; idx < MSHR_ENTRIES; idx++) begin
           if (entries[idx].valid && entries[idx].line == line_of(miss_req[port].op.paddr)) begin
             hit_now[idx] = 1'b1;
