@@ -333,6 +333,10 @@ the suite, one a line with its reason. Listed tests are run and reported by
 Weaknesses that no failing test shows, found by reading the design or the
 benches:
 
+- The atomics model keeps a line's failed-CMO mark when it lets a CBO's
+  ERROR through for an error response, and then rejects a correct ERROR of a
+  later LR on a poisoned word of the line (`sets8_random_atomics_injection`
+  at seed 71214, a seed not in the list). The model is not mended.
 - A repair pass that invalidates a clean way with a bad tag or state releases
   its line at once. If a fill slot still has merged loads of that line open,
   the release can reach the core before them. The repair's replay guards
