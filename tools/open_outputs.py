@@ -302,7 +302,7 @@ class Design:
         self.cells = {}
         self.parents = {}
         self.port_memo = {}
-        for module in list(modules.values()):
+        for module in modules.values():
             self.index(module)
 
     def kept(self, name):
@@ -367,30 +367,14 @@ class Design:
         port_bits = child.bits(pin)
         if len(bits) > len(port_bits):
             raise NetlistError(f"{module_name}: {instance}.{pin} has {len(bits)} bits for a port of {len(port_bits)}")
-        return self.input_read(child.name, port_bits[len(port_bits) - len(bits) + position], seen)
+        return self.net_read(child.name, port_bits[len(port_bits) - len(bits) + position], None, seen,
+                             ports=False)
 
-    def input_read(self, module_name, bit, seen):
-        """Whether a kept module's body reads a bit of one of its inputs."""
-        if (module_name, bit) in seen:
-            return False
-        seen = seen | {(module_name, bit)}
-        uses, assigns, _ = self.uses[module_name]
-        for use in uses.get(bit, []):
-            if use[0] == "assign":
-                _, number, position = use
-                target = assigns[number][0][position]
-                if target is None or self.net_read(module_name, target, ("driven", number, position), seen):
-                    return True
-                continue
-            if use[0] == "pin" and not self.pin_reads(module_name, use, seen):
-                continue
-            return True
-        return False
-
-    def net_read(self, module_name, bit, skip, seen):
+    def net_read(self, module_name, bit, skip, seen, ports=True):
         """Whether anything but the use skip reads a net bit of a module. A
         cell's pin counts as a load, a kept module's input only if its body
-        reads the bit, and an assign only if its target is read."""
+        reads the bit, and an assign only if its target is read. Without
+        ports, only the module's body counts, as for one of its inputs."""
         if (module_name, bit) in seen:
             return False
         seen = seen | {(module_name, bit)}
@@ -408,6 +392,8 @@ class Design:
             if use[0] == "pin" and not self.pin_reads(module_name, use, seen):
                 continue
             return True
+        if not ports:
+            return False
         name, index = bit
         direction = module.direction.get(name)
         if direction == "output":
