@@ -1828,9 +1828,10 @@ all of it as one function in one 40 MB file that a single compiler process
 took minutes to build. A build of the top-level bench also gets the bench
 parameter ``TESTS`` with the names of the tests that its rows run, so a
 group of seven rows compiles seven tests and not all 156. Finally the C++ is
-compiled at ``-O0``, which we chose by measurement (see the results below).
+compiled at ``-O1``, which we chose by measurement (see the results below).
 The groups with the most rows are built first, and the rows of a group start
-as soon as it is built.
+as soon as it is built. A row may use 1,200 s of processor time, so a busy
+machine does not time it out, and three times that in wall-clock time.
 
 The exclusions are lcov settings in ``dv/coverage.lcovrc``, each with its
 reason beside it. They take out the simulation models of the SRAM macros, the
@@ -1968,13 +1969,22 @@ one large file) on a quiet machine. The bench with one initial block per test
 took 707 s at a load of about 45, but only 156 s of that was verilating, and
 its compiler time was spread over eight units of about 10 MB each, so it used
 509 s of CPU time against 595 s before. At ``-O1`` the same C++ took 794 s
-of CPU time to compile, against about 440 s at ``-O0``, and five rows ran in
-29% of their ``-O0`` CPU time (27 s against 96 s). Over the list the two
-levels come out within about 5% of each other, by our estimate about 9,000
-CPU seconds for the builds and rows together, or about 19 minutes on eight
-free cores, with ``-O1`` slightly ahead. The earlier full run above used about
-7,400 CPU seconds in 20.6 minutes. We kept ``-O0``, which gives the first rows sooner and needs less memory per
-compiler process, because the difference is within the error of the estimate.
+of CPU time to compile, against about 440 s at ``-O0``.
+
+The rows have grown longer since, and the rows decide it now. A full
+``make coverage JOBS=8`` at ``-O0`` took 52 minutes of wall-clock time and
+292 minutes of processor time, 10,030 s of it in the rows. Its two longest rows,
+``fill_spares_locked_line`` (1,055 s) and ``sets8_fill_spares_locked_line``
+(717 s), were among the last of the list to start, and the first ran alone for its
+last 18 minutes or so; on the CI machine the second ran past the wall-clock limit
+that the runner had then. We then ran the 19 rows of the 8-set group
+(``NAMES`` set to them, ``JOBS=8``) at three levels: the rows used 1,430 s of
+processor time at ``-O0``, 259 s at ``-O1`` and about the same at ``-O2``,
+and the group's build took 193 s, 180 s and 386 s of wall-clock time, with
+the whole target done in 774 s, 264 s and 430 s. The line, branch and cover
+point figures of the ``-O0`` and ``-O1`` runs were the same. We took
+``-O1``. The set-up of each round of ``fill_spares_locked_line`` now runs at
+a home latency of 4 cycles, which halved that test's cycles.
 
 The models
 ==========

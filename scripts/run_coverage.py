@@ -5,6 +5,8 @@ import argparse
 import hashlib
 import os
 import re
+import resource
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor, as_completed
@@ -14,10 +16,12 @@ from run_tests import read_known, read_tests
 
 # Optimization of the C++ of the design and testbench, chosen by the build and run time of
 # the whole list
-OPT = "-O0"
+OPT = "-O1"
 BUILD = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
          "-Wno-fatal", "-Wno-lint", "-Wno-style", "-MAKEFLAGS", f"OPT_FAST={OPT}", "-o", "sim"]
-TARGET, TIMEOUT = 90.0, 1200
+# A row may use TIMEOUT seconds of processor time, whatever else shares the machine, and
+# WALL_LIMIT times that in wall-clock time
+TARGET, TIMEOUT, WALL_LIMIT = 90.0, 1200, 3
 
 # random_start=N[:MODULE]. Verilator randomizes the initial state of every module, not
 # only the one named.
@@ -43,13 +47,23 @@ def split_row(words):
 
 
 def command(words, folder, log, timeout=None):
+    """Runs a command; with a timeout, the limit is of its processor time, and a wall-clock
+    limit WALL_LIMIT times as long stands behind it."""
     log.parent.mkdir(parents=True, exist_ok=True)
+
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 5))
+
     with log.open("w") as out:
         try:
-            return "passed" if subprocess.run(words, cwd=folder, stdout=out, stderr=out,
-                                              timeout=timeout).returncode == 0 else "failed"
+            code = subprocess.run(words, cwd=folder, stdout=out, stderr=out,
+                                  preexec_fn=limit if timeout else None,
+                                  timeout=timeout and timeout * WALL_LIMIT).returncode
         except subprocess.TimeoutExpired:
             return "timed out"
+    if code in (-signal.SIGXCPU, -signal.SIGKILL) and timeout:
+        return "timed out"
+    return "passed" if code == 0 else "failed"
 
 
 def run_rows(tests, known, out, jobs):

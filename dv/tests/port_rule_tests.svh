@@ -930,17 +930,23 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Eleven dirty lines and one clean one in a set, dirty lines in the others, and
-// every WbAck held until the write-back buffer is full
+// every WbAck held until the write-back buffer is full. The stores of the set-up
+// are performed one at a time in program order, so it runs at a short home
+// latency and gives the test's own latency back when it is done.
 function automatic int lock_dirty_sets();
   return (NUM_SETS < WB_ENTRIES + 1) ? NUM_SETS : WB_ENTRIES + 1;
 endfunction
 
 task automatic one_clean_way(int target_set, output bit ready);
+  localparam int SETUP_LATENCY = 4;
   int dirty_sets;
   int tries;
+  int latency;
   longint since;
   home_hold_wback = 1'b0;
   wait_quiet();
+  latency = home_l2_lat;
+  home_l2_lat = SETUP_LATENCY;
   dirty_sets = lock_dirty_sets();
   for (int i = 0; i < NUM_WAYS - 1; i++)
     void'(st(0, make_addr(fresh_tag(), target_set, urand(8)), rand64()));
@@ -961,6 +967,7 @@ task automatic one_clean_way(int target_set, output bit ready);
     tries++;
   end
   ready = count_requests(0, REQ_WRITE_BACK, since) >= WB_ENTRIES;
+  home_l2_lat = latency;
 endtask
 
 // Waits for a load or store answer for at most a number of cycles
