@@ -1924,9 +1924,9 @@ Results of the last run
 -----------------------
 
 The last run was CI's ``make coverage`` on a clean clone, with eight jobs on
-the whole list (279 rows), on an 8-core machine that a layout shared. 278
-rows passed, and ``delta_stream_busy`` failed as listed in
-``dv/known_issues.list``, so its data are left out of the figures.
+the whole list (321 rows), on an 8-core machine. 317 rows passed, and the
+four rows listed in ``dv/known_issues.list`` (``delta_stream_busy`` and the
+three long stream rows) failed, so their data are left out of the figures.
 
 .. list-table::
    :header-rows: 1
@@ -1937,16 +1937,16 @@ rows passed, and ``delta_stream_busy`` failed as listed in
      - Result
    * - Lines of ``rtl/``, less the exclusions
      - 90%
-     - 99.8% (5,467 of 5,480)
+     - 99.8% (5,614 of 5,627)
    * - Branches of ``rtl/``, less the exclusions
      - 90%
-     - 99.5% (6,280 of 6,313)
+     - 99.5% (6,442 of 6,476)
    * - Cover points of ``dv/cover_points.list``
      - every one of 55 hit
      - all 55 hit
    * - Rows of the test list
-     - 279
-     - 278 passed, one listed known issue failed
+     - 321
+     - 317 passed, four listed known issues failed
 
 The props rows read the cover-point binds through ``formal/``, so Verilator
 names their file by a second path. The script folds both paths into one point.
