@@ -348,8 +348,9 @@ benches:
 - `fill_spares_locked_line` does not check that its set-up left exactly one
   clean way in the set; it finds out only when an operation whose fill must
   wait for a held write-back goes unanswered, and then fails. A form of the
-  set-up that sent RFOs before the stores failed that way in its second round
-  and was not kept. Its first phase also passes with the top's AMO busy-way
+  set-up that sent RFOs before the stores failed in its second round with the
+  AMO unanswered and no write-back slot free, most likely for that reason
+  (not traced further), and was not kept. Its first phase also passes with the top's AMO busy-way
   mask removed (the hold-off phase fails then), so it does not depend on
   that mask.
 - The prefetcher trains with 4 page bits, so loads on pages 16 apart share an
