@@ -48,20 +48,23 @@ def split_row(words):
 
 def command(words, folder, log, timeout=None):
     """Runs a command; with a timeout, the limit is of its processor time, and a wall-clock
-    limit WALL_LIMIT times as long stands behind it."""
+    limit WALL_LIMIT times as long stands behind it. The limit is set on the started process,
+    not in a preexec_fn, which is unsafe in the threads that run the rows."""
     log.parent.mkdir(parents=True, exist_ok=True)
-
-    def limit():
-        resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 5))
-
-    with log.open("w") as out:
+    with log.open("w") as out, subprocess.Popen(words, cwd=folder, stdout=out,
+                                                stderr=out) as process:
         try:
-            code = subprocess.run(words, cwd=folder, stdout=out, stderr=out,
-                                  preexec_fn=limit if timeout else None,
-                                  timeout=timeout and timeout * WALL_LIMIT).returncode
+            if timeout:
+                try:
+                    resource.prlimit(process.pid, resource.RLIMIT_CPU, (timeout, timeout + 5))
+                except ProcessLookupError:
+                    pass  # already ended; wait() gives its status
+            code = process.wait(timeout=timeout and timeout * WALL_LIMIT)
         except subprocess.TimeoutExpired:
+            process.kill()
+            process.wait()
             return "timed out"
-    if code in (-signal.SIGXCPU, -signal.SIGKILL) and timeout:
+    if timeout and code == -signal.SIGXCPU:
         return "timed out"
     return "passed" if code == 0 else "failed"
 
