@@ -119,7 +119,7 @@ their row. The `make test` figures were measured on the current design. The
 | Routed netlist equal to the RTL, unit by unit | every unit proved | 19 of 19 proofs: the 11 units other than the MSHR file proved whole, and the MSHR file in 8 proofs (its top level with its search part inside, whose own proof failed where the layout's repair had moved logic across its ports, and its 7 other parts). Each proof compares the output bits that the routed netlist reads and lists the others (1 to 663 a proof, none in `mdl_arr`, `mdl_csr` and three MSHR parts) | `make pnr`, `make pnr-proofs` |
 | Synthesized netlist at the layout's parameters | one top-level test passes, and every control output is known after a reset from x | `random_llc`, `reset_mid_traffic`, `random_atomics` (two caches, snoop data, both prefetch engines) and `random_atomics` with error responses, flips, poison and resets pass with the RTL's counts, no unknown output in 64 cycles after reset | `make gate` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point hit | 99.8% of lines (5,614 of 5,627) and 99.5% of branches (6,442 of 6,476) over the 317 of 321 rows that passed in the coverage build of the last CI run (the four listed rows failed), all 55 cover points hit | `make coverage` |
-| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,119 s (`top_answers`) | `make formal` |
+| Formal proofs at 2 sets and 4 MSHR entries | every proof passes | 15 of 15 pass (the three top-level proofs bounded at 16, 24 and 28 cycles), longest 1,178 s (`top_answers`) | `make formal` |
 | Mutants killed | 30, at most 2 waived | 134 rows: 124 killed (one by the proof `mshr_decide_4`), 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 
 The formal proofs (`make formal`, fifteen proofs at 2 sets and 4 MSHR
@@ -219,7 +219,7 @@ package rumur) and `make clean`. CI runs `.ci/run`, which covers lint, test,
 elab, the Murphi models, the mutants with the equivalence proofs of `make
 mutant-proofs`, coverage and the formal proofs. The formal and mutant proofs
 run beside the simulations on half the cores. Its last run on a clean clone, with an
-empty HOME, took 47 minutes (2,810 s) on an 8-core machine and passed (491
+empty HOME, took 46 minutes (2,776 s) on an 8-core machine and passed (491
 checks): lint, test (317 rows passed and the four listed rows failed), elab,
 the models, the mutants and their proofs, coverage and the 15 formal
 proofs.
@@ -321,10 +321,10 @@ the suite, one a line with its reason. Listed tests are run and reported by
   fixed there, oldest-first bank arbitration breaks its rule that aged loads
   of one bank take turns, and spreading a stream over the banks changes its
   bank mapping.
-- CI misses the half hour aimed at. The last clean-clone run took 2,810 s
-  on the 8-core machine: the simulations took 15 minutes, coverage 28 (34
-  Verilator builds, and rows that used 2,216 s of processor time) and
-  the longest formal proof (`top_answers`, 1,119 s) ran beside the
+- CI misses the half hour aimed at. The last clean-clone run took 2,776 s
+  on the 8-core machine: the simulations took 13 minutes, coverage 27 (34
+  Verilator builds, and rows that used 2,123 s of processor time) and
+  the longest formal proof (`top_answers`, 1,178 s) ran beside the
   simulations. The top-level bench builds in Verilator as one function per
   test, and each build holds only the tests of its rows.
 
